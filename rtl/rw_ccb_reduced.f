@@ -1,0 +1,2 @@
++define+RW_REDUCED
+-f rtl/rw_ccb.f

@@ -1,0 +1,3 @@
++define+RW_TRACE
+-f rtl/rw_ccb.f
+rtl/trc/rw_trc.sv

@@ -1,0 +1,71 @@
+// =============================================================================
+// rw_itrk.sv
+// Inbound tracker, peer requests and snoop entries
+// =============================================================================
+
+module rw_itrk
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+#(
+  localparam int N     = N_ITRK + N_SNP_OUT + N_SNP_IN,
+  localparam int KINDS = 3
+) (
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+
+  // Flop state, indexed from the unit's first global ID
+  output logic [N-1:0]           o_vld,
+  output rw_state_t [N-1:0]      o_state,
+  output logic [N-1:0]           o_rsp_arr,
+  output rw_frel_e [N-1:0]       o_frel,
+
+  // Allocation at select, one port per kind
+  output logic [KINDS-1:0]       o_avail,
+  output rw_trk_t [KINDS-1:0]    o_free_id,
+  input  logic [KINDS-1:0]       i_alloc,
+
+  // Entry read, data in the following cycle
+  input  logic                   i_rd_vld,
+  input  rw_trk_t                i_rd_trk,
+  output rw_trk_ent_t            o_rd_ent,
+
+  // Commit writes
+  input  logic                   i_wr_vld,
+  input  rw_trk_t                i_wr_trk,
+  input  rw_trk_ent_t            i_wr_ent,
+  input  logic                   i_st_vld,
+  input  rw_trk_t                i_st_trk,
+  input  rw_state_t              i_st_state,
+  input  rw_frel_e               i_st_frel,
+  input  logic                   i_st_arr_clr,
+  input  logic                   i_free_vld,
+  input  rw_trk_t                i_free_trk,
+  input  logic                   i_ret_vld,
+  input  rw_trk_t                i_ret_trk,
+  input  logic                   i_frel_vld,
+  input  rw_trk_t                i_frel_trk,
+
+  // Response-arrived flag, set at link unpack
+  input  logic [1:0]             i_arr_vld,
+  input  rw_trk_t [1:0]          i_arr_trk,
+
+  // Ages, timeouts and escalation
+  input  logic [15:0]            i_to_epoch,
+  input  logic [3:0]             i_to_limit,
+  input  logic [3:0]             i_esc_limit,
+  output logic                   o_to_vld,
+  output rw_trk_t                o_to_trk,
+  input  logic                   i_to_pop,
+  output logic                   o_esc,
+
+  // Peer-lost sweep
+  input  logic                   i_peer_lost,
+  output logic                   o_pl_vld,
+  output rw_trk_t                o_pl_trk,
+  input  logic                   i_pl_pop,
+
+  // Idle status per kind
+  output logic [KINDS-1:0]       o_idle
+);
+
+endmodule
