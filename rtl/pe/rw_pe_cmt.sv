@@ -1,0 +1,236 @@
+// =============================================================================
+// rw_pe_cmt.sv
+// Engine commit stage and trace record
+// =============================================================================
+
+module rw_pe_cmt
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+  import rw_pe_pkg::*;
+(
+  input logic       i_clk,
+  input logic       i_rst_n,
+  input logic       i_cmt_vld,
+  input rw_pe_cmt_t i_cmt,
+
+  // Interlock views
+  output rw_pe_tag_t o_cmt_tag,
+  output rw_pe_tag_t o_done_tag,
+
+  // Trackers
+  output logic        o_trk_wr_vld,
+  output rw_trk_t     o_trk_wr_trk,
+  output rw_trk_ent_t o_trk_wr_ent,
+  output logic        o_trk_st_vld,
+  output rw_trk_t     o_trk_st_trk,
+  output rw_state_t   o_trk_st_state,
+  output rw_frel_e    o_trk_st_frel,
+  output logic        o_trk_st_arr_clr,
+  output logic        o_trk_free_vld,
+  output rw_trk_t     o_trk_free_trk,
+  output logic        o_trk_ret_vld,
+  output rw_trk_t     o_trk_ret_trk,
+
+  // Conflict unit
+  output logic     o_cfl_vld,
+  output rw_trk_t  o_cfl_trk,
+  output rw_addr_t o_cfl_addr,
+  output logic     o_cfl_ins,
+  output logic     o_cfl_ins_holder,
+  output logic     o_cfl_wait,
+  output logic     o_cfl_park,
+  output rw_trk_t  o_cfl_on_trk,
+  output logic     o_cfl_rel,
+  output logic     o_cfl_wkp,
+  output logic     o_cfl_resend,
+
+  // Snoop filter
+  output logic      o_sf_wr_vld,
+  output rw_set_t   o_sf_wr_set,
+  output rw_way_t   o_sf_wr_way,
+  output rw_sfway_t o_sf_wr_ent,
+
+  // Slots
+  output logic     [1:0] o_slot_free_vld,
+  output rw_slot_t [1:0] o_slot_free_id,
+
+  // Output queues
+  output logic     [N_OQ-1:0] o_oq_vld,
+  output rw_omsg_t [N_OQ-1:0] o_oq_msg,
+
+  // Error log and trace
+  output logic           o_err_vld,
+  output logic     [3:0] o_err_code,
+  output rw_tidx_t       o_err_tidx,
+  output rw_trk_t        o_err_trk,
+  output rw_addr_t       o_err_addr,
+  output logic           o_trc_vld,
+  output rw_trc_t        o_trc
+);
+
+  // ---------------------------------------------------------------------------
+  // Commit and done registers
+  // ---------------------------------------------------------------------------
+
+  rw_pe_cmt_t        cmt_r;
+  logic              cmt_vld_r;
+  rw_pe_tag_t        done_r;
+  logic       [31:0] seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmt_vld_r  <= 1'b0;
+      done_r.vld <= 1'b0;
+      seq_r      <= '0;
+    end else begin
+      cmt_vld_r  <= i_cmt_vld;
+      done_r.vld <= cmt_vld_r;
+      if (cmt_vld_r) begin
+        seq_r <= seq_r + 32'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cmt_r             <= i_cmt;
+    done_r.trk_vld    <= cmt_r.trk_vld;
+    done_r.trk        <= cmt_r.trk;
+    done_r.line       <= cmt_r.line;
+    done_r.agent      <= cmt_r.agent;
+    done_r.holder_vld <= cmt_r.holder_vld;
+    done_r.holder     <= cmt_r.holder;
+  end
+
+  assign o_cmt_tag.vld        = cmt_vld_r;
+  assign o_cmt_tag.trk_vld    = cmt_r.trk_vld;
+  assign o_cmt_tag.trk        = cmt_r.trk;
+  assign o_cmt_tag.line       = cmt_r.line;
+  assign o_cmt_tag.agent      = cmt_r.agent;
+  assign o_cmt_tag.holder_vld = cmt_r.holder_vld;
+  assign o_cmt_tag.holder     = cmt_r.holder;
+  assign o_done_tag           = done_r;
+
+  // ---------------------------------------------------------------------------
+  // Trackers
+  // ---------------------------------------------------------------------------
+
+  assign o_trk_wr_vld         = cmt_vld_r && cmt_r.trk_wr;
+  assign o_trk_wr_trk         = cmt_r.trk;
+  assign o_trk_wr_ent         = cmt_r.ent;
+  assign o_trk_st_vld         = cmt_vld_r && cmt_r.st_vld;
+  assign o_trk_st_trk         = cmt_r.st_trk;
+  assign o_trk_st_state       = cmt_r.st_state;
+  assign o_trk_st_frel        = cmt_r.st_frel;
+  assign o_trk_st_arr_clr     = cmt_r.st_arr_clr;
+  assign o_trk_free_vld       = cmt_vld_r && cmt_r.trk_free;
+  assign o_trk_free_trk       = cmt_r.trk;
+  assign o_trk_ret_vld        = cmt_vld_r && cmt_r.trk_ret;
+  assign o_trk_ret_trk        = cmt_r.trk;
+
+  // ---------------------------------------------------------------------------
+  // Conflict unit and filter
+  // ---------------------------------------------------------------------------
+
+  assign o_cfl_vld            = cmt_vld_r && cmt_r.cfl_vld;
+  assign o_cfl_trk            = cmt_r.trk;
+  assign o_cfl_addr           = cmt_r.line;
+  assign o_cfl_ins            = cmt_r.cfl_ins;
+  assign o_cfl_ins_holder     = cmt_r.cfl_ins_holder;
+  assign o_cfl_wait           = cmt_r.cfl_wait;
+  assign o_cfl_park           = cmt_r.cfl_park;
+  assign o_cfl_on_trk         = cmt_r.cfl_on;
+  assign o_cfl_rel            = cmt_r.cfl_rel;
+  assign o_cfl_wkp            = cmt_r.cfl_wkp;
+  assign o_cfl_resend         = cmt_r.cfl_resend;
+
+  assign o_sf_wr_vld          = cmt_vld_r && cmt_r.sf_wr;
+  assign o_sf_wr_set          = addr_set(cmt_r.line);
+  assign o_sf_wr_way          = cmt_r.sf_way;
+  assign o_sf_wr_ent          = cmt_r.sf_new;
+
+  assign o_slot_free_vld      = cmt_vld_r ? cmt_r.slot_free : 2'b00;
+  assign o_slot_free_id       = cmt_r.slot_free_id;
+
+  // ---------------------------------------------------------------------------
+  // Output queues
+  // ---------------------------------------------------------------------------
+
+  logic [N_OQ-1:0] hit_m0;
+  logic [N_OQ-1:0] hit_m1;
+  logic [N_OQ-1:0] hit_bi;
+
+  always_comb begin
+    for (int q = 0; q < N_OQ; q++) begin
+      hit_m0[q]   = cmt_vld_r && cmt_r.m0_vld && (int'(cmt_r.m0.dst) == q + 1);
+      hit_m1[q]   = cmt_vld_r && cmt_r.m1_vld && (int'(cmt_r.m1.dst) == q + 1);
+      hit_bi[q]   = cmt_vld_r && cmt_r.bi_vld && (q == OQ_IDX_LNK_SNP);
+      o_oq_vld[q] = hit_m0[q] || hit_m1[q] || hit_bi[q];
+      if (hit_m1[q]) begin
+        o_oq_msg[q] = cmt_r.m1;
+      end else if (hit_bi[q]) begin
+        o_oq_msg[q] = cmt_r.bi;
+      end else begin
+        o_oq_msg[q] = cmt_r.m0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error log and trace
+  // ---------------------------------------------------------------------------
+
+  assign o_err_vld  = cmt_vld_r && cmt_r.err_vld;
+  assign o_err_code = cmt_r.err_code;
+  assign o_err_tidx = cmt_r.tidx;
+  assign o_err_trk  = cmt_r.trk;
+  assign o_err_addr = cmt_r.line;
+
+  assign o_trc_vld  = cmt_vld_r;
+
+  always_comb begin
+    o_trc            = '0;
+    o_trc.seq        = seq_r;
+    o_trc.trk        = cmt_r.trk;
+    o_trc.holder     = cmt_r.holder;
+    o_trc.holder_vld = cmt_r.holder_vld;
+    o_trc.tidx       = cmt_r.tidx;
+    o_trc.tent       = cmt_r.tent;
+    o_trc.addr       = cmt_r.line;
+    o_trc.sf_wr      = cmt_r.sf_wr;
+    o_trc.sf_set     = addr_set(cmt_r.line);
+    o_trc.sf_way     = cmt_r.sf_way;
+    o_trc.sf_old     = cmt_r.sf_old;
+    o_trc.sf_new     = cmt_r.sf_new;
+    o_trc.trk_alloc  = cmt_r.cfl_ins;
+    o_trc.trk_free   = cmt_r.trk_free;
+    o_trc.slot_alloc = cmt_r.slot_alloc;
+    o_trc.slot       = cmt_r.slot;
+    o_trc.slot_free  = cmt_r.slot_row_free;
+    o_trc.slot_freed = cmt_r.slot_freed;
+    o_trc.bad_row    = cmt_r.bad_row;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Each queue takes at most one message a cycle
+  a_queue_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (hit_m0 & hit_m1) == '0 && (hit_m0 & hit_bi) == '0 && (hit_m1 & hit_bi) == '0);
+
+  a_free_or_ret :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_trk_free_vld && o_trk_ret_vld));
+
+  a_slot_frees_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    &o_slot_free_vld |-> o_slot_free_id[0] != o_slot_free_id[1]);
+
+  a_no_free_none :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!o_slot_free_vld[0] || (o_slot_free_id[0] != NO_SLOT)) &&
+    (!o_slot_free_vld[1] || (o_slot_free_id[1] != NO_SLOT)));
+`endif
+
+endmodule

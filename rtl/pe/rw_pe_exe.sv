@@ -1,0 +1,626 @@
+// =============================================================================
+// rw_pe_exe.sv
+// Engine table read and execute stages
+// =============================================================================
+
+module rw_pe_exe
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+  import rw_pe_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Lookup and table
+  input logic                   i_adv,
+  input rw_pe_lkp_t             i_lkp,
+  input logic       [TBL_W-1:0] i_tbl_rdata,
+
+  // Interlock views
+  output rw_pe_tag_t o_tread_tag,
+  output rw_pe_tag_t o_exec_tag,
+
+  // Commit
+  output logic       o_cmt_vld,
+  output rw_pe_cmt_t o_cmt
+);
+
+  // ---------------------------------------------------------------------------
+  // Table read and execute registers
+  // ---------------------------------------------------------------------------
+
+  logic       tread_vld_r;
+  rw_pe_lkp_t tread_r;
+  logic       exec_vld_r;
+  rw_pe_lkp_t exec_r;
+  rw_tent_t   tent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tread_vld_r <= 1'b0;
+      exec_vld_r  <= 1'b0;
+    end else begin
+      tread_vld_r <= i_adv;
+      exec_vld_r  <= tread_vld_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tread_r <= i_lkp;
+    exec_r  <= tread_r;
+    tent_r  <= rw_tent_t'(i_tbl_rdata);
+  end
+
+  assign o_tread_tag.vld        = tread_vld_r;
+  assign o_tread_tag.trk_vld    = 1'b1;
+  assign o_tread_tag.trk        = tread_r.trk;
+  assign o_tread_tag.line       = tread_r.line;
+  assign o_tread_tag.agent      = tread_r.agent;
+  assign o_tread_tag.holder_vld = tread_r.holder_vld;
+  assign o_tread_tag.holder     = tread_r.holder;
+
+  assign o_exec_tag.vld         = exec_vld_r;
+  assign o_exec_tag.trk_vld     = 1'b1;
+  assign o_exec_tag.trk         = exec_r.trk;
+  assign o_exec_tag.line        = exec_r.line;
+  assign o_exec_tag.agent       = exec_r.agent;
+  assign o_exec_tag.holder_vld  = exec_r.holder_vld;
+  assign o_exec_tag.holder      = exec_r.holder;
+
+  // ---------------------------------------------------------------------------
+  // Row and event classification
+  // ---------------------------------------------------------------------------
+
+  rw_pe_lkp_t ev;
+  rw_tent_t   tent;
+  logic       row_ok;
+  logic       bad_row;
+  logic       err_cpl;
+  logic       hw_park;
+  logic       hw_resend;
+  logic       itrk_new;
+  logic       snoop_src;
+  logic       src_fab;
+  logic       src_lnk;
+
+  assign ev = exec_r;
+  assign tent = tent_r;
+
+  assign row_ok = exec_vld_r && (ev.hw == HW_NONE) && tent.vld;
+  assign bad_row = exec_vld_r && (ev.hw == HW_NONE) && !tent.vld;
+  assign hw_park = exec_vld_r && (ev.hw == HW_PARK);
+  assign hw_resend = exec_vld_r && (ev.hw == HW_RESEND);
+  assign err_cpl = exec_vld_r && ((ev.hw == HW_PLOST) || (bad_row && ev.is_new));
+  assign itrk_new = ev.is_new && (ev.kind == KIND_ITRK);
+  assign snoop_src = (ev.src == SRC_FAB_SNP) || (ev.src == SRC_LNK_SNP) || (ev.src == SRC_WAKE_SNP);
+  assign src_fab = (ev.src == SRC_FAB_RSP) || (ev.src == SRC_FAB_DAT);
+  assign src_lnk = (ev.src == SRC_LNK_RSP) || (ev.src == SRC_LNK_DAT);
+
+  // ---------------------------------------------------------------------------
+  // Tracker view
+  // ---------------------------------------------------------------------------
+
+  // A new event is its own entry. Its slots are the preallocated ones.
+  rw_trk_ent_t               ent_eff;
+  rw_node_t                  home_node;
+  rw_fid_t                   home_id;
+  logic        [ LTRK_W-1:0] peer_trk;
+  logic        [LSLOT_W-1:0] peer_slot;
+  logic        [ LTRK_W-1:0] own_ltrk;
+
+  always_comb begin
+    if (ev.is_new) begin
+      ent_eff           = '0;
+      ent_eff.addr      = ev.line;
+      ent_eff.code      = ev.evt.code;
+      ent_eff.req_node  = ev.evt.node;
+      ent_eff.req_id    = ev.evt.id;
+      ent_eff.aux_node  = ev.evt.aux_node;
+      ent_eff.aux_id    = ev.evt.aux_id;
+      ent_eff.peer_trk  = ev.evt.peer_trk;
+      ent_eff.peer_slot = ev.evt.peer_slot;
+      ent_eff.slot      = ev.slot0;
+      ent_eff.vslot     = itrk_new ? ev.slot1 : NO_SLOT;
+      ent_eff.cst       = ev.evt.cst;
+      ent_eff.dirty     = ev.evt.dirty;
+      ent_eff.poison    = ev.evt.poison;
+      ent_eff.nh        = ev.evt.nh;
+      ent_eff.fwd       = ev.evt.fwd;
+    end else begin
+      ent_eff = ev.ent;
+    end
+  end
+
+  // Fabric responses name the home and its DBID, link responses the peer
+  // tracker and slot. Otherwise the stored values are used.
+  assign home_node = src_fab ? ev.evt.node : ent_eff.aux_node;
+  assign home_id   = src_fab ? ev.evt.aux_id : ent_eff.aux_id;
+  assign peer_trk  = src_lnk ? ev.evt.peer_trk : ent_eff.peer_trk;
+  assign peer_slot = src_lnk ? ev.evt.peer_slot : ent_eff.peer_slot;
+  assign own_ltrk  = LTRK_W'(ev.trk);
+
+  // ---------------------------------------------------------------------------
+  // Filter update
+  // ---------------------------------------------------------------------------
+
+  rw_tag_t                 line_tag;
+  rw_set_t                 line_set;
+  logic      [OWNER_W-1:0] owner;
+  logic                    sf_hit;
+  logic                    alloc_hit;
+  logic                    alloc_new;
+  logic                    victim;
+  rw_tag_t                 vtag_cur;
+  rw_way_t                 rec_way;
+  logic                    sf_wr;
+  rw_way_t                 sf_way;
+  rw_sfway_t               sf_old;
+  rw_sfway_t               sf_new;
+  rw_sfop_e                sf_op;
+
+  assign line_tag  = addr_tag(ev.line);
+  assign line_set  = addr_set(ev.line);
+  assign owner     = OWNER_W'(ev.trk - rw_trk_t'(ITRK_BASE));
+  assign sf_hit    = ev.sf_vld && ev.sf_hit;
+  assign sf_op     = row_ok ? tent.sf_op : SF_NONE;
+  assign alloc_hit = (sf_op == SF_ALLOC) && sf_hit;
+  assign alloc_new = (sf_op == SF_ALLOC) && ev.sf_vld && !ev.sf_hit && ev.sf_alloc_ok;
+  assign victim    = alloc_new && ev.sf_alloc_vic;
+  assign vtag_cur  = victim ? ev.sf_alloc_ent.tag : ent_eff.vtag;
+
+  always_comb begin
+    if (alloc_new) begin
+      rec_way = ev.sf_alloc_way;
+    end else if (sf_hit) begin
+      rec_way = ev.sf_hit_way;
+    end else begin
+      rec_way = ent_eff.way;
+    end
+  end
+
+  // The old value is known only for a way this event read
+  always_comb begin
+    sf_wr        = 1'b0;
+    sf_way       = sf_hit ? ev.sf_hit_way : ent_eff.way;
+    sf_old       = sf_hit ? ev.sf_hit_ent : '0;
+    sf_new       = '0;
+    sf_new.tag   = line_tag;
+    sf_new.pin   = tent.sf_pin;
+    sf_new.owner = owner;
+    case (sf_op)
+      SF_ALLOC: begin
+        sf_new.pin = 1'b1;
+        if (alloc_hit) begin
+          sf_wr      = 1'b1;
+          sf_new     = ev.sf_hit_ent;
+          sf_new.pin = 1'b1;
+        end else if (alloc_new) begin
+          sf_wr  = 1'b1;
+          sf_way = ev.sf_alloc_way;
+          sf_old = ev.sf_alloc_ent;
+          if (victim) begin
+            sf_new.tag  = ev.sf_alloc_ent.tag;
+            sf_new.st   = ev.sf_alloc_ent.st;
+            sf_new.pend = 1'b1;
+          end else begin
+            sf_new.st = FST_I;
+          end
+        end
+      end
+      SF_SET_I: begin
+        sf_wr     = sf_hit || !ev.is_new;
+        sf_new.st = FST_I;
+      end
+      SF_SET_S: begin
+        sf_wr     = sf_hit || !ev.is_new;
+        sf_new.st = FST_S;
+      end
+      SF_SET_O: begin
+        sf_wr     = sf_hit || !ev.is_new;
+        sf_new.st = FST_O;
+      end
+      SF_SET_E: begin
+        sf_wr     = sf_hit || !ev.is_new;
+        sf_new.st = FST_E;
+      end
+      SF_SET_EV: begin
+        sf_wr     = sf_hit || !ev.is_new;
+        sf_new.st = cst_to_fst(ev.evt.cst);
+      end
+      SF_VICDONE: begin
+        sf_wr      = !ev.is_new;
+        sf_way     = ent_eff.way;
+        sf_old     = '0;
+        sf_new.st  = FST_I;
+        sf_new.pin = 1'b1;
+      end
+      default: begin
+        sf_wr = 1'b0;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Messages from the row
+  // ---------------------------------------------------------------------------
+
+  rw_tmsg_t [1:0] tmsg;
+  logic     [1:0] msg_vld;
+  rw_omsg_t [1:0] msg;
+  logic     [1:0] rd_slot;
+  logic     [1:0] rd_vslot;
+  logic     [1:0] rd_frees;
+
+  assign tmsg[0] = tent.msg0;
+  assign tmsg[1] = tent.msg1;
+
+  rw_pe_msg u_msg (
+    .i_row_ok    (row_ok),
+    .i_tmsg      (tmsg),
+    .i_trk       (ev.trk),
+    .i_line      (ev.line),
+    .i_evt_cst   (ev.evt.cst),
+    .i_evt_dirty (ev.evt.dirty),
+    .i_evt_poison(ev.evt.poison),
+    .i_cst       (ent_eff.cst),
+    .i_dirty     (ent_eff.dirty),
+    .i_poison    (ent_eff.poison),
+    .i_req_node  (ent_eff.req_node),
+    .i_req_id    (ent_eff.req_id),
+    .i_aux_node  (ent_eff.aux_node),
+    .i_aux_id    (ent_eff.aux_id),
+    .i_slot      (ent_eff.slot),
+    .i_vslot     (ent_eff.vslot),
+    .i_vtag      (vtag_cur),
+    .i_home_node (home_node),
+    .i_home_id   (home_id),
+    .i_peer_trk  (peer_trk),
+    .i_peer_slot (peer_slot),
+    .o_vld       (msg_vld),
+    .o_msg       (msg),
+    .o_rd_slot   (rd_slot),
+    .o_rd_vslot  (rd_vslot),
+    .o_rd_frees  (rd_frees)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error completion
+  // ---------------------------------------------------------------------------
+
+  // Built for a new event that found no valid row, and for new local
+  // requests and snoops once the peer is lost
+  rw_omsg_t err_msg;
+  logic     err_owned;
+
+  assign err_owned = sf_hit && ((ev.sf_hit_ent.st == FST_O) || (ev.sf_hit_ent.st == FST_E));
+
+  always_comb begin
+    err_msg        = '0;
+    err_msg.addr   = ev.line;
+    err_msg.cst    = CST_I;
+    err_msg.poison = 1'b1;
+    case (ev.src)
+      SRC_FAB_REQ: begin
+        err_msg.dst     = OQ_FAB_DAT;
+        err_msg.op      = OP_COMP_DATA;
+        err_msg.tgt     = ev.evt.node;
+        err_msg.id      = ev.evt.id;
+        err_msg.dbid    = bridge_id(ev.slot0, ev.trk);
+        err_msg.lslot   = ev.slot0;
+        err_msg.dat_vld = 1'b1;
+      end
+      SRC_LNK_REQ: begin
+        err_msg.dst     = OQ_LNK_DAT;
+        err_msg.op      = OP_COMP_DATA;
+        err_msg.dst_trk = ev.evt.peer_trk;
+        err_msg.rslot   = ev.evt.peer_slot;
+        err_msg.lslot   = ev.slot0;
+        err_msg.dat_vld = 1'b1;
+      end
+      SRC_FAB_SNP: begin
+        err_msg.tgt = ev.evt.node;
+        err_msg.id  = ev.evt.id;
+        if (err_owned) begin
+          err_msg.dst     = OQ_FAB_DAT;
+          err_msg.op      = OP_SNP_RSP_DATA;
+          err_msg.dirty   = 1'b1;
+          err_msg.lslot   = ev.slot0;
+          err_msg.dat_vld = 1'b1;
+        end else begin
+          err_msg.dst    = OQ_FAB_RSP;
+          err_msg.op     = OP_SNP_RSP;
+          err_msg.poison = 1'b0;
+        end
+      end
+      default: begin
+        err_msg.dst     = OQ_LNK_RSP;
+        err_msg.op      = OP_SNP_RSP;
+        err_msg.dst_trk = ev.evt.peer_trk;
+        err_msg.poison  = 1'b0;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracker and slot actions
+  // ---------------------------------------------------------------------------
+
+  logic t_alloc;
+  logic t_free;
+  logic t_wait;
+  logic t_park;
+  logic keep_trk;
+  logic keep_slot0;
+  logic keep_slot1;
+  logic free0;
+  logic free1;
+
+  assign t_alloc = row_ok && tent.t_alloc;
+  assign t_free  = row_ok && tent.t_free;
+  assign t_wait  = row_ok && tent.t_wait;
+  assign t_park  = row_ok && tent.t_park;
+
+  // A request that waits, parks or resends keeps both of its slots, because
+  // its replay needs no new slot and may still take a victim
+  always_comb begin
+    keep_trk   = 1'b0;
+    keep_slot0 = 1'b0;
+    keep_slot1 = 1'b0;
+    free0      = 1'b0;
+    free1      = 1'b0;
+    if (ev.is_new) begin
+      keep_trk = ((t_alloc || t_wait || t_park) && !t_free) || hw_park || hw_resend ||
+                 (err_cpl && (ev.src == SRC_FAB_REQ));
+      keep_slot0 = keep_trk && (row_ok ? (tent.slot_op == SLOT_KEEP) : (hw_park || hw_resend));
+      keep_slot1 = itrk_new && keep_trk && (victim || t_wait || t_park || hw_park || hw_resend);
+      free0 = exec_vld_r && !keep_slot0;
+      free1 = exec_vld_r && itrk_new && !keep_slot1;
+    end else begin
+      free0 = row_ok && (tent.slot_op == SLOT_FREE) && (ent_eff.slot != NO_SLOT);
+      free1 = row_ok && (ent_eff.vslot != NO_SLOT) && !victim &&
+              ((tent.slot_op == SLOT_VFREE) || t_free || (ev.replay && !t_wait && !t_park));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Message list
+  // ---------------------------------------------------------------------------
+
+  // A slot freed by this transition while one of its messages still reads it
+  // is freed by that read instead
+  logic     [1:0] push;
+  logic     [1:0] park_msg;
+  logic     [1:0] lnk_msg;
+  rw_omsg_t [1:0] out_msg;
+  logic           on_tx;
+  logic           carrier_vld;
+  logic           carrier;
+  logic           defer0;
+  logic           defer1;
+  logic           read_free;
+  rw_omsg_t       bi_msg;
+
+  assign on_tx = row_ok && (tent.frel == FREL_ON_TX);
+
+  always_comb begin
+    out_msg = msg;
+    push    = msg_vld;
+    if (err_cpl) begin
+      out_msg[0] = err_msg;
+      out_msg[1] = '0;
+      push       = 2'b01;
+    end
+
+    for (int i = 0; i < 2; i++) begin
+      park_msg[i] = on_tx && msg_vld[i] && (tmsg[i].dst == OQ_FAB_RSP) && (tmsg[i].var_ == 2'd2);
+      lnk_msg[i]  = msg_vld[i] && (tmsg[i].dst >= OQ_LNK_REQ);
+      if (park_msg[i]) begin
+        push[i] = 1'b0;
+      end
+    end
+
+    // Release after the data when the row sends data, else after its link message
+    carrier_vld = on_tx && (|lnk_msg);
+    if (lnk_msg[1] && (tmsg[1].dst == OQ_LNK_DAT)) begin
+      carrier = 1'b1;
+    end else if (lnk_msg[0]) begin
+      carrier = 1'b0;
+    end else begin
+      carrier = 1'b1;
+    end
+    if (carrier_vld) begin
+      out_msg[carrier].rel_vld   = 1'b1;
+      out_msg[carrier].rel_trk   = ev.trk;
+      out_msg[carrier].park_vld  = |park_msg;
+      out_msg[carrier].park_node = park_msg[0] ? msg[0].tgt : msg[1].tgt;
+      out_msg[carrier].park_id   = park_msg[0] ? msg[0].id : msg[1].id;
+    end
+
+    defer0    = 1'b0;
+    defer1    = 1'b0;
+    read_free = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      if (err_cpl) begin
+        if (i == 0) begin
+          out_msg[0].free_after = err_msg.dat_vld;
+          defer0                = err_msg.dat_vld;
+          read_free             = err_msg.dat_vld;
+        end
+      end else if (push[i]) begin
+        if (rd_slot[i] && (free0 || rd_frees[i])) begin
+          out_msg[i].free_after = 1'b1;
+          defer0                = 1'b1;
+          read_free             = 1'b1;
+        end
+        if (rd_vslot[i] && free1) begin
+          out_msg[i].free_after = 1'b1;
+          defer1                = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    bi_msg         = '0;
+    bi_msg.dst     = OQ_LNK_SNP;
+    bi_msg.op      = OP_BACK_INV;
+    bi_msg.addr    = {ev.sf_alloc_ent.tag, line_set};
+    bi_msg.cst     = CST_I;
+    bi_msg.src_trk = own_ltrk;
+    bi_msg.rslot   = LSLOT_W'(ent_eff.vslot);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit record
+  // ---------------------------------------------------------------------------
+
+  assign o_cmt_vld = exec_vld_r;
+
+  logic      hold_st;
+  rw_state_t nxt_state;
+  logic      park_any;
+  logic      slot_gone;
+  logic      vslot_gone;
+
+  assign hold_st    = row_ok && tent.t_hold && ev.holder_vld;
+  assign nxt_state  = victim ? tent.nxt_vic : tent.nxt;
+  assign park_any   = t_park || hw_park;
+  assign slot_gone  = free0 || read_free;
+  assign vslot_gone = free1;
+
+  always_comb begin
+    o_cmt = '0;
+    o_cmt.trk = ev.trk;
+    o_cmt.line = ev.line;
+    o_cmt.agent = ev.agent;
+    o_cmt.trk_vld = 1'b1;
+
+    // Messages
+    o_cmt.m0_vld = push[0];
+    o_cmt.m0 = out_msg[0];
+    o_cmt.m1_vld = push[1];
+    o_cmt.m1 = out_msg[1];
+    o_cmt.bi_vld = victim;
+    o_cmt.bi = bi_msg;
+
+    // Tracker entry
+    o_cmt.trk_wr = keep_trk ||
+                   (row_ok && !ev.is_new &&
+                    (tent.save || alloc_new || alloc_hit || slot_gone || vslot_gone));
+    o_cmt.ent = ent_eff;
+    if (row_ok && !ev.is_new && tent.save) begin
+      o_cmt.ent.cst    = ev.evt.cst;
+      o_cmt.ent.dirty  = ev.evt.dirty;
+      o_cmt.ent.poison = ev.evt.poison;
+      o_cmt.ent.nh     = ev.evt.nh;
+      o_cmt.ent.fwd    = ev.evt.fwd;
+      if (src_fab) begin
+        o_cmt.ent.aux_node = ev.evt.node;
+        o_cmt.ent.aux_id   = ev.evt.aux_id;
+      end
+      if (src_lnk) begin
+        o_cmt.ent.peer_trk  = ev.evt.peer_trk;
+        o_cmt.ent.peer_slot = ev.evt.peer_slot;
+      end
+    end
+    if (ev.is_new) begin
+      o_cmt.ent.slot  = (keep_slot0 && !read_free) ? ev.slot0 : NO_SLOT;
+      o_cmt.ent.vslot = keep_slot1 ? ev.slot1 : NO_SLOT;
+    end else begin
+      o_cmt.ent.slot  = slot_gone ? NO_SLOT : ent_eff.slot;
+      o_cmt.ent.vslot = vslot_gone ? NO_SLOT : ent_eff.vslot;
+    end
+    o_cmt.ent.way  = rec_way;
+    o_cmt.ent.vtag = vtag_cur;
+
+    // Tracker state
+    if (row_ok) begin
+      o_cmt.st_vld = tent.t_hold ? ev.holder_vld : ((!ev.is_new && !tent.t_free) || keep_trk);
+    end else begin
+      o_cmt.st_vld = keep_trk;
+    end
+    o_cmt.st_trk = hold_st ? ev.holder : ev.trk;
+    o_cmt.st_state = row_ok ? nxt_state : ST_IDLE;
+    o_cmt.st_frel = row_ok ? tent.frel : (err_cpl ? FREL_ON_ACK : FREL_NONE);
+    o_cmt.st_arr_clr = src_lnk && !hold_st;
+    o_cmt.trk_free = row_ok && !ev.is_new && tent.t_free;
+    o_cmt.trk_ret = exec_vld_r && ev.is_new && !keep_trk;
+
+    // Conflict unit
+    o_cmt.cfl_ins = keep_trk;
+    o_cmt.cfl_ins_holder = keep_trk && !ev.holder_vld && !t_wait && !(park_any && snoop_src);
+    o_cmt.cfl_wait = t_wait;
+    o_cmt.cfl_park = park_any;
+    o_cmt.cfl_on = hw_park ? ev.hw_on : ev.holder;
+    o_cmt.cfl_rel = o_cmt.trk_free;
+    o_cmt.cfl_wkp = row_ok && (tent.wake || (tent.sf_op == SF_VICDONE));
+    o_cmt.cfl_resend = (row_ok && tent.resend) || hw_resend;
+    o_cmt.cfl_vld        = o_cmt.cfl_ins || o_cmt.cfl_wait || o_cmt.cfl_park ||
+                           o_cmt.cfl_rel || o_cmt.cfl_wkp || o_cmt.cfl_resend;
+
+    // Filter
+    o_cmt.sf_wr = sf_wr;
+    o_cmt.sf_way = sf_way;
+    o_cmt.sf_old = sf_old;
+    o_cmt.sf_new = sf_new;
+
+    // Slots
+    o_cmt.slot_free[0] = free0 && !defer0;
+    o_cmt.slot_free_id[0] = ent_eff.slot;
+    o_cmt.slot_free[1] = free1 && !defer1;
+    o_cmt.slot_free_id[1] = ent_eff.vslot;
+
+    // Error log
+    o_cmt.err_vld = bad_row || (row_ok && (tent.err != 4'd0));
+    o_cmt.err_code = bad_row ? ERR_BAD_ROW : tent.err;
+
+    // Trace
+    o_cmt.tidx = ev.tidx;
+    o_cmt.tent = (ev.hw == HW_NONE) ? tent : '0;
+    o_cmt.holder_vld = ev.holder_vld;
+    o_cmt.holder = ev.holder;
+    o_cmt.slot_alloc = keep_slot0;
+    o_cmt.slot = ev.slot0;
+    o_cmt.slot_row_free = !ev.is_new && (free0 || free1);
+    o_cmt.slot_freed = free0 ? ent_eff.slot : ent_eff.vslot;
+    o_cmt.bad_row = bad_row;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic [4:0] exec_case;
+  assign exec_case = {row_ok, bad_row, hw_park, hw_resend, ev.hw == HW_PLOST};
+
+  // Two messages of one transition never share a queue
+  a_msg_queues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push[0] && push[1] |-> out_msg[0].dst != out_msg[1].dst);
+
+  a_bi_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    victim |-> !(push[0] && (out_msg[0].dst == OQ_LNK_SNP)) &&
+               !(push[1] && (out_msg[1].dst == OQ_LNK_SNP)));
+
+  a_bi_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) victim |-> ent_eff.vslot != NO_SLOT);
+
+  a_alloc_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_ok && (tent.sf_op == SF_ALLOC) |-> alloc_hit || alloc_new);
+
+  a_frel_carrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) on_tx |-> |lnk_msg);
+
+  a_one_reader_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(push[0] && push[1] && out_msg[0].free_after && out_msg[1].free_after &&
+      (out_msg[0].lslot == out_msg[1].lslot)));
+
+  a_stage_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_vld_r |-> $onehot(exec_case));
+`endif
+
+endmodule

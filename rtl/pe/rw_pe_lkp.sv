@@ -1,0 +1,376 @@
+// =============================================================================
+// rw_pe_lkp.sv
+// Engine lookup stage, interlocks and table index
+// =============================================================================
+
+module rw_pe_lkp
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+  import rw_pe_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_peer_lost,
+
+  // Select
+  input  logic       i_cand_vld,
+  input  rw_pe_sel_t i_cand,
+  input  logic       i_take,
+  output logic       o_ready,
+
+  // Reads issued for the next lookup
+  output logic        o_cmp_vld,
+  output rw_addr_t    o_cmp_addr,
+  input  logic        i_cmp_hit,
+  input  rw_trk_t     i_cmp_holder,
+  output logic        o_trk_rd_vld,
+  output rw_trk_t     o_trk_rd_trk,
+  input  rw_trk_ent_t i_trk_rd_ent,
+  output logic        o_sf_rd_vld,
+  output rw_addr_t    o_sf_rd_addr,
+  input  logic        i_sf_rd_rdy,
+  input  logic        i_sf_hit,
+  input  rw_way_t     i_sf_hit_way,
+  input  rw_sfway_t   i_sf_hit_ent,
+  input  logic        i_sf_alloc_ok,
+  input  rw_way_t     i_sf_alloc_way,
+  input  logic        i_sf_alloc_vic,
+  input  rw_sfway_t   i_sf_alloc_ent,
+
+  // Tracker flops
+  input rw_state_t [N_TRK-1:0] i_trk_state,
+  input logic      [N_TRK-1:0] i_trk_rsp_arr,
+
+  // Older events and the last fast release
+  input rw_pe_tag_t [3:0] i_older,
+  input logic             i_rel_last_vld,
+  input rw_trk_t          i_rel_last_trk,
+  input logic             i_tbl_re,
+
+  // Table read and the next stage
+  output logic       o_vld,
+  output rw_pe_tag_t o_tag,
+  output logic       o_adv,
+  output rw_tidx_t   o_tidx,
+  output rw_pe_lkp_t o_out
+);
+
+  // ---------------------------------------------------------------------------
+  // Stage registers
+  // ---------------------------------------------------------------------------
+
+  logic        vld_r;
+  rw_pe_sel_t  lkp_r;
+  logic        port_r;
+  logic        cur_trk_r;
+  logic        cur_cmp_r;
+  logic        cur_sf_r;
+  logic        ent_cap_r;
+  rw_trk_ent_t ent_r;
+
+  logic        hold;
+  logic        load;
+
+  // ---------------------------------------------------------------------------
+  // Event view
+  // ---------------------------------------------------------------------------
+
+  rw_trk_ent_t ent_now;
+  rw_state_t   own_state;
+  logic        wake_snp;
+  logic        wake_req;
+  logic        replay;
+  logic        agent;
+  logic        need_trk;
+  logic        need_cmp;
+  logic        need_sf;
+  logic        addr_ok;
+  rw_addr_t    line;
+  rw_addr_t    line_reg;
+  rw_evt_t     evt;
+
+  assign ent_now = cur_trk_r ? i_trk_rd_ent : ent_r;
+  assign own_state = i_trk_state[lkp_r.trk];
+  assign wake_snp = lkp_r.src == SRC_WAKE_SNP;
+  assign wake_req = lkp_r.src == SRC_WAKE_REQ;
+
+  // A resend of an idle tracker is the hardware resend of a request that
+  // found no way, so it replays the stored request like a wake
+  assign replay = wake_snp || (wake_req && (!lkp_r.resend || (own_state == ST_IDLE)));
+
+  always_comb begin
+    if (lkp_r.is_new) begin
+      agent = (lkp_r.src == SRC_LNK_REQ) || (lkp_r.src == SRC_FAB_SNP);
+    end else begin
+      agent = kind_is_agent(lkp_r.kind);
+    end
+  end
+
+  assign need_trk = !lkp_r.is_new;
+  assign need_cmp = lkp_r.is_new || wake_snp;
+  assign need_sf = agent && (lkp_r.is_new || replay);
+  assign addr_ok = lkp_r.is_new || ent_cap_r;
+  assign line = lkp_r.is_new ? lkp_r.evt.addr : ent_now.addr;
+  assign line_reg = lkp_r.is_new ? lkp_r.evt.addr : ent_r.addr;
+
+  always_comb begin
+    evt = lkp_r.evt;
+    if (replay) begin
+      evt.code      = ent_now.code;
+      evt.wake      = 1'b1;
+      evt.addr      = ent_now.addr;
+      evt.node      = ent_now.req_node;
+      evt.id        = ent_now.req_id;
+      evt.aux_node  = ent_now.aux_node;
+      evt.aux_id    = ent_now.aux_id;
+      evt.peer_trk  = ent_now.peer_trk;
+      evt.peer_slot = ent_now.peer_slot;
+      evt.cst       = ent_now.cst;
+      evt.dirty     = ent_now.dirty;
+      evt.poison    = ent_now.poison;
+      evt.nh        = ent_now.nh;
+      evt.fwd       = ent_now.fwd;
+    end else if (wake_req) begin
+      evt.code = agent ? EV_A_RESEND : EV_H_RESEND;
+      evt.addr = ent_now.addr;
+    end else if (!lkp_r.is_new) begin
+      evt.addr = ent_now.addr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read ports
+  // ---------------------------------------------------------------------------
+
+  // The ports serve lookup only in the cycle after a hold or a stale load.
+  // The choice is registered, so the hold never reaches the read addresses.
+  always_comb begin
+    if (port_r) begin
+      o_trk_rd_vld = vld_r && need_trk;
+      o_trk_rd_trk = lkp_r.trk;
+      o_cmp_vld    = vld_r && need_cmp && addr_ok;
+      o_cmp_addr   = line_reg;
+      o_sf_rd_vld  = vld_r && need_sf && addr_ok;
+      o_sf_rd_addr = line_reg;
+    end else begin
+      o_trk_rd_vld = i_cand_vld && !i_cand.is_new;
+      o_trk_rd_trk = i_cand.trk;
+      o_cmp_vld    = i_cand_vld && i_cand.is_new;
+      o_cmp_addr   = i_cand.evt.addr;
+      o_sf_rd_vld  = i_cand_vld && ((i_cand.src == SRC_LNK_REQ) || (i_cand.src == SRC_FAB_SNP));
+      o_sf_rd_addr = i_cand.evt.addr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interlock
+  // ---------------------------------------------------------------------------
+
+  logic          fresh;
+  logic          holder_vld;
+  rw_trk_t       holder;
+  logic    [3:0] older_hit;
+  logic          rel_hit;
+
+  assign fresh = (!need_trk || cur_trk_r) && (!need_cmp || cur_cmp_r) && (!need_sf || cur_sf_r);
+
+  assign holder_vld = need_cmp && cur_cmp_r && i_cmp_hit;
+  assign holder = i_cmp_holder;
+
+  // The stage just after commit is compared as well, because this event's
+  // reads may have been issued in the cycle that stage wrote
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      older_hit[s] = i_older[s].vld &&
+                     ((!lkp_r.is_new && i_older[s].trk_vld && (i_older[s].trk == lkp_r.trk)) ||
+                      (holder_vld && i_older[s].trk_vld && (i_older[s].trk == holder)) ||
+                      (i_older[s].line == line) ||
+                      (agent && i_older[s].agent &&
+                       (addr_set(i_older[s].line) == addr_set(line))));
+    end
+  end
+
+  assign rel_hit = i_rel_last_vld && ((!lkp_r.is_new && (i_rel_last_trk == lkp_r.trk)) ||
+                                      (holder_vld && (i_rel_last_trk == holder)));
+
+  assign hold = vld_r && (!fresh || (|older_hit) || rel_hit || i_tbl_re);
+  assign o_adv = vld_r && !hold;
+  assign o_ready = !vld_r || o_adv;
+  assign load = i_take;
+
+  // ---------------------------------------------------------------------------
+  // Table index
+  // ---------------------------------------------------------------------------
+
+  rw_state_t holder_state;
+  rw_state_t key_state;
+  rw_fst_e   fst;
+  rw_ecode_e key_code;
+
+  assign holder_state = i_trk_state[holder];
+  assign fst          = (need_sf && i_sf_hit) ? i_sf_hit_ent.st : FST_I;
+
+  always_comb begin
+    if (lkp_r.is_new) begin
+      key_state = holder_vld ? holder_state : ST_IDLE;
+    end else if (wake_snp) begin
+      key_state = (holder_vld && (holder != lkp_r.trk)) ? holder_state : ST_IDLE;
+    end else begin
+      key_state = own_state;
+    end
+  end
+
+  always_comb begin
+    if (need_sf && code_folds(evt.code)) begin
+      key_code = rw_ecode_e'(ECODE_W'(evt.code) + ECODE_W'(fst));
+    end else begin
+      key_code = evt.code;
+    end
+  end
+
+  assign o_tidx = {key_state, key_code};
+
+  // ---------------------------------------------------------------------------
+  // Hardware cases
+  // ---------------------------------------------------------------------------
+
+  logic      snoop;
+  logic      plost;
+  logic      park_arr;
+  logic      park_pend;
+  logic      no_way;
+  rw_pe_hw_e hw;
+  rw_trk_t   hw_on;
+
+  assign snoop = (lkp_r.src == SRC_FAB_SNP) || (lkp_r.src == SRC_LNK_SNP) || wake_snp;
+
+  assign plost = i_peer_lost && ((lkp_r.src == SRC_FAB_REQ) || (lkp_r.src == SRC_FAB_SNP));
+
+  assign park_arr = snoop && holder_vld && (holder != lkp_r.trk) && i_trk_rsp_arr[holder];
+
+  // A new request with a holder goes to the table, which makes it wait
+  assign park_pend = need_sf && i_sf_hit && i_sf_hit_ent.pend &&
+                     (snoop || !lkp_r.is_new || !holder_vld);
+
+  assign no_way = need_sf && code_allocates(
+      evt.code
+  ) && !i_sf_hit && !i_sf_alloc_ok && (!lkp_r.is_new || !holder_vld);
+
+  always_comb begin
+    hw    = HW_NONE;
+    hw_on = holder;
+    if (plost) begin
+      hw = HW_PLOST;
+    end else if (park_arr) begin
+      hw = HW_PARK;
+    end else if (park_pend) begin
+      hw    = HW_PARK;
+      hw_on = rw_trk_t'(ITRK_BASE) + rw_trk_t'(i_sf_hit_ent.owner);
+    end else if (no_way) begin
+      hw = HW_RESEND;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    o_out              = '0;
+    o_out.src          = lkp_r.src;
+    o_out.is_new       = lkp_r.is_new;
+    o_out.kind         = lkp_r.kind;
+    o_out.trk          = lkp_r.trk;
+    o_out.slot0        = lkp_r.slot0;
+    o_out.slot1        = lkp_r.slot1;
+    o_out.evt          = evt;
+    o_out.replay       = replay;
+    o_out.agent        = agent;
+    o_out.line         = line;
+    o_out.ent          = lkp_r.is_new ? '0 : ent_now;
+    o_out.tidx         = o_tidx;
+    o_out.holder_vld   = holder_vld;
+    o_out.holder       = holder;
+    o_out.sf_vld       = need_sf;
+    o_out.sf_hit       = i_sf_hit;
+    o_out.sf_hit_way   = i_sf_hit_way;
+    o_out.sf_hit_ent   = i_sf_hit_ent;
+    o_out.sf_alloc_ok  = i_sf_alloc_ok;
+    o_out.sf_alloc_way = i_sf_alloc_way;
+    o_out.sf_alloc_vic = i_sf_alloc_vic;
+    o_out.sf_alloc_ent = i_sf_alloc_ent;
+    o_out.hw           = hw;
+    o_out.hw_on        = hw_on;
+  end
+
+  assign o_vld            = vld_r;
+  assign o_tag.vld        = vld_r;
+  assign o_tag.trk_vld    = !lkp_r.is_new;
+  assign o_tag.trk        = lkp_r.trk;
+  assign o_tag.line       = line;
+  assign o_tag.agent      = agent;
+  assign o_tag.holder_vld = holder_vld;
+  assign o_tag.holder     = holder;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vld_r     <= 1'b0;
+      port_r    <= 1'b0;
+      cur_trk_r <= 1'b0;
+      cur_cmp_r <= 1'b0;
+      cur_sf_r  <= 1'b0;
+      ent_cap_r <= 1'b0;
+    end else if (load) begin
+      vld_r     <= 1'b1;
+      cur_trk_r <= !port_r && !i_cand.is_new;
+      cur_cmp_r <= !port_r && i_cand.is_new;
+      cur_sf_r  <= !port_r && o_sf_rd_vld && i_sf_rd_rdy;
+      ent_cap_r <= 1'b0;
+    end else if (hold) begin
+      port_r    <= 1'b1;
+      cur_trk_r <= port_r && o_trk_rd_vld;
+      cur_cmp_r <= port_r && o_cmp_vld;
+      cur_sf_r  <= port_r && o_sf_rd_vld && i_sf_rd_rdy;
+      if (cur_trk_r) begin
+        ent_cap_r <= 1'b1;
+      end
+    end else begin
+      vld_r  <= 1'b0;
+      port_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      lkp_r <= i_cand;
+    end
+    if (hold && cur_trk_r) begin
+      ent_r <= i_trk_rd_ent;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_load_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> o_ready);
+
+  a_hold_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |=> vld_r && $stable(lkp_r));
+
+  // An event leaves lookup only with current reads and no older match
+  a_adv_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adv |-> fresh && !(|older_hit) && !rel_hit && !i_tbl_re);
+
+  a_port_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_r |-> vld_r);
+`endif
+
+endmodule

@@ -1,0 +1,204 @@
+// =============================================================================
+// rw_pe_pkg.sv
+// Protocol engine stage records and constants
+// =============================================================================
+
+package rw_pe_pkg;
+
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+
+  localparam int STARVE_LIMIT = 8;
+  localparam int STARVE_W = 4;
+  localparam int N_SRC = 14;
+  localparam int N_KIND = 4;
+
+  // Error code logged for a row that is not valid
+  localparam logic [3:0] ERR_BAD_ROW = 4'hF;
+
+  // Slot field value of a tracker that holds no slot there
+  localparam rw_slot_t NO_SLOT = '1;
+
+  // Queues a response-class event can reach (index is rw_oq_e minus one)
+  localparam logic [N_OQ-1:0] OQ_RSP_REACH = 8'b1100_1110;
+
+  localparam int OQ_IDX_LNK_SNP = 5;
+
+  // ---------------------------------------------------------------------------
+  // Event sources
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    SRC_FAB_REQ  = 4'd0,
+    SRC_FAB_SNP  = 4'd1,
+    SRC_FAB_RSP  = 4'd2,
+    SRC_FAB_DAT  = 4'd3,
+    SRC_LNK_REQ  = 4'd4,
+    SRC_LNK_SNP  = 4'd5,
+    SRC_LNK_RSP  = 4'd6,
+    SRC_LNK_DAT  = 4'd7,
+    SRC_WAKE_SNP = 4'd8,
+    SRC_WAKE_REQ = 4'd9,
+    SRC_OTRK_TO  = 4'd10,
+    SRC_ITRK_TO  = 4'd11,
+    SRC_OTRK_PL  = 4'd12,
+    SRC_ITRK_PL  = 4'd13
+  } rw_pe_src_e;
+
+  // Cases decided by hardware in lookup
+  typedef enum logic [1:0] {
+    HW_NONE   = 2'd0,
+    HW_PARK   = 2'd1,
+    HW_RESEND = 2'd2,
+    HW_PLOST  = 2'd3
+  } rw_pe_hw_e;
+
+  // ---------------------------------------------------------------------------
+  // Stage records
+  // ---------------------------------------------------------------------------
+
+  // Event taken by select
+  typedef struct packed {
+    rw_pe_src_e src;
+    rw_cls_e    cls;
+    logic       is_new;
+    rw_kind_e   kind;
+    rw_trk_t    trk;
+    logic       resend;
+    rw_slot_t   slot0;
+    rw_slot_t   slot1;
+    rw_evt_t    evt;
+  } rw_pe_sel_t;
+
+  // Event leaving lookup, with everything read for it
+  typedef struct packed {
+    rw_pe_src_e  src;
+    logic        is_new;
+    rw_kind_e    kind;
+    rw_trk_t     trk;
+    rw_slot_t    slot0;
+    rw_slot_t    slot1;
+    rw_evt_t     evt;
+    logic        replay;
+    logic        agent;
+    rw_addr_t    line;
+    rw_trk_ent_t ent;
+    rw_tidx_t    tidx;
+    logic        holder_vld;
+    rw_trk_t     holder;
+    logic        sf_vld;
+    logic        sf_hit;
+    rw_way_t     sf_hit_way;
+    rw_sfway_t   sf_hit_ent;
+    logic        sf_alloc_ok;
+    rw_way_t     sf_alloc_way;
+    logic        sf_alloc_vic;
+    rw_sfway_t   sf_alloc_ent;
+    rw_pe_hw_e   hw;
+    rw_trk_t     hw_on;
+  } rw_pe_lkp_t;
+
+  // Interlock view of one stage
+  typedef struct packed {
+    logic     vld;
+    logic     trk_vld;
+    rw_trk_t  trk;
+    rw_addr_t line;
+    logic     agent;
+    logic     holder_vld;
+    rw_trk_t  holder;
+  } rw_pe_tag_t;
+
+  // Everything commit writes
+  typedef struct packed {
+    rw_trk_t        trk;
+    rw_addr_t       line;
+    logic           agent;
+    logic           trk_vld;
+    logic           m0_vld;
+    rw_omsg_t       m0;
+    logic           m1_vld;
+    rw_omsg_t       m1;
+    logic           bi_vld;
+    rw_omsg_t       bi;
+    logic           trk_wr;
+    rw_trk_ent_t    ent;
+    logic           st_vld;
+    rw_trk_t        st_trk;
+    rw_state_t      st_state;
+    rw_frel_e       st_frel;
+    logic           st_arr_clr;
+    logic           trk_free;
+    logic           trk_ret;
+    logic           cfl_vld;
+    logic           cfl_ins;
+    logic           cfl_ins_holder;
+    logic           cfl_wait;
+    logic           cfl_park;
+    rw_trk_t        cfl_on;
+    logic           cfl_rel;
+    logic           cfl_wkp;
+    logic           cfl_resend;
+    logic           sf_wr;
+    rw_way_t        sf_way;
+    rw_sfway_t      sf_old;
+    rw_sfway_t      sf_new;
+    logic [1:0]     slot_free;
+    rw_slot_t [1:0] slot_free_id;
+    logic           err_vld;
+    logic [3:0]     err_code;
+    rw_tidx_t       tidx;
+    rw_tent_t       tent;
+    logic           holder_vld;
+    rw_trk_t        holder;
+    logic           slot_alloc;
+    rw_slot_t       slot;
+    logic           slot_row_free;
+    rw_slot_t       slot_freed;
+    logic           bad_row;
+  } rw_pe_cmt_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic logic src_is_new(rw_pe_src_e src);
+    src_is_new = (src == SRC_FAB_REQ) || (src == SRC_FAB_SNP) ||
+                 (src == SRC_LNK_REQ) || (src == SRC_LNK_SNP);
+  endfunction
+
+  function automatic logic kind_is_agent(rw_kind_e kind);
+    kind_is_agent = (kind == KIND_ITRK) || (kind == KIND_SNP_OUT);
+  endfunction
+
+  // Agent-side request and snoop codes that the filter state is added to
+  function automatic logic code_folds(rw_ecode_e code);
+    case (code)
+      EV_A_L_RDS, EV_A_L_RDU, EV_A_L_CLU, EV_A_L_WB, EV_A_L_EVICT, EV_A_F_SNPS, EV_A_F_SNPU:
+      code_folds = 1'b1;
+      default: code_folds = 1'b0;
+    endcase
+  endfunction
+
+  // Agent-side requests that may need a filter way
+  function automatic logic code_allocates(rw_ecode_e code);
+    case (code)
+      EV_A_L_RDS, EV_A_L_RDU, EV_A_L_CLU, EV_A_L_RDS_NH, EV_A_L_RDU_NH: code_allocates = 1'b1;
+      default: code_allocates = 1'b0;
+    endcase
+  endfunction
+
+  function automatic rw_fst_e cst_to_fst(rw_cst_e cst);
+    case (cst)
+      CST_S:        cst_to_fst = FST_S;
+      CST_O:        cst_to_fst = FST_O;
+      CST_E, CST_M: cst_to_fst = FST_E;
+      default:      cst_to_fst = FST_I;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,142 @@
+// =============================================================================
+// rw_pe_rel.sv
+// Fast release of armed trackers
+// =============================================================================
+
+module rw_pe_rel
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+  import rw_pe_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Local CompAck at the head of the fabric response source
+  input  logic                  i_ack_vld,
+  input  logic                  i_ack_trk_vld,
+  input  rw_trk_t               i_ack_trk,
+  input  rw_ecode_e             i_ack_code,
+  input  rw_frel_e  [N_TRK-1:0] i_trk_frel,
+  output logic                  o_ack_claim,
+  output logic                  o_ack_pop,
+
+  // Link transmit release
+  input  logic    i_lrel_vld,
+  input  rw_rel_t i_lrel,
+  output logic    o_lrel_pop,
+
+  // Parked CompAck
+  output logic     o_park_vld,
+  output rw_node_t o_park_node,
+  output rw_fid_t  o_park_id,
+  input  logic     i_park_rdy,
+
+  // Lookup to commit
+  input rw_pe_tag_t [3:0] i_stage,
+
+  // Release
+  output logic    o_trk_frel_vld,
+  output rw_trk_t o_trk_frel_trk,
+  output logic    o_cfl_frel_vld,
+  output rw_trk_t o_cfl_frel_trk,
+  output logic    o_block,
+  output logic    o_last_vld,
+  output rw_trk_t o_last_trk
+);
+
+  // ---------------------------------------------------------------------------
+  // Candidates
+  // ---------------------------------------------------------------------------
+
+  function automatic logic named(rw_pe_tag_t [3:0] stage, rw_trk_t trk);
+    named = 1'b0;
+    for (int s = 0; s < 4; s++) begin
+      if (stage[s].vld &&
+          ((stage[s].trk_vld && (stage[s].trk == trk)) ||
+           (stage[s].holder_vld && (stage[s].holder == trk)))) begin
+        named = 1'b1;
+      end
+    end
+  endfunction
+
+  logic ack_cand;
+  logic ack_busy;
+  logic ack_go;
+  logic tx_busy;
+  logic tx_go;
+  logic tx_first_r;
+  logic pick_tx;
+
+  assign ack_cand = i_ack_vld && i_ack_trk_vld && (i_ack_code == EV_H_F_COMPACK) &&
+                    (i_trk_frel[i_ack_trk] == FREL_ON_ACK);
+  assign ack_busy = named(i_stage, i_ack_trk);
+  assign ack_go = ack_cand && !ack_busy;
+
+  assign tx_busy = named(i_stage, i_lrel.trk);
+  assign tx_go = i_lrel_vld && !tx_busy && (!i_lrel.park_vld || i_park_rdy);
+
+  // Alternate when both can go
+  assign pick_tx = tx_go && (!ack_go || tx_first_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_first_r <= 1'b0;
+    end else if (ack_go && tx_go) begin
+      tx_first_r <= !pick_tx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Release
+  // ---------------------------------------------------------------------------
+
+  logic    fire;
+  rw_trk_t fire_trk;
+
+  assign fire           = pick_tx || ack_go;
+  assign fire_trk       = pick_tx ? i_lrel.trk : i_ack_trk;
+
+  assign o_ack_claim    = ack_cand;
+  assign o_ack_pop      = ack_go && !pick_tx;
+  assign o_lrel_pop     = pick_tx;
+
+  assign o_park_vld     = pick_tx && i_lrel.park_vld;
+  assign o_park_node    = i_lrel.park_node;
+  assign o_park_id      = i_lrel.park_id;
+
+  assign o_trk_frel_vld = fire;
+  assign o_trk_frel_trk = fire_trk;
+  assign o_cfl_frel_vld = fire;
+  assign o_cfl_frel_trk = fire_trk;
+
+  // Select stops while a release waits on the pipeline
+  assign o_block        = (ack_cand && ack_busy) || (i_lrel_vld && tx_busy);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_last_vld <= 1'b0;
+    end else begin
+      o_last_vld <= fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_last_trk <= fire_trk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_one_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_ack_pop, o_lrel_pop}));
+
+  a_release_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire |-> !named(i_stage, fire_trk));
+
+  a_park_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park_vld |-> i_park_rdy);
+`endif
+
+endmodule

@@ -1,0 +1,341 @@
+// =============================================================================
+// rw_pe_sel.sv
+// Engine select stage, arbitration and admission
+// =============================================================================
+
+module rw_pe_sel
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+  import rw_pe_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Mode
+  input logic       i_en,
+  input logic [1:0] i_qsc_step,
+  input logic       i_esc_home,
+  input logic       i_esc_agent,
+
+  // Sources
+  input  logic    [N_SRC-1:0] i_src_vld,
+  input  rw_evt_t [N_SRC-1:0] i_src_evt,
+  input  logic                i_wake_req_resend,
+  output logic    [N_SRC-1:0] o_src_pop,
+
+  // Fast release
+  input logic i_rel_block,
+  input logic i_rel_claim,
+
+  // Resources
+  input  logic     [N_KIND-1:0] i_trk_avail,
+  input  rw_trk_t  [N_KIND-1:0] i_trk_free_id,
+  output logic     [N_KIND-1:0] o_trk_alloc,
+  input  logic     [N_KIND-1:0] i_slot_avail1,
+  input  logic     [N_KIND-1:0] i_slot_avail2,
+  input  rw_slot_t [       1:0] i_slot_free_id,
+  output logic                  o_slot_alloc_vld,
+  output rw_kind_e              o_slot_alloc_cls,
+  output logic                  o_slot_alloc_two,
+  input  logic     [  N_OQ-1:0] i_oq_afull,
+
+  // Lookup
+  input  logic       i_lkp_ready,
+  output logic       o_cand_vld,
+  output rw_pe_sel_t o_cand,
+  output logic       o_take
+);
+
+  // ---------------------------------------------------------------------------
+  // Source properties
+  // ---------------------------------------------------------------------------
+
+  function automatic rw_cls_e src_cls(rw_pe_src_e src);
+    case (src)
+      SRC_FAB_REQ, SRC_LNK_REQ, SRC_WAKE_REQ: src_cls = CLS_REQ;
+      SRC_FAB_SNP, SRC_LNK_SNP, SRC_WAKE_SNP: src_cls = CLS_SNP;
+      default:                                src_cls = CLS_RSP;
+    endcase
+  endfunction
+
+  function automatic rw_kind_e src_kind(rw_pe_src_e src);
+    case (src)
+      SRC_FAB_SNP: src_kind = KIND_SNP_OUT;
+      SRC_LNK_REQ: src_kind = KIND_ITRK;
+      SRC_LNK_SNP: src_kind = KIND_SNP_IN;
+      default:     src_kind = KIND_OTRK;
+    endcase
+  endfunction
+
+  // First requester after the last grant, in rotation
+  function automatic logic [7:0] rr_pick(logic [7:0] req, logic [2:0] last);
+    logic       found;
+    logic [2:0] idx;
+    rr_pick = '0;
+    found   = 1'b0;
+    for (int i = 1; i <= 8; i++) begin
+      idx = last + 3'(i);
+      if (!found && req[idx]) begin
+        rr_pick[idx] = 1'b1;
+        found        = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic logic [2:0] onehot_idx(logic [7:0] vec);
+    onehot_idx = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (vec[i]) begin
+        onehot_idx = 3'(i);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Admission
+  // ---------------------------------------------------------------------------
+
+  // Only inbound requests reserve two slots
+  logic unused_avail2;
+  assign unused_avail2 = ^{i_slot_avail2[KIND_SNP_IN], i_slot_avail2[KIND_SNP_OUT],
+                           i_slot_avail2[KIND_OTRK]};
+
+  logic             room_rsp;
+  logic             room_all;
+  logic [N_SRC-1:0] elig;
+
+  assign room_rsp = ~|(i_oq_afull & OQ_RSP_REACH);
+  assign room_all = ~|i_oq_afull;
+
+  always_comb begin
+    elig = '0;
+
+    elig[SRC_FAB_REQ] = i_src_vld[SRC_FAB_REQ] && room_all && !i_esc_home &&
+                        (i_qsc_step == 2'd0) && i_trk_avail[KIND_OTRK] &&
+                        i_slot_avail1[KIND_OTRK];
+    elig[SRC_LNK_REQ] = i_src_vld[SRC_LNK_REQ] && room_all && !i_esc_agent &&
+                        (i_qsc_step < 2'd2) && i_trk_avail[KIND_ITRK] &&
+                        i_slot_avail2[KIND_ITRK];
+    elig[SRC_FAB_SNP] = i_src_vld[SRC_FAB_SNP] && room_all && (i_qsc_step < 2'd3) &&
+                        i_trk_avail[KIND_SNP_OUT] && i_slot_avail1[KIND_SNP_OUT];
+    elig[SRC_LNK_SNP] = i_src_vld[SRC_LNK_SNP] && room_all && i_trk_avail[KIND_SNP_IN] &&
+                        i_slot_avail1[KIND_SNP_IN];
+
+    elig[SRC_WAKE_SNP] = i_src_vld[SRC_WAKE_SNP] && room_all;
+    elig[SRC_WAKE_REQ] = i_src_vld[SRC_WAKE_REQ] && room_all;
+
+    // An armed CompAck at the head belongs to fast release
+    elig[SRC_FAB_RSP] = i_src_vld[SRC_FAB_RSP] && room_rsp && !i_rel_claim;
+    elig[SRC_FAB_DAT] = i_src_vld[SRC_FAB_DAT] && room_rsp;
+    elig[SRC_LNK_RSP] = i_src_vld[SRC_LNK_RSP] && room_rsp;
+    elig[SRC_LNK_DAT] = i_src_vld[SRC_LNK_DAT] && room_rsp;
+    elig[SRC_OTRK_TO] = i_src_vld[SRC_OTRK_TO] && room_rsp;
+    elig[SRC_ITRK_TO] = i_src_vld[SRC_ITRK_TO] && room_rsp;
+    elig[SRC_OTRK_PL] = i_src_vld[SRC_OTRK_PL] && room_rsp;
+    elig[SRC_ITRK_PL] = i_src_vld[SRC_ITRK_PL] && room_rsp;
+
+    // Nothing while disabled, and nothing while a fast release waits on the
+    // pipeline, so the release is never starved by new events on its line
+    if (!i_en || i_rel_block) begin
+      elig = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Class arbitration
+  // ---------------------------------------------------------------------------
+
+  logic    [         7:0] rsp_req;
+  logic    [         7:0] snp_req;
+  logic    [         7:0] req_req;
+  logic    [         7:0] rsp_gnt;
+  logic    [         7:0] snp_gnt;
+  logic    [         7:0] req_gnt;
+  logic    [         2:0] rsp_last_r;
+  logic    [         2:0] snp_last_r;
+  logic    [         2:0] req_last_r;
+  logic    [STARVE_W-1:0] snp_lost_r;
+  logic    [STARVE_W-1:0] req_lost_r;
+  logic                   snp_starved;
+  logic                   req_starved;
+  rw_cls_e                win_cls;
+  logic    [   N_SRC-1:0] gnt;
+
+  assign rsp_req = {
+    elig[SRC_ITRK_PL],
+    elig[SRC_OTRK_PL],
+    elig[SRC_ITRK_TO],
+    elig[SRC_OTRK_TO],
+    elig[SRC_LNK_DAT],
+    elig[SRC_LNK_RSP],
+    elig[SRC_FAB_DAT],
+    elig[SRC_FAB_RSP]
+  };
+  assign snp_req = {5'd0, elig[SRC_WAKE_SNP], elig[SRC_LNK_SNP], elig[SRC_FAB_SNP]};
+  assign req_req = {5'd0, elig[SRC_WAKE_REQ], elig[SRC_LNK_REQ], elig[SRC_FAB_REQ]};
+
+  assign rsp_gnt = rr_pick(rsp_req, rsp_last_r);
+  assign snp_gnt = rr_pick(snp_req, snp_last_r);
+  assign req_gnt = rr_pick(req_req, req_last_r);
+
+  assign snp_starved = (snp_lost_r >= STARVE_W'(STARVE_LIMIT)) && (|snp_req);
+  assign req_starved = (req_lost_r >= STARVE_W'(STARVE_LIMIT)) && (|req_req);
+
+  always_comb begin
+    if (req_starved) begin
+      win_cls = CLS_REQ;
+    end else if (snp_starved) begin
+      win_cls = CLS_SNP;
+    end else if (|rsp_req) begin
+      win_cls = CLS_RSP;
+    end else if (|snp_req) begin
+      win_cls = CLS_SNP;
+    end else begin
+      win_cls = CLS_REQ;
+    end
+  end
+
+  always_comb begin
+    gnt = '0;
+    case (win_cls)
+      CLS_RSP: begin
+        gnt[SRC_FAB_RSP] = rsp_gnt[0];
+        gnt[SRC_FAB_DAT] = rsp_gnt[1];
+        gnt[SRC_LNK_RSP] = rsp_gnt[2];
+        gnt[SRC_LNK_DAT] = rsp_gnt[3];
+        gnt[SRC_OTRK_TO] = rsp_gnt[4];
+        gnt[SRC_ITRK_TO] = rsp_gnt[5];
+        gnt[SRC_OTRK_PL] = rsp_gnt[6];
+        gnt[SRC_ITRK_PL] = rsp_gnt[7];
+      end
+      CLS_SNP: begin
+        gnt[SRC_FAB_SNP]  = snp_gnt[0];
+        gnt[SRC_LNK_SNP]  = snp_gnt[1];
+        gnt[SRC_WAKE_SNP] = snp_gnt[2];
+      end
+      default: begin
+        gnt[SRC_FAB_REQ]  = req_gnt[0];
+        gnt[SRC_LNK_REQ]  = req_gnt[1];
+        gnt[SRC_WAKE_REQ] = req_gnt[2];
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Candidate
+  // ---------------------------------------------------------------------------
+
+  rw_pe_src_e src;
+  rw_evt_t    evt;
+
+  always_comb begin
+    src = SRC_FAB_REQ;
+    evt = '0;
+    for (int s = 0; s < N_SRC; s++) begin
+      if (gnt[s]) begin
+        src = rw_pe_src_e'(s);
+        evt = i_src_evt[s];
+      end
+    end
+  end
+
+  always_comb begin
+    o_cand        = '0;
+    o_cand.src    = src;
+    o_cand.cls    = src_cls(src);
+    o_cand.is_new = src_is_new(src);
+    o_cand.evt    = evt;
+    o_cand.resend = (src == SRC_WAKE_REQ) && i_wake_req_resend;
+    o_cand.slot0  = i_slot_free_id[0];
+    o_cand.slot1  = i_slot_free_id[1];
+    if (src_is_new(src)) begin
+      o_cand.kind = src_kind(src);
+      o_cand.trk  = i_trk_free_id[src_kind(src)];
+    end else begin
+      o_cand.kind = trk_kind(evt.trk);
+      o_cand.trk  = evt.trk;
+    end
+    o_cand.evt.trk     = o_cand.trk;
+    o_cand.evt.trk_vld = !src_is_new(src);
+  end
+
+  assign o_cand_vld = |gnt;
+  assign o_take     = o_cand_vld && i_lkp_ready;
+  assign o_src_pop  = o_take ? gnt : '0;
+
+  // ---------------------------------------------------------------------------
+  // Preallocation
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    o_trk_alloc = '0;
+    if (o_take && o_cand.is_new) begin
+      o_trk_alloc[o_cand.kind] = 1'b1;
+    end
+  end
+
+  assign o_slot_alloc_vld = o_take && o_cand.is_new;
+  assign o_slot_alloc_cls = o_cand.kind;
+  assign o_slot_alloc_two = o_cand.kind == KIND_ITRK;
+
+  // ---------------------------------------------------------------------------
+  // Rotation and starvation counters
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_last_r <= 3'd7;
+      snp_last_r <= 3'd7;
+      req_last_r <= 3'd7;
+      snp_lost_r <= '0;
+      req_lost_r <= '0;
+    end else if (o_take) begin
+      case (win_cls)
+        CLS_RSP: rsp_last_r <= onehot_idx(rsp_gnt);
+        CLS_SNP: snp_last_r <= onehot_idx(snp_gnt);
+        default: req_last_r <= onehot_idx(req_gnt);
+      endcase
+
+      if (win_cls == CLS_SNP || !(|snp_req)) begin
+        snp_lost_r <= '0;
+      end else if (snp_lost_r < STARVE_W'(STARVE_LIMIT)) begin
+        snp_lost_r <= snp_lost_r + 1'b1;
+      end
+
+      if (win_cls == CLS_REQ || !(|req_req)) begin
+        req_lost_r <= '0;
+      end else if (req_lost_r < STARVE_W'(STARVE_LIMIT)) begin
+        req_lost_r <= req_lost_r + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_gnt_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(gnt));
+
+  a_pop_vld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_src_pop & ~i_src_vld) == '0);
+
+  a_alloc_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_trk_alloc));
+
+  // No push can be admitted into an almost-full queue it may reach
+  a_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_take |-> (o_cand.cls == CLS_RSP ? room_rsp : room_all));
+
+  a_new_resources :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_take && o_cand.is_new |-> i_trk_avail[o_cand.kind] && i_slot_avail1[o_cand.kind]);
+
+  a_starve_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    snp_lost_r <= STARVE_W'(STARVE_LIMIT) && req_lost_r <= STARVE_W'(STARVE_LIMIT));
+`endif
+
+endmodule
