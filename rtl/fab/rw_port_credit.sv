@@ -1,0 +1,54 @@
+// =============================================================================
+// rw_port_credit.sv
+// Receive credit return, one pulse per cycle
+// =============================================================================
+
+module rw_port_credit #(
+  parameter int DEPTH = 16
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_free,
+  output logic o_crd
+);
+
+  localparam int CNT_W = $clog2(DEPTH + 1);
+
+  // ---------------------------------------------------------------------------
+  // Credits owed to the sender
+  // ---------------------------------------------------------------------------
+
+  // The count starts at the queue depth, so the initial credits leave one a
+  // cycle from the first cycle after reset, and a freed entry is returned in
+  // the next cycle when nothing else is owed.
+  logic [CNT_W-1:0] owed_r;
+  logic [CNT_W-1:0] owed_nxt;
+  logic             give;
+  logic             crd_r;
+
+  assign give     = (owed_r != '0) || i_free;
+
+  assign owed_nxt = (give && !i_free) ? owed_r - 1'b1 : owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= CNT_W'(DEPTH);
+      crd_r  <= 1'b0;
+    end else begin
+      owed_r <= owed_nxt;
+      crd_r  <= give;
+    end
+  end
+
+  assign o_crd = crd_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_owed_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(owed_r) <= DEPTH);
+`endif
+
+endmodule

@@ -1,0 +1,456 @@
+// =============================================================================
+// rw_lnk_tx.sv
+// Link transmit, flit packing and data lane
+// =============================================================================
+
+module rw_lnk_tx
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_peer_lost,
+
+  // Link transmit lanes
+  output logic                   o_tx_hdr_vld,
+  output rw_hflit_t              o_tx_hdr,
+  input  logic                   i_tx_hdr_rdy,
+  output logic                   o_tx_dat_vld,
+  output logic      [FLIT_W-1:0] o_tx_dat,
+  output rw_dtag_t               o_tx_dtag,
+  input  logic                   i_tx_dat_rdy,
+
+  // Headers offered by the VC arbiter
+  input  logic     [3:0] i_pk_vld,
+  input  rw_omsg_t [3:0] i_pk_msg,
+  output logic           o_pk_rdy,
+
+  // Receive queue entries freed by the engine, one bit per VC
+  input logic [3:0] i_crd_free,
+
+  // Fast release after transmission
+  output logic    o_rel_vld,
+  output rw_rel_t o_rel,
+  input  logic    i_rel_pop,
+
+  // Data buffer read
+  output logic     o_dbr_vld,
+  output rw_slot_t o_dbr_slot,
+  output logic     o_dbr_free,
+  input  logic     i_dbr_gnt,
+  input  logic     i_dbr_dvld,
+  input  logic     i_dbr_beat,
+  input  rw_beat_t i_dbr_data
+);
+
+  localparam int N_VC = 4;
+  localparam int JOB_Q = 4;
+  localparam int JOB_W = $clog2(JOB_Q + 1);
+  localparam int REL_Q = 8;
+  localparam int REL_PTR_W = $clog2(REL_Q);
+  localparam int REL_W = $clog2(REL_Q + 1);
+  localparam int OWED_W = 8;
+  localparam logic [LCRD_W-1:0] CRD_MAX = '1;
+
+  typedef struct packed {
+    logic [LSLOT_W-1:0] rslot;
+    logic               poison;
+    logic               rel_vld;
+    rw_rel_t            rel;
+    logic               drop;
+  } job_t;
+
+  // ===========================================================================
+  // Header lane
+  // ===========================================================================
+
+  logic                  hdr_vld_r;
+  rw_hflit_t             hdr_r;
+  logic                  hdr_dat_r;
+  logic      [      2:0] hdr_rel_vld_r;
+  rw_rel_t   [      2:0] hdr_rel_r;
+  logic                  hdr_free;
+  logic                  hdr_sent;
+  logic                  hdr_load;
+  logic                  pk_take;
+  logic                  job_ok;
+  logic                  rel_ok;
+  logic      [JOB_W-1:0] job_count;
+  logic      [REL_W-1:0] rel_reserved_r;
+
+  assign hdr_free = !hdr_vld_r || i_tx_hdr_rdy;
+  assign hdr_sent = hdr_vld_r && i_tx_hdr_rdy && !i_peer_lost;
+  assign job_ok   = !i_pk_vld[VC_DAT] || (int'(job_count) < JOB_Q);
+  assign rel_ok   = int'(rel_reserved_r) <= (REL_Q - N_VC);
+
+  // While the peer is lost, offered headers are taken and dropped so that the
+  // arbiter queues drain and data slots are still freed by their reads.
+  assign o_pk_rdy = (i_peer_lost || hdr_free) && job_ok && rel_ok;
+  assign pk_take  = o_pk_rdy && (i_pk_vld != '0);
+
+  // ---------------------------------------------------------------------------
+  // In-band credit return
+  // ---------------------------------------------------------------------------
+
+  logic [N_VC-1:0][OWED_W-1:0] crd_owed_r;
+  logic [N_VC-1:0][LCRD_W-1:0] crd_send;
+  logic                        crd_owed_any;
+
+  always_comb begin
+    crd_owed_any = 1'b0;
+    for (int vc = 0; vc < N_VC; vc++) begin
+      crd_send[vc] = (crd_owed_r[vc] > OWED_W'(CRD_MAX)) ? CRD_MAX : crd_owed_r[vc][LCRD_W-1:0];
+      crd_owed_any = crd_owed_any || (crd_owed_r[vc] != '0);
+    end
+  end
+
+  // A flit goes out when headers are taken or credits are owed
+  assign hdr_load = !i_peer_lost && hdr_free && (pk_take || crd_owed_any);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      crd_owed_r <= '0;
+    end else begin
+      for (int vc = 0; vc < N_VC; vc++) begin
+        crd_owed_r[vc] <= crd_owed_r[vc] + OWED_W'(i_crd_free[vc]) - (hdr_load ? OWED_W'(crd_send[vc]) : '0);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flit packing
+  // ---------------------------------------------------------------------------
+
+  rw_lhdr_t  [N_VC-1:0] pk_hdr;
+  rw_hflit_t            flit;
+
+  for (genvar vc = 0; vc < N_VC; vc++) begin : g_pk_hdr
+    always_comb begin
+      pk_hdr[vc]         = '0;
+      pk_hdr[vc].vld     = 1'b1;
+      pk_hdr[vc].vc      = rw_vc_e'(vc);
+      pk_hdr[vc].op      = i_pk_msg[vc].op;
+      pk_hdr[vc].addr    = i_pk_msg[vc].addr;
+      pk_hdr[vc].src_trk = i_pk_msg[vc].src_trk;
+      pk_hdr[vc].dst_trk = i_pk_msg[vc].dst_trk;
+      pk_hdr[vc].slot    = i_pk_msg[vc].rslot;
+      pk_hdr[vc].cst     = i_pk_msg[vc].cst;
+      pk_hdr[vc].dirty   = i_pk_msg[vc].dirty;
+      pk_hdr[vc].poison  = i_pk_msg[vc].poison;
+      pk_hdr[vc].nh      = i_pk_msg[vc].nh;
+    end
+  end
+
+  // Taken headers fill the slots from slot 0 in VC order
+  always_comb begin
+    int fill;
+    fill = 0;
+    flit = '0;
+    for (int vc = 0; vc < N_VC; vc++) begin
+      flit.crd[vc*LCRD_W+:LCRD_W] = crd_send[vc];
+      if (i_pk_vld[vc] && pk_take && fill < LHDR_SLOTS) begin
+        flit.hdr[fill] = pk_hdr[vc];
+        fill           = fill + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_vld_r     <= 1'b0;
+      hdr_dat_r     <= 1'b0;
+      hdr_rel_vld_r <= '0;
+    end else if (i_peer_lost) begin
+      hdr_vld_r     <= 1'b0;
+      hdr_dat_r     <= 1'b0;
+      hdr_rel_vld_r <= '0;
+    end else if (hdr_load) begin
+      hdr_vld_r <= 1'b1;
+      hdr_dat_r <= pk_take && i_pk_vld[VC_DAT];
+      for (int vc = 0; vc < 3; vc++) begin
+        hdr_rel_vld_r[vc] <= pk_take && i_pk_vld[vc] && i_pk_msg[vc].rel_vld;
+      end
+    end else if (hdr_sent) begin
+      hdr_vld_r     <= 1'b0;
+      hdr_dat_r     <= 1'b0;
+      hdr_rel_vld_r <= '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hdr_load) begin
+      hdr_r <= flit;
+      for (int vc = 0; vc < 3; vc++) begin
+        hdr_rel_r[vc].trk       <= i_pk_msg[vc].rel_trk;
+        hdr_rel_r[vc].park_vld  <= i_pk_msg[vc].park_vld;
+        hdr_rel_r[vc].park_node <= i_pk_msg[vc].park_node;
+        hdr_rel_r[vc].park_id   <= i_pk_msg[vc].park_id;
+      end
+    end
+  end
+
+  assign o_tx_hdr_vld = hdr_vld_r && !i_peer_lost;
+  assign o_tx_hdr     = hdr_r;
+
+  // ===========================================================================
+  // Data lane
+  // ===========================================================================
+
+  // A data message is queued when its header enters the flit register. Its
+  // beats wait while that header is still in the register, so the link never
+  // carries data ahead of its header and the release follows both.
+  job_t     job_in;
+  job_t     job_head;
+  logic     job_push;
+  logic     beat_vld;
+  logic     beat_idx;
+  rw_beat_t beat_data;
+  logic     beat_rdy;
+  logic     dat_free;
+  logic     dat_load;
+  logic     dat_sent;
+  logic     dat_vld_r;
+  rw_beat_t dat_r;
+  rw_dtag_t dat_tag_r;
+  logic     dat_rel_vld_r;
+  rw_rel_t  dat_rel_r;
+
+  assign job_push = pk_take && i_pk_vld[VC_DAT];
+
+  always_comb begin
+    job_in               = '0;
+    job_in.rslot         = i_pk_msg[VC_DAT].rslot;
+    job_in.poison        = i_pk_msg[VC_DAT].poison;
+    job_in.rel_vld       = i_pk_msg[VC_DAT].rel_vld && !i_peer_lost;
+    job_in.rel.trk       = i_pk_msg[VC_DAT].rel_trk;
+    job_in.rel.park_vld  = i_pk_msg[VC_DAT].park_vld;
+    job_in.rel.park_node = i_pk_msg[VC_DAT].park_node;
+    job_in.rel.park_id   = i_pk_msg[VC_DAT].park_id;
+    job_in.drop          = i_peer_lost;
+  end
+
+  rw_line_reader #(
+    .DEPTH (JOB_Q),
+    .INFO_W($bits(job_t))
+  ) u_reader (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_push     (job_push),
+    .i_slot     (i_pk_msg[VC_DAT].lslot),
+    .i_free     (i_pk_msg[VC_DAT].free_after),
+    .i_info     (job_in),
+    .o_count    (job_count),
+    .i_hold_last(hdr_dat_r),
+    .o_dbr_vld  (o_dbr_vld),
+    .o_dbr_slot (o_dbr_slot),
+    .o_dbr_free (o_dbr_free),
+    .i_dbr_gnt  (i_dbr_gnt),
+    .i_dbr_dvld (i_dbr_dvld),
+    .i_dbr_beat (i_dbr_beat),
+    .i_dbr_data (i_dbr_data),
+    .o_vld      (beat_vld),
+    .o_beat     (beat_idx),
+    .o_data     (beat_data),
+    .o_info     (job_head),
+    .i_rdy      (beat_rdy)
+  );
+
+  // Beats of a dropped message are read, so the slot is freed, and discarded
+  assign dat_free = !dat_vld_r || i_tx_dat_rdy;
+  assign beat_rdy = dat_free || job_head.drop || i_peer_lost;
+  assign dat_load = beat_vld && dat_free && !job_head.drop && !i_peer_lost;
+  assign dat_sent = dat_vld_r && i_tx_dat_rdy && !i_peer_lost;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dat_vld_r     <= 1'b0;
+      dat_rel_vld_r <= 1'b0;
+    end else if (i_peer_lost) begin
+      dat_vld_r     <= 1'b0;
+      dat_rel_vld_r <= 1'b0;
+    end else if (dat_load) begin
+      dat_vld_r     <= 1'b1;
+      dat_rel_vld_r <= beat_idx && job_head.rel_vld;
+    end else if (dat_sent) begin
+      dat_vld_r     <= 1'b0;
+      dat_rel_vld_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dat_load) begin
+      dat_r            <= beat_data;
+      dat_tag_r.slot   <= job_head.rslot;
+      dat_tag_r.beat   <= beat_idx;
+      dat_tag_r.poison <= job_head.poison;
+      dat_rel_r        <= job_head.rel;
+    end
+  end
+
+  assign o_tx_dat_vld = dat_vld_r && !i_peer_lost;
+  assign o_tx_dat     = dat_r;
+  assign o_tx_dtag    = dat_tag_r;
+
+  // ===========================================================================
+  // Release queue
+  // ===========================================================================
+
+  // Up to three headers of one flit and the last beat of a data message can
+  // finish in one cycle, so the queue takes four pushes. Space is reserved
+  // when the header is taken.
+  logic    [     N_VC-1:0] rel_push;
+  rw_rel_t [     N_VC-1:0] rel_in;
+  logic    [REL_PTR_W-1:0] rel_wr_r;
+  logic    [REL_PTR_W-1:0] rel_rd_r;
+  logic    [    REL_W-1:0] rel_count_r;
+  logic    [    REL_W-1:0] rel_count_nxt;
+  logic    [    REL_W-1:0] rel_reserved_nxt;
+  logic    [          2:0] rel_npush;
+  logic    [          2:0] rel_nreserve;
+  rw_rel_t                 rel_mem_r        [REL_Q];
+
+  always_comb begin
+    for (int vc = 0; vc < 3; vc++) begin
+      rel_push[vc] = hdr_sent && hdr_rel_vld_r[vc];
+      rel_in[vc]   = hdr_rel_r[vc];
+    end
+    rel_push[VC_DAT] = dat_sent && dat_rel_vld_r;
+    rel_in[VC_DAT]   = dat_rel_r;
+  end
+
+  always_comb begin
+    rel_npush    = '0;
+    rel_nreserve = '0;
+    for (int vc = 0; vc < N_VC; vc++) begin
+      rel_npush = rel_npush + 3'(rel_push[vc]);
+      rel_nreserve = rel_nreserve + 3'(pk_take && !i_peer_lost && i_pk_vld[vc] && i_pk_msg[vc].rel_vld);
+    end
+    rel_count_nxt = rel_count_r + REL_W'(rel_npush) - REL_W'(i_rel_pop);
+    if (i_peer_lost) begin
+      rel_reserved_nxt = rel_count_nxt;
+    end else begin
+      rel_reserved_nxt = rel_reserved_r + REL_W'(rel_nreserve) - REL_W'(i_rel_pop);
+    end
+  end
+
+  logic [N_VC-1:0][REL_PTR_W-1:0] rel_at;
+
+  always_comb begin
+    logic [REL_PTR_W-1:0] at;
+    at = rel_wr_r;
+    for (int vc = 0; vc < N_VC; vc++) begin
+      rel_at[vc] = at;
+      at         = at + REL_PTR_W'(rel_push[vc]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int vc = 0; vc < N_VC; vc++) begin
+      if (rel_push[vc]) begin
+        rel_mem_r[rel_at[vc]] <= rel_in[vc];
+      end
+    end
+  end
+
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_wr_r       <= '0;
+      rel_rd_r       <= '0;
+      rel_count_r    <= '0;
+      rel_reserved_r <= '0;
+    end else begin
+      rel_wr_r       <= rel_wr_r + REL_PTR_W'(rel_npush);
+      rel_rd_r       <= rel_rd_r + REL_PTR_W'(i_rel_pop);
+      rel_count_r    <= rel_count_nxt;
+      rel_reserved_r <= rel_reserved_nxt;
+    end
+  end
+
+  assign o_rel_vld = (rel_count_r != '0);
+  assign o_rel     = rel_mem_r[rel_rd_r];
+
+  // The arbiter message format is shared with the engine, and a link header
+  // carries only part of it.
+  logic unused_fields;
+  assign unused_fields = ^i_pk_msg;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  rw_hflit_t tx_hdr_q;
+  rw_beat_t  tx_dat_q;
+  rw_dtag_t  tx_dtag_q;
+
+  always_ff @(posedge i_clk) begin
+    tx_hdr_q  <= o_tx_hdr;
+    tx_dat_q  <= o_tx_dat;
+    tx_dtag_q <= o_tx_dtag;
+  end
+
+  logic [2:0] pk_offered;
+  logic       hdr_wait;
+  logic       dat_wait;
+
+  assign hdr_wait = o_tx_hdr_vld && !i_tx_hdr_rdy;
+  assign dat_wait = o_tx_dat_vld && !i_tx_dat_rdy;
+
+  always_comb begin
+    pk_offered = '0;
+    for (int vc = 0; vc < N_VC; vc++) begin
+      pk_offered = pk_offered + 3'(i_pk_vld[vc]);
+    end
+  end
+
+  a_three_per_flit :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !i_peer_lost |-> (int'(pk_offered) <= LHDR_SLOTS)
+  );
+
+  a_hdr_stable :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    hdr_wait |=> (o_tx_hdr == tx_hdr_q) || i_peer_lost
+  );
+
+  a_dat_stable :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    dat_wait |=> ({o_tx_dat, o_tx_dtag} == {tx_dat_q, tx_dtag_q}) || i_peer_lost
+  );
+
+  a_data_vc_has_data :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_pk_vld[VC_DAT] |-> i_pk_msg[VC_DAT].dat_vld
+  );
+
+  a_other_vc_no_data :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !(i_pk_vld[VC_REQ] && i_pk_msg[VC_REQ].dat_vld) &&
+    !(i_pk_vld[VC_SNP] && i_pk_msg[VC_SNP].dat_vld) &&
+    !(i_pk_vld[VC_RSP] && i_pk_msg[VC_RSP].dat_vld)
+  );
+
+  a_rel_reserved :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (rel_count_r <= rel_reserved_r) && (int'(rel_reserved_r) <= REL_Q)
+  );
+
+  a_rel_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_pop |-> o_rel_vld);
+
+  localparam int RX_CAP[N_VC] = '{LNK_REQ_Q, LNK_SNP_Q, LNK_RSP_Q, LNK_DAT_Q};
+
+  for (genvar vc = 0; vc < N_VC; vc++) begin : g_owed_chk
+    a_owed_max :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(crd_owed_r[vc]) <= RX_CAP[vc]);
+  end
+`endif
+
+endmodule
