@@ -1,0 +1,809 @@
+==========================================
+Rockwood-CCB Interface Specification
+==========================================
+
+1. Design
+=========
+
+Rockwood-CCB joins the coherent fabric of one socket (L) to one
+socket-to-socket link, which leads to the peer socket (P). A die carries
+three identical instances (``rw_ccb``), one per link of a fully connected
+four-socket system. Toward the local fabric an instance is one caching agent
+standing for the whole peer socket (for lines homed in L) and the home of
+every line homed in P. The protocol engine runs from a 1,024 x 64-bit
+transition table that software loads over APB.
+
+The block has one clock (``i_clk``, 533 MHz) and one synchronous active-low
+reset (``i_rst_n``). Every port is synchronous to ``i_clk``. A line is
+64 bytes, so the 40-bit line address is bits 45:6 of the physical address
+and a line is two 256-bit beats.
+
+The configuration is chosen for the whole build by the ``RW_REDUCED`` define
+(``rw_cfg_pkg``). Both ends of a link and the testbench must use the same
+set. The sizes seen at the ports are given in the following table.
+
+=============================  ==============  ==============
+Parameter                      Full            Reduced
+=============================  ==============  ==============
+Outbound trackers              128             32
+Inbound request trackers       128             32
+Snoop entries to the peer      8               4
+Snoop entries from the peer    8               4
+Snoop filter                   4,096 x 8 ways  512 x 8 ways
+Data buffer slots              192             48
+Tracker ID width               9               7
+Transition table               1,024 x 64      1,024 x 64
+=============================  ==============  ==============
+
+Tracker IDs are global. Outbound trackers come first, then inbound request
+trackers, snoop-to-peer entries and snoop-from-peer entries, as listed in
+the following table.
+
+=====================  ===========  ===========
+Kind                   Full         Reduced
+=====================  ===========  ===========
+Outbound               0 to 127     0 to 31
+Inbound request        128 to 255   32 to 63
+Snoop to peer          256 to 263   64 to 67
+Snoop from peer        264 to 271   68 to 71
+=====================  ===========  ===========
+
+2. Ports
+========
+
+2.1 Local fabric
+----------------
+
+The fabric port has four channels in each direction. Messages are
+SystemVerilog packed structs from ``rw_pkg`` (section 3). The receive
+direction carries messages into the bridge and the transmit direction out of
+it. The ports are listed in the following table.
+
+======================  ===  ===================  =============================
+Port                    Dir  Type (bits)          Description
+======================  ===  ===================  =============================
+``i_fab_rx_req_vld``    in   logic                Request valid, one message a
+                                                  cycle
+``i_fab_rx_req``        in   rw_fab_req_t (72)
+``o_fab_rx_req_crd``    out  logic                One request credit per cycle
+                                                  high
+``i_fab_rx_snp_vld``    in   logic                Snoop valid
+``i_fab_rx_snp``        in   rw_fab_snp_t (98)
+``o_fab_rx_snp_crd``    out  logic                Snoop credit
+``i_fab_rx_rsp_vld``    in   logic                Response valid
+``i_fab_rx_rsp``        in   rw_fab_rsp_t (63)
+``o_fab_rx_rsp_crd``    out  logic                Response credit
+``i_fab_rx_dat_vld``    in   logic                Data beat valid
+``i_fab_rx_dat``        in   rw_fab_dat_t (319)   One beat with its header
+                                                  fields
+``o_fab_rx_dat_crd``    out  logic                Data credit, one beat
+``o_fab_tx_req_vld``    out  logic                Request valid
+``o_fab_tx_req``        out  rw_fab_req_t
+``i_fab_tx_req_crd``    in   logic                Request credit from the fabric
+``o_fab_tx_snp_vld``    out  logic                Snoop valid
+``o_fab_tx_snp``        out  rw_fab_snp_t
+``i_fab_tx_snp_crd``    in   logic                Snoop credit
+``o_fab_tx_rsp_vld``    out  logic                Response valid
+``o_fab_tx_rsp``        out  rw_fab_rsp_t
+``i_fab_tx_rsp_crd``    in   logic                Response credit
+``o_fab_tx_dat_vld``    out  logic                Data beat valid
+``o_fab_tx_dat``        out  rw_fab_dat_t
+``i_fab_tx_dat_crd``    in   logic                Data credit, one beat
+======================  ===  ===================  =============================
+
+2.2 Link
+--------
+
+The link port has a header lane and a data lane in each direction, each
+carrying one 256-bit flit a cycle (section 4). The ports are listed in the
+following table.
+
+======================  ===  ===================  =============================
+Port                    Dir  Type (bits)          Description
+======================  ===  ===================  =============================
+``o_lnk_tx_hdr_vld``    out  logic                Header flit valid
+``o_lnk_tx_hdr``        out  rw_hflit_t (256)     Header flit
+``i_lnk_tx_hdr_rdy``    in   logic                Link layer takes the header
+                                                  flit
+``o_lnk_tx_dat_vld``    out  logic                Data flit valid
+``o_lnk_tx_dat``        out  logic [255:0]        Data flit payload
+``o_lnk_tx_dtag``       out  rw_dtag_t (10)       Data flit tag
+``i_lnk_tx_dat_rdy``    in   logic                Link layer takes the data flit
+``i_lnk_rx_hdr_vld``    in   logic                Received header flit valid
+``i_lnk_rx_hdr``        in   rw_hflit_t
+``i_lnk_rx_dat_vld``    in   logic                Received data flit valid
+``i_lnk_rx_dat``        in   logic [255:0]
+``i_lnk_rx_dtag``       in   rw_dtag_t
+``i_lnk_up``            in   logic                Link state from the link layer
+======================  ===  ===================  =============================
+
+2.3 APB and interrupt
+---------------------
+
+The register port is a 32-bit APB3 slave with a 12-bit byte address
+(section 5). The ports are listed in the following table.
+
+======================  ===  ===================  =============================
+Port                    Dir  Type (bits)          Description
+======================  ===  ===================  =============================
+``i_psel``              in   logic                PSEL
+``i_penable``           in   logic                PENABLE
+``i_pwrite``            in   logic                PWRITE
+``i_paddr``             in   logic [11:0]         PADDR, byte address
+``i_pwdata``            in   logic [31:0]         PWDATA
+``o_prdata``            out  logic [31:0]         PRDATA
+``o_pready``            out  logic                PREADY
+``o_pslverr``           out  logic                PSLVERR
+``o_irq``               out  logic                Interrupt, level, active high
+======================  ===  ===================  =============================
+
+2.4 Trace
+---------
+
+The trace port exists only when ``RW_TRACE`` is defined (the verification
+build). It is listed in the following table and
+described in section 10.
+
+======================  ===  ===================  =============================
+Port                    Dir  Type (bits)          Description
+======================  ===  ===================  =============================
+``o_trc_vld``           out  logic                One retired transition
+``o_trc``               out  rw_trc_t             Trace record, 280 bits full,
+                                                  271 reduced
+======================  ===  ===================  =============================
+
+3. Local Fabric
+===============
+
+3.1 Flow control
+----------------
+
+Every channel uses credits and has no ready signal. The receiver grants one
+credit with each cycle in which its credit output is high. A sender's
+counter is zero after reset, and a message (a data beat on the data channel)
+is sent only with a credit in hand. A sender sends at most one message (one
+beat) a channel each cycle.
+
+The bridge receive queues hold 16 messages on the request, snoop and
+response channels and 16 beats on the data channel. After reset ends the
+bridge grants these 16 credits on each channel one pulse a cycle, and then
+one credit each time an entry is freed. The bridge transmitters start with
+no credit and send only what the fabric model has granted.
+
+The two beats of a data message are sent beat 0 first and are never
+interleaved with the beats of another message on the same channel. The
+beats need not be in consecutive cycles. Messages on different channels have
+no order relative to each other.
+
+3.2 Message formats
+-------------------
+
+In every struct the first field is the most significant. The request
+(``rw_fab_req_t``) has the fields in the following table.
+
+=========  =====  ============================================================
+Field      Bits   Meaning
+=========  =====  ============================================================
+op         71:67  Opcode (``rw_op_e``)
+addr       66:27  Line address
+src        26:21  Requester node
+id         20:1   Requester transaction ID
+owned      0      WriteBack of a line held in O (0 for M)
+=========  =====  ============================================================
+
+The snoop (``rw_fab_snp_t``) has the fields in the following table.
+
+=========  =====  ============================================================
+Field      Bits   Meaning
+=========  =====  ============================================================
+op         97:93  Opcode
+addr       92:53  Line address
+src        52:47  Node of the snooping home (the bridge on transmit)
+id         46:27  Snoop ID, echoed in the snoop response
+req_vld    26     ``req_node`` is valid
+req_node   25:20  Forwarding target on receive. On transmit, the agent that
+                  the broadcast leaves out
+req_id     19:0   Requester transaction ID for a forwarding snoop
+=========  =====  ============================================================
+
+The response (``rw_fab_rsp_t``) has the fields in the following table.
+
+=========  =====  ============================================================
+Field      Bits   Meaning
+=========  =====  ============================================================
+op         62:58  Opcode
+tgt        57:52  Destination node, used for routing
+src        51:46  Sending node
+id         45:26  ID of the request or snoop being answered
+dbid       25:6   Responder ID, echoed as ``id`` of the CompAck or WrData
+cst        5:3    Granted or final line state (``rw_cst_e``)
+dirty      2      Data follows (SnpRsp)
+poison     1      Response carries an error
+fwded      0      Data was forwarded to the requester (SnpRsp)
+=========  =====  ============================================================
+
+The data beat (``rw_fab_dat_t``) has the fields in the following table. The
+header fields are the same in both beats of a message.
+
+=========  =======  ==========================================================
+Field      Bits     Meaning
+=========  =======  ==========================================================
+op         318:314  Opcode
+tgt        313:308  Destination node
+src        307:302  Sending node
+id         301:282  ID of the transaction being answered
+dbid       281:262  Responder ID (CompData), echoed in the CompAck
+cst        261:259  Granted state (CompData) or final state (SnpRspData)
+dirty      258      Data is dirty
+poison     257      Beat is poisoned
+beat       256      Beat number, 0 first
+data       255:0    Payload, bytes 0 to 31 of the line in beat 0
+=========  =======  ==========================================================
+
+The opcodes (``rw_op_e``) and the channels they use in each direction are
+given in the following table.
+
+==================  =====  ============  =============================
+Opcode              Value  Receive       Transmit
+==================  =====  ============  =============================
+RdShared            1      request       request
+RdUnique            2      request       request
+CleanUnique         3      request       request
+WriteBack           4      request       request
+Evict               5      request       request
+SnpShared           8      snoop         snoop
+SnpUnique           9      snoop         snoop
+SnpFwdShared        10     snoop
+SnpFwdUnique        11     snoop
+Comp                16     response      response
+WrGo                17     response      response
+SnpRsp              18     response      response
+CompAck             19     response      response
+ErrRsp              22     response      response
+CompData            24     data          data
+SnpRspData          25     data          data
+WrData              26     data          data
+==================  =====  ============  =============================
+
+Line states (``rw_cst_e``) are I 0, S 1, E 2, O 3 and M 4.
+
+3.3 Nodes and IDs
+-----------------
+
+Every agent, home and bridge is one node with a 6-bit ID. The bridge's node
+ID is CTRL.NODE_ID, and it is placed in ``src`` of every message the bridge
+sends. Requests are routed to the line's home by address. Snoops from the
+bridge are broadcast to every local caching agent except the one named by
+``req_vld``/``req_node``. Responses and data are routed by ``tgt``.
+
+Transaction IDs are opaque 20-bit values that the receiver echoes. The
+bridge's own ID is ``{slot, tracker}`` (``rw_pkg::bridge_id``), with the
+tracker in the low bits and zeros above the slot. A fabric model must echo
+it unchanged.
+
+3.4 Fabric rules
+----------------
+
+The fabric models must keep the following rules, which the bridge relies on.
+
+* Clean copies (S, E) can be dropped silently. Dirty copies (M, O) leave
+  only by WriteBack.
+* A home does not snoop a requester for a line between sending it the data
+  and receiving its CompAck.
+* A home accepts a request from an agent that it records as a holder.
+* A CleanUnique whose copy was invalidated while it was pending is answered
+  with CompData instead of Comp.
+* A snoop sent by the bridge is broadcast, and the fabric returns exactly one
+  combined SnpRsp to the bridge (``cst`` the highest final state left among
+  the agents, ``dirty`` set if data follows) and at most one SnpRspData with
+  the dirty data.
+
+The message flows (RdShared, RdUnique, CleanUnique, WriteBack, Evict, plain
+and forwarding snoops) are specified in the Rockwood-CCB Protocol
+Specification, section Local Fabric Flows.
+
+4. Link
+=======
+
+4.1 Flow control and order
+--------------------------
+
+The transmitter uses valid and ready on each lane. A flit is taken in a
+cycle in which both are high. Once valid is raised, the flit and valid are
+held until it is taken, except that peer loss withdraws valid. The receiver has no ready, because credits
+guarantee space. The link layer must deliver the flits of both lanes in the
+order in which they were taken: a flit taken on either lane is delivered no
+earlier than any flit taken in an earlier cycle on either lane, and flits
+taken in the same cycle are delivered in the same cycle.
+
+Credits are kept per virtual channel (VC) and count headers. The data VC
+counts data headers, because the two data flits of a message are written
+into a slot that the receiver reserved before the message was requested.
+After reset each transmitter's counter for a VC starts at the peer's receive
+capacity, given in the following table. A credit is returned when the
+receiving engine takes the header.
+
+==========  ====  ==========  =============
+VC          Code  Full        Reduced
+==========  ====  ==========  =============
+Request     0     128         32
+Snoop       1     16          16
+Response    2     16          16
+Data        3     128         64
+==========  ====  ==========  =============
+
+4.2 Header flit
+---------------
+
+A header flit (``rw_hflit_t``) holds a credit field and three header slots,
+laid out as in the following table.
+
+============  =======  =======================================================
+Field         Bits     Meaning
+============  =======  =======================================================
+crd           255:240  Credits returned for the reverse direction, 4 bits a
+                       VC, the count for VC ``v`` at bits ``243+4v:240+4v``
+hdr[2]        239:160  Header slot 2
+hdr[1]        159:80   Header slot 1
+hdr[0]        79:0     Header slot 0
+============  =======  =======================================================
+
+A flit carries at most one header of each VC, and up to 15 credits a VC. A
+flit with no valid header may be sent to return credits only. Any slot may
+hold any VC, and the receiver takes every valid slot.
+
+A link header (``rw_lhdr_t``) has the fields in the following table.
+
+=========  =====  ============================================================
+Field      Bits   Meaning
+=========  =====  ============================================================
+vld        79     Slot holds a header
+vc         78:77  Virtual channel (``rw_vc_e``)
+op         76:72  Opcode
+addr       71:32  Line address
+src_trk    31:23  Sender's tracker
+dst_trk    22:14  Receiver's tracker (responses and data headers)
+slot       13:6   Request or snoop: sender's slot for the returned data.
+                  WrGo: receiver's slot for the WrData
+cst        5:3    Granted or final state
+dirty      2      Data follows or data is dirty
+poison     1      Error or poisoned data
+nh         0      Request resent as not held after OwnedLocal
+=========  =====  ============================================================
+
+The opcodes on each VC are given in the following table.
+
+========  ===================================================================
+VC        Opcodes
+========  ===================================================================
+Request   RdShared, RdUnique, CleanUnique, WriteBack, Evict
+Snoop     SnpShared, SnpUnique, BackInv (12)
+Response  Comp, WrGo, SnpRsp, OwnedLocal (20), Stale (21), ErrRsp
+Data      CompData, SnpRspData, WrData
+========  ===================================================================
+
+A request carries the sender's tracker and the slot reserved for its data.
+A snoop carries the sender's tracker and slot in the same way. A BackInv
+carries the victim line, the evicting tracker and its victim slot. Responses
+and data headers carry the receiver's tracker in ``dst_trk`` and the
+sender's in ``src_trk``. A dirty BackInv victim is returned as SnpRspData
+with the BackInv response. The link flows are specified in the Rockwood-CCB
+Protocol Specification, section Link Flows.
+
+4.3 Data flit
+-------------
+
+A data message is one header on the data VC plus two data flits. Each data
+flit carries 256 bits of payload and a tag (``rw_dtag_t``) with the fields
+in the following table.
+
+=========  =====  ============================================================
+Field      Bits   Meaning
+=========  =====  ============================================================
+slot       9:2    Receiver's data slot
+beat       1      Beat number, 0 first
+poison     0      Beat is poisoned
+=========  =====  ============================================================
+
+4.4 Link state
+--------------
+
+``i_lnk_up`` is high while the link layer carries traffic. A fall of
+``i_lnk_up`` after it has been high since reset is peer loss (section 7.3).
+The link model must report a reset of either end as the link going down at
+both ends, and must discard traffic in both directions once the link is
+down. After peer loss the bridge transmits no flit and ignores received
+flits until its own reset.
+
+5. Registers
+============
+
+5.1 Access
+----------
+
+A write takes effect at the end of the access cycle in which PSEL, PENABLE
+and PREADY are high. A read returns the register value of the setup cycle.
+PREADY is high in the first access cycle (no wait state), with the
+following exceptions.
+
+* A read of TBL_DATA_LO has one wait state for the table RAM.
+* An access whose setup cycle the bridge did not see (PSEL and PENABLE
+  already high in the first cycle after reset) has one wait state.
+* PREADY is low while reset is asserted.
+
+PSLVERR is raised with PREADY for an offset that is not in the map
+(including an offset that is not a multiple of 4), for a write to a
+read-only register, and for a write of TBL_DATA_HI while the table window is
+closed. An access with PSLVERR has no effect, and its read data is zero.
+Bits not listed in a register are reserved, ignored on write and read as
+zero.
+
+5.2 Register map
+----------------
+
+The registers are listed in the following table. Access types are RO (read
+only), RW (read and write) and W1C (write one to clear).
+
+=======  ============  ======  ===========  ==================================
+Offset   Name          Access  Reset        Content
+=======  ============  ======  ===========  ==================================
+0x000    ID            RO      0x52434342   Identification ("RCCB")
+0x004    VERSION       RO      0x00000100   Version and size set (0x00010100
+                                            reduced)
+0x008    CTRL          RW      0x00000000   Enable, table valid, node ID
+0x00C    QSC           RW      0x00000000   Quiesce step
+0x010    STATUS        RO      inputs       Idle, link and window status
+0x014    SLOT_USED     RO      0x00000000   Data buffer slots in use
+0x020    TO_EPOCH      RW      0x00001000   Cycles per age tick
+0x024    TO_LIMIT      RW      0x0000020F   Timeout and escalation limits
+0x040    TBL_ADDR      RW      0x00000000   Table window index
+0x044    TBL_DATA_LO   RW      0x00000000   Entry bits 31:0 (held for write)
+0x048    TBL_DATA_HI   RW      0x00000000   Entry bits 63:32
+0x060    ERR_STAT      W1C     0x00000000   Error status and log valid
+0x064    ERR_IRQ_EN    RW      0x00000000   Interrupt enables
+0x068    ERR_INFO      RO      0x00000000   First error: type, code, index,
+                                            tracker
+0x06C    ERR_ADDR_LO   RO      0x00000000   First error: line address 31:0
+0x070    ERR_ADDR_HI   RO      0x00000000   First error: line address 39:32
+0x074    ERR_CNT       RO      0x00000000   Errors after the first
+=======  ============  ======  ===========  ==================================
+
+5.3 Fields
+----------
+
+The fields of every register with more than one field, or with a field
+narrower than the register, are given in the following table.
+
+=============  =========  ===================================================
+Register       Bits       Field and meaning
+=============  =========  ===================================================
+VERSION        7:0        MINOR, 0
+VERSION        15:8       MAJOR, 1
+VERSION        16         REDUCED, 1 in the reduced size set
+CTRL           0          EN, engine enable
+CTRL           1          TBL_VLD, table valid. The engine runs only while EN
+                          and TBL_VLD are both set
+CTRL           13:8       NODE_ID, the bridge's fabric node ID
+QSC            1:0        STEP, quiesce step 0 to 3 (section 6.3)
+STATUS         0          OTRK_IDLE, no outbound tracker active
+STATUS         1          ITRK_REQ_IDLE, no inbound request tracker active
+STATUS         2          ALL_IDLE, no tracker active and the engine empty
+STATUS         3          SF_INIT_BUSY, filter sweep after reset in progress
+STATUS         4          LNK_UP, ``i_lnk_up``
+STATUS         5          PEER_LOST, peer loss seen since reset
+STATUS         6          EN, engine running (CTRL.EN and CTRL.TBL_VLD)
+STATUS         7          TBL_WIN, table window open
+SLOT_USED      8:0        COUNT
+TO_EPOCH       15:0       CYCLES, cycles per age tick, 0 stops ageing
+TO_LIMIT       3:0        TO, age in ticks at which a tracker times out, 0
+                          disables timeouts
+TO_LIMIT       11:8       ESC, age in ticks at which a request tracker
+                          escalates its side, 0 disables escalation
+TBL_ADDR       9:0        INDEX, entry index ``{state, code}``
+ERR_STAT       0          PROTO, protocol error
+ERR_STAT       1          TIMEOUT, tracker timeout
+ERR_STAT       2          PEER_LOST, peer loss
+ERR_STAT       8          LOG_VLD, ERR_INFO and ERR_ADDR hold an error
+ERR_IRQ_EN     2:0        Enables for ERR_STAT bits 2:0
+ERR_INFO       1:0        TYPE: 0 none, 1 protocol, 2 timeout, 3 peer loss
+ERR_INFO       7:4        CODE, the row's err field, or 15 for a row that is
+                          not valid
+ERR_INFO       17:8       TIDX, table index of the transition
+ERR_INFO       28:20      TRK, tracker
+ERR_ADDR_HI    7:0        Line address bits 39:32
+ERR_CNT        15:0       COUNT, saturating at 0xFFFF
+=============  =========  ===================================================
+
+The idle bits of STATUS (OTRK_IDLE, ITRK_REQ_IDLE, ALL_IDLE) read as zero
+for 8 cycles after each write of QSC, so that a request already taken by
+the engine is counted before software sees idle. STATUS is sampled one cycle
+before it is read.
+
+``o_irq`` is high while any ERR_STAT bit 2:0 is set together with its enable.
+
+6. Transition Table
+===================
+
+6.1 Entry layout
+----------------
+
+A table entry (``rw_tent_t``) is 64 bits and indexed by ``{state[3:0],
+code[5:0]}``. Its fields are given in the following table. The meaning of
+each field is given in the Rockwood-CCB Protocol Specification, section
+Table Encoding.
+
+=========  =====  ==================================
+Field      Bits   Content
+=========  =====  ==================================
+vld        63     Row valid
+nxt        62:59  Next state
+nxt_vic    58:55  Next state when a victim was taken
+msg0       54:41  Message 0: dst 54:51, op 50:46,
+                  st 45:43, var 42:41
+msg1       40:27  Message 1: dst 40:37, op 36:32,
+                  st 31:29, var 28:27
+sf_op      26:24  Filter operation
+sf_pin     23     Pin bit
+t_alloc    22     Allocate tracker
+t_free     21     Free tracker
+t_wait     20     Wait on the holder
+t_park     19     Park on the holder
+t_hold     18     Write the holder's state
+slot_op    17:16  Slot operation
+frel       15:14  Fast release
+resend     13     Resend
+wake       12     Wake parked entries
+save       11     Save message fields
+err        10:7   Error code
+rsvd       6:0    Zero
+=========  =====  ==================================
+
+6.2 Window
+----------
+
+The table is reached through TBL_ADDR, TBL_DATA_LO and TBL_DATA_HI.
+
+* A write of TBL_DATA_LO holds bits 31:0. A write of TBL_DATA_HI writes
+  ``{TBL_DATA_HI, TBL_DATA_LO}`` to entry TBL_ADDR and then increments
+  TBL_ADDR.
+* A read of TBL_DATA_LO reads entry TBL_ADDR and returns bits 31:0. It
+  never returns the value held for a write. A following read of
+  TBL_DATA_HI returns bits 63:32 of that entry and then increments
+  TBL_ADDR.
+* TBL_ADDR wraps from 1,023 to 0.
+
+Reads are allowed at any time. A write of TBL_DATA_HI is allowed only while
+the window is open (STATUS.TBL_WIN). The window is open while the engine is
+not running (CTRL.EN or CTRL.TBL_VLD clear) or while QSC.STEP is 3 and
+STATUS.ALL_IDLE is set. Outside it the write is refused with PSLVERR and
+TBL_ADDR is unchanged.
+
+6.3 Load procedure
+------------------
+
+At boot, software writes CTRL.NODE_ID, loads the 1,024 entries from index 0
+(TBL_ADDR = 0, then TBL_DATA_LO and TBL_DATA_HI for each entry), reads them
+back if it wishes, and then sets CTRL.EN and CTRL.TBL_VLD. The engine admits
+nothing until the filter sweep after reset has ended (STATUS.SF_INIT_BUSY
+clear).
+
+A table is reloaded under traffic in three quiesce steps. Every bridge of
+the system is taken to a step, and every bridge must report it, before any
+bridge is taken to the next step. The steps are given in the following
+table. Link snoops are admitted in every step.
+
+====  ================================================  =====================
+Step  New events stopped                                Reported by
+====  ================================================  =====================
+1     Fabric requests                                   STATUS.OTRK_IDLE
+2     Fabric requests and link requests                 STATUS.ITRK_REQ_IDLE
+3     Fabric requests, link requests and fabric snoops  STATUS.ALL_IDLE
+====  ================================================  =====================
+
+With every bridge at step 3 and reporting ALL_IDLE, software loads and
+checks the table of each bridge, and then writes QSC.STEP = 0 to every
+bridge, in any order. Every bridge must be loaded before any is released,
+because a released bridge can send snoops on the link, which the others
+admit at step 3 and which close their window.
+
+7. Errors
+=========
+
+7.1 Error log
+-------------
+
+Three kinds of error are logged. A protocol error is reported by the engine
+for a transition whose row is not valid or carries a nonzero error code. A
+timeout is reported when the engine takes a tracker's timeout event. Peer
+loss is reported once, when it is detected. Each sets its ERR_STAT bit.
+
+The first error after reset, or after LOG_VLD is cleared, is captured in
+ERR_INFO and ERR_ADDR and sets LOG_VLD. For a timeout only TYPE and TRK are
+captured, and for peer loss only TYPE. The other fields read zero. Every
+later error increments ERR_CNT. When errors arrive in the same cycle, the
+protocol error is captured before the timeout and the timeout before peer
+loss, and the rest are counted. Writing 1 to LOG_VLD clears ERR_INFO,
+ERR_ADDR_LO, ERR_ADDR_HI and ERR_CNT. A status bit set and cleared in the
+same cycle stays set, and an error in the cycle LOG_VLD is cleared is
+captured.
+
+A row that is not valid completes its event with the class's error
+response, so that no requester or home waits forever. A request gets an
+error completion with poisoned data. A snoop gets a poisoned response if it
+hits an owned or exclusive filter entry and an invalid response otherwise.
+A response on an invalid row is dropped and its tracker is left to its
+timeout.
+
+7.2 Timeouts and escalation
+---------------------------
+
+Every tracker has an age that restarts on each of its transitions and
+advances by one on every tick (TO_EPOCH.CYCLES cycles). Ticks are global,
+so a tracker reaches age ``n`` between ``(n-1)`` and ``n`` tick periods
+after its last transition. A tracker reaching TO_LIMIT.TO raises a timeout
+event. The table completes the local side with poisoned data or an error
+response, but the tracker keeps its ID and slot until the late response
+arrives or the peer is lost, so that late data never lands in a reused slot.
+
+A request tracker whose age reaches TO_LIMIT.ESC puts its side into
+escalation until it completes. An escalated outbound tracker stops new
+fabric requests, and an escalated inbound tracker stops new link requests.
+The other side is never held back.
+
+7.3 Peer loss
+-------------
+
+Peer loss is detected when ``i_lnk_up`` falls after it has been seen high
+since reset. It is sticky until reset (STATUS.PEER_LOST). Every active
+tracker then receives a peer-lost event and completes its local side, so
+that no local home or requester is left waiting (CompAck sent, data
+dropped). New local requests for peer-homed lines are completed with
+poisoned data or an error response. Local snoops that hit an owned or
+exclusive filter entry are answered with poisoned data, and other hits with
+a clean invalid response. The messages used in each case are given in the
+Rockwood-CCB Protocol Specification, section Errors and Peer Loss.
+
+8. Reset
+========
+
+Reset clears every tracker, queue, credit counter and line lock, and returns
+every register to its reset value (section 5.2). The error log, table-valid
+and enable are therefore cleared. The table RAM keeps its contents, and a
+table loaded before the reset is used again once software sets CTRL.EN and
+CTRL.TBL_VLD.
+
+No port accepts a transfer while reset is asserted. The fabric credit
+outputs stay low, PREADY is low and received link flits are ignored. The
+initial fabric credits are granted only after reset ends (section 3.1), the
+link credit counters restart at the peer's capacities, and the filter is
+swept invalid before the engine admits its first event. An APB access may
+start in the first cycle after reset.
+
+A reset of one instance alone is seen by its partner as peer loss, because
+the link layer reports the link down at both ends. The partner stays in
+peer-lost mode until its own reset, so both ends of a link are reset to
+resume traffic.
+
+9. Conflicts and Order
+======================
+
+9.1 Requests on one line
+------------------------
+
+A bridge receives requests for a line from one source only: the fabric for
+peer-homed lines and the link for local lines. Requests for one line are
+served in the order in which they arrive at the bridge. A request that finds
+the line locked waits in the line's retry queue, and the lock passes to the
+oldest waiter. Requests for different lines, and messages of different
+classes, are served in any order. Between sockets, the order of requests
+for one line is set by its home.
+
+9.2 Snoop and request on one line
+---------------------------------
+
+A snoop never waits for a request to be granted. It is answered from the
+state of the transaction holding the line, with the outcomes given in the
+following table.
+
+==================================  ==========================================
+Case                                Outcome
+==================================  ==========================================
+Peer snoop, local request to a      Answered from the local socket's current
+peer-homed line whose link          state. The snoop is ordered before the
+response has not arrived            request.
+Peer snoop, link response of that   Waits until the transaction completes
+request already arrived             (local CompAck). The snoop is ordered
+                                    after the request.
+Local snoop, peer request active    Answered from the transaction's state.
+on a local line                     The local home orders the two.
+Snoop on a line with an active      Waits until the back-invalidation or
+back-invalidation or snoop to the   snoop completes.
+peer
+==================================  ==========================================
+
+A waiting snoop is woken before any waiting request on every release of the
+transaction it waits for.
+
+9.3 Writeback crossing a snoop
+------------------------------
+
+A snoop that finds the line under a pending writeback is answered from the
+writeback's data, waiting for that data if it is still on its way. The
+writeback is then completed as Stale without moving data. A home side that
+receives a writeback for a line its filter no longer shows held answers
+Stale.
+
+9.4 Filter eviction racing an upgrade
+-------------------------------------
+
+A request whose filter set is full evicts a valid unpinned way chosen by a
+rotating pointer and sends BackInv for the victim. The victim stays pending
+in the filter until the BackInv response arrives. A request or snoop for
+the victim line is held until then. A peer CleanUnique that finds its line
+pending is therefore served after the back-invalidation and, finding the
+filter invalid, is answered with CompData (as RdUnique) instead of Comp. A
+request whose set has no unpinned way is retried later without blocking its
+queue.
+
+9.5 Shared resources
+--------------------
+
+Every data message sinks on arrival, because its slot is reserved before
+the request or snoop that asks for it is sent, and the response class never
+needs request-queue space. Snoop entries are separate from request
+trackers, so snoops are served while every request tracker is busy. A
+message whose tracker kind has no free entry waits in its receive queue and
+holds back the credits of that queue. Headers of different VCs in one link
+flit, and fabric messages on different channels, have no order.
+
+10. Trace Port
+==============
+
+The trace port reports one record for every transition the engine retires,
+one cycle after its commit. Fast releases are not transitions and have no
+record. ``seq`` counts records from 0 after reset and increments by exactly
+one a record. No record is reported while reset is asserted. The record
+(``rw_trc_t``) has the fields in the following table, widths given for the
+full set.
+
+============  =====  =========================================================
+Field         Bits   Meaning
+============  =====  =========================================================
+seq           32     Retire sequence number
+trk           9      Tracker of the transition
+holder        9      Line holder found in the CAM
+holder_vld    1      ``holder`` is valid
+tidx          10     Table index ``{state, code}``
+tent          64     Table entry used
+addr          40     Line address
+sf_wr         1      Filter way written
+sf_set        12     Filter set
+sf_way        3      Filter way
+sf_old        39     Way before the write (``rw_sfway_t``)
+sf_new        39     Way after the write
+trk_alloc     1      Tracker allocated
+trk_free      1      Tracker freed
+slot_alloc    1      Slot allocated
+slot          8      Slot allocated
+slot_free     1      Slot freed
+slot_freed    8      Slot freed
+bad_row       1      Row was not valid
+============  =====  =========================================================
+
+11. Performance
+===============
+
+The targets that the tests measure are given in the following table.
+Latency is counted from the cycle the message is valid at the input port to
+the cycle its first flit or message is valid at the output port, without
+contention and with credits available.
+
+==========================================  ==================================
+Measure                                     Target
+==========================================  ==================================
+Outbound request, fabric to link            10 cycles
+Inbound response, link to fabric            8 cycles
+Streaming remote reads, lines not held,     90% of the data lane
+free filter ways, 200-cycle link round
+trip
+==========================================  ==================================
