@@ -1,0 +1,506 @@
+// =============================================================================
+// rw_trk_bank.sv
+// Tracker entries, free lists, ages and sweeps
+// =============================================================================
+
+module rw_trk_bank
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+#(
+  parameter  int BASE  = 0,
+  parameter  int CNT0  = 128,
+  parameter  int CNT1  = 0,
+  parameter  int CNT2  = 0,
+  localparam int N     = CNT0 + CNT1 + CNT2,
+  localparam int KINDS = (CNT2 > 0) ? 3 : (CNT1 > 0) ? 2 : 1,
+  localparam int IDX_W = (N > 1) ? $clog2(N) : 1
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Flop state
+  output logic      [N-1:0] o_vld,
+  output rw_state_t [N-1:0] o_state,
+  output logic      [N-1:0] o_rsp_arr,
+  output rw_frel_e  [N-1:0] o_frel,
+
+  // Allocation
+  output logic    [KINDS-1:0] o_avail,
+  output rw_trk_t [KINDS-1:0] o_free_id,
+  input  logic    [KINDS-1:0] i_alloc,
+
+  // Entry read
+  input  logic        i_rd_vld,
+  input  rw_trk_t     i_rd_trk,
+  output rw_trk_ent_t o_rd_ent,
+
+  // Commit writes
+  input logic        i_wr_vld,
+  input rw_trk_t     i_wr_trk,
+  input rw_trk_ent_t i_wr_ent,
+  input logic        i_st_vld,
+  input rw_trk_t     i_st_trk,
+  input rw_state_t   i_st_state,
+  input rw_frel_e    i_st_frel,
+  input logic        i_st_arr_clr,
+  input logic        i_free_vld,
+  input rw_trk_t     i_free_trk,
+  input logic        i_ret_vld,
+  input rw_trk_t     i_ret_trk,
+  input logic        i_frel_vld,
+  input rw_trk_t     i_frel_trk,
+
+  // Response-arrived flag
+  input logic    [1:0] i_arr_vld,
+  input rw_trk_t [1:0] i_arr_trk,
+
+  // Ages, timeouts and escalation
+  input  logic    [15:0] i_to_epoch,
+  input  logic    [ 3:0] i_to_limit,
+  input  logic    [ 3:0] i_esc_limit,
+  output logic           o_to_vld,
+  output rw_trk_t        o_to_trk,
+  input  logic           i_to_pop,
+  output logic           o_esc,
+
+  // Peer-lost sweep
+  input  logic    i_peer_lost,
+  output logic    o_pl_vld,
+  output rw_trk_t o_pl_trk,
+  input  logic    i_pl_pop,
+
+  // Idle status
+  output logic [KINDS-1:0] o_idle
+);
+
+  // ---------------------------------------------------------------------------
+  // Layout
+  // ---------------------------------------------------------------------------
+
+  localparam int AGE_W = 4;
+  localparam int EPOCH_W = 16;
+  localparam int ENT_W = $bits(rw_trk_ent_t);
+  localparam int OFS_W = TRK_IDX_W + 1;
+
+  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [AGE_W-1:0] age_t;
+
+  localparam age_t AGE_MAX = '1;
+
+  function automatic int kind_cnt(int kind);
+    case (kind)
+      0:       kind_cnt = CNT0;
+      1:       kind_cnt = CNT1;
+      default: kind_cnt = CNT2;
+    endcase
+  endfunction
+
+  function automatic int kind_first(int kind);
+    kind_first = 0;
+    for (int k = 0; k < kind; k++) begin
+      kind_first += kind_cnt(k);
+    end
+  endfunction
+
+  // A global ID below BASE wraps to a large offset, so one compare covers
+  // both ends of the range.
+  function automatic logic [OFS_W-1:0] trk_offset(rw_trk_t trk);
+    trk_offset = {1'b0, trk} - OFS_W'(BASE);
+  endfunction
+
+  function automatic logic is_mine(rw_trk_t trk);
+    is_mine = trk_offset(trk) < OFS_W'(N);
+  endfunction
+
+  function automatic idx_t to_idx(rw_trk_t trk);
+    to_idx = idx_t'(trk_offset(trk));
+  endfunction
+
+  function automatic rw_trk_t to_trk(idx_t idx);
+    to_trk = rw_trk_t'(BASE) + rw_trk_t'(idx);
+  endfunction
+
+  function automatic logic [N-1:0] hot(logic vld, rw_trk_t trk);
+    hot = '0;
+    if (vld && is_mine(trk)) begin
+      hot[to_idx(trk)] = 1'b1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  logic      [      N-1:0] vld_r;
+  logic      [      N-1:0] vld_nxt;
+  rw_state_t [      N-1:0] state_r;
+  rw_state_t [      N-1:0] state_nxt;
+  rw_frel_e  [      N-1:0] frel_r;
+  rw_frel_e  [      N-1:0] frel_nxt;
+  logic      [      N-1:0] arr_r;
+  logic      [      N-1:0] arr_nxt;
+  age_t      [      N-1:0] age_r;
+  age_t      [      N-1:0] age_nxt;
+  logic      [      N-1:0] to_done_r;
+  logic      [      N-1:0] to_done_nxt;
+  logic      [      N-1:0] pl_pend_r;
+  logic      [      N-1:0] pl_pend_nxt;
+  logic      [EPOCH_W-1:0] epoch_r;
+  logic      [EPOCH_W-1:0] epoch_nxt;
+  logic                    to_vld_r;
+  logic                    to_vld_nxt;
+  idx_t                    to_idx_r;
+  idx_t                    to_idx_nxt;
+  logic                    pl_vld_r;
+  logic                    pl_vld_nxt;
+  idx_t                    pl_idx_r;
+  idx_t                    pl_idx_nxt;
+  logic                    pl_prev_r;
+  logic                    esc_r;
+  logic                    esc_nxt;
+
+  // ---------------------------------------------------------------------------
+  // Port decode
+  // ---------------------------------------------------------------------------
+
+  logic      [      N-1:0] alloc_hot;
+  logic      [      N-1:0] st_hot;
+  logic      [      N-1:0] free_hot;
+  logic      [      N-1:0] arr_set;
+  logic      [      N-1:0] touch;
+  logic      [  KINDS-1:0] kind_avail;
+  idx_t      [  KINDS-1:0] kind_free;
+
+  for (genvar k = 0; k < KINDS; k++) begin : g_kind
+    localparam int FIRST = kind_first(k);
+    localparam int CNT = kind_cnt(k);
+    localparam int KW = (CNT > 1) ? $clog2(CNT) : 1;
+
+    logic [KW-1:0] free_ofs;
+
+    rw_prio_enc #(
+      .W(CNT)
+    ) u_free (
+      .i_vec(~vld_r[FIRST+:CNT]),
+      .o_vld(kind_avail[k]),
+      .o_idx(free_ofs)
+    );
+
+    assign kind_free[k] = idx_t'(FIRST) + idx_t'(free_ofs);
+    assign o_avail[k]   = kind_avail[k];
+    assign o_free_id[k] = to_trk(kind_free[k]);
+    assign o_idle[k]    = ~|vld_r[FIRST+:CNT];
+  end
+
+  always_comb begin
+    alloc_hot = '0;
+    for (int k = 0; k < KINDS; k++) begin
+      if (i_alloc[k]) begin
+        alloc_hot[kind_free[k]] = 1'b1;
+      end
+    end
+  end
+
+  assign st_hot = hot(i_st_vld, i_st_trk);
+  assign free_hot = hot(
+    i_free_vld, i_free_trk
+  ) | hot(
+    i_ret_vld, i_ret_trk
+  ) | hot(
+    i_frel_vld, i_frel_trk
+  );
+  assign arr_set = hot(i_arr_vld[0], i_arr_trk[0]) | hot(i_arr_vld[1], i_arr_trk[1]);
+  assign touch = alloc_hot | st_hot | free_hot;
+
+  // ---------------------------------------------------------------------------
+  // Age epoch
+  // ---------------------------------------------------------------------------
+
+  logic epoch_tick;
+
+  assign epoch_tick = (i_to_epoch != '0) && (epoch_r >= i_to_epoch - 1'b1);
+
+  always_comb begin
+    if (epoch_tick || (i_to_epoch == '0)) begin
+      epoch_nxt = '0;
+    end else begin
+      epoch_nxt = epoch_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Timeout offer
+  // ---------------------------------------------------------------------------
+
+  logic [N-1:0] to_due;
+  logic         to_drop;
+  logic         to_load;
+  logic         to_cand_vld;
+  idx_t         to_cand_idx;
+  logic [N-1:0] to_take;
+
+  // An entry touched this cycle restarts its age, so it is not offered
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      to_due[i] = vld_r[i] & ~to_done_r[i] & ~touch[i] &
+                  (i_to_limit != '0) & (age_r[i] >= i_to_limit);
+    end
+  end
+
+  rw_prio_enc #(
+    .W(N)
+  ) u_to_pick (
+    .i_vec(to_due),
+    .o_vld(to_cand_vld),
+    .o_idx(to_cand_idx)
+  );
+
+  // Withdraw an offer whose entry moved on or was freed before the pop
+  assign to_drop = to_vld_r & touch[to_idx_r];
+  assign to_load = ~to_vld_r | i_to_pop | to_drop;
+
+  always_comb begin
+    to_vld_nxt = to_vld_r;
+    to_idx_nxt = to_idx_r;
+    to_take    = '0;
+    if (to_load) begin
+      to_vld_nxt = to_cand_vld;
+      to_idx_nxt = to_cand_idx;
+      if (to_cand_vld) begin
+        to_take[to_cand_idx] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Peer-lost sweep
+  // ---------------------------------------------------------------------------
+
+  logic         pl_start;
+  logic [N-1:0] pl_due;
+  logic         pl_drop;
+  logic         pl_load;
+  logic         pl_cand_vld;
+  idx_t         pl_cand_idx;
+  logic [N-1:0] pl_take;
+
+  assign pl_start = i_peer_lost & ~pl_prev_r;
+  assign pl_due   = pl_pend_r & ~free_hot;
+
+  rw_prio_enc #(
+    .W(N)
+  ) u_pl_pick (
+    .i_vec(pl_due),
+    .o_vld(pl_cand_vld),
+    .o_idx(pl_cand_idx)
+  );
+
+  assign pl_drop = pl_vld_r & free_hot[pl_idx_r];
+  assign pl_load = ~pl_vld_r | i_pl_pop | pl_drop;
+
+  always_comb begin
+    pl_vld_nxt = pl_vld_r;
+    pl_idx_nxt = pl_idx_r;
+    pl_take    = '0;
+    if (pl_load) begin
+      pl_vld_nxt = pl_cand_vld;
+      pl_idx_nxt = pl_cand_idx;
+      if (pl_cand_vld) begin
+        pl_take[pl_cand_idx] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry update
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      vld_nxt[i]   = (vld_r[i] & ~free_hot[i]) | alloc_hot[i];
+
+      state_nxt[i] = state_r[i];
+      frel_nxt[i]  = frel_r[i];
+      if (alloc_hot[i]) begin
+        state_nxt[i] = ST_IDLE;
+        frel_nxt[i]  = FREL_NONE;
+      end else if (st_hot[i]) begin
+        state_nxt[i] = i_st_state;
+        frel_nxt[i]  = i_st_frel;
+      end
+
+      // A new arrival wins over the clear of an older one
+      arr_nxt[i] = (arr_r[i] & ~alloc_hot[i] & ~(st_hot[i] & i_st_arr_clr)) | arr_set[i];
+
+      if (alloc_hot[i] || st_hot[i]) begin
+        age_nxt[i]     = '0;
+        to_done_nxt[i] = 1'b0;
+      end else begin
+        age_nxt[i]     = (epoch_tick && (age_r[i] != AGE_MAX)) ? age_r[i] + 1'b1 : age_r[i];
+        to_done_nxt[i] = to_done_r[i] | to_take[i];
+      end
+    end
+  end
+
+  always_comb begin
+    if (pl_start) begin
+      pl_pend_nxt = vld_nxt & ~pl_take;
+    end else begin
+      pl_pend_nxt = pl_pend_r & ~free_hot & ~pl_take;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Escalation
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    esc_nxt = 1'b0;
+    for (int i = 0; i < CNT0; i++) begin
+      esc_nxt |= vld_r[i] & (age_r[i] >= i_esc_limit);
+    end
+    esc_nxt &= (i_esc_limit != '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flops
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vld_r     <= '0;
+      state_r   <= '{default: ST_IDLE};
+      frel_r    <= '{default: FREL_NONE};
+      arr_r     <= '0;
+      age_r     <= '0;
+      to_done_r <= '0;
+      pl_pend_r <= '0;
+      epoch_r   <= '0;
+      to_vld_r  <= 1'b0;
+      to_idx_r  <= '0;
+      pl_vld_r  <= 1'b0;
+      pl_idx_r  <= '0;
+      pl_prev_r <= 1'b0;
+      esc_r     <= 1'b0;
+    end else begin
+      vld_r     <= vld_nxt;
+      state_r   <= state_nxt;
+      frel_r    <= frel_nxt;
+      arr_r     <= arr_nxt;
+      age_r     <= age_nxt;
+      to_done_r <= to_done_nxt;
+      pl_pend_r <= pl_pend_nxt;
+      epoch_r   <= epoch_nxt;
+      to_vld_r  <= to_vld_nxt;
+      to_idx_r  <= to_idx_nxt;
+      pl_vld_r  <= pl_vld_nxt;
+      pl_idx_r  <= pl_idx_nxt;
+      pl_prev_r <= i_peer_lost;
+      esc_r     <= esc_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry register file
+  // ---------------------------------------------------------------------------
+
+  logic [ENT_W-1:0] rd_data;
+
+  rw_ram_1r1w #(
+    .DEPTH(N),
+    .WIDTH(ENT_W)
+  ) u_ent (
+    .i_clk  (i_clk),
+    .i_re   (i_rd_vld & is_mine(i_rd_trk)),
+    .i_raddr(to_idx(i_rd_trk)),
+    .o_rdata(rd_data),
+    .i_we   (i_wr_vld & is_mine(i_wr_trk)),
+    .i_waddr(to_idx(i_wr_trk)),
+    .i_wdata(i_wr_ent)
+  );
+
+  assign o_rd_ent  = rw_trk_ent_t'(rd_data);
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign o_vld     = vld_r;
+  assign o_state   = state_r;
+  assign o_rsp_arr = arr_r;
+  assign o_frel    = frel_r;
+  assign o_to_vld  = to_vld_r;
+  assign o_to_trk  = to_trk(to_idx_r);
+  assign o_pl_vld  = pl_vld_r;
+  assign o_pl_trk  = to_trk(pl_idx_r);
+  assign o_esc     = esc_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  logic free_mine;
+  logic ret_mine;
+  logic frel_mine;
+  logic st_mine;
+
+  assign free_mine = i_free_vld & is_mine(i_free_trk);
+  assign ret_mine  = i_ret_vld & is_mine(i_ret_trk);
+  assign frel_mine = i_frel_vld & is_mine(i_frel_trk);
+  assign st_mine   = i_st_vld & is_mine(i_st_trk);
+
+  for (genvar k = 0; k < KINDS; k++) begin : g_assert_kind
+    a_alloc_avail :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_alloc[k] || o_avail[k]);
+  end
+
+  a_free_vld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !free_mine || vld_r[to_idx(i_free_trk)]);
+
+  a_ret_vld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ret_mine || vld_r[to_idx(i_ret_trk)]);
+
+  a_frel_vld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !frel_mine || vld_r[to_idx(i_frel_trk)]);
+
+  a_free_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !((free_mine && ret_mine && (i_free_trk == i_ret_trk)) ||
+      (free_mine && frel_mine && (i_free_trk == i_frel_trk)) ||
+      (ret_mine && frel_mine && (i_ret_trk == i_frel_trk))));
+
+  a_st_vld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !st_mine || vld_r[to_idx(i_st_trk)]);
+
+  a_wr_vld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_vld && is_mine(
+    i_wr_trk
+  )) || vld_r[to_idx(
+    i_wr_trk
+  )]);
+
+  a_to_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_to_pop || o_to_vld);
+
+  a_to_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+    o_to_vld && !i_to_pop && !to_drop
+  ) || (o_to_vld && (o_to_trk == $past(
+    o_to_trk
+  ))));
+
+  a_pl_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pl_pop || o_pl_vld);
+
+  a_pl_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+    o_pl_vld && !i_pl_pop && !pl_drop
+  ) || (o_pl_vld && (o_pl_trk == $past(
+    o_pl_trk
+  ))));
+
+  a_offer_vld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!o_to_vld || vld_r[to_idx_r]) && (!o_pl_vld || vld_r[pl_idx_r]));
+
+endmodule
