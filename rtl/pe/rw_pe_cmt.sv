@@ -200,6 +200,7 @@ module rw_pe_cmt
     o_trc.sf_set     = addr_set(cmt_r.line);
     o_trc.sf_way     = cmt_r.sf_way;
     o_trc.sf_old     = cmt_r.sf_old;
+    o_trc.sf_old_vld = cmt_r.sf_old_vld;
     o_trc.sf_new     = cmt_r.sf_new;
     o_trc.trk_alloc  = cmt_r.cfl_ins;
     o_trc.trk_free   = cmt_r.trk_free;

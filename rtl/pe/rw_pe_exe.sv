@@ -155,6 +155,7 @@ module rw_pe_exe
   logic                    sf_wr;
   rw_way_t                 sf_way;
   rw_sfway_t               sf_old;
+  logic                    sf_old_vld;
   rw_sfway_t               sf_new;
   rw_sfop_e                sf_op;
 
@@ -238,6 +239,10 @@ module rw_pe_exe
         sf_wr = 1'b0;
       end
     endcase
+    sf_old_vld = sf_hit || ((sf_op == SF_ALLOC) && alloc_new);
+    if (sf_op == SF_VICDONE) begin
+      sf_old_vld = 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -562,6 +567,7 @@ module rw_pe_exe
     o_cmt.sf_wr = sf_wr;
     o_cmt.sf_way = sf_way;
     o_cmt.sf_old = sf_old;
+    o_cmt.sf_old_vld = sf_old_vld;
     o_cmt.sf_new = sf_new;
 
     // Slots

@@ -145,6 +145,7 @@ package rw_pe_pkg;
     logic           cfl_resend;
     logic           sf_wr;
     rw_way_t        sf_way;
+    logic           sf_old_vld;
     rw_sfway_t      sf_old;
     rw_sfway_t      sf_new;
     logic [1:0]     slot_free;

@@ -447,6 +447,7 @@ package rw_pkg;
     logic        sf_wr;
     rw_set_t     sf_set;
     rw_way_t     sf_way;
+    logic        sf_old_vld;
     rw_sfway_t   sf_old;
     rw_sfway_t   sf_new;
     logic        trk_alloc;
