@@ -1,0 +1,286 @@
+// =============================================================================
+// rw_tb_case.svh
+// Directed case file reader
+// =============================================================================
+
+class rw_tb_case;
+
+  typedef struct {
+    int      sock;
+    int      agent;
+    int      line;
+    rw_cst_e cst;
+  } init_t;
+
+  typedef struct {
+    longint  at;
+    int      sock;
+    int      agent;
+    tb_aop_e op;
+    int      line;
+  } step_t;
+
+  // A hold names a fabric channel (fab) or link VC (lnk) of one socket
+  typedef struct {
+    bit           lnk;
+    int           index;
+    int           sock;
+    longint from;
+    longint       to;
+  } hold_t;
+
+  rw_tb_ref ref_m;
+  string path;
+  init_t inits[$];
+  step_t steps[$];
+  hold_t holds[$];
+  int link_delay;
+  longint expect_done;
+
+  function new(rw_tb_ref model);
+    ref_m = model;
+    link_delay = -1;
+    expect_done = -1;
+  endfunction
+
+  static function void split(string text, ref string words[$]);
+    string word;
+    word = "";
+    words.delete();
+    for (int index = 0; index < text.len(); index++) begin
+      byte c;
+      c = text[index];
+      if (c == "#") begin
+        break;
+      end
+      if (c == " " || c == "\t" || c == "\n" || c == "\r") begin
+        if (word.len() > 0) begin
+          words.push_back(word);
+        end
+        word = "";
+      end else begin
+        word = {word, string'(c)};
+      end
+    end
+    if (word.len() > 0) begin
+      words.push_back(word);
+    end
+  endfunction
+
+  // A prefixed number such as s1, a3 or x7
+  static function bit field(string word, byte prefix, int limit, output int value);
+    string digits;
+    value = -1;
+    if (word.len() < 2 || word[0] != prefix) begin
+      return 1'b0;
+    end
+    digits = word.substr(1, word.len() - 1);
+    foreach (digits[index]) begin
+      if (digits[index] < "0" || digits[index] > "9") begin
+        return 1'b0;
+      end
+    end
+    value = digits.atoi();
+    return value < limit;
+  endfunction
+
+  static function bit number(string word, output longint value);
+    value = 0;
+    if (word.len() == 0) begin
+      return 1'b0;
+    end
+    foreach (word[index]) begin
+      if (word[index] < "0" || word[index] > "9") begin
+        return 1'b0;
+      end
+    end
+    value = longint'(word.atoi());
+    return 1'b1;
+  endfunction
+
+  static function bit state(string word, output rw_cst_e cst);
+    cst = CST_I;
+    case (word)
+      "I": cst = CST_I;
+      "S": cst = CST_S;
+      "E": cst = CST_E;
+      "O": cst = CST_O;
+      "M": cst = CST_M;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  static function bit operation(string word, output tb_aop_e op);
+    op = AOP_RDS;
+    case (word)
+      "rds":   op = AOP_RDS;
+      "rdu":   op = AOP_RDU;
+      "clu":   op = AOP_CLU;
+      "wb":    op = AOP_WB;
+      "evict": op = AOP_EVICT;
+      "store": op = AOP_STORE;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  static function bit channel(string word, output bit lnk, output int index);
+    lnk   = 1'b0;
+    index = 0;
+    case (word)
+      "fab_req": index = CH_REQ;
+      "fab_snp": index = CH_SNP;
+      "fab_rsp": index = CH_RSP;
+      "fab_dat": index = CH_DAT;
+      "lnk_req": begin
+        lnk   = 1'b1;
+        index = int'(VC_REQ);
+      end
+      "lnk_snp": begin
+        lnk   = 1'b1;
+        index = int'(VC_SNP);
+      end
+      "lnk_rsp": begin
+        lnk   = 1'b1;
+        index = int'(VC_RSP);
+      end
+      "lnk_dat": begin
+        lnk   = 1'b1;
+        index = int'(VC_DAT);
+      end
+      default:   return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reader
+  // ---------------------------------------------------------------------------
+
+  function bit parse_line(string words[$]);
+    case (words[0])
+      "init": begin
+        init_t entry;
+        if (words.size() != 5) begin
+          return 1'b0;
+        end
+        return field(
+            words[1], "s", N_SOCK, entry.sock
+        ) && field(
+            words[2], "a", N_AGENT, entry.agent
+        ) && field(
+            words[3], "x", 8, entry.line
+        ) && state(
+            words[4], entry.cst
+        ) && push_init(
+            entry
+        );
+      end
+      "at": begin
+        step_t entry;
+        if (words.size() != 6) begin
+          return 1'b0;
+        end
+        return number(
+            words[1], entry.at
+        ) && field(
+            words[2], "s", N_SOCK, entry.sock
+        ) && field(
+            words[3], "a", N_AGENT, entry.agent
+        ) && operation(
+            words[4], entry.op
+        ) && field(
+            words[5], "x", 8, entry.line
+        ) && push_step(
+            entry
+        );
+      end
+      "hold": begin
+        hold_t entry;
+        if (words.size() != 5) begin
+          return 1'b0;
+        end
+        return channel(
+            words[1], entry.lnk, entry.index
+        ) && field(
+            words[2], "s", N_SOCK, entry.sock
+        ) && number(
+            words[3], entry.from
+        ) && number(
+            words[4], entry.to
+        ) && push_hold(
+            entry
+        );
+      end
+      "linkdelay": begin
+        longint value;
+        if (words.size() != 2 || !number(words[1], value) || value < 1) begin
+          return 1'b0;
+        end
+        link_delay = int'(value);
+        return 1'b1;
+      end
+      "expect_done": begin
+        if (words.size() != 2) begin
+          return 1'b0;
+        end
+        return number(words[1], expect_done);
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function bit push_init(init_t entry);
+    inits.push_back(entry);
+    return 1'b1;
+  endfunction
+
+  function bit push_step(step_t entry);
+    steps.push_back(entry);
+    return 1'b1;
+  endfunction
+
+  function bit push_hold(hold_t entry);
+    holds.push_back(entry);
+    return 1'b1;
+  endfunction
+
+  // Every line must parse. A line that does not is an error, never skipped.
+  function bit load(string file);
+    int fd;
+    int line_no;
+    string text;
+    string words[$];
+    path = file;
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      ref_m.error($sformatf("case file %s cannot be opened", path));
+      return 1'b0;
+    end
+    line_no = 0;
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      line_no++;
+      split(text, words);
+      if (words.size() > 0 && !parse_line(words)) begin
+        ref_m.error($sformatf("%s:%0d: cannot parse '%s'", path, line_no, words[0]));
+      end
+    end
+    $fclose(fd);
+    steps.sort() with (item.at);
+    return 1'b1;
+  endfunction
+
+  function bit held(bit lnk, int index, int sock, longint t);
+    foreach (holds[entry]) begin
+      if (holds[entry].lnk == lnk && holds[entry].index == index && holds[entry].sock == sock &&
+          t >= holds[entry].from && t < holds[entry].to) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+endclass

@@ -1,0 +1,387 @@
+// =============================================================================
+// rw_tb_home.svh
+// Home node model with memory and directory
+// =============================================================================
+
+class rw_tb_home;
+
+  typedef struct {
+    rw_op_e   op;
+    rw_node_t req;
+    rw_fid_t  req_id;
+    rw_fid_t  tid;
+    int       pending;
+    int       owner;
+    bit       fwded;
+    bit       ack_seen;
+    bit       wait_ack;
+    bit       wait_data;
+  } txn_t;
+
+  int sid;
+  rw_tb_socket sock;
+  rw_tb_ref ref_m;
+
+  // Knobs
+  int latency;
+  bit snoop_all;
+
+  int unsigned mem[rw_addr_t];
+  rw_cst_e dir[rw_addr_t][int];
+  tb_msg_t queue[rw_addr_t][$];
+  txn_t active[rw_addr_t];
+  rw_addr_t tid_line[rw_fid_t];
+  rw_addr_t starts[longint][$];
+  int unsigned tid_next;
+
+  function new(rw_tb_socket parent, rw_tb_ref model, int socket);
+    sock = parent;
+    ref_m = model;
+    sid = socket;
+    latency = 20;
+    snoop_all = 1'b0;
+    tid_next = 1;
+  endfunction
+
+  function bit idle();
+    return (active.num() == 0) && (starts.num() == 0);
+  endfunction
+
+  function rw_cst_e dir_state(rw_addr_t addr, int node);
+    if (dir.exists(addr) && dir[addr].exists(node)) begin
+      return dir[addr][node];
+    end
+    return CST_I;
+  endfunction
+
+  function void init_line(rw_addr_t addr, int node, rw_cst_e cst);
+    dir[addr][node] = cst;
+  endfunction
+
+  function int unsigned memory(rw_addr_t addr);
+    return mem.exists(addr) ? mem[addr] : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-line serialization
+  // ---------------------------------------------------------------------------
+
+  function void receive(tb_msg_t msg);
+    case (msg.ch)
+      CH_REQ: begin
+        if (home_of(msg.addr) != sid) begin
+          ref_m.error($sformatf(
+                      "s%0d home: %s for line %h homed elsewhere", sid, msg.op.name(), msg.addr));
+          return;
+        end
+        queue[msg.addr].push_back(msg);
+        if (!active.exists(msg.addr) && queue[msg.addr].size() == 1) begin
+          schedule(msg.addr);
+        end
+      end
+      default: response(msg);
+    endcase
+  endfunction
+
+  function void schedule(rw_addr_t addr);
+    txn_t t;
+    t.op = OP_NOP;
+    t.req = '0;
+    t.req_id = '0;
+    t.tid = '0;
+    t.pending = 0;
+    t.owner = -1;
+    t.fwded = 1'b0;
+    t.ack_seen = 1'b0;
+    t.wait_ack = 1'b0;
+    t.wait_data = 1'b0;
+    active[addr] = t;
+    starts[ref_m.now+longint'(latency)].push_back(addr);
+  endfunction
+
+  function void step();
+    forever begin
+      longint first;
+      rw_addr_t due[$];
+      if (starts.first(first) == 0 || first > ref_m.now) begin
+        break;
+      end
+      due = starts[first];
+      starts.delete(first);
+      foreach (due[index]) begin
+        begin_txn(due[index]);
+      end
+    end
+  endfunction
+
+  function void finish(rw_addr_t addr);
+    tid_line.delete(active[addr].tid);
+    active.delete(addr);
+    if (queue.exists(addr) && queue[addr].size() > 0) begin
+      schedule(addr);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request start
+  // ---------------------------------------------------------------------------
+
+  function void begin_txn(rw_addr_t addr);
+    tb_msg_t req;
+    txn_t t;
+    int owner;
+    int targets[$];
+    req = queue[addr].pop_front();
+    t = active[addr];
+    t.op = req.op;
+    t.req = req.src;
+    t.req_id = req.id;
+    t.tid = rw_fid_t'(tid_next);
+    tid_next = (tid_next % 32'hFFFFF) + 1;
+    tid_line[t.tid] = addr;
+
+    // Snoop targets: every recorded holder but the requester, or with
+    // snoop_all every node that could hold a copy
+    owner = -1;
+    for (int node = 0; node < 64; node++) begin
+      rw_cst_e cst;
+      bit candidate;
+      cst = dir_state(addr, node);
+      candidate = (node < N_AGENT) || (node == int'(BRIDGE_NODE));
+      if (node != int'(req.src) && candidate && (cst_valid(cst) || snoop_all)) begin
+        targets.push_back(node);
+        if (cst_owner(cst)) begin
+          owner = node;
+        end
+      end
+    end
+
+    if (ref_m.watch_vld && addr == ref_m.watch) begin
+      string list;
+      list = "";
+      foreach (dir[addr][node]) begin
+        list = {list, $sformatf(" %0d:%s", node, cst_name(dir[addr][node]))};
+      end
+      ref_m.note($sformatf(
+                 "s%0d home starts %s from %0d, directory%s, %0d snooped",
+                 sid,
+                 t.op.name(),
+                 req.src,
+                 list,
+                 targets.size()
+                 ));
+    end
+
+    if (t.op == OP_CLEAN_UNIQUE && !cst_valid(dir_state(addr, int'(req.src)))) begin
+      t.op = OP_RD_UNIQUE;
+    end
+
+    case (t.op)
+      OP_RD_SHARED: begin
+        if (owner >= 0) begin
+          snoop(addr, t, owner, OP_SNP_FWD_SHARED);
+          t.pending = 1;
+        end
+      end
+      // The owner forwards only after every other copy is gone, because the
+      // requester may write as soon as the forwarded data arrives
+      OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
+        foreach (targets[index]) begin
+          if (targets[index] == owner && t.op == OP_RD_UNIQUE) begin
+            t.owner = owner;
+          end else begin
+            snoop(addr, t, targets[index], OP_SNP_UNIQUE);
+            t.pending++;
+          end
+        end
+        if (t.pending == 0 && t.owner >= 0) begin
+          snoop(addr, t, t.owner, OP_SNP_FWD_UNIQUE);
+          t.owner   = -1;
+          t.pending = 1;
+        end
+      end
+      OP_WRITE_BACK: begin
+        reply(addr, t, CH_RSP, OP_WR_GO, CST_I);
+        t.wait_data = 1'b1;
+      end
+      OP_EVICT: begin
+        reply(addr, t, CH_RSP, OP_COMP, CST_I);
+        dir[addr][int'(t.req)] = CST_I;
+        active[addr] = t;
+        finish(addr);
+        return;
+      end
+      default: begin
+        ref_m.error($sformatf("s%0d home: request %s on line %h", sid, t.op.name(), addr));
+        active[addr] = t;
+        finish(addr);
+        return;
+      end
+    endcase
+    active[addr] = t;
+    if ((t.op != OP_WRITE_BACK) && (t.pending == 0)) begin
+      grant(addr);
+    end
+  endfunction
+
+  function void snoop(rw_addr_t addr, txn_t t, int node, rw_op_e op);
+    tb_msg_t msg;
+    msg = empty_msg();
+    msg.ch = CH_SNP;
+    msg.op = op;
+    msg.addr = addr;
+    msg.src = HOME_NODE;
+    msg.tgt = rw_node_t'(node);
+    msg.id = t.tid;
+    if (op == OP_SNP_FWD_SHARED || op == OP_SNP_FWD_UNIQUE) begin
+      msg.req_vld  = 1'b1;
+      msg.req_node = t.req;
+      msg.req_id   = t.req_id;
+    end
+    sock.send(msg);
+  endfunction
+
+  function void reply(rw_addr_t addr, txn_t t, tb_ch_e ch, rw_op_e op, rw_cst_e cst);
+    tb_msg_t msg;
+    msg = empty_msg();
+    msg.ch = ch;
+    msg.op = op;
+    msg.addr = addr;
+    msg.src = HOME_NODE;
+    msg.tgt = t.req;
+    msg.id = t.req_id;
+    msg.dbid = t.tid;
+    msg.cst = cst;
+    if (ch == CH_DAT) begin
+      msg.ver = memory(addr);
+      msg.ver_ok = 1'b1;
+    end
+    sock.send(msg);
+  endfunction
+
+  // Every snoop is answered, so the grant follows the last answer
+  function void grant(rw_addr_t addr);
+    txn_t t;
+    bit   others;
+    t = active[addr];
+    others = 1'b0;
+    foreach (dir[addr][node]) begin
+      if (node != int'(t.req) && cst_valid(dir[addr][node])) begin
+        others = 1'b1;
+      end
+    end
+    case (t.op)
+      OP_RD_SHARED: begin
+        if (!t.fwded) begin
+          reply(addr, t, CH_DAT, OP_COMP_DATA, others ? CST_S : CST_E);
+          dir[addr][int'(t.req)] = others ? CST_S : CST_E;
+        end else begin
+          dir[addr][int'(t.req)] = CST_S;
+        end
+      end
+      OP_RD_UNIQUE: begin
+        if (!t.fwded) begin
+          reply(addr, t, CH_DAT, OP_COMP_DATA, CST_E);
+        end
+        dir[addr][int'(t.req)] = CST_M;
+      end
+      default: begin
+        reply(addr, t, CH_RSP, OP_COMP, CST_E);
+        dir[addr][int'(t.req)] = CST_M;
+      end
+    endcase
+    t.wait_ack   = 1'b1;
+    active[addr] = t;
+    if (t.ack_seen) begin
+      finish(addr);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+
+  function void response(tb_msg_t msg);
+    rw_addr_t addr;
+    txn_t t;
+    if (!tid_line.exists(msg.id)) begin
+      ref_m.error(
+          $sformatf(
+          "s%0d home: %s from node %0d with unknown id %h", sid, msg.op.name(), msg.src, msg.id));
+      return;
+    end
+    addr = tid_line[msg.id];
+    t = active[addr];
+    decode_data(msg, addr);
+    case (msg.op)
+      OP_SNP_RSP, OP_SNP_RSP_DATA: begin
+        if (t.pending == 0) begin
+          ref_m.error($sformatf(
+                      "s%0d home: extra %s from node %0d line %h", sid, msg.op.name(), msg.src, addr
+                      ));
+          return;
+        end
+        if (msg.op == OP_SNP_RSP_DATA) begin
+          if (msg.poison || !msg.ver_ok) begin
+            ref_m.error($sformatf(
+                        "s%0d home: bad snoop data from node %0d line %h", sid, msg.src, addr));
+          end else if (msg.dirty) begin
+            mem[addr] = msg.ver;
+          end
+        end
+        dir[addr][int'(msg.src)] = msg.cst;
+        t.fwded |= msg.fwded;
+        t.pending--;
+        if (t.pending == 0 && t.owner >= 0) begin
+          snoop(addr, t, t.owner, OP_SNP_FWD_UNIQUE);
+          t.owner   = -1;
+          t.pending = 1;
+        end
+        active[addr] = t;
+        if (t.pending == 0) begin
+          grant(addr);
+        end
+      end
+      // Forwarded data can be acknowledged before the owner's answer is in
+      OP_COMP_ACK: begin
+        if (msg.src == t.req && !t.wait_ack && t.pending > 0 && !t.ack_seen) begin
+          t.ack_seen   = 1'b1;
+          active[addr] = t;
+          return;
+        end
+        if (!t.wait_ack || msg.src != t.req) begin
+          ref_m.error($sformatf(
+                      "s%0d home: unexpected CompAck from node %0d line %h", sid, msg.src, addr));
+          return;
+        end
+        finish(addr);
+      end
+      OP_WR_DATA: begin
+        if (!t.wait_data || msg.src != t.req) begin
+          ref_m.error($sformatf(
+                      "s%0d home: unexpected WrData from node %0d line %h", sid, msg.src, addr));
+          return;
+        end
+        if (msg.dirty) begin
+          if (!cst_owner(dir_state(addr, int'(msg.src)))) begin
+            ref_m.error($sformatf(
+                        "s%0d home: dirty WrData from non-owner %0d line %h", sid, msg.src, addr));
+          end
+          if (msg.poison || !msg.ver_ok) begin
+            ref_m.error($sformatf("s%0d home: bad WrData from node %0d line %h", sid, msg.src, addr
+                        ));
+          end else begin
+            mem[addr] = msg.ver;
+          end
+        end
+        dir[addr][int'(msg.src)] = CST_I;
+        finish(addr);
+      end
+      default: begin
+        ref_m.error($sformatf("s%0d home: unexpected %s from node %0d", sid, msg.op.name(), msg.src
+                    ));
+      end
+    endcase
+  endfunction
+
+endclass

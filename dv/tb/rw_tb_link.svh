@@ -1,0 +1,244 @@
+// =============================================================================
+// rw_tb_link.svh
+// Link layer model with delay and backpressure
+// =============================================================================
+
+class rw_tb_link;
+
+  typedef struct {
+    longint            due;
+    bit                hdr_vld;
+    rw_hflit_t         hdr;
+    bit                dat_vld;
+    logic [FLIT_W-1:0] dat;
+    rw_dtag_t          dtag;
+  } entry_t;
+
+  rw_tb_ref ref_m;
+
+  // Knobs
+  int delay;
+  int backpressure_pct;
+  int starve_pct;
+  int starve_len;
+
+  // Credit holds per receiving socket and VC, set by the environment
+  bit held[N_SOCK][N_VC];
+
+  // Flits in flight, by transmitting socket
+  entry_t pipe[N_SOCK][$];
+  bit hdr_rdy[N_SOCK];
+  bit dat_rdy[N_SOCK];
+
+  // Credits each bridge holds for its transmit VCs, and returns withheld
+  // from it by a hold or a starvation window
+  int crd_avail[N_SOCK][N_VC];
+  int crd_kept[N_SOCK][N_VC];
+  int starve_left[N_SOCK][N_VC];
+
+  // Statistics and measurement stamps
+  longint hdr_count[N_SOCK][N_VC];
+  longint dat_flits[N_SOCK];
+  longint full_flits[N_SOCK];
+  longint dat_flit_at[N_SOCK][$];
+  longint req_out_at[N_SOCK][rw_addr_t];
+  longint rsp_in_at[N_SOCK][rw_addr_t];
+
+  // Slots named by data flits, checked against the trace by the environment
+  int flit_slot[N_SOCK][$];
+
+  function new(rw_tb_ref model);
+    ref_m = model;
+    delay = 100;
+    backpressure_pct = 0;
+    starve_pct = 0;
+    starve_len = 0;
+    for (int sock = 0; sock < N_SOCK; sock++) begin
+      hdr_rdy[sock] = 1'b1;
+      dat_rdy[sock] = 1'b1;
+      dat_flits[sock] = 0;
+      full_flits[sock] = 0;
+      for (int vc = 0; vc < N_VC; vc++) begin
+        held[sock][vc] = 1'b0;
+        crd_avail[sock][vc] = capacity(vc);
+        crd_kept[sock][vc] = 0;
+        starve_left[sock][vc] = 0;
+        hdr_count[sock][vc] = 0;
+      end
+    end
+  endfunction
+
+  static function int capacity(int vc);
+    case (vc)
+      int'(VC_REQ): return LNK_REQ_Q;
+      int'(VC_SNP): return LNK_SNP_Q;
+      int'(VC_RSP): return LNK_RSP_Q;
+      default:      return LNK_DAT_Q;
+    endcase
+  endfunction
+
+  // The credit field holds one 4-bit count per VC, VC 0 in the low bits
+  static function int crd_get(rw_lcrd_t crd, int vc);
+    return int'(crd[vc*LCRD_W+:LCRD_W]);
+  endfunction
+
+  function bit idle();
+    return (pipe[0].size() == 0) && (pipe[1].size() == 0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Transmit side
+  // ---------------------------------------------------------------------------
+
+  function void check_hdr(int sock, rw_hflit_t flit);
+    bit [N_VC-1:0] seen;
+    int used;
+    seen = '0;
+    used = 0;
+    for (int slot = 0; slot < LHDR_SLOTS; slot++) begin
+      if (flit.hdr[slot].vld) begin
+        int vc;
+        vc = int'(flit.hdr[slot].vc);
+        used++;
+        if (seen[vc]) begin
+          ref_m.error($sformatf("s%0d link: two headers of VC %0d in one flit", sock, vc));
+        end
+        seen[vc] = 1'b1;
+        hdr_count[sock][vc]++;
+        if (crd_avail[sock][vc] <= 0) begin
+          ref_m.error(
+              $sformatf(
+              "s%0d link: %s sent on VC %0d without a credit", sock, flit.hdr[slot].op.name(), vc));
+        end else begin
+          crd_avail[sock][vc]--;
+        end
+        if (vc == int'(VC_REQ) && !req_out_at[sock].exists(flit.hdr[slot].addr)) begin
+          req_out_at[sock][flit.hdr[slot].addr] = ref_m.now;
+        end
+      end
+    end
+    if (used == LHDR_SLOTS) begin
+      full_flits[sock]++;
+    end
+  endfunction
+
+  function void transmit(int sock, tb_bout_t out);
+    entry_t entry;
+    bit take_hdr;
+    bit take_dat;
+
+    // The request stamp is taken when the flit is first valid, ready or not
+    if (out.lnk_tx_hdr_vld) begin
+      for (int slot = 0; slot < LHDR_SLOTS; slot++) begin
+        if (out.lnk_tx_hdr.hdr[slot].vld && out.lnk_tx_hdr.hdr[slot].vc == VC_REQ &&
+            !req_out_at[sock].exists(
+                out.lnk_tx_hdr.hdr[slot].addr
+            )) begin
+          req_out_at[sock][out.lnk_tx_hdr.hdr[slot].addr] = ref_m.now;
+        end
+      end
+    end
+
+    take_hdr = out.lnk_tx_hdr_vld && hdr_rdy[sock];
+    take_dat = out.lnk_tx_dat_vld && dat_rdy[sock];
+    if (take_hdr || take_dat) begin
+      entry.due = ref_m.now + longint'(delay);
+      entry.hdr_vld = take_hdr;
+      entry.hdr = out.lnk_tx_hdr;
+      entry.dat_vld = take_dat;
+      entry.dat = out.lnk_tx_dat;
+      entry.dtag = out.lnk_tx_dtag;
+      if (take_hdr) begin
+        check_hdr(sock, out.lnk_tx_hdr);
+      end
+      if (take_dat) begin
+        dat_flits[sock]++;
+        dat_flit_at[sock].push_back(ref_m.now);
+      end
+      pipe[sock].push_back(entry);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Receive side
+  // ---------------------------------------------------------------------------
+
+  // Credits for the receiving bridge ride in the flits it receives. A hold
+  // keeps them back and gives them out again once it ends.
+  function void deliver(int sock, ref tb_bin_t in);
+    int src;
+    bit have;
+    bit sent;
+    rw_hflit_t flit;
+    src = (sock == 0) ? 1 : 0;
+    have = (pipe[src].size() > 0) && (pipe[src][0].due <= ref_m.now);
+    flit = '0;
+    sent = 1'b0;
+    in.lnk_rx_hdr_vld = 1'b0;
+    in.lnk_rx_dat_vld = 1'b0;
+    in.lnk_rx_dat = '0;
+    in.lnk_rx_dtag = '0;
+    if (have) begin
+      entry_t entry;
+      entry = pipe[src].pop_front();
+      if (entry.hdr_vld) begin
+        flit = entry.hdr;
+        sent = 1'b1;
+      end
+      in.lnk_rx_dat_vld = entry.dat_vld;
+      in.lnk_rx_dat = entry.dat;
+      in.lnk_rx_dtag = entry.dtag;
+      if (entry.dat_vld) begin
+        flit_slot[sock].push_back(int'(entry.dtag.slot));
+      end
+      if (entry.hdr_vld) begin
+        for (int slot = 0; slot < LHDR_SLOTS; slot++) begin
+          if (flit.hdr[slot].vld && flit.hdr[slot].vc != VC_REQ && !rsp_in_at[sock].exists(
+                  flit.hdr[slot].addr
+              )) begin
+            rsp_in_at[sock][flit.hdr[slot].addr] = ref_m.now;
+          end
+        end
+      end
+    end
+
+    for (int vc = 0; vc < N_VC; vc++) begin
+      int count;
+      int give;
+      count = crd_get(flit.crd, vc) + crd_kept[sock][vc];
+      if (starve_left[sock][vc] > 0) begin
+        starve_left[sock][vc]--;
+      end else if (starve_pct > 0 && chance(starve_pct)) begin
+        starve_left[sock][vc] = int'(urand_range(1, starve_len));
+      end
+      give = (held[sock][vc] || starve_left[sock][vc] > 0) ? 0 : count;
+      if (give > (1 << LCRD_W) - 1) begin
+        give = (1 << LCRD_W) - 1;
+      end
+      crd_kept[sock][vc] = count - give;
+      flit.crd[vc*LCRD_W+:LCRD_W] = LCRD_W'(give);
+      crd_avail[sock][vc] += give;
+    end
+
+    in.lnk_rx_hdr_vld = sent || (flit.crd != '0);
+    in.lnk_rx_hdr = flit;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------
+
+  function void step(tb_bout_t out[N_SOCK], ref tb_bin_t in[N_SOCK]);
+    for (int sock = 0; sock < N_SOCK; sock++) begin
+      transmit(sock, out[sock]);
+    end
+    for (int sock = 0; sock < N_SOCK; sock++) begin
+      deliver(sock, in[sock]);
+      hdr_rdy[sock] = !chance(backpressure_pct);
+      dat_rdy[sock] = !chance(backpressure_pct);
+      in[sock].lnk_tx_hdr_rdy = hdr_rdy[sock];
+      in[sock].lnk_tx_dat_rdy = dat_rdy[sock];
+    end
+  endfunction
+
+endclass

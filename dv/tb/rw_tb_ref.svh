@@ -1,0 +1,214 @@
+// =============================================================================
+// rw_tb_ref.svh
+// Transaction-level reference model and checks
+// =============================================================================
+
+class rw_tb_ref;
+
+  longint now;
+  int errors;
+
+  // One line can be watched, printing every message and state change
+  bit watch_vld;
+  rw_addr_t watch;
+  int max_print = 30;
+
+  // ---------------------------------------------------------------------------
+  // Per-line serialization order
+  // ---------------------------------------------------------------------------
+
+  // Every store takes the next version of its line, so the version is the
+  // position of the write in the line's serialization order.
+  int unsigned latest[rw_addr_t];
+
+  // Cache state of every agent of both sockets, by line and global index
+  rw_cst_e holder[rw_addr_t][int];
+
+  // Lines whose value changes can be checked, and reads that were checked
+  longint reads_checked;
+  longint stores_done;
+
+  // ---------------------------------------------------------------------------
+  // Operation accounting
+  // ---------------------------------------------------------------------------
+
+  tb_op_t open_ops[int];
+  int next_uid;
+  longint ops_issued;
+  longint ops_done;
+  longint last_done_at;
+
+  function new();
+    errors = 0;
+    watch_vld = 1'b0;
+    watch = '0;
+    next_uid = 0;
+    ops_issued = 0;
+    ops_done = 0;
+    last_done_at = 0;
+    reads_checked = 0;
+    stores_done = 0;
+  endfunction
+
+  function void error(string msg);
+    errors++;
+    if (errors <= max_print) begin
+      $display("[%0d] ERROR %s", now, msg);
+    end
+  endfunction
+
+  function void note(string msg);
+    $display("[%0d] %s", now, msg);
+  endfunction
+
+  function int unsigned version(rw_addr_t addr);
+    return latest.exists(addr) ? latest[addr] : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Coherence checks
+  // ---------------------------------------------------------------------------
+
+  // A copy handed to an agent must hold the last write of its line: no other
+  // agent can write between the grant at the home and the arrival of the data.
+  function void check_read(int gidx, rw_addr_t addr, int unsigned ver, bit ver_ok, string what);
+    reads_checked++;
+    if (!ver_ok) begin
+      error($sformatf("%s: agent %0d line %h: data pattern corrupt", what, gidx, addr));
+    end else if (ver != version(addr)) begin
+      error($sformatf(
+            "%s: agent %0d line %h: read version %0d, serialization order has %0d",
+            what,
+            gidx,
+            addr,
+            ver,
+            version(
+                addr
+            )
+            ));
+    end
+  endfunction
+
+  function void set_state(int gidx, rw_addr_t addr, rw_cst_e cst);
+    if (watch_vld && addr == watch) begin
+      note($sformatf("agent %0d line %h now %s", gidx, addr, cst_name(cst)));
+    end
+    holder[addr][gidx] = cst;
+    check_swmr(addr);
+  endfunction
+
+  function rw_cst_e state_of(int gidx, rw_addr_t addr);
+    if (holder.exists(addr) && holder[addr].exists(gidx)) begin
+      return holder[addr][gidx];
+    end
+    return CST_I;
+  endfunction
+
+  // Single writer: an E or M copy excludes every other copy, and at most one
+  // copy is owned (O or M), across both sockets
+  function void check_swmr(rw_addr_t addr);
+    int unique_copies;
+    int owned_copies;
+    int valid_copies;
+    string list;
+    unique_copies = 0;
+    owned_copies = 0;
+    valid_copies = 0;
+    list = "";
+    foreach (holder[addr][gidx]) begin
+      rw_cst_e cst;
+      cst = holder[addr][gidx];
+      if (cst_valid(cst)) begin
+        valid_copies++;
+        list = {list, $sformatf(" %0d:%s", gidx, cst_name(cst))};
+      end
+      if ((cst == CST_E) || (cst == CST_M)) begin
+        unique_copies++;
+      end
+      if (cst_dirty(cst)) begin
+        owned_copies++;
+      end
+    end
+    if ((unique_copies > 0 && valid_copies > 1) || owned_copies > 1) begin
+      error($sformatf("single writer broken on line %h, holders%s", addr, list));
+    end
+  endfunction
+
+  // A store is a new write at the end of the line's order
+  function int unsigned store(int gidx, rw_addr_t addr);
+    stores_done++;
+    latest[addr] = version(addr) + 1;
+    holder[addr][gidx] = CST_M;
+    check_swmr(addr);
+    return latest[addr];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Operations
+  // ---------------------------------------------------------------------------
+
+  function int op_open(int sock, int agent, tb_aop_e op, rw_addr_t addr);
+    tb_op_t entry;
+    entry.uid = next_uid++;
+    entry.sock = sock;
+    entry.agent = agent;
+    entry.op = op;
+    entry.addr = addr;
+    entry.t_issue = now;
+    open_ops[entry.uid] = entry;
+    ops_issued++;
+    return entry.uid;
+  endfunction
+
+  function void op_close(int uid);
+    if (!open_ops.exists(uid)) begin
+      error($sformatf("operation %0d completed twice", uid));
+      return;
+    end
+    open_ops.delete(uid);
+    ops_done++;
+    last_done_at = now;
+  endfunction
+
+  function int ops_open();
+    return open_ops.num();
+  endfunction
+
+  function void dump_open(int limit);
+    int shown;
+    shown = 0;
+    foreach (open_ops[uid]) begin
+      if (shown < limit) begin
+        $display("  open op %0d: s%0d a%0d %s line %h since %0d", uid, open_ops[uid].sock,
+                 open_ops[uid].agent, aop_name(open_ops[uid].op), open_ops[uid].addr,
+                 open_ops[uid].t_issue);
+      end
+      shown++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Measurements
+  // ---------------------------------------------------------------------------
+
+  // A measurement with a target fails the test when it misses; one without
+  // a target is printed only
+  function void measure(string name, real value, string unit, string cmp, real target,
+                        bit has_target);
+    string verdict;
+    bit ok;
+    ok = 1'b1;
+    if (has_target) begin
+      ok = (cmp == "<=") ? (value <= target) : (value >= target);
+      verdict = ok ? "met" : "MISSED";
+      $display("MEASURE %-28s %8.2f %-8s target %s %0.2f  %s", name, value, unit, cmp, target,
+               verdict);
+      if (!ok) begin
+        error($sformatf("%s missed its target", name));
+      end
+    end else begin
+      $display("MEASURE %-28s %8.2f %-8s no target", name, value, unit);
+    end
+  endfunction
+
+endclass

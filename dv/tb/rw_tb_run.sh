@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# =============================================================================
+# rw_tb_run.sh
+# Run the top-level tests and summarize
+# =============================================================================
+#
+# Usage: rw_tb_run.sh <build dir> <size set>...
+# Every set's simulator is <build dir>/<set>/Vrw_tb_top. Case files named
+# model_*.case are added as one test each. A test that crashes, times out or
+# prints no verdict is a failure.
+
+set -u
+
+build=$1
+shift
+sets=("$@")
+list=dv/tb/rw_tb_tests.txt
+known=dv/tb/known_failures.txt
+limit=${TB_TIMEOUT:-300}
+jobs=${TB_JOBS:-2}
+
+# -----------------------------------------------------------------------------
+# Test table
+# -----------------------------------------------------------------------------
+
+runs=()
+for set in "${sets[@]}"; do
+  while read -r name where args; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    [[ "$where" != all && "$where" != "$set" ]] && continue
+    runs+=("$set|$name|$args")
+  done < "$list"
+  for file in dv/tests/cases/model_*.case; do
+    [[ -e "$file" ]] || continue
+    name=$(basename "$file" .case)
+    runs+=("$set|$name|+test=case +case=$file")
+  done
+done
+
+run_one() {
+  local set name args seed log
+  IFS='|' read -r set name args <<< "$1"
+  seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<< "$args")
+  log=$2/$set/$name.log
+  timeout "$3" "$2/$set/Vrw_tb_top" $args "+verilator+seed+${seed:-1}" > "$log" 2>&1
+  echo "exit $?" >> "$log"
+}
+export -f run_one
+
+printf '%s\n' "${runs[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "$build" "$limit"
+
+# -----------------------------------------------------------------------------
+# Verdicts
+# -----------------------------------------------------------------------------
+
+passed=0
+failed=0
+unexpected=0
+for run in "${runs[@]}"; do
+  IFS='|' read -r set name args <<< "$run"
+  log=$build/$set/$name.log
+  if grep -q "^TEST PASS" "$log" && grep -q "^exit 0$" "$log"; then
+    echo "PASS $set/$name"
+    passed=$((passed + 1))
+  else
+    reason=$(grep -m1 -E "ERROR|%Error|Assertion|TEST FAIL" "$log" | cut -c1-150)
+    [[ -z "$reason" ]] && reason="no verdict ($(tail -n1 "$log"))"
+    if grep -qE "^($set/)?$name([[:space:]]|$)" "$known"; then
+      echo "FAIL $set/$name (known) $reason"
+    else
+      echo "FAIL $set/$name $reason"
+      unexpected=$((unexpected + 1))
+    fi
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[[ $unexpected -eq 0 ]]

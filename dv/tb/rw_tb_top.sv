@@ -1,0 +1,694 @@
+// =============================================================================
+// rw_tb_top.sv
+// Two-socket testbench top with two bridges
+// =============================================================================
+
+`timescale 1ns / 1ns
+
+module rw_tb_top;
+
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+  import rw_csr_pkg::*;
+  import rw_tb_pkg::*;
+
+  localparam int APB_TIMEOUT = 200;
+  localparam int RESET_CYCLES = 10;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset, cycle count
+  // ---------------------------------------------------------------------------
+
+  logic   clk;
+  logic   rst_n;
+  longint cyc;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_PERIOD / 2) clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bridge ports
+  // ---------------------------------------------------------------------------
+
+  logic                     fab_rx_req_vld[N_SOCK];
+  rw_fab_req_t              fab_rx_req    [N_SOCK];
+  logic                     fab_rx_req_crd[N_SOCK];
+  logic                     fab_rx_snp_vld[N_SOCK];
+  rw_fab_snp_t              fab_rx_snp    [N_SOCK];
+  logic                     fab_rx_snp_crd[N_SOCK];
+  logic                     fab_rx_rsp_vld[N_SOCK];
+  rw_fab_rsp_t              fab_rx_rsp    [N_SOCK];
+  logic                     fab_rx_rsp_crd[N_SOCK];
+  logic                     fab_rx_dat_vld[N_SOCK];
+  rw_fab_dat_t              fab_rx_dat    [N_SOCK];
+  logic                     fab_rx_dat_crd[N_SOCK];
+  logic                     fab_tx_req_vld[N_SOCK];
+  rw_fab_req_t              fab_tx_req    [N_SOCK];
+  logic                     fab_tx_req_crd[N_SOCK];
+  logic                     fab_tx_snp_vld[N_SOCK];
+  rw_fab_snp_t              fab_tx_snp    [N_SOCK];
+  logic                     fab_tx_snp_crd[N_SOCK];
+  logic                     fab_tx_rsp_vld[N_SOCK];
+  rw_fab_rsp_t              fab_tx_rsp    [N_SOCK];
+  logic                     fab_tx_rsp_crd[N_SOCK];
+  logic                     fab_tx_dat_vld[N_SOCK];
+  rw_fab_dat_t              fab_tx_dat    [N_SOCK];
+  logic                     fab_tx_dat_crd[N_SOCK];
+  logic                     lnk_tx_hdr_vld[N_SOCK];
+  rw_hflit_t                lnk_tx_hdr    [N_SOCK];
+  logic                     lnk_tx_hdr_rdy[N_SOCK];
+  logic                     lnk_tx_dat_vld[N_SOCK];
+  logic        [FLIT_W-1:0] lnk_tx_dat    [N_SOCK];
+  rw_dtag_t                 lnk_tx_dtag   [N_SOCK];
+  logic                     lnk_tx_dat_rdy[N_SOCK];
+  logic                     lnk_rx_hdr_vld[N_SOCK];
+  rw_hflit_t                lnk_rx_hdr    [N_SOCK];
+  logic                     lnk_rx_dat_vld[N_SOCK];
+  logic        [FLIT_W-1:0] lnk_rx_dat    [N_SOCK];
+  rw_dtag_t                 lnk_rx_dtag   [N_SOCK];
+  logic                     lnk_up        [N_SOCK];
+  logic                     psel          [N_SOCK];
+  logic                     penable       [N_SOCK];
+  logic                     pwrite        [N_SOCK];
+  logic        [      11:0] paddr         [N_SOCK];
+  logic        [      31:0] pwdata        [N_SOCK];
+  logic        [      31:0] prdata        [N_SOCK];
+  logic                     pready        [N_SOCK];
+  logic                     pslverr       [N_SOCK];
+  logic                     irq           [N_SOCK];
+  logic                     trc_vld       [N_SOCK];
+  rw_trc_t                  trc           [N_SOCK];
+
+  for (genvar s = 0; s < N_SOCK; s++) begin : g_sock
+    rw_ccb u_ccb (
+        .i_clk           (clk),
+        .i_rst_n         (rst_n),
+        .i_fab_rx_req_vld(fab_rx_req_vld[s]),
+        .i_fab_rx_req    (fab_rx_req[s]),
+        .o_fab_rx_req_crd(fab_rx_req_crd[s]),
+        .i_fab_rx_snp_vld(fab_rx_snp_vld[s]),
+        .i_fab_rx_snp    (fab_rx_snp[s]),
+        .o_fab_rx_snp_crd(fab_rx_snp_crd[s]),
+        .i_fab_rx_rsp_vld(fab_rx_rsp_vld[s]),
+        .i_fab_rx_rsp    (fab_rx_rsp[s]),
+        .o_fab_rx_rsp_crd(fab_rx_rsp_crd[s]),
+        .i_fab_rx_dat_vld(fab_rx_dat_vld[s]),
+        .i_fab_rx_dat    (fab_rx_dat[s]),
+        .o_fab_rx_dat_crd(fab_rx_dat_crd[s]),
+        .o_fab_tx_req_vld(fab_tx_req_vld[s]),
+        .o_fab_tx_req    (fab_tx_req[s]),
+        .i_fab_tx_req_crd(fab_tx_req_crd[s]),
+        .o_fab_tx_snp_vld(fab_tx_snp_vld[s]),
+        .o_fab_tx_snp    (fab_tx_snp[s]),
+        .i_fab_tx_snp_crd(fab_tx_snp_crd[s]),
+        .o_fab_tx_rsp_vld(fab_tx_rsp_vld[s]),
+        .o_fab_tx_rsp    (fab_tx_rsp[s]),
+        .i_fab_tx_rsp_crd(fab_tx_rsp_crd[s]),
+        .o_fab_tx_dat_vld(fab_tx_dat_vld[s]),
+        .o_fab_tx_dat    (fab_tx_dat[s]),
+        .i_fab_tx_dat_crd(fab_tx_dat_crd[s]),
+        .o_lnk_tx_hdr_vld(lnk_tx_hdr_vld[s]),
+        .o_lnk_tx_hdr    (lnk_tx_hdr[s]),
+        .i_lnk_tx_hdr_rdy(lnk_tx_hdr_rdy[s]),
+        .o_lnk_tx_dat_vld(lnk_tx_dat_vld[s]),
+        .o_lnk_tx_dat    (lnk_tx_dat[s]),
+        .o_lnk_tx_dtag   (lnk_tx_dtag[s]),
+        .i_lnk_tx_dat_rdy(lnk_tx_dat_rdy[s]),
+        .i_lnk_rx_hdr_vld(lnk_rx_hdr_vld[s]),
+        .i_lnk_rx_hdr    (lnk_rx_hdr[s]),
+        .i_lnk_rx_dat_vld(lnk_rx_dat_vld[s]),
+        .i_lnk_rx_dat    (lnk_rx_dat[s]),
+        .i_lnk_rx_dtag   (lnk_rx_dtag[s]),
+        .i_lnk_up        (lnk_up[s]),
+        .i_psel          (psel[s]),
+        .i_penable       (penable[s]),
+        .i_pwrite        (pwrite[s]),
+        .i_paddr         (paddr[s]),
+        .i_pwdata        (pwdata[s]),
+        .o_prdata        (prdata[s]),
+        .o_pready        (pready[s]),
+        .o_pslverr       (pslverr[s]),
+        .o_irq           (irq[s])
+`ifdef RW_TRACE,
+        .o_trc_vld       (trc_vld[s]),
+        .o_trc           (trc[s])
+`endif
+    );
+
+`ifndef RW_TRACE
+    assign trc_vld[s] = 1'b0;
+    assign trc[s] = '0;
+`endif
+  end
+
+  // ---------------------------------------------------------------------------
+  // Environment cycle
+  // ---------------------------------------------------------------------------
+
+  // The sequence changes env_on and rst_want at the rising edge, and this
+  // loop applies them at the next falling edge, so the first cycle after
+  // reset carries inputs from the environment and the APB task alike.
+  rw_tb_env env;
+  bit env_on;
+  bit rst_want;
+  tb_bout_t snap[N_SOCK];
+  tb_bin_t drive[N_SOCK];
+  bit snap_trc_vld[N_SOCK];
+  rw_trc_t snap_trc[N_SOCK];
+
+  function automatic void idle_inputs();
+    for (int s = 0; s < N_SOCK; s++) begin
+      drive[s] = '{default: '0};
+      drive[s].lnk_tx_hdr_rdy = 1'b1;
+      drive[s].lnk_tx_dat_rdy = 1'b1;
+    end
+  endfunction
+
+  function automatic void apply_inputs();
+    for (int s = 0; s < N_SOCK; s++) begin
+      fab_rx_req_vld[s] = drive[s].fab_rx_req_vld;
+      fab_rx_req[s] = drive[s].fab_rx_req;
+      fab_rx_snp_vld[s] = drive[s].fab_rx_snp_vld;
+      fab_rx_snp[s] = drive[s].fab_rx_snp;
+      fab_rx_rsp_vld[s] = drive[s].fab_rx_rsp_vld;
+      fab_rx_rsp[s] = drive[s].fab_rx_rsp;
+      fab_rx_dat_vld[s] = drive[s].fab_rx_dat_vld;
+      fab_rx_dat[s] = drive[s].fab_rx_dat;
+      fab_tx_req_crd[s] = drive[s].fab_tx_crd[CH_REQ];
+      fab_tx_snp_crd[s] = drive[s].fab_tx_crd[CH_SNP];
+      fab_tx_rsp_crd[s] = drive[s].fab_tx_crd[CH_RSP];
+      fab_tx_dat_crd[s] = drive[s].fab_tx_crd[CH_DAT];
+      lnk_tx_hdr_rdy[s] = drive[s].lnk_tx_hdr_rdy;
+      lnk_tx_dat_rdy[s] = drive[s].lnk_tx_dat_rdy;
+      lnk_rx_hdr_vld[s] = drive[s].lnk_rx_hdr_vld;
+      lnk_rx_hdr[s] = drive[s].lnk_rx_hdr;
+      lnk_rx_dat_vld[s] = drive[s].lnk_rx_dat_vld;
+      lnk_rx_dat[s] = drive[s].lnk_rx_dat;
+      lnk_rx_dtag[s] = drive[s].lnk_rx_dtag;
+    end
+  endfunction
+
+  // Outputs are sampled just before the rising edge, once the inputs driven
+  // after the falling edge have settled, so the sample is what the edge takes
+  function automatic void sample_outputs();
+    for (int s = 0; s < N_SOCK; s++) begin
+      snap[s].fab_rx_crd[CH_REQ] = fab_rx_req_crd[s];
+      snap[s].fab_rx_crd[CH_SNP] = fab_rx_snp_crd[s];
+      snap[s].fab_rx_crd[CH_RSP] = fab_rx_rsp_crd[s];
+      snap[s].fab_rx_crd[CH_DAT] = fab_rx_dat_crd[s];
+      snap[s].fab_tx_req_vld = fab_tx_req_vld[s];
+      snap[s].fab_tx_req = fab_tx_req[s];
+      snap[s].fab_tx_snp_vld = fab_tx_snp_vld[s];
+      snap[s].fab_tx_snp = fab_tx_snp[s];
+      snap[s].fab_tx_rsp_vld = fab_tx_rsp_vld[s];
+      snap[s].fab_tx_rsp = fab_tx_rsp[s];
+      snap[s].fab_tx_dat_vld = fab_tx_dat_vld[s];
+      snap[s].fab_tx_dat = fab_tx_dat[s];
+      snap[s].lnk_tx_hdr_vld = lnk_tx_hdr_vld[s];
+      snap[s].lnk_tx_hdr = lnk_tx_hdr[s];
+      snap[s].lnk_tx_dat_vld = lnk_tx_dat_vld[s];
+      snap[s].lnk_tx_dat = lnk_tx_dat[s];
+      snap[s].lnk_tx_dtag = lnk_tx_dtag[s];
+      snap_trc_vld[s] = trc_vld[s];
+      snap_trc[s] = trc[s];
+    end
+  endfunction
+
+  initial begin
+    env_on = 1'b0;
+    for (int s = 0; s < N_SOCK; s++) begin
+      lnk_up[s] = 1'b1;
+    end
+    idle_inputs();
+    apply_inputs();
+    sample_outputs();
+    forever begin
+      @(negedge clk);
+      rst_n = !rst_want;
+      env.ref_m.now = cyc;
+      for (int s = 0; s < N_SOCK; s++) begin
+        lnk_up[s] = rst_n;
+      end
+      if (env_on && rst_n) begin
+        for (int s = 0; s < N_SOCK; s++) begin
+          if (snap_trc_vld[s]) begin
+            env.trc[s].record(snap_trc[s]);
+          end
+        end
+        env.step(cyc, snap, drive);
+      end else begin
+        if (rst_n && env != null) begin
+          for (int s = 0; s < N_SOCK; s++) begin
+            env.sock[s].count_credits(snap[s]);
+          end
+        end
+        idle_inputs();
+      end
+      apply_inputs();
+      #(CLK_PERIOD / 2 - 1);
+      sample_outputs();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB
+  // ---------------------------------------------------------------------------
+
+  // After one access times out the bridge is not accessed again, so a dead
+  // register port ends the test quickly
+  bit apb_dead[N_SOCK];
+
+  task automatic apb_xfer(input int s, input bit write, input logic [11:0] addr,
+                          input logic [31:0] wdata, output logic [31:0] rdata);
+    int waited;
+    rdata = '0;
+    if (apb_dead[s]) begin
+      return;
+    end
+    @(negedge clk);
+    psel[s] = 1'b1;
+    penable[s] = 1'b0;
+    pwrite[s] = write;
+    paddr[s] = addr;
+    pwdata[s] = wdata;
+    @(negedge clk);
+    penable[s] = 1'b1;
+    waited = 0;
+    forever begin
+      #(CLK_PERIOD / 2 - 1);
+      if (pready[s]) begin
+        break;
+      end
+      if (waited++ > APB_TIMEOUT) begin
+        env.ref_m.error($sformatf(
+                        "s%0d APB: no PREADY for %s of %h in %0d cycles",
+                        s,
+                        write ? "write" : "read",
+                        addr,
+                        APB_TIMEOUT
+                        ));
+        apb_dead[s] = 1'b1;
+        break;
+      end
+      @(negedge clk);
+    end
+    rdata = prdata[s];
+    if (pready[s] && pslverr[s]) begin
+      env.ref_m.error($sformatf("s%0d APB: PSLVERR on %s of %h", s, write ? "write" : "read", addr
+                      ));
+    end
+  endtask
+
+  // Transfers run back to back, so the bus is released only at the end of a
+  // sequence of accesses
+  task automatic apb_idle(input int s);
+    @(negedge clk);
+    psel[s] = 1'b0;
+    penable[s] = 1'b0;
+  endtask
+
+  task automatic apb_write(input int s, input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    apb_xfer(s, 1'b1, addr, data, unused);
+  endtask
+
+  task automatic apb_read(input int s, input logic [11:0] addr, output logic [31:0] data);
+    apb_xfer(s, 1'b0, addr, '0, data);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table load
+  // ---------------------------------------------------------------------------
+
+  logic [TBL_W-1:0] table_image[TBL_DEPTH];
+  string table_path;
+
+  function automatic bit read_table();
+    int fd;
+    fd = $fopen(table_path, "r");
+    if (fd == 0) begin
+      env.ref_m.error($sformatf("table image %s cannot be opened", table_path));
+      return 1'b0;
+    end
+    $fclose(fd);
+    for (int index = 0; index < TBL_DEPTH; index++) begin
+      table_image[index] = {TBL_W{1'b1}};
+    end
+    $readmemh(table_path, table_image);
+    return 1'b1;
+  endfunction
+
+  function automatic logic [31:0] ctrl_word(int s, bit table_valid, bit enable);
+    logic [31:0] word;
+    word = '0;
+    word[CTRL_NODE_ID_LSB+:CTRL_NODE_ID_W] = BRIDGE_NODE;
+    word[CTRL_TBL_VLD_LSB] = table_valid;
+    word[CTRL_EN_LSB] = enable;
+    return (s >= 0) ? word : '0;
+  endfunction
+
+  // The window index advances after every high word, written or read
+  task automatic boot(input int s, input bit read_back);
+    logic [31:0] word;
+    logic [31:0] high;
+    int mismatches;
+
+    apb_read(s, REG_ID, word);
+    if (word != ID_VALUE) begin
+      env.ref_m.error($sformatf("s%0d ID reads %h, expected %h", s, word, ID_VALUE));
+    end
+    apb_write(s, REG_CTRL, ctrl_word(s, 1'b0, 1'b0));
+    apb_read(s, REG_STATUS, word);
+    if (!word[STATUS_TBL_WIN_LSB]) begin
+      env.ref_m.error($sformatf("s%0d table window closed with the engine disabled", s));
+    end
+
+    apb_write(s, REG_TBL_ADDR, '0);
+    for (int index = 0; index < TBL_DEPTH && !apb_dead[s]; index++) begin
+      apb_write(s, REG_TBL_DATA_LO, table_image[index][31:0]);
+      apb_write(s, REG_TBL_DATA_HI, table_image[index][63:32]);
+    end
+
+    if (read_back) begin
+      mismatches = 0;
+      apb_write(s, REG_TBL_ADDR, '0);
+      for (int index = 0; index < TBL_DEPTH && !apb_dead[s]; index++) begin
+        apb_read(s, REG_TBL_DATA_LO, word);
+        apb_read(s, REG_TBL_DATA_HI, high);
+        if ({high, word} != table_image[index]) begin
+          mismatches++;
+          if (mismatches <= 5) begin
+            env.ref_m.error($sformatf(
+                            "s%0d table entry %0d reads %h, loaded %h",
+                            s,
+                            index,
+                            {
+                              high, word
+                            },
+                            table_image[index]
+                            ));
+          end
+        end
+      end
+      $display("s%0d table read back: %0d entries, %0d mismatches", s, TBL_DEPTH, mismatches);
+    end
+
+    apb_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1));
+    for (int poll = 0; poll < 64; poll++) begin
+      apb_read(s, REG_STATUS, word);
+      if (!word[STATUS_SF_INIT_BUSY_LSB]) begin
+        break;
+      end
+      apb_idle(s);
+      repeat (SF_SETS / 8) @(negedge clk);
+    end
+    if (word[STATUS_SF_INIT_BUSY_LSB]) begin
+      env.ref_m.error($sformatf("s%0d filter sweep did not finish", s));
+    end
+    apb_idle(s);
+  endtask
+
+  task automatic boot_all(input bit read_back);
+    fork
+      boot(0, read_back);
+      boot(1, read_back);
+    join
+  endtask
+
+  // After traffic has drained every tracker and slot must be back
+  task automatic drain_check(input int s);
+    logic [31:0] word;
+    apb_read(s, REG_STATUS, word);
+    if (!word[STATUS_ALL_IDLE_LSB]) begin
+      env.ref_m.error($sformatf("s%0d not idle after the traffic drained (STATUS %h)", s, word));
+    end
+    apb_read(s, REG_SLOT_USED, word);
+    if (word[SLOT_USED_COUNT_LSB+:SLOT_USED_COUNT_W] != 0) begin
+      env.ref_m.error($sformatf(
+                      "s%0d %0d slots still in use after the traffic drained",
+                      s,
+                      word[SLOT_USED_COUNT_LSB+:SLOT_USED_COUNT_W]
+                      ));
+    end
+    apb_read(s, REG_ERR_STAT, word);
+    if (word != 0) begin
+      env.ref_m.error($sformatf("s%0d error status %h after the test", s, word));
+    end
+    if (env.trace_on && env.trc[s].trk_in_use() != 0) begin
+      env.ref_m.error($sformatf(
+                      "s%0d trace shows %0d trackers never freed", s, env.trc[s].trk_in_use()));
+    end
+    apb_idle(s);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+
+  string test;
+  string case_path;
+  int no_boot;
+  longint max_cycles;
+  int reset_at;
+
+  task automatic run_traffic();
+    @(posedge clk);
+    env.start(cyc);
+    env_on = 1'b1;
+    while (!env.finished && cyc < max_cycles && !env.failed_stall) begin
+      @(posedge clk);
+    end
+    if (!env.finished) begin
+      env.ref_m.error($sformatf("watchdog: test not finished at cycle %0d", cyc));
+      env.ref_m.dump_open(8);
+      env.dump_ports();
+    end
+    env_on = 1'b0;
+  endtask
+
+  // Reset in mid-traffic. The APB access and the first link flit fall in
+  // the first cycle after reset ends, and fabric requests wait only for the
+  // first credits.
+  task automatic reset_test();
+    logic [31:0] word;
+    rw_tb_link::entry_t first;
+
+    @(posedge clk);
+    env.start(cyc);
+    env_on = 1'b1;
+    repeat (reset_at) @(posedge clk);
+    env_on   = 1'b0;
+    rst_want = 1'b1;
+    for (int s = 0; s < N_SOCK; s++) begin
+      psel[s] = 1'b0;
+      penable[s] = 1'b0;
+    end
+    repeat (RESET_CYCLES) @(posedge clk);
+
+    env.build();
+    env.start(cyc + 1);
+    for (int s = 0; s < N_SOCK; s++) begin
+      env.sock[s].agents[0].push_op(env.ref_m.op_open(s, 0, AOP_RDS, STREAM_BASE + 7), AOP_RDS,
+                                    STREAM_BASE + 7);
+      env.issued++;
+    end
+    first = '{default: '0};
+    first.due = cyc + 1;
+    first.hdr_vld = 1'b1;
+    env.link.pipe[0].push_back(first);
+    env.link.pipe[1].push_back(first);
+    env_on   = 1'b1;
+    rst_want = 1'b0;
+
+    @(negedge clk);
+    psel[0] = 1'b1;
+    penable[0] = 1'b0;
+    pwrite[0] = 1'b0;
+    paddr[0] = REG_ID;
+    @(negedge clk);
+    penable[0] = 1'b1;
+    #(CLK_PERIOD / 2 - 1);
+    word = prdata[0];
+    if (!pready[0] || word != ID_VALUE) begin
+      env.ref_m.error($sformatf(
+                      "APB read in the first cycle after reset: ready %0d ID %h", pready[0], word));
+    end
+    @(negedge clk);
+    psel[0] = 1'b0;
+    penable[0] = 1'b0;
+
+    boot_all(1'b0);
+    while (!env.finished && cyc < max_cycles && !env.failed_stall) begin
+      @(posedge clk);
+    end
+    if (!env.finished) begin
+      env.ref_m.error($sformatf("watchdog: traffic after reset not finished at cycle %0d", cyc));
+      env.ref_m.dump_open(8);
+    end
+    env_on = 1'b0;
+  endtask
+
+  initial begin
+    int seed;
+    int value;
+
+    env = new();
+    rst_want = 1'b1;
+    cyc = 0;
+    for (int s = 0; s < N_SOCK; s++) begin
+      psel[s] = 1'b0;
+      penable[s] = 1'b0;
+      pwrite[s] = 1'b0;
+      paddr[s] = '0;
+      pwdata[s] = '0;
+    end
+
+    // Options
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("table=%s", table_path)) table_path = "table/rw_table.hex";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 3000;
+    env.test = (test == "reset" || test == "table_rd") ? "random" : test;
+    if ($value$plusargs("ops=%d", value)) env.ops_target = value;
+    if ($value$plusargs("pool=%d", value)) env.pool = value;
+    if ($value$plusargs("rate=%d", value)) env.rate_pct = value;
+    if ($value$plusargs("lines=%d", value)) env.stream_lines = value;
+    if ($value$plusargs("one_way=%d", value)) env.both_ways = (value == 0);
+    if ($value$plusargs("init_random=%d", value)) env.init_random = (value != 0);
+    if ($value$plusargs("home_lat=%d", value)) env.home_lat = value;
+    if ($value$plusargs("fab_lat=%d", value)) env.fab_lat = value;
+    if ($value$plusargs("jitter=%d", value)) env.jitter = value;
+    if ($value$plusargs("ack_delay=%d", value)) env.ack_delay = value;
+    if ($value$plusargs("fab_starve=%d", value)) env.fab_starve_pct = value;
+    if ($value$plusargs("fab_starve_len=%d", value)) env.fab_starve_len = value;
+    if ($value$plusargs("service=%d", value)) env.service_max = value;
+    if ($value$plusargs("send_gap=%d", value)) env.send_gap_pct = value;
+    if ($value$plusargs("link_delay=%d", value)) env.link_delay = value;
+    if ($value$plusargs("link_bp=%d", value)) env.link_bp_pct = value;
+    if ($value$plusargs("link_starve=%d", value)) env.link_starve_pct = value;
+    if ($value$plusargs("link_starve_len=%d", value)) env.link_starve_len = value;
+    if ($value$plusargs("snoop_all=%d", value)) env.snoop_all = (value != 0);
+    if ($value$plusargs("stall=%d", value)) env.stall_limit = longint'(value);
+    if ($value$plusargs("local_only=%d", value)) env.local_only = (value != 0);
+    if ($value$plusargs("watch=%h", env.ref_m.watch)) env.ref_m.watch_vld = 1'b1;
+    if (!$value$plusargs("no_boot=%d", no_boot)) no_boot = 0;
+`ifdef RW_TRACE
+    env.trace_on = 1'b1;
+`endif
+    $display("TEST %s seed %0d size %s trace %0d", test, seed, REDUCED ? "reduced" : "full",
+             env.trace_on);
+
+    if (test == "case") begin
+      if (!$value$plusargs("case=%s", case_path)) begin
+        env.ref_m.error("case test without +case=<file>");
+      end else begin
+        void'(env.cs.load(case_path));
+      end
+    end
+
+    // Reset and boot
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_want = 1'b0;
+    @(posedge clk);
+    if (read_table() && env.ref_m.errors == 0) begin
+      if (no_boot == 0) begin
+        boot_all(test == "table_rd");
+      end
+      if (env.ref_m.errors != 0) begin
+        $display("boot failed, traffic not started");
+      end else if (test == "reset") begin
+        reset_test();
+      end else if (test != "table_rd") begin
+        run_traffic();
+        env.check_case_deadline();
+        if (test == "latency") begin
+          env.report_latency();
+        end else if (test == "stream") begin
+          // The stream uses the odd filter sets only, as its lines are homed
+          // in socket 1, so half the filter is its capacity
+          if (env.stream_lines <= SF_SETS * SF_WAYS / 4) begin
+            env.report_stream(!REDUCED, 1'b0, "streaming reads");
+          end else begin
+            env.report_stream(1'b0, 1'b1, "streaming beyond filter");
+          end
+        end
+      end
+      if (env.ref_m.errors == 0 && env.finished && no_boot == 0) begin
+        drain_check(0);
+        drain_check(1);
+      end
+    end
+
+    // Result
+    $display("SUMMARY cycles %0d ops %0d/%0d reads checked %0d stores %0d trace records %0d/%0d",
+             cyc, env.ref_m.ops_done, env.ref_m.ops_issued, env.ref_m.reads_checked,
+             env.ref_m.stores_done, env.trc[0].records, env.trc[1].records);
+    if (env.ref_m.errors == 0) begin
+      $display("TEST PASS %s", test);
+    end else begin
+      $display("TEST FAIL %s (%0d errors)", test, env.ref_m.errors);
+    end
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  // No port takes or offers a transfer while its bridge is in reset, and a
+  // link transmitter holds its flit until the link layer takes it
+  for (genvar s = 0; s < N_SOCK; s++) begin : g_assert
+    logic                                    crd_any;
+    logic                                    tx_any;
+    logic                                    ready;
+    logic                                    hdr_vld;
+    logic                                    hdr_rdy;
+    rw_hflit_t                               hdr;
+    logic                                    dat_vld;
+    logic                                    dat_rdy;
+    logic      [FLIT_W+$bits(rw_dtag_t)-1:0] dat;
+
+    assign crd_any = fab_rx_req_crd[s] | fab_rx_snp_crd[s] | fab_rx_rsp_crd[s] | fab_rx_dat_crd[s];
+    assign tx_any = fab_tx_req_vld[s] | fab_tx_snp_vld[s] | fab_tx_rsp_vld[s] |
+        fab_tx_dat_vld[s] | lnk_tx_hdr_vld[s] | lnk_tx_dat_vld[s];
+    assign ready = pready[s];
+    assign hdr_vld = lnk_tx_hdr_vld[s];
+    assign hdr_rdy = lnk_tx_hdr_rdy[s];
+    assign hdr = lnk_tx_hdr[s];
+    assign dat_vld = lnk_tx_dat_vld[s];
+    assign dat_rdy = lnk_tx_dat_rdy[s];
+    assign dat = {lnk_tx_dat[s], lnk_tx_dtag[s]};
+
+    a_reset_quiet :
+    assert property (@(posedge clk) !rst_n |-> !crd_any)
+    else $error("s%0d credit returned during reset", s);
+
+    a_reset_no_tx :
+    assert property (@(posedge clk) !rst_n |-> !tx_any)
+    else $error("s%0d transmit valid during reset", s);
+
+    a_reset_pready :
+    assert property (@(posedge clk) !rst_n |-> !ready)
+    else $error("s%0d PREADY during reset", s);
+
+    a_hdr_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) hdr_vld && !hdr_rdy |=> hdr_vld && $stable(
+        hdr
+    ))
+    else $error("s%0d header flit changed before it was taken", s);
+
+    a_dat_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) dat_vld && !dat_rdy |=> dat_vld && $stable(
+        dat
+    ))
+    else $error("s%0d data flit changed before it was taken", s);
+  end
+
+endmodule
