@@ -1,0 +1,30 @@
+# =============================================================================
+# Makefile
+# Lint, elaboration, tests, models, synthesis
+# =============================================================================
+
+SHELL      := /bin/bash
+BUILD      ?= build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+SEED       ?= 1
+
+export BUILD VERILATOR SLANG YOSYS SEED
+
+.PHONY: all lint elab test model synth pnr mutants clean
+
+all: lint elab test
+
+-include mk/lint.mk
+-include mk/elab.mk
+-include table/table.mk
+-include sw/regs.mk
+-include dv/unit/unit.mk
+-include dv/tb/tb.mk
+-include model/model.mk
+
+test: test-table test-regs test-unit test-top
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,15 @@
+// =============================================================================
+// lint_waivers.vlt
+// Lint waivers, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// Package constants and helpers are shared by every unit and the testbench,
+// so any one build leaves some of them unread.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*"
+
+// The engine drives a trace record in every build. Only the verification
+// build reads it, so the shipped builds leave it unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rw_ccb.sv" -match "*eng_trc*"

@@ -1,0 +1,67 @@
+# =============================================================================
+# synth.mk
+# Synthesis and slow-corner timing through OpenROAD flow
+# =============================================================================
+
+SYN_BUILD    := $(BUILD)/syn
+SYN_CORES    ?= 2
+SYN_BUDGET   := 150000
+SYN_FILELIST ?= rtl/rw_ccb.f
+STA          ?= sta
+UNIT         ?=
+
+.PHONY: synth synth-unit
+
+# -----------------------------------------------------------------------------
+# Flow call
+# -----------------------------------------------------------------------------
+
+# The flow is started with a clean MAKEFLAGS so that this make's variables and
+# job server do not leak into it. Yosys needs a short TMPDIR or abc hangs.
+syn_work = $(abspath $(SYN_BUILD)/$(1))
+syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
+  $(MAKE) --no-print-directory -C $$FLOW_HOME \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PROJECT_ROOT=$(CURDIR) \
+  RW_TOP=$(1) RW_FILELIST=$(SYN_FILELIST) WORK_HOME=$(call syn_work,$(1)) \
+  NUM_CORES=$(SYN_CORES)
+
+define syn_run
+	@test -f "$$FLOW_HOME/Makefile" || \
+	  { echo "synth: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
+	@command -v $(STA) > /dev/null || { echo "synth: $(STA) not found"; exit 1; }
+	@mkdir -p $(SYN_BUILD)/$(1)
+	@rm -f $(SYN_BUILD)/$(1)/summary.txt
+	$(call syn_flow,$(1)) \
+	  $(call syn_work,$(1))/results/asap7/$(1)/base/1_2_yosys.v \
+	  > $(SYN_BUILD)/$(1)/flow.log 2>&1 || \
+	  { tail -n 30 $(SYN_BUILD)/$(1)/flow.log; echo "synth $(1): flow failed"; exit 1; }
+	@$(call syn_flow,$(1)) print-LIB_FILES | sed -n 's/^LIB_FILES: //p' \
+	  > $(SYN_BUILD)/$(1)/libs.txt
+	@test -s $(SYN_BUILD)/$(1)/libs.txt || { echo "synth $(1): no libraries"; exit 1; }
+	RW_TOP=$(1) RW_OUT=$(SYN_BUILD)/$(1) RW_BUDGET=$(SYN_BUDGET) \
+	  RW_LIBS=$(SYN_BUILD)/$(1)/libs.txt RW_SDC=syn/rw_ccb.sdc \
+	  RW_NETLIST=$(call syn_work,$(1))/results/asap7/$(1)/base/1_2_yosys.v \
+	  $(STA) -no_splash -exit syn/rw_sta.tcl > $(SYN_BUILD)/$(1)/sta.log 2>&1; \
+	  status=$$?; \
+	  if [ ! -s $(SYN_BUILD)/$(1)/summary.txt ]; then \
+	    tail -n 30 $(SYN_BUILD)/$(1)/sta.log; echo "synth $(1): no timing report"; exit 1; \
+	  fi; \
+	  cat $(SYN_BUILD)/$(1)/summary.txt; \
+	  for section in "Cells per unit" "Worst setup slack" "Worst 10 paths"; do \
+	    grep -q "^$$section" $(SYN_BUILD)/$(1)/summary.txt || \
+	      { echo "synth $(1): report lacks $$section"; exit 1; }; \
+	  done; \
+	  if [ $$status -ne 0 ]; then echo "synth $(1): FAIL"; exit 1; fi; \
+	  echo "synth $(1): pass"
+endef
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+
+synth:
+	$(call syn_run,rw_ccb)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<module>"; exit 1; }
+	$(call syn_run,$(UNIT))
