@@ -1,0 +1,325 @@
+// =============================================================================
+// rw_dbuf_alloc.sv
+// Data buffer slot allocator with class minimums
+// =============================================================================
+
+module rw_dbuf_alloc
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+#(
+    parameter  int BANKS  = 3,
+    parameter  int N_FREE = 4,
+    localparam int CNT_W  = SLOT_IDX_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocation
+    output logic     [3:0] o_avail1,
+    output logic     [3:0] o_avail2,
+    output rw_slot_t [1:0] o_free_id,
+    input  logic           i_alloc_vld,
+    input  rw_kind_e       i_alloc_cls,
+    input  logic           i_alloc_two,
+
+    // Frees, applied one cycle later
+    input logic     [N_FREE-1:0] i_free_vld,
+    input rw_slot_t [N_FREE-1:0] i_free_id,
+
+    // State
+    output logic [N_SLOT-1:0] o_alloc_map,
+    output logic [ CNT_W-1:0] o_used
+);
+
+  localparam int ROWS = N_SLOT / BANKS;
+  localparam int N_CLS = 4;
+  localparam int SUM_W = CNT_W + 2;
+
+  typedef logic [CNT_W-1:0] cnt_t;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  // ---------------------------------------------------------------------------
+  // Search order
+  // ---------------------------------------------------------------------------
+
+  // Slots are searched one per bank in turn (0, ROWS, 2*ROWS, 1, ...), so
+  // that slots taken in a row land in different banks
+  function automatic rw_slot_t search_slot(int pos);
+    search_slot = rw_slot_t'((pos % BANKS) * ROWS + pos / BANKS);
+  endfunction
+
+  function automatic int class_min(int cls);
+    case (cls)
+      0:       class_min = SLOT_MIN_OUT;
+      1:       class_min = SLOT_MIN_IN;
+      2:       class_min = SLOT_MIN_SNPOUT;
+      default: class_min = SLOT_MIN_SNPIN;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Free map and the two prefetched slots
+  // ---------------------------------------------------------------------------
+
+  // A prefetched slot is out of the free map, so the search for the next ones
+  // runs from flops alone and never waits for this cycle's allocation
+  logic     [N_SLOT-1:0] free_map_r;
+  logic     [N_SLOT-1:0] free_map_nxt;
+  logic     [       1:0] pre_vld_r;
+  rw_slot_t [       1:0] pre_id_r;
+  logic     [       1:0] pre_vld_nxt;
+  rw_slot_t [       1:0] pre_id_nxt;
+
+  logic     [N_SLOT-1:0] search;
+  logic     [N_SLOT-1:0] first_pos;
+  logic     [N_SLOT-1:0] second_pos;
+  logic     [N_SLOT-1:0] first_map;
+  logic     [N_SLOT-1:0] second_map;
+  rw_slot_t              first_id;
+  rw_slot_t              second_id;
+  logic                  first_vld;
+  logic                  second_vld;
+
+  always_comb begin
+    for (int p = 0; p < N_SLOT; p++) begin
+      search[p] = free_map_r[search_slot(p)];
+    end
+  end
+
+  assign first_pos  = search & (~search + 1'b1);
+  assign second_pos = (search & ~first_pos) & (~(search & ~first_pos) + 1'b1);
+  assign first_vld  = (search != '0);
+  assign second_vld = ((search & ~first_pos) != '0);
+
+  always_comb begin
+    first_id   = '0;
+    second_id  = '0;
+    first_map  = '0;
+    second_map = '0;
+    for (int p = 0; p < N_SLOT; p++) begin
+      first_id |= first_pos[p] ? search_slot(p) : '0;
+      second_id |= second_pos[p] ? search_slot(p) : '0;
+      first_map[search_slot(p)]  = first_pos[p];
+      second_map[search_slot(p)] = second_pos[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocation and refill
+  // ---------------------------------------------------------------------------
+
+  logic     [1:0] take;
+  logic     [1:0] keep_vld;
+  rw_slot_t       keep_id;
+  logic           fill_first;
+  logic           fill_second;
+
+  assign take = !i_alloc_vld ? 2'd0 : i_alloc_two ? 2'd2 : 2'd1;
+
+  // Prefetched slots left after this cycle's allocation, moved to the front
+  always_comb begin
+    keep_vld = '0;
+    keep_id  = pre_id_r[0];
+    case (take)
+      2'd0: begin
+        keep_vld = pre_vld_r;
+      end
+      2'd1: begin
+        keep_vld = {1'b0, pre_vld_r[1]};
+        keep_id  = pre_id_r[1];
+      end
+      default: begin
+        keep_vld = '0;
+      end
+    endcase
+  end
+
+  always_comb begin
+    pre_vld_nxt = keep_vld;
+    pre_id_nxt  = {pre_id_r[1], keep_id};
+    fill_first  = 1'b0;
+    fill_second = 1'b0;
+    if (!keep_vld[0]) begin
+      pre_vld_nxt = {second_vld, first_vld};
+      pre_id_nxt  = {second_id, first_id};
+      fill_first  = first_vld;
+      fill_second = second_vld;
+    end else if (!keep_vld[1]) begin
+      pre_vld_nxt[1] = first_vld;
+      pre_id_nxt[1]  = first_id;
+      fill_first     = first_vld;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frees
+  // ---------------------------------------------------------------------------
+
+  logic     [N_FREE-1:0] free_vld_r;
+  rw_slot_t [N_FREE-1:0] free_id_r;
+  logic     [N_SLOT-1:0] freed_map;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_vld_r <= '0;
+    end else begin
+      free_vld_r <= i_free_vld;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    free_id_r <= i_free_id;
+  end
+
+  always_comb begin
+    freed_map = '0;
+    for (int f = 0; f < N_FREE; f++) begin
+      if (free_vld_r[f]) begin
+        freed_map[free_id_r[f]] = 1'b1;
+      end
+    end
+  end
+
+  assign free_map_nxt = (free_map_r & ~({N_SLOT{fill_first}} & first_map)
+                                    & ~({N_SLOT{fill_second}} & second_map)) | freed_map;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_map_r <= '1;
+      pre_vld_r  <= '0;
+      pre_id_r   <= '0;
+    end else begin
+      free_map_r <= free_map_nxt;
+      pre_vld_r  <= pre_vld_nxt;
+      pre_id_r   <= pre_id_nxt;
+    end
+  end
+
+  assign o_free_id = pre_id_r;
+
+  // ---------------------------------------------------------------------------
+  // Class of every slot and counts
+  // ---------------------------------------------------------------------------
+
+  rw_kind_e [N_SLOT-1:0] cls_r;
+  cnt_t     [ N_CLS-1:0] cls_used_r;
+  cnt_t                  used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_vld) begin
+      cls_r[pre_id_r[0]] <= i_alloc_cls;
+      if (i_alloc_two) begin
+        cls_r[pre_id_r[1]] <= i_alloc_cls;
+      end
+    end
+  end
+
+  cnt_t [N_CLS-1:0] cls_used_nxt;
+  cnt_t             used_nxt;
+
+  always_comb begin
+    cls_used_nxt              = cls_used_r;
+    used_nxt                  = used_r + cnt_t'(take);
+    cls_used_nxt[i_alloc_cls] = cls_used_r[i_alloc_cls] + cnt_t'(take);
+    for (int f = 0; f < N_FREE; f++) begin
+      if (free_vld_r[f]) begin
+        cls_used_nxt[cls_r[free_id_r[f]]] = cls_used_nxt[cls_r[free_id_r[f]]] - 1'b1;
+        used_nxt = used_nxt - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cls_used_r <= '0;
+      used_r     <= '0;
+    end else begin
+      cls_used_r <= cls_used_nxt;
+      used_r     <= used_nxt;
+    end
+  end
+
+  assign o_used = used_r;
+
+  // ---------------------------------------------------------------------------
+  // Availability
+  // ---------------------------------------------------------------------------
+
+  // A class may take a slot while the slots left cover what every other class
+  // is still owed up to its minimum
+  sum_t [N_CLS-1:0] owed;
+  sum_t             owed_all;
+  sum_t             slots_left;
+
+  always_comb begin
+    owed_all = '0;
+    for (int c = 0; c < N_CLS; c++) begin
+      owed[c] = (cls_used_r[c] < cnt_t'(class_min(c))) ?
+          sum_t'(class_min(c)) - sum_t'(cls_used_r[c]) : '0;
+      owed_all = owed_all + owed[c];
+    end
+  end
+
+  assign slots_left = sum_t'(N_SLOT) - sum_t'(used_r);
+
+  always_comb begin
+    for (int c = 0; c < N_CLS; c++) begin
+      o_avail1[c] = pre_vld_r[0] && (slots_left >= owed_all - owed[c] + sum_t'(1));
+      o_avail2[c] = pre_vld_r[1] && (slots_left >= owed_all - owed[c] + sum_t'(2));
+    end
+  end
+
+  assign o_alloc_map = ~free_map_r &
+                       ~({N_SLOT{pre_vld_r[0]}} & (N_SLOT'(1) << pre_id_r[0])) &
+                       ~({N_SLOT{pre_vld_r[1]}} & (N_SLOT'(1) << pre_id_r[1]));
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  if (N_SLOT % BANKS != 0) begin : g_bad_banks
+    $error("rw_dbuf_alloc: N_SLOT must split evenly over the banks");
+  end
+
+  // No allocation without availability
+  a_alloc_avail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_alloc_vld || (i_alloc_two ? o_avail2[i_alloc_cls] : o_avail1[i_alloc_cls])))
+  else $error("rw_dbuf_alloc: allocation of class %0d without availability", i_alloc_cls);
+
+  // No double free, of a slot already free or twice in one cycle
+  for (genvar f = 0; f < N_FREE; f++) begin : g_free_chk
+    a_free_alloc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_free_vld[f] || o_alloc_map[i_free_id[f]]))
+    else $error("rw_dbuf_alloc: free of slot %0d, which is not allocated", i_free_id[f]);
+
+    a_free_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_free_vld[f] || !freed_map[i_free_id[f]]))
+    else $error("rw_dbuf_alloc: slot %0d freed twice", i_free_id[f]);
+
+    for (genvar g = f + 1; g < N_FREE; g++) begin : g_pair
+      a_free_twice :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!i_free_vld[f] || !i_free_vld[g] || (i_free_id[f] != i_free_id[g])))
+      else $error("rw_dbuf_alloc: slot %0d freed twice in one cycle", i_free_id[f]);
+    end
+  end
+
+  // Never more slots in use than exist
+  a_used_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (used_r <= cnt_t'(N_SLOT)))
+  else $error("rw_dbuf_alloc: %0d slots in use", used_r);
+
+  // The prefetched slots are distinct and out of the free map
+  a_pre_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!pre_vld_r[0] || !pre_vld_r[1] || (pre_id_r[0] != pre_id_r[1])))
+  else $error("rw_dbuf_alloc: one slot prefetched twice");
+
+  a_pre_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pre_vld_r[0] || !pre_vld_r[1]))
+  else $error("rw_dbuf_alloc: second prefetched slot without a first");
+
+endmodule

@@ -1,0 +1,188 @@
+// =============================================================================
+// rw_sf_wbuf.sv
+// Filter write buffer with drain and read forwarding
+// =============================================================================
+
+module rw_sf_wbuf
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+#(
+    parameter  int BANKS  = 2,
+    parameter  int DEPTH  = 8,
+    localparam int BANK_W = $clog2(BANKS),
+    localparam int ROW_W  = SF_SET_W - BANK_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Way write, never refused
+    input logic      i_wr_vld,
+    input rw_set_t   i_wr_set,
+    input rw_way_t   i_wr_way,
+    input rw_sfway_t i_wr_ent,
+
+    // Set read in this cycle, which owns its bank
+    input  logic                    i_rd_vld,
+    input  rw_set_t                 i_rd_set,
+    output logic      [SF_WAYS-1:0] o_fwd_vld,
+    output rw_sfway_t [SF_WAYS-1:0] o_fwd_ent,
+
+    // Drain, one way write in every bank without a read
+    input  logic                             i_hold,
+    output logic      [BANKS-1:0]            o_drain_vld,
+    output rw_way_t   [BANKS-1:0]            o_drain_way,
+    output logic      [BANKS-1:0][ROW_W-1:0] o_drain_row,
+    output rw_sfway_t [BANKS-1:0]            o_drain_ent,
+
+    // One entry short of full, so the next write always fits
+    output logic o_full
+);
+
+  localparam int CNT_W = $clog2(DEPTH + 1);
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  logic      [DEPTH-1:0] vld_r;
+  logic      [DEPTH-1:0] vld_nxt;
+  rw_set_t   [DEPTH-1:0] set_r;
+  rw_way_t   [DEPTH-1:0] way_r;
+  rw_sfway_t [DEPTH-1:0] ent_r;
+
+  logic      [DEPTH-1:0] wr_hit;
+  logic      [DEPTH-1:0] wr_alloc;
+  logic      [DEPTH-1:0] drained;
+  logic      [DEPTH-1:0] free_first;
+  logic      [CNT_W-1:0] count;
+
+  // Merge into a pending write of the same way, so that a way has at most one
+  // entry and drain order between entries never matters
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      wr_hit[e] = i_wr_vld && vld_r[e] && (set_r[e] == i_wr_set) && (way_r[e] == i_wr_way);
+    end
+  end
+
+  // Lowest free entry
+  assign free_first = ~vld_r & (vld_r + 1'b1);
+  assign wr_alloc   = (i_wr_vld && (wr_hit == '0)) ? free_first : '0;
+
+  // ---------------------------------------------------------------------------
+  // Drain
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    logic [DEPTH-1:0] cand;
+    logic [DEPTH-1:0] pick;
+    drained     = '0;
+    o_drain_vld = '0;
+    o_drain_way = '0;
+    o_drain_row = '0;
+    o_drain_ent = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        cand[e] = vld_r[e] && (set_r[e][BANK_W-1:0] == BANK_W'(b));
+      end
+      if (i_hold || (i_rd_vld && (i_rd_set[BANK_W-1:0] == BANK_W'(b)))) begin
+        cand = '0;
+      end
+      pick           = cand & (~cand + 1'b1);
+      drained        = drained | pick;
+      o_drain_vld[b] = (cand != '0);
+      for (int e = 0; e < DEPTH; e++) begin
+        if (pick[e]) begin
+          o_drain_way[b] = way_r[e];
+          o_drain_row[b] = set_r[e][SF_SET_W-1:BANK_W];
+          o_drain_ent[b] = ent_r[e];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forwarding to the read of this cycle
+  // ---------------------------------------------------------------------------
+
+  // At most one entry per way matches. The write of this cycle is younger.
+  always_comb begin
+    o_fwd_vld = '0;
+    o_fwd_ent = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (vld_r[e] && (set_r[e] == i_rd_set) && (way_r[e] == rw_way_t'(w))) begin
+          o_fwd_vld[w] = 1'b1;
+          o_fwd_ent[w] = ent_r[e];
+        end
+      end
+      if (i_wr_vld && (i_wr_set == i_rd_set) && (i_wr_way == rw_way_t'(w))) begin
+        o_fwd_vld[w] = 1'b1;
+        o_fwd_ent[w] = i_wr_ent;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  assign vld_nxt = (vld_r & ~drained) | wr_hit | wr_alloc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vld_r <= '0;
+    end else begin
+      vld_r <= vld_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (wr_hit[e] || wr_alloc[e]) begin
+        set_r[e] <= i_wr_set;
+        way_r[e] <= i_wr_way;
+        ent_r[e] <= i_wr_ent;
+      end
+    end
+  end
+
+  always_comb begin
+    count = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      count = count + CNT_W'(vld_r[e]);
+    end
+  end
+
+  assign o_full = (count >= CNT_W'(DEPTH - 1));
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  // A write always finds its entry
+  a_wr_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_wr_vld || (wr_hit != '0) || (free_first != '0)))
+  else $error("rw_sf_wbuf: write with no free entry");
+
+  // One entry short of full at the start of every cycle
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count <= CNT_W'(DEPTH - 1)))
+  else $error("rw_sf_wbuf: %0d entries", count);
+
+  // A read is only accepted while there is room for its bank to stall
+  a_rd_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_rd_vld || !o_full))
+  else $error("rw_sf_wbuf: read accepted while full");
+
+  // Merged writes leave one entry per way
+  a_wr_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((wr_hit & (wr_hit - 1'b1)) == '0))
+  else $error("rw_sf_wbuf: two entries for one way");
+
+  // Nothing drains while the sweep owns the banks
+  a_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_hold || (o_drain_vld == '0)))
+  else $error("rw_sf_wbuf: drain during hold");
+
+endmodule
