@@ -1,0 +1,25 @@
+# =============================================================================
+# ram.mk
+# RAM wrapper testbench at both sizes
+# =============================================================================
+
+RAM_TB_SRCS := rtl/pkg/rw_cfg_pkg.sv rtl/pkg/rw_pkg.sv \
+  rtl/ram/rw_ram_pkg.sv rtl/ram/rw_ram_sp_macro.sv rtl/ram/rw_ram_1r1w_macro.sv \
+  rtl/ram/rw_ram_sp.sv rtl/ram/rw_ram_1r1w.sv \
+  dv/unit/ram/rw_ram_chk_sp.sv dv/unit/ram/rw_ram_chk_1r1w.sv \
+  dv/unit/ram/rw_ram_tb.sv
+
+RAM_TB_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 --top-module rw_ram_tb
+
+.PHONY: test-ram test-ram-full test-ram-reduced
+
+test-ram: test-ram-full test-ram-reduced
+
+test-ram-full test-ram-reduced: test-ram-%:
+	@mkdir -p $(BUILD)/unit/ram/$*
+	$(VERILATOR) $(RAM_TB_FLAGS) $(if $(filter reduced,$*),+define+RW_REDUCED) \
+	  -Mdir $(BUILD)/unit/ram/$* $(RAM_TB_SRCS) -f rtl/ram_models.f \
+	  > $(BUILD)/unit/ram/$*/build.log 2>&1 \
+	  || { tail -20 $(BUILD)/unit/ram/$*/build.log; exit 1; }
+	$(BUILD)/unit/ram/$*/Vrw_ram_tb +seed=$(SEED) | tee $(BUILD)/unit/ram/$*/run.log
+	@grep -q '^PASS rw_ram_tb' $(BUILD)/unit/ram/$*/run.log
