@@ -9,7 +9,7 @@ LINT_BUILDS := rw_ccb rw_ccb_reduced
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 
-lint-%:
+$(addprefix lint-,$(LINT_BUILDS)): lint-%:
 	@mkdir -p $(BUILD)/lint
 	$(VERILATOR) --lint-only -Wall --top-module rw_ccb \
 	  mk/lint_waivers.vlt -f rtl/$*.f -f rtl/ram_models.f
