@@ -1,0 +1,920 @@
+// =============================================================================
+// rw_cfl_tb.sv
+// Unit testbench of the conflict unit
+// =============================================================================
+
+module rw_cfl_tb
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+
+  localparam int N_LINES = 8;
+  localparam int RANDOM_CYCLES = 20000;
+  localparam int DRAIN_CYCLES = 400;
+  localparam int RESET_CYCLES = 3;
+
+  // A wake may sit one cycle behind its cause before it is offered
+  localparam int WAKE_SLACK = 1;
+  localparam int NO_TRK = -1;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and ports
+  // ---------------------------------------------------------------------------
+
+  logic     clk;
+  logic     rst_n;
+
+  logic     cmp_vld;
+  rw_addr_t cmp_addr;
+  logic     cmp_hit;
+  rw_trk_t  cmp_holder;
+
+  logic     op_vld;
+  rw_trk_t  op_trk;
+  rw_addr_t op_addr;
+  logic     op_ins;
+  logic     op_ins_holder;
+  logic     op_wait;
+  logic     op_park;
+  rw_trk_t  op_on_trk;
+  logic     op_rel;
+  logic     op_wkp;
+  logic     op_resend;
+
+  logic     frel_vld;
+  rw_trk_t  frel_trk;
+
+  logic     wake_snp_vld;
+  rw_trk_t  wake_snp_trk;
+  logic     wake_snp_pop;
+  logic     wake_req_vld;
+  rw_trk_t  wake_req_trk;
+  logic     wake_req_resend;
+  logic     wake_req_pop;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  rw_cfl u_cfl (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_cmp_vld        (cmp_vld),
+      .i_cmp_addr       (cmp_addr),
+      .o_cmp_hit        (cmp_hit),
+      .o_cmp_holder     (cmp_holder),
+      .i_op_vld         (op_vld),
+      .i_op_trk         (op_trk),
+      .i_op_addr        (op_addr),
+      .i_op_ins         (op_ins),
+      .i_op_ins_holder  (op_ins_holder),
+      .i_op_wait        (op_wait),
+      .i_op_park        (op_park),
+      .i_op_on_trk      (op_on_trk),
+      .i_op_rel         (op_rel),
+      .i_op_wkp         (op_wkp),
+      .i_op_resend      (op_resend),
+      .i_frel_vld       (frel_vld),
+      .i_frel_trk       (frel_trk),
+      .o_wake_snp_vld   (wake_snp_vld),
+      .o_wake_snp_trk   (wake_snp_trk),
+      .i_wake_snp_pop   (wake_snp_pop),
+      .o_wake_req_vld   (wake_req_vld),
+      .o_wake_req_trk   (wake_req_trk),
+      .o_wake_req_resend(wake_req_resend),
+      .i_wake_req_pop   (wake_req_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+
+  // CAM entries, lock and parking
+  bit       act           [  N_TRK];
+  rw_addr_t line          [  N_TRK];
+  bit       hold          [  N_TRK];
+  int       parked_on     [  N_TRK];
+
+  // Retry queue of each line, oldest first
+  int       queue         [N_LINES] [$];
+
+  // Pending wakes, the cycle each was raised, and the snoops a waiter must
+  // not overtake
+  bit       pend_snp      [  N_TRK];
+  bit       pend_req      [  N_TRK];
+  bit       pend_rsd      [  N_TRK];
+  bit       any_port      [  N_TRK];
+  int       must_follow   [  N_TRK] [$];
+
+  // Random runs accept a woken parked request on either wake port
+  bit       lenient;
+
+  rw_addr_t lines         [N_LINES];
+
+  string    test_name;
+  int       seed;
+  longint   cycle;
+  int       errors;
+  int       snp_idle_run;
+  int       req_idle_run;
+  int       any_idle_run;
+
+  // Compare of the previous cycle
+  bit       cmp_prev;
+  rw_addr_t cmp_prev_addr;
+
+  // Wake pops as sampled by the design
+  bit       s_snp_pop;
+  int       s_snp_trk;
+  bit       s_req_pop;
+  int       s_req_trk;
+
+  function automatic bit is_snp_kind(int t);
+    return trk_kind(rw_trk_t'(t)) inside {KIND_SNP_OUT, KIND_SNP_IN};
+  endfunction
+
+  function automatic bit can_wait(int t);
+    return trk_kind(rw_trk_t'(t)) inside {KIND_OTRK, KIND_ITRK};
+  endfunction
+
+  function automatic bit can_park(int t);
+    return trk_kind(rw_trk_t'(t)) != KIND_OTRK;
+  endfunction
+
+  function automatic int line_idx(rw_addr_t a);
+    for (int i = 0; i < N_LINES; i++) begin
+      if (lines[i] == a) return i;
+    end
+    return NO_TRK;
+  endfunction
+
+  function automatic int holder_of(rw_addr_t a);
+    for (int t = 0; t < N_TRK; t++) begin
+      if (act[t] && hold[t] && line[t] == a) return t;
+    end
+    return NO_TRK;
+  endfunction
+
+  function automatic bit pending(int t);
+    return pend_snp[t] || pend_req[t] || pend_rsd[t];
+  endfunction
+
+  function automatic bit queued(int t);
+    for (int l = 0; l < N_LINES; l++) begin
+      foreach (queue[l][i]) begin
+        if (queue[l][i] == t) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int parked_count(int t);
+    int n = 0;
+    for (int p = 0; p < N_TRK; p++) begin
+      if (parked_on[p] == t) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic void fail(string what, string expected, string seen);
+    errors++;
+    if (errors <= 10) begin
+      $display("FAIL %s seed=%0d cycle=%0d %s: expected %s, seen %s", test_name, seed, cycle, what,
+               expected, seen);
+    end
+  endfunction
+
+  function automatic void model_reset();
+    for (int t = 0; t < N_TRK; t++) begin
+      act[t]       = 1'b0;
+      hold[t]      = 1'b0;
+      line[t]      = '0;
+      parked_on[t] = NO_TRK;
+      pend_snp[t]  = 1'b0;
+      pend_req[t]  = 1'b0;
+      pend_rsd[t]  = 1'b0;
+      any_port[t]  = 1'b0;
+      must_follow[t].delete();
+    end
+    for (int l = 0; l < N_LINES; l++) begin
+      queue[l].delete();
+    end
+    cmp_prev     = 1'b0;
+    snp_idle_run = 0;
+    req_idle_run = 0;
+    any_idle_run = 0;
+  endfunction
+
+  function automatic void raise_wake(int t, bit parked);
+    if (is_snp_kind(t)) begin
+      pend_snp[t] = 1'b1;
+    end else begin
+      pend_req[t] = 1'b1;
+      any_port[t] = parked && lenient;
+    end
+  endfunction
+
+  // Parked entries are woken first, then the lock passes to the oldest waiter
+  function automatic void model_release(int t);
+    int snoops[$];
+    int l;
+    for (int p = 0; p < N_TRK; p++) begin
+      if (parked_on[p] == t) begin
+        parked_on[p] = NO_TRK;
+        raise_wake(p, 1'b1);
+        if (is_snp_kind(p)) snoops.push_back(p);
+      end
+    end
+    l = line_idx(line[t]);
+    if (hold[t] && l != NO_TRK && queue[l].size() != 0) begin
+      int w = queue[l].pop_front();
+      hold[w] = 1'b1;
+      raise_wake(w, 1'b0);
+      must_follow[w] = snoops;
+    end
+    act[t]  = 1'b0;
+    hold[t] = 1'b0;
+  endfunction
+
+  function automatic void model_wake_parked(int t);
+    for (int p = 0; p < N_TRK; p++) begin
+      if (parked_on[p] == t) begin
+        parked_on[p] = NO_TRK;
+        raise_wake(p, 1'b1);
+      end
+    end
+  endfunction
+
+  // One clock edge, with the inputs as the design sampled them
+  function automatic void model_step();
+    if (s_snp_pop) begin
+      pend_snp[s_snp_trk] = 1'b0;
+      if (any_port[s_snp_trk]) pend_req[s_snp_trk] = 1'b0;
+    end
+    if (s_req_pop) begin
+      pend_req[s_req_trk] = 1'b0;
+      pend_rsd[s_req_trk] = 1'b0;
+      must_follow[s_req_trk].delete();
+    end
+
+    if (op_vld) begin
+      int t = int'(op_trk);
+      if (op_ins) begin
+        act[t]  = 1'b1;
+        line[t] = op_addr;
+        hold[t] = op_ins_holder;
+      end
+      if (op_wait) queue[line_idx(op_addr)].push_back(t);
+      if (op_park) parked_on[t] = int'(op_on_trk);
+      if (op_rel) model_release(t);
+      if (op_wkp) model_wake_parked(t);
+      if (op_resend) pend_rsd[t] = 1'b1;
+    end
+    if (frel_vld) model_release(int'(frel_trk));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Output checks, after every edge
+  // ---------------------------------------------------------------------------
+
+  function automatic void check_compare();
+    int h;
+    if (!cmp_prev) return;
+    h = holder_of(cmp_prev_addr);
+    if (cmp_hit !== (h != NO_TRK)) begin
+      fail($sformatf("o_cmp_hit for %010h", cmp_prev_addr), $sformatf("%0d", h != NO_TRK),
+           $sformatf("%b", cmp_hit));
+    end else if (h != NO_TRK && int'(cmp_holder) != h) begin
+      fail($sformatf("o_cmp_holder for %010h", cmp_prev_addr), $sformatf("%0d", h), $sformatf(
+           "%0d", cmp_holder));
+    end
+  endfunction
+
+  function automatic void check_wakes();
+    bit any_snp = 1'b0;
+    bit any_req = 1'b0;
+    bit any_any = 1'b0;
+    for (int t = 0; t < N_TRK; t++) begin
+      any_snp |= pend_snp[t];
+      any_req |= (pend_req[t] && !any_port[t]) || pend_rsd[t];
+      any_any |= pend_req[t] && any_port[t];
+    end
+
+    // Snoop wakes
+    if (wake_snp_vld) begin
+      int t = int'(wake_snp_trk);
+      if (!(pend_snp[t] || (pend_req[t] && any_port[t]))) begin
+        fail("o_wake_snp_trk", "a pending snoop wake", $sformatf("tracker %0d", t));
+      end
+      snp_idle_run = 0;
+    end else if (any_snp) begin
+      snp_idle_run++;
+    end else begin
+      snp_idle_run = 0;
+    end
+
+    // Request wakes and resends
+    if (wake_req_vld) begin
+      int t = int'(wake_req_trk);
+      if (!(pend_req[t] || pend_rsd[t])) begin
+        fail("o_wake_req_trk", "a pending request wake", $sformatf("tracker %0d", t));
+      end else if (wake_req_resend !== pend_rsd[t]) begin
+        fail($sformatf("o_wake_req_resend for tracker %0d", t), $sformatf("%b", pend_rsd[t]),
+             $sformatf("%b", wake_req_resend));
+      end
+
+      // While a snoop parked on the same release is pending, the snoop port
+      // must be offering, or select could take the waiter first
+      foreach (must_follow[t][i]) begin
+        int p = must_follow[t][i];
+        if (pend_snp[p] && !wake_snp_vld) begin
+          fail($sformatf("wake order at waiter %0d", t), $sformatf(
+               "a snoop wake offered while snoop %0d is pending", p), "none offered");
+        end
+      end
+      req_idle_run = 0;
+    end else if (any_req) begin
+      req_idle_run++;
+    end else begin
+      req_idle_run = 0;
+    end
+
+    if (any_any && !wake_snp_vld && !wake_req_vld) begin
+      any_idle_run++;
+    end else begin
+      any_idle_run = 0;
+    end
+
+    if (snp_idle_run > WAKE_SLACK) begin
+      fail("o_wake_snp_vld", "1 (snoop wake pending)", "0");
+      snp_idle_run = 0;
+    end
+    if (req_idle_run > WAKE_SLACK) begin
+      fail("o_wake_req_vld", "1 (request wake pending)", "0");
+      req_idle_run = 0;
+    end
+    if (any_idle_run > WAKE_SLACK) begin
+      fail("o_wake_snp_vld or o_wake_req_vld", "1 (parked request wake pending)", "0");
+      any_idle_run = 0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Driving
+  // ---------------------------------------------------------------------------
+
+  task automatic idle_inputs();
+    cmp_vld       = 1'b0;
+    cmp_addr      = '0;
+    op_vld        = 1'b0;
+    op_trk        = '0;
+    op_addr       = '0;
+    op_ins        = 1'b0;
+    op_ins_holder = 1'b0;
+    op_wait       = 1'b0;
+    op_park       = 1'b0;
+    op_on_trk     = '0;
+    op_rel        = 1'b0;
+    op_wkp        = 1'b0;
+    op_resend     = 1'b0;
+    frel_vld      = 1'b0;
+    frel_trk      = '0;
+    wake_snp_pop  = 1'b0;
+    wake_req_pop  = 1'b0;
+  endtask
+
+  task automatic tick();
+    #3;
+    s_snp_pop = wake_snp_pop && wake_snp_vld;
+    s_snp_trk = int'(wake_snp_trk);
+    s_req_pop = wake_req_pop && wake_req_vld;
+    s_req_trk = int'(wake_req_trk);
+    @(posedge clk);
+    if (rst_n) begin
+      model_step();
+      cmp_prev      = cmp_vld;
+      cmp_prev_addr = cmp_addr;
+    end
+    #1;
+    cycle++;
+    idle_inputs();
+    if (rst_n) begin
+      check_compare();
+      check_wakes();
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (RESET_CYCLES) @(posedge clk);
+    #1;
+    model_reset();
+    rst_n = 1'b1;
+  endtask
+
+  task automatic set_ins(int t, rw_addr_t a, bit as_holder);
+    op_vld        = 1'b1;
+    op_trk        = rw_trk_t'(t);
+    op_addr       = a;
+    op_ins        = 1'b1;
+    op_ins_holder = as_holder;
+  endtask
+
+  task automatic set_wait(int t, int on);
+    set_ins(t, line[on], 1'b0);
+    op_wait   = 1'b1;
+    op_on_trk = rw_trk_t'(on);
+  endtask
+
+  task automatic set_park(int t, rw_addr_t a, int on);
+    set_ins(t, a, 1'b0);
+    op_park   = 1'b1;
+    op_on_trk = rw_trk_t'(on);
+  endtask
+
+  task automatic set_rel(int t);
+    op_vld  = 1'b1;
+    op_trk  = rw_trk_t'(t);
+    op_addr = line[t];
+    op_rel  = 1'b1;
+  endtask
+
+  task automatic set_cmp(rw_addr_t a);
+    cmp_vld  = 1'b1;
+    cmp_addr = a;
+  endtask
+
+  // Take every offered wake until none is left
+  task automatic drain(int max_cycles);
+    for (int i = 0; i < max_cycles; i++) begin
+      if (!wake_snp_vld && !wake_req_vld) begin
+        bit any = 1'b0;
+        for (int t = 0; t < N_TRK; t++) any |= pending(t);
+        if (!any) return;
+      end
+      wake_snp_pop = wake_snp_vld;
+      wake_req_pop = wake_req_vld;
+      tick();
+    end
+    fail("drain", "no pending wake", "wakes left");
+  endtask
+
+  task automatic expect_holder(rw_addr_t a, int h);
+    set_cmp(a);
+    tick();
+    if (holder_of(a) != h) begin
+      fail($sformatf("model holder of %010h", a), $sformatf("%0d", h), $sformatf("%0d", holder_of(a)
+           ));
+    end
+  endtask
+
+  // Pop the offered request wake, which must be the given tracker
+  task automatic take_req_wake(int t, bit resend);
+    int n = 0;
+    while (!wake_req_vld && n < 4) begin
+      tick();
+      n++;
+    end
+    if (!wake_req_vld || int'(wake_req_trk) != t || wake_req_resend != resend) begin
+      fail("request wake", $sformatf("tracker %0d resend %0d", t, resend), wake_req_vld ? $sformatf(
+           "tracker %0d resend %0d", wake_req_trk, wake_req_resend) : "none");
+    end
+    wake_req_pop = wake_req_vld;
+    tick();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed tests
+  // ---------------------------------------------------------------------------
+
+  function automatic int trk_of(rw_kind_e kind, int n);
+    case (kind)
+      KIND_OTRK:    return OTRK_BASE + n;
+      KIND_ITRK:    return ITRK_BASE + n;
+      KIND_SNP_OUT: return SNP_OUT_BASE + n;
+      default:      return SNP_IN_BASE + n;
+    endcase
+  endfunction
+
+  // Holder found, entries without the lock not reported
+  task automatic test_cam_hit();
+    int h = trk_of(KIND_ITRK, 3);
+    int s = trk_of(KIND_SNP_IN, 1);
+
+    expect_holder(lines[0], NO_TRK);
+    set_ins(h, lines[0], 1'b1);
+    tick();
+    expect_holder(lines[0], h);
+    expect_holder(lines[1], NO_TRK);
+
+    // Lines that differ in one address bit only
+    set_ins(trk_of(KIND_OTRK, 0), lines[1], 1'b1);
+    tick();
+    expect_holder(lines[1], trk_of(KIND_OTRK, 0));
+    expect_holder(lines[0], h);
+
+    set_park(s, lines[2], h);
+    tick();
+    expect_holder(lines[2], NO_TRK);
+
+    set_rel(h);
+    tick();
+    expect_holder(lines[0], NO_TRK);
+    drain(10);
+
+    // Highest and lowest tracker IDs
+    set_rel(0);
+    tick();
+    set_ins(N_TRK - 1, lines[3], 1'b1);
+    tick();
+    set_ins(0, lines[4], 1'b1);
+    tick();
+    expect_holder(lines[3], N_TRK - 1);
+    expect_holder(lines[4], 0);
+  endtask
+
+  // The result in lookup includes the commit and the release of the cycle
+  // in which the compare was made
+  task automatic test_cam_same_cycle();
+    int a = trk_of(KIND_ITRK, 0);
+    int b = trk_of(KIND_OTRK, 5);
+
+    set_ins(a, lines[0], 1'b1);
+    set_cmp(lines[0]);
+    tick();
+    set_ins(b, lines[1], 1'b1);
+    set_cmp(lines[1]);
+    tick();
+    set_rel(a);
+    set_cmp(lines[0]);
+    tick();
+    frel_vld = 1'b1;
+    frel_trk = rw_trk_t'(b);
+    set_cmp(lines[1]);
+    tick();
+    expect_holder(lines[0], NO_TRK);
+  endtask
+
+  // The lock passes to the waiters in arrival order
+  task automatic test_lock_handoff();
+    int h = trk_of(KIND_ITRK, 10);
+    int w[4];
+    w[0] = trk_of(KIND_ITRK, 2);
+    w[1] = trk_of(KIND_OTRK, 7);
+    w[2] = trk_of(KIND_ITRK, 0);
+    w[3] = trk_of(KIND_OTRK, 1);
+
+    set_ins(h, lines[5], 1'b1);
+    tick();
+    for (int i = 0; i < 4; i++) begin
+      set_wait(w[i], h);
+      set_cmp(lines[5]);
+      tick();
+    end
+    expect_holder(lines[5], h);
+
+    set_rel(h);
+    tick();
+    for (int i = 0; i < 4; i++) begin
+      take_req_wake(w[i], 1'b0);
+      expect_holder(lines[5], w[i]);
+      set_rel(w[i]);
+      tick();
+    end
+    expect_holder(lines[5], NO_TRK);
+  endtask
+
+  // Snoops parked on the holder are offered no later than the waiter
+  task automatic test_parked_first();
+    int h = trk_of(KIND_ITRK, 4);
+    int w = trk_of(KIND_ITRK, 5);
+    int s[3];
+    s[0] = trk_of(KIND_SNP_IN, 0);
+    s[1] = trk_of(KIND_SNP_OUT, 1);
+    s[2] = trk_of(KIND_SNP_IN, N_SNP_IN - 1);
+
+    set_ins(h, lines[2], 1'b1);
+    tick();
+    set_wait(w, h);
+    tick();
+    for (int i = 0; i < 3; i++) begin
+      set_park(s[i], lines[2], h);
+      tick();
+    end
+
+    // Hold the request wake until the snoops are taken
+    set_rel(h);
+    tick();
+    for (int i = 0; i < 12; i++) begin
+      wake_snp_pop = wake_snp_vld;
+      tick();
+    end
+    for (int i = 0; i < 3; i++) begin
+      if (pend_snp[s[i]]) fail($sformatf("snoop %0d wake", s[i]), "taken", "still pending");
+    end
+    take_req_wake(w, 1'b0);
+    expect_holder(lines[2], w);
+  endtask
+
+  // Release on the second port, alongside an operation on another line
+  task automatic test_frel_port();
+    int h0 = trk_of(KIND_OTRK, 3);
+    int w0 = trk_of(KIND_OTRK, 4);
+    int h1 = trk_of(KIND_ITRK, 6);
+    int w1 = trk_of(KIND_ITRK, 7);
+    int p = trk_of(KIND_SNP_IN, 2);
+
+    set_ins(h0, lines[0], 1'b1);
+    tick();
+    set_wait(w0, h0);
+    tick();
+    set_ins(h1, lines[1], 1'b1);
+    tick();
+    set_park(p, lines[1], h1);
+    tick();
+
+    // Fast release of one holder and an append on the other line together
+    set_wait(w1, h1);
+    frel_vld = 1'b1;
+    frel_trk = rw_trk_t'(h0);
+    tick();
+    expect_holder(lines[1], h1);
+    take_req_wake(w0, 1'b0);
+
+    // Fast release and commit release on two lines together
+    frel_vld = 1'b1;
+    frel_trk = rw_trk_t'(h1);
+    set_rel(w0);
+    tick();
+    expect_holder(lines[0], NO_TRK);
+    drain(10);
+    expect_holder(lines[1], w1);
+  endtask
+
+  // Resend raises a marked request wake and nothing else
+  task automatic test_resend();
+    int r = trk_of(KIND_ITRK, 9);
+    int o = trk_of(KIND_OTRK, 9);
+
+    set_ins(r, lines[6], 1'b1);
+    op_resend = 1'b1;
+    tick();
+    take_req_wake(r, 1'b1);
+    expect_holder(lines[6], r);
+
+    set_ins(o, lines[7], 1'b1);
+    tick();
+    op_vld    = 1'b1;
+    op_trk    = rw_trk_t'(o);
+    op_addr   = lines[7];
+    op_resend = 1'b1;
+    tick();
+    take_req_wake(o, 1'b1);
+    repeat (4) tick();
+  endtask
+
+  // Wake of parked entries without a release keeps the lock
+  task automatic test_wake_parked();
+    int h = trk_of(KIND_ITRK, 1);
+    int w = trk_of(KIND_ITRK, 2);
+    int v = trk_of(KIND_ITRK, 3);
+    int s = trk_of(KIND_SNP_IN, 3);
+
+    set_ins(h, lines[3], 1'b1);
+    tick();
+    set_wait(w, h);
+    tick();
+
+    // A request and a snoop parked on the holder as victim owner
+    set_park(v, lines[4], h);
+    tick();
+    set_park(s, lines[4], h);
+    tick();
+
+    op_vld  = 1'b1;
+    op_trk  = rw_trk_t'(h);
+    op_addr = lines[3];
+    op_wkp  = 1'b1;
+    tick();
+    drain(10);
+    expect_holder(lines[3], h);
+    set_rel(h);
+    tick();
+    take_req_wake(w, 1'b0);
+  endtask
+
+  // Many wakes at once, taken under back-pressure, each exactly once
+  task automatic test_wake_pops();
+    int h = trk_of(KIND_ITRK, 20);
+    int n = 0;
+
+    lenient = 1'b1;
+    set_ins(h, lines[0], 1'b1);
+    tick();
+    for (int i = 0; i < N_SNP_IN; i++) begin
+      set_park(trk_of(KIND_SNP_IN, i), lines[0], h);
+      tick();
+    end
+    for (int i = 0; i < N_SNP_OUT; i++) begin
+      set_park(trk_of(KIND_SNP_OUT, i), lines[0], h);
+      tick();
+    end
+    for (int i = 0; i < 6; i++) begin
+      set_park(trk_of(KIND_ITRK, i), lines[1], h);
+      tick();
+    end
+    set_rel(h);
+    tick();
+
+    for (int i = 0; i < 200; i++) begin
+      bit any = 1'b0;
+      for (int t = 0; t < N_TRK; t++) any |= pending(t);
+      if (!any) break;
+      wake_snp_pop = wake_snp_vld && ($urandom_range(2) == 0);
+      wake_req_pop = wake_req_vld && ($urandom_range(1) == 0);
+      n += int'(wake_snp_pop) + int'(wake_req_pop);
+      tick();
+    end
+    if (n != N_SNP_IN + N_SNP_OUT + 6) begin
+      fail("wakes taken", $sformatf("%0d", N_SNP_IN + N_SNP_OUT + 6), $sformatf("%0d", n));
+    end
+    repeat (4) tick();
+  endtask
+
+  // Reset in mid-traffic clears locks and wakes, and the first cycle after
+  // reset accepts an operation
+  task automatic test_reset();
+    int h = trk_of(KIND_ITRK, 0);
+    int w = trk_of(KIND_ITRK, 1);
+
+    set_ins(h, lines[0], 1'b1);
+    tick();
+    set_wait(w, h);
+    tick();
+    set_park(trk_of(KIND_SNP_IN, 0), lines[0], h);
+    tick();
+    set_rel(h);
+    tick();
+    do_reset();
+
+    set_ins(w, lines[0], 1'b1);
+    tick();
+    expect_holder(lines[0], w);
+    repeat (4) tick();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random operations
+  // ---------------------------------------------------------------------------
+
+  function automatic int pick_trk(bit want_free, bit [3:0] kind_mask);
+    int start = $urandom_range(N_TRK - 1);
+    for (int i = 0; i < N_TRK; i++) begin
+      int t = (start + i) % N_TRK;
+      int k = int'(trk_kind(rw_trk_t'(t)));
+      if (!kind_mask[k]) continue;
+      if (pending(t) || parked_on[t] != NO_TRK || queued(t)) continue;
+      if (want_free && !act[t]) return t;
+      if (!want_free && act[t]) return t;
+    end
+    return NO_TRK;
+  endfunction
+
+  // One random operation on the commit port and maybe a fast release, on
+  // different trackers and lines as the engine interlock guarantees
+  task automatic random_cycle();
+    int       choice = $urandom_range(99);
+    int       t;
+    int       h;
+    int       l = $urandom_range(N_LINES - 1);
+    rw_addr_t a = lines[l];
+
+    h = holder_of(a);
+    if (choice < 30) begin
+      t = pick_trk(1'b1, 4'b1111);
+      if (t != NO_TRK) begin
+        if (h == NO_TRK) begin
+          set_ins(t, a, 1'b1);
+          op_resend = ($urandom_range(9) == 0);
+        end else if (can_wait(t) && $urandom_range(1) == 0) begin
+          set_wait(t, h);
+        end else if (can_park(t)) begin
+          set_park(t, a, h);
+        end else begin
+          set_ins(t, a, 1'b0);
+        end
+      end
+    end else if (choice < 38) begin
+      // Park on an owner of another line, as for a victim
+      t = pick_trk(1'b1, 4'b1110);
+      h = pick_trk(1'b0, 4'b0010);
+      if (t != NO_TRK && h != NO_TRK && hold[h] && line[h] != a) set_park(t, a, h);
+    end else if (choice < 65) begin
+      t = pick_trk(1'b0, 4'b1111);
+      if (t != NO_TRK) set_rel(t);
+    end else if (choice < 72) begin
+      t = pick_trk(1'b0, 4'b1111);
+      if (t != NO_TRK) begin
+        op_vld  = 1'b1;
+        op_trk  = rw_trk_t'(t);
+        op_addr = line[t];
+        op_wkp  = 1'b1;
+      end
+    end else if (choice < 76) begin
+      t = pick_trk(1'b0, 4'b1111);
+      if (t != NO_TRK) begin
+        op_vld    = 1'b1;
+        op_trk    = rw_trk_t'(t);
+        op_addr   = line[t];
+        op_resend = 1'b1;
+      end
+    end
+
+    // Fast release of a holder on another line, not the target of the op
+    if ($urandom_range(3) == 0) begin
+      int f = pick_trk(1'b0, 4'b1111);
+      if (f != NO_TRK && hold[f] && !(op_vld && (int'(op_trk) == f || line[f] == op_addr ||
+                                      ((op_wait || op_park) && int'(op_on_trk) == f)))) begin
+        frel_vld = 1'b1;
+        frel_trk = rw_trk_t'(f);
+      end
+    end
+
+    // Compare a line that this cycle leaves alone
+    l = $urandom_range(N_LINES - 1);
+    if (!(op_vld && lines[l] == op_addr) && !(frel_vld && lines[l] == line[int'(frel_trk)])) begin
+      set_cmp(lines[l]);
+    end
+    wake_snp_pop = wake_snp_vld && ($urandom_range(3) != 0);
+    wake_req_pop = wake_req_vld && ($urandom_range(3) != 0);
+    tick();
+  endtask
+
+  task automatic test_random();
+    lenient = 1'b1;
+    for (int i = 0; i < RANDOM_CYCLES && errors == 0; i++) begin
+      random_cycle();
+    end
+    drain(DRAIN_CYCLES);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    lenient = 1'b0;
+
+    // Lines differ in a high bit, a low bit or only the tag
+    lines[0] = 40'h00_0000_0040;
+    lines[1] = 40'h80_0000_0040;
+    lines[2] = 40'h00_0000_0041;
+    lines[3] = 40'h12_3456_7890;
+    lines[4] = 40'h12_3456_7891;
+    lines[5] = 40'hff_ffff_ffff;
+    lines[6] = 40'h00_0000_0000;
+    lines[7] = 40'h7f_ffff_fffe;
+
+    model_reset();
+    do_reset();
+
+    case (test_name)
+      "cam_hit":        test_cam_hit();
+      "cam_same_cycle": test_cam_same_cycle();
+      "lock_handoff":   test_lock_handoff();
+      "parked_first":   test_parked_first();
+      "frel_port":      test_frel_port();
+      "resend":         test_resend();
+      "wake_parked":    test_wake_parked();
+      "wake_pops":      test_wake_pops();
+      "reset":          test_reset();
+      "random":         test_random();
+      default:          fail("test name", "a known test", test_name);
+    endcase
+    drain(DRAIN_CYCLES);
+
+    if (errors == 0) begin
+      $display("PASS %s seed=%0d cycles=%0d", test_name, seed, cycle);
+    end else begin
+      $display("FAIL %s seed=%0d errors=%0d", test_name, seed, errors);
+    end
+    $finish;
+  end
+
+  // A hung design must not hang the run
+  initial begin
+    #50_000_000;
+    $display("FAIL %s seed=%0d time-out", test_name, seed);
+    $finish;
+  end
+
+endmodule

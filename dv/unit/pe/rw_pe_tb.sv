@@ -1,0 +1,1516 @@
+// =============================================================================
+// rw_pe_tb.sv
+// Unit testbench of the protocol engine
+// =============================================================================
+
+module rw_pe_tb
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+
+  localparam int RESET_CYCLES = 3;
+  localparam int HOLD_CYCLES = 24;
+  localparam int SETTLE = 12;
+  localparam int NO_TRK = -1;
+  localparam int N_SRC = 8;
+  localparam rw_node_t NODE = 6'd17;
+
+  // Pipeline depth from select to commit, and the starvation limit
+  localparam int COMMIT_LAT = 4;
+  localparam int STARVE_LIMIT = 8;
+
+  // Event sources, in port order
+  localparam int SRC_FAB_REQ = 0;
+  localparam int SRC_FAB_SNP = 1;
+  localparam int SRC_FAB_RSP = 2;
+  localparam int SRC_FAB_DAT = 3;
+  localparam int SRC_LNK_REQ = 4;
+  localparam int SRC_LNK_SNP = 5;
+  localparam int SRC_LNK_RSP = 6;
+  localparam int SRC_LNK_DAT = 7;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+
+  logic                     clk;
+  logic                     rst_n;
+
+  logic                     en;
+  logic        [       1:0] qsc_step;
+  logic                     peer_lost;
+  logic                     esc_home;
+  logic                     esc_agent;
+  logic                     busy;
+
+  logic        [ N_SRC-1:0] src_vld;
+  rw_evt_t     [ N_SRC-1:0] src_evt;
+  logic        [ N_SRC-1:0] src_pop;
+
+  logic                     wake_snp_vld;
+  rw_trk_t                  wake_snp_trk;
+  logic                     wake_snp_pop;
+  logic                     wake_req_vld;
+  rw_trk_t                  wake_req_trk;
+  logic                     wake_req_resend;
+  logic                     wake_req_pop;
+  logic                     otrk_to_pop;
+  logic                     itrk_to_pop;
+  logic                     otrk_pl_pop;
+  logic                     itrk_pl_pop;
+
+  logic                     lrel_vld;
+  rw_rel_t                  lrel;
+  logic                     lrel_pop;
+  logic                     park_vld;
+  rw_node_t                 park_node;
+  rw_fid_t                  park_id;
+
+  logic        [ N_TRK-1:0] trk_vld_in;
+  rw_state_t   [ N_TRK-1:0] trk_state_in;
+  logic        [ N_TRK-1:0] trk_arr_in;
+  rw_frel_e    [ N_TRK-1:0] trk_frel_in;
+  logic        [       3:0] trk_avail;
+  rw_trk_t     [       3:0] trk_free_id;
+  logic        [       3:0] trk_alloc;
+  logic                     trk_rd_vld;
+  rw_trk_t                  trk_rd_trk;
+  rw_trk_ent_t              trk_rd_ent;
+  logic                     trk_wr_vld;
+  rw_trk_t                  trk_wr_trk;
+  rw_trk_ent_t              trk_wr_ent;
+  logic                     trk_st_vld;
+  rw_trk_t                  trk_st_trk;
+  rw_state_t                trk_st_state;
+  rw_frel_e                 trk_st_frel;
+  logic                     trk_st_arr_clr;
+  logic                     trk_free_vld;
+  rw_trk_t                  trk_free_trk;
+  logic                     trk_ret_vld;
+  rw_trk_t                  trk_ret_trk;
+  logic                     trk_frel_vld;
+  rw_trk_t                  trk_frel_trk;
+
+  logic                     cmp_vld;
+  rw_addr_t                 cmp_addr;
+  logic                     cmp_hit;
+  rw_trk_t                  cmp_holder;
+  logic                     cfl_vld;
+  rw_trk_t                  cfl_trk;
+  rw_addr_t                 cfl_addr;
+  logic                     cfl_ins;
+  logic                     cfl_ins_holder;
+  logic                     cfl_wait;
+  logic                     cfl_park;
+  rw_trk_t                  cfl_on_trk;
+  logic                     cfl_rel;
+  logic                     cfl_wkp;
+  logic                     cfl_resend;
+  logic                     cfl_frel_vld;
+  rw_trk_t                  cfl_frel_trk;
+
+  logic                     sf_rd_vld;
+  rw_addr_t                 sf_rd_addr;
+  logic                     sf_hit;
+  rw_way_t                  sf_hit_way;
+  rw_sfway_t                sf_hit_ent;
+  logic                     sf_alloc_ok;
+  rw_way_t                  sf_alloc_way;
+  logic                     sf_alloc_vic;
+  rw_sfway_t                sf_alloc_ent;
+  logic                     sf_wr_vld;
+  rw_set_t                  sf_wr_set;
+  rw_way_t                  sf_wr_way;
+  rw_sfway_t                sf_wr_ent;
+
+  logic        [       3:0] slot_avail1;
+  logic        [       3:0] slot_avail2;
+  rw_slot_t    [       1:0] slot_free_id;
+  logic                     slot_alloc_vld;
+  rw_kind_e                 slot_alloc_cls;
+  logic                     slot_alloc_two;
+  logic        [       1:0] slot_free_vld;
+  rw_slot_t    [       1:0] slot_free_ids;
+
+  logic        [  N_OQ-1:0] oq_vld;
+  rw_omsg_t    [  N_OQ-1:0] oq_msg;
+  logic        [  N_OQ-1:0] oq_afull;
+
+  logic                     tbl_we;
+  logic        [TIDX_W-1:0] tbl_waddr;
+  logic        [ TBL_W-1:0] tbl_wdata;
+  logic                     tbl_re;
+  logic        [TIDX_W-1:0] tbl_raddr;
+  logic        [ TBL_W-1:0] tbl_rdata;
+  logic                     err_vld;
+  logic        [       3:0] err_code;
+  rw_tidx_t                 err_tidx;
+  rw_trk_t                  err_trk;
+  rw_addr_t                 err_addr;
+
+  logic                     trc_vld;
+  rw_trc_t                  trc;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  rw_pe u_pe (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_node_id        (NODE),
+      .i_en             (en),
+      .i_qsc_step       (qsc_step),
+      .i_peer_lost      (peer_lost),
+      .i_esc_home       (esc_home),
+      .i_esc_agent      (esc_agent),
+      .o_busy           (busy),
+      .i_fab_req_vld    (src_vld[SRC_FAB_REQ]),
+      .i_fab_req_evt    (src_evt[SRC_FAB_REQ]),
+      .o_fab_req_pop    (src_pop[SRC_FAB_REQ]),
+      .i_fab_snp_vld    (src_vld[SRC_FAB_SNP]),
+      .i_fab_snp_evt    (src_evt[SRC_FAB_SNP]),
+      .o_fab_snp_pop    (src_pop[SRC_FAB_SNP]),
+      .i_fab_rsp_vld    (src_vld[SRC_FAB_RSP]),
+      .i_fab_rsp_evt    (src_evt[SRC_FAB_RSP]),
+      .o_fab_rsp_pop    (src_pop[SRC_FAB_RSP]),
+      .i_fab_dat_vld    (src_vld[SRC_FAB_DAT]),
+      .i_fab_dat_evt    (src_evt[SRC_FAB_DAT]),
+      .o_fab_dat_pop    (src_pop[SRC_FAB_DAT]),
+      .i_lnk_req_vld    (src_vld[SRC_LNK_REQ]),
+      .i_lnk_req_evt    (src_evt[SRC_LNK_REQ]),
+      .o_lnk_req_pop    (src_pop[SRC_LNK_REQ]),
+      .i_lnk_snp_vld    (src_vld[SRC_LNK_SNP]),
+      .i_lnk_snp_evt    (src_evt[SRC_LNK_SNP]),
+      .o_lnk_snp_pop    (src_pop[SRC_LNK_SNP]),
+      .i_lnk_rsp_vld    (src_vld[SRC_LNK_RSP]),
+      .i_lnk_rsp_evt    (src_evt[SRC_LNK_RSP]),
+      .o_lnk_rsp_pop    (src_pop[SRC_LNK_RSP]),
+      .i_lnk_dat_vld    (src_vld[SRC_LNK_DAT]),
+      .i_lnk_dat_evt    (src_evt[SRC_LNK_DAT]),
+      .o_lnk_dat_pop    (src_pop[SRC_LNK_DAT]),
+      .i_wake_snp_vld   (wake_snp_vld),
+      .i_wake_snp_trk   (wake_snp_trk),
+      .o_wake_snp_pop   (wake_snp_pop),
+      .i_wake_req_vld   (wake_req_vld),
+      .i_wake_req_trk   (wake_req_trk),
+      .i_wake_req_resend(wake_req_resend),
+      .o_wake_req_pop   (wake_req_pop),
+      .i_otrk_to_vld    (1'b0),
+      .i_otrk_to_trk    ('0),
+      .o_otrk_to_pop    (otrk_to_pop),
+      .i_itrk_to_vld    (1'b0),
+      .i_itrk_to_trk    ('0),
+      .o_itrk_to_pop    (itrk_to_pop),
+      .i_otrk_pl_vld    (1'b0),
+      .i_otrk_pl_trk    ('0),
+      .o_otrk_pl_pop    (otrk_pl_pop),
+      .i_itrk_pl_vld    (1'b0),
+      .i_itrk_pl_trk    ('0),
+      .o_itrk_pl_pop    (itrk_pl_pop),
+      .i_lrel_vld       (lrel_vld),
+      .i_lrel           (lrel),
+      .o_lrel_pop       (lrel_pop),
+      .o_park_vld       (park_vld),
+      .o_park_node      (park_node),
+      .o_park_id        (park_id),
+      .i_park_rdy       (1'b1),
+      .i_trk_vld        (trk_vld_in),
+      .i_trk_state      (trk_state_in),
+      .i_trk_rsp_arr    (trk_arr_in),
+      .i_trk_frel       (trk_frel_in),
+      .i_trk_avail      (trk_avail),
+      .i_trk_free_id    (trk_free_id),
+      .o_trk_alloc      (trk_alloc),
+      .o_trk_rd_vld     (trk_rd_vld),
+      .o_trk_rd_trk     (trk_rd_trk),
+      .i_trk_rd_ent     (trk_rd_ent),
+      .o_trk_wr_vld     (trk_wr_vld),
+      .o_trk_wr_trk     (trk_wr_trk),
+      .o_trk_wr_ent     (trk_wr_ent),
+      .o_trk_st_vld     (trk_st_vld),
+      .o_trk_st_trk     (trk_st_trk),
+      .o_trk_st_state   (trk_st_state),
+      .o_trk_st_frel    (trk_st_frel),
+      .o_trk_st_arr_clr (trk_st_arr_clr),
+      .o_trk_free_vld   (trk_free_vld),
+      .o_trk_free_trk   (trk_free_trk),
+      .o_trk_ret_vld    (trk_ret_vld),
+      .o_trk_ret_trk    (trk_ret_trk),
+      .o_trk_frel_vld   (trk_frel_vld),
+      .o_trk_frel_trk   (trk_frel_trk),
+      .o_cmp_vld        (cmp_vld),
+      .o_cmp_addr       (cmp_addr),
+      .i_cmp_hit        (cmp_hit),
+      .i_cmp_holder     (cmp_holder),
+      .o_cfl_vld        (cfl_vld),
+      .o_cfl_trk        (cfl_trk),
+      .o_cfl_addr       (cfl_addr),
+      .o_cfl_ins        (cfl_ins),
+      .o_cfl_ins_holder (cfl_ins_holder),
+      .o_cfl_wait       (cfl_wait),
+      .o_cfl_park       (cfl_park),
+      .o_cfl_on_trk     (cfl_on_trk),
+      .o_cfl_rel        (cfl_rel),
+      .o_cfl_wkp        (cfl_wkp),
+      .o_cfl_resend     (cfl_resend),
+      .o_cfl_frel_vld   (cfl_frel_vld),
+      .o_cfl_frel_trk   (cfl_frel_trk),
+      .o_sf_rd_vld      (sf_rd_vld),
+      .o_sf_rd_addr     (sf_rd_addr),
+      .i_sf_rd_rdy      (1'b1),
+      .i_sf_hit         (sf_hit),
+      .i_sf_hit_way     (sf_hit_way),
+      .i_sf_hit_ent     (sf_hit_ent),
+      .i_sf_alloc_ok    (sf_alloc_ok),
+      .i_sf_alloc_way   (sf_alloc_way),
+      .i_sf_alloc_vic   (sf_alloc_vic),
+      .i_sf_alloc_ent   (sf_alloc_ent),
+      .o_sf_wr_vld      (sf_wr_vld),
+      .o_sf_wr_set      (sf_wr_set),
+      .o_sf_wr_way      (sf_wr_way),
+      .o_sf_wr_ent      (sf_wr_ent),
+      .i_slot_avail1    (slot_avail1),
+      .i_slot_avail2    (slot_avail2),
+      .i_slot_free_id   (slot_free_id),
+      .o_slot_alloc_vld (slot_alloc_vld),
+      .o_slot_alloc_cls (slot_alloc_cls),
+      .o_slot_alloc_two (slot_alloc_two),
+      .o_slot_free_vld  (slot_free_vld),
+      .o_slot_free_id   (slot_free_ids),
+      .o_oq_vld         (oq_vld),
+      .o_oq_msg         (oq_msg),
+      .i_oq_afull       (oq_afull),
+      .i_tbl_we         (tbl_we),
+      .i_tbl_waddr      (tbl_waddr),
+      .i_tbl_wdata      (tbl_wdata),
+      .i_tbl_re         (tbl_re),
+      .i_tbl_raddr      (tbl_raddr),
+      .o_tbl_rdata      (tbl_rdata),
+      .o_err_vld        (err_vld),
+      .o_err_code       (err_code),
+      .o_err_tidx       (err_tidx),
+      .o_err_trk        (err_trk),
+      .o_err_addr       (err_addr),
+      .o_trc_vld        (trc_vld),
+      .o_trc            (trc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stand-in state
+  // ---------------------------------------------------------------------------
+
+  // Trackers
+  bit          t_vld     [   N_TRK];
+  rw_state_t   t_state   [   N_TRK];
+  bit          t_arr     [   N_TRK];
+  rw_frel_e    t_frel    [   N_TRK];
+  rw_trk_ent_t t_ent     [   N_TRK];
+  bit          kind_block[       4];
+
+  // Conflict unit: CAM, lock, retry queues, parking, wakes
+  bit          c_act     [   N_TRK];
+  bit          c_hold    [   N_TRK];
+  rw_addr_t    c_line    [   N_TRK];
+  int          c_on      [   N_TRK];
+  int          c_queue   [   N_TRK] [      $];
+  bit          c_wsnp    [   N_TRK];
+  bit          c_wreq    [   N_TRK];
+  bit          c_wrsd    [   N_TRK];
+
+  // Filter, only the sets a test touches
+  rw_sfway_t   sf_set    [rw_set_t] [SF_WAYS];
+  int          sf_ptr;
+
+  // Slots
+  int          next_slot;
+  int          slots_out;
+
+  // Event sources and fast releases
+  rw_evt_t     src_q     [   N_SRC] [      $];
+  rw_rel_t     rel_q     [       $];
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint  cycle;
+    int      src;
+    rw_evt_t evt;
+  } pop_rec_t;
+
+  typedef struct {
+    longint  cycle;
+    rw_trc_t rec;
+  } trc_rec_t;
+
+  typedef struct {
+    longint   cycle;
+    int       queue;
+    rw_omsg_t msg;
+  } msg_rec_t;
+
+  typedef struct {
+    longint cycle;
+    int     trk;
+  } frel_rec_t;
+
+  pop_rec_t  pops          [$];
+  trc_rec_t  trcs          [$];
+  msg_rec_t  msgs          [$];
+  frel_rec_t frels         [$];
+  int        n_err;
+  rw_tidx_t  last_err_tidx;
+  int        last_err_trk;
+  rw_addr_t  last_err_addr;
+  int        n_park;
+  rw_fid_t   last_park_id;
+  int        n_lrel_pop;
+
+  string     test_name;
+  int        seed;
+  longint    cycle;
+  int        errors;
+
+  function automatic void fail(string what, string expected, string seen);
+    errors++;
+    if (errors <= 10) begin
+      $display("FAIL %s seed=%0d cycle=%0d %s: expected %s, seen %s", test_name, seed, cycle, what,
+               expected, seen);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic int kind_base(rw_kind_e k);
+    case (k)
+      KIND_OTRK:    return OTRK_BASE;
+      KIND_ITRK:    return ITRK_BASE;
+      KIND_SNP_OUT: return SNP_OUT_BASE;
+      default:      return SNP_IN_BASE;
+    endcase
+  endfunction
+
+  function automatic int kind_size(rw_kind_e k);
+    case (k)
+      KIND_OTRK:    return N_OTRK;
+      KIND_ITRK:    return N_ITRK;
+      KIND_SNP_OUT: return N_SNP_OUT;
+      default:      return N_SNP_IN;
+    endcase
+  endfunction
+
+  function automatic int free_trk(rw_kind_e k);
+    for (int t = kind_base(k); t < kind_base(k) + kind_size(k); t++) begin
+      if (!t_vld[t]) return t;
+    end
+    return NO_TRK;
+  endfunction
+
+  function automatic int holder_of(rw_addr_t a);
+    for (int t = 0; t < N_TRK; t++) begin
+      if (c_act[t] && c_hold[t] && c_line[t] == a) return t;
+    end
+    return NO_TRK;
+  endfunction
+
+  function automatic rw_tidx_t tidx(rw_state_t st, rw_ecode_e code);
+    return rw_tidx_t'({st, code});
+  endfunction
+
+  // Line address in a chosen filter set with a chosen tag
+  function automatic rw_addr_t line_at(int set, int tag);
+    return rw_addr_t'({rw_tag_t'(tag), rw_set_t'(set)});
+  endfunction
+
+  function automatic int oq_index(rw_oq_e q);
+    return int'(q) - 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stand-in updates, one clock edge
+  // ---------------------------------------------------------------------------
+
+  function automatic void cfl_release(int t);
+    for (int p = 0; p < N_TRK; p++) begin
+      if (c_on[p] == t) begin
+        c_on[p] = NO_TRK;
+        if (trk_kind(rw_trk_t'(p)) inside {KIND_SNP_OUT, KIND_SNP_IN}) c_wsnp[p] = 1'b1;
+        else c_wreq[p] = 1'b1;
+      end
+    end
+    if (c_hold[t] && c_queue[t].size() != 0) begin
+      int w = c_queue[t].pop_front();
+      c_hold[w]  = 1'b1;
+      c_wreq[w]  = 1'b1;
+      c_queue[w] = c_queue[t];
+    end
+    c_queue[t].delete();
+    c_act[t]  = 1'b0;
+    c_hold[t] = 1'b0;
+  endfunction
+
+  function automatic void free_tracker(int t);
+    t_vld[t]   = 1'b0;
+    t_state[t] = ST_IDLE;
+    t_arr[t]   = 1'b0;
+    t_frel[t]  = FREL_NONE;
+  endfunction
+
+  // Lookup reads see the commit of the same cycle
+  rw_trk_ent_t rd_ent_nxt;
+  bit          cmp_hit_nxt;
+  rw_trk_t     cmp_holder_nxt;
+
+  task automatic stand_in_step(bit s_cmp_vld, rw_addr_t s_cmp_addr, bit s_rd_vld, rw_trk_t s_rd_trk,
+                               bit s_sf_rd_vld, rw_addr_t s_sf_rd_addr);
+    // Trackers
+    for (int k = 0; k < 4; k++) begin
+      if (trk_alloc[k]) begin
+        int t = int'(trk_free_id[k]);
+        t_vld[t]   = 1'b1;
+        t_state[t] = ST_IDLE;
+        t_arr[t]   = 1'b0;
+        t_frel[t]  = FREL_NONE;
+      end
+    end
+    if (trk_wr_vld) t_ent[int'(trk_wr_trk)] = trk_wr_ent;
+    if (trk_st_vld) begin
+      t_state[int'(trk_st_trk)] = trk_st_state;
+      t_frel[int'(trk_st_trk)]  = trk_st_frel;
+      if (trk_st_arr_clr) t_arr[int'(trk_st_trk)] = 1'b0;
+    end
+    if (trk_free_vld) free_tracker(int'(trk_free_trk));
+    if (trk_ret_vld) free_tracker(int'(trk_ret_trk));
+    if (trk_frel_vld) begin
+      free_tracker(int'(trk_frel_trk));
+      frels.push_back('{cycle, int'(trk_frel_trk)});
+    end
+
+    // Conflict unit
+    if (wake_snp_pop && wake_snp_vld) c_wsnp[int'(wake_snp_trk)] = 1'b0;
+    if (wake_req_pop && wake_req_vld) begin
+      c_wreq[int'(wake_req_trk)] = 1'b0;
+      c_wrsd[int'(wake_req_trk)] = 1'b0;
+    end
+    if (cfl_vld) begin
+      int t = int'(cfl_trk);
+      if (cfl_ins || cfl_wait) begin
+        c_act[t]  = 1'b1;
+        c_line[t] = cfl_addr;
+        c_hold[t] = cfl_ins_holder && !cfl_wait;
+      end
+      if (cfl_wait) begin
+        int h = int'(cfl_on_trk);
+        c_queue[h].push_back(t);
+      end
+      if (cfl_park) c_on[t] = int'(cfl_on_trk);
+      if (cfl_rel) cfl_release(t);
+      if (cfl_wkp) begin
+        for (int p = 0; p < N_TRK; p++) begin
+          if (c_on[p] == t) begin
+            c_on[p] = NO_TRK;
+            if (trk_kind(rw_trk_t'(p)) inside {KIND_SNP_OUT, KIND_SNP_IN}) c_wsnp[p] = 1'b1;
+            else c_wreq[p] = 1'b1;
+          end
+        end
+      end
+      if (cfl_resend) c_wrsd[t] = 1'b1;
+    end
+    if (cfl_frel_vld) cfl_release(int'(cfl_frel_trk));
+
+    // Filter
+    if (sf_wr_vld) sf_set[sf_wr_set][int'(sf_wr_way)] = sf_wr_ent;
+
+    // Slots
+    if (slot_alloc_vld) slots_out += slot_alloc_two ? 2 : 1;
+    if (slot_free_vld[0]) slots_out--;
+    if (slot_free_vld[1]) slots_out--;
+
+    // Lookup results
+    if (s_rd_vld) rd_ent_nxt = t_ent[int'(s_rd_trk)];
+    if (s_cmp_vld) begin
+      int h = holder_of(s_cmp_addr);
+      cmp_hit_nxt    = h != NO_TRK;
+      cmp_holder_nxt = (h != NO_TRK) ? rw_trk_t'(h) : '0;
+    end
+    if (s_sf_rd_vld) sf_lookup(s_sf_rd_addr);
+  endtask
+
+  // Hit on a tag match in a valid or pending way, allocation of an invalid
+  // unpinned way first and then a valid unpinned one by a rotating pointer
+  rw_sfway_t none_way;
+  bit        sf_hit_nxt;
+  rw_way_t   sf_hit_way_nxt;
+  rw_sfway_t sf_hit_ent_nxt;
+  bit        sf_alloc_ok_nxt;
+  rw_way_t   sf_alloc_way_nxt;
+  bit        sf_alloc_vic_nxt;
+  rw_sfway_t sf_alloc_ent_nxt;
+
+  function automatic void sf_touch(rw_set_t s);
+    if (!sf_set.exists(s)) begin
+      for (int w = 0; w < SF_WAYS; w++) sf_set[s][w] = none_way;
+    end
+  endfunction
+
+  function automatic void sf_lookup(rw_addr_t a);
+    rw_set_t s = addr_set(a);
+    rw_tag_t tg = addr_tag(a);
+    int      inv = NO_TRK;
+    int      vic = NO_TRK;
+    sf_touch(s);
+    sf_hit_nxt     = 1'b0;
+    sf_hit_way_nxt = '0;
+    sf_hit_ent_nxt = none_way;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      rw_sfway_t e = sf_set[s][w];
+      if (e.tag == tg && (e.st != FST_I || e.pend || e.pin)) begin
+        sf_hit_nxt     = 1'b1;
+        sf_hit_way_nxt = rw_way_t'(w);
+        sf_hit_ent_nxt = e;
+      end
+      if (!e.pin && !e.pend && e.st == FST_I && inv == NO_TRK) inv = w;
+    end
+    for (int i = 0; i < SF_WAYS; i++) begin
+      int w = (sf_ptr + i) % SF_WAYS;
+      if (!sf_set[s][w].pin && !sf_set[s][w].pend && vic == NO_TRK) vic = w;
+    end
+    sf_alloc_ok_nxt  = inv != NO_TRK || vic != NO_TRK;
+    sf_alloc_way_nxt = rw_way_t'(inv != NO_TRK ? inv : (vic != NO_TRK ? vic : 0));
+    sf_alloc_vic_nxt = inv == NO_TRK && vic != NO_TRK;
+    sf_alloc_ent_nxt = (inv == NO_TRK && vic != NO_TRK) ? sf_set[s][vic] : none_way;
+  endfunction
+
+  // Drive every stand-in output from the updated state
+  task automatic drive_inputs();
+    int k_free[4];
+    for (int t = 0; t < N_TRK; t++) begin
+      trk_vld_in[t]   = t_vld[t];
+      trk_state_in[t] = t_state[t];
+      trk_arr_in[t]   = t_arr[t];
+      trk_frel_in[t]  = t_frel[t];
+    end
+    for (int k = 0; k < 4; k++) begin
+      k_free[k]      = free_trk(rw_kind_e'(k));
+      trk_avail[k]   = k_free[k] != NO_TRK && !kind_block[k];
+      trk_free_id[k] = (k_free[k] != NO_TRK) ? rw_trk_t'(k_free[k]) : '0;
+    end
+    trk_rd_ent      = rd_ent_nxt;
+    cmp_hit         = cmp_hit_nxt;
+    cmp_holder      = cmp_holder_nxt;
+    sf_hit          = sf_hit_nxt;
+    sf_hit_way      = sf_hit_way_nxt;
+    sf_hit_ent      = sf_hit_ent_nxt;
+    sf_alloc_ok     = sf_alloc_ok_nxt;
+    sf_alloc_way    = sf_alloc_way_nxt;
+    sf_alloc_vic    = sf_alloc_vic_nxt;
+    sf_alloc_ent    = sf_alloc_ent_nxt;
+
+    // Wakes, lowest tracker first
+    wake_snp_vld    = 1'b0;
+    wake_snp_trk    = '0;
+    wake_req_vld    = 1'b0;
+    wake_req_trk    = '0;
+    wake_req_resend = 1'b0;
+    for (int t = N_TRK - 1; t >= 0; t--) begin
+      if (c_wsnp[t]) begin
+        wake_snp_vld = 1'b1;
+        wake_snp_trk = rw_trk_t'(t);
+      end
+      if (c_wreq[t] || c_wrsd[t]) begin
+        wake_req_vld    = 1'b1;
+        wake_req_trk    = rw_trk_t'(t);
+        wake_req_resend = c_wrsd[t];
+      end
+    end
+
+    // Slots: fresh IDs every cycle
+    slot_free_id[0] = rw_slot_t'(next_slot % N_SLOT);
+    slot_free_id[1] = rw_slot_t'((next_slot + 1) % N_SLOT);
+
+    // Event sources and fast releases
+    for (int i = 0; i < N_SRC; i++) begin
+      src_vld[i] = src_q[i].size() != 0;
+      src_evt[i] = src_vld[i] ? src_q[i][0] : '0;
+    end
+    lrel_vld = rel_q.size() != 0;
+    lrel     = lrel_vld ? rel_q[0] : '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Clock
+  // ---------------------------------------------------------------------------
+
+  task automatic tick();
+    bit                   s_cmp_vld;
+    rw_addr_t             s_cmp_addr;
+    bit                   s_rd_vld;
+    rw_trk_t              s_rd_trk;
+    bit                   s_sf_vld;
+    rw_addr_t             s_sf_addr;
+    bit       [N_SRC-1:0] s_pop;
+    bit                   s_lrel_pop;
+
+    #3;
+    s_cmp_vld  = cmp_vld;
+    s_cmp_addr = cmp_addr;
+    s_rd_vld   = trk_rd_vld;
+    s_rd_trk   = trk_rd_trk;
+    s_sf_vld   = sf_rd_vld;
+    s_sf_addr  = sf_rd_addr;
+    s_pop      = src_pop;
+    s_lrel_pop = lrel_pop && lrel_vld;
+
+    // Records of this cycle
+    if (rst_n) begin
+      for (int i = 0; i < N_SRC; i++) begin
+        if (src_pop[i] && !src_vld[i])
+          fail($sformatf("source %0d pop", i), "only when valid", "pop");
+        if (src_pop[i] && src_vld[i]) pops.push_back('{cycle, i, src_evt[i]});
+      end
+      if (trc_vld) trcs.push_back('{cycle, trc});
+      for (int q = 0; q < N_OQ; q++) begin
+        if (oq_vld[q]) msgs.push_back('{cycle, q, oq_msg[q]});
+      end
+      if (err_vld) begin
+        n_err++;
+        last_err_tidx = err_tidx;
+        last_err_trk  = int'(err_trk);
+        last_err_addr = err_addr;
+      end
+      if (park_vld) begin
+        n_park++;
+        last_park_id = park_id;
+      end
+      if (s_lrel_pop) n_lrel_pop++;
+      if ($test$plusargs("TRACE_PORTS")) begin
+        $display("cycle %0d cmp %b %010h hit %b/%0d lrel %b/%b frel %b/%0d cfl_frel %b", cycle,
+                 cmp_vld, cmp_addr, cmp_hit, cmp_holder, lrel_vld, lrel_pop, trk_frel_vld,
+                 trk_frel_trk, cfl_frel_vld);
+      end
+    end
+
+    @(posedge clk);
+    if (rst_n) begin
+      stand_in_step(s_cmp_vld, s_cmp_addr, s_rd_vld, s_rd_trk, s_sf_vld, s_sf_addr);
+      for (int i = 0; i < N_SRC; i++) begin
+        if (s_pop[i] && src_q[i].size() != 0) void'(src_q[i].pop_front());
+      end
+      if (s_lrel_pop) void'(rel_q.pop_front());
+      next_slot += 2;
+    end
+    #1;
+    cycle++;
+    drive_inputs();
+  endtask
+
+  task automatic run(int n);
+    repeat (n) tick();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and table
+  // ---------------------------------------------------------------------------
+
+  function automatic void stand_in_reset();
+    for (int t = 0; t < N_TRK; t++) begin
+      free_tracker(t);
+      t_ent[t]  = '0;
+      c_act[t]  = 1'b0;
+      c_hold[t] = 1'b0;
+      c_line[t] = '0;
+      c_on[t]   = NO_TRK;
+      c_queue[t].delete();
+      c_wsnp[t] = 1'b0;
+      c_wreq[t] = 1'b0;
+      c_wrsd[t] = 1'b0;
+    end
+    for (int k = 0; k < 4; k++) kind_block[k] = 1'b0;
+    sf_set.delete();
+    sf_ptr    = 0;
+    next_slot = 0;
+    slots_out = 0;
+    for (int i = 0; i < N_SRC; i++) src_q[i].delete();
+    rel_q.delete();
+    pops.delete();
+    trcs.delete();
+    msgs.delete();
+    frels.delete();
+    n_err            = 0;
+    n_park           = 0;
+    n_lrel_pop       = 0;
+    rd_ent_nxt       = '0;
+    cmp_hit_nxt      = 1'b0;
+    cmp_holder_nxt   = '0;
+    sf_hit_nxt       = 1'b0;
+    sf_hit_way_nxt   = '0;
+    sf_hit_ent_nxt   = '0;
+    sf_alloc_ok_nxt  = 1'b0;
+    sf_alloc_way_nxt = '0;
+    sf_alloc_vic_nxt = 1'b0;
+    sf_alloc_ent_nxt = '0;
+  endfunction
+
+  task automatic do_reset();
+    rst_n       = 1'b0;
+    en          = 1'b0;
+    qsc_step    = 2'd0;
+    peer_lost   = 1'b0;
+    esc_home    = 1'b0;
+    esc_agent   = 1'b0;
+    oq_afull    = '0;
+    slot_avail1 = '1;
+    slot_avail2 = '1;
+    tbl_we      = 1'b0;
+    tbl_waddr   = '0;
+    tbl_wdata   = '0;
+    tbl_re      = 1'b0;
+    tbl_raddr   = '0;
+    stand_in_reset();
+    drive_inputs();
+    repeat (RESET_CYCLES) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  rw_tent_t table_img[TBL_DEPTH];
+
+  function automatic rw_tent_t row(rw_state_t nxt);
+    rw_tent_t r = '0;
+    r.vld = 1'b1;
+    r.nxt = nxt;
+    return r;
+  endfunction
+
+  function automatic rw_tmsg_t tmsg(rw_oq_e dst, rw_op_e op, rw_mst_e st, int variant);
+    rw_tmsg_t m;
+    m.dst  = dst;
+    m.op   = op;
+    m.st   = st;
+    m.var_ = 2'(variant);
+    return m;
+  endfunction
+
+  function automatic void set_row(rw_state_t st, rw_ecode_e code, rw_tent_t r);
+    table_img[int'(tidx(st, code))] = r;
+  endfunction
+
+  // Write the image through the window, engine disabled
+  task automatic load_table();
+    en = 1'b0;
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      tbl_we    = 1'b1;
+      tbl_waddr = TIDX_W'(i);
+      tbl_wdata = table_img[i];
+      tick();
+    end
+    tbl_we = 1'b0;
+    tick();
+    en = 1'b1;
+  endtask
+
+  // Rows shared by the tests
+  function automatic void base_table();
+    rw_tent_t r;
+    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = '0;
+
+    // Fabric RdShared: outbound tracker, link request
+    r         = row(4'd1);
+    r.t_alloc = 1'b1;
+    r.save    = 1'b1;
+    r.slot_op = SLOT_KEEP;
+    r.msg0    = tmsg(OQ_LNK_REQ, OP_RD_SHARED, MST_EVT, 0);
+    set_row(ST_IDLE, EV_H_F_RDS, r);
+
+    // Link Comp and Stale on outbound trackers
+    r = row(4'd3);
+    set_row(4'd1, EV_H_L_COMP, r);
+    r         = row(ST_IDLE);
+    r.t_free  = 1'b1;
+    r.slot_op = SLOT_FREE;
+    set_row(4'd3, EV_H_L_STALE, r);
+    set_row(4'd1, EV_H_L_STALE, '0);
+
+    // Link CompData, then release on transmission or on CompAck
+    r      = row(4'd2);
+    r.msg0 = tmsg(OQ_FAB_DAT, OP_COMP_DATA, MST_EVT, 0);
+    r.frel = FREL_ON_ACK;
+    set_row(4'd1, EV_H_L_COMPDATA, r);
+    r      = row(4'd4);
+    r.msg0 = tmsg(OQ_LNK_RSP, OP_SNP_RSP, MST_I, 0);
+    r.frel = FREL_ON_TX;
+    set_row(4'd5, EV_H_L_COMP, r);
+
+    // Link snoop of a peer-homed line, answered at once
+    r      = row(ST_IDLE);
+    r.msg0 = tmsg(OQ_LNK_RSP, OP_SNP_RSP, MST_I, 0);
+    set_row(ST_IDLE, EV_H_L_SNPS, r);
+    set_row(4'd3, EV_H_L_SNPS, r);
+    set_row(4'd5, EV_H_L_SNPS, row(4'd5));
+
+    // Link RdShared of a local line that the peer does not hold
+    r         = row(4'd1);
+    r.t_alloc = 1'b1;
+    r.save    = 1'b1;
+    r.slot_op = SLOT_KEEP;
+    r.sf_op   = SF_ALLOC;
+    r.msg0    = tmsg(OQ_FAB_REQ, OP_RD_SHARED, MST_EVT, 0);
+    set_row(ST_IDLE, rw_ecode_e'(EV_A_L_RDS + FST_I), r);
+
+    // Fabric snoop of a local line, filter miss and exclusive hit
+    r      = row(ST_IDLE);
+    r.msg0 = tmsg(OQ_FAB_RSP, OP_SNP_RSP, MST_I, 1);
+    set_row(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I), r);
+    set_row(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_E), '0);
+
+    // Fabric Comp for an inbound tracker writes its line exclusive
+    r        = row(4'd2);
+    r.sf_op  = SF_SET_E;
+    r.sf_pin = 1'b0;
+    set_row(4'd1, EV_A_F_COMP, r);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Preset trackers and events
+  // ---------------------------------------------------------------------------
+
+  function automatic void preset_trk(int t, rw_state_t st, rw_addr_t a, bit holder);
+    t_vld[t]          = 1'b1;
+    t_state[t]        = st;
+    t_ent[t]          = '0;
+    t_ent[t].addr     = a;
+    t_ent[t].slot     = rw_slot_t'(t % N_SLOT);
+    t_ent[t].req_node = 6'd5;
+    t_ent[t].req_id   = rw_fid_t'(32'h100 + t);
+    c_act[t]          = 1'b1;
+    c_line[t]         = a;
+    c_hold[t]         = holder;
+  endfunction
+
+  function automatic rw_evt_t trk_evt(rw_ecode_e code, int t);
+    rw_evt_t e = '0;
+    e.code    = code;
+    e.trk_vld = 1'b1;
+    e.trk     = rw_trk_t'(t);
+    e.addr    = t_ent[t].addr;
+    e.node    = 6'd9;
+    e.id      = bridge_id(t_ent[t].slot, rw_trk_t'(t));
+    e.cst     = CST_S;
+    return e;
+  endfunction
+
+  function automatic rw_evt_t new_evt(rw_ecode_e code, rw_addr_t a);
+    rw_evt_t e = '0;
+    e.code = code;
+    e.addr = a;
+    e.node = 6'd3;
+    e.id   = rw_fid_t'($urandom);
+    return e;
+  endfunction
+
+  function automatic void push(int src, rw_evt_t e);
+    src_q[src].push_back(e);
+  endfunction
+
+  function automatic int pop_index(int src, int n);
+    int k = 0;
+    foreach (pops[i]) begin
+      if (pops[i].src == src) begin
+        if (k == n) return i;
+        k++;
+      end
+    end
+    return NO_TRK;
+  endfunction
+
+  function automatic int trc_of(int t, int n);
+    int k = 0;
+    foreach (trcs[i]) begin
+      if (int'(trcs[i].rec.trk) == t) begin
+        if (k == n) return i;
+        k++;
+      end
+    end
+    return NO_TRK;
+  endfunction
+
+  function automatic int count_pops(int src);
+    int n = 0;
+    foreach (pops[i]) if (pops[i].src == src) n++;
+    return n;
+  endfunction
+
+  task automatic expect_trc(int t, int n, rw_tidx_t exp);
+    int i = trc_of(t, n);
+    if (i == NO_TRK) begin
+      fail($sformatf("trace of tracker %0d, transition %0d", t, n), $sformatf("index %03h", exp),
+           "none");
+    end else if (trcs[i].rec.tidx != exp) begin
+      fail($sformatf("trace index of tracker %0d, transition %0d", t, n), $sformatf("%03h", exp),
+           $sformatf("%03h", trcs[i].rec.tidx));
+    end
+  endtask
+
+  task automatic expect_no_error();
+    if (n_err != 0) begin
+      fail("error report", "none", $sformatf("%0d, last index %03h", n_err, last_err_tidx));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests: table, throughput and interlocks
+  // ---------------------------------------------------------------------------
+
+  task automatic test_table_window();
+    rw_tent_t exp[16];
+    for (int i = 0; i < 16; i++) begin
+      exp[i] = rw_tent_t'({$urandom, $urandom});
+      exp[i].rsvd = '0;
+      tbl_we    = 1'b1;
+      tbl_waddr = TIDX_W'(i * 67);
+      tbl_wdata = exp[i];
+      tick();
+    end
+    tbl_we = 1'b0;
+    for (int i = 15; i >= 0; i--) begin
+      tbl_re    = 1'b1;
+      tbl_raddr = TIDX_W'(i * 67);
+      run(3);
+      if (tbl_rdata !== exp[i]) begin
+        fail($sformatf("table row %03h read back", i * 67), $sformatf("%016h", exp[i]), $sformatf(
+             "%016h", tbl_rdata));
+      end
+    end
+    tbl_re = 1'b0;
+  endtask
+
+  // Independent responses retire one a cycle
+  task automatic test_stream();
+    int n = N_OTRK;
+    int first;
+    int last;
+    for (int t = 0; t < n; t++) preset_trk(t, 4'd1, line_at(t * 3, 7 + t), 1'b1);
+    drive_inputs();
+    for (int t = 0; t < n; t++) push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, t));
+    run(n + SETTLE);
+
+    if (count_pops(SRC_LNK_RSP) != n) begin
+      fail("link response pops", $sformatf("%0d", n), $sformatf("%0d", count_pops(SRC_LNK_RSP)));
+    end
+    if (trcs.size() != n) begin
+      fail("transitions", $sformatf("%0d", n), $sformatf("%0d", trcs.size()));
+    end else begin
+      first = int'(trcs[0].cycle);
+      last  = int'(trcs[n-1].cycle);
+      if (last - first != n - 1) begin
+        fail("cycles for the stream", $sformatf("%0d", n - 1), $sformatf("%0d", last - first));
+      end
+    end
+    for (int t = 0; t < n; t++) begin
+      expect_trc(t, 0, tidx(4'd1, EV_H_L_COMP));
+      if (t_state[t] != 4'd3)
+        fail($sformatf("state of tracker %0d", t), "3", $sformatf("%0d", t_state[t]));
+    end
+    expect_no_error();
+  endtask
+
+  // A second event for the same tracker reads the state the first wrote
+  task automatic test_stall_trk();
+    int t = 5;
+    int a;
+    int b;
+    preset_trk(t, 4'd1, line_at(100, 1), 1'b1);
+    drive_inputs();
+    push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, t));
+    push(SRC_LNK_RSP, trk_evt(EV_H_L_STALE, t));
+    run(SETTLE + 8);
+    expect_trc(t, 0, tidx(4'd1, EV_H_L_COMP));
+    expect_trc(t, 1, tidx(4'd3, EV_H_L_STALE));
+    a = trc_of(t, 0);
+    b = trc_of(t, 1);
+    if (a != NO_TRK && b != NO_TRK && trcs[b].cycle - trcs[a].cycle < COMMIT_LAT) begin
+      fail("commit spacing on one tracker", $sformatf(">= %0d", COMMIT_LAT), $sformatf(
+           "%0d", trcs[b].cycle - trcs[a].cycle));
+    end
+    if (t_vld[t]) fail("tracker freed by Stale", "free", "valid");
+    expect_no_error();
+  endtask
+
+  // A new snoop reads the holder state that an older response wrote
+  task automatic test_stall_line();
+    int       h = 9;
+    rw_addr_t x = line_at(200, 3);
+    preset_trk(h, 4'd1, x, 1'b1);
+    drive_inputs();
+    push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, h));
+    push(SRC_LNK_SNP, new_evt(EV_H_L_SNPS, x));
+    run(SETTLE + 8);
+    expect_trc(h, 0, tidx(4'd1, EV_H_L_COMP));
+    if (trcs.size() != 2) begin
+      fail("transitions", "2", $sformatf("%0d", trcs.size()));
+    end else if (trcs[1].rec.tidx != tidx(4'd3, EV_H_L_SNPS)) begin
+      fail("snoop index", $sformatf("%03h", tidx(4'd3, EV_H_L_SNPS)), $sformatf(
+           "%03h", trcs[1].rec.tidx));
+    end else if (trcs[1].cycle - trcs[0].cycle < COMMIT_LAT) begin
+      fail("commit spacing on one line", $sformatf(">= %0d", COMMIT_LAT), $sformatf(
+           "%0d", trcs[1].cycle - trcs[0].cycle));
+    end
+    expect_no_error();
+  endtask
+
+  // A snoop on another line of the same set sees the way the response wrote
+  task automatic test_stall_set();
+    int        t = ITRK_BASE + 4;
+    int        set = 37;
+    rw_addr_t  x = line_at(set, 11);
+    rw_addr_t  y = line_at(set, 12);
+    rw_sfway_t w;
+
+    // Way 2 holds y exclusive, the tracker of x owns way 2
+    preset_trk(t, 4'd1, x, 1'b1);
+    t_ent[t].way = rw_way_t'(2);
+    sf_touch(addr_set(x));
+    w                      = none_way;
+    w.tag                  = addr_tag(y);
+    w.st                   = FST_E;
+    sf_set[addr_set(y)][2] = w;
+    drive_inputs();
+
+    push(SRC_FAB_RSP, trk_evt(EV_A_F_COMP, t));
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPS, y));
+    run(SETTLE + 8);
+    expect_trc(t, 0, tidx(4'd1, EV_A_F_COMP));
+    if (trcs.size() != 2) begin
+      fail("transitions", "2", $sformatf("%0d", trcs.size()));
+    end else if (trcs[1].rec.tidx != tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I))) begin
+      fail("snoop index after the way was rewritten", $sformatf(
+           "%03h", tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I))), $sformatf(
+           "%03h", trcs[1].rec.tidx));
+    end
+    if (sf_set[addr_set(x)][2].tag != addr_tag(x) || sf_set[addr_set(x)][2].st != FST_E) begin
+      fail("way 2 after Comp", "line x exclusive", "other");
+    end
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests: admission
+  // ---------------------------------------------------------------------------
+
+  task automatic expect_held(int src, string why);
+    int prior = count_pops(src);
+    run(HOLD_CYCLES);
+    if (count_pops(src) != prior) begin
+      fail($sformatf("source %0d with %s", src, why), "not taken", "taken");
+    end
+  endtask
+
+  task automatic expect_taken(int src, string why);
+    int prior = count_pops(src);
+    run(SETTLE);
+    if (count_pops(src) == prior) begin
+      fail($sformatf("source %0d with %s", src, why), "taken", "not taken");
+    end
+  endtask
+
+  // Requests wait on any almost-full queue
+  task automatic test_admit_afull();
+    for (int q = 0; q < N_OQ; q++) begin
+      oq_afull    = '0;
+      oq_afull[q] = 1'b1;
+      push(SRC_FAB_REQ, new_evt(EV_H_F_RDS, line_at(300 + q, 1)));
+      expect_held(SRC_FAB_REQ, $sformatf("output queue %0d almost full", q));
+      oq_afull = '0;
+      expect_taken(SRC_FAB_REQ, "no queue almost full");
+    end
+    expect_no_error();
+  endtask
+
+  // Responses wait only on the queues they can reach: both response and data
+  // queues and the fabric snoop queue
+  task automatic test_admit_rsp_class();
+    int t = 0;
+    for (int q = 0; q < N_OQ; q++) begin
+      preset_trk(t, 4'd1, line_at(400 + q, 2), 1'b1);
+      drive_inputs();
+      oq_afull    = '0;
+      oq_afull[q] = 1'b1;
+      push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, t));
+      if (q inside {oq_index(OQ_FAB_REQ), oq_index(OQ_LNK_REQ), oq_index(OQ_LNK_SNP)}) begin
+        expect_taken(SRC_LNK_RSP, $sformatf("request queue %0d almost full", q));
+      end else begin
+        expect_held(SRC_LNK_RSP, $sformatf("queue %0d almost full", q));
+        oq_afull = '0;
+        expect_taken(SRC_LNK_RSP, "no queue almost full");
+      end
+      oq_afull = '0;
+      t++;
+    end
+    expect_no_error();
+  endtask
+
+  // A new request needs a tracker of its kind
+  task automatic test_admit_trk();
+    kind_block[KIND_OTRK] = 1'b1;
+    drive_inputs();
+    push(SRC_FAB_REQ, new_evt(EV_H_F_RDS, line_at(500, 1)));
+    preset_trk(ITRK_BASE, 4'd1, line_at(501, 1), 1'b1);
+    drive_inputs();
+    push(SRC_FAB_RSP, trk_evt(EV_A_F_COMP, ITRK_BASE));
+    expect_held(SRC_FAB_REQ, "no outbound tracker");
+    if (count_pops(SRC_FAB_RSP) != 1) fail("response without trackers", "taken", "not taken");
+    kind_block[KIND_OTRK] = 1'b0;
+    drive_inputs();
+    expect_taken(SRC_FAB_REQ, "a free outbound tracker");
+    expect_no_error();
+  endtask
+
+  // Outbound requests need one slot, inbound requests two
+  task automatic test_admit_slot();
+    slot_avail1[KIND_OTRK] = 1'b0;
+    slot_avail2[KIND_OTRK] = 1'b0;
+    push(SRC_FAB_REQ, new_evt(EV_H_F_RDS, line_at(600, 1)));
+    expect_held(SRC_FAB_REQ, "no outbound slot");
+    slot_avail1[KIND_OTRK] = 1'b1;
+    expect_taken(SRC_FAB_REQ, "one outbound slot");
+
+    slot_avail2[KIND_ITRK] = 1'b0;
+    push(SRC_LNK_REQ, new_evt(rw_ecode_e'(EV_A_L_RDS), line_at(601, 1)));
+    expect_held(SRC_LNK_REQ, "one inbound slot");
+    slot_avail2[KIND_ITRK] = 1'b1;
+    expect_taken(SRC_LNK_REQ, "two inbound slots");
+    expect_no_error();
+  endtask
+
+  // Escalation blocks new requests of its own side only
+  task automatic test_admit_esc();
+    esc_home = 1'b1;
+    push(SRC_FAB_REQ, new_evt(EV_H_F_RDS, line_at(700, 1)));
+    push(SRC_LNK_REQ, new_evt(rw_ecode_e'(EV_A_L_RDS), line_at(701, 1)));
+    expect_held(SRC_FAB_REQ, "home side escalated");
+    if (count_pops(SRC_LNK_REQ) != 1)
+      fail("link request, home side escalated", "taken", "not taken");
+    esc_home = 1'b0;
+    expect_taken(SRC_FAB_REQ, "escalation over");
+
+    esc_agent = 1'b1;
+    push(SRC_LNK_REQ, new_evt(rw_ecode_e'(EV_A_L_RDS), line_at(702, 1)));
+    push(SRC_FAB_REQ, new_evt(EV_H_F_RDS, line_at(703, 1)));
+    expect_held(SRC_LNK_REQ, "agent side escalated");
+    if (count_pops(SRC_FAB_REQ) != 2)
+      fail("fabric request, agent side escalated", "taken", "not taken");
+    esc_agent = 1'b0;
+    expect_taken(SRC_LNK_REQ, "escalation over");
+    expect_no_error();
+  endtask
+
+  // Quiesce steps close fabric requests, link requests, fabric snoops
+  task automatic test_admit_quiesce();
+    qsc_step = 2'd1;
+    push(SRC_FAB_REQ, new_evt(EV_H_F_RDS, line_at(800, 1)));
+    push(SRC_LNK_REQ, new_evt(rw_ecode_e'(EV_A_L_RDS), line_at(801, 1)));
+    push(SRC_FAB_SNP, new_evt(rw_ecode_e'(EV_A_F_SNPS), line_at(802, 1)));
+    push(SRC_LNK_SNP, new_evt(EV_H_L_SNPS, line_at(803, 1)));
+    expect_held(SRC_FAB_REQ, "quiesce step 1");
+    if (count_pops(SRC_LNK_REQ) != 1) fail("link request in step 1", "taken", "not taken");
+    if (count_pops(SRC_FAB_SNP) != 1) fail("fabric snoop in step 1", "taken", "not taken");
+    if (count_pops(SRC_LNK_SNP) != 1) fail("link snoop in step 1", "taken", "not taken");
+
+    qsc_step = 2'd2;
+    push(SRC_LNK_REQ, new_evt(rw_ecode_e'(EV_A_L_RDS), line_at(804, 1)));
+    push(SRC_FAB_SNP, new_evt(rw_ecode_e'(EV_A_F_SNPS), line_at(805, 1)));
+    expect_held(SRC_LNK_REQ, "quiesce step 2");
+    if (count_pops(SRC_FAB_SNP) != 2) fail("fabric snoop in step 2", "taken", "not taken");
+
+    qsc_step = 2'd3;
+    push(SRC_FAB_SNP, new_evt(rw_ecode_e'(EV_A_F_SNPS), line_at(806, 1)));
+    push(SRC_LNK_SNP, new_evt(EV_H_L_SNPS, line_at(807, 1)));
+    expect_held(SRC_FAB_SNP, "quiesce step 3");
+    if (count_pops(SRC_LNK_SNP) != 2) fail("link snoop in step 3", "taken", "not taken");
+
+    qsc_step = 2'd0;
+    run(SETTLE);
+    if (count_pops(
+            SRC_FAB_REQ
+        ) != 1 || count_pops(
+            SRC_LNK_REQ
+        ) != 2 || count_pops(
+            SRC_FAB_SNP
+        ) != 3) begin
+      fail("sources after quiesce", "all taken", "some left");
+    end
+
+    // Disabled engine takes nothing
+    en = 1'b0;
+    push(SRC_LNK_SNP, new_evt(EV_H_L_SNPS, line_at(808, 1)));
+    expect_held(SRC_LNK_SNP, "engine disabled");
+    en = 1'b1;
+    expect_taken(SRC_LNK_SNP, "engine enabled");
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests: priority
+  // ---------------------------------------------------------------------------
+
+  // Responses prior snoops prior requests when nothing starves
+  task automatic test_priority();
+    for (int t = 0; t < 4; t++) preset_trk(t, 4'd1, line_at(900 + t, 1), 1'b1);
+    drive_inputs();
+    push(SRC_FAB_REQ, new_evt(EV_H_F_RDS, line_at(910, 1)));
+    push(SRC_LNK_SNP, new_evt(EV_H_L_SNPS, line_at(911, 1)));
+    for (int t = 0; t < 4; t++) push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, t));
+    run(SETTLE + 6);
+    if (pops.size() != 6) begin
+      fail("events taken", "6", $sformatf("%0d", pops.size()));
+    end else begin
+      for (int i = 0; i < 4; i++) begin
+        if (pops[i].src != SRC_LNK_RSP)
+          fail($sformatf("selection %0d", i), "response", $sformatf("source %0d", pops[i].src));
+      end
+      if (pops[4].src != SRC_LNK_SNP)
+        fail("selection 4", "snoop", $sformatf("source %0d", pops[4].src));
+      if (pops[5].src != SRC_FAB_REQ)
+        fail("selection 5", "request", $sformatf("source %0d", pops[5].src));
+    end
+    expect_no_error();
+  endtask
+
+  // Under a steady stream of responses, a snoop and a request each get
+  // through within the starvation limit
+  task automatic test_starvation();
+    int n = N_OTRK - 8;
+    int s;
+    int r;
+    for (int t = 0; t < n; t++) preset_trk(t, 4'd1, line_at(1000 + t * 5, 1), 1'b1);
+    drive_inputs();
+    for (int t = 0; t < n; t++) push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, t));
+    push(SRC_LNK_SNP, new_evt(EV_H_L_SNPS, line_at(1400, 1)));
+    push(SRC_FAB_REQ, new_evt(EV_H_F_RDS, line_at(1401, 1)));
+    kind_block[KIND_OTRK] = 1'b0;
+    run(n + SETTLE);
+    s = pop_index(SRC_LNK_SNP, 0);
+    r = pop_index(SRC_FAB_REQ, 0);
+    if (s == NO_TRK || s > STARVE_LIMIT) begin
+      fail("snoop selection among responses", $sformatf("<= %0d", STARVE_LIMIT), $sformatf("%0d", s
+           ));
+    end
+    if (r == NO_TRK || r > 2 * STARVE_LIMIT + 1) begin
+      fail("request selection among responses", $sformatf("<= %0d", 2 * STARVE_LIMIT + 1),
+           $sformatf("%0d", r));
+    end
+    if (s == 0) fail("first selection", "a response", "the snoop");
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests: fast release
+  // ---------------------------------------------------------------------------
+
+  // Armed on transmission: the release frees the tracker and line and sends
+  // the parked CompAck without a transition
+  task automatic test_frel_tx();
+    int      t = 12;
+    rw_rel_t r;
+    int      prior;
+    preset_trk(t, 4'd5, line_at(1500, 1), 1'b1);
+    drive_inputs();
+    push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, t));
+    run(SETTLE);
+    expect_trc(t, 0, tidx(4'd5, EV_H_L_COMP));
+    if (t_frel[t] != FREL_ON_TX) fail("armed release", "FREL_ON_TX", $sformatf("%0d", t_frel[t]));
+
+    prior       = trcs.size();
+    r           = '0;
+    r.trk       = rw_trk_t'(t);
+    r.park_vld  = 1'b1;
+    r.park_node = 6'd21;
+    r.park_id   = 20'h5a5a5;
+    rel_q.push_back(r);
+    run(SETTLE);
+    if (n_lrel_pop != 1) fail("release taken", "1", $sformatf("%0d", n_lrel_pop));
+    if (frels.size() != 1 || frels[0].trk != t)
+      fail("tracker fast release", $sformatf("%0d", t), "other or none");
+    if (t_vld[t]) fail("tracker after release", "free", "valid");
+    if (c_act[t]) fail("line after release", "released", "held");
+    if (n_park != 1 || last_park_id != 20'h5a5a5)
+      fail("parked CompAck", "one, id 5a5a5", $sformatf("%0d", n_park));
+    if (trcs.size() != prior)
+      fail("transitions for the release", "0", $sformatf("%0d", trcs.size() - prior));
+    expect_no_error();
+  endtask
+
+  // Armed on CompAck: the local CompAck is consumed without a transition
+  task automatic test_frel_ack();
+    int t = 14;
+    int prior;
+    preset_trk(t, 4'd1, line_at(1600, 1), 1'b1);
+    drive_inputs();
+    push(SRC_LNK_DAT, trk_evt(EV_H_L_COMPDATA, t));
+    run(SETTLE);
+    expect_trc(t, 0, tidx(4'd1, EV_H_L_COMPDATA));
+    if (t_frel[t] != FREL_ON_ACK) fail("armed release", "FREL_ON_ACK", $sformatf("%0d", t_frel[t]));
+    prior = trcs.size();
+    push(SRC_FAB_RSP, trk_evt(EV_H_F_COMPACK, t));
+    run(SETTLE);
+    if (count_pops(SRC_FAB_RSP) != 1)
+      fail("CompAck taken", "1", $sformatf("%0d", count_pops(SRC_FAB_RSP)));
+    if (t_vld[t]) fail("tracker after CompAck", "free", "valid");
+    if (c_act[t]) fail("line after CompAck", "released", "held");
+    if (trcs.size() != prior)
+      fail("transitions for the CompAck", "0", $sformatf("%0d", trcs.size() - prior));
+    expect_no_error();
+  endtask
+
+  // A release waits while an event in the pipeline names the tracker
+  task automatic test_frel_interlock();
+    int      t = 16;
+    rw_rel_t r;
+    int      a;
+    preset_trk(t, 4'd5, line_at(1700, 1), 1'b1);
+    t_frel[t] = FREL_ON_TX;
+    drive_inputs();
+    push(SRC_LNK_SNP, new_evt(EV_H_L_SNPS, line_at(1700, 1)));
+    run(1);
+    r     = '0;
+    r.trk = rw_trk_t'(t);
+    rel_q.push_back(r);
+    run(SETTLE);
+    a = trcs.size() != 0 ? int'(trcs[0].cycle) : -1;
+    if (frels.size() != 1) begin
+      fail("fast release", "1", $sformatf("%0d", frels.size()));
+    end else if (a < 0 || frels[0].cycle <= a) begin
+      fail("fast release after the snoop commit", $sformatf("after cycle %0d", a), $sformatf(
+           "cycle %0d", frels[0].cycle));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests: errors and reset
+  // ---------------------------------------------------------------------------
+
+  // An invalid row logs the key and completes the read with poisoned
+  // CompData. The requester answers that with CompAck, so the tracker named
+  // by the DBID must stay allocated until the CompAck frees it.
+  task automatic test_bad_row();
+    rw_addr_t x = line_at(1800, 9);
+    int       m = NO_TRK;
+    int       t;
+    push(SRC_FAB_REQ, new_evt(EV_H_F_RDU, x));
+    run(SETTLE);
+    if (n_err != 1) begin
+      fail("error reports", "1", $sformatf("%0d", n_err));
+    end else begin
+      if (last_err_tidx != tidx(ST_IDLE, EV_H_F_RDU)) begin
+        fail("error index", $sformatf("%03h", tidx(ST_IDLE, EV_H_F_RDU)), $sformatf(
+             "%03h", last_err_tidx));
+      end
+      if (last_err_addr != x)
+        fail("error address", $sformatf("%010h", x), $sformatf("%010h", last_err_addr));
+    end
+    if (trcs.size() != 1 || !trcs[0].rec.bad_row)
+      fail("trace of the bad row", "bad_row set", "other");
+    foreach (msgs[i]) begin
+      if (msgs[i].queue == oq_index(OQ_FAB_DAT) && msgs[i].msg.op == OP_COMP_DATA) m = i;
+    end
+    if (m == NO_TRK) begin
+      fail("error completion", "poisoned CompData to the requester", "none");
+      return;
+    end
+    if (!msgs[m].msg.poison) fail("error completion poison", "1", "0");
+    t = int'(id_trk(msgs[m].msg.dbid));
+    if (!t_vld[t]) begin
+      fail($sformatf("tracker %0d named by the DBID", t), "allocated", "free");
+      return;
+    end
+
+    push(SRC_FAB_RSP, trk_evt(EV_H_F_COMPACK, t));
+    src_q[SRC_FAB_RSP][0].id = msgs[m].msg.dbid;
+    run(SETTLE);
+    foreach (t_vld[i]) begin
+      if (t_vld[i]) fail($sformatf("tracker %0d after the CompAck", i), "free", "valid");
+    end
+    if (n_err != 1) fail("error reports after the CompAck", "1", $sformatf("%0d", n_err));
+  endtask
+
+  // Reset in mid-stream, then an event in the first cycle after reset
+  task automatic test_reset();
+    for (int t = 0; t < 8; t++) preset_trk(t, 4'd1, line_at(1900 + t, 1), 1'b1);
+    drive_inputs();
+    for (int t = 0; t < 8; t++) push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, t));
+    run(3);
+    rst_n = 1'b0;
+    run(RESET_CYCLES);
+    stand_in_reset();
+    drive_inputs();
+    rst_n = 1'b1;
+    preset_trk(3, 4'd1, line_at(1950, 1), 1'b1);
+    drive_inputs();
+    push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, 3));
+    drive_inputs();
+    run(SETTLE);
+    if (trcs.size() != 1) fail("transitions after reset", "1", $sformatf("%0d", trcs.size()));
+    expect_trc(3, 0, tidx(4'd1, EV_H_L_COMP));
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "stream";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors   = 0;
+    cycle    = 0;
+    none_way = '0;
+
+    do_reset();
+    base_table();
+    if (test_name != "table_window") load_table();
+
+    case (test_name)
+      "table_window":    test_table_window();
+      "stream":          test_stream();
+      "stall_trk":       test_stall_trk();
+      "stall_set":       test_stall_set();
+      "stall_line":      test_stall_line();
+      "admit_afull":     test_admit_afull();
+      "admit_rsp_class": test_admit_rsp_class();
+      "admit_trk":       test_admit_trk();
+      "admit_slot":      test_admit_slot();
+      "admit_esc":       test_admit_esc();
+      "admit_quiesce":   test_admit_quiesce();
+      "priority":        test_priority();
+      "starvation":      test_starvation();
+      "frel_tx":         test_frel_tx();
+      "frel_ack":        test_frel_ack();
+      "frel_interlock":  test_frel_interlock();
+      "bad_row":         test_bad_row();
+      "reset":           test_reset();
+      default:           fail("test name", "a known test", test_name);
+    endcase
+
+    if (errors == 0) begin
+      $display("PASS %s seed=%0d cycles=%0d", test_name, seed, cycle);
+    end else begin
+      $display("FAIL %s seed=%0d errors=%0d", test_name, seed, errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #20_000_000;
+    $display("FAIL %s seed=%0d time-out", test_name, seed);
+    $finish;
+  end
+
+endmodule
