@@ -2,9 +2,6 @@
 Rockwood-CCB Microarchitecture
 ==========================================
 
-.. This file is the working contract between the units. Section headings are
-   fixed; the text below each is kept in step with the RTL.
-
 1. Units and Connections
 ========================
 
@@ -27,23 +24,22 @@ rw_lnk_if      rw_pe           Four event sources (request, snoop, response,
                                data header), each ``vld``/``evt``/``pop``
 rw_lnk_if      rw_pe           Fast release after transmission (``rw_rel_t``)
 rw_lnk_if      rw_otrk/itrk    Response-arrived flag set, two ports
-rw_pe          rw_fab_if       Four output queues (``rw_omsg_t``), almost
-                               full back; parked CompAck from fast release
+rw_pe          rw_fab_if       Four output queues, almost full back, parked
+                               CompAck from fast release
 rw_pe          rw_vca          Four link output queues, almost full back
 rw_vca         rw_lnk_if       Up to one header per VC for the next flit
 rw_lnk_if      rw_vca          Credits returned by the peer, per VC
 rw_pe          rw_otrk/itrk    Entry read (select), entry, state and free
                                writes (commit), allocation at select
-rw_otrk/itrk   rw_pe           State, valid and flag arrays; timeout and
-                               peer-lost events; escalation
+rw_otrk/itrk   rw_pe           State, valid and flag arrays, timeout and
+                               peer-lost events, escalation
 rw_pe          rw_cfl          Compare (select), insert, wait, park,
                                release, wake-parked and resend (commit)
-rw_cfl         rw_pe           Match and holder (lookup); wake events
-rw_pe          rw_sf           Set read and lookup (select), way write
-                               (commit)
+rw_cfl         rw_pe           Match and holder (lookup), wake events
+rw_pe          rw_sf           Set lookup (select), way write (commit)
 rw_pe          rw_dbuf         Slot allocation at select, frees at commit
-rw_fab_if      rw_dbuf         Data write (ingress) and read (egress)
-rw_lnk_if      rw_dbuf         Data write (receive) and read (transmit)
+rw_fab_if      rw_dbuf         Data write (ingress) and line read (egress)
+rw_lnk_if      rw_dbuf         Data write (receive) and line read (transmit)
 rw_csr         rw_pe           Enable, node ID, quiesce step, table window
 rw_pe          rw_csr          Error reports, busy
 rw_pe          rw_trc          One record per retired transition
@@ -60,12 +56,39 @@ entries (``rw_cfg_pkg::OTRK_BASE`` and the following bases). The ID width is
 The bridge's own fabric ID for a transaction is ``{slot, tracker}``
 (``rw_pkg::bridge_id``). The fabric echoes it in every response and data
 message, so the receivers find both the tracker and the data slot without a
-tracker read. The fabric treats IDs as opaque 20-bit values.
+tracker read. A tracker that holds no slot in a slot field stores the
+all-ones value, which is never a slot index at either size.
 
-3. Engine Events
-================
+3. Engine Pipeline
+==================
 
-3.1 Sides and codes
+3.1 Stages
+----------
+
+The engine retires one transition a cycle through five stages, listed in the
+following table.
+
+===========  ===============================================================
+Stage        Work
+===========  ===============================================================
+Select       Class arbitration and admission, tracker and slot preallocation,
+             CAM compare, tracker entry read and filter lookup issued
+Lookup       CAM, tracker and filter results arrive, interlocks, hardware
+             cases, 10-bit table index formed
+Table read   Table RAM returns the 64-bit entry
+Execute      Messages built, filter update and victim, slot and tracker
+             actions decided
+Commit       Tracker, CAM, filter and slot writes, messages pushed, trace
+             record
+===========  ===============================================================
+
+The port that issues the CAM compare and the tracker and filter reads is
+chosen from a register, so the hold signal of lookup never reaches a read
+address. An event for an existing tracker takes its line address from the
+tracker entry in lookup. A wake or a resend replay needs the CAM and the
+filter with that address, so it spends two extra cycles in lookup.
+
+3.2 Sides and codes
 -------------------
 
 The table index is ``{state[3:0], code[5:0]}``. Codes 0 to 23 belong to the
@@ -80,9 +103,6 @@ state of the line (``rw_fst_e``: invalid 0, shared 1, owned 2, exclusive 3) to
 form the code. Forwarding snoops use the same codes as their plain forms and
 carry ``fwd`` in the event.
 
-3.2 State field of the key
---------------------------
-
 The state field is chosen as follows.
 
 * An event for an existing tracker uses that tracker's state.
@@ -91,30 +111,39 @@ The state field is chosen as follows.
 * A woken request uses its own tracker's state.
 * A woken snoop uses the holder's state, or idle when it has none or is the
   holder itself.
+* A resend of a tracker in the idle state replays its stored request with
+  the filter state added to the code. Any other resend uses the side's
+  resend code with the tracker's own state.
 
 3.3 Classes and admission
 -------------------------
 
-Responses (fabric response and data channels, link response and data VCs,
-fast release excluded) are the response class. Snoops (fabric snoop channel,
-link snoop VC, snoop wakes) are the snoop class. Requests (fabric request
-channel, link request VC, request wakes, resends) are the request class.
-Timeout and peer-lost events are response class. Select gives responses
-priority over snoops and snoops over requests, with a starvation counter
-that lets a lower class through after ``STARVE_LIMIT`` (8) consecutive losses.
+Responses (fabric response and data channels, link response and data VCs)
+and the timeout and peer-lost events are the response class. Snoops (fabric
+snoop channel, link snoop VC, parked wakes) are the snoop class. Requests
+(fabric request channel, link request VC, lock handoff wakes, resends) are
+the request class. Select gives responses priority over snoops and snoops
+over requests. Sources of one class take turns. A class that has lost
+``STARVE_LIMIT`` (8) consecutive selections is taken next, and a starved
+request class goes before a starved snoop class.
 
 An event is admitted only when the following hold.
 
-* No output queue that its class can reach is almost full. A response-class
-  event can reach the response and data queues of both ports and the fabric
-  snoop queue. It never needs fabric or link request-queue space. Snoop and
-  request classes can reach every queue.
+* No output queue that its class can reach is almost full (fewer than
+  ``OUT_Q_AFULL`` free entries, which covers two messages for every event
+  in flight). A response-class event can reach the response and data queues
+  of both ports and the fabric snoop queue. It never needs request-queue
+  space, so responses always sink. Snoop and request classes can reach every
+  queue.
 * A new request or snoop has a free tracker of its kind and the slots its
   kind can need: one for an outbound request, a snoop to or from the peer,
   and two for an inbound request (its own data and a dirty victim).
-* The engine is enabled and the quiesce step does not block the source
-  (section 8).
-* An escalated side blocks new requests from its own source (section 7).
+* The engine is enabled. A low enable blocks everything except fast release.
+* The quiesce step does not block the source. Step 1 blocks fabric requests,
+  step 2 adds link requests and step 3 adds fabric snoops. Link snoops,
+  responses, wakes, resends and internal events are never blocked.
+* The escalation of the home side blocks new fabric requests, and that of
+  the agent side new link requests.
 
 Trackers and slots are taken at select and given back at commit when the
 row does not keep them.
@@ -123,23 +152,34 @@ row does not keep them.
 --------------
 
 A younger event is held in lookup while an older event in table read,
-execute or commit has the same tracker, the same filter set or the same line.
-While lookup is held, the CAM compare, the tracker read and the filter read
-are repeated every cycle for the held event. There are no bypasses.
+execute or commit has the same tracker, the same filter set or the same
+line. The CAM, tracker and filter reads return the state before the clock
+edge, so lookup also compares against the event that committed in the
+previous cycle. A held event repeats its reads in the following cycle, so a
+hold costs at least two cycles. There are no bypasses.
 
-Three cases are decided by hardware before the table is read.
+Three cases are decided by hardware before the table is read, in this
+order.
 
 * A new snoop whose line holder has its response-arrived flag set is parked
   on the holder (rule R2).
 * A new agent-side request or snoop whose line is in a pending way (a
   back-invalidation victim) is parked on the way's owner and woken when the
-  back-invalidation completes.
-* A new agent-side request whose set has no unpinned way is given a tracker
-  and put back as a resend, so it is retried later without blocking its
-  queue.
+  back-invalidation completes. A parked request takes the line lock when
+  the line has no holder.
+* A new RdShared, RdUnique or CleanUnique (plain or not held) on a filter
+  miss whose set has no unpinned way is given its tracker in the idle state,
+  with the event saved, and marked for a resend, so it is retried without
+  blocking its queue.
+
+A new request that finds a holder goes to the table, which decides whether
+it waits.
 
 4. Table Entry
 ==============
+
+4.1 Fields
+----------
 
 The 64-bit entry (``rw_tent_t``) has the fields in the following table.
 
@@ -153,8 +193,8 @@ nxt_vic     4     Next state instead of ``nxt`` when ``SF_ALLOC`` took a
 msg0, msg1  14    Outgoing messages: queue, opcode, state source, variant
 sf_op       3     Filter update
 sf_pin      1     Pin bit written with ``SF_SET_*``
-t_alloc     1     Allocate a tracker of the event's kind; it takes the line
-                  lock when the line has no holder
+t_alloc     1     Allocate a tracker of the event's kind. It takes the line
+                  lock when the line has no holder.
 t_free      1     Free the tracker and release the line
 t_wait      1     Allocate and append to the holder's retry queue
 t_park      1     Allocate and park on the holder
@@ -169,12 +209,20 @@ err         4     Error code logged with the transition (0 for none)
 rsvd        7     Zero
 ==========  ====  ============================================================
 
-4.1 Message variants
+A new event that is kept stores its whole message (node and ID as the
+requester, the base code and the line). A save on an existing tracker
+stores the state, dirty, poison, not-held and forward bits, the node and
+DBID of a fabric response as the home, and the peer tracker and slot of a
+link response. It never overwrites the line, the code or the requester.
+
+4.2 Message variants
 --------------------
 
 Each message names a queue, an opcode, a state source (``rw_mst_e``) and a
 two-bit variant. The builder fills every other field from the event and the
-tracker entry as listed below.
+tracker entry as listed below. "The home" is the event's node and DBID for a
+fabric response, and the stored home fields otherwise. ``MST_PSN`` sends
+state I with the poison bit set.
 
 ==========  =======  =========================================================
 Queue       Variant  Fields
@@ -184,14 +232,15 @@ FAB_REQ     1        Victim line, ID ``{vslot, tracker}``
 FAB_SNP     0        Tracker line, names nobody
 FAB_SNP     1        Tracker line, names the requester (excluded from the
                      broadcast)
-FAB_RSP     0        To the requester (``req_node``, ``req_id``), DBID
-                     ``{slot, tracker}``
-FAB_RSP     1        To the home that snooped (``req_node``, ``req_id``)
-FAB_RSP     2        CompAck to the home, ID from the event's DBID
-                     (``aux_id``) or the stored one
+FAB_RSP     0        To the requester, DBID ``{slot, tracker}``
+FAB_RSP     1        To the home that snooped. Sets ``fwded`` when the row
+                     also sends FAB_DAT variant 2.
+FAB_RSP     2        CompAck to the home
+FAB_RSP     3        As variant 0
 FAB_DAT     0        To the requester, data from ``slot``
 FAB_DAT     1        To the home after its WrGo, data from ``slot``
-FAB_DAT     2        To the forwarding target (``aux_node``, ``aux_id``)
+FAB_DAT     2        To the forwarding target, data from ``slot``, DBID the
+                     stored requester ID
 FAB_DAT     3        To the home after its WrGo, data from ``vslot``
 LNK_REQ     0        Tracker line, own slot for the response data
 LNK_REQ     1        As 0, marked not held
@@ -204,10 +253,13 @@ LNK_DAT     1        As 0, slot kept
 ==========  =======  =========================================================
 
 The back-invalidation for a victim is built by the hardware when
-``SF_ALLOC`` takes a victim. It goes on the link snoop VC with the victim's
-line, the evicting tracker and the victim slot.
+``SF_ALLOC`` takes a victim. It goes on the link snoop queue with the
+victim's line, the evicting tracker and the victim slot.
 
-4.2 Filter operations
+When a message of a row reads a slot that the same row frees, the read frees
+it after the second beat (``free_after``), never the commit.
+
+4.3 Filter operations
 ---------------------
 
 ``SF_ALLOC`` picks an invalid unpinned way or, when none is left, a valid
@@ -220,45 +272,165 @@ for E or M, owned for O). ``SF_VICDONE`` turns the tracker's pending way into
 the tracker's own line, invalid and pinned, and wakes entries parked on the
 tracker.
 
+The victim is chosen by a rotating pointer among the valid unpinned ways,
+not by LRU, so no replacement array is needed.
+
+4.4 Errors
+----------
+
+A row that is not valid is logged with code 15 and its key and line
+address, and raises the interrupt. A valid row with a non-zero error field
+is logged too. The event is completed by its class as follows.
+
+* A new fabric request gets CompData with state I and poison from its
+  reserved slot. Its tracker stays in the CAM, armed for fast release on the
+  requester's CompAck.
+* A new link request gets poisoned CompData on the link.
+* A fabric snoop gets poisoned SnpRspData when the filter shows the line
+  owned or exclusive, and SnpRsp I otherwise. A link snoop gets SnpRsp I.
+* An event for an existing tracker is dropped, and the tracker is left to
+  its timeout.
+
+After peer loss, new fabric requests and snoops get the same completion
+without a log entry.
+
 5. Commit
 =========
 
 Commit writes, in one cycle, the tracker state and entry, the CAM operation,
 the filter way, slot keeps and frees, and up to two messages. Every retired
-transition produces one trace record.
+transition, including those decided by hardware (traced with an all-zero
+entry), produces one trace record. A slot that a row frees while one of its
+messages still reads it is freed by that read.
+
+A kept inbound request keeps its victim slot when it takes a victim, waits,
+parks or is resent, and returns it otherwise. A victim slot is freed by
+``SLOT_VFREE``, by ``t_free``, or when a replay takes no victim.
 
 6. Fast Release
 ===============
 
 A row with ``frel`` set arms its tracker. For ``FREL_ON_ACK`` the next
 CompAck from the local requester, and for ``FREL_ON_TX`` the end of
-transmission of the row's link message, frees the tracker, releases the line
-and sends the parked message, without a transition. The parked message is
-carried with the outgoing message (``park_*``), so the release needs no
-tracker read. A fast release waits while any event in lookup, table read,
-execute or commit names the tracker as its own or as the line's holder, and
-select does not take a new event for a line that has a release waiting.
+transmission of the row's link message (header and both data flits), frees
+the tracker, releases the line and sends the parked CompAck, without a
+transition. For ``FREL_ON_TX`` the row's CompAck (FAB_RSP variant 2) is not
+pushed. It rides as the parked message on the row's data message, or on its
+first link message when there is no data, so the release needs no tracker
+read.
 
-7. Retry Queue, Parking and Escalation
-======================================
+One release is applied a cycle, alternating between CompAcks and link
+releases. While a release waits, select takes no event, because the line of
+the released tracker is not known without a tracker read. A release can go
+ahead of an event held in lookup. That event then sees the release in its
+previous-commit comparison and repeats its reads.
 
-rw_cfl keeps a holder bit per CAM entry. A request that waits is appended
-to the holder's retry queue. At release the lock passes to the oldest
-waiter in the same cycle, and the waiter is woken. Parked entries are woken
-before it. Wakes are kept as one pending bit per tracker, so they never
-overflow.
+7. Conflict Unit
+================
 
-Every tracker has a coarse age counter that advances on the timeout epoch
-and restarts on every transition. A request tracker whose age passes the
-escalation threshold puts its side into escalation, which blocks new
-requests from its own source only (fabric for outbound, link for inbound).
+7.1 CAM and lock
+----------------
 
-8. Quiesce
-==========
+rw_cfl holds the line address, a valid bit and a holder bit of every
+tracker entry in flops. A compare issued in select returns in lookup the
+holder of the line, from the state before the clock edge. A tracker is
+entered once. A request that waits is entered as a non-holder. At release
+the lock passes to the oldest waiter in the same cycle, which becomes the
+holder, inherits the rest of the queue and is woken. Only request trackers
+can wait, and only inbound request and snoop entries can park.
 
-Quiesce has three steps, each applied to every bridge before the next
-begins. Step 1 stops new fabric requests and reports when the outbound
-trackers are idle. Step 2 also stops new link requests and reports when the
-inbound request trackers are idle. Step 3 also stops new fabric snoops and
-reports when every tracker is idle and the engine is empty. Link snoops are
-admitted in every step.
+A release must name an entry that is entered or parked, and a waiting entry
+cannot be released before it holds the lock. Releasing a parked entry
+removes it without a wake. A release is never combined with an insert,
+wait, park or resend in one operation, and a fast release never names the
+subject of the same cycle's operation or its holder.
+
+7.2 Wakes
+---------
+
+Wakes are one pending bit per tracker, so they never overflow. Parked
+entries, requests included, are offered on the parked wake port, and lock
+handoffs and resends on the request wake port. Offers are registered and
+held until taken, lowest ID first. A wake is offered two cycles after its
+operation at the earliest. A released tracker loses its pending wake.
+
+7.3 Ages, timeouts and escalation
+---------------------------------
+
+Every tracker has a 4-bit age that advances once per timeout epoch,
+saturates at 15 and restarts on every state write. An entry whose age
+reaches the timeout limit raises one timeout event, offered until taken and
+withdrawn if the entry is written or freed first. A request tracker whose
+age reaches the escalation limit puts its side into escalation one cycle
+later. On peer loss every entry valid at that time is offered once as a
+peer-lost event, in ID order. When a response arrives in the same cycle as
+a clear of its flag, the arrival wins.
+
+8. Memories
+===========
+
+RAMs sit behind two wrappers, single-port (``rw_ram_sp``) and
+one-read-one-write (``rw_ram_1r1w``). An array of 4,096 bits or less is kept
+in flops. A larger array is tiled onto the ASAP7 macros with the smallest
+footprint, counting a placement halo. Read data is valid in the cycle after
+the read, and a 1R1W read of the word being written returns the old word.
+The mapping is given in the following table.
+
+========================  ======================  ======================
+Array                     Full                    Reduced
+========================  ======================  ======================
+Filter ways               16 x fakeram7_2048x39   fakeram7_128x64 tiles
+Data buffer               fakeram7_64x256 pairs   fakeram7_64x256 pairs
+Tracker entries           fakeregfile_128x64      fakeregfile_64x64
+Transition table          fakeregfile_128x64      fakeregfile_128x64
+Link request queue        fakeregfile_128x64      flops
+Link data-header queue    fakeregfile_128x64      fakeregfile_64x64
+========================  ======================  ======================
+
+The filter has two banks by the low set bit, with every way in its own RAM,
+so a way write touches one RAM and no read-modify-write is needed. An
+8-entry write buffer merges writes to one way, forwards to lookups and
+drains into an idle bank. After reset a sweep writes every way invalid, and
+the engine admits nothing until it ends.
+
+The data buffer has three line-wide banks. Each write port assembles a line
+and writes it whole, so a slot has one valid bit. The link receive write is
+never refused. A line read is granted only when the slot has been written
+since it was allocated, and its beats return one and two cycles after the
+grant.
+
+9. Queues and Credits
+=====================
+
+Every ingress queue is sized to the credits it advertises. The sizes are
+given in the following table.
+
+===========================  =====  =======  ================================
+Queue                        Full   Reduced  Storage
+===========================  =====  =======  ================================
+Fabric receive, per channel  16     16       Flops (data in beats)
+Link request receive         128    32       Register file, empty bypass
+Link data-header receive     128    64       Register file, empty bypass
+Link snoop receive           16     16       Flops
+Link response receive        16     16       Flops
+Output queue, per channel    16     16       Flops, almost full below 10
+                                             free
+===========================  =====  =======  ================================
+
+10. Budgets
+===========
+
+The latency budget counts from the cycle a message is valid at the input
+port to the cycle the first flit or beat is valid at the output port, with
+no contention. The stages are given in the following table.
+
+===================================  ========================================
+Path                                 Stages
+===================================  ========================================
+Outbound request, fabric to link     Capture 1, engine 5, header register 1
+Inbound response, link to fabric     Capture 1, engine 5, data read 1,
+                                     transmit register 1
+===================================  ========================================
+
+The measured latencies, throughput and area are listed in the README with
+the make target that measured them.
