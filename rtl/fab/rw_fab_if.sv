@@ -154,6 +154,16 @@ module rw_fab_if
     .o_crd  (o_rx_snp_crd)
   );
 
+  // A combined SnpRsp with dirty set is dropped at the head, because the
+  // SnpRspData that follows carries the same final state
+  logic rx_rsp_head_vld;
+  logic rx_rsp_drop;
+  logic rx_rsp_pop;
+
+  assign rx_rsp_drop = rx_rsp_head_vld && (rx_rsp_head.op == OP_SNP_RSP) && rx_rsp_head.dirty;
+  assign rx_rsp_pop  = i_rsp_pop || rx_rsp_drop;
+  assign o_rsp_vld   = rx_rsp_head_vld && !rx_rsp_drop;
+
   rw_port_fifo #(
     .DEPTH(FAB_RSP_Q),
     .WIDTH(RSP_W)
@@ -162,8 +172,8 @@ module rw_fab_if
     .i_rst_n(i_rst_n),
     .i_push (i_rx_rsp_vld),
     .i_data (i_rx_rsp),
-    .i_pop  (i_rsp_pop),
-    .o_vld  (o_rsp_vld),
+    .i_pop  (rx_rsp_pop),
+    .o_vld  (rx_rsp_head_vld),
     .o_data (rx_rsp_head),
     .o_count(rx_rsp_count)
   );
@@ -173,7 +183,7 @@ module rw_fab_if
   ) u_rx_rsp_crd (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_free (i_rsp_pop),
+    .i_free (rx_rsp_pop),
     .o_crd  (o_rx_rsp_crd)
   );
 

@@ -83,6 +83,7 @@ module rw_lnk_rx
   rw_lhdr_t                           snp_head;
   rw_lhdr_t                           rsp_head;
   rw_lhdr_t                           dat_head;
+  logic                               dat_head_vld;
   logic     [$clog2(LNK_REQ_Q+1)-1:0] req_count;
   logic     [$clog2(LNK_SNP_Q+1)-1:0] snp_count;
   logic     [$clog2(LNK_RSP_Q+1)-1:0] rsp_count;
@@ -139,7 +140,7 @@ module rw_lnk_rx
     .i_push (vc_push[VC_DAT]),
     .i_data (vc_hdr[VC_DAT]),
     .i_pop  (i_dat_pop),
-    .o_vld  (o_dat_vld),
+    .o_vld  (dat_head_vld),
     .o_data (dat_head),
     .o_count(dat_count)
   );
@@ -317,6 +318,32 @@ module rw_lnk_rx
   assign o_crd_vld  = crd_vld_r;
   assign o_crd      = crd_r;
 
+  // ---------------------------------------------------------------------------
+  // Data header release
+  // ---------------------------------------------------------------------------
+
+  // The data lane can deliver a message's flits several cycles after its
+  // header, so a data header is offered only once its second beat has been
+  // written. Messages complete in header order, so a count is enough. After
+  // peer loss no data follows, and the headers are offered as they are.
+  localparam int DONE_W = $clog2(LNK_DAT_Q + 1);
+
+  logic              dat_done;
+  logic [DONE_W-1:0] dat_done_r;
+
+  assign dat_done  = dbw_vld_r && dbw_beat_r;
+  assign o_dat_vld = dat_head_vld && ((dat_done_r != '0) || i_peer_lost);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dat_done_r <= '0;
+    end else if (dat_done && !(i_dat_pop && (dat_done_r != '0))) begin
+      dat_done_r <= dat_done_r + 1'b1;
+    end else if (!dat_done && i_dat_pop && (dat_done_r != '0)) begin
+      dat_done_r <= dat_done_r - 1'b1;
+    end
+  end
+
   // Counts are bounded by the credits, and the VC tag is implied by the queue
   logic unused_fields;
   assign unused_fields = ^{req_count, snp_count, rsp_count, dat_count, i_rx_dtag.poison,
@@ -349,6 +376,13 @@ module rw_lnk_rx
       i_rx_hdr_vld && rx_en |-> (vc_hits[vc] <= 2'd1)
     );
   end
+
+  // A message's data never arrives ahead of its header
+  a_data_after_header :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !i_peer_lost |-> (int'(dat_done_r) <= int'(dat_count))
+  );
 
   a_req_credit :
   assert property (

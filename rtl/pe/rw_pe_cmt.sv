@@ -115,7 +115,7 @@ module rw_pe_cmt
   // ---------------------------------------------------------------------------
 
   assign o_trk_wr_vld         = cmt_vld_r && cmt_r.trk_wr;
-  assign o_trk_wr_trk         = cmt_r.trk;
+  assign o_trk_wr_trk         = cmt_r.wr_trk;
   assign o_trk_wr_ent         = cmt_r.ent;
   assign o_trk_st_vld         = cmt_vld_r && cmt_r.st_vld;
   assign o_trk_st_trk         = cmt_r.st_trk;

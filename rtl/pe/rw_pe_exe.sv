@@ -78,6 +78,7 @@ module rw_pe_exe
   logic       err_cpl;
   logic       hw_park;
   logic       hw_resend;
+  logic       hw_wait;
   logic       itrk_new;
   logic       snoop_src;
   logic       src_fab;
@@ -90,6 +91,7 @@ module rw_pe_exe
   assign bad_row = exec_vld_r && (ev.hw == HW_NONE) && !tent.vld;
   assign hw_park = exec_vld_r && (ev.hw == HW_PARK);
   assign hw_resend = exec_vld_r && (ev.hw == HW_RESEND);
+  assign hw_wait = exec_vld_r && (ev.hw == HW_WAIT);
   assign err_cpl = exec_vld_r && ((ev.hw == HW_PLOST) || (bad_row && ev.is_new));
   assign itrk_new = ev.is_new && (ev.kind == KIND_ITRK);
   assign snoop_src = (ev.src == SRC_FAB_SNP) || (ev.src == SRC_LNK_SNP) || (ev.src == SRC_WAKE_SNP);
@@ -131,10 +133,47 @@ module rw_pe_exe
     end
   end
 
+  // Under t_hold the messages come from the holder's tracker, entry and
+  // slots. Requester IDs and link destinations still come from the event.
+  logic     hold_msg;
+  rw_trk_t  msg_trk;
+  rw_cst_e  msg_cst;
+  logic     msg_dirty;
+  logic     msg_poison;
+  rw_node_t msg_aux_node;
+  rw_fid_t  msg_aux_id;
+  rw_slot_t msg_slot;
+  rw_slot_t msg_vslot;
+
+  assign hold_msg = exec_vld_r && (ev.hw == HW_NONE) && tent.vld && tent.t_hold &&
+                    ev.holder_vld && ev.hent_vld;
+
+  always_comb begin
+    if (hold_msg) begin
+      msg_trk      = ev.holder;
+      msg_cst      = ev.hent.cst;
+      msg_dirty    = ev.hent.dirty;
+      msg_poison   = ev.hent.poison;
+      msg_aux_node = ev.hent.aux_node;
+      msg_aux_id   = ev.hent.aux_id;
+      msg_slot     = ev.hent.slot;
+      msg_vslot    = ev.hent.vslot;
+    end else begin
+      msg_trk      = ev.trk;
+      msg_cst      = ent_eff.cst;
+      msg_dirty    = ent_eff.dirty;
+      msg_poison   = ent_eff.poison;
+      msg_aux_node = ent_eff.aux_node;
+      msg_aux_id   = ent_eff.aux_id;
+      msg_slot     = ent_eff.slot;
+      msg_vslot    = ent_eff.vslot;
+    end
+  end
+
   // Fabric responses name the home and its DBID, link responses the peer
   // tracker and slot. Otherwise the stored values are used.
-  assign home_node = src_fab ? ev.evt.node : ent_eff.aux_node;
-  assign home_id   = src_fab ? ev.evt.aux_id : ent_eff.aux_id;
+  assign home_node = src_fab ? ev.evt.node : msg_aux_node;
+  assign home_id   = src_fab ? ev.evt.aux_id : msg_aux_id;
   assign peer_trk  = src_lnk ? ev.evt.peer_trk : ent_eff.peer_trk;
   assign peer_slot = src_lnk ? ev.evt.peer_slot : ent_eff.peer_slot;
   assign own_ltrk  = LTRK_W'(ev.trk);
@@ -262,21 +301,21 @@ module rw_pe_exe
   rw_pe_msg u_msg (
     .i_row_ok    (row_ok),
     .i_tmsg      (tmsg),
-    .i_trk       (ev.trk),
+    .i_trk       (msg_trk),
     .i_line      (ev.line),
     .i_evt_cst   (ev.evt.cst),
     .i_evt_dirty (ev.evt.dirty),
     .i_evt_poison(ev.evt.poison),
-    .i_cst       (ent_eff.cst),
-    .i_dirty     (ent_eff.dirty),
-    .i_poison    (ent_eff.poison),
+    .i_cst       (msg_cst),
+    .i_dirty     (msg_dirty),
+    .i_poison    (msg_poison),
     .i_req_node  (ent_eff.req_node),
     .i_req_id    (ent_eff.req_id),
-    .i_aux_node  (ent_eff.aux_node),
-    .i_aux_id    (ent_eff.aux_id),
-    .i_slot      (ent_eff.slot),
-    .i_vslot     (ent_eff.vslot),
-    .i_vtag      (vtag_cur),
+    .i_aux_node  (msg_aux_node),
+    .i_aux_id    (msg_aux_id),
+    .i_slot      (msg_slot),
+    .i_vslot     (msg_vslot),
+    .i_vtag      (hold_msg ? ev.hent.vtag : vtag_cur),
     .i_home_node (home_node),
     .i_home_id   (home_id),
     .i_peer_trk  (peer_trk),
@@ -374,14 +413,18 @@ module rw_pe_exe
     free0      = 1'b0;
     free1      = 1'b0;
     if (ev.is_new) begin
-      keep_trk = ((t_alloc || t_wait || t_park) && !t_free) || hw_park || hw_resend ||
+      keep_trk = ((t_alloc || t_wait || t_park) && !t_free) || hw_park || hw_resend || hw_wait ||
                  (err_cpl && (ev.src == SRC_FAB_REQ));
-      keep_slot0 = keep_trk && (row_ok ? (tent.slot_op == SLOT_KEEP) : (hw_park || hw_resend));
-      keep_slot1 = itrk_new && keep_trk && (victim || t_wait || t_park || hw_park || hw_resend);
+      keep_slot0 = keep_trk && (row_ok ? ((tent.slot_op == SLOT_KEEP) || t_wait || t_park) :
+                                         (hw_park || hw_resend || hw_wait));
+      keep_slot1 = itrk_new && keep_trk &&
+                   (victim || t_wait || t_park || hw_park || hw_resend || hw_wait);
       free0 = exec_vld_r && !keep_slot0;
       free1 = exec_vld_r && itrk_new && !keep_slot1;
     end else begin
-      free0 = row_ok && (tent.slot_op == SLOT_FREE) && (ent_eff.slot != NO_SLOT);
+      free0 = row_ok && (ent_eff.slot != NO_SLOT) &&
+              ((tent.slot_op == SLOT_FREE) ||
+               (ev.replay && (tent.slot_op == SLOT_NONE) && !t_wait && !t_park));
       free1 = row_ok && (ent_eff.vslot != NO_SLOT) && !victim &&
               ((tent.slot_op == SLOT_VFREE) || t_free || (ev.replay && !t_wait && !t_park));
     end
@@ -392,7 +435,8 @@ module rw_pe_exe
   // ---------------------------------------------------------------------------
 
   // A slot freed by this transition while one of its messages still reads it
-  // is freed by that read instead
+  // is freed by that read instead. Messages under t_hold read the holder's
+  // slots, never the event's own.
   logic     [1:0] push;
   logic     [1:0] park_msg;
   logic     [1:0] lnk_msg;
@@ -451,7 +495,7 @@ module rw_pe_exe
           defer0                = err_msg.dat_vld;
           read_free             = err_msg.dat_vld;
         end
-      end else if (push[i]) begin
+      end else if (push[i] && !hold_msg) begin
         if (rd_slot[i] && (free0 || rd_frees[i])) begin
           out_msg[i].free_after = 1'b1;
           defer0                = 1'b1;
@@ -486,8 +530,10 @@ module rw_pe_exe
   logic      park_any;
   logic      slot_gone;
   logic      vslot_gone;
+  logic      hold_save;
 
   assign hold_st    = row_ok && tent.t_hold && ev.holder_vld;
+  assign hold_save  = hold_msg && tent.save;
   assign nxt_state  = victim ? tent.nxt_vic : tent.nxt;
   assign park_any   = t_park || hw_park;
   assign slot_gone  = free0 || read_free;
@@ -508,10 +554,12 @@ module rw_pe_exe
     o_cmt.bi_vld = victim;
     o_cmt.bi = bi_msg;
 
-    // Tracker entry
+    // Tracker entry. A save under t_hold writes the holder's entry instead,
+    // and the event's own entry is being freed.
     o_cmt.trk_wr = keep_trk ||
                    (row_ok && !ev.is_new &&
                     (tent.save || alloc_new || alloc_hit || slot_gone || vslot_gone));
+    o_cmt.wr_trk = ev.trk;
     o_cmt.ent = ent_eff;
     if (row_ok && !ev.is_new && tent.save) begin
       o_cmt.ent.cst    = ev.evt.cst;
@@ -538,6 +586,23 @@ module rw_pe_exe
     o_cmt.ent.way  = rec_way;
     o_cmt.ent.vtag = vtag_cur;
 
+    if (hold_save) begin
+      o_cmt.trk_wr   = 1'b1;
+      o_cmt.wr_trk   = ev.holder;
+      o_cmt.ent      = ev.hent;
+      o_cmt.ent.code = ev.evt.code;
+      if (ev.agent) begin
+        o_cmt.ent.req_node = ent_eff.req_node;
+        o_cmt.ent.req_id   = ent_eff.req_id;
+        o_cmt.ent.aux_node = ent_eff.aux_node;
+        o_cmt.ent.aux_id   = ent_eff.aux_id;
+        o_cmt.ent.fwd      = ent_eff.fwd;
+      end else begin
+        o_cmt.ent.peer_trk  = ent_eff.peer_trk;
+        o_cmt.ent.peer_slot = ent_eff.peer_slot;
+      end
+    end
+
     // Tracker state
     if (row_ok) begin
       o_cmt.st_vld = tent.t_hold ? ev.holder_vld : ((!ev.is_new && !tent.t_free) || keep_trk);
@@ -553,8 +618,9 @@ module rw_pe_exe
 
     // Conflict unit
     o_cmt.cfl_ins = keep_trk;
-    o_cmt.cfl_ins_holder = keep_trk && !ev.holder_vld && !t_wait && !(park_any && snoop_src);
-    o_cmt.cfl_wait = t_wait;
+    o_cmt.cfl_ins_holder = keep_trk && !ev.holder_vld && !t_wait && !hw_wait &&
+                           !(park_any && snoop_src);
+    o_cmt.cfl_wait = t_wait || hw_wait;
     o_cmt.cfl_park = park_any;
     o_cmt.cfl_on = hw_park ? ev.hw_on : ev.holder;
     o_cmt.cfl_rel = o_cmt.trk_free;
@@ -587,8 +653,10 @@ module rw_pe_exe
     o_cmt.holder = ev.holder;
     o_cmt.slot_alloc = keep_slot0;
     o_cmt.slot = ev.slot0;
-    o_cmt.slot_row_free = !ev.is_new && (free0 || free1);
-    o_cmt.slot_freed = free0 ? ent_eff.slot : ent_eff.vslot;
+    // The record carries one slot, so victim slots are left out of it both
+    // when taken and when freed
+    o_cmt.slot_row_free = !ev.is_new && free0;
+    o_cmt.slot_freed = ent_eff.slot;
     o_cmt.bad_row = bad_row;
   end
 
@@ -597,8 +665,8 @@ module rw_pe_exe
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [4:0] exec_case;
-  assign exec_case = {row_ok, bad_row, hw_park, hw_resend, ev.hw == HW_PLOST};
+  logic [5:0] exec_case;
+  assign exec_case = {row_ok, bad_row, hw_park, hw_resend, hw_wait, ev.hw == HW_PLOST};
 
   // Two messages of one transition never share a queue
   a_msg_queues :
@@ -624,6 +692,13 @@ module rw_pe_exe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(push[0] && push[1] && out_msg[0].free_after && out_msg[1].free_after &&
       (out_msg[0].lslot == out_msg[1].lslot)));
+
+  // Rows under t_hold are snoop rows, which read the holder's entry
+  a_hold_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_st |-> ev.hent_vld);
+
+  a_hold_save_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_save |-> tent.t_free);
 
   a_stage_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_vld_r |-> $onehot(exec_case));

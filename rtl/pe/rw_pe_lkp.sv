@@ -67,6 +67,10 @@ module rw_pe_lkp
   logic        cur_sf_r;
   logic        ent_cap_r;
   rw_trk_ent_t ent_r;
+  logic        cur_hent_r;
+  rw_trk_t     hent_trk_r;
+  logic        want_hent_r;
+  rw_trk_t     want_trk_r;
 
   logic        hold;
   logic        load;
@@ -88,11 +92,13 @@ module rw_pe_lkp
   rw_addr_t    line;
   rw_addr_t    line_reg;
   rw_evt_t     evt;
+  logic        snoop;
 
   assign ent_now = cur_trk_r ? i_trk_rd_ent : ent_r;
   assign own_state = i_trk_state[lkp_r.trk];
   assign wake_snp = lkp_r.src == SRC_WAKE_SNP;
   assign wake_req = lkp_r.src == SRC_WAKE_REQ;
+  assign snoop = (lkp_r.src == SRC_FAB_SNP) || (lkp_r.src == SRC_LNK_SNP) || wake_snp;
 
   // A resend of an idle tracker is the hardware resend of a request that
   // found no way, so it replays the stored request like a wake
@@ -144,10 +150,29 @@ module rw_pe_lkp
 
   // The ports serve lookup only in the cycle after a hold or a stale load.
   // The choice is registered, so the hold never reaches the read addresses.
+  // A snoop that meets a holder also reads the holder's entry, after its own
+  // entry has been captured, so that rows under t_hold can build from it
+  logic    holder_vld;
+  rw_trk_t holder;
+  logic    hent_need;
+  logic    own_have;
+  logic    want_hent;
+  rw_trk_t want_trk;
+  logic    rd_hent;
+
+  assign holder_vld = need_cmp && cur_cmp_r && i_cmp_hit;
+  assign holder     = i_cmp_holder;
+  assign hent_need  = snoop && holder_vld && (holder != lkp_r.trk);
+
+  assign own_have   = ent_cap_r || cur_trk_r;
+  assign want_hent  = cur_cmp_r ? hent_need : want_hent_r;
+  assign want_trk   = cur_cmp_r ? holder : want_trk_r;
+  assign rd_hent    = port_r && want_hent && (!need_trk || own_have);
+
   always_comb begin
     if (port_r) begin
-      o_trk_rd_vld = vld_r && need_trk;
-      o_trk_rd_trk = lkp_r.trk;
+      o_trk_rd_vld = vld_r && (need_trk || rd_hent);
+      o_trk_rd_trk = rd_hent ? want_trk : lkp_r.trk;
       o_cmp_vld    = vld_r && need_cmp && addr_ok;
       o_cmp_addr   = line_reg;
       o_sf_rd_vld  = vld_r && need_sf && addr_ok;
@@ -166,16 +191,17 @@ module rw_pe_lkp
   // Interlock
   // ---------------------------------------------------------------------------
 
-  logic          fresh;
-  logic          holder_vld;
-  rw_trk_t       holder;
-  logic    [3:0] older_hit;
-  logic          rel_hit;
+  logic       fresh;
+  logic       own_ok;
+  logic       hent_ok;
+  logic [3:0] older_hit;
+  logic       rel_hit;
 
-  assign fresh = (!need_trk || cur_trk_r) && (!need_cmp || cur_cmp_r) && (!need_sf || cur_sf_r);
-
-  assign holder_vld = need_cmp && cur_cmp_r && i_cmp_hit;
-  assign holder = i_cmp_holder;
+  // A woken snoop's own entry is written by nobody while it is parked, so
+  // the captured copy stays current while the port reads the holder
+  assign own_ok  = !need_trk || cur_trk_r || (wake_snp && ent_cap_r);
+  assign hent_ok = !hent_need || (cur_hent_r && (hent_trk_r == holder));
+  assign fresh   = own_ok && (!need_cmp || cur_cmp_r) && (!need_sf || cur_sf_r) && hent_ok;
 
   // The stage just after commit is compared as well, because this event's
   // reads may have been issued in the cycle that stage wrote
@@ -234,15 +260,13 @@ module rw_pe_lkp
   // Hardware cases
   // ---------------------------------------------------------------------------
 
-  logic      snoop;
   logic      plost;
   logic      park_arr;
   logic      park_pend;
+  logic      idle_wait;
   logic      no_way;
   rw_pe_hw_e hw;
   rw_trk_t   hw_on;
-
-  assign snoop = (lkp_r.src == SRC_FAB_SNP) || (lkp_r.src == SRC_LNK_SNP) || wake_snp;
 
   assign plost = i_peer_lost && ((lkp_r.src == SRC_FAB_REQ) || (lkp_r.src == SRC_FAB_SNP));
 
@@ -251,6 +275,11 @@ module rw_pe_lkp
   // A new request with a holder goes to the table, which makes it wait
   assign park_pend = need_sf && i_sf_hit && i_sf_hit_ent.pend &&
                      (snoop || !lkp_r.is_new || !holder_vld);
+
+  // The lock passes to the oldest waiter before that waiter replays, so a
+  // holder in state 0 is a request not yet started. A new request queues
+  // behind it here, because the table reads state 0 as a free line.
+  assign idle_wait = lkp_r.is_new && !snoop && holder_vld && (holder_state == ST_IDLE);
 
   assign no_way = need_sf && code_allocates(
       evt.code
@@ -261,6 +290,8 @@ module rw_pe_lkp
     hw_on = holder;
     if (plost) begin
       hw = HW_PLOST;
+    end else if (idle_wait) begin
+      hw = HW_WAIT;
     end else if (park_arr) begin
       hw = HW_PARK;
     end else if (park_pend) begin
@@ -301,6 +332,8 @@ module rw_pe_lkp
     o_out.sf_alloc_ent = i_sf_alloc_ent;
     o_out.hw           = hw;
     o_out.hw_on        = hw_on;
+    o_out.hent_vld     = hent_need;
+    o_out.hent         = i_trk_rd_ent;
   end
 
   assign o_vld            = vld_r;
@@ -318,25 +351,33 @@ module rw_pe_lkp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vld_r     <= 1'b0;
-      port_r    <= 1'b0;
-      cur_trk_r <= 1'b0;
-      cur_cmp_r <= 1'b0;
-      cur_sf_r  <= 1'b0;
-      ent_cap_r <= 1'b0;
+      vld_r       <= 1'b0;
+      port_r      <= 1'b0;
+      cur_trk_r   <= 1'b0;
+      cur_cmp_r   <= 1'b0;
+      cur_sf_r    <= 1'b0;
+      ent_cap_r   <= 1'b0;
+      cur_hent_r  <= 1'b0;
+      want_hent_r <= 1'b0;
     end else if (load) begin
-      vld_r     <= 1'b1;
-      cur_trk_r <= !port_r && !i_cand.is_new;
-      cur_cmp_r <= !port_r && i_cand.is_new;
-      cur_sf_r  <= !port_r && o_sf_rd_vld && i_sf_rd_rdy;
-      ent_cap_r <= 1'b0;
+      vld_r       <= 1'b1;
+      cur_trk_r   <= !port_r && !i_cand.is_new;
+      cur_cmp_r   <= !port_r && i_cand.is_new;
+      cur_sf_r    <= !port_r && o_sf_rd_vld && i_sf_rd_rdy;
+      ent_cap_r   <= 1'b0;
+      cur_hent_r  <= 1'b0;
+      want_hent_r <= 1'b0;
     end else if (hold) begin
-      port_r    <= 1'b1;
-      cur_trk_r <= port_r && o_trk_rd_vld;
-      cur_cmp_r <= port_r && o_cmp_vld;
-      cur_sf_r  <= port_r && o_sf_rd_vld && i_sf_rd_rdy;
+      port_r     <= 1'b1;
+      cur_trk_r  <= port_r && o_trk_rd_vld && !rd_hent;
+      cur_cmp_r  <= port_r && o_cmp_vld;
+      cur_sf_r   <= port_r && o_sf_rd_vld && i_sf_rd_rdy;
+      cur_hent_r <= rd_hent;
       if (cur_trk_r) begin
         ent_cap_r <= 1'b1;
+      end
+      if (cur_cmp_r) begin
+        want_hent_r <= hent_need;
       end
     end else begin
       vld_r  <= 1'b0;
@@ -350,6 +391,12 @@ module rw_pe_lkp
     end
     if (hold && cur_trk_r) begin
       ent_r <= i_trk_rd_ent;
+    end
+    if (hold && cur_cmp_r) begin
+      want_trk_r <= holder;
+    end
+    if (rd_hent) begin
+      hent_trk_r <= want_trk;
     end
   end
 

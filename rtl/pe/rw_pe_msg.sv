@@ -74,7 +74,9 @@ module rw_pe_msg
         end
         default: o_msg[i].cst = CST_I;
       endcase
-      o_msg[i].dirty  = o_msg[i].dirty || (i_tmsg[i].op == OP_SNP_RSP_DATA);
+      // Written-back and snooped-out data is always dirty
+      o_msg[i].dirty  = o_msg[i].dirty || (i_tmsg[i].op == OP_SNP_RSP_DATA) ||
+                        (i_tmsg[i].op == OP_WR_DATA);
       o_msg[i].poison = (i_tmsg[i].st == MST_PSN) || i_evt_poison || i_poison;
 
       // Queue and variant

@@ -50,11 +50,12 @@ package rw_pe_pkg;
   } rw_pe_src_e;
 
   // Cases decided by hardware in lookup
-  typedef enum logic [1:0] {
-    HW_NONE   = 2'd0,
-    HW_PARK   = 2'd1,
-    HW_RESEND = 2'd2,
-    HW_PLOST  = 2'd3
+  typedef enum logic [2:0] {
+    HW_NONE   = 3'd0,
+    HW_PARK   = 3'd1,
+    HW_RESEND = 3'd2,
+    HW_PLOST  = 3'd3,
+    HW_WAIT   = 3'd4
   } rw_pe_hw_e;
 
   // ---------------------------------------------------------------------------
@@ -100,6 +101,8 @@ package rw_pe_pkg;
     rw_sfway_t   sf_alloc_ent;
     rw_pe_hw_e   hw;
     rw_trk_t     hw_on;
+    logic        hent_vld;
+    rw_trk_ent_t hent;
   } rw_pe_lkp_t;
 
   // Interlock view of one stage
@@ -126,6 +129,7 @@ package rw_pe_pkg;
     logic           bi_vld;
     rw_omsg_t       bi;
     logic           trk_wr;
+    rw_trk_t        wr_trk;
     rw_trk_ent_t    ent;
     logic           st_vld;
     rw_trk_t        st_trk;
