@@ -74,7 +74,7 @@ Port                    Dir  Type (bits)          Description
 ``i_fab_rx_rsp``        in   rw_fab_rsp_t (63)
 ``o_fab_rx_rsp_crd``    out  logic                Response credit
 ``i_fab_rx_dat_vld``    in   logic                Data beat valid
-``i_fab_rx_dat``        in   rw_fab_dat_t (319)   One beat with its header
+``i_fab_rx_dat``        in   rw_fab_dat_t (325)   One beat with its header
                                                   fields
 ``o_fab_rx_dat_crd``    out  logic                Data credit, one beat
 ``o_fab_tx_req_vld``    out  logic                Request valid
@@ -228,9 +228,12 @@ header fields are the same in both beats of a message.
 =========  =======  ==========================================================
 Field      Bits     Meaning
 =========  =======  ==========================================================
-op         318:314  Opcode
-tgt        313:308  Destination node
-src        307:302  Sending node
+op         324:320  Opcode
+tgt        319:314  Destination node
+src        313:308  Sending node
+home       307:302  Home that answers the CompAck of a CompData. A home
+                    sets its own node, a forwarding agent the node of the
+                    home that snooped it, and the bridge its own node.
 id         301:282  ID of the transaction being answered
 dbid       281:262  Responder ID (CompData), echoed in the CompAck
 cst        261:259  Granted state (CompData) or final state (SnpRspData)

@@ -441,6 +441,7 @@ module rw_fab_if
   typedef struct packed {
     rw_op_e   op;
     rw_node_t tgt;
+    rw_node_t home;
     rw_fid_t  id;
     rw_fid_t  dbid;
     rw_cst_e  cst;
@@ -467,6 +468,7 @@ module rw_fab_if
     dat_in_info        = '0;
     dat_in_info.op     = i_oq_msg[Q_DAT].op;
     dat_in_info.tgt    = i_oq_msg[Q_DAT].tgt;
+    dat_in_info.home   = i_oq_msg[Q_DAT].req_vld ? i_oq_msg[Q_DAT].req_node : i_node_id;
     dat_in_info.id     = i_oq_msg[Q_DAT].id;
     dat_in_info.dbid   = i_oq_msg[Q_DAT].dbid;
     dat_in_info.cst    = i_oq_msg[Q_DAT].cst;
@@ -529,6 +531,7 @@ module rw_fab_if
       dat_out_r.op     <= dat_head_info.op;
       dat_out_r.tgt    <= dat_head_info.tgt;
       dat_out_r.src    <= i_node_id;
+      dat_out_r.home   <= dat_head_info.home;
       dat_out_r.id     <= dat_head_info.id;
       dat_out_r.dbid   <= dat_head_info.dbid;
       dat_out_r.cst    <= dat_head_info.cst;

@@ -38,7 +38,7 @@ module rw_fab_rx_data
     rw_ecode_e code;
     logic      ok;
     logic      beat;
-    rw_node_t  src;
+    rw_node_t  home;
     rw_fid_t   id;
     rw_fid_t   dbid;
     rw_cst_e   cst;
@@ -93,7 +93,7 @@ module rw_fab_rx_data
     in_hdr.ok     = in_id_ok && in_match;
     in_hdr.code   = in_hdr.ok ? in_code : EV_A_F_ERR;
     in_hdr.beat   = i_dat.beat;
-    in_hdr.src    = i_dat.src;
+    in_hdr.home   = i_dat.home;
     in_hdr.id     = i_dat.id;
     in_hdr.dbid   = i_dat.dbid;
     in_hdr.cst    = i_dat.cst;
@@ -200,9 +200,9 @@ module rw_fab_rx_data
     o_evt.code     = rd_hdr.code;
     o_evt.trk_vld  = rd_hdr.ok;
     o_evt.trk      = id_trk(rd_hdr.id);
-    o_evt.node     = rd_hdr.src;
+    o_evt.node     = rd_hdr.home;
     o_evt.id       = rd_hdr.id;
-    o_evt.aux_node = rd_hdr.src;
+    o_evt.aux_node = rd_hdr.home;
     o_evt.aux_id   = rd_hdr.dbid;
     o_evt.cst      = rd_hdr.cst;
     o_evt.dirty    = rd_hdr.dirty;
@@ -224,7 +224,7 @@ module rw_fab_rx_data
 
   // Target and op are checked at capture and not kept
   logic unused_fields;
-  assign unused_fields = ^{i_dat.tgt, dbw_hdr.code, dbw_hdr.src, dbw_hdr.dbid,
+  assign unused_fields = ^{i_dat.tgt, i_dat.src, dbw_hdr.code, dbw_hdr.home, dbw_hdr.dbid,
                            dbw_hdr.cst, dbw_hdr.dirty, dbw_hdr.poison};
 
   // ---------------------------------------------------------------------------

@@ -124,9 +124,11 @@ module rw_pe_msg
               o_msg[i].id  = i_home_id;
             end
             2'd2: begin
-              o_msg[i].tgt  = i_aux_node;
-              o_msg[i].id   = i_aux_id;
-              o_msg[i].dbid = i_req_id;
+              o_msg[i].tgt      = i_aux_node;
+              o_msg[i].id       = i_aux_id;
+              o_msg[i].dbid     = i_req_id;
+              o_msg[i].req_vld  = 1'b1;
+              o_msg[i].req_node = i_req_node;
             end
             2'd3: begin
               o_msg[i].tgt   = i_home_node;
