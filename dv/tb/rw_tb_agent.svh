@@ -14,6 +14,7 @@ class rw_tb_agent;
     bit       lost;
     bit       store_after;
     bit       ack_wait;
+    longint   t_start;
   } txn_t;
 
   typedef struct {
@@ -32,6 +33,7 @@ class rw_tb_agent;
   int ack_delay_max;
   int max_outstanding;
   bit allow_poison;
+  int poisoned;
 
   rw_cst_e st[rw_addr_t];
   int unsigned ver[rw_addr_t];
@@ -50,6 +52,7 @@ class rw_tb_agent;
     ack_delay_max = 0;
     max_outstanding = 64;
     allow_poison = 1'b0;
+    poisoned = 0;
     id_next = 0;
   endfunction
 
@@ -180,6 +183,7 @@ class rw_tb_agent;
     t.lost = 1'b0;
     t.store_after = store_after;
     t.ack_wait = 1'b0;
+    t.t_start = ref_m.now;
     txn[entry.addr] = t;
     id_line[msg.id] = entry.addr;
     sock.send(msg);
@@ -195,6 +199,7 @@ class rw_tb_agent;
     t = txn[addr];
     id_line.delete(t.id);
     txn.delete(addr);
+    ref_m.request_done(addr, ref_m.now - t.t_start);
     ref_m.op_close(t.uid);
   endfunction
 
@@ -230,8 +235,12 @@ class rw_tb_agent;
       OP_COMP_DATA:                                                       comp_data(msg);
       OP_COMP:                                                            comp(msg);
       OP_WR_GO:                                                           wr_go(msg);
+      OP_ERR_RSP:                                                         err_rsp(msg);
       default: begin
-        ref_m.error($sformatf("s%0d a%0d: unexpected %s", sid, aid, msg.op.name()));
+        ref_m.error(
+            $sformatf(
+            "s%0d a%0d: unexpected %s from node %0d id %h", sid, aid, msg.op.name(), msg.src, msg.id
+            ));
       end
     endcase
   endfunction
@@ -265,13 +274,17 @@ class rw_tb_agent;
       ref_m.error($sformatf("s%0d a%0d: CompData for %s line %h", sid, aid, t.req.name(), addr));
       return;
     end
-    if (msg.poison && !allow_poison) begin
-      ref_m.error($sformatf("s%0d a%0d: poisoned CompData line %h", sid, aid, addr));
+    if (msg.poison) begin
+      if (!allow_poison) begin
+        ref_m.error($sformatf("s%0d a%0d: poisoned CompData line %h", sid, aid, addr));
+      end
+      poisoned++;
+      set(addr, CST_I);
+      complete_ack(addr, msg.dbid);
+      return;
     end
-    if (!msg.poison) begin
-      ref_m.check_read(gidx, addr, msg.ver, msg.ver_ok, $sformatf(
-                       "s%0d a%0d %s", sid, aid, t.req.name()));
-    end
+    ref_m.check_read(gidx, addr, msg.ver, msg.ver_ok, $sformatf(
+                     "s%0d a%0d %s", sid, aid, t.req.name()));
     if (t.req == OP_RD_SHARED) begin
       legal = (msg.cst == CST_S) || (msg.cst == CST_E);
     end else begin
@@ -297,7 +310,18 @@ class rw_tb_agent;
       return;
     end
     t = txn[addr];
-    if (t.req == OP_EVICT) begin
+    if (msg.poison) begin
+      if (!allow_poison) begin
+        ref_m.error($sformatf("s%0d a%0d: poisoned Comp line %h", sid, aid, addr));
+      end
+      poisoned++;
+      if (t.req == OP_CLEAN_UNIQUE) begin
+        set(addr, CST_I);
+        complete_ack(addr, msg.dbid);
+      end else begin
+        finish(addr);
+      end
+    end else if (t.req == OP_EVICT) begin
       finish(addr);
     end else if (t.req == OP_CLEAN_UNIQUE) begin
       if (t.lost || !cst_valid(state(addr))) begin
@@ -313,6 +337,24 @@ class rw_tb_agent;
     end else begin
       ref_m.error($sformatf("s%0d a%0d: Comp for %s line %h", sid, aid, t.req.name(), addr));
     end
+  endfunction
+
+  // An error completion ends the request without a copy and without CompAck
+  function void err_rsp(tb_msg_t msg);
+    rw_addr_t addr;
+    if (!lookup(msg, addr)) begin
+      return;
+    end
+    if (!allow_poison) begin
+      ref_m.error($sformatf("s%0d a%0d: ErrRsp for %s line %h", sid, aid, txn[addr].req.name(), addr
+                  ));
+    end
+    poisoned++;
+    if (cst_dirty(state(addr))) begin
+      ref_m.mark_unchecked(addr, "dirty copy dropped on an error completion");
+    end
+    set(addr, CST_I);
+    finish(addr);
   endfunction
 
   function void wr_go(tb_msg_t msg);
@@ -380,6 +422,7 @@ class rw_tb_agent;
       data.addr = addr;
       data.src = rw_node_t'(aid);
       data.tgt = msg.req_node;
+      data.home = msg.src;
       data.id = msg.req_id;
       data.dbid = msg.id;
       data.ver = ver[addr];

@@ -6,19 +6,33 @@
 class rw_tb_case;
 
   typedef struct {
-    int      sock;
-    int      agent;
-    int      line;
-    rw_cst_e cst;
+    int       sock;
+    int       agent;
+    rw_addr_t addr;
+    string    name;
+    rw_cst_e  cst;
   } init_t;
 
   typedef struct {
-    longint  at;
-    int      sock;
-    int      agent;
-    tb_aop_e op;
-    int      line;
+    longint   at;
+    int       sock;
+    int       agent;
+    tb_aop_e  op;
+    rw_addr_t addr;
   } step_t;
+
+  typedef struct {
+    rw_addr_t addr;
+    int       cycles;
+  } delay_t;
+
+  // An operation of the timeline that must complete by a given time
+  typedef struct {
+    int       sock;
+    int       agent;
+    rw_addr_t addr;
+    longint   by;
+  } deadline_t;
 
   // A hold names a fabric channel (fab) or link VC (lnk) of one socket
   typedef struct {
@@ -34,6 +48,12 @@ class rw_tb_case;
   init_t inits[$];
   step_t steps[$];
   hold_t holds[$];
+  delay_t delays[$];
+  deadline_t deadlines[$];
+  bit expect_full[N_SOCK][4];
+  bit poison_expected[N_SOCK];
+  rw_addr_t unchecked[$];
+  bit poison[N_SOCK];
   int link_delay;
   longint expect_done;
 
@@ -41,6 +61,10 @@ class rw_tb_case;
     ref_m = model;
     link_delay = -1;
     expect_done = -1;
+    for (int sock = 0; sock < N_SOCK; sock++) begin
+      poison[sock] = 1'b0;
+      poison_expected[sock] = 1'b0;
+    end
   endfunction
 
   static function void split(string text, ref string words[$]);
@@ -154,6 +178,22 @@ class rw_tb_case;
     return 1'b1;
   endfunction
 
+  // Lines x0 to x127 follow each other. Lines c0 to c15 share the filter set
+  // of x1 and are homed in socket 1 like it.
+  static function bit line_addr(string word, output rw_addr_t addr);
+    int index;
+    addr = '0;
+    if (field(word, "x", 128, index)) begin
+      addr = xline(index);
+      return 1'b1;
+    end
+    if (field(word, "c", 16, index)) begin
+      addr = xline(1) + rw_addr_t'(SF_SETS) * (rw_addr_t'(index) + 40'd1);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Reader
   // ---------------------------------------------------------------------------
@@ -165,12 +205,13 @@ class rw_tb_case;
         if (words.size() != 5) begin
           return 1'b0;
         end
+        entry.name = words[3];
         return field(
             words[1], "s", N_SOCK, entry.sock
         ) && field(
             words[2], "a", N_AGENT, entry.agent
-        ) && field(
-            words[3], "x", 8, entry.line
+        ) && line_addr(
+            words[3], entry.addr
         ) && state(
             words[4], entry.cst
         ) && push_init(
@@ -190,8 +231,8 @@ class rw_tb_case;
             words[3], "a", N_AGENT, entry.agent
         ) && operation(
             words[4], entry.op
-        ) && field(
-            words[5], "x", 8, entry.line
+        ) && line_addr(
+            words[5], entry.addr
         ) && push_step(
             entry
         );
@@ -212,6 +253,70 @@ class rw_tb_case;
         ) && push_hold(
             entry
         );
+      end
+      "homedelay": begin
+        delay_t entry;
+        longint value;
+        if (words.size() != 3 || !line_addr(words[1], entry.addr) || !number(words[2], value)) begin
+          return 1'b0;
+        end
+        entry.cycles = int'(value);
+        delays.push_back(entry);
+        return 1'b1;
+      end
+      "unchecked": begin
+        rw_addr_t addr;
+        if (words.size() != 2 || !line_addr(words[1], addr)) begin
+          return 1'b0;
+        end
+        unchecked.push_back(addr);
+        return 1'b1;
+      end
+      "poison": begin
+        int sock;
+        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+          return 1'b0;
+        end
+        poison[sock] = 1'b1;
+        return 1'b1;
+      end
+      "expect_poison": begin
+        int sock;
+        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+          return 1'b0;
+        end
+        poison[sock] = 1'b1;
+        poison_expected[sock] = 1'b1;
+        return 1'b1;
+      end
+      "expect_op": begin
+        deadline_t entry;
+        if (words.size() != 5) begin
+          return 1'b0;
+        end
+        return field(
+            words[1], "s", N_SOCK, entry.sock
+        ) && field(
+            words[2], "a", N_AGENT, entry.agent
+        ) && line_addr(
+            words[3], entry.addr
+        ) && number(
+            words[4], entry.by
+        ) && push_deadline(
+            entry
+        );
+      end
+      "expect_full": begin
+        int sock;
+        if (words.size() != 3 || !field(words[1], "s", N_SOCK, sock)) begin
+          return 1'b0;
+        end
+        case (words[2])
+          "out":   expect_full[sock][KIND_OTRK] = 1'b1;
+          "in":    expect_full[sock][KIND_ITRK] = 1'b1;
+          default: return 1'b0;
+        endcase
+        return 1'b1;
       end
       "linkdelay": begin
         longint value;
@@ -238,6 +343,11 @@ class rw_tb_case;
 
   function bit push_step(step_t entry);
     steps.push_back(entry);
+    return 1'b1;
+  endfunction
+
+  function bit push_deadline(deadline_t entry);
+    deadlines.push_back(entry);
     return 1'b1;
   endfunction
 

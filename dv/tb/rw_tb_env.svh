@@ -39,6 +39,7 @@ class rw_tb_env;
   int link_starve_pct;
   int link_starve_len;
   bit snoop_all;
+  bit allow_poison;
 
   // ---------------------------------------------------------------------------
   // Run state
@@ -59,6 +60,18 @@ class rw_tb_env;
   int stream_next;
   bit finished;
   bit failed_stall;
+
+  // A socket whose bridge is in reset is not stepped (off), and a socket cut
+  // off from the system by a reset of its bridge alone gets no stimulus (cut)
+  bit off[N_SOCK];
+  bit cut[N_SOCK];
+
+  // A test sequence can keep the run from finishing while it works
+  bit hold_finish;
+
+  // Operation of each timeline step, for the deadlines of the case
+  int step_uid[int];
+  longint drain_since;
 
   function new();
     ref_m = new();
@@ -85,6 +98,7 @@ class rw_tb_env;
     link_starve_pct = 0;
     link_starve_len = 0;
     snoop_all = 1'b0;
+    allow_poison = 1'b0;
     build();
   endfunction
 
@@ -110,6 +124,13 @@ class rw_tb_env;
     stream_next = 0;
     finished = 1'b0;
     failed_stall = 1'b0;
+    hold_finish = 1'b0;
+    drain_since = 0;
+    step_uid.delete();
+    for (int s = 0; s < N_SOCK; s++) begin
+      off[s] = 1'b0;
+      cut[s] = 1'b0;
+    end
   endfunction
 
   function void apply_knobs();
@@ -122,9 +143,18 @@ class rw_tb_env;
       sock[s].send_gap_pct = send_gap_pct;
       sock[s].home.latency = home_lat;
       sock[s].home.snoop_all = snoop_all;
+      sock[s].home.allow_poison = allow_poison || cs.poison[s];
       foreach (sock[s].agents[a]) begin
         sock[s].agents[a].ack_delay_max = ack_delay;
+        sock[s].agents[a].allow_poison  = allow_poison || cs.poison[s];
       end
+    end
+    foreach (cs.delays[index]) begin
+      sock[home_of(cs.delays[index].addr)].home.extra[cs.delays[index].addr] =
+          cs.delays[index].cycles;
+    end
+    foreach (cs.unchecked[index]) begin
+      ref_m.unchecked[cs.unchecked[index]] = 1'b1;
     end
     link.delay = (cs.link_delay > 0) ? cs.link_delay : link_delay;
     link.backpressure_pct = link_bp_pct;
@@ -171,11 +201,12 @@ class rw_tb_env;
     end
   endfunction
 
-  function void push(int s, int agent, tb_aop_e op, rw_addr_t addr);
+  function int push(int s, int agent, tb_aop_e op, rw_addr_t addr);
     int uid;
     uid = ref_m.op_open(s, agent, op, addr);
     sock[s].agents[agent].push_op(uid, op, addr);
     issued++;
+    return uid;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -184,6 +215,8 @@ class rw_tb_env;
 
   function void start(longint now);
     ref_m.now = now;
+    ref_m.last_done_at = now;
+    t0 = now;
     apply_knobs();
     if (init_random) begin
       for (int index = 0; index < pool; index++) begin
@@ -197,7 +230,7 @@ class rw_tb_env;
     // homed in the peer are brought in by traffic before the timeline starts.
     foreach (cs.inits[index]) begin
       rw_addr_t addr;
-      addr = xline(cs.inits[index].line);
+      addr = cs.inits[index].addr;
       if (home_of(addr) == cs.inits[index].sock) begin
         set_line(cs.inits[index].sock, cs.inits[index].agent, addr, cs.inits[index].cst);
       end
@@ -210,14 +243,15 @@ class rw_tb_env;
     foreach (cs.inits[index]) begin
       rw_addr_t addr;
       rw_cst_e  cst;
-      addr = xline(cs.inits[index].line);
+      addr = cs.inits[index].addr;
       cst  = cs.inits[index].cst;
       if (home_of(addr) != cs.inits[index].sock && cst != CST_I) begin
         if (exclusive && cst != CST_S) begin
-          push(cs.inits[index].sock, cs.inits[index].agent, cst_dirty(cst) ? AOP_STORE : AOP_RDU,
-               addr);
+          tb_aop_e op;
+          op = cst_dirty(cst) ? AOP_STORE : AOP_RDU;
+          void'(push(cs.inits[index].sock, cs.inits[index].agent, op, addr));
         end else if (!exclusive && cst == CST_S) begin
-          push(cs.inits[index].sock, cs.inits[index].agent, AOP_RDS, addr);
+          void'(push(cs.inits[index].sock, cs.inits[index].agent, AOP_RDS, addr));
         end
       end
     end
@@ -227,14 +261,14 @@ class rw_tb_env;
     foreach (cs.inits[index]) begin
       rw_addr_t addr;
       rw_cst_e  got;
-      addr = xline(cs.inits[index].line);
+      addr = cs.inits[index].addr;
       got  = sock[cs.inits[index].sock].agents[cs.inits[index].agent].state(addr);
       if (got != cs.inits[index].cst) begin
         ref_m.note($sformatf(
-                   "init s%0d a%0d x%0d: asked %s, reached %s",
+                   "init s%0d a%0d %s: asked %s, reached %s",
                    cs.inits[index].sock,
                    cs.inits[index].agent,
-                   cs.inits[index].line,
+                   cs.inits[index].name,
                    cst_name(
                        cs.inits[index].cst
                    ),
@@ -252,8 +286,12 @@ class rw_tb_env;
 
   function void stim_case();
     while (case_next < cs.steps.size() && cs.steps[case_next].at <= ref_m.now - t0) begin
-      push(cs.steps[case_next].sock, cs.steps[case_next].agent, cs.steps[case_next].op, xline(
-           cs.steps[case_next].line));
+      step_uid[case_next] = push(
+          cs.steps[case_next].sock,
+          cs.steps[case_next].agent,
+          cs.steps[case_next].op,
+          cs.steps[case_next].addr
+      );
       case_next++;
     end
   endfunction
@@ -272,7 +310,7 @@ class rw_tb_env;
 
   function void stim_random();
     for (int s = 0; s < N_SOCK; s++) begin
-      if (s == 1 && !both_ways) begin
+      if ((s == 1 && !both_ways) || cut[s]) begin
         continue;
       end
       for (int agent = 0; agent < N_AGENT; agent++) begin
@@ -284,7 +322,7 @@ class rw_tb_env;
           if (local_only) begin
             line = (line & ~1) | s;
           end
-          push(s, agent, random_op(), RAND_BASE + rw_addr_t'(line));
+          void'(push(s, agent, random_op(), RAND_BASE + rw_addr_t'(line)));
         end
       end
     end
@@ -301,7 +339,7 @@ class rw_tb_env;
         if (sock[s].agents[agent].ops.size() < 2) begin
           rw_addr_t addr;
           addr = STREAM_BASE + rw_addr_t'(2 * stream_next + ((s == 0) ? 1 : 0));
-          push(s, agent, AOP_RDS, addr);
+          void'(push(s, agent, AOP_RDS, addr));
           if (s == 0 || !both_ways) begin
             stream_next++;
           end
@@ -322,9 +360,9 @@ class rw_tb_env;
   function void stim_latency();
     // One uncontended read in each direction, far apart
     if (issued == 0) begin
-      push(0, 0, AOP_RDS, STREAM_BASE + 1);
+      void'(push(0, 0, AOP_RDS, STREAM_BASE + 1));
     end else if (issued == 1 && ref_m.ops_open() == 0 && link.idle()) begin
-      push(1, 0, AOP_RDS, STREAM_BASE + 2);
+      void'(push(1, 0, AOP_RDS, STREAM_BASE + 2));
     end
   endfunction
 
@@ -334,6 +372,46 @@ class rw_tb_env;
 
   function bit quiet();
     return (ref_m.ops_open() == 0) && sock[0].idle() && sock[1].idle() && link.idle();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset of one bridge alone
+  // ---------------------------------------------------------------------------
+
+  // The link goes down at both ends, the socket of the reset bridge leaves
+  // the system, and its partner may complete requests with errors from now on
+  function void cut_socket(int k);
+    off[k] = 1'b1;
+    cut[k] = 1'b1;
+    link.go_down();
+    ref_m.drop_socket(k);
+    for (int s = 0; s < N_SOCK; s++) begin
+      sock[s].home.allow_poison = 1'b1;
+      foreach (sock[s].agents[a]) begin
+        sock[s].agents[a].allow_poison = 1'b1;
+      end
+    end
+  endfunction
+
+  // The run goes on for more random operations
+  function void extend(int more);
+    ops_target = int'(issued) + more;
+    phase = PH_RUN;
+    finished = 1'b0;
+  endfunction
+
+  // The socket comes back empty, with no credit on either side
+  function void revive_socket(int k);
+    sock[k] = new(ref_m, k);
+    trc[k]  = new(ref_m, k);
+    apply_knobs();
+    for (int s = 0; s < N_SOCK; s++) begin
+      sock[s].home.allow_poison = 1'b1;
+      foreach (sock[s].agents[a]) begin
+        sock[s].agents[a].allow_poison = 1'b1;
+      end
+    end
+    off[k] = 1'b0;
   endfunction
 
   function void holds();
@@ -377,7 +455,7 @@ class rw_tb_env;
         end
       end
       PH_DRAIN: begin
-        if (quiet()) begin
+        if (quiet() && !hold_finish) begin
           phase = PH_DONE;
           finished = 1'b1;
         end
@@ -388,22 +466,49 @@ class rw_tb_env;
     holds();
     link.step(out, in);
     for (int s = 0; s < N_SOCK; s++) begin
-      sock[s].step(out[s], in[s]);
+      if (off[s]) begin
+        in[s].fab_rx_req_vld = 1'b0;
+        in[s].fab_rx_snp_vld = 1'b0;
+        in[s].fab_rx_rsp_vld = 1'b0;
+        in[s].fab_rx_dat_vld = 1'b0;
+        for (int ch = 0; ch < N_CH; ch++) begin
+          in[s].fab_tx_crd[ch] = 1'b0;
+        end
+      end else begin
+        sock[s].step(out[s], in[s]);
+      end
     end
 
     // Trace-side checks
     if (trace_on) begin
       for (int s = 0; s < N_SOCK; s++) begin
+        while (link.victim_slot[s].size() > 0) begin
+          trc[s].victim(link.victim_slot[s].pop_front(), link.victim_trk[s].pop_front());
+        end
         while (link.flit_slot[s].size() > 0) begin
           trc[s].check_sink(link.flit_slot[s].pop_front());
         end
       end
-      if (now % 1024 == 0) begin
+      // A reset of one bridge alone voids inclusion until both are reset
+      if (now % 1024 == 0 && !cut[0] && !cut[1]) begin
         sweep_inclusion();
       end
     end
 
-    // Progress
+    // Progress. Every operation can be done while a home still waits for a
+    // message, so a drain that does not go quiet is a stall too.
+    if (phase != PH_DRAIN || ref_m.ops_open() > 0 || quiet()) begin
+      drain_since = now;
+    end else if (now - drain_since > stall_limit && !failed_stall) begin
+      failed_stall = 1'b1;
+      ref_m.error($sformatf(
+                  "watchdog: models not idle %0d cycles after the last operation", stall_limit));
+      for (int s = 0; s < N_SOCK; s++) begin
+        $display("  s%0d home transactions open %0d, snoops combining %0d", s,
+                 sock[s].home.active.num(), sock[s].comb.num());
+      end
+      dump_ports();
+    end
     if (ref_m.ops_open() > 0 && now - ref_m.last_done_at > stall_limit &&
         now - t0 > stall_limit && !failed_stall) begin
       failed_stall = 1'b1;
@@ -451,6 +556,70 @@ class rw_tb_env;
                   "case finished at %0d, expected by %0d", ref_m.last_done_at - t0, cs.expect_done
                   ));
     end
+    if (test != "case") begin
+      return;
+    end
+
+    // The first timeline step that matches a deadline is the one checked
+    foreach (cs.deadlines[entry]) begin
+      int uid;
+      uid = -1;
+      foreach (cs.steps[index]) begin
+        if (uid < 0 && step_uid.exists(
+                index
+            ) && cs.steps[index].sock == cs.deadlines[entry].sock && cs.steps[index].agent ==
+                cs.deadlines[entry].agent && cs.steps[index].addr == cs.deadlines[entry].addr) begin
+          uid = step_uid[index];
+        end
+      end
+      if (uid < 0) begin
+        ref_m.error($sformatf("deadline %0d names no step of the timeline", entry));
+      end else if (!ref_m.closed_at.exists(uid)) begin
+        ref_m.error($sformatf("deadline %0d: operation never completed", entry));
+      end else if (ref_m.closed_at[uid] - t0 > cs.deadlines[entry].by) begin
+        ref_m.error($sformatf(
+                    "s%0d a%0d line %h completed at %0d, expected by %0d",
+                    cs.deadlines[entry].sock,
+                    cs.deadlines[entry].agent,
+                    cs.deadlines[entry].addr,
+                    ref_m.closed_at[uid] - t0,
+                    cs.deadlines[entry].by
+                    ));
+      end
+    end
+
+    for (int s = 0; s < N_SOCK; s++) begin
+      int size[4];
+      size[KIND_OTRK] = N_OTRK;
+      size[KIND_ITRK] = N_ITRK;
+      size[KIND_SNP_OUT] = N_SNP_OUT;
+      size[KIND_SNP_IN] = N_SNP_IN;
+      $display("s%0d peak trackers busy: outbound %0d, inbound %0d, snoop %0d/%0d", s,
+               trc[s].peak[KIND_OTRK], trc[s].peak[KIND_ITRK], trc[s].peak[KIND_SNP_OUT],
+               trc[s].peak[KIND_SNP_IN]);
+      for (int kind = 0; kind < 2; kind++) begin
+        if (cs.expect_full[s][kind] && trace_on && trc[s].peak[kind] < size[kind]) begin
+          ref_m.error($sformatf(
+                      "s%0d: at most %0d of %0d trackers of kind %0d were busy at once",
+                      s,
+                      trc[s].peak[kind],
+                      size[kind],
+                      kind
+                      ));
+        end
+      end
+    end
+
+    for (int s = 0; s < N_SOCK; s++) begin
+      int count;
+      count = 0;
+      foreach (sock[s].agents[agent]) begin
+        count += sock[s].agents[agent].poisoned;
+      end
+      if (cs.poison_expected[s] && count == 0) begin
+        ref_m.error($sformatf("s%0d: no requester was completed with an error", s));
+      end
+    end
   endfunction
 
   // Outbound request latency is taken from the request at the fabric port
@@ -461,14 +630,14 @@ class rw_tb_env;
       rw_addr_t addr;
       addr = STREAM_BASE + ((s == 0) ? 40'd1 : 40'd2);
       if (sock[s].req_drive_at.exists(addr) && link.req_out_at[s].exists(addr)) begin
-        ref_m.measure($sformatf("s%0d outbound request", s),
+        ref_m.measure($sformatf("outbound_request_latency_s%0d", s),
                       real'(link.req_out_at[s][addr] - sock[s].req_drive_at[addr]), "cycles", "<=",
                       10.0, 1'b1);
       end else begin
         ref_m.error($sformatf("s%0d outbound request latency not measured", s));
       end
       if (link.rsp_in_at[s].exists(addr) && sock[s].fab_out_at.exists(addr)) begin
-        ref_m.measure($sformatf("s%0d inbound response", s),
+        ref_m.measure($sformatf("inbound_response_latency_s%0d", s),
                       real'(sock[s].fab_out_at[addr] - link.rsp_in_at[s][addr]), "cycles", "<=",
                       8.0, 1'b1);
       end else begin
@@ -481,6 +650,21 @@ class rw_tb_env;
   // and 90th percentile flits so that the ramp and the tail are left out
   // Beyond filter capacity the window starts once the lines streamed so far
   // fill every way the stream can use
+  // Worst request completion under hammering, from the request leaving the
+  // agent to its completion, against the bound given for the test
+  function void report_hammer(int bound);
+    $display("hammer: %0d requests, worst on line %h", ref_m.req_done, ref_m.req_worst_addr);
+    if (ref_m.req_done == 0) begin
+      ref_m.error("hammer: no request completed");
+    end else if (bound <= 0) begin
+      $display("MEASURE hammer_worst_completion %0d cycles target none FAIL", ref_m.req_worst);
+      ref_m.error("hammer: no completion bound given (+hammer_bound)");
+    end else begin
+      ref_m.measure("hammer_worst_completion", real'(ref_m.req_worst), "cycles", "<=", real'(bound),
+                    1'b1);
+    end
+  endfunction
+
   function void report_stream(bit has_target, bit beyond, string name);
     int count;
     int from;
@@ -498,9 +682,14 @@ class rw_tb_env;
     first = link.dat_flit_at[1][from];
     last  = link.dat_flit_at[1][to];
     share = 100.0 * real'(to - from) / real'(last - first);
-    $display("MEASURE %s: %0d lines, home latency %0d cycles, link delay %0d cycles each way",
-             name, stream_lines, home_lat, link.delay);
-    ref_m.measure(name, share, "%", ">=", 90.0, has_target);
+    $display("%s: %0d lines, flits %0d to %0d of %0d, link round trip %0d cycles", name,
+             stream_lines, from, to, count, 2 * link.delay);
+    ref_m.measure_info({name, "_home_latency"}, real'(home_lat), "cycles", "none");
+    if (beyond) begin
+      ref_m.measure_info(name, share, "%", "90.00");
+    end else begin
+      ref_m.measure(name, share, "%", ">=", 90.0, has_target);
+    end
   endfunction
 
 endclass

@@ -25,6 +25,8 @@ class rw_tb_home;
   // Knobs
   int latency;
   bit snoop_all;
+  bit allow_poison;
+  int extra[rw_addr_t];
 
   int unsigned mem[rw_addr_t];
   rw_cst_e dir[rw_addr_t][int];
@@ -40,6 +42,7 @@ class rw_tb_home;
     sid = socket;
     latency = 20;
     snoop_all = 1'b0;
+    allow_poison = 1'b0;
     tid_next = 1;
   endfunction
 
@@ -85,6 +88,7 @@ class rw_tb_home;
 
   function void schedule(rw_addr_t addr);
     txn_t t;
+    int   delay;
     t.op = OP_NOP;
     t.req = '0;
     t.req_id = '0;
@@ -96,7 +100,8 @@ class rw_tb_home;
     t.wait_ack = 1'b0;
     t.wait_data = 1'b0;
     active[addr] = t;
-    starts[ref_m.now+longint'(latency)].push_back(addr);
+    delay = latency + (extra.exists(addr) ? extra[addr] : 0);
+    starts[ref_m.now+longint'(delay)].push_back(addr);
   endfunction
 
   function void step();
@@ -248,6 +253,7 @@ class rw_tb_home;
     msg.op = op;
     msg.addr = addr;
     msg.src = HOME_NODE;
+    msg.home = HOME_NODE;
     msg.tgt = t.req;
     msg.id = t.req_id;
     msg.dbid = t.tid;
@@ -301,6 +307,17 @@ class rw_tb_home;
   // Responses
   // ---------------------------------------------------------------------------
 
+  // Poisoned data keeps the old memory value, so the line's order is lost
+  function void poisoned(tb_msg_t msg, rw_addr_t addr, string what);
+    if (!allow_poison) begin
+      ref_m.error(
+          $sformatf(
+          "s%0d home: poisoned %s %s from node %0d line %h", sid, what, msg.op.name(), msg.src, addr
+          ));
+    end
+    ref_m.mark_unchecked(addr, $sformatf("poisoned %s", msg.op.name()));
+  endfunction
+
   function void response(tb_msg_t msg);
     rw_addr_t addr;
     txn_t t;
@@ -321,8 +338,10 @@ class rw_tb_home;
                       ));
           return;
         end
-        if (msg.op == OP_SNP_RSP_DATA) begin
-          if (msg.poison || !msg.ver_ok) begin
+        if (msg.poison) begin
+          poisoned(msg, addr, "snoop answer");
+        end else if (msg.op == OP_SNP_RSP_DATA) begin
+          if (!msg.ver_ok) begin
             ref_m.error($sformatf(
                         "s%0d home: bad snoop data from node %0d line %h", sid, msg.src, addr));
           end else if (msg.dirty) begin
@@ -362,12 +381,14 @@ class rw_tb_home;
                       "s%0d home: unexpected WrData from node %0d line %h", sid, msg.src, addr));
           return;
         end
-        if (msg.dirty) begin
+        if (msg.poison) begin
+          poisoned(msg, addr, "WrData");
+        end else if (msg.dirty) begin
           if (!cst_owner(dir_state(addr, int'(msg.src)))) begin
             ref_m.error($sformatf(
                         "s%0d home: dirty WrData from non-owner %0d line %h", sid, msg.src, addr));
           end
-          if (msg.poison || !msg.ver_ok) begin
+          if (!msg.ver_ok) begin
             ref_m.error($sformatf("s%0d home: bad WrData from node %0d line %h", sid, msg.src, addr
                         ));
           end else begin

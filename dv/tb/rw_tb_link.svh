@@ -25,6 +25,10 @@ class rw_tb_link;
   // Credit holds per receiving socket and VC, set by the environment
   bit held[N_SOCK][N_VC];
 
+  // A link that is down takes every flit and delivers none
+  bit down;
+  longint discarded;
+
   // Flits in flight, by transmitting socket
   entry_t pipe[N_SOCK][$];
   bit hdr_rdy[N_SOCK];
@@ -47,12 +51,20 @@ class rw_tb_link;
   // Slots named by data flits, checked against the trace by the environment
   int flit_slot[N_SOCK][$];
 
+  // Victim slots named by transmitted BackInv headers, with their trackers.
+  // The trace shows only one slot per transition, so the victim slot that
+  // an inbound request reserves becomes visible here.
+  int victim_slot[N_SOCK][$];
+  int victim_trk[N_SOCK][$];
+
   function new(rw_tb_ref model);
     ref_m = model;
     delay = 100;
     backpressure_pct = 0;
     starve_pct = 0;
     starve_len = 0;
+    down = 1'b0;
+    discarded = 0;
     for (int sock = 0; sock < N_SOCK; sock++) begin
       hdr_rdy[sock] = 1'b1;
       dat_rdy[sock] = 1'b1;
@@ -86,6 +98,16 @@ class rw_tb_link;
     return (pipe[0].size() == 0) && (pipe[1].size() == 0);
   endfunction
 
+  // Traffic in flight is lost in both directions
+  function void go_down();
+    down = 1'b1;
+    for (int sock = 0; sock < N_SOCK; sock++) begin
+      discarded += longint'(pipe[sock].size());
+      pipe[sock].delete();
+      flit_slot[sock].delete();
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Transmit side
   // ---------------------------------------------------------------------------
@@ -111,6 +133,10 @@ class rw_tb_link;
               "s%0d link: %s sent on VC %0d without a credit", sock, flit.hdr[slot].op.name(), vc));
         end else begin
           crd_avail[sock][vc]--;
+        end
+        if (flit.hdr[slot].op == OP_BACK_INV) begin
+          victim_slot[sock].push_back(int'(flit.hdr[slot].slot));
+          victim_trk[sock].push_back(int'(flit.hdr[slot].src_trk));
         end
         if (vc == int'(VC_REQ) && !req_out_at[sock].exists(flit.hdr[slot].addr)) begin
           req_out_at[sock][flit.hdr[slot].addr] = ref_m.now;
@@ -141,6 +167,10 @@ class rw_tb_link;
 
     take_hdr = out.lnk_tx_hdr_vld && hdr_rdy[sock];
     take_dat = out.lnk_tx_dat_vld && dat_rdy[sock];
+    if (down) begin
+      discarded += longint'(take_hdr || take_dat);
+      return;
+    end
     if (take_hdr || take_dat) begin
       entry.due = ref_m.now + longint'(delay);
       entry.hdr_vld = take_hdr;
@@ -178,6 +208,11 @@ class rw_tb_link;
     in.lnk_rx_dat_vld = 1'b0;
     in.lnk_rx_dat = '0;
     in.lnk_rx_dtag = '0;
+    if (down) begin
+      in.lnk_rx_hdr_vld = 1'b0;
+      in.lnk_rx_hdr = '0;
+      return;
+    end
     if (have) begin
       entry_t entry;
       entry = pipe[src].pop_front();

@@ -62,6 +62,7 @@ package rw_tb_pkg;
     rw_addr_t    addr;
     rw_node_t    src;
     rw_node_t    tgt;
+    rw_node_t    home;
     rw_fid_t     id;
     rw_fid_t     dbid;
     bit          req_vld;

@@ -28,11 +28,21 @@ class rw_tb_ref;
   longint reads_checked;
   longint stores_done;
 
+  // Lines whose data an error path lost or whose copies an error left
+  // behind. Their reads are checked for a whole pattern only.
+  bit unchecked[rw_addr_t];
+
+  // Request completion times at the agents, from request to completion
+  longint req_done;
+  longint req_worst;
+  rw_addr_t req_worst_addr;
+
   // ---------------------------------------------------------------------------
   // Operation accounting
   // ---------------------------------------------------------------------------
 
   tb_op_t open_ops[int];
+  longint closed_at[int];
   int next_uid;
   longint ops_issued;
   longint ops_done;
@@ -48,6 +58,9 @@ class rw_tb_ref;
     last_done_at = 0;
     reads_checked = 0;
     stores_done = 0;
+    req_done = 0;
+    req_worst = 0;
+    req_worst_addr = '0;
   endfunction
 
   function void error(string msg);
@@ -75,7 +88,7 @@ class rw_tb_ref;
     reads_checked++;
     if (!ver_ok) begin
       error($sformatf("%s: agent %0d line %h: data pattern corrupt", what, gidx, addr));
-    end else if (ver != version(addr)) begin
+    end else if (ver != version(addr) && !unchecked.exists(addr)) begin
       error($sformatf(
             "%s: agent %0d line %h: read version %0d, serialization order has %0d",
             what,
@@ -129,7 +142,9 @@ class rw_tb_ref;
         owned_copies++;
       end
     end
-    if ((unique_copies > 0 && valid_copies > 1) || owned_copies > 1) begin
+    if (((unique_copies > 0 && valid_copies > 1) || owned_copies > 1) && !unchecked.exists(
+            addr
+        )) begin
       error($sformatf("single writer broken on line %h, holders%s", addr, list));
     end
   endfunction
@@ -141,6 +156,40 @@ class rw_tb_ref;
     holder[addr][gidx] = CST_M;
     check_swmr(addr);
     return latest[addr];
+  endfunction
+
+  function void mark_unchecked(rw_addr_t addr, string why);
+    if (!unchecked.exists(addr)) begin
+      note($sformatf("line %h no longer checked for order: %s", addr, why));
+    end
+    unchecked[addr] = 1'b1;
+  endfunction
+
+  // A socket cut off by the reset of its bridge leaves the system: its
+  // copies and its open operations are dropped
+  function void drop_socket(int s);
+    int gone[$];
+    foreach (holder[addr]) begin
+      for (int agent = 0; agent < N_AGENT; agent++) begin
+        holder[addr].delete(s * N_AGENT + agent);
+      end
+    end
+    foreach (open_ops[uid]) begin
+      if (open_ops[uid].sock == s) begin
+        gone.push_back(uid);
+      end
+    end
+    foreach (gone[index]) begin
+      open_ops.delete(gone[index]);
+    end
+  endfunction
+
+  function void request_done(rw_addr_t addr, longint cycles);
+    req_done++;
+    if (cycles > req_worst) begin
+      req_worst = cycles;
+      req_worst_addr = addr;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -166,6 +215,7 @@ class rw_tb_ref;
       return;
     end
     open_ops.delete(uid);
+    closed_at[uid] = now;
     ops_done++;
     last_done_at = now;
   endfunction
@@ -191,24 +241,27 @@ class rw_tb_ref;
   // Measurements
   // ---------------------------------------------------------------------------
 
-  // A measurement with a target fails the test when it misses; one without
-  // a target is printed only
+  // Every measurement prints one line: MEASURE <name> <value> <unit> target
+  // <target> <verdict>. A measurement with a target fails the test when it
+  // misses, and one without a target is printed as INFO.
   function void measure(string name, real value, string unit, string cmp, real target,
                         bit has_target);
-    string verdict;
     bit ok;
-    ok = 1'b1;
-    if (has_target) begin
-      ok = (cmp == "<=") ? (value <= target) : (value >= target);
-      verdict = ok ? "met" : "MISSED";
-      $display("MEASURE %-28s %8.2f %-8s target %s %0.2f  %s", name, value, unit, cmp, target,
-               verdict);
-      if (!ok) begin
-        error($sformatf("%s missed its target", name));
-      end
-    end else begin
-      $display("MEASURE %-28s %8.2f %-8s no target", name, value, unit);
+    if (!has_target) begin
+      $display("MEASURE %s %0.2f %s target none INFO", name, value, unit);
+      return;
     end
+    ok = (cmp == "<=") ? (value <= target) : (value >= target);
+    $display("MEASURE %s %0.2f %s target %0.2f %s", name, value, unit, target,
+             ok ? "PASS" : "FAIL");
+    if (!ok) begin
+      error($sformatf("%s %0.2f %s misses its target %s %0.2f", name, value, unit, cmp, target));
+    end
+  endfunction
+
+  // A figure listed against a target it is not checked against
+  function void measure_info(string name, real value, string unit, string target);
+    $display("MEASURE %s %0.2f %s target %s INFO", name, value, unit, target);
   endfunction
 
 endclass

@@ -93,6 +93,20 @@ class rw_tb_socket;
     return quiet;
   endfunction
 
+  // A socket model built again while its bridge runs on takes over the
+  // credits held on both sides of the bridge ports
+  function void adopt_credits(rw_tb_socket old);
+    for (int ch = 0; ch < N_CH; ch++) begin
+      bridge_crd[ch] = old.bridge_crd[ch];
+      bridge_crd_total[ch] = old.bridge_crd_total[ch];
+      bridge_sent_total[ch] = old.bridge_sent_total[ch];
+      tb_crd_avail[ch] = old.tb_crd_avail[ch];
+      tb_crd_pend[ch] = old.tb_crd_pend[ch];
+      tb_free_at[ch] = old.tb_free_at[ch];
+    end
+    beat1_next = old.beat1_next;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Fabric routing
   // ---------------------------------------------------------------------------
@@ -304,6 +318,7 @@ class rw_tb_socket;
       msg.op = out.fab_tx_dat.op;
       msg.tgt = out.fab_tx_dat.tgt;
       msg.src = out.fab_tx_dat.src;
+      msg.home = out.fab_tx_dat.home;
       msg.id = out.fab_tx_dat.id;
       msg.dbid = out.fab_tx_dat.dbid;
       msg.cst = out.fab_tx_dat.cst;
@@ -422,6 +437,7 @@ class rw_tb_socket;
       in.fab_rx_dat.op = msg.op;
       in.fab_rx_dat.tgt = msg.tgt;
       in.fab_rx_dat.src = msg.src;
+      in.fab_rx_dat.home = msg.home;
       in.fab_rx_dat.id = msg.id;
       in.fab_rx_dat.dbid = msg.dbid;
       in.fab_rx_dat.cst = msg.cst;

@@ -20,7 +20,7 @@ module rw_tb_top;
   // ---------------------------------------------------------------------------
 
   logic   clk;
-  logic   rst_n;
+  logic   rst_n[N_SOCK];
   longint cyc;
 
   initial begin
@@ -88,7 +88,7 @@ module rw_tb_top;
   for (genvar s = 0; s < N_SOCK; s++) begin : g_sock
     rw_ccb u_ccb (
         .i_clk           (clk),
-        .i_rst_n         (rst_n),
+        .i_rst_n         (rst_n[s]),
         .i_fab_rx_req_vld(fab_rx_req_vld[s]),
         .i_fab_rx_req    (fab_rx_req[s]),
         .o_fab_rx_req_crd(fab_rx_req_crd[s]),
@@ -156,7 +156,8 @@ module rw_tb_top;
   // reset carries inputs from the environment and the APB task alike.
   rw_tb_env env;
   bit env_on;
-  bit rst_want;
+  bit rst_want[N_SOCK];
+  bit link_cut;
   tb_bout_t snap[N_SOCK];
   tb_bin_t drive[N_SOCK];
   bit snap_trc_vld[N_SOCK];
@@ -228,23 +229,28 @@ module rw_tb_top;
     idle_inputs();
     apply_inputs();
     sample_outputs();
+    // The link is up while both bridges are out of reset and no reset of
+    // one bridge alone has cut it
     forever begin
       @(negedge clk);
-      rst_n = !rst_want;
+      for (int s = 0; s < N_SOCK; s++) begin
+        rst_n[s] = !rst_want[s];
+      end
       env.ref_m.now = cyc;
       for (int s = 0; s < N_SOCK; s++) begin
-        lnk_up[s] = rst_n;
+        lnk_up[s] = rst_n[0] && rst_n[1] && !link_cut;
       end
-      if (env_on && rst_n) begin
+      if (env_on && (rst_n[0] || rst_n[1])) begin
         for (int s = 0; s < N_SOCK; s++) begin
-          if (snap_trc_vld[s]) begin
+          env.off[s] = !rst_n[s];
+          if (snap_trc_vld[s] && rst_n[s]) begin
             env.trc[s].record(snap_trc[s]);
           end
         end
         env.step(cyc, snap, drive);
       end else begin
-        if (rst_n && env != null) begin
-          for (int s = 0; s < N_SOCK; s++) begin
+        for (int s = 0; s < N_SOCK; s++) begin
+          if (rst_n[s] && env != null) begin
             env.sock[s].count_credits(snap[s]);
           end
         end
@@ -327,6 +333,7 @@ module rw_tb_top;
   // ---------------------------------------------------------------------------
 
   logic [TBL_W-1:0] table_image[TBL_DEPTH];
+  logic [TBL_W-1:0] reload_image[TBL_DEPTH];
   string table_path;
 
   function automatic bit read_table();
@@ -354,10 +361,41 @@ module rw_tb_top;
   endfunction
 
   // The window index advances after every high word, written or read
-  task automatic boot(input int s, input bit read_back);
+  task automatic load_table(input int s, input bit read_back, input bit changed);
     logic [31:0] word;
     logic [31:0] high;
+    logic [TBL_W-1:0] entry;
     int mismatches;
+
+    apb_write(s, REG_TBL_ADDR, '0);
+    for (int index = 0; index < TBL_DEPTH && !apb_dead[s]; index++) begin
+      entry = changed ? reload_image[index] : table_image[index];
+      apb_write(s, REG_TBL_DATA_LO, entry[31:0]);
+      apb_write(s, REG_TBL_DATA_HI, entry[63:32]);
+    end
+
+    if (read_back) begin
+      mismatches = 0;
+      apb_write(s, REG_TBL_ADDR, '0);
+      for (int index = 0; index < TBL_DEPTH && !apb_dead[s]; index++) begin
+        entry = changed ? reload_image[index] : table_image[index];
+        apb_read(s, REG_TBL_DATA_LO, word);
+        apb_read(s, REG_TBL_DATA_HI, high);
+        if ({high, word} != entry) begin
+          mismatches++;
+          if (mismatches <= 5) begin
+            env.ref_m.error(
+                $sformatf("s%0d table entry %0d reads %h, loaded %h", s, index, {high, word}, entry
+                ));
+          end
+        end
+      end
+      $display("s%0d table read back: %0d entries, %0d mismatches", s, TBL_DEPTH, mismatches);
+    end
+  endtask
+
+  task automatic boot(input int s, input bit read_back);
+    logic [31:0] word;
 
     apb_read(s, REG_ID, word);
     if (word != ID_VALUE) begin
@@ -369,36 +407,7 @@ module rw_tb_top;
       env.ref_m.error($sformatf("s%0d table window closed with the engine disabled", s));
     end
 
-    apb_write(s, REG_TBL_ADDR, '0);
-    for (int index = 0; index < TBL_DEPTH && !apb_dead[s]; index++) begin
-      apb_write(s, REG_TBL_DATA_LO, table_image[index][31:0]);
-      apb_write(s, REG_TBL_DATA_HI, table_image[index][63:32]);
-    end
-
-    if (read_back) begin
-      mismatches = 0;
-      apb_write(s, REG_TBL_ADDR, '0);
-      for (int index = 0; index < TBL_DEPTH && !apb_dead[s]; index++) begin
-        apb_read(s, REG_TBL_DATA_LO, word);
-        apb_read(s, REG_TBL_DATA_HI, high);
-        if ({high, word} != table_image[index]) begin
-          mismatches++;
-          if (mismatches <= 5) begin
-            env.ref_m.error($sformatf(
-                            "s%0d table entry %0d reads %h, loaded %h",
-                            s,
-                            index,
-                            {
-                              high, word
-                            },
-                            table_image[index]
-                            ));
-          end
-        end
-      end
-      $display("s%0d table read back: %0d entries, %0d mismatches", s, TBL_DEPTH, mismatches);
-    end
-
+    load_table(s, read_back, 1'b0);
     apb_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1));
     for (int poll = 0; poll < 64; poll++) begin
       apb_read(s, REG_STATUS, word);
@@ -448,6 +457,366 @@ module rw_tb_top;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Register checks
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_status(input int s, input int lsb, input int limit, input string what,
+                             output bit seen);
+    logic [31:0] word;
+    longint start;
+    seen  = 1'b0;
+    start = cyc;
+    while (!seen && cyc - start < longint'(limit) && !apb_dead[s]) begin
+      apb_read(s, REG_STATUS, word);
+      apb_idle(s);
+      seen = word[lsb];
+      if (!seen) begin
+        repeat (16) @(negedge clk);
+      end
+    end
+    if (!seen) begin
+      env.ref_m.error($sformatf("s%0d %s not reported within %0d cycles", s, what, limit));
+    end
+  endtask
+
+  // Error status after a test that provokes errors: the bits in must are
+  // set, no bit outside must and may is set, the interrupt follows its
+  // enables, and the log is cleared for the drain check
+  task automatic error_check(input int s, input logic [2:0] must, input logic [2:0] may,
+                             input bit info_vld, input logic [17:0] info);
+    logic [31:0] stat;
+    logic [31:0] enable;
+    logic [31:0] word;
+    apb_read(s, REG_ERR_STAT, stat);
+    apb_read(s, REG_ERR_IRQ_EN, enable);
+    $display("s%0d ERR_STAT %h", s, stat);
+    if ((stat[2:0] & must) != must || (stat[2:0] & ~(must | may)) != 0) begin
+      env.ref_m.error(
+          $sformatf(
+          "s%0d ERR_STAT %h, expected bits %b set and none outside %b", s, stat, must, must | may));
+    end
+    if (irq[s] !== ((stat[2:0] & enable[2:0]) != 0)) begin
+      env.ref_m.error(
+          $sformatf("s%0d interrupt %0b with ERR_STAT %h and enables %h", s, irq[s], stat, enable));
+    end
+    if (info_vld) begin
+      apb_read(s, REG_ERR_INFO, word);
+      $display("s%0d ERR_INFO %h", s, word);
+      if (!stat[ERR_STAT_LOG_VLD_LSB] || word[17:0] != info) begin
+        env.ref_m.error($sformatf(
+                        "s%0d ERR_INFO %h (log valid %0b), expected type, code and index %h",
+                        s,
+                        word,
+                        stat[ERR_STAT_LOG_VLD_LSB],
+                        info
+                        ));
+      end
+    end
+    apb_write(s, REG_ERR_STAT, 32'h0000_0107);
+    apb_read(s, REG_ERR_STAT, stat);
+    apb_idle(s);
+    if (stat != 0 || irq[s] !== 1'b0) begin
+      env.ref_m.error($sformatf("s%0d ERR_STAT %h, interrupt %0b after clearing", s, stat, irq[s]));
+    end
+  endtask
+
+  // Error expectations from plusargs, per socket
+  task automatic error_checks();
+    for (int s = 0; s < N_SOCK; s++) begin
+      int must;
+      int may;
+      int info;
+      bit info_vld;
+      if (!$value$plusargs($sformatf("err_s%0d=%%h", s), must)) must = 0;
+      if (!$value$plusargs($sformatf("err_may_s%0d=%%h", s), may)) may = 0;
+      info_vld = $value$plusargs($sformatf("err_info_s%0d=%%h", s), info);
+      if (must != 0 || may != 0 || info_vld) begin
+        error_check(s, 3'(must), 3'(may), info_vld, 18'(info));
+      end
+    end
+  endtask
+
+  // Timeout, escalation and interrupt settings, written after the boot
+  task automatic limits(input int s);
+    int epoch;
+    int timeout;
+    int escalate;
+    int enable;
+    logic [31:0] word;
+    if ($value$plusargs("to_epoch=%d", epoch)) begin
+      apb_write(s, REG_TO_EPOCH, 32'(epoch));
+    end
+    if ($value$plusargs("to_limit=%d", timeout) || $value$plusargs("esc_limit=%d", escalate)) begin
+      if (!$value$plusargs("to_limit=%d", timeout)) timeout = 0;
+      if (!$value$plusargs("esc_limit=%d", escalate)) escalate = 0;
+      word = '0;
+      word[TO_LIMIT_TO_LSB+:TO_LIMIT_TO_W] = TO_LIMIT_TO_W'(timeout);
+      word[TO_LIMIT_ESC_LSB+:TO_LIMIT_ESC_W] = TO_LIMIT_ESC_W'(escalate);
+      apb_write(s, REG_TO_LIMIT, word);
+    end
+    if ($value$plusargs("irq_en=%h", enable)) begin
+      apb_write(s, REG_ERR_IRQ_EN, 32'(enable));
+    end
+    apb_idle(s);
+  endtask
+
+  // An APB read of ID in the first cycle after the reset of bridge s ends.
+  // It is called at the rising edge where the reset is released.
+  task automatic first_cycle_apb(input int s);
+    logic [31:0] word;
+    @(negedge clk);
+    psel[s] = 1'b1;
+    penable[s] = 1'b0;
+    pwrite[s] = 1'b0;
+    paddr[s] = REG_ID;
+    @(negedge clk);
+    penable[s] = 1'b1;
+    #(CLK_PERIOD / 2 - 1);
+    word = prdata[s];
+    if (!pready[s] || word != ID_VALUE) begin
+      env.ref_m.error(
+          $sformatf(
+          "s%0d APB read in the first cycle after reset: ready %0d ID %h", s, pready[s], word));
+    end
+    @(negedge clk);
+    psel[s] = 1'b0;
+    penable[s] = 1'b0;
+  endtask
+
+  task automatic wait_finished(input string what);
+    while (!env.finished && cyc < max_cycles && !env.failed_stall) begin
+      @(posedge clk);
+    end
+    if (!env.finished) begin
+      env.ref_m.error($sformatf("watchdog: %s not finished at cycle %0d", what, cyc));
+      env.ref_m.dump_open(8);
+      env.dump_ports();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table reload under traffic
+  // ---------------------------------------------------------------------------
+
+  // The changed row gives the remote RdShared of a free line error code 9,
+  // a code the table does not use, so each bridge logs it once the new
+  // table runs and the read itself completes as before
+  localparam logic [TIDX_W-1:0] RELOAD_INDEX = {ST_IDLE, EV_H_F_RDS};
+  localparam logic [3:0] RELOAD_CODE = 4'd9;
+
+  task automatic reload_sequence();
+    logic [31:0] word;
+    bit seen[N_SOCK];
+    int step_bit[4];
+    int uid[N_SOCK];
+    longint start;
+
+    step_bit[1] = STATUS_OTRK_IDLE_LSB;
+    step_bit[2] = STATUS_ITRK_REQ_IDLE_LSB;
+    step_bit[3] = STATUS_ALL_IDLE_LSB;
+    for (int index = 0; index < TBL_DEPTH; index++) begin
+      reload_image[index] = table_image[index];
+    end
+    reload_image[RELOAD_INDEX][10:7] = RELOAD_CODE;
+
+    for (int s = 0; s < N_SOCK; s++) begin
+      apb_read(s, REG_ERR_STAT, word);
+      apb_idle(s);
+      if (word != 0) begin
+        env.ref_m.error($sformatf("s%0d ERR_STAT %h before the reload", s, word));
+      end
+    end
+
+    // Every bridge reaches a step before any is taken to the next
+    for (int step = 1; step <= 3; step++) begin
+      $display("[%0d] quiesce step %0d", cyc, step);
+      fork
+        begin
+          apb_write(0, REG_QSC, 32'(step));
+          apb_idle(0);
+          wait_status(0, step_bit[step], 20000, $sformatf("quiesce step %0d", step), seen[0]);
+        end
+        begin
+          apb_write(1, REG_QSC, 32'(step));
+          apb_idle(1);
+          wait_status(1, step_bit[step], 20000, $sformatf("quiesce step %0d", step), seen[1]);
+        end
+      join
+      if (!seen[0] || !seen[1]) begin
+        return;
+      end
+    end
+
+    for (int s = 0; s < N_SOCK; s++) begin
+      apb_read(s, REG_STATUS, word);
+      apb_idle(s);
+      if (!word[STATUS_TBL_WIN_LSB]) begin
+        env.ref_m.error($sformatf("s%0d table window closed at quiesce step 3 (STATUS %h)", s, word
+                        ));
+      end
+    end
+    $display("[%0d] loading the changed table", cyc);
+    fork
+      begin
+        load_table(0, 1'b1, 1'b1);
+        apb_idle(0);
+      end
+      begin
+        load_table(1, 1'b1, 1'b1);
+        apb_idle(1);
+      end
+    join
+    for (int s = 0; s < N_SOCK; s++) begin
+      apb_write(s, REG_QSC, '0);
+      apb_idle(s);
+    end
+    $display("[%0d] quiesce released", cyc);
+
+    // A remote read of a free line from each side runs the changed row
+    uid[0] = env.push(0, 0, AOP_RDS, STREAM_BASE + 11);
+    uid[1] = env.push(1, 0, AOP_RDS, STREAM_BASE + 12);
+    start  = cyc;
+    while ((!env.ref_m.closed_at.exists(
+        uid[0]
+    ) || !env.ref_m.closed_at.exists(
+        uid[1]
+    )) && cyc - start < 20000) begin
+      @(posedge clk);
+    end
+    for (int s = 0; s < N_SOCK; s++) begin
+      if (!env.ref_m.closed_at.exists(uid[s])) begin
+        env.ref_m.error($sformatf("s%0d remote read after the reload did not complete", s));
+      end
+      error_check(s, 3'b001, 3'b000, 1'b1, {RELOAD_INDEX, RELOAD_CODE, 4'd1});
+    end
+  endtask
+
+  task automatic reload_test();
+    int reload_at;
+    if (!$value$plusargs("reload_at=%d", reload_at)) reload_at = 2000;
+    env.hold_finish = 1'b1;
+    fork
+      run_traffic();
+      begin
+        repeat (reload_at) @(posedge clk);
+        reload_sequence();
+        env.hold_finish = 1'b0;
+      end
+    join
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset of one bridge alone
+  // ---------------------------------------------------------------------------
+
+  // Bridge k is reset alone in mid-traffic. Its partner sees peer loss and
+  // must complete every transaction of its own socket. Bridge k comes back
+  // with its old table, then bridge p is reset alone, which brings the link
+  // up again, and traffic resumes with fresh models.
+  task automatic reset_alone_test(input int k);
+    int p;
+    int uid;
+    int more;
+    bit seen;
+    logic [31:0] word;
+    rw_tb_socket old;
+    rw_tb_link::entry_t first;
+
+    p = 1 - k;
+    if (!$value$plusargs("more=%d", more)) more = 400;
+    @(posedge clk);
+    env.start(cyc);
+    env_on = 1'b1;
+    repeat (reset_at) @(posedge clk);
+
+    $display("[%0d] reset of bridge %0d alone", cyc, k);
+    env.cut_socket(k);
+    env.extend(more);
+    env.hold_finish = 1'b1;
+    link_cut = 1'b1;
+    rst_want[k] = 1'b1;
+    psel[k] = 1'b0;
+    penable[k] = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    env.revive_socket(k);
+    rst_want[k] = 1'b0;
+    first_cycle_apb(k);
+
+    // The table survives the reset, so enabling the engine is enough
+    apb_write(k, REG_CTRL, ctrl_word(k, 1'b1, 1'b1));
+    apb_idle(k);
+    wait_status(k, STATUS_EN_LSB, 2000, "engine enable without a reload", seen);
+    if (seen) begin
+      $display("[%0d] s%0d running again on the table loaded before its reset", cyc, k);
+    end
+
+    // A local snoop that misses the empty filter is answered at once
+    env.sock[k].home.snoop_all = 1'b1;
+    uid = env.push(k, 1, AOP_STORE, RAND_BASE + 40'd64 + 40'(k));
+    env.hold_finish = 1'b0;
+    wait_finished("partner traffic after peer loss");
+    if (!env.ref_m.closed_at.exists(uid)) begin
+      env.ref_m.error($sformatf("s%0d local snoop after the reset was not answered", k));
+    end
+    for (int ch = 0; ch < N_CH; ch++) begin
+      longint held;
+      held = env.sock[k].bridge_crd_total[ch] - env.sock[k].bridge_sent_total[ch];
+      if (held != longint'(FAB_REQ_Q)) begin
+        env.ref_m.error($sformatf(
+                        "s%0d holds %0d credits on channel %0d after its reset, expected %0d",
+                        k,
+                        held,
+                        ch,
+                        FAB_REQ_Q
+                        ));
+      end
+    end
+
+    // Partner in peer-lost mode, with every transaction completed
+    apb_read(p, REG_STATUS, word);
+    apb_idle(p);
+    $display("s%0d STATUS %h after peer loss", p, word);
+    if (!word[STATUS_PEER_LOST_LSB] || !word[STATUS_ALL_IDLE_LSB]) begin
+      env.ref_m.error($sformatf("s%0d STATUS %h, expected peer lost and all idle", p, word));
+    end
+    apb_read(k, REG_STATUS, word);
+    apb_idle(k);
+    if (word[STATUS_PEER_LOST_LSB]) begin
+      env.ref_m.error($sformatf("s%0d reports peer loss after its own reset (STATUS %h)", k, word));
+    end
+    error_check(p, 3'b100, 3'b011, 1'b0, '0);
+    $display("s%0d peer loss: %0d flits discarded by the link", p, env.link.discarded);
+
+    // Reset of bridge p alone, after which the link is up at both ends
+    $display("[%0d] reset of bridge %0d alone", cyc, p);
+    env_on = 1'b0;
+    rst_want[p] = 1'b1;
+    link_cut = 1'b0;
+    psel[p] = 1'b0;
+    penable[p] = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    old = env.sock[k];
+    env.build();
+    env.sock[k].adopt_credits(old);
+    env.start(cyc + 1);
+    void'(env.push(p, 0, AOP_RDS, STREAM_BASE + 40'd6 + 40'(k)));
+    void'(env.push(k, 0, AOP_RDS, STREAM_BASE + 40'd8 + 40'(p)));
+    first = '{default: '0};
+    first.due = cyc + 1;
+    first.hdr_vld = 1'b1;
+    env.link.pipe[k].push_back(first);
+    env.link.pipe[p].push_back(first);
+    env.extend(more);
+    env_on = 1'b1;
+    rst_want[p] = 1'b0;
+    first_cycle_apb(p);
+    boot(p, 1'b0);
+    limits(p);
+    wait_finished("traffic after both resets");
+    env_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
 
@@ -484,7 +853,7 @@ module rw_tb_top;
     env_on = 1'b1;
     repeat (reset_at) @(posedge clk);
     env_on   = 1'b0;
-    rst_want = 1'b1;
+    rst_want = '{default: 1'b1};
     for (int s = 0; s < N_SOCK; s++) begin
       psel[s] = 1'b0;
       penable[s] = 1'b0;
@@ -504,7 +873,7 @@ module rw_tb_top;
     env.link.pipe[0].push_back(first);
     env.link.pipe[1].push_back(first);
     env_on   = 1'b1;
-    rst_want = 1'b0;
+    rst_want = '{default: 1'b0};
 
     @(negedge clk);
     psel[0] = 1'b1;
@@ -539,7 +908,8 @@ module rw_tb_top;
     int value;
 
     env = new();
-    rst_want = 1'b1;
+    rst_want = '{default: 1'b1};
+    link_cut = 1'b0;
     cyc = 0;
     for (int s = 0; s < N_SOCK; s++) begin
       psel[s] = 1'b0;
@@ -555,7 +925,10 @@ module rw_tb_top;
     if (!$value$plusargs("table=%s", table_path)) table_path = "table/rw_table.hex";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 3000;
-    env.test = (test == "reset" || test == "table_rd") ? "random" : test;
+    case (test)
+      "reset", "table_rd", "reload", "hammer", "reset_alone": env.test = "random";
+      default: env.test = test;
+    endcase
     if ($value$plusargs("ops=%d", value)) env.ops_target = value;
     if ($value$plusargs("pool=%d", value)) env.pool = value;
     if ($value$plusargs("rate=%d", value)) env.rate_pct = value;
@@ -575,6 +948,7 @@ module rw_tb_top;
     if ($value$plusargs("link_starve=%d", value)) env.link_starve_pct = value;
     if ($value$plusargs("link_starve_len=%d", value)) env.link_starve_len = value;
     if ($value$plusargs("snoop_all=%d", value)) env.snoop_all = (value != 0);
+    if ($value$plusargs("poison=%d", value)) env.allow_poison = (value != 0);
     if ($value$plusargs("stall=%d", value)) env.stall_limit = longint'(value);
     if ($value$plusargs("local_only=%d", value)) env.local_only = (value != 0);
     if ($value$plusargs("watch=%h", env.ref_m.watch)) env.ref_m.watch_vld = 1'b1;
@@ -595,28 +969,48 @@ module rw_tb_top;
 
     // Reset and boot
     repeat (RESET_CYCLES) @(posedge clk);
-    rst_want = 1'b0;
+    rst_want = '{default: 1'b0};
     @(posedge clk);
     if (read_table() && env.ref_m.errors == 0) begin
+      // One row made invalid, to be driven by the traffic
+      if ($value$plusargs("bad_row=%d", value)) begin
+        table_image[value][63]   = 1'b0;
+        env.trc[0].allow_bad_row = 1'b1;
+        env.trc[1].allow_bad_row = 1'b1;
+      end
       if (no_boot == 0) begin
         boot_all(test == "table_rd");
+        fork
+          limits(0);
+          limits(1);
+        join
       end
       if (env.ref_m.errors != 0) begin
         $display("boot failed, traffic not started");
       end else if (test == "reset") begin
         reset_test();
+      end else if (test == "reset_alone") begin
+        if (!$value$plusargs("reset_sock=%d", value)) value = 1;
+        reset_alone_test(value);
+      end else if (test == "reload") begin
+        reload_test();
       end else if (test != "table_rd") begin
         run_traffic();
         env.check_case_deadline();
+        error_checks();
+        if (test == "hammer") begin
+          if (!$value$plusargs("hammer_bound=%d", value)) value = 0;
+          env.report_hammer(value);
+        end
         if (test == "latency") begin
           env.report_latency();
         end else if (test == "stream") begin
           // The stream uses the odd filter sets only, as its lines are homed
           // in socket 1, so half the filter is its capacity
           if (env.stream_lines <= SF_SETS * SF_WAYS / 4) begin
-            env.report_stream(!REDUCED, 1'b0, "streaming reads");
+            env.report_stream(!REDUCED, 1'b0, "stream_reads");
           end else begin
-            env.report_stream(1'b0, 1'b1, "streaming beyond filter");
+            env.report_stream(1'b0, 1'b1, "stream_beyond_filter");
           end
         end
       end
@@ -667,25 +1061,25 @@ module rw_tb_top;
     assign dat = {lnk_tx_dat[s], lnk_tx_dtag[s]};
 
     a_reset_quiet :
-    assert property (@(posedge clk) !rst_n |-> !crd_any)
+    assert property (@(posedge clk) !rst_n[s] |-> !crd_any)
     else $error("s%0d credit returned during reset", s);
 
     a_reset_no_tx :
-    assert property (@(posedge clk) !rst_n |-> !tx_any)
+    assert property (@(posedge clk) !rst_n[s] |-> !tx_any)
     else $error("s%0d transmit valid during reset", s);
 
     a_reset_pready :
-    assert property (@(posedge clk) !rst_n |-> !ready)
+    assert property (@(posedge clk) !rst_n[s] |-> !ready)
     else $error("s%0d PREADY during reset", s);
 
     a_hdr_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) hdr_vld && !hdr_rdy |=> hdr_vld && $stable(
+    assert property (@(posedge clk) disable iff (!rst_n[s]) hdr_vld && !hdr_rdy |=> hdr_vld && $stable(
         hdr
     ))
     else $error("s%0d header flit changed before it was taken", s);
 
     a_dat_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) dat_vld && !dat_rdy |=> dat_vld && $stable(
+    assert property (@(posedge clk) disable iff (!rst_n[s]) dat_vld && !dat_rdy |=> dat_vld && $stable(
         dat
     ))
     else $error("s%0d data flit changed before it was taken", s);

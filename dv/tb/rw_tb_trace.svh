@@ -26,6 +26,9 @@ class rw_tb_trace;
   // Filter image, by set and way
   rw_sfway_t filter[int];
 
+  // Most trackers of each kind seen busy at once
+  int peak[4];
+
   function new(rw_tb_ref model, int socket);
     ref_m = model;
     sid = socket;
@@ -33,6 +36,9 @@ class rw_tb_trace;
     records = 0;
     seq_next = 0;
     seq_started = 1'b0;
+    for (int kind = 0; kind < 4; kind++) begin
+      peak[kind] = 0;
+    end
   endfunction
 
   // A slot whose data leaves on the link with the free-after-read variant,
@@ -76,6 +82,7 @@ class rw_tb_trace;
       trk_active[trk] = 1'b1;
       trk_armed.delete(trk);
       trk_addr[trk] = rec.addr;
+      count_busy(trk_kind(rec.trk));
     end
     if (rec.trk_free) begin
       if (!trk_active.exists(trk)) begin
@@ -171,10 +178,40 @@ class rw_tb_trace;
     end
   endfunction
 
+  // A victim slot is held by its tracker until the trace frees it or the
+  // tracker goes
+  function void victim(int slot, int trk);
+    if (slot_busy.exists(slot) && !slot_loose.exists(slot)) begin
+      ref_m.error($sformatf(
+                  "s%0d trace: victim slot %0d of tracker %0d is held by tracker %0d",
+                  sid,
+                  slot,
+                  trk,
+                  slot_trk[slot]
+                  ));
+    end
+    slot_busy[slot] = 1'b1;
+    slot_loose.delete(slot);
+    slot_trk[slot] = trk;
+  endfunction
+
   // Data arriving from the link lands in a slot reserved before the request
   function void check_sink(int slot);
     if (!slot_busy.exists(slot)) begin
       ref_m.error($sformatf("s%0d link data for slot %0d, which is not reserved", sid, slot));
+    end
+  endfunction
+
+  function void count_busy(rw_kind_e kind);
+    int busy;
+    busy = 0;
+    foreach (trk_active[trk]) begin
+      if (trk_kind(rw_trk_t'(trk)) == kind && !trk_armed.exists(trk)) begin
+        busy++;
+      end
+    end
+    if (busy > peak[int'(kind)]) begin
+      peak[int'(kind)] = busy;
     end
   endfunction
 
