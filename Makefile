@@ -23,6 +23,9 @@ all: lint elab test
 -include dv/unit/unit.mk
 -include dv/tb/tb.mk
 -include model/model.mk
+-include mk/one.mk
+-include mk/synth.mk
+-include mk/mutants.mk
 
 test: test-table test-regs test-unit test-top
 
