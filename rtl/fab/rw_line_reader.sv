@@ -123,23 +123,47 @@ module rw_line_reader
 
   // A line is requested only when the beat buffer can take both of its beats,
   // because the data buffer returns them without a ready.
-  logic [BEAT_CNT_W-1:0] flight_r;
-  logic [BEAT_CNT_W-1:0] flight_nxt;
-  logic [BEAT_CNT_W-1:0] buf_count;
-  logic                  room;
+  logic     [BEAT_CNT_W-1:0] flight_r;
+  logic     [BEAT_CNT_W-1:0] flight_nxt;
+  logic     [BEAT_CNT_W-1:0] buf_count;
+  logic                      room;
 
+  // An error completion names no slot (all ones) and is sent as two zero
+  // beats without a read. Its beats take the return cycles of a read issued in its place,
+  // so no read is issued in the following cycle and none may be in flight.
+  logic                      blank;
+  logic                      blank_go;
+  logic     [           1:0] blank_r;
+  logic                      dvld;
+  logic                      dbeat;
+  rw_beat_t                  ddata;
+
+  assign blank      = (unissued_r != '0) && (slot_r[issue_ptr_r] == '1);
   assign room       = (int'(buf_count) + int'(flight_r)) <= (BEAT_Q - 2);
-  assign o_dbr_vld  = (unissued_r != '0) && room;
+  assign blank_go   = blank && room && (flight_r == '0) && !blank_r[0];
+  assign o_dbr_vld  = (unissued_r != '0) && room && !blank && !blank_r[0];
   assign o_dbr_slot = slot_r[issue_ptr_r];
   assign o_dbr_free = free_r[issue_ptr_r];
-  assign issue      = o_dbr_vld && i_dbr_gnt;
+  assign issue      = (o_dbr_vld && i_dbr_gnt) || blank_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blank_r <= '0;
+    end else begin
+      blank_r <= {blank_r[0], blank_go};
+    end
+  end
+
+  assign dvld  = i_dbr_dvld || (|blank_r);
+  assign dbeat = i_dbr_dvld ? i_dbr_beat : blank_r[1];
+  assign ddata = i_dbr_dvld ? i_dbr_data : '0;
 
   always_comb begin
     flight_nxt = flight_r;
     if (issue) begin
       flight_nxt = flight_nxt + BEAT_CNT_W'(2);
     end
-    if (i_dbr_dvld) begin
+    if (dvld) begin
       flight_nxt = flight_nxt - 1'b1;
     end
   end
@@ -171,7 +195,7 @@ module rw_line_reader
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (buf_push),
-    .i_data ({i_dbr_beat, i_dbr_data}),
+    .i_data ({dbeat, ddata}),
     .i_pop  (buf_pop),
     .o_vld  (buf_vld),
     .o_data (buf_head),
@@ -179,12 +203,12 @@ module rw_line_reader
   );
 
   assign hold_head = i_hold_last && (count_r == CNT_W'(1));
-  assign o_vld     = (buf_vld || i_dbr_dvld) && !hold_head;
-  assign o_beat    = buf_vld ? buf_head[BEAT_W] : i_dbr_beat;
-  assign o_data    = buf_vld ? buf_head[BEAT_W-1:0] : i_dbr_data;
+  assign o_vld     = (buf_vld || dvld) && !hold_head;
+  assign o_beat    = buf_vld ? buf_head[BEAT_W] : dbeat;
+  assign o_data    = buf_vld ? buf_head[BEAT_W-1:0] : ddata;
   assign take      = o_vld && i_rdy;
   assign buf_pop   = take && buf_vld;
-  assign buf_push  = i_dbr_dvld && !(take && !buf_vld);
+  assign buf_push  = dvld && !(take && !buf_vld);
   assign done      = take && o_beat;
 
   // ---------------------------------------------------------------------------
@@ -206,8 +230,8 @@ module rw_line_reader
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       expect_beat_r <= 1'b0;
-    end else if (i_dbr_dvld) begin
-      expect_beat_r <= ~i_dbr_beat;
+    end else if (dvld) begin
+      expect_beat_r <= ~dbeat;
     end
   end
 
@@ -215,13 +239,13 @@ module rw_line_reader
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (int'(count_r) < DEPTH));
 
   a_dvld_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dbr_dvld |-> (flight_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dvld |-> (flight_r != '0));
 
   a_beat_order :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    i_dbr_dvld |-> (i_dbr_beat == expect_beat_r)
-  );
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dvld |-> (dbeat == expect_beat_r));
+
+  a_blank_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_dbr_dvld && (|blank_r)));
 
   a_read_stable :
   assert property (

@@ -13,6 +13,13 @@ module rw_pe_cmt
   input logic       i_cmt_vld,
   input rw_pe_cmt_t i_cmt,
 
+  // Fast release records
+  input  logic    i_rel_vld,
+  input  rw_trk_t i_rel_trk,
+  input  logic    i_pipe_full,
+  output logic    o_rel_stop,
+  output logic    o_sel_stop,
+
   // Interlock views
   output rw_pe_tag_t o_cmt_tag,
   output rw_pe_tag_t o_done_tag,
@@ -76,6 +83,7 @@ module rw_pe_cmt
   logic              cmt_vld_r;
   rw_pe_tag_t        done_r;
   logic       [31:0] seq_r;
+  logic              rec_vld;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -85,11 +93,48 @@ module rw_pe_cmt
     end else begin
       cmt_vld_r  <= i_cmt_vld;
       done_r.vld <= cmt_vld_r;
-      if (cmt_vld_r) begin
+      if (rec_vld) begin
         seq_r <= seq_r + 32'd1;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Release record holding register
+  // ---------------------------------------------------------------------------
+
+  // A release that fires with a commit waits here for the first cycle
+  // without one. No release fires while it is full, and select leaves one
+  // gap when no gap is already on its way to commit, so the record is out
+  // before the released tracker can be allocated and committed again.
+  logic    rel_hold_r;
+  logic    rel_hold_nxt;
+  rw_trk_t rel_hold_trk_r;
+  logic    rel_rec;
+  rw_trk_t rel_rec_trk;
+
+  assign rel_hold_nxt = rel_hold_r ? cmt_vld_r : (i_rel_vld && cmt_vld_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_hold_r <= 1'b0;
+    end else begin
+      rel_hold_r <= rel_hold_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rel_hold_r) begin
+      rel_hold_trk_r <= i_rel_trk;
+    end
+  end
+
+  assign o_rel_stop  = rel_hold_r;
+  assign o_sel_stop  = rel_hold_r && cmt_vld_r && i_pipe_full;
+
+  assign rel_rec     = !cmt_vld_r && (rel_hold_r || i_rel_vld);
+  assign rel_rec_trk = rel_hold_r ? rel_hold_trk_r : i_rel_trk;
+  assign rec_vld     = cmt_vld_r || rel_rec;
 
   always_ff @(posedge i_clk) begin
     cmt_r             <= i_cmt;
@@ -185,30 +230,39 @@ module rw_pe_cmt
   assign o_err_trk  = cmt_r.trk;
   assign o_err_addr = cmt_r.line;
 
-  assign o_trc_vld  = cmt_vld_r;
+  assign o_trc_vld  = rec_vld;
 
   always_comb begin
-    o_trc            = '0;
-    o_trc.seq        = seq_r;
-    o_trc.trk        = cmt_r.trk;
-    o_trc.holder     = cmt_r.holder;
-    o_trc.holder_vld = cmt_r.holder_vld;
-    o_trc.tidx       = cmt_r.tidx;
-    o_trc.tent       = cmt_r.tent;
-    o_trc.addr       = cmt_r.line;
-    o_trc.sf_wr      = cmt_r.sf_wr;
-    o_trc.sf_set     = addr_set(cmt_r.line);
-    o_trc.sf_way     = cmt_r.sf_way;
-    o_trc.sf_old     = cmt_r.sf_old;
-    o_trc.sf_old_vld = cmt_r.sf_old_vld;
-    o_trc.sf_new     = cmt_r.sf_new;
-    o_trc.trk_alloc  = cmt_r.cfl_ins;
-    o_trc.trk_free   = cmt_r.trk_free;
-    o_trc.slot_alloc = cmt_r.slot_alloc;
-    o_trc.slot       = cmt_r.slot;
-    o_trc.slot_free  = cmt_r.slot_row_free;
-    o_trc.slot_freed = cmt_r.slot_freed;
-    o_trc.bad_row    = cmt_r.bad_row;
+    o_trc     = '0;
+    o_trc.seq = seq_r;
+    if (rel_rec) begin
+      o_trc.trk  = rel_rec_trk;
+      o_trc.frel = 1'b1;
+    end else begin
+      o_trc.trk         = cmt_r.trk;
+      o_trc.holder      = cmt_r.holder;
+      o_trc.holder_vld  = cmt_r.holder_vld;
+      o_trc.tidx        = cmt_r.tidx;
+      o_trc.tent        = cmt_r.tent;
+      o_trc.addr        = cmt_r.line;
+      o_trc.sf_wr       = cmt_r.sf_wr;
+      o_trc.sf_set      = addr_set(cmt_r.line);
+      o_trc.sf_way      = cmt_r.sf_way;
+      o_trc.sf_old      = cmt_r.sf_old;
+      o_trc.sf_old_vld  = cmt_r.sf_old_vld;
+      o_trc.sf_new      = cmt_r.sf_new;
+      o_trc.trk_alloc   = cmt_r.cfl_ins;
+      o_trc.trk_free    = cmt_r.trk_free;
+      o_trc.slot_alloc  = cmt_r.slot_alloc;
+      o_trc.slot        = cmt_r.slot;
+      o_trc.slot_free   = cmt_r.slot_row_free;
+      o_trc.slot_freed  = cmt_r.slot_freed;
+      o_trc.vslot_alloc = cmt_r.vslot_alloc;
+      o_trc.vslot       = cmt_r.vslot;
+      o_trc.vslot_free  = cmt_r.vslot_row_free;
+      o_trc.vslot_freed = cmt_r.vslot_freed;
+      o_trc.bad_row     = cmt_r.bad_row;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -227,6 +281,10 @@ module rw_pe_cmt
   a_slot_frees_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &o_slot_free_vld |-> o_slot_free_id[0] != o_slot_free_id[1]);
+
+  // A release record never waits behind another one
+  a_rel_hold_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_hold_r |-> !i_rel_vld);
 
   a_no_free_none :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

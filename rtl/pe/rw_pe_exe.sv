@@ -98,6 +98,16 @@ module rw_pe_exe
   assign src_fab = (ev.src == SRC_FAB_RSP) || (ev.src == SRC_FAB_DAT);
   assign src_lnk = (ev.src == SRC_LNK_RSP) || (ev.src == SRC_LNK_DAT);
 
+  // An inbound request tracker snoops the peer only with its back-invalidation.
+  // The answer comes from a peer snoop entry, which must not replace the
+  // requester as the tracker's peer.
+  logic binv_rsp;
+  logic lnk_peer;
+
+  assign binv_rsp = (ev.kind == KIND_ITRK) &&
+                    ((ev.evt.code == EV_A_L_SNPRSP) || (ev.evt.code == EV_A_L_SNPRSPDATA));
+  assign lnk_peer = src_lnk && !binv_rsp;
+
   // ---------------------------------------------------------------------------
   // Tracker view
   // ---------------------------------------------------------------------------
@@ -174,8 +184,8 @@ module rw_pe_exe
   // tracker and slot. Otherwise the stored values are used.
   assign home_node = src_fab ? ev.evt.node : msg_aux_node;
   assign home_id   = src_fab ? ev.evt.aux_id : msg_aux_id;
-  assign peer_trk  = src_lnk ? ev.evt.peer_trk : ent_eff.peer_trk;
-  assign peer_slot = src_lnk ? ev.evt.peer_slot : ent_eff.peer_slot;
+  assign peer_trk  = lnk_peer ? ev.evt.peer_trk : ent_eff.peer_trk;
+  assign peer_slot = lnk_peer ? ev.evt.peer_slot : ent_eff.peer_slot;
   assign own_ltrk  = LTRK_W'(ev.trk);
 
   // ---------------------------------------------------------------------------
@@ -332,7 +342,8 @@ module rw_pe_exe
   // ---------------------------------------------------------------------------
 
   // Built for a new event that found no valid row, and for new local
-  // requests and snoops once the peer is lost
+  // requests and snoops once the peer is lost. Its data names no slot,
+  // because the reserved slot is never written and could not be read.
   rw_omsg_t err_msg;
   logic     err_owned;
 
@@ -350,7 +361,7 @@ module rw_pe_exe
         err_msg.tgt     = ev.evt.node;
         err_msg.id      = ev.evt.id;
         err_msg.dbid    = bridge_id(ev.slot0, ev.trk);
-        err_msg.lslot   = ev.slot0;
+        err_msg.lslot   = NO_SLOT;
         err_msg.dat_vld = 1'b1;
       end
       SRC_LNK_REQ: begin
@@ -358,7 +369,7 @@ module rw_pe_exe
         err_msg.op      = OP_COMP_DATA;
         err_msg.dst_trk = ev.evt.peer_trk;
         err_msg.rslot   = ev.evt.peer_slot;
-        err_msg.lslot   = ev.slot0;
+        err_msg.lslot   = NO_SLOT;
         err_msg.dat_vld = 1'b1;
       end
       SRC_FAB_SNP: begin
@@ -368,7 +379,7 @@ module rw_pe_exe
           err_msg.dst     = OQ_FAB_DAT;
           err_msg.op      = OP_SNP_RSP_DATA;
           err_msg.dirty   = 1'b1;
-          err_msg.lslot   = ev.slot0;
+          err_msg.lslot   = NO_SLOT;
           err_msg.dat_vld = 1'b1;
         end else begin
           err_msg.dst    = OQ_FAB_RSP;
@@ -405,7 +416,9 @@ module rw_pe_exe
   assign t_park  = row_ok && tent.t_park;
 
   // A request that waits, parks or resends keeps both of its slots, because
-  // its replay needs no new slot and may still take a victim
+  // its replay needs no new slot and may still take a victim. A tracker armed
+  // for fast release sees no further transition, so its victim slot is
+  // returned by the arming row.
   always_comb begin
     keep_trk   = 1'b0;
     keep_slot0 = 1'b0;
@@ -426,7 +439,8 @@ module rw_pe_exe
               ((tent.slot_op == SLOT_FREE) ||
                (ev.replay && (tent.slot_op == SLOT_NONE) && !t_wait && !t_park));
       free1 = row_ok && (ent_eff.vslot != NO_SLOT) && !victim &&
-              ((tent.slot_op == SLOT_VFREE) || t_free || (ev.replay && !t_wait && !t_park));
+              ((tent.slot_op == SLOT_VFREE) || t_free || (tent.frel != FREL_NONE) ||
+               (ev.replay && !t_wait && !t_park));
     end
   end
 
@@ -489,13 +503,7 @@ module rw_pe_exe
     defer1    = 1'b0;
     read_free = 1'b0;
     for (int i = 0; i < 2; i++) begin
-      if (err_cpl) begin
-        if (i == 0) begin
-          out_msg[0].free_after = err_msg.dat_vld;
-          defer0                = err_msg.dat_vld;
-          read_free             = err_msg.dat_vld;
-        end
-      end else if (push[i] && !hold_msg) begin
+      if (push[i] && !hold_msg && !err_cpl) begin
         if (rd_slot[i] && (free0 || rd_frees[i])) begin
           out_msg[i].free_after = 1'b1;
           defer0                = 1'b1;
@@ -571,7 +579,7 @@ module rw_pe_exe
         o_cmt.ent.aux_node = ev.evt.node;
         o_cmt.ent.aux_id   = ev.evt.aux_id;
       end
-      if (src_lnk) begin
+      if (lnk_peer) begin
         o_cmt.ent.peer_trk  = ev.evt.peer_trk;
         o_cmt.ent.peer_slot = ev.evt.peer_slot;
       end
@@ -653,10 +661,12 @@ module rw_pe_exe
     o_cmt.holder = ev.holder;
     o_cmt.slot_alloc = keep_slot0;
     o_cmt.slot = ev.slot0;
-    // The record carries one slot, so victim slots are left out of it both
-    // when taken and when freed
     o_cmt.slot_row_free = !ev.is_new && free0;
     o_cmt.slot_freed = ent_eff.slot;
+    o_cmt.vslot_alloc = keep_slot1;
+    o_cmt.vslot = ev.slot1;
+    o_cmt.vslot_row_free = !ev.is_new && free1;
+    o_cmt.vslot_freed = ent_eff.vslot;
     o_cmt.bad_row = bad_row;
   end
 

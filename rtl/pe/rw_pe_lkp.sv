@@ -220,6 +220,13 @@ module rw_pe_lkp
                                       (holder_vld && (i_rel_last_trk == holder)));
 
   assign hold = vld_r && (!fresh || (|older_hit) || rel_hit || i_tbl_re);
+
+  // Reads issued by the port this cycle are current next cycle, so the port
+  // goes back to select unless a snoop still waits for its holder. Keeping
+  // it longer would make every following event repeat its reads.
+  logic port_next;
+
+  assign port_next = !port_r || (snoop && need_cmp && !cur_cmp_r);
   assign o_adv = vld_r && !hold;
   assign o_ready = !vld_r || o_adv;
   assign load = i_take;
@@ -368,7 +375,7 @@ module rw_pe_lkp
       cur_hent_r  <= 1'b0;
       want_hent_r <= 1'b0;
     end else if (hold) begin
-      port_r     <= 1'b1;
+      port_r     <= port_next;
       cur_trk_r  <= port_r && o_trk_rd_vld && !rd_hent;
       cur_cmp_r  <= port_r && o_cmp_vld;
       cur_sf_r   <= port_r && o_sf_rd_vld && i_sf_rd_rdy;

@@ -164,6 +164,10 @@ package rw_pe_pkg;
     rw_slot_t       slot;
     logic           slot_row_free;
     rw_slot_t       slot_freed;
+    logic           vslot_alloc;
+    rw_slot_t       vslot;
+    logic           vslot_row_free;
+    rw_slot_t       vslot_freed;
     logic           bad_row;
   } rw_pe_cmt_t;
 

@@ -181,11 +181,13 @@ module rw_pe_sel
   assign snp_starved = (snp_lost_r >= STARVE_W'(STARVE_LIMIT)) && (|snp_req);
   assign req_starved = (req_lost_r >= STARVE_W'(STARVE_LIMIT)) && (|req_req);
 
+  // A starved snoop goes first, so it waits at most STARVE_LIMIT selections
+  // and a starved request at most one more
   always_comb begin
-    if (req_starved) begin
-      win_cls = CLS_REQ;
-    end else if (snp_starved) begin
+    if (snp_starved) begin
       win_cls = CLS_SNP;
+    end else if (req_starved) begin
+      win_cls = CLS_REQ;
     end else if (|rsp_req) begin
       win_cls = CLS_RSP;
     end else if (|snp_req) begin
