@@ -296,6 +296,9 @@ The fabric models must keep the following rules, which the bridge relies on.
 * A home accepts a request from an agent that it records as a holder.
 * A CleanUnique whose copy was invalidated while it was pending is answered
   with CompData instead of Comp.
+* A RdShared is granted S, E or O. An O grant passes a dirty copy to the
+  requester, which must later write it back. The bridge grants O when a
+  local owner gives up its dirty data on a snoop that serves the request.
 * A snoop sent by the bridge is broadcast, and the fabric returns exactly one
   combined SnpRsp to the bridge (``cst`` the highest final state left among
   the agents, ``dirty`` set if data follows) and at most one SnpRspData with

@@ -124,8 +124,9 @@ snoop channel, link snoop VC, parked wakes) are the snoop class. Requests
 (fabric request channel, link request VC, lock handoff wakes, resends) are
 the request class. Select gives responses priority over snoops and snoops
 over requests. Sources of one class take turns. A class that has lost
-``STARVE_LIMIT`` (8) consecutive selections is taken next, and a starved
-request class goes before a starved snoop class.
+``STARVE_LIMIT`` (8) consecutive selections is taken next. When both lower
+classes are starved the snoop class goes first, so a starved request can
+wait one selection more than the limit.
 
 An event is admitted only when the following hold.
 
@@ -282,10 +283,11 @@ A row that is not valid is logged with code 15 and its key and line
 address, and raises the interrupt. A valid row with a non-zero error field
 is logged too. The event is completed by its class as follows.
 
-* A new fabric request gets CompData with state I and poison from its
-  reserved slot. Its tracker stays in the CAM, armed for fast release on the
-  requester's CompAck.
+* A new fabric request gets CompData with state I and poison. Its tracker
+  stays in the CAM, armed for fast release on the requester's CompAck.
 * A new link request gets poisoned CompData on the link.
+* Error data names no slot. It is sent as two zero beats with poison, and
+  the reserved slot is freed at commit.
 * A fabric snoop gets poisoned SnpRspData when the filter shows the line
   owned or exclusive, and SnpRsp I otherwise. A link snoop gets SnpRsp I.
 * An event for an existing tracker is dropped, and the tracker is left to
@@ -304,7 +306,8 @@ entry), produces one trace record. A slot that a row frees while one of its
 messages still reads it is freed by that read.
 
 A kept inbound request keeps its victim slot when it takes a victim, waits,
-parks or is resent, and returns it otherwise. A victim slot is freed by
+parks or is resent, and returns it otherwise. A row that arms a fast release
+frees the victim slot. A victim slot is freed by
 ``SLOT_VFREE``, by ``t_free``, or when a replay takes no victim.
 
 6. Fast Release
@@ -320,7 +323,10 @@ first link message when there is no data, so the release needs no tracker
 read.
 
 One release is applied a cycle, alternating between CompAcks and link
-releases. While a release waits, select takes no event, because the line of
+releases. Every release produces one trace record with ``frel`` set. A
+release that fires in the same cycle as a commit waits in a one-entry
+holding register, no other release fires while it is full, and select
+leaves one cycle free for its record. While a release waits, select takes no event, because the line of
 the released tracker is not known without a tracker read. A release can go
 ahead of an event held in lookup. That event then sees the release in its
 previous-commit comparison and repeats its reads.

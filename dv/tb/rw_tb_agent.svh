@@ -286,7 +286,7 @@ class rw_tb_agent;
     ref_m.check_read(gidx, addr, msg.ver, msg.ver_ok, $sformatf(
                      "s%0d a%0d %s", sid, aid, t.req.name()));
     if (t.req == OP_RD_SHARED) begin
-      legal = (msg.cst == CST_S) || (msg.cst == CST_E);
+      legal = (msg.cst == CST_S) || (msg.cst == CST_E) || (msg.cst == CST_O);
     end else begin
       legal = (msg.cst == CST_E) || (msg.cst == CST_M);
     end

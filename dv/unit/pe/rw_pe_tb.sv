@@ -675,7 +675,7 @@ module rw_pe_tb
           fail($sformatf("source %0d pop", i), "only when valid", "pop");
         if (src_pop[i] && src_vld[i]) pops.push_back('{cycle, i, src_evt[i]});
       end
-      if (trc_vld) trcs.push_back('{cycle, trc});
+      if (trc_vld && !trc.frel) trcs.push_back('{cycle, trc});
       for (int q = 0; q < N_OQ; q++) begin
         if (oq_vld[q]) msgs.push_back('{cycle, q, oq_msg[q]});
       end
