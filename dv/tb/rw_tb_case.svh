@@ -52,6 +52,7 @@ class rw_tb_case;
   deadline_t deadlines[$];
   bit expect_full[N_SOCK][4];
   bit poison_expected[N_SOCK];
+  bit expect_victim_snoop[N_SOCK];
   rw_addr_t unchecked[$];
   bit poison[N_SOCK];
   int link_delay;
@@ -64,6 +65,7 @@ class rw_tb_case;
     for (int sock = 0; sock < N_SOCK; sock++) begin
       poison[sock] = 1'b0;
       poison_expected[sock] = 1'b0;
+      expect_victim_snoop[sock] = 1'b0;
     end
   endfunction
 
@@ -305,6 +307,14 @@ class rw_tb_case;
         ) && push_deadline(
             entry
         );
+      end
+      "expect_victim_snoop": begin
+        int sock;
+        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+          return 1'b0;
+        end
+        expect_victim_snoop[sock] = 1'b1;
+        return 1'b1;
       end
       "expect_full": begin
         int sock;

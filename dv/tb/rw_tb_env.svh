@@ -25,6 +25,7 @@ class rw_tb_env;
   int stream_lines;
   longint stall_limit;
   bit trace_on;
+  bit trace_print;
 
   int home_lat;
   int fab_lat;
@@ -73,6 +74,10 @@ class rw_tb_env;
   int step_uid[int];
   longint drain_since;
 
+  // Fabric snoops that entered a bridge while their line was a pending
+  // back-invalidation victim in its filter
+  int victim_snoops[N_SOCK];
+
   function new();
     ref_m = new();
     test = "random";
@@ -85,6 +90,7 @@ class rw_tb_env;
     stream_lines = 1000;
     stall_limit = 8000;
     trace_on = 1'b0;
+    trace_print = 1'b0;
     home_lat = 20;
     fab_lat = 2;
     jitter = 0;
@@ -110,7 +116,8 @@ class rw_tb_env;
     ref_m.errors = errors;
     for (int s = 0; s < N_SOCK; s++) begin
       sock[s] = new(ref_m, s);
-      trc[s]  = new(ref_m, s);
+      trc[s] = new(ref_m, s);
+      trc[s].print = trace_print;
     end
     link = new(ref_m);
     if (cs == null) begin
@@ -130,6 +137,15 @@ class rw_tb_env;
     for (int s = 0; s < N_SOCK; s++) begin
       off[s] = 1'b0;
       cut[s] = 1'b0;
+      victim_snoops[s] = 0;
+    end
+  endfunction
+
+  // Every trace record is printed, for debug
+  function void set_trace_print(bit on);
+    trace_print = on;
+    for (int s = 0; s < N_SOCK; s++) begin
+      trc[s].print = on;
     end
   endfunction
 
@@ -403,7 +419,8 @@ class rw_tb_env;
   // The socket comes back empty, with no credit on either side
   function void revive_socket(int k);
     sock[k] = new(ref_m, k);
-    trc[k]  = new(ref_m, k);
+    trc[k] = new(ref_m, k);
+    trc[k].print = trace_print;
     apply_knobs();
     for (int s = 0; s < N_SOCK; s++) begin
       sock[s].home.allow_poison = 1'b1;
@@ -483,10 +500,13 @@ class rw_tb_env;
     if (trace_on) begin
       for (int s = 0; s < N_SOCK; s++) begin
         while (link.victim_slot[s].size() > 0) begin
-          trc[s].victim(link.victim_slot[s].pop_front(), link.victim_trk[s].pop_front());
+          trc[s].check_victim(link.victim_slot[s].pop_front(), link.victim_trk[s].pop_front());
         end
         while (link.flit_slot[s].size() > 0) begin
           trc[s].check_sink(link.flit_slot[s].pop_front());
+        end
+        if (in[s].fab_rx_snp_vld && trc[s].victim_pending(in[s].fab_rx_snp.addr)) begin
+          victim_snoops[s]++;
         end
       end
       // A reset of one bridge alone voids inclusion until both are reset
@@ -606,6 +626,15 @@ class rw_tb_env;
                       size[kind],
                       kind
                       ));
+        end
+      end
+    end
+
+    for (int s = 0; s < N_SOCK; s++) begin
+      if (cs.expect_victim_snoop[s]) begin
+        $display("s%0d fabric snoops of pending victims: %0d", s, victim_snoops[s]);
+        if (!trace_on || victim_snoops[s] == 0) begin
+          ref_m.error($sformatf("s%0d: no fabric snoop met a pending back-invalidation victim", s));
         end
       end
     end

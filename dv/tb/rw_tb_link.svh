@@ -51,9 +51,8 @@ class rw_tb_link;
   // Slots named by data flits, checked against the trace by the environment
   int flit_slot[N_SOCK][$];
 
-  // Victim slots named by transmitted BackInv headers, with their trackers.
-  // The trace shows only one slot per transition, so the victim slot that
-  // an inbound request reserves becomes visible here.
+  // Victim slots named by transmitted BackInv headers, with their trackers,
+  // checked against the victim slots of the trace
   int victim_slot[N_SOCK][$];
   int victim_trk[N_SOCK][$];
 

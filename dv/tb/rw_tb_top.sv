@@ -453,6 +453,10 @@ module rw_tb_top;
       env.ref_m.error($sformatf(
                       "s%0d trace shows %0d trackers never freed", s, env.trc[s].trk_in_use()));
     end
+    if (env.trace_on && env.trc[s].slots_in_use() != 0) begin
+      env.ref_m.error($sformatf(
+                      "s%0d trace shows %0d slots never freed", s, env.trc[s].slots_in_use()));
+    end
     apb_idle(s);
   endtask
 
@@ -953,6 +957,7 @@ module rw_tb_top;
     if ($value$plusargs("local_only=%d", value)) env.local_only = (value != 0);
     if ($value$plusargs("watch=%h", env.ref_m.watch)) env.ref_m.watch_vld = 1'b1;
     if (!$value$plusargs("no_boot=%d", no_boot)) no_boot = 0;
+    if ($test$plusargs("trace_print")) env.set_trace_print(1'b1);
 `ifdef RW_TRACE
     env.trace_on = 1'b1;
 `endif
@@ -1037,7 +1042,11 @@ module rw_tb_top;
   // ---------------------------------------------------------------------------
 
   // No port takes or offers a transfer while its bridge is in reset, and a
-  // link transmitter holds its flit until the link layer takes it
+  // link transmitter holds its flit until the link layer takes it.
+  // The flit of the previous cycle is kept in a register of each socket
+  // instead of $past or $stable. Verilator 5.052 gives the wide $past of the
+  // two loop iterations one shared variable, written from socket 0, so the
+  // socket 1 check compared its flit with socket 0's.
   for (genvar s = 0; s < N_SOCK; s++) begin : g_assert
     logic                                    crd_any;
     logic                                    tx_any;
@@ -1048,6 +1057,10 @@ module rw_tb_top;
     logic                                    dat_vld;
     logic                                    dat_rdy;
     logic      [FLIT_W+$bits(rw_dtag_t)-1:0] dat;
+    logic                                    hdr_wait_r;
+    rw_hflit_t                               hdr_last_r;
+    logic                                    dat_wait_r;
+    logic      [FLIT_W+$bits(rw_dtag_t)-1:0] dat_last_r;
 
     assign crd_any = fab_rx_req_crd[s] | fab_rx_snp_crd[s] | fab_rx_rsp_crd[s] | fab_rx_dat_crd[s];
     assign tx_any = fab_tx_req_vld[s] | fab_tx_snp_vld[s] | fab_tx_rsp_vld[s] |
@@ -1059,6 +1072,19 @@ module rw_tb_top;
     assign dat_vld = lnk_tx_dat_vld[s];
     assign dat_rdy = lnk_tx_dat_rdy[s];
     assign dat = {lnk_tx_dat[s], lnk_tx_dtag[s]};
+
+    // Flit offered and not taken
+    always_ff @(posedge clk) begin
+      if (!rst_n[s]) begin
+        hdr_wait_r <= 1'b0;
+        dat_wait_r <= 1'b0;
+      end else begin
+        hdr_wait_r <= hdr_vld && !hdr_rdy;
+        dat_wait_r <= dat_vld && !dat_rdy;
+      end
+      hdr_last_r <= hdr;
+      dat_last_r <= dat;
+    end
 
     a_reset_quiet :
     assert property (@(posedge clk) !rst_n[s] |-> !crd_any)
@@ -1072,16 +1098,15 @@ module rw_tb_top;
     assert property (@(posedge clk) !rst_n[s] |-> !ready)
     else $error("s%0d PREADY during reset", s);
 
+    // Peer loss may withdraw a flit that was not taken
     a_hdr_hold :
-    assert property (@(posedge clk) disable iff (!rst_n[s]) hdr_vld && !hdr_rdy |=> hdr_vld && $stable(
-        hdr
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n[s] || !lnk_up[s])
+        hdr_wait_r |-> hdr_vld && hdr == hdr_last_r)
     else $error("s%0d header flit changed before it was taken", s);
 
     a_dat_hold :
-    assert property (@(posedge clk) disable iff (!rst_n[s]) dat_vld && !dat_rdy |=> dat_vld && $stable(
-        dat
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n[s] || !lnk_up[s])
+        dat_wait_r |-> dat_vld && dat == dat_last_r)
     else $error("s%0d data flit changed before it was taken", s);
   end
 

@@ -9,19 +9,20 @@ class rw_tb_trace;
   rw_tb_ref ref_m;
 
   bit allow_bad_row;
+  bit print;
   longint records;
   longint seq_next;
   bit seq_started;
 
-  // Trackers: allocated, armed for fast release (freed without a record)
+  // Trackers: allocated, and armed for a fast release
   bit trk_active[int];
   bit trk_armed[int];
   rw_addr_t trk_addr[int];
 
-  // Slots: allocated, and those a transmitter may free after its read
-  bit slot_busy[int];
-  bit slot_loose[int];
+  // Slots in use, with the tracker holding each and whether it is the
+  // tracker's victim slot
   int slot_trk[int];
+  bit slot_victim[int];
 
   // Filter image, by set and way
   rw_sfway_t filter[int];
@@ -33,6 +34,7 @@ class rw_tb_trace;
     ref_m = model;
     sid = socket;
     allow_bad_row = 1'b0;
+    print = 1'b0;
     records = 0;
     seq_next = 0;
     seq_started = 1'b0;
@@ -41,25 +43,152 @@ class rw_tb_trace;
     end
   endfunction
 
-  // A slot whose data leaves on the link with the free-after-read variant,
-  // or whose tracker is armed for fast release, can be freed by hardware
-  // without a record, so it may be allocated again.
-  function bit frees_on_read(rw_tmsg_t msg);
-    return (msg.dst == OQ_LNK_DAT) && (msg.var_ == 2'd0);
+  // ---------------------------------------------------------------------------
+  // Trackers
+  // ---------------------------------------------------------------------------
+
+  function void take_trk(int trk, rw_addr_t addr);
+    if (trk_active.exists(trk)) begin
+      ref_m.error($sformatf("s%0d trace: tracker %0d allocated while in use", sid, trk));
+    end
+    trk_active[trk] = 1'b1;
+    trk_armed.delete(trk);
+    trk_addr[trk] = addr;
+    count_busy(trk_kind(rw_trk_t'(trk)));
   endfunction
 
-  function void release_slots(int trk);
+  // A freed tracker must have given back every slot it held
+  function void free_trk(int trk, string how);
+    if (!trk_active.exists(trk)) begin
+      ref_m.error($sformatf("s%0d trace: tracker %0d %s while not in use", sid, trk, how));
+      return;
+    end
     foreach (slot_trk[slot]) begin
       if (slot_trk[slot] == trk) begin
-        slot_loose[slot] = 1'b1;
+        ref_m.error($sformatf(
+                    "s%0d trace: tracker %0d %s while holding %s %0d",
+                    sid,
+                    trk,
+                    how,
+                    slot_victim[slot] ? "victim slot" : "slot",
+                    slot
+                    ));
       end
     end
+    trk_active.delete(trk);
+    trk_armed.delete(trk);
+    trk_addr.delete(trk);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slots
+  // ---------------------------------------------------------------------------
+
+  function void take_slot(int slot, int trk, bit vic);
+    if (slot_trk.exists(slot)) begin
+      ref_m.error($sformatf(
+                  "s%0d trace: %s %0d allocated to tracker %0d while held by tracker %0d",
+                  sid,
+                  vic ? "victim slot" : "slot",
+                  slot,
+                  trk,
+                  slot_trk[slot]
+                  ));
+    end
+    slot_trk[slot] = trk;
+    slot_victim[slot] = vic;
+  endfunction
+
+  function void free_slot(int slot, int trk, bit vic);
+    if (!slot_trk.exists(slot)) begin
+      ref_m.error($sformatf(
+                  "s%0d trace: %s %0d freed by tracker %0d while not in use",
+                  sid,
+                  vic ? "victim slot" : "slot",
+                  slot,
+                  trk
+                  ));
+      return;
+    end
+    if (slot_victim[slot] != vic) begin
+      ref_m.error($sformatf(
+                  "s%0d trace: slot %0d freed as a %s slot, allocated as a %s slot",
+                  sid,
+                  slot,
+                  vic ? "victim" : "data",
+                  slot_victim[slot] ? "victim" : "data"
+                  ));
+    end
+    slot_trk.delete(slot);
+    slot_victim.delete(slot);
+  endfunction
+
+  // Link data of variant 0 frees the tracker's data slot after its read,
+  // which the record does not report, so the free is counted here
+  function void free_on_read(int trk, rw_trc_t rec);
+    bit reads;
+    reads = 1'b0;
+    if (rec.tent.msg0.dst == OQ_LNK_DAT && rec.tent.msg0.var_ == 2'd0) reads = 1'b1;
+    if (rec.tent.msg1.dst == OQ_LNK_DAT && rec.tent.msg1.var_ == 2'd0) reads = 1'b1;
+    if (!reads) begin
+      return;
+    end
+    foreach (slot_trk[slot]) begin
+      if (slot_trk[slot] == trk && !slot_victim[slot]) begin
+        if (rec.slot_free && int'(rec.slot_freed) == slot) begin
+          return;
+        end
+        free_slot(slot, trk, 1'b0);
+        return;
+      end
+    end
+    if (!rec.slot_free) begin
+      ref_m.error($sformatf("s%0d trace: tracker %0d sends link data without a slot", sid, trk));
+    end
+  endfunction
+
+  function int slots_in_use();
+    return slot_trk.num();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Record
+  // ---------------------------------------------------------------------------
+
+  function void show(rw_trc_t rec);
+    string text;
+    text = $sformatf(
+        "[%0d] s%0d trace %0d trk %0d idx %h line %h",
+        ref_m.now,
+        sid,
+        rec.seq,
+        rec.trk,
+        rec.tidx,
+        rec.addr
+    );
+    if (!rec.frel) text = {text, $sformatf(" row %h", rec.tent)};
+    if (rec.holder_vld) text = {text, $sformatf(" holder %0d", rec.holder)};
+    if (rec.frel) text = {text, " frel"};
+    if (rec.trk_alloc) text = {text, " alloc"};
+    if (rec.trk_free) text = {text, " free"};
+    if (rec.slot_alloc) text = {text, $sformatf(" slot+%0d", rec.slot)};
+    if (rec.slot_free) text = {text, $sformatf(" slot-%0d", rec.slot_freed)};
+    if (rec.vslot_alloc) text = {text, $sformatf(" vslot+%0d", rec.vslot)};
+    if (rec.vslot_free) text = {text, $sformatf(" vslot-%0d", rec.vslot_freed)};
+    if (rec.sf_wr) begin
+      text = {text, $sformatf(" sf %0d.%0d %h", rec.sf_set, rec.sf_way, rec.sf_new)};
+    end
+    if (rec.bad_row) text = {text, " bad"};
+    $display("%s", text);
   endfunction
 
   function void record(rw_trc_t rec);
     int trk;
     records++;
     trk = int'(rec.trk);
+    if (print) begin
+      show(rec);
+    end
 
     if (seq_started && longint'(rec.seq) != (seq_next & 64'hFFFF_FFFF)) begin
       ref_m.error($sformatf("s%0d trace: retire number %0d, expected %0d", sid, rec.seq, seq_next));
@@ -74,53 +203,32 @@ class rw_tb_trace;
           ));
     end
 
-    // Trackers
-    if (rec.trk_alloc) begin
+    // Fast release, a record without a table entry
+    if (rec.frel) begin
       if (trk_active.exists(trk) && !trk_armed.exists(trk)) begin
-        ref_m.error($sformatf("s%0d trace: tracker %0d allocated while in use", sid, trk));
+        ref_m.error($sformatf("s%0d trace: tracker %0d fast-released without being armed", sid, trk
+                    ));
       end
-      trk_active[trk] = 1'b1;
-      trk_armed.delete(trk);
-      trk_addr[trk] = rec.addr;
-      count_busy(trk_kind(rec.trk));
-    end
-    if (rec.trk_free) begin
-      if (!trk_active.exists(trk)) begin
-        ref_m.error($sformatf("s%0d trace: tracker %0d freed twice", sid, trk));
+      if (rec.trk_alloc || rec.slot_alloc || rec.vslot_alloc) begin
+        ref_m.error($sformatf("s%0d trace: fast release of tracker %0d allocates", sid, trk));
       end
-      trk_active.delete(trk);
-      trk_armed.delete(trk);
-      trk_addr.delete(trk);
-      release_slots(trk);
-    end
-    if (rec.tent.frel != FREL_NONE && trk_active.exists(trk)) begin
-      trk_armed[trk] = 1'b1;
-      release_slots(trk);
-    end
-    if (frees_on_read(rec.tent.msg0) || frees_on_read(rec.tent.msg1)) begin
-      release_slots(trk);
+      if (rec.slot_free) free_slot(int'(rec.slot_freed), trk, 1'b0);
+      if (rec.vslot_free) free_slot(int'(rec.vslot_freed), trk, 1'b1);
+      free_trk(trk, "fast-released");
+      return;
     end
 
-    // Slots
-    if (rec.slot_alloc) begin
-      int slot;
-      slot = int'(rec.slot);
-      if (slot_busy.exists(slot) && !slot_loose.exists(slot)) begin
-        ref_m.error($sformatf("s%0d trace: slot %0d allocated while in use", sid, slot));
-      end
-      slot_busy[slot] = 1'b1;
-      slot_loose.delete(slot);
-      slot_trk[slot] = trk;
-    end
-    if (rec.slot_free) begin
-      int slot;
-      slot = int'(rec.slot_freed);
-      if (!slot_busy.exists(slot)) begin
-        ref_m.error($sformatf("s%0d trace: slot %0d freed twice", sid, slot));
-      end
-      slot_busy.delete(slot);
-      slot_loose.delete(slot);
-      slot_trk.delete(slot);
+    // Allocations, then what the row gives back
+    if (rec.trk_alloc) take_trk(trk, rec.addr);
+    if (rec.slot_alloc) take_slot(int'(rec.slot), trk, 1'b0);
+    if (rec.vslot_alloc) take_slot(int'(rec.vslot), trk, 1'b1);
+    free_on_read(trk, rec);
+    if (rec.slot_free) free_slot(int'(rec.slot_freed), trk, 1'b0);
+    if (rec.vslot_free) free_slot(int'(rec.vslot_freed), trk, 1'b1);
+    if (rec.trk_free) begin
+      free_trk(trk, "freed");
+    end else if (trk_active.exists(trk) && (rec.tent.frel != FREL_NONE || rec.bad_row)) begin
+      trk_armed[trk] = 1'b1;
     end
 
     // Filter: the old value of every write must be what was last written
@@ -171,6 +279,20 @@ class rw_tb_trace;
     return 1'b0;
   endfunction
 
+  // The line is a back-invalidation victim still pending in its way
+  function bit victim_pending(rw_addr_t addr);
+    rw_set_t set;
+    set = addr_set(addr);
+    for (int way = 0; way < SF_WAYS; way++) begin
+      int key;
+      key = int'(set) * SF_WAYS + way;
+      if (filter.exists(key) && filter[key].tag == addr_tag(addr) && filter[key].pend) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function void check_inclusion(rw_addr_t addr, string who);
     if (!covers(addr)) begin
       ref_m.error($sformatf("s%0d filter: line %h held by %s is not in the filter", sid, addr, who
@@ -178,26 +300,29 @@ class rw_tb_trace;
     end
   endfunction
 
-  // A victim slot is held by its tracker until the trace frees it or the
-  // tracker goes
-  function void victim(int slot, int trk);
-    if (slot_busy.exists(slot) && !slot_loose.exists(slot)) begin
+  // A BackInv sent on the link names the victim slot that the trace shows
+  // its tracker holding
+  function void check_victim(int slot, int trk);
+    if (!slot_trk.exists(slot) || !slot_victim[slot] || slot_trk[slot] != trk) begin
       ref_m.error($sformatf(
-                  "s%0d trace: victim slot %0d of tracker %0d is held by tracker %0d",
+                  "s%0d link: BackInv of tracker %0d names slot %0d, which %s",
                   sid,
-                  slot,
                   trk,
-                  slot_trk[slot]
+                  slot,
+                  !slot_trk.exists(
+                      slot
+                  ) ? "is not in use" : $sformatf(
+                      "tracker %0d holds as a %s slot",
+                      slot_trk[slot],
+                      slot_victim[slot] ? "victim" : "data"
+                  )
                   ));
     end
-    slot_busy[slot] = 1'b1;
-    slot_loose.delete(slot);
-    slot_trk[slot] = trk;
   endfunction
 
   // Data arriving from the link lands in a slot reserved before the request
   function void check_sink(int slot);
-    if (!slot_busy.exists(slot)) begin
+    if (!slot_trk.exists(slot)) begin
       ref_m.error($sformatf("s%0d link data for slot %0d, which is not reserved", sid, slot));
     end
   endfunction
@@ -206,7 +331,7 @@ class rw_tb_trace;
     int busy;
     busy = 0;
     foreach (trk_active[trk]) begin
-      if (trk_kind(rw_trk_t'(trk)) == kind && !trk_armed.exists(trk)) begin
+      if (trk_kind(rw_trk_t'(trk)) == kind) begin
         busy++;
       end
     end
@@ -216,7 +341,7 @@ class rw_tb_trace;
   endfunction
 
   function int trk_in_use();
-    return trk_active.num() - trk_armed.num();
+    return trk_active.num();
   endfunction
 
 endclass
