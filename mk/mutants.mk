@@ -9,7 +9,7 @@ MUT_ONLY    ?=
 
 .PHONY: mutants
 
-# MUT_ONLY narrows the run to some row ids or units (MUT_ONLY="rw_pe M07")
+# MUT_ONLY narrows the run to some row ids or units (MUT_ONLY="pe M07")
 mutants:
 	MUT_BUILD=$(BUILD)/mut MUT_JOBS=$(MUT_JOBS) MUT_TIMEOUT=$(MUT_TIMEOUT) \
 	  scripts/rw_mutrun.sh $(MUT_ONLY)

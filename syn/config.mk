@@ -1,0 +1,72 @@
+# =============================================================================
+# config.mk
+# OpenROAD flow configuration for ASAP7
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+# RW_TOP names the synthesized module (rw_ccb, or one unit alone). RW_SIZE
+# picks the full or reduced size set. PROJECT_ROOT is passed by mk/synth.mk.
+export RW_TOP        ?= rw_ccb
+export RW_SIZE       ?= full
+export RW_FILELIST   ?= rtl/rw_ccb.f
+
+export PLATFORM       = asap7
+export DESIGN_NAME    = $(RW_TOP)
+
+export VERILOG_FILES  = $(addprefix $(PROJECT_ROOT)/,$(shell sed -e '/^[+-]/d' \
+                          -e '/^[[:space:]]*$$/d' $(PROJECT_ROOT)/$(RW_FILELIST)))
+ifeq ($(RW_SIZE),reduced)
+export VERILOG_DEFINES = -DRW_REDUCED
+endif
+export SDC_FILE       = $(PROJECT_ROOT)/syn/rw_ccb.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE     =
+
+# Keep exactly the ten units as hierarchy so cells can be counted per unit.
+# Everything below a unit is flattened into it. The slang front end names
+# each instance's module <module>$<top>.<instance> (rw_pe$rw_ccb.u_pe).
+RW_UNITS = pe cfl otrk itrk sf dbuf fab_if lnk_if vca csr
+ifeq ($(RW_TOP),rw_ccb)
+export SYNTH_KEEP_MODULES = $(foreach u,$(RW_UNITS),rw_$(u)$$rw_ccb.u_$(u))
+endif
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+
+# -----------------------------------------------------------------------------
+# Macros, black boxes in synthesis
+# -----------------------------------------------------------------------------
+
+RW_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
+            fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
+            fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+            fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach m,$(RW_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+export CORE_UTILIZATION  = 40
+export PLACE_DENSITY     = 0.55

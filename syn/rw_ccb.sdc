@@ -1,0 +1,39 @@
+# =============================================================================
+# rw_ccb.sdc
+# Clock and port constraints at 533 MHz
+# =============================================================================
+
+set clk_period 1876
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+create_clock -name core_clk -period $clk_period [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks core_clk]
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+
+# The link layer, the fabric and APB each take about 30 % of the cycle
+# outside the block. Unit runs use the same budget on unit ports.
+set in_ports [delete_from_list [all_inputs] [get_ports i_clk]]
+
+set_input_delay  -max 560 -clock core_clk $in_ports
+set_input_delay  -min  40 -clock core_clk $in_ports
+set_output_delay -max 560 -clock core_clk [all_outputs]
+set_output_delay -min  40 -clock core_clk [all_outputs]
+
+# Port paths are reported apart from register paths, because a unit run
+# only guesses the budget of its ports
+group_path -name ports -from $in_ports
+group_path -name ports -to [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Exceptions
+# -----------------------------------------------------------------------------
+
+# Reset reaches its flops unbuffered until placement, so its paths are
+# timed only after the reset tree is built
+set_false_path -from [get_ports i_rst_n]

@@ -1,0 +1,156 @@
+# =============================================================================
+# rw_sta.tcl
+# Slow-corner timing and cell counts of a netlist
+# =============================================================================
+
+set top      $::env(RW_TOP)
+set out_dir  $::env(RW_OUT)
+set budget   $::env(RW_BUDGET)
+set n_paths  10
+
+# -----------------------------------------------------------------------------
+# Load
+# -----------------------------------------------------------------------------
+
+foreach lib [split [string trim [read [open $::env(RW_LIBS)]]]] {
+  read_liberty $lib
+}
+read_verilog $::env(RW_NETLIST)
+link_design $top
+read_sdc $::env(RW_SDC)
+
+# -----------------------------------------------------------------------------
+# Cells per unit
+# -----------------------------------------------------------------------------
+
+# Leaf cells are counted under the top-level instance that holds them. Cells
+# of the top module itself are counted as glue. Macros are listed apart.
+set unit_of [dict create]
+foreach inst [get_cells *] {
+  if {[get_property $inst is_hierarchical]} {
+    set module [lindex [split [get_property $inst ref_name] "\$"] 0]
+    dict set unit_of [get_full_name $inst] $module
+  }
+}
+
+set cells  [dict create]
+set macros 0
+foreach inst [get_cells -hierarchical *] {
+  if {[get_property $inst is_hierarchical]} {
+    continue
+  }
+  if {[string match fake* [get_property $inst ref_name]]} {
+    incr macros
+    continue
+  }
+  set name [get_full_name $inst]
+  set head [lindex [split $name /] 0]
+  if {$top ne "rw_ccb"} {
+    set unit $top
+  } elseif {[dict exists $unit_of $head] && $head ne $name} {
+    set unit [dict get $unit_of $head]
+  } else {
+    set unit "(glue)"
+  }
+  dict incr cells $unit
+}
+
+set total 0
+dict for {unit count} $cells {
+  incr total $count
+}
+
+# A unit that lost its hierarchy would vanish into the glue count
+if {$top eq "rw_ccb"} {
+  foreach unit {rw_pe rw_cfl rw_otrk rw_itrk rw_sf rw_dbuf rw_fab_if rw_lnk_if rw_vca rw_csr} {
+    if {![dict exists $cells $unit]} {
+      puts "sta: no cells counted for $unit"
+      exit 1
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Timing
+# -----------------------------------------------------------------------------
+
+# Up to 2,000 endpoints are searched and the worst path of each distinct
+# pair of buses is kept, so one wide bus does not fill the list
+set ends [find_timing_paths -path_delay max -sort_by_slack \
+            -group_path_count 2000 -endpoint_path_count 1]
+if {[llength $ends] == 0} {
+  puts "sta: no constrained path found"
+  exit 1
+}
+
+# Path ends are freed by the next path search, so copy them out first
+set worst {}
+set seen  [dict create]
+foreach path_end $ends {
+  set slack [get_property $path_end slack]
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end   [get_full_name [get_property $path_end endpoint]]
+  set key [regsub -all {\[[0-9]+\]|\$_\w+|/\w+$} "$start $end" ""]
+  if {[llength $worst] < $n_paths && ![dict exists $seen $key]} {
+    dict set seen $key 1
+    lappend worst [list $slack $start $end]
+  }
+}
+set wns [lindex $worst 0 0]
+
+# Worst slack of register paths (clock group) and of port paths
+set groups [dict create]
+foreach group {core_clk ports} {
+  set group_end [find_timing_paths -path_delay max -path_group $group]
+  if {[llength $group_end] > 0} {
+    dict set groups $group [get_property [lindex $group_end 0] slack]
+  }
+}
+
+report_checks -path_delay max -sort_by_slack -group_path_count $n_paths \
+  -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
+  > $out_dir/paths.rpt
+report_checks -path_delay min -sort_by_slack -group_path_count $n_paths \
+  -endpoint_path_count 1 -digits 1 > $out_dir/hold.rpt
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+
+set fh [open $out_dir/summary.txt w]
+
+set period [get_property [get_clocks core_clk] period]
+puts $fh [format "Synthesis of %s, ASAP7 slow corner, clock %.0f ps" $top $period]
+puts $fh ""
+puts $fh "Cells per unit (macros excluded)"
+foreach unit [lsort [dict keys $cells]] {
+  puts $fh [format "  %-12s %9d" $unit [dict get $cells $unit]]
+}
+puts $fh [format "  %-12s %9d" "total" $total]
+puts $fh [format "  %-12s %9d" "macros" $macros]
+if {$top eq "rw_ccb"} {
+  set verdict [expr {$total <= $budget ? "within" : "OVER"}]
+  puts $fh [format "  %-12s %9d  %s budget" "budget" $budget $verdict]
+}
+puts $fh ""
+puts $fh [format "Worst setup slack %.1f ps" $wns]
+dict for {group slack} $groups {
+  set label [expr {$group eq "ports" ? "port paths" : "reg paths"}]
+  puts $fh [format "  %-12s %9.1f" $label $slack]
+}
+puts $fh ""
+puts $fh "Worst $n_paths paths, one per bus pair (slack ps, startpoint, endpoint)"
+foreach path $worst {
+  lassign $path slack start end
+  puts $fh [format "  %8.1f  %s -> %s" $slack $start $end]
+}
+close $fh
+
+set failed 0
+if {$wns < 0} {
+  set failed 1
+}
+if {$top eq "rw_ccb" && $total > $budget} {
+  set failed 1
+}
+exit $failed
