@@ -138,12 +138,23 @@ module rw_line_reader
   logic                      dbeat;
   rw_beat_t                  ddata;
 
-  assign blank      = (unissued_r != '0) && (slot_r[issue_ptr_r] == '1);
+  // Read issue bypass
+  // A message pushed while nothing is waiting to issue is read in its push
+  // cycle, straight from the inputs, which saves a cycle on an idle channel.
+  logic                      next_vld;
+  rw_slot_t                  next_slot;
+  logic                      next_free;
+
+  assign next_vld   = (unissued_r != '0) || i_push;
+  assign next_slot  = (unissued_r != '0) ? slot_r[issue_ptr_r] : i_slot;
+  assign next_free  = (unissued_r != '0) ? free_r[issue_ptr_r] : i_free;
+
+  assign blank      = next_vld && (next_slot == '1);
   assign room       = (int'(buf_count) + int'(flight_r)) <= (BEAT_Q - 2);
   assign blank_go   = blank && room && (flight_r == '0) && !blank_r[0];
-  assign o_dbr_vld  = (unissued_r != '0) && room && !blank && !blank_r[0];
-  assign o_dbr_slot = slot_r[issue_ptr_r];
-  assign o_dbr_free = free_r[issue_ptr_r];
+  assign o_dbr_vld  = next_vld && room && !blank && !blank_r[0];
+  assign o_dbr_slot = next_slot;
+  assign o_dbr_free = next_free;
   assign issue      = (o_dbr_vld && i_dbr_gnt) || blank_go;
 
   always_ff @(posedge i_clk) begin

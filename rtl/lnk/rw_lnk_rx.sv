@@ -323,15 +323,18 @@ module rw_lnk_rx
   // ---------------------------------------------------------------------------
 
   // The data lane can deliver a message's flits several cycles after its
-  // header, so a data header is offered only once its second beat has been
-  // written. Messages complete in header order, so a count is enough. After
+  // header, so a data header is offered only once its second beat has
+  // arrived. Messages complete in header order, so a count is enough. After
   // peer loss no data follows, and the headers are offered as they are.
+  // The beat is counted at the port, a cycle before its write. The line is
+  // in the buffer three cycles later at most, ahead of any commit of the
+  // event that could free its slot.
   localparam int DONE_W = $clog2(LNK_DAT_Q + 1);
 
   logic              dat_done;
   logic [DONE_W-1:0] dat_done_r;
 
-  assign dat_done  = dbw_vld_r && dbw_beat_r;
+  assign dat_done  = rx_en && i_rx_dat_vld && i_rx_dtag.beat && (int'(i_rx_dtag.slot) < N_SLOT);
   assign o_dat_vld = dat_head_vld && ((dat_done_r != '0) || i_peer_lost);
 
   always_ff @(posedge i_clk) begin

@@ -197,7 +197,7 @@ module rw_lnk_tx
   // ===========================================================================
 
   // A data message is queued when its header enters the flit register. Its
-  // beats wait while that header is still in the register, so the link never
+  // beats wait until that header leaves the register, so the link never
   // carries data ahead of its header and the release follows both.
   job_t     job_in;
   job_t     job_head;
@@ -240,7 +240,7 @@ module rw_lnk_tx
     .i_free     (i_pk_msg[VC_DAT].free_after),
     .i_info     (job_in),
     .o_count    (job_count),
-    .i_hold_last(hdr_dat_r),
+    .i_hold_last(hdr_dat_r && !hdr_sent),
     .o_dbr_vld  (o_dbr_vld),
     .o_dbr_slot (o_dbr_slot),
     .o_dbr_free (o_dbr_free),

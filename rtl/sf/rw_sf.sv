@@ -36,8 +36,9 @@ module rw_sf
   // Organization
   // ---------------------------------------------------------------------------
 
-  // Sets are interleaved over two banks by their low bit. Every way of a bank
-  // is its own RAM, so a way write touches one RAM and never needs a read.
+  // Sets are interleaved over two banks by the parity of the set index. Every
+  // way of a bank is its own RAM, so a way write touches one RAM and never
+  // needs a read.
   localparam int BANKS = 2;
   localparam int BANK_W = $clog2(BANKS);
   localparam int ROWS = SF_SETS / BANKS;
@@ -46,6 +47,14 @@ module rw_sf
   localparam int WB_DEPTH = 8;
 
   typedef logic [BANK_W-1:0] bank_t;
+
+  // Bank of a set, the parity of its bits. Homes interleave lines by their
+  // low address bits, so the low set bit alone would put every local line of
+  // a bridge in one bank.
+  function automatic logic [BANK_W-1:0] set_bank(rw_set_t set);
+    set_bank = ^set;
+  endfunction
+
   typedef logic [ROW_W-1:0] row_t;
 
   // ---------------------------------------------------------------------------
@@ -82,7 +91,7 @@ module rw_sf
   assign o_rd_rdy = !init_busy_r && !wb_full;
   assign rd_acc   = i_rd_vld && o_rd_rdy;
   assign rd_set   = addr_set(i_rd_addr);
-  assign rd_bank  = rd_set[BANK_W-1:0];
+  assign rd_bank  = set_bank(rd_set);
   assign rd_row   = rd_set[SF_SET_W-1:BANK_W];
 
   // ---------------------------------------------------------------------------

@@ -38,6 +38,11 @@ module rw_sf_wbuf
     output logic o_full
 );
 
+  // Bank of a set, as chosen by rw_sf
+  function automatic logic [BANK_W-1:0] set_bank(rw_set_t set);
+    set_bank = ^set;
+  endfunction
+
   localparam int CNT_W = $clog2(DEPTH + 1);
 
   // ---------------------------------------------------------------------------
@@ -72,9 +77,13 @@ module rw_sf_wbuf
   // Drain
   // ---------------------------------------------------------------------------
 
+  // Every bank picks its entry from flops. A read of this cycle in the bank
+  // only cancels the pick, so the late read address stays off the drain
+  // data and address.
   always_comb begin
     logic [DEPTH-1:0] cand;
     logic [DEPTH-1:0] pick;
+    logic             blocked;
     drained     = '0;
     o_drain_vld = '0;
     o_drain_way = '0;
@@ -82,14 +91,10 @@ module rw_sf_wbuf
     o_drain_ent = '0;
     for (int b = 0; b < BANKS; b++) begin
       for (int e = 0; e < DEPTH; e++) begin
-        cand[e] = vld_r[e] && (set_r[e][BANK_W-1:0] == BANK_W'(b));
+        cand[e] = vld_r[e] && (set_bank(set_r[e]) == BANK_W'(b));
       end
-      if (i_hold || (i_rd_vld && (i_rd_set[BANK_W-1:0] == BANK_W'(b)))) begin
-        cand = '0;
-      end
-      pick           = cand & (~cand + 1'b1);
-      drained        = drained | pick;
-      o_drain_vld[b] = (cand != '0);
+      pick    = cand & (~cand + 1'b1);
+      blocked = i_hold || (i_rd_vld && (set_bank(i_rd_set) == BANK_W'(b)));
       for (int e = 0; e < DEPTH; e++) begin
         if (pick[e]) begin
           o_drain_way[b] = way_r[e];
@@ -97,6 +102,8 @@ module rw_sf_wbuf
           o_drain_ent[b] = ent_r[e];
         end
       end
+      o_drain_vld[b] = (cand != '0) && !blocked;
+      drained        = drained | (blocked ? '0 : pick);
     end
   end
 
@@ -104,21 +111,35 @@ module rw_sf_wbuf
   // Forwarding to the read of this cycle
   // ---------------------------------------------------------------------------
 
-  // At most one entry per way matches. The write of this cycle is younger.
+  // At most one entry per way matches, so the entries are combined by AND-OR
+  // rather than a priority chain. The write of this cycle is younger.
+  logic [DEPTH-1:0] set_hit;
+  logic             wr_same;
+
   always_comb begin
-    o_fwd_vld = '0;
-    o_fwd_ent = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      set_hit[e] = vld_r[e] && (set_r[e] == i_rd_set);
+    end
+  end
+
+  assign wr_same = i_wr_vld && (i_wr_set == i_rd_set);
+
+  always_comb begin
     for (int w = 0; w < SF_WAYS; w++) begin
+      logic      buf_vld;
+      rw_sfway_t buf_ent;
+      logic      wr_here;
+      buf_vld = 1'b0;
+      buf_ent = '0;
       for (int e = 0; e < DEPTH; e++) begin
-        if (vld_r[e] && (set_r[e] == i_rd_set) && (way_r[e] == rw_way_t'(w))) begin
-          o_fwd_vld[w] = 1'b1;
-          o_fwd_ent[w] = ent_r[e];
+        if (set_hit[e] && (way_r[e] == rw_way_t'(w))) begin
+          buf_vld = 1'b1;
         end
+        buf_ent = buf_ent | (set_hit[e] && (way_r[e] == rw_way_t'(w)) ? ent_r[e] : '0);
       end
-      if (i_wr_vld && (i_wr_set == i_rd_set) && (i_wr_way == rw_way_t'(w))) begin
-        o_fwd_vld[w] = 1'b1;
-        o_fwd_ent[w] = i_wr_ent;
-      end
+      wr_here      = wr_same && (i_wr_way == rw_way_t'(w));
+      o_fwd_vld[w] = buf_vld || wr_here;
+      o_fwd_ent[w] = wr_here ? i_wr_ent : buf_ent;
     end
   end
 
@@ -179,6 +200,21 @@ module rw_sf_wbuf
   a_wr_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((wr_hit & (wr_hit - 1'b1)) == '0))
   else $error("rw_sf_wbuf: two entries for one way");
+
+  // The AND-OR forwarding needs at most one entry per way of the read set
+  for (genvar w = 0; w < SF_WAYS; w++) begin : g_fwd_chk
+    logic [DEPTH-1:0] way_hit;
+
+    always_comb begin
+      for (int e = 0; e < DEPTH; e++) begin
+        way_hit[e] = set_hit[e] && (way_r[e] == rw_way_t'(w));
+      end
+    end
+
+    a_fwd_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_rd_vld || ((way_hit & (way_hit - 1'b1)) == '0)))
+    else $error("rw_sf_wbuf: two entries for way %0d of the read set", w);
+  end
 
   // Nothing drains while the sweep owns the banks
   a_hold :
