@@ -1,0 +1,292 @@
+#!/usr/bin/env python3
+# =============================================================================
+# rw_tblasm.py
+# Transition table assembler, source to hex image
+# =============================================================================
+
+import argparse
+import re
+import sys
+
+# -----------------------------------------------------------------------------
+# Package reader
+# -----------------------------------------------------------------------------
+
+
+class Pkg:
+    """Enums, vector typedefs and packed structs of rw_pkg.sv."""
+
+    def __init__(self, path):
+        text = re.sub(r"//[^\n]*", "", open(path).read())
+        self.params = {}
+        for name, expr in re.findall(r"localparam\s+int\s+(\w+)\s*=\s*([^;]+);", text):
+            try:
+                self.params[name] = self.eval(expr)
+            except (NameError, SyntaxError, TypeError):
+                pass
+        self.enums = {}
+        self.widths = {"logic": 1}
+        for rng, body, name in re.findall(
+            r"typedef\s+enum\s+logic\s*\[([^\]]+)\]\s*\{([^}]*)\}\s*(\w+)\s*;", text
+        ):
+            self.widths[name] = self.range_width(rng)
+            values = {}
+            for sym, val in re.findall(r"(\w+)\s*=\s*\d*'d(\d+)", body):
+                values[sym] = int(val)
+            self.enums[name] = values
+        for rng, name in re.findall(r"typedef\s+logic\s*\[([^\]]+)\]\s*(\w+)\s*;", text):
+            try:
+                self.widths[name] = self.range_width(rng)
+            except (NameError, SyntaxError, TypeError):
+                pass
+        self.structs = {}
+        for body, name in re.findall(r"typedef\s+struct\s+packed\s*\{([^}]*)\}\s*(\w+)\s*;", text):
+            fields = []
+            for decl in body.split(";"):
+                decl = decl.strip()
+                if not decl:
+                    continue
+                m = re.match(r"(\w+)\s*(\[[^\]]+\])?\s*(\w+)$", decl)
+                if not m:
+                    fields = None
+                    break
+                typ, rng, fname = m.groups()
+                if rng:
+                    width = self.range_width(rng[1:-1])
+                elif typ in self.widths:
+                    width = self.widths[typ]
+                else:
+                    fields = None
+                    break
+                fields.append((fname, typ, width))
+            if fields is not None:
+                self.structs[name] = fields
+                self.widths[name] = sum(f[2] for f in fields)
+
+    def eval(self, expr):
+        return int(eval(expr, {"__builtins__": {}}, dict(self.params)))
+
+    def range_width(self, rng):
+        hi, lo = rng.split(":")
+        return self.eval(hi) - self.eval(lo) + 1
+
+    def enum(self, name, sym, prefix, where):
+        table = self.enums[name]
+        key = sym if sym.startswith(prefix) else prefix + sym
+        if key not in table:
+            raise AsmError(where, "unknown symbol '%s' for %s" % (sym, name))
+        return table[key]
+
+
+class AsmError(Exception):
+    def __init__(self, where, msg):
+        super().__init__("%s: %s" % (where, msg))
+
+
+# -----------------------------------------------------------------------------
+# Source reader
+# -----------------------------------------------------------------------------
+
+COLUMNS = ["state", "event", "nxt", "nxt_vic", "msg0", "msg1", "sf", "pin",
+           "trk", "slot", "frel", "flags", "err"]
+TRK_FLAGS = {"alloc": "t_alloc", "free": "t_free", "wait": "t_wait",
+             "park": "t_park", "hold": "t_hold"}
+ROW_FLAGS = {"resend": "resend", "wake": "wake", "save": "save"}
+FST_SUFFIX = {"I": 0, "S": 1, "O": 2, "E": 3}
+HOME_CODES = 24
+
+
+def side_of(code):
+    return "home" if code < HOME_CODES else "agent"
+
+
+class Table:
+    def __init__(self, pkg, path):
+        self.pkg = pkg
+        self.states = {"home": {}, "agent": {}}
+        self.errors = {"-": 0}
+        self.rows = {}
+        self.defaults = {}
+        self.lines = []
+        for num, line in enumerate(open(path), 1):
+            text = line.split("#", 1)[0].split()
+            if text:
+                self.lines.append(("%s:%d" % (path, num), text))
+        for where, tok in self.lines:
+            if tok[0] == "state":
+                self.add_state(where, tok)
+            elif tok[0] == "error":
+                self.add_error(where, tok)
+        for where, tok in self.lines:
+            if tok[0] not in ("state", "error"):
+                self.add_row(where, tok)
+
+    def add_state(self, where, tok):
+        if len(tok) != 4 or tok[1] not in self.states:
+            raise AsmError(where, "expected 'state <home|agent> <name> <number>'")
+        side, name, num = tok[1], tok[2], int(tok[3], 0)
+        width = self.pkg.params["STATE_W"]
+        if not 0 <= num < (1 << width):
+            raise AsmError(where, "state number %d does not fit" % num)
+        table = self.states[side]
+        if name in table or num in table.values():
+            raise AsmError(where, "duplicate state '%s'" % name)
+        table[name] = num
+
+    def add_error(self, where, tok):
+        if len(tok) != 3:
+            raise AsmError(where, "expected 'error <name> <number>'")
+        num = int(tok[2], 0)
+        if tok[1] in self.errors or not 0 < num < 16:
+            raise AsmError(where, "bad or duplicate error code '%s'" % tok[1])
+        self.errors[tok[1]] = num
+
+    def code(self, where, text):
+        base, _, fst = text.partition("+")
+        code = self.pkg.enum("rw_ecode_e", base, "EV_", where)
+        if fst:
+            if fst not in FST_SUFFIX:
+                raise AsmError(where, "unknown filter state '%s'" % fst)
+            code += FST_SUFFIX[fst]
+        return code
+
+    def state(self, where, side, name):
+        if name not in self.states[side]:
+            raise AsmError(where, "unknown %s state '%s'" % (side, name))
+        return self.states[side][name]
+
+    def msg(self, where, text):
+        if text == "-":
+            return {"dst": 0, "op": 0, "st": 0, "var_": 0}
+        parts = text.split(":")
+        if len(parts) != 4:
+            raise AsmError(where, "message '%s' is not queue:opcode:state:variant" % text)
+        var = int(parts[3])
+        if not 0 <= var < 4:
+            raise AsmError(where, "variant %d does not fit" % var)
+        return {
+            "dst": self.pkg.enum("rw_oq_e", parts[0], "OQ_", where),
+            "op": self.pkg.enum("rw_op_e", parts[1], "OP_", where),
+            "st": self.pkg.enum("rw_mst_e", parts[2], "MST_", where),
+            "var_": var,
+        }
+
+    def add_row(self, where, tok):
+        if len(tok) != len(COLUMNS):
+            raise AsmError(where, "expected %d columns, found %d" % (len(COLUMNS), len(tok)))
+        col = dict(zip(COLUMNS, tok))
+        code = self.code(where, col["event"])
+        side = side_of(code)
+        if col["state"] == "*":
+            own = None
+        else:
+            own = self.state(where, side, col["state"])
+
+        def next_state(name):
+            if name == "=":
+                if own is None:
+                    return None
+                return own
+            return self.state(where, side, name)
+
+        ent = {
+            "vld": 1,
+            "nxt": next_state(col["nxt"]),
+            "nxt_vic": next_state(col["nxt"] if col["nxt_vic"] == "-" else col["nxt_vic"]),
+            "msg0": self.msg(where, col["msg0"]),
+            "msg1": self.msg(where, col["msg1"]),
+            "sf_op": 0 if col["sf"] == "-" else self.pkg.enum("rw_sfop_e", col["sf"], "SF_", where),
+            "sf_pin": int(col["pin"]),
+            "slot_op": 0 if col["slot"] == "-" else self.pkg.enum("rw_slotop_e", col["slot"], "SLOT_", where),
+            "frel": 0 if col["frel"] == "-" else self.pkg.enum("rw_frel_e", col["frel"], "FREL_", where),
+        }
+        if ent["sf_pin"] not in (0, 1):
+            raise AsmError(where, "pin must be 0 or 1")
+        for field in list(TRK_FLAGS.values()) + list(ROW_FLAGS.values()):
+            ent[field] = 0
+        for flag in [] if col["trk"] == "-" else col["trk"].split("+"):
+            if flag not in TRK_FLAGS:
+                raise AsmError(where, "unknown tracker action '%s'" % flag)
+            ent[TRK_FLAGS[flag]] = 1
+        for flag in [] if col["flags"] == "-" else col["flags"].split("+"):
+            if flag not in ROW_FLAGS:
+                raise AsmError(where, "unknown flag '%s'" % flag)
+            ent[ROW_FLAGS[flag]] = 1
+        if col["err"] not in self.errors:
+            raise AsmError(where, "unknown error code '%s'" % col["err"])
+        ent["err"] = self.errors[col["err"]]
+        if own is None:
+            if (side, code) in self.defaults:
+                raise AsmError(where, "duplicate default row for %s" % col["event"])
+            self.defaults[(side, code)] = (where, ent)
+        else:
+            key = (own << self.pkg.params["ECODE_W"]) | code
+            if key in self.rows:
+                raise AsmError(where, "duplicate row, first at %s" % self.rows[key][0])
+            self.rows[key] = (where, ent)
+
+    def image(self):
+        """Every index of the table, invalid rows as zero."""
+        ecode_w = self.pkg.params["ECODE_W"]
+        depth = 1 << (self.pkg.params["STATE_W"] + ecode_w)
+        image = [None] * depth
+        for key, (_, ent) in self.rows.items():
+            image[key] = ent
+        for (side, code), (_, ent) in self.defaults.items():
+            for num in self.states[side].values():
+                key = (num << ecode_w) | code
+                if image[key] is None:
+                    filled = dict(ent)
+                    for field in ("nxt", "nxt_vic"):
+                        if filled[field] is None:
+                            filled[field] = num
+                    image[key] = filled
+        return image
+
+
+# -----------------------------------------------------------------------------
+# Packing
+# -----------------------------------------------------------------------------
+
+
+def pack(pkg, struct, values, where):
+    word = 0
+    for fname, typ, width in pkg.structs[struct]:
+        if typ in pkg.structs:
+            val = pack(pkg, typ, values[fname], where)
+        else:
+            val = values.get(fname, 0)
+        if not 0 <= val < (1 << width):
+            raise AsmError(where, "field %s value %d does not fit in %d bits" % (fname, val, width))
+        word = (word << width) | val
+    return word
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--pkg", default="rtl/pkg/rw_pkg.sv")
+    parser.add_argument("--src", default="table/rw_table.src")
+    parser.add_argument("--out", default="table/rw_table.hex")
+    args = parser.parse_args()
+    try:
+        pkg = Pkg(args.pkg)
+        tbl_w = pkg.widths.get("rw_tent_t")
+        if tbl_w != 64:
+            raise AsmError(args.pkg, "rw_tent_t is %s bits, expected 64" % tbl_w)
+        table = Table(pkg, args.src)
+        lines = ["// Generated by scripts/rw_tblasm.py from table/rw_table.src; do not edit"]
+        for index, ent in enumerate(table.image()):
+            word = 0 if ent is None else pack(pkg, "rw_tent_t", ent, "index %d" % index)
+            lines.append("%016x" % word)
+    except (AsmError, OSError, KeyError, ValueError) as exc:
+        print("rw_tblasm: error: %s" % exc, file=sys.stderr)
+        return 1
+    with open(args.out, "w") as out:
+        out.write("\n".join(lines) + "\n")
+    valid = sum(1 for line in lines[1:] if int(line, 16) >> 63)
+    print("rw_tblasm: %d valid rows of %d written to %s" % (valid, len(lines) - 1, args.out))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
