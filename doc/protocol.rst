@@ -1,0 +1,459 @@
+==========================================
+Rockwood-CCB Protocol Specification
+==========================================
+
+1. Design
+=========
+
+Each bridge instance stands, on its local fabric, for the whole peer socket.
+Its home-proxy side is the home of every line that the peer homes. Local
+requests for those lines take an outbound tracker, and snoops that the peer
+sends for them take a snoop-from-peer entry. Its agent-proxy side is one
+caching agent for the lines homed locally. Peer requests for those lines
+take an inbound request tracker, and local snoops that the peer snoop filter
+forwards take a snoop-to-peer entry. The filter records which local lines
+the peer may hold.
+
+The protocol engine runs one transition per event from the transition table
+(``table/rw_table.src``, assembled into ``table/rw_table.hex``). Codes 0 to
+23 and the home-side states form one half of the table, codes 24 to 63 and
+the agent-side states the other. Agent-side request and snoop codes carry
+the filter state of the line. In the text, L is the socket holding the
+instance and P the peer, and L-P is the instance in L facing P.
+
+2. Messages
+===========
+
+The link messages are listed in the following table. A request carries the
+sender's tracker and the slot reserved for its data. Responses and data
+headers carry both trackers, and WrGo carries the slot that WrData must be
+written to.
+
+==============  ======  ==================================================
+Message         VC      Use
+==============  ======  ==================================================
+RdShared        REQ     Read, shared or exclusive grant
+RdUnique        REQ     Read for ownership
+CleanUnique     REQ     Upgrade of a shared copy
+WriteBack       REQ     Dirty line returned to the peer's home
+Evict           REQ     Clean exclusive line dropped; has no answer
+not held (nh)   REQ     RdShared or RdUnique sent again after OwnedLocal
+SnpShared       SNP     Forwarded local snoop, shared
+SnpUnique       SNP     Forwarded local snoop, invalidating
+BackInv         SNP     Filter eviction of a peer copy
+CompData        DAT     Grant with data and granted state
+Comp            RSP     Dataless grant (CleanUnique)
+WrGo            RSP     WriteBack accepted, data into the named slot
+OwnedLocal      RSP     The requesting socket holds the line itself
+Stale           RSP     WriteBack of a line no longer held; no data moves
+SnpRsp          RSP     Snoop answer without data, with final state
+SnpRspData      DAT     Snoop answer with dirty data and final state
+WrData          DAT     WriteBack data
+ErrRsp          RSP     Error completion, poisoned
+==============  ======  ==================================================
+
+On the fabric the bridge uses the messages of the local coherent port.
+Toward local agents it sends CompData, Comp, WrGo and snoops that name the
+requester (excluded from the broadcast) or name nobody. Toward local homes
+it sends requests, CompAck, WrData and snoop answers.
+
+3. Tracker States
+=================
+
+3.1 Home proxy
+--------------
+
+The home-side states are listed in the following table. State 0 is shared
+by free entries, waiting requests and parked snoops.
+
+=====  ========  ===========================================================
+No.    State     Meaning
+=====  ========  ===========================================================
+0      H_IDLE    Idle, waiting in a retry queue, or parked
+1      H_RD      RdShared on the link, waiting for CompData or OwnedLocal
+2      H_RU      RdUnique or CleanUnique on the link and local SnpUnique
+                 out, both answers outstanding
+3      H_RU_LD   Link CompData in the slot, local answer outstanding
+4      H_RU_LC   Link Comp in, local answer outstanding
+5      H_RU_LO   OwnedLocal in, local answer outstanding
+6      H_RU_S    Local answer clean, link answer outstanding
+7      H_RU_D    Local dirty data in the slot, link answer outstanding
+8      H_RU_DX   As H_RU_D after a peer snoop took the data; the requester's
+                 copy is being invalidated before the peer gets it
+9      H_OL      RdShared answered OwnedLocal, local SnpShared outstanding
+10     H_ACK     Granted, waiting for CompAck or for transmission (fast
+                 release armed)
+11     H_WB      WrGo sent, waiting for the writer's WrData
+12     H_WBO     Owned writeback, local SnpUnique outstanding
+13     H_WBL     WriteBack on the link, waiting for WrGo or Stale
+14     H_DONE    Local side complete, waiting for a late link answer
+15     SI_SNP    Snoop from the peer, local broadcast outstanding
+=====  ========  ===========================================================
+
+3.2 Agent proxy
+---------------
+
+The agent-side states are listed in the following table.
+
+=====  ========  ===========================================================
+No.    State     Meaning
+=====  ========  ===========================================================
+0      A_IDLE    Idle, waiting, parked, or granted with fast release armed
+1      A_RD      Read at the local home, data grant passed on as received
+2      A_RDS     Read at the local home, grant passed on as shared
+3      A_CU      CleanUnique at the local home, Comp passed on as M
+4      A_CUO     RdUnique on an owned line, issued as CleanUnique
+5      A_RD_V    Read outstanding, BackInv of the victim outstanding
+6      A_RD_VR   Read outstanding, victim dirty, its WriteBack to be sent
+7      A_RD_VG   Read outstanding, victim WriteBack waiting for WrGo
+8      A_DV      Read data in, BackInv outstanding
+9      A_DV_R    Read data in, victim WriteBack to be sent
+10     A_DV_G    Read data in, victim WriteBack waiting for WrGo
+11     A_DV2     Victim written back, grant to be sent
+12     A_WB      Peer WriteBack at the local home, waiting for WrGo
+13     A_WBD     Link WrGo sent, waiting for the peer's WrData
+14     SO_SNP    Local snoop forwarded to the peer
+15     SO_SNPP   As SO_SNP while a request keeps the way pinned
+=====  ========  ===========================================================
+
+4. Flows
+========
+
+4.1 Remote read
+---------------
+
+A local RdShared for a P-homed line takes an outbound tracker and a slot at
+L-P and goes on the link. At P-L a filter miss allocates a way (pinned) and
+the request is issued to P's home. P-L passes CompData on with the granted
+state, records that state in the filter, and arms fast release on
+transmission with the home CompAck parked, so the CompAck leaves only after
+the data flit has been sent. When the filter already shows L shared, the
+grant is passed on as S, because other copies in L must not be overtaken
+by an exclusive grant. L-P sends CompData to the requester and frees the
+tracker on its CompAck by fast release.
+
+RdUnique and CleanUnique go on the link together with a local SnpUnique
+that names the requester, because P's home never snoops the requesting
+socket. The grant waits for both answers. A clean local answer takes the
+link grant as it is. Dirty local data is granted as CompData in state M
+whatever the link returned, since it is newer than any copy at P. Comp for
+a CleanUnique is always passed on as M (see 4.3).
+
+4.2 OwnedLocal and the not-held resend
+--------------------------------------
+
+P-L answers OwnedLocal without going to P's home for any request on a line
+its filter shows exclusive, except CleanUnique, and for RdShared on a line
+it shows owned. A CleanUnique on an exclusive line is answered Comp in
+state M, because L holds the line alone and the requester may be its owner.
+
+For RdShared, L-P then sends a local SnpShared naming the requester. Dirty
+data is granted to the requester in state O, since the former owner keeps
+only a shared copy. A clean answer means no local copy can supply data, so
+the tracker is marked for a resend and the request goes out again marked
+not held. RdUnique already has its local SnpUnique out. Dirty data is
+granted in M and a clean answer triggers a not-held RdUnique. P-L issues
+not-held requests to P's home whatever its filter shows.
+
+A RdUnique on a line that P-L shows owned is issued to P's home as
+CleanUnique, because other sockets can hold it shared. Its Comp is passed
+back as OwnedLocal, and L-P grants with the owner's data from its local
+snoop. A CleanUnique on an owned line is issued the same way and its Comp
+passed back as M.
+
+4.3 Local writeback
+-------------------
+
+L-P answers a WriteBack of an M line with WrGo. For an O line it first
+sends a SnpUnique naming the writer and sends WrGo only once it has the
+answer, so no untracked sharer survives the writeback. Once WrData is in
+the slot, the tracker is marked for a resend and the WriteBack goes on the
+link. P-L answers Stale when its filter shows the line invalid or shared,
+otherwise it issues the WriteBack to P's home, passes the home's WrGo back
+on the link with its own slot, writes the peer's WrData to the home and
+sets the filter invalid. L-P sends the WrData with fast release on
+transmission, so no Comp is returned.
+
+4.4 Local snoop through the filter
+----------------------------------
+
+A snoop from a local home at L-P is answered at once on a filter miss, and
+with a shared final state when the line is shared and the snoop is
+SnpShared. Otherwise it takes a snoop-to-peer entry and a slot, pins the
+way, and goes on the link. P-L broadcasts it on P's fabric from a
+snoop-from-peer entry and returns the combined answer, with the data when
+it is dirty. L-P answers the local home, writes the final state into the
+filter, and unpins the way unless a request still holds it. Forwarding
+snoops are answered in their plain form: the data goes to the home with
+fwded clear, and the home serves the requester.
+
+4.5 Back-invalidation
+---------------------
+
+A peer request that allocates into a full set takes the victim way with
+SF_ALLOC. The way stays pending under the request's tracker, keeping the
+victim's tag, and the hardware sends a BackInv with the victim line and the
+request's victim slot. The request goes to the local home at once. L-P
+treats the BackInv like SnpUnique. A clean answer finishes the victim
+(SF_VICDONE). Dirty data arrives in the victim slot with the answer, and
+the tracker writes it to the local home with its own WriteBack. The victim
+is finished only after that WrData is sent, so a local snoop of the victim
+stays parked on the pending way until the home has the data. The request's
+own grant waits for the victim, and when its data arrives first the grant
+writes the line over the pending way in state E.
+
+4.6 Evict
+---------
+
+L-P completes a local Evict with Comp and sends Evict on the link with no
+tracker kept. P-L sets an exclusive filter entry invalid and ignores the
+others. A link Evict is never answered.
+
+5. Races
+========
+
+The rules below decide what happens when events meet on one line. They
+take rules R1 to R5 of the architecture and add what the protocol model
+required.
+
+* R1. Requests wait for the line lock. A snoop never waits for a request to
+  be granted. It is parked only on events that arrive without any request
+  making progress: the holder's local-fabric answers (CompAck, a combined
+  snoop answer, WrData after WrGo), its link answer once received, and the
+  end of a back-invalidation. At a release the lock passes to a snoop parked
+  on the holder before any waiting request, and the snoop then runs as
+  holder. No new request or snoop is taken for a line whose holder has a
+  wake pending, so a snoop is never keyed on a woken request that has not
+  yet run.
+* R2. A snoop that finds a home-proxy tracker without its link answer is
+  answered from the local socket's state. The response-arrived flag, set as
+  a response or data header is unpacked, parks a new snoop on its holder.
+  The flag is cleared only when the engine takes that header, never by
+  another event of the tracker.
+* R3. A snoop that finds a local writeback waiting for WrGo or Stale is
+  answered with the written data and final state I. The tracker then waits
+  for Stale, sending its WriteBack late if the resend had not yet run.
+* R4. A request that finds its line pending in the filter is parked on the
+  way's owner. A CleanUnique that then finds the filter invalid is issued
+  as RdUnique. A way is pinned while a request or a forwarded snoop will
+  write it. A request whose set has no unpinned way is put back as a resend.
+* R5. Every line the peer may hold is valid or pending in the filter, or
+  locked by an active agent-side transaction that has not yet written its
+  way.
+
+The home-proxy rows also order a peer snoop against a RdUnique or
+CleanUnique with its local SnpUnique out. The snoop is parked until the
+local answer. When that answer was clean it is broadcast, and when it was
+dirty the tracker sends a SnpUnique naming nobody, so the requester's shared
+copy is gone, and then gives the peer the data in state I.
+
+6. Fabric Rules Relied On
+=========================
+
+The bridge relies on the rules of the local coherent port and on the
+following rules of its homes and agents.
+
+* A combined SnpRsp whose dirty bit is set is followed by a SnpRspData with
+  the same final state. rw_fab_if raises no event for such a SnpRsp.
+* A home answers a WriteBack from a recorded holder with WrGo at once, also
+  while another transaction on the line is open, and judges the writer's
+  ownership at that moment. It does not supply the line from memory while
+  WrData that it has asked for is outstanding.
+* A home takes the requester's CompAck before the answer of an agent that
+  forwarded the data.
+* A forwarded CompData carries the requester's own ID.
+* An agent whose WriteBack is outstanding answers snoops from its data until
+  it receives WrGo, and then sends WrData with its remaining state.
+* An owner answers a plain SnpShared with its dirty data and keeps S.
+
+7. Errors and Modes
+===================
+
+7.1 Timeouts
+------------
+
+An expired home-side tracker that waits only on the link completes its
+requester with a poisoned ErrRsp and moves to H_DONE, keeping its ID and
+slot. The late answer then frees both. A tracker that still waits on its
+local fabric logs the expiry and keeps waiting. Agent-side trackers wait on
+the local fabric or on the peer's own local fabric and only log.
+
+7.2 Peer loss
+-------------
+
+Every tracker that is, or later becomes, non-idle receives one peer-lost
+event. Home-side trackers complete their requester with a poisoned ErrRsp,
+after any local answer still outstanding, and drop link data. Agent-side
+reads and upgrades finish at the local home, and their link messages are
+discarded by the transmitter, which still completes their fast release. A
+peer writeback sends the home poisoned WrData. A forwarded snoop answers
+the home with poisoned data. A pending victim is finished as clean.
+
+7.3 Quiesce and escalation
+--------------------------
+
+Quiesce has three system-wide steps. Step 1 stops new fabric requests,
+step 2 also stops new link requests, and step 3 also stops new fabric
+snoops. Each step completes on every bridge before the next starts. Link
+snoops are admitted throughout, because a peer home can be waiting on one.
+Escalation stops new requests only from the escalated request's own side.
+
+8. Forward Progress
+===================
+
+With every agent hammering one line, a request's completion time is bounded
+by the following formula.
+
+.. code-block:: text
+
+   T_home = H + R_L + T_loc + 4 D
+   T_r    = R_L + 4 D + (S - 1 + A) T_home
+   T_wc   = E + N_T T_r
+
+Its parameters are listed in the following table.
+
+=======  ==================================================================
+Symbol   Meaning
+=======  ==================================================================
+N_T      Outbound trackers of a bridge (128, reduced 32)
+D        Engine depth in cycles (5)
+R_L      Link round trip in cycles
+E        Escalation threshold in cycles
+S        Sockets (4)
+A        Caching agents of the home socket
+H        Home latency to its first snoop or grant
+T_loc    Local snoop round trip on one fabric
+=======  ==================================================================
+
+Requests for one line pass the line lock in arrival order at each bridge,
+so at most N_T transactions are ahead of a request once escalation has
+stopped new ones. Each of them waits at the home behind at most one
+transaction of every other bridge and every local agent, and each such
+transaction snoops across one link.
+
+9. Table Encoding
+=================
+
+The source gives one row per line: state, event, next state, next state
+when a victim was taken, two messages as queue:opcode:state:variant, filter
+operation, pin, tracker actions, slot operation, fast release, flags (resend,
+wake, save) and error code. A ``*`` state is a default row for every state
+of the side without its own row. Agent-side codes are written as the base
+name plus the filter state (``EV_A_L_RDS+O``). Pairs without a row are
+invalid and take the error completion.
+
+The engine conventions that the rows rely on are listed in the following
+table. Each is a reading of the unit contract that the engine must adopt.
+
+===  ======================================================================
+No.  Convention
+===  ======================================================================
+1    Waiting requests and parked snoops stay in state 0 until woken.
+2    t_alloc on a woken event keeps its entry. t_free frees the event's
+     own entry, also under t_hold. An unkept preallocated entry returns.
+3    Under t_hold, messages use the holder's entry and slot, and save
+     writes the holder's entry.
+4    save stores only the fields of the event's source: code and requester
+     IDs (fabric request, snoop), code and peer tracker and slot (link
+     request, snoop), state and DBID (responses).
+5    Link destinations and fabric requester IDs come from the event when it
+     is a request or snoop (and from WrGo), otherwise from the entry.
+6    SLOT_FREE or SLOT_VFREE with a read of that slot frees after the read.
+7    With FREL_ON_TX, a FAB_RSP CompAck in msg1 is parked, not sent.
+8    A WriteBack built with state O carries owned.
+9    SF_ALLOC on a line that hits takes the hit way (not-held codes).
+10   SF_SET over a pending way clears pending. wake wakes its parked
+     entries.
+11   No event is raised for a combined SnpRsp with dirty set.
+12   Forwarding snoops are answered in plain form.
+13   Peer loss gives one event to every entry that is or becomes non-idle.
+14   A request put back for lack of a way replays its own code. Row
+     resends arrive as EV_H_RESEND or EV_A_RESEND.
+15   At a release the lock passes first to a snoop parked on the holder.
+16   No new event is taken for a line whose holder has a wake pending.
+17   The response-arrived flag is cleared only by its own header.
+18   A data message built with state M or O carries dirty.
+===  ======================================================================
+
+10. Model Checking
+==================
+
+10.1 Message model
+------------------
+
+``model/rw_msg.m`` checks the protocol at message level in rumur. Socket 0
+homes both lines and holds one agent. Socket 1 holds two agents and socket
+2 one, and each reaches the lines through its link to socket 0. Every
+bridge has two request trackers and one snoop entry, with the tracker
+states and events of the table, and a one-way filter, so the second line
+always evicts the first. Fabric messages are unordered. Link headers are
+received in commit order per VC and taken from any VC. Any message that a
+state does not expect is an error. The model checks a single writer, that
+every copy holds the last write, filter inclusion, and that every state
+can still drain (which includes deadlock). Each bridge transition covers
+its (state, event) pair, and ``make model`` writes the pairs reached to
+``model/reached_pairs.txt``, which ``make test-table`` checks against the
+table.
+
+The model gives each agent of sockets 0 and 1 one request, the agent of
+socket 2 none, one store per line and two data values, and is bounded at
+depth 36. With one request per agent no agent can write a line back, evict
+it or upgrade it, so those flows and their races are not reached in this
+configuration. It also leaves out timeouts, peer loss, quiesce, escalation,
+error responses, credit counts (queues are bounded instead), reordering
+between link VCs in the output queues, the bridges between sockets 1 and 2,
+and a three-socket owned line with a shared copy elsewhere.
+
+The last run explored 5,689,939 states in 539 s with no safety error and
+reached 83 (state, event) pairs. It exceeds the five-minute limit, and the
+drain property cannot be decided under the depth bound, so it reports
+failures for states at the bound. The model still has to be cut further
+before make model can pass.
+
+10.2 Pipeline model
+-------------------
+
+``model/rw_pipe.m`` checks the engine pipeline cycle by cycle, with its
+interlocks, fast release and wakes. Its header lists what it leaves out.
+
+10.3 Counterexamples
+--------------------
+
+The counterexamples found while the message model was written are listed
+in the following table, with the change each one caused and its directed
+case.
+
+=========================  ===============================================  ============================
+Counterexample             Change                                            Case
+=========================  ===============================================  ============================
+CompAck overtakes the      Home takes CompAck first; forwarded CompData     model_fwd_ack_overtake
+forwarder's SnpRsp         carries the requester's ID (section 6)
+BackInv broadcast while    Response-arrived flag cleared only by its own    model_binv_arrived
+the victim's grant waits   header (convention 17)
+Victim WrData overtaken    Home judges ownership at WrGo and waits for      model_victim_wrdata_race
+by the victim's SnpRsp     outstanding WrData before reading memory
+Snoop keyed idle on a      Lock passes to parked snoops first; no new       model_woken_waiter_snoop
+woken waiter               event while a wake is pending (R1)
+Dirty data lost on         Granted in O (4.2)                               model_ol_rdshared_dirty
+OwnedLocal RdShared
+=========================  ===============================================  ============================
+
+11. Decisions
+=============
+
+The decisions taken while the table and model were written are these.
+
+* A dirty victim is written back by its evicting tracker and finished only
+  after its WrData is sent. This needs the home rule of section 6, because
+  a local snoop of the victim stays parked until then.
+* Writeback completion needs no Comp. The WrData is sent with fast release
+  on transmission.
+* A Comp for CleanUnique is passed on as M. The requester may own the line
+  dirty, and granting M to a clean copy only costs a later writeback.
+* A grant that finishes a pending victim records the line as exclusive,
+  because one row cannot both finish the victim and write the line's
+  granted state.
+* Agent-side timeouts only log, since those entries wait on fabrics that
+  always answer.
+* Agent-side peer loss answers every forwarded snoop with poisoned data,
+  including snoops of lines the peer held shared.
