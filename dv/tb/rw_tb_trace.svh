@@ -249,6 +249,17 @@ class rw_tb_trace;
       end
       filter[key] = rec.sf_new;
     end
+
+    // A fast release riding with the commit is applied after it
+    if (rec.rel_vld) begin
+      int rel;
+      rel = int'(rec.rel_trk);
+      if (trk_active.exists(rel) && !trk_armed.exists(rel)) begin
+        ref_m.error($sformatf("s%0d trace: tracker %0d fast-released without being armed", sid, rel
+                    ));
+      end
+      free_trk(rel, "fast-released");
+    end
   endfunction
 
   // ---------------------------------------------------------------------------

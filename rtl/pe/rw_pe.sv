@@ -215,9 +215,9 @@ module rw_pe
     trk_evt.trk     = trk;
   endfunction
 
-  logic [N_SRC-1:0]    src_vld;
+  logic    [N_SRC-1:0] src_vld;
   rw_evt_t [N_SRC-1:0] src_evt;
-  logic [N_SRC-1:0]    src_pop;
+  logic    [N_SRC-1:0] src_pop;
 
   always_comb begin
     src_vld               = '0;
@@ -261,8 +261,6 @@ module rw_pe
 
   logic       rel_block;
   logic       rel_claim;
-  logic       rel_stop;
-  logic       trc_sel_stop;
   logic       rel_ack_pop;
   logic       lkp_ready;
   logic       cand_vld;
@@ -280,7 +278,7 @@ module rw_pe
     .i_src_evt        (src_evt),
     .i_wake_req_resend(i_wake_req_resend),
     .o_src_pop        (src_pop),
-    .i_rel_block      (rel_block || trc_sel_stop),
+    .i_rel_block      (rel_block),
     .i_rel_claim      (rel_claim),
     .i_trk_avail      (i_trk_avail),
     .i_trk_free_id    (i_trk_free_id),
@@ -418,9 +416,6 @@ module rw_pe
     .i_cmt           (exec_cmt),
     .i_rel_vld       (o_trk_frel_vld),
     .i_rel_trk       (o_trk_frel_trk),
-    .i_pipe_full     (lkp_vld && tread_tag.vld && exec_tag.vld),
-    .o_rel_stop      (rel_stop),
-    .o_sel_stop      (trc_sel_stop),
     .o_cmt_tag       (cmt_tag),
     .o_done_tag      (done_tag),
     .o_trk_wr_vld    (o_trk_wr_vld),
@@ -485,7 +480,6 @@ module rw_pe
     .o_park_id     (o_park_id),
     .i_park_rdy    (i_park_rdy),
     .i_stage       ({cmt_tag, exec_tag, tread_tag, lkp_tag}),
-    .i_stop        (rel_stop),
     .o_trk_frel_vld(o_trk_frel_vld),
     .o_trk_frel_trk(o_trk_frel_trk),
     .o_cfl_frel_vld(o_cfl_frel_vld),

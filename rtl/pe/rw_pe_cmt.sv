@@ -14,11 +14,8 @@ module rw_pe_cmt
   input rw_pe_cmt_t i_cmt,
 
   // Fast release records
-  input  logic    i_rel_vld,
-  input  rw_trk_t i_rel_trk,
-  input  logic    i_pipe_full,
-  output logic    o_rel_stop,
-  output logic    o_sel_stop,
+  input logic    i_rel_vld,
+  input rw_trk_t i_rel_trk,
 
   // Interlock views
   output rw_pe_tag_t o_cmt_tag,
@@ -100,41 +97,12 @@ module rw_pe_cmt
   end
 
   // ---------------------------------------------------------------------------
-  // Release record holding register
+  // Trace record
   // ---------------------------------------------------------------------------
 
-  // A release that fires with a commit waits here for the first cycle
-  // without one. No release fires while it is full, and select leaves one
-  // gap when no gap is already on its way to commit, so the record is out
-  // before the released tracker can be allocated and committed again.
-  logic    rel_hold_r;
-  logic    rel_hold_nxt;
-  rw_trk_t rel_hold_trk_r;
-  logic    rel_rec;
-  rw_trk_t rel_rec_trk;
-
-  assign rel_hold_nxt = rel_hold_r ? cmt_vld_r : (i_rel_vld && cmt_vld_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_hold_r <= 1'b0;
-    end else begin
-      rel_hold_r <= rel_hold_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!rel_hold_r) begin
-      rel_hold_trk_r <= i_rel_trk;
-    end
-  end
-
-  assign o_rel_stop  = rel_hold_r;
-  assign o_sel_stop  = rel_hold_r && cmt_vld_r && i_pipe_full;
-
-  assign rel_rec     = !cmt_vld_r && (rel_hold_r || i_rel_vld);
-  assign rel_rec_trk = rel_hold_r ? rel_hold_trk_r : i_rel_trk;
-  assign rec_vld     = cmt_vld_r || rel_rec;
+  // A fast release rides in the record of the commit of the same cycle and is
+  // applied after it, or makes a record of its own
+  assign rec_vld = cmt_vld_r || i_rel_vld;
 
   always_ff @(posedge i_clk) begin
     cmt_r             <= i_cmt;
@@ -233,10 +201,12 @@ module rw_pe_cmt
   assign o_trc_vld  = rec_vld;
 
   always_comb begin
-    o_trc     = '0;
-    o_trc.seq = seq_r;
-    if (rel_rec) begin
-      o_trc.trk  = rel_rec_trk;
+    o_trc         = '0;
+    o_trc.seq     = seq_r;
+    o_trc.rel_vld = i_rel_vld;
+    o_trc.rel_trk = i_rel_trk;
+    if (!cmt_vld_r) begin
+      o_trc.trk  = i_rel_trk;
       o_trc.frel = 1'b1;
     end else begin
       o_trc.trk         = cmt_r.trk;
@@ -282,9 +252,10 @@ module rw_pe_cmt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &o_slot_free_vld |-> o_slot_free_id[0] != o_slot_free_id[1]);
 
-  // A release record never waits behind another one
-  a_rel_hold_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_hold_r |-> !i_rel_vld);
+  // A release never names the tracker of the commit it rides with
+  a_rel_not_cmt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cmt_vld_r && i_rel_vld) |-> (i_rel_trk != cmt_r.trk));
 
   a_no_free_none :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

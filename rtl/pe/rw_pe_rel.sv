@@ -33,7 +33,6 @@ module rw_pe_rel
 
   // Lookup to commit
   input rw_pe_tag_t [3:0] i_stage,
-  input logic             i_stop,
 
   // Release
   output logic    o_trk_frel_vld,
@@ -71,10 +70,10 @@ module rw_pe_rel
   assign ack_cand = i_ack_vld && i_ack_trk_vld && (i_ack_code == EV_H_F_COMPACK) &&
                     (i_trk_frel[i_ack_trk] == FREL_ON_ACK);
   assign ack_busy = named(i_stage, i_ack_trk);
-  assign ack_go = ack_cand && !ack_busy && !i_stop;
+  assign ack_go = ack_cand && !ack_busy;
 
   assign tx_busy = named(i_stage, i_lrel.trk);
-  assign tx_go = i_lrel_vld && !tx_busy && !i_stop && (!i_lrel.park_vld || i_park_rdy);
+  assign tx_go = i_lrel_vld && !tx_busy && (!i_lrel.park_vld || i_park_rdy);
 
   // Alternate when both can go
   assign pick_tx = tx_go && (!ack_go || tx_first_r);

@@ -463,6 +463,12 @@ package rw_pkg;
     rw_slot_t    vslot_freed;
     logic        frel;
     logic        bad_row;
+    logic        rel_vld;
+    rw_trk_t     rel_trk;
+    logic        rel_slot_free;
+    rw_slot_t    rel_slot;
+    logic        rel_vslot_free;
+    rw_slot_t    rel_vslot;
   } rw_trc_t;
 
   // ---------------------------------------------------------------------------
