@@ -16,16 +16,16 @@ export BUILD VERILATOR SLANG YOSYS SEED
 
 all: lint elab test
 
--include mk/lint.mk
--include mk/elab.mk
--include table/table.mk
--include sw/regs.mk
--include dv/unit/unit.mk
--include dv/tb/tb.mk
--include model/model.mk
--include mk/one.mk
--include mk/synth.mk
--include mk/mutants.mk
+include mk/lint.mk
+include mk/elab.mk
+include table/table.mk
+include sw/regs.mk
+include dv/unit/unit.mk
+include dv/tb/tb.mk
+include model/model.mk
+include mk/one.mk
+include mk/synth.mk
+include mk/mutants.mk
 
 test: test-table test-regs test-unit test-top
 
