@@ -23,7 +23,9 @@ test-top-one: $(BUILD)/tb/reduced/Vrw_tb_top
 # Directed flows on the reduced set, the test of most mutants
 TOP_DIRECTED := flow_rds flow_rdu flow_clu flow_wb flow_evict snp_filter_hit snp_filter_miss \
                 snp_forward snp_from_peer wb_cross_snoop wb_cross_late dr1_two_sharers \
-                dr2_dat_credits trk_full_snoops table_rd
+                dr2_dat_credits trk_full_snoops table_rd owned_local sf_evict_upgrade \
+                bad_row_req bad_row_snp sr2_wb_owned_sharer sr3_comp_snoop_race \
+                sr4_rsp_behind_req
 
 .PHONY: test-top-directed
 
