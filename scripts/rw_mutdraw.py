@@ -76,7 +76,33 @@ def mutate(text):
     return None
 
 
+def relocate():
+    """Follows moved lines; drops a row whose line is gone."""
+    lines = TABLE.read_text().splitlines(keepends=True)
+    kept = []
+    for row in lines:
+        fields = row.rstrip("\n").split("\t")
+        if row.startswith("#") or fields[0] == "id":
+            kept.append(row)
+            continue
+        text = pathlib.Path(fields[3]).read_text().splitlines()
+        number = int(fields[4])
+        if number <= len(text) and text[number - 1].strip() == fields[5]:
+            kept.append(row)
+            continue
+        found = [n for n, line in enumerate(text, 1) if line.strip() == fields[5]]
+        if len(found) == 1:
+            fields[4] = str(found[0])
+            kept.append("\t".join(fields) + "\n")
+            print(f"{fields[0]} moved to line {found[0]}")
+        else:
+            print(f"{fields[0]} dropped, its line is gone")
+    TABLE.write_text("".join(kept))
+
+
 def main():
+    if sys.argv[1:] == ["--relocate"]:
+        return relocate()
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--control", type=int, required=True)
@@ -90,7 +116,7 @@ def main():
     existing = [row for row in TABLE.read_text().splitlines()[1:]
                 if not row.startswith("#")][1:]
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing}
-    next_id = len(existing) + 1
+    next_id = max([int(row.split("\t")[0][1:]) for row in existing], default=0) + 1
 
     pool = [row for row in candidates(args.units)
             if tuple(row.split("\t")[2:4]) not in taken]
