@@ -107,41 +107,79 @@ module rw_cfl
   rw_trk_t          req_trk_nxt;
   logic             req_resend_r;
   logic             req_resend_nxt;
-  logic             cmp_hit_r;
-  rw_trk_t          cmp_holder_r;
 
   // ---------------------------------------------------------------------------
   // Compare
   // ---------------------------------------------------------------------------
 
-  logic     [N-1:0] cmp_match;
-  logic             cmp_hit;
-  rw_trk_t          cmp_holder;
+  // The holder encode is split over the edge. Select registers a hit and a
+  // local index for every group of GROUP entries, and lookup finishes the
+  // encode from those flops, so the late compare address only passes the
+  // compare and the first levels of the OR tree.
+  localparam int GROUP = 16;
+  localparam int GROUP_W = $clog2(GROUP);
+  localparam int N_GROUP = (N + GROUP - 1) / GROUP;
+  localparam int GROUP_IDX_W = $clog2(N_GROUP);
+
+  typedef logic [GROUP_W-1:0] local_t;
+
+  logic   [      N-1:0] cmp_match;
+  logic   [N_GROUP-1:0] grp_hit;
+  local_t [N_GROUP-1:0] grp_idx;
 
   always_comb begin
-    cmp_hit    = 1'b0;
-    cmp_holder = '0;
+    cmp_match = '0;
     for (int i = 0; i < N; i++) begin
       cmp_match[i] = vld_r[i] & hold_r[i] & (addr_r[i] == i_cmp_addr);
-      cmp_hit |= cmp_match[i];
-      cmp_holder |= cmp_match[i] ? rw_trk_t'(i) : '0;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmp_hit_r    <= 1'b0;
-      cmp_holder_r <= '0;
-    end else begin
-      cmp_hit_r <= i_cmp_vld & cmp_hit;
-      if (i_cmp_vld) begin
-        cmp_holder_r <= cmp_holder;
+    for (int g = 0; g < N_GROUP; g++) begin
+      grp_hit[g] = 1'b0;
+      grp_idx[g] = '0;
+      for (int j = 0; j < GROUP; j++) begin
+        if (g * GROUP + j < N) begin
+          grp_hit[g] |= cmp_match[g*GROUP+j];
+          grp_idx[g] |= cmp_match[g*GROUP+j] ? local_t'(j) : '0;
+        end
       end
     end
   end
 
-  assign o_cmp_hit    = cmp_hit_r;
-  assign o_cmp_holder = cmp_holder_r;
+  logic                 cmp_vld_r;
+  logic   [N_GROUP-1:0] grp_hit_r;
+  local_t [N_GROUP-1:0] grp_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmp_vld_r <= 1'b0;
+      grp_hit_r <= '0;
+      grp_idx_r <= '0;
+    end else begin
+      cmp_vld_r <= i_cmp_vld;
+      if (i_cmp_vld) begin
+        grp_hit_r <= grp_hit;
+        grp_idx_r <= grp_idx;
+      end
+    end
+  end
+
+  // Finish the encode
+  logic                     hit_any;
+  logic   [GROUP_IDX_W-1:0] hit_group;
+  local_t                   hit_local;
+
+  always_comb begin
+    hit_any   = 1'b0;
+    hit_group = '0;
+    hit_local = '0;
+    for (int g = 0; g < N_GROUP; g++) begin
+      hit_any |= grp_hit_r[g];
+      hit_group |= grp_hit_r[g] ? GROUP_IDX_W'(g) : '0;
+      hit_local |= grp_hit_r[g] ? grp_idx_r[g] : '0;
+    end
+  end
+
+  assign o_cmp_hit    = cmp_vld_r & hit_any;
+  assign o_cmp_holder = rw_trk_t'({hit_group, hit_local});
 
   // ---------------------------------------------------------------------------
   // Operation decode
@@ -434,6 +472,9 @@ module rw_cfl
       ins_clash[i] = vld_r[i] & hold_r[i] & ~rel_hot[i] & ~ins_hot[i] & (addr_r[i] == i_op_addr);
     end
   end
+
+  a_one_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grp_hit_r & (grp_hit_r - 1'b1)) == '0);
 
   a_one_holder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cmp_vld || ($countones(

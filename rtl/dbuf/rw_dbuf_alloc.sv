@@ -155,8 +155,12 @@ module rw_dbuf_alloc
   // Frees
   // ---------------------------------------------------------------------------
 
+  // The class of a freed slot is looked up as the free arrives, so the count
+  // update in the next cycle starts from flops
+  rw_kind_e [N_SLOT-1:0] cls_r;
   logic     [N_FREE-1:0] free_vld_r;
   rw_slot_t [N_FREE-1:0] free_id_r;
+  rw_kind_e [N_FREE-1:0] free_cls_r;
   logic     [N_SLOT-1:0] freed_map;
 
   always_ff @(posedge i_clk) begin
@@ -168,7 +172,10 @@ module rw_dbuf_alloc
   end
 
   always_ff @(posedge i_clk) begin
-    free_id_r <= i_free_id;
+    for (int f = 0; f < N_FREE; f++) begin
+      free_id_r[f]  <= i_free_id[f];
+      free_cls_r[f] <= cls_r[i_free_id[f]];
+    end
   end
 
   always_comb begin
@@ -201,9 +208,8 @@ module rw_dbuf_alloc
   // Class of every slot and counts
   // ---------------------------------------------------------------------------
 
-  rw_kind_e [N_SLOT-1:0] cls_r;
-  cnt_t     [ N_CLS-1:0] cls_used_r;
-  cnt_t                  used_r;
+  cnt_t [N_CLS-1:0] cls_used_r;
+  cnt_t             used_r;
 
   always_ff @(posedge i_clk) begin
     if (i_alloc_vld) begin
@@ -214,19 +220,37 @@ module rw_dbuf_alloc
     end
   end
 
-  cnt_t [N_CLS-1:0] cls_used_nxt;
-  cnt_t             used_nxt;
+  // Counts after the frees, plus one and two, so that the allocation only
+  // picks one of three values
+  cnt_t [N_CLS-1:0]      cls_base;
+  cnt_t [N_CLS-1:0][2:0] cls_step;
+  cnt_t                  used_base;
+  cnt_t [      2:0]      used_step;
+  cnt_t [N_CLS-1:0]      cls_used_nxt;
+  cnt_t                  used_nxt;
 
   always_comb begin
-    cls_used_nxt              = cls_used_r;
-    used_nxt                  = used_r + cnt_t'(take);
-    cls_used_nxt[i_alloc_cls] = cls_used_r[i_alloc_cls] + cnt_t'(take);
+    cls_base  = cls_used_r;
+    used_base = used_r;
     for (int f = 0; f < N_FREE; f++) begin
       if (free_vld_r[f]) begin
-        cls_used_nxt[cls_r[free_id_r[f]]] = cls_used_nxt[cls_r[free_id_r[f]]] - 1'b1;
-        used_nxt = used_nxt - 1'b1;
+        cls_base[free_cls_r[f]] = cls_base[free_cls_r[f]] - 1'b1;
+        used_base = used_base - 1'b1;
       end
     end
+    for (int n = 0; n < 3; n++) begin
+      for (int c = 0; c < N_CLS; c++) begin
+        cls_step[c][n] = cls_base[c] + cnt_t'(n);
+      end
+      used_step[n] = used_base + cnt_t'(n);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < N_CLS; c++) begin
+      cls_used_nxt[c] = cls_step[c][(i_alloc_cls==rw_kind_e'(c))?take : 2'd0];
+    end
+    used_nxt = used_step[take];
   end
 
   always_ff @(posedge i_clk) begin
@@ -245,29 +269,108 @@ module rw_dbuf_alloc
   // Availability
   // ---------------------------------------------------------------------------
 
-  // A class may take a slot while the slots left cover what every other class
-  // is still owed up to its minimum
-  sum_t [N_CLS-1:0] owed;
-  sum_t             owed_all;
-  sum_t             slots_left;
+  // A class may take m slots while its own use, plus what every other class
+  // holds or is still owed up to its minimum, stays within N_SLOT - m. The
+  // flags are registered for the next cycle and cover every allocation of
+  // this cycle. Frees of this cycle are left out and count one cycle later,
+  // which only makes the flags conservative.
+  localparam int GROW_MAX = 2;
+  localparam int FIT_MAX = 2 + GROW_MAX;
 
-  always_comb begin
-    owed_all = '0;
-    for (int c = 0; c < N_CLS; c++) begin
-      owed[c] = (cls_used_r[c] < cnt_t'(class_min(c))) ?
-          sum_t'(class_min(c)) - sum_t'(cls_used_r[c]) : '0;
-      owed_all = owed_all + owed[c];
-    end
-  end
-
-  assign slots_left = sum_t'(N_SLOT) - sum_t'(used_r);
+  cnt_t [N_CLS-1:0]            reserve;
+  sum_t [N_CLS-1:0]            claim;
+  logic [N_CLS-1:0][FIT_MAX:0] fits;
+  logic [N_CLS-1:0]            at_min;
+  logic [N_CLS-1:0]            one_short;
 
   always_comb begin
     for (int c = 0; c < N_CLS; c++) begin
-      o_avail1[c] = pre_vld_r[0] && (slots_left >= owed_all - owed[c] + sum_t'(1));
-      o_avail2[c] = pre_vld_r[1] && (slots_left >= owed_all - owed[c] + sum_t'(2));
+      at_min[c]    = cls_used_r[c] >= cnt_t'(class_min(c));
+      one_short[c] = cls_used_r[c] == cnt_t'(class_min(c) - 1);
+      reserve[c]   = at_min[c] ? cls_used_r[c] : cnt_t'(class_min(c));
+    end
+    for (int c = 0; c < N_CLS; c++) begin
+      claim[c] = sum_t'(cls_used_r[c]);
+      for (int d = 0; d < N_CLS; d++) begin
+        if (d != c) begin
+          claim[c] = claim[c] + sum_t'(reserve[d]);
+        end
+      end
+      fits[c][0] = 1'b1;
+      for (int m = 1; m <= FIT_MAX; m++) begin
+        fits[c][m] = claim[c] <= sum_t'(N_SLOT - m);
+      end
     end
   end
+
+  // Flags for every allocation this cycle can make, by class and take. The
+  // allocating class grows its claim by the take, every other class by the
+  // part of the take past the allocating class's minimum. The allocation
+  // itself then only drives a mux.
+  logic [      2:0][1:0]            pre_after;
+  logic [N_CLS-1:0][2:0][N_CLS-1:0] avail1_if;
+  logic [N_CLS-1:0][2:0][N_CLS-1:0] avail2_if;
+  logic [N_CLS-1:0]                 avail1_nxt;
+  logic [N_CLS-1:0]                 avail2_nxt;
+  logic [N_CLS-1:0]                 avail1_r;
+  logic [N_CLS-1:0]                 avail2_r;
+
+  always_comb begin
+    for (int n = 0; n <= GROW_MAX; n++) begin
+      logic [1:0] kept;
+      kept = (n == 0) ? pre_vld_r : (n == 1) ? {1'b0, pre_vld_r[1]} : 2'b00;
+      if (!kept[0]) begin
+        pre_after[n] = {second_vld, first_vld};
+      end else if (!kept[1]) begin
+        pre_after[n] = {first_vld, 1'b1};
+      end else begin
+        pre_after[n] = kept;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < N_CLS; k++) begin
+      for (int n = 0; n <= GROW_MAX; n++) begin
+        int over;
+        if (at_min[k]) begin
+          over = n;
+        end else if (one_short[k] && (n == 2)) begin
+          over = 1;
+        end else begin
+          over = 0;
+        end
+        for (int c = 0; c < N_CLS; c++) begin
+          int grow;
+          grow               = (c == k) ? n : over;
+          avail1_if[k][n][c] = pre_after[n][0] && fits[c][1+grow];
+          avail2_if[k][n][c] = pre_after[n][1] && fits[c][2+grow];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    avail1_nxt = avail1_if[0][0];
+    avail2_nxt = avail2_if[0][0];
+    if (i_alloc_vld) begin
+      avail1_nxt = avail1_if[i_alloc_cls][i_alloc_two?2 : 1];
+      avail2_nxt = avail2_if[i_alloc_cls][i_alloc_two?2 : 1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      avail1_r <= '0;
+      avail2_r <= '0;
+    end else begin
+      avail1_r <= avail1_nxt;
+      avail2_r <= avail2_nxt;
+    end
+  end
+
+  assign o_avail1 = avail1_r;
+  assign o_avail2 = avail2_r;
 
   assign o_alloc_map = ~free_map_r &
                        ~({N_SLOT{pre_vld_r[0]}} & (N_SLOT'(1) << pre_id_r[0])) &
@@ -286,6 +389,35 @@ module rw_dbuf_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!i_alloc_vld || (i_alloc_two ? o_avail2[i_alloc_cls] : o_avail1[i_alloc_cls])))
   else $error("rw_dbuf_alloc: allocation of class %0d without availability", i_alloc_cls);
+
+  // The registered flags never promise more than the counts allow
+  sum_t [N_CLS-1:0] check_owed;
+  sum_t             check_owed_all;
+  sum_t             check_left;
+
+  always_comb begin
+    check_owed_all = '0;
+    for (int c = 0; c < N_CLS; c++) begin
+      check_owed[c] = (cls_used_r[c] < cnt_t'(class_min(c))) ?
+          sum_t'(class_min(c)) - sum_t'(cls_used_r[c]) : '0;
+      check_owed_all = check_owed_all + check_owed[c];
+    end
+    check_left = sum_t'(N_SLOT) - sum_t'(used_r);
+  end
+
+  for (genvar c = 0; c < N_CLS; c++) begin : g_avail_chk
+    a_avail1_safe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!avail1_r[c] || (pre_vld_r[0] &&
+       (check_left >= check_owed_all - check_owed[c] + sum_t'(1)))))
+    else $error("rw_dbuf_alloc: class %0d offered one slot it may not take", c);
+
+    a_avail2_safe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!avail2_r[c] || (pre_vld_r[1] &&
+       (check_left >= check_owed_all - check_owed[c] + sum_t'(2)))))
+    else $error("rw_dbuf_alloc: class %0d offered two slots it may not take", c);
+  end
 
   // No double free, of a slot already free or twice in one cycle
   for (genvar f = 0; f < N_FREE; f++) begin : g_free_chk

@@ -167,28 +167,82 @@ module rw_trk_bank
   logic      [      N-1:0] st_hot;
   logic      [      N-1:0] free_hot;
   logic      [      N-1:0] arr_set;
-  logic      [      N-1:0] touch;
+  logic      [      N-1:0] commit_hot;
   logic      [  KINDS-1:0] kind_avail;
   idx_t      [  KINDS-1:0] kind_free;
 
+  assign st_hot = hot(i_st_vld, i_st_trk);
+  assign free_hot = hot(
+    i_free_vld, i_free_trk
+  ) | hot(
+    i_ret_vld, i_ret_trk
+  ) | hot(
+    i_frel_vld, i_frel_trk
+  );
+  assign arr_set = hot(i_arr_vld[0], i_arr_trk[0]) | hot(i_arr_vld[1], i_arr_trk[1]);
+  assign commit_hot = st_hot | free_hot;
+
+  // ---------------------------------------------------------------------------
+  // Free entry offer
+  // ---------------------------------------------------------------------------
+
+  // The offer for the next cycle is picked from the entries free after this
+  // cycle's frees, once with and once without the entry offered now, and the
+  // allocation only chooses between the two. Select then sees flops.
   for (genvar k = 0; k < KINDS; k++) begin : g_kind
     localparam int FIRST = kind_first(k);
     localparam int CNT = kind_cnt(k);
     localparam int KW = (CNT > 1) ? $clog2(CNT) : 1;
 
-    logic [KW-1:0] free_ofs;
+    logic           offer_vld_r;
+    idx_t           offer_idx_r;
+    logic [CNT-1:0] open_map;
+    logic [CNT-1:0] offered;
+    logic           keep_vld;
+    logic [ KW-1:0] keep_ofs;
+    logic           next_vld;
+    logic [ KW-1:0] next_ofs;
+
+    assign open_map = ~vld_r[FIRST+:CNT] | free_hot[FIRST+:CNT];
+
+    always_comb begin
+      offered = '0;
+      offered[KW'(offer_idx_r-idx_t'(FIRST))] = offer_vld_r;
+    end
 
     rw_prio_enc #(
       .W(CNT)
-    ) u_free (
-      .i_vec(~vld_r[FIRST+:CNT]),
-      .o_vld(kind_avail[k]),
-      .o_idx(free_ofs)
+    ) u_keep (
+      .i_vec(open_map),
+      .o_vld(keep_vld),
+      .o_idx(keep_ofs)
     );
 
-    assign kind_free[k] = idx_t'(FIRST) + idx_t'(free_ofs);
-    assign o_avail[k]   = kind_avail[k];
-    assign o_free_id[k] = to_trk(kind_free[k]);
+    rw_prio_enc #(
+      .W(CNT)
+    ) u_next (
+      .i_vec(open_map & ~offered),
+      .o_vld(next_vld),
+      .o_idx(next_ofs)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        offer_vld_r <= 1'b1;
+        offer_idx_r <= idx_t'(FIRST);
+      end else if (i_alloc[k]) begin
+        offer_vld_r <= next_vld;
+        offer_idx_r <= idx_t'(FIRST) + idx_t'(next_ofs);
+      end else begin
+        offer_vld_r <= keep_vld;
+        offer_idx_r <= idx_t'(FIRST) + idx_t'(keep_ofs);
+      end
+    end
+
+    assign kind_avail[k] = offer_vld_r;
+    assign kind_free[k]  = offer_idx_r;
+    assign o_avail[k]    = offer_vld_r;
+    assign o_free_id[k]  = to_trk(offer_idx_r);
     assign o_idle[k]    = ~|vld_r[FIRST+:CNT];
   end
 
@@ -200,17 +254,6 @@ module rw_trk_bank
       end
     end
   end
-
-  assign st_hot = hot(i_st_vld, i_st_trk);
-  assign free_hot = hot(
-    i_free_vld, i_free_trk
-  ) | hot(
-    i_ret_vld, i_ret_trk
-  ) | hot(
-    i_frel_vld, i_frel_trk
-  );
-  assign arr_set = hot(i_arr_vld[0], i_arr_trk[0]) | hot(i_arr_vld[1], i_arr_trk[1]);
-  assign touch = alloc_hot | st_hot | free_hot;
 
   // ---------------------------------------------------------------------------
   // Age epoch
@@ -239,10 +282,12 @@ module rw_trk_bank
   idx_t         to_cand_idx;
   logic [N-1:0] to_take;
 
-  // An entry touched this cycle restarts its age, so it is not offered
+  // An entry touched this cycle restarts its age, so it is not offered. An
+  // allocation only touches a free entry, so the late allocation is left out
+  // of this path.
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      to_due[i] = vld_r[i] & ~to_done_r[i] & ~touch[i] &
+      to_due[i] = vld_r[i] & ~to_done_r[i] & ~commit_hot[i] &
                   (i_to_limit != '0) & (age_r[i] >= i_to_limit);
     end
   end
@@ -256,7 +301,7 @@ module rw_trk_bank
   );
 
   // Withdraw an offer whose entry moved on or was freed before the pop
-  assign to_drop = to_vld_r & touch[to_idx_r];
+  assign to_drop = to_vld_r & commit_hot[to_idx_r];
   assign to_load = ~to_vld_r | i_to_pop | to_drop;
 
   always_comb begin
@@ -452,6 +497,18 @@ module rw_trk_bank
   for (genvar k = 0; k < KINDS; k++) begin : g_assert_kind
     a_alloc_avail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_alloc[k] || o_avail[k]);
+
+    // The registered offer is a free entry and is there whenever one is free
+    a_offer_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !kind_avail[k] || !vld_r[kind_free[k]]);
+
+    a_offer_any :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) kind_avail[k] == |(~vld_r[kind_first(
+      k
+    )+:kind_cnt(
+      k
+    )]));
   end
 
   a_free_vld :
