@@ -147,7 +147,9 @@ An event is admitted only when the following hold.
   the agent side new link requests.
 
 Trackers and slots are taken at select and given back at commit when the
-row does not keep them.
+row does not keep them. The availability flags of the trackers and the data
+buffer come from flops, so a freed slot counts as available one cycle after
+its free.
 
 3.4 Interlocks
 --------------
@@ -339,7 +341,9 @@ previous-commit comparison and repeats its reads.
 
 rw_cfl holds the line address, a valid bit and a holder bit of every
 tracker entry in flops. A compare issued in select returns in lookup the
-holder of the line, from the state before the clock edge. A tracker is
+holder of the line, from the state before the clock edge. The holder encode
+is split across the edge: select registers a hit flag and a 4-bit index for
+every group of 16 entries, and lookup finishes the encode. A tracker is
 entered once. A request that waits is entered as a non-holder. At release
 the lock passes to the oldest waiter in the same cycle, which becomes the
 holder, inherits the rest of the queue and is woken. Only request trackers
@@ -393,10 +397,11 @@ Link request queue        fakeregfile_128x64      flops
 Link data-header queue    fakeregfile_128x64      fakeregfile_64x64
 ========================  ======================  ======================
 
-The filter has two banks by the low set bit, with every way in its own RAM,
-so a way write touches one RAM and no read-modify-write is needed. An
-8-entry write buffer merges writes to one way, forwards to lookups and
-drains into an idle bank. After reset a sweep writes every way invalid, and
+The filter has two banks chosen by the parity of the set index, with every
+way in its own RAM, so a way write touches one RAM and no read-modify-write
+is needed. The parity spreads lines that share their low set bit, which
+homes interleave on. An 8-entry write buffer merges writes to one way,
+forwards to lookups and drains into an idle bank. After reset a sweep writes every way invalid, and
 the engine admits nothing until it ends.
 
 The data buffer has three line-wide banks. Each write port assembles a line
