@@ -388,33 +388,55 @@ bridge has two request trackers and one snoop entry, with the tracker
 states and events of the table, and a one-way filter, so the second line
 always evicts the first. Fabric messages are unordered. Link headers are
 received in commit order per VC and taken from any VC. Any message that a
-state does not expect is an error. The model checks a single writer, that
-every copy holds the last write, filter inclusion, and that every state
-can still drain (which includes deadlock). Each bridge transition covers
-its (state, event) pair, and ``make model`` writes the pairs reached to
+state does not expect is an error.
+
+The model checks a single writer, that every copy holds the last write,
+filter inclusion, and freedom from deadlock. The request budget ends every
+run, so rumur's own deadlock detection is used in its stuck mode. A state
+with no enabled rule is reported unless it has drained (no request open,
+every queue and tracker empty), and a drained state has a rule of its own
+that changes nothing. Every other rule is enabled only when it changes the
+state, so a retry that cannot progress does not hide a deadlock. There is
+no depth bound.
+
+Each bridge transition covers its (state, event) pair. The start state hits
+every cover once, so a pair that the configuration cannot reach does not
+fail the run. ``make model`` writes the pairs hit more often to
 ``model/reached_pairs.txt``, which ``make test-table`` checks against the
-table.
+table. Fabric channels are kept sorted, because their order carries no
+meaning, and the two lines form a scalarset. Both only merge equivalent
+states.
 
 The model gives each agent of sockets 0 and 1 one request, the agent of
-socket 2 none, one store per line and two data values, and is bounded at
-depth 36. With one request per agent no agent can write a line back, evict
-it or upgrade it, so those flows and their races are not reached in this
-configuration. It also leaves out timeouts, peer loss, quiesce, escalation,
-error responses, credit counts (queues are bounded instead), reordering
-between link VCs in the output queues, the bridges between sockets 1 and 2,
-and a three-socket owned line with a shared copy elsewhere.
+socket 2 none, one store per line and two data values. With one request
+per agent no agent can write a line back, evict it or upgrade it, so those
+flows and their races are not reached in this configuration. It also
+leaves out timeouts, peer loss, quiesce, escalation, error responses,
+credit counts (queues are bounded instead), reordering between link VCs in
+the output queues, and the bridges between sockets 1 and 2. A three-socket
+owned line with a shared copy elsewhere is left out as well, because the
+home model forwards the owner's data while other sharers are still being
+invalidated.
 
-The last run explored 5,689,939 states in 539 s with no safety error and
-reached 83 (state, event) pairs. It exceeds the five-minute limit, and the
-drain property cannot be decided under the depth bound, so it reports
-failures for states at the bound. The model still has to be cut further
-before make model can pass.
+With the current table the run stops at a deadlock within a minute, after
+a number of states that depends on the thread schedule. A RdUnique whose
+local answer was clean (H_RU_S) takes OwnedLocal with only a resend, so a
+peer snoop that was parked on the tracker by its response-arrived flag is
+never woken. The not-held
+RdUnique then waits at the peer behind the forwarded snoop, which waits
+for the parked one (case ``model_owned_resend_park``). With the wake flag
+added to that row, the run explores 1,108,888 states in 87 s on two
+threads with no error and reaches 83 (state, event) pairs. Generating and
+compiling the verifier takes about 80 s more.
 
 10.2 Pipeline model
 -------------------
 
 ``model/rw_pipe.m`` checks the engine pipeline cycle by cycle, with its
 interlocks, fast release and wakes. Its header lists what it leaves out.
+The pipeline clocks forever, so its deadlock is rumur's stuttering check, a
+state whose only move is an idle clock. The run explores 6,776,668 states
+in about 150 s on two threads.
 
 10.3 Counterexamples
 --------------------

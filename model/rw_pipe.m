@@ -544,10 +544,29 @@ begin
   endswitch;
 end;
 
+-- Same as some admissible event of the class, written out per class
+-- because this runs for every rule guard
 function cls_ready(c : cls_t) : boolean;
 begin
-  return exists e : ev_t do exists t : trk_t do
-    ev_cls(e) = c & admissible(e, t) endexists endexists;
+  switch c
+  case C_RSP :
+    return exists t : trk_t do
+      trk[t].inq != M_NONE & !rel_line_blocked(trk[t].line) endexists;
+  case C_SNP :
+    if snp_src.vld & !rel_line_blocked(snp_src.line) then
+      if exists t : trk_t do is_snp(t) & !trk[t].vld endexists then
+        return true;
+      endif;
+    endif;
+    return exists t : trk_t do
+      trk[t].wk_snp & !rel_line_blocked(trk[t].line) endexists;
+  case C_REQ :
+    if req_src.vld & free_req() != N_TRK & !rel_line_blocked(req_src.line) then
+      return true;
+    endif;
+    return exists t : trk_t do
+      (trk[t].wk_req | trk[t].resend) & !rel_line_blocked(trk[t].line) endexists;
+  endswitch;
 end;
 
 -- Priority by class, unless a class has lost STARVE_LIMIT times running
@@ -695,7 +714,7 @@ end;
 
 ruleset e : ev_t; t : trk_t do
   rule "select and clock"
-    !lookup_held() & admissible(e, t) & may_select(ev_cls(e))
+    admissible(e, t) & !lookup_held() & may_select(ev_cls(e))
   ==>
   begin
     count_losses(ev_cls(e), true);
@@ -703,10 +722,10 @@ ruleset e : ev_t; t : trk_t do
   end;
 end;
 
+-- Some event is selectable exactly when some class is ready, because the
+-- starved or highest-priority ready class may always select
 rule "clock without select"
-  lookup_held() | !(exists e : ev_t do exists t : trk_t do
-                      admissible(e, t) & may_select(ev_cls(e))
-                    endexists endexists)
+  lookup_held() | !(cls_ready(C_RSP) | cls_ready(C_SNP) | cls_ready(C_REQ))
 ==>
 begin
   if !lookup_held() then count_losses(C_RSP, false); endif;
