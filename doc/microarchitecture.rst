@@ -161,9 +161,16 @@ edge, so lookup also compares against the event that committed in the
 previous cycle. A held event repeats its reads in the following cycle, so a
 hold costs at least two cycles. There are no bypasses.
 
-Three cases are decided by hardware before the table is read, in this
-order.
+The following cases are decided by hardware before the table is read, in
+this order.
 
+* A new request whose line holder is in state 0 or has a pending wake is
+  entered in the holder's retry queue, because the table reads state 0 as a
+  free line. A pending wake is a lock handoff or a parked wake that select
+  has not yet taken (section 7.1).
+* A new snoop, or a woken snoop, whose line holder has a pending wake is
+  parked on the holder until select takes that wake (rule R1). It is then
+  woken again and keyed on the state that the holder's event has written.
 * A new snoop whose line holder has its response-arrived flag set is parked
   on the holder (rule R2).
 * A new agent-side request or snoop whose line is in a pending way (a
@@ -176,7 +183,8 @@ order.
   blocking its queue.
 
 A new request that finds a holder goes to the table, which decides whether
-it waits.
+it waits. A woken snoop that finds no holder and is kept by its row takes
+the line lock.
 
 4. Table Entry
 ==============
@@ -341,13 +349,24 @@ previous-commit comparison and repeats its reads.
 
 rw_cfl holds the line address, a valid bit and a holder bit of every
 tracker entry in flops. A compare issued in select returns in lookup the
-holder of the line, from the state before the clock edge. The holder encode
-is split across the edge: select registers a hit flag and a 4-bit index for
-every group of 16 entries, and lookup finishes the encode. A tracker is
-entered once. A request that waits is entered as a non-holder. At release
-the lock passes to the oldest waiter in the same cycle, which becomes the
-holder, inherits the rest of the queue and is woken. Only request trackers
-can wait, and only inbound request and snoop entries can park.
+holder of the line, from the state before the clock edge, and whether that
+holder has a pending wake. The holder encode is split across the edge:
+select registers a hit flag, a wake flag and a 4-bit index for every group
+of 16 entries, and lookup finishes the encode. A tracker is entered once. A
+request that waits is entered as a non-holder. Only request trackers can
+wait, and only inbound request and snoop entries can park.
+
+A park records its target and its kind. A line park is on the holder of the
+entry's own line, and only snoops make it. A victim park is on the owner of
+a pending way. A run park is a line park that also ends when select takes
+the target's pending wake.
+
+At release the lock passes in the same cycle. The snoop with the lowest ID
+that is line parked on the holder takes it. When there is none, the oldest
+waiter takes it. The new holder inherits the rest of the retry queue and is
+woken, so a snoop parked on a holder always runs as holder before any
+waiting request (rule R1). A woken snoop that finds its line free and is
+kept by its row is entered again as holder.
 
 A release must name an entry that is entered or parked, and a waiting entry
 cannot be released before it holds the lock. Releasing a parked entry
@@ -360,9 +379,15 @@ subject of the same cycle's operation or its holder.
 
 Wakes are one pending bit per tracker, so they never overflow. Parked
 entries, requests included, are offered on the parked wake port, and lock
-handoffs and resends on the request wake port. Offers are registered and
-held until taken, lowest ID first. A wake is offered two cycles after its
-operation at the earliest. A released tracker loses its pending wake.
+handoffs to waiters and resends on the request wake port. Offers are
+registered and held until taken, lowest ID first. A wake is offered two
+cycles after its operation at the earliest. A released tracker loses its
+pending wake.
+
+A lock handoff or a parked wake stays pending from its operation until
+select takes its offer. Resends do not count. A run park whose target has
+no pending wake when the park is committed is woken at once, because the
+target's event has already passed select and the interlock orders the two.
 
 7.3 Ages, timeouts and escalation
 ---------------------------------

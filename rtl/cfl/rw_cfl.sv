@@ -15,6 +15,7 @@ module rw_cfl
   input  rw_addr_t i_cmp_addr,
   output logic     o_cmp_hit,
   output rw_trk_t  o_cmp_holder,
+  output logic     o_cmp_woke,
 
   // Commit operation on one subject tracker
   input logic     i_op_vld,
@@ -24,6 +25,8 @@ module rw_cfl
   input logic     i_op_ins_holder,
   input logic     i_op_wait,
   input logic     i_op_park,
+  input logic     i_op_park_line,
+  input logic     i_op_park_run,
   input rw_trk_t  i_op_on_trk,
   input logic     i_op_rel,
   input logic     i_op_wkp,
@@ -55,6 +58,10 @@ module rw_cfl
   localparam int WAIT_END = SNP_OUT_BASE;
   localparam int PARK_FIRST = ITRK_BASE;
 
+  // Only snoop entries take the lock from the holder they are parked on
+  localparam int SNP_FIRST = SNP_OUT_BASE;
+  localparam int N_SNP = N - SNP_FIRST;
+
   function automatic logic [N-1:0] hot(logic vld, rw_trk_t trk);
     hot = '0;
     if (vld) begin
@@ -82,11 +89,16 @@ module rw_cfl
   logic     [N-1:0] queued_r;
   logic     [N-1:0] queued_nxt;
 
-  // Parking
+  // Parking. A line park is on the holder of the entry's own line, a run
+  // park lasts only until the target's pending wake is taken.
   logic     [N-1:0] park_r;
   logic     [N-1:0] park_nxt;
   rw_trk_t  [N-1:0] park_on_r;
   rw_trk_t  [N-1:0] park_on_nxt;
+  logic     [N-1:0] park_line_r;
+  logic     [N-1:0] park_line_nxt;
+  logic     [N-1:0] park_run_r;
+  logic     [N-1:0] park_run_nxt;
 
   // Pending wakes
   logic     [N-1:0] wake_snp_r;
@@ -95,6 +107,10 @@ module rw_cfl
   logic     [N-1:0] wake_req_nxt;
   logic     [N-1:0] resend_r;
   logic     [N-1:0] resend_nxt;
+
+  // Lock handoff or parked wake not yet taken by select
+  logic     [N-1:0] woke_r;
+  logic     [N-1:0] woke_nxt;
 
   // Offers and compare result
   logic             snp_vld_r;
@@ -125,6 +141,7 @@ module rw_cfl
 
   logic   [      N-1:0] cmp_match;
   logic   [N_GROUP-1:0] grp_hit;
+  logic   [N_GROUP-1:0] grp_woke;
   local_t [N_GROUP-1:0] grp_idx;
 
   always_comb begin
@@ -133,11 +150,13 @@ module rw_cfl
       cmp_match[i] = vld_r[i] & hold_r[i] & (addr_r[i] == i_cmp_addr);
     end
     for (int g = 0; g < N_GROUP; g++) begin
-      grp_hit[g] = 1'b0;
-      grp_idx[g] = '0;
+      grp_hit[g]  = 1'b0;
+      grp_woke[g] = 1'b0;
+      grp_idx[g]  = '0;
       for (int j = 0; j < GROUP; j++) begin
         if (g * GROUP + j < N) begin
           grp_hit[g] |= cmp_match[g*GROUP+j];
+          grp_woke[g] |= cmp_match[g*GROUP+j] & woke_r[g*GROUP+j];
           grp_idx[g] |= cmp_match[g*GROUP+j] ? local_t'(j) : '0;
         end
       end
@@ -146,18 +165,21 @@ module rw_cfl
 
   logic                 cmp_vld_r;
   logic   [N_GROUP-1:0] grp_hit_r;
+  logic   [N_GROUP-1:0] grp_woke_r;
   local_t [N_GROUP-1:0] grp_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmp_vld_r <= 1'b0;
-      grp_hit_r <= '0;
-      grp_idx_r <= '0;
+      cmp_vld_r  <= 1'b0;
+      grp_hit_r  <= '0;
+      grp_woke_r <= '0;
+      grp_idx_r  <= '0;
     end else begin
       cmp_vld_r <= i_cmp_vld;
       if (i_cmp_vld) begin
-        grp_hit_r <= grp_hit;
-        grp_idx_r <= grp_idx;
+        grp_hit_r  <= grp_hit;
+        grp_woke_r <= grp_woke;
+        grp_idx_r  <= grp_idx;
       end
     end
   end
@@ -180,6 +202,7 @@ module rw_cfl
 
   assign o_cmp_hit    = cmp_vld_r & hit_any;
   assign o_cmp_holder = rw_trk_t'({hit_group, hit_local});
+  assign o_cmp_woke   = cmp_vld_r & (|grp_woke_r);
 
   // ---------------------------------------------------------------------------
   // Operation decode
@@ -203,15 +226,28 @@ module rw_cfl
   assign op_wkp    = i_op_vld & i_op_wkp;
   assign op_resend = i_op_vld & i_op_resend;
 
+  // Wakes taken by select this cycle
+  logic [N-1:0] popped_hot;
+
+  assign popped_hot = hot(i_wake_snp_pop, snp_trk_r) | hot(i_wake_req_pop, req_trk_r);
+
+  // A run park on a target whose wake is already taken wakes at once, as
+  // the target's woken event has passed select and the interlock orders it
+  logic run_now;
+
+  assign run_now = op_park & i_op_park_run & ~(woke_r[i_op_on_trk] & ~popped_hot[i_op_on_trk]);
+
   logic [N-1:0] ins_hot;
   logic [N-1:0] rel_hot;
   logic [N-1:0] park_hot;
+  logic [N-1:0] now_hot;
   logic [N-1:0] resend_hot;
   logic [N-1:0] on_hot;
 
   assign ins_hot    = hot(op_ins, i_op_trk);
   assign rel_hot    = hot(op_rel, i_op_trk) | hot(i_frel_vld, i_frel_trk);
-  assign park_hot   = hot(op_park, i_op_trk);
+  assign park_hot   = hot(op_park & ~run_now, i_op_trk);
+  assign now_hot    = hot(run_now, i_op_trk);
   assign resend_hot = hot(op_resend, i_op_trk);
   assign on_hot     = hot(op_wait, i_op_on_trk);
 
@@ -245,19 +281,47 @@ module rw_cfl
   // Lock handoff and append
   // ---------------------------------------------------------------------------
 
+  // A snoop parked on the released holder for the same line takes the lock
+  // and the whole retry queue, lowest ID first. Any other snoop parked there
+  // is woken and finds the new holder.
+  logic [N_SNP-1:0] op_snp_cand;
+  logic [N_SNP-1:0] fr_snp_cand;
+  logic [N_SNP-1:0] op_snp_pick;
+  logic [N_SNP-1:0] fr_snp_pick;
+  logic             op_snp_pass;
+  logic             fr_snp_pass;
+  logic [    N-1:0] op_snp_hot;
+  logic [    N-1:0] fr_snp_hot;
+
+  always_comb begin
+    for (int j = 0; j < N_SNP; j++) begin
+      op_snp_cand[j] = park_r[SNP_FIRST+j] & park_line_r[SNP_FIRST+j] &
+                       ~rel_hot[SNP_FIRST+j] & (park_on_r[SNP_FIRST+j] == i_op_trk);
+      fr_snp_cand[j] = park_r[SNP_FIRST+j] & park_line_r[SNP_FIRST+j] &
+                       ~rel_hot[SNP_FIRST+j] & (park_on_r[SNP_FIRST+j] == i_frel_trk);
+    end
+  end
+
+  assign op_snp_pick = op_snp_cand & (~op_snp_cand + 1'b1);
+  assign fr_snp_pick = fr_snp_cand & (~fr_snp_cand + 1'b1);
+  assign op_snp_pass = op_rel & op_q_holder & (|op_snp_cand);
+  assign fr_snp_pass = i_frel_vld & fr_q_holder & (|fr_snp_cand);
+  assign op_snp_hot  = op_snp_pass ? {op_snp_pick, SNP_FIRST'(0)} : '0;
+  assign fr_snp_hot  = fr_snp_pass ? {fr_snp_pick, SNP_FIRST'(0)} : '0;
+
   logic         op_pass;
   logic         fr_pass;
   logic [N-1:0] op_pass_hot;
   logic [N-1:0] fr_pass_hot;
   logic [N-1:0] link_hot;
 
-  // The first waiter takes the lock and the rest of the queue, whose tail
-  // does not move
+  // Otherwise the first waiter takes the lock and the rest of the queue,
+  // whose tail does not move
   logic         op_pass_more;
   logic         fr_pass_more;
 
-  assign op_pass      = op_rel & op_q_holder & op_q_queued;
-  assign fr_pass      = i_frel_vld & fr_q_holder & fr_q_queued;
+  assign op_pass      = op_rel & op_q_holder & op_q_queued & ~op_snp_pass;
+  assign fr_pass      = i_frel_vld & fr_q_holder & fr_q_queued & ~fr_snp_pass;
   assign op_pass_hot  = hot(op_pass, op_q_next);
   assign fr_pass_hot  = hot(fr_pass, fr_q_next);
   assign op_pass_more = op_q_next != op_q_tail;
@@ -281,10 +345,11 @@ module rw_cfl
     for (int i = PARK_FIRST; i < N; i++) begin
       unpark[i] = park_r[i] & ~rel_hot[i] &
                   ((op_wake & (park_on_r[i] == i_op_trk)) |
-                   (i_frel_vld & (park_on_r[i] == i_frel_trk)));
+                   (i_frel_vld & (park_on_r[i] == i_frel_trk)) |
+                   (park_run_r[i] & i_wake_snp_pop & (park_on_r[i] == snp_trk_r)) |
+                   (park_run_r[i] & i_wake_req_pop & (park_on_r[i] == req_trk_r)));
     end
   end
-
   // ---------------------------------------------------------------------------
   // Wake offers
   // ---------------------------------------------------------------------------
@@ -352,8 +417,10 @@ module rw_cfl
   // ---------------------------------------------------------------------------
 
   logic [N-1:0] pass_hot;
+  logic [N-1:0] snp_pass_hot;
 
-  assign pass_hot = op_pass_hot | fr_pass_hot;
+  assign pass_hot     = op_pass_hot | fr_pass_hot;
+  assign snp_pass_hot = op_snp_hot | fr_snp_hot;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
@@ -363,7 +430,7 @@ module rw_cfl
       if (ins_hot[i]) begin
         hold_nxt[i] = op_holder;
       end else begin
-        hold_nxt[i] = (hold_r[i] & ~rel_hot[i]) | pass_hot[i];
+        hold_nxt[i] = (hold_r[i] & ~rel_hot[i]) | pass_hot[i] | snp_pass_hot[i];
       end
 
       next_nxt[i]   = next_r[i];
@@ -377,6 +444,14 @@ module rw_cfl
       end else if (fr_pass_hot[i]) begin
         tail_nxt[i]   = fr_q_tail;
         queued_nxt[i] = fr_pass_more;
+      end else if (op_snp_hot[i]) begin
+        next_nxt[i]   = op_q_next;
+        tail_nxt[i]   = op_q_tail;
+        queued_nxt[i] = op_q_queued;
+      end else if (fr_snp_hot[i]) begin
+        next_nxt[i]   = fr_q_next;
+        tail_nxt[i]   = fr_q_tail;
+        queued_nxt[i] = fr_q_queued;
       end else if (on_hot[i]) begin
         tail_nxt[i]   = i_op_trk;
         queued_nxt[i] = 1'b1;
@@ -385,13 +460,17 @@ module rw_cfl
         next_nxt[i] = i_op_trk;
       end
 
-      park_nxt[i]     = 1'b0;
-      park_on_nxt[i]  = '0;
-      wake_snp_nxt[i] = 1'b0;
+      park_nxt[i]      = 1'b0;
+      park_on_nxt[i]   = '0;
+      park_line_nxt[i] = 1'b0;
+      park_run_nxt[i]  = 1'b0;
+      wake_snp_nxt[i]  = 1'b0;
       if (i >= PARK_FIRST) begin
-        park_nxt[i]     = (park_r[i] & ~unpark[i] & ~rel_hot[i]) | park_hot[i];
-        park_on_nxt[i]  = park_hot[i] ? i_op_on_trk : park_on_r[i];
-        wake_snp_nxt[i] = (wake_snp_r[i] & ~rel_hot[i] & ~snp_take[i]) | unpark[i];
+        park_nxt[i]      = (park_r[i] & ~unpark[i] & ~rel_hot[i]) | park_hot[i];
+        park_on_nxt[i]   = park_hot[i] ? i_op_on_trk : park_on_r[i];
+        park_line_nxt[i] = park_hot[i] ? i_op_park_line : park_line_r[i];
+        park_run_nxt[i]  = park_hot[i] ? i_op_park_run : park_run_r[i];
+        wake_snp_nxt[i]  = (wake_snp_r[i] & ~rel_hot[i] & ~snp_take[i]) | unpark[i] | now_hot[i];
       end
       wake_req_nxt[i] = (wake_req_r[i] & ~rel_hot[i] & ~req_take[i]) | pass_hot[i] | resend_hot[i];
       if (resend_hot[i] || pass_hot[i]) begin
@@ -399,6 +478,8 @@ module rw_cfl
       end else begin
         resend_nxt[i] = resend_r[i];
       end
+      woke_nxt[i] = (woke_r[i] & ~rel_hot[i] & ~popped_hot[i]) | unpark[i] | now_hot[i] |
+                    pass_hot[i];
     end
   end
 
@@ -406,13 +487,15 @@ module rw_cfl
   // Flops
   // ---------------------------------------------------------------------------
 
-  // Address and queue pointers are only read behind a valid, holder or
-  // queued bit, so they are not reset.
+  // Address, queue pointers and park kinds are only read behind a valid,
+  // holder, queued or parked bit, so they are not reset.
   always_ff @(posedge i_clk) begin
-    addr_r    <= addr_nxt;
-    next_r    <= next_nxt;
-    tail_r    <= tail_nxt;
-    park_on_r <= park_on_nxt;
+    addr_r      <= addr_nxt;
+    next_r      <= next_nxt;
+    tail_r      <= tail_nxt;
+    park_on_r   <= park_on_nxt;
+    park_line_r <= park_line_nxt;
+    park_run_r  <= park_run_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -424,6 +507,7 @@ module rw_cfl
       wake_snp_r   <= '0;
       wake_req_r   <= '0;
       resend_r     <= '0;
+      woke_r       <= '0;
       snp_vld_r    <= 1'b0;
       snp_trk_r    <= '0;
       req_vld_r    <= 1'b0;
@@ -437,6 +521,7 @@ module rw_cfl
       wake_snp_r   <= wake_snp_nxt;
       wake_req_r   <= wake_req_nxt;
       resend_r     <= resend_nxt;
+      woke_r       <= woke_nxt;
       snp_vld_r    <= snp_vld_nxt;
       snp_trk_r    <= snp_trk_nxt;
       req_vld_r    <= req_vld_nxt;
@@ -478,19 +563,20 @@ module rw_cfl
 
   a_one_holder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cmp_vld || ($countones(
-    cmp_match
+      cmp_match
   ) <= 1));
 
   a_ins_holder_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(op_ins && op_holder) || (ins_clash == '0));
 
-  // A tracker is entered once, except that a holder may be entered again as
-  // holder of the same line
+  // A tracker is entered once. A holder may be entered again as holder of
+  // the same line, and a woken snoop that finds its line free takes the lock.
   a_ins_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !op_ins || !vld_r[i_op_trk] ||
-    (hold_r[i_op_trk] && op_holder && (addr_r[i_op_trk] == i_op_addr)));
+    (op_holder && (addr_r[i_op_trk] == i_op_addr) &&
+     (hold_r[i_op_trk] || (!park_r[i_op_trk] && !waiting_r[i_op_trk]))));
 
   a_target_holder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -554,21 +640,56 @@ module rw_cfl
 
   a_snp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-    o_wake_snp_vld && !i_wake_snp_pop && !snp_drop
+      o_wake_snp_vld && !i_wake_snp_pop && !snp_drop
   ) || (o_wake_snp_vld && (o_wake_snp_trk == $past(
-    o_wake_snp_trk
+      o_wake_snp_trk
   ))));
 
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-    o_wake_req_vld && !i_wake_req_pop && !req_drop
+      o_wake_req_vld && !i_wake_req_pop && !req_drop
   ) || (o_wake_req_vld && (o_wake_req_trk == $past(
-    o_wake_req_trk
+      o_wake_req_trk
   )) && (o_wake_req_resend == $past(
-    o_wake_req_resend
+      o_wake_req_resend
   ))));
 
   a_holder_vld :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_r & ~vld_r) == '0);
+
+  // A parked snoop of the released holder's line goes before every waiter
+  a_snoop_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(op_pass && (|op_snp_cand)) && !(fr_pass && (|fr_snp_cand)));
+
+  a_snoop_pass_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      op_snp_hot
+  ) && $onehot0(
+      fr_snp_hot
+  ) && ((op_snp_hot & fr_snp_hot) == '0));
+
+  // The lock never reaches an entry that already holds it
+  a_pass_new_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((pass_hot | snp_pass_hot) & hold_r) == '0);
+
+  // Only snoops park for the line, or until a wake is taken
+  a_park_line_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(op_park && (i_op_park_line || i_op_park_run)) || (int'(i_op_trk) >= SNP_FIRST));
+
+  a_park_run_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(op_park && i_op_park_run) || i_op_park_line);
+
+  // Every wake that a holder is given is pending until select takes it
+  a_woke_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (woke_r & ~(wake_snp_r | wake_req_r | hot(
+      snp_vld_r, snp_trk_r
+  ) | hot(
+      req_vld_r, req_trk_r
+  ))) == '0);
 
 endmodule

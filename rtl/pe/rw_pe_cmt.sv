@@ -43,6 +43,8 @@ module rw_pe_cmt
   output logic     o_cfl_ins_holder,
   output logic     o_cfl_wait,
   output logic     o_cfl_park,
+  output logic     o_cfl_park_line,
+  output logic     o_cfl_park_run,
   output rw_trk_t  o_cfl_on_trk,
   output logic     o_cfl_rel,
   output logic     o_cfl_wkp,
@@ -147,10 +149,12 @@ module rw_pe_cmt
   assign o_cfl_vld            = cmt_vld_r && cmt_r.cfl_vld;
   assign o_cfl_trk            = cmt_r.trk;
   assign o_cfl_addr           = cmt_r.line;
-  assign o_cfl_ins            = cmt_r.cfl_ins;
-  assign o_cfl_ins_holder     = cmt_r.cfl_ins_holder;
+  assign o_cfl_ins            = cmt_r.cfl_ins || cmt_r.cfl_lock;
+  assign o_cfl_ins_holder     = cmt_r.cfl_ins_holder || cmt_r.cfl_lock;
   assign o_cfl_wait           = cmt_r.cfl_wait;
   assign o_cfl_park           = cmt_r.cfl_park;
+  assign o_cfl_park_line      = cmt_r.cfl_park_line;
+  assign o_cfl_park_run       = cmt_r.cfl_park_run;
   assign o_cfl_on_trk         = cmt_r.cfl_on;
   assign o_cfl_rel            = cmt_r.cfl_rel;
   assign o_cfl_wkp            = cmt_r.cfl_wkp;

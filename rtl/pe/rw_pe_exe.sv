@@ -415,6 +415,15 @@ module rw_pe_exe
   assign t_wait  = row_ok && tent.t_wait;
   assign t_park  = row_ok && tent.t_park;
 
+  // A snoop woken from a victim owner that finds its line free and is kept
+  // takes the lock, so later events of the line find it
+  logic snp_kind;
+  logic wake_lock;
+
+  assign snp_kind = (ev.kind == KIND_SNP_OUT) || (ev.kind == KIND_SNP_IN);
+  assign wake_lock = t_alloc && !t_free && !t_park && !ev.is_new && ev.replay && snp_kind &&
+                     !ev.holder_vld;
+
   // A request that waits, parks or resends keeps both of its slots, because
   // its replay needs no new slot and may still take a victim. A tracker armed
   // for fast release sees no further transition, so its victim slot is
@@ -630,11 +639,14 @@ module rw_pe_exe
                            !(park_any && snoop_src);
     o_cmt.cfl_wait = t_wait || hw_wait;
     o_cmt.cfl_park = park_any;
+    o_cmt.cfl_park_line = hw_park ? ev.hw_line : (t_park && snp_kind);
+    o_cmt.cfl_park_run = hw_park && ev.hw_run;
+    o_cmt.cfl_lock = wake_lock;
     o_cmt.cfl_on = hw_park ? ev.hw_on : ev.holder;
     o_cmt.cfl_rel = o_cmt.trk_free;
     o_cmt.cfl_wkp = row_ok && (tent.wake || (tent.sf_op == SF_VICDONE));
     o_cmt.cfl_resend = (row_ok && tent.resend) || hw_resend;
-    o_cmt.cfl_vld        = o_cmt.cfl_ins || o_cmt.cfl_wait || o_cmt.cfl_park ||
+    o_cmt.cfl_vld        = o_cmt.cfl_ins || o_cmt.cfl_lock || o_cmt.cfl_wait || o_cmt.cfl_park ||
                            o_cmt.cfl_rel || o_cmt.cfl_wkp || o_cmt.cfl_resend;
 
     // Filter

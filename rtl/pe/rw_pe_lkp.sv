@@ -23,6 +23,7 @@ module rw_pe_lkp
   output rw_addr_t    o_cmp_addr,
   input  logic        i_cmp_hit,
   input  rw_trk_t     i_cmp_holder,
+  input  logic        i_cmp_woke,
   output logic        o_trk_rd_vld,
   output rw_trk_t     o_trk_rd_trk,
   input  rw_trk_ent_t i_trk_rd_ent,
@@ -94,15 +95,15 @@ module rw_pe_lkp
   rw_evt_t     evt;
   logic        snoop;
 
-  assign ent_now = cur_trk_r ? i_trk_rd_ent : ent_r;
+  assign ent_now   = cur_trk_r ? i_trk_rd_ent : ent_r;
   assign own_state = i_trk_state[lkp_r.trk];
-  assign wake_snp = lkp_r.src == SRC_WAKE_SNP;
-  assign wake_req = lkp_r.src == SRC_WAKE_REQ;
-  assign snoop = (lkp_r.src == SRC_FAB_SNP) || (lkp_r.src == SRC_LNK_SNP) || wake_snp;
+  assign wake_snp  = lkp_r.src == SRC_WAKE_SNP;
+  assign wake_req  = lkp_r.src == SRC_WAKE_REQ;
+  assign snoop     = (lkp_r.src == SRC_FAB_SNP) || (lkp_r.src == SRC_LNK_SNP) || wake_snp;
 
   // A resend of an idle tracker is the hardware resend of a request that
   // found no way, so it replays the stored request like a wake
-  assign replay = wake_snp || (wake_req && (!lkp_r.resend || (own_state == ST_IDLE)));
+  assign replay    = wake_snp || (wake_req && (!lkp_r.resend || (own_state == ST_IDLE)));
 
   always_comb begin
     if (lkp_r.is_new) begin
@@ -114,9 +115,9 @@ module rw_pe_lkp
 
   assign need_trk = !lkp_r.is_new;
   assign need_cmp = lkp_r.is_new || wake_snp;
-  assign need_sf = agent && (lkp_r.is_new || replay);
-  assign addr_ok = lkp_r.is_new || ent_cap_r;
-  assign line = lkp_r.is_new ? lkp_r.evt.addr : ent_now.addr;
+  assign need_sf  = agent && (lkp_r.is_new || replay);
+  assign addr_ok  = lkp_r.is_new || ent_cap_r;
+  assign line     = lkp_r.is_new ? lkp_r.evt.addr : ent_now.addr;
   assign line_reg = lkp_r.is_new ? lkp_r.evt.addr : ent_r.addr;
 
   always_comb begin
@@ -227,9 +228,9 @@ module rw_pe_lkp
   logic port_next;
 
   assign port_next = !port_r || (snoop && need_cmp && !cur_cmp_r);
-  assign o_adv = vld_r && !hold;
-  assign o_ready = !vld_r || o_adv;
-  assign load = i_take;
+  assign o_adv     = vld_r && !hold;
+  assign o_ready   = !vld_r || o_adv;
+  assign load      = i_take;
 
   // ---------------------------------------------------------------------------
   // Table index
@@ -268,14 +269,29 @@ module rw_pe_lkp
   // ---------------------------------------------------------------------------
 
   logic      plost;
+  logic      snoop_kind;
+  logic      holder_woke;
+  logic      park_run;
   logic      park_arr;
   logic      park_pend;
   logic      idle_wait;
   logic      no_way;
   rw_pe_hw_e hw;
   rw_trk_t   hw_on;
+  logic      hw_line;
+  logic      hw_run;
 
   assign plost = i_peer_lost && ((lkp_r.src == SRC_FAB_REQ) || (lkp_r.src == SRC_FAB_SNP));
+
+  // Parked requests are woken on the snoop port too, so the kind decides
+  assign snoop_kind = lkp_r.is_new ? snoop :
+                      ((lkp_r.kind == KIND_SNP_OUT) || (lkp_r.kind == KIND_SNP_IN));
+
+  // A holder whose lock handoff or parked wake is not yet taken has not run,
+  // so its state says nothing of the line. A snoop parks until select takes
+  // that wake, and is then keyed again behind it.
+  assign holder_woke = holder_vld && (holder != lkp_r.trk) && i_cmp_woke;
+  assign park_run = snoop_kind && holder_woke;
 
   assign park_arr = snoop && holder_vld && (holder != lkp_r.trk) && i_trk_rsp_arr[holder];
 
@@ -286,21 +302,29 @@ module rw_pe_lkp
   // The lock passes to the oldest waiter before that waiter replays, so a
   // holder in state 0 is a request not yet started. A new request queues
   // behind it here, because the table reads state 0 as a free line.
-  assign idle_wait = lkp_r.is_new && !snoop && holder_vld && (holder_state == ST_IDLE);
+  assign idle_wait = lkp_r.is_new && !snoop && holder_vld &&
+                     ((holder_state == ST_IDLE) || i_cmp_woke);
 
   assign no_way = need_sf && code_allocates(
       evt.code
   ) && !i_sf_hit && !i_sf_alloc_ok && (!lkp_r.is_new || !holder_vld);
 
   always_comb begin
-    hw    = HW_NONE;
-    hw_on = holder;
+    hw      = HW_NONE;
+    hw_on   = holder;
+    hw_line = 1'b0;
+    hw_run  = 1'b0;
     if (plost) begin
       hw = HW_PLOST;
     end else if (idle_wait) begin
       hw = HW_WAIT;
+    end else if (park_run) begin
+      hw      = HW_PARK;
+      hw_line = 1'b1;
+      hw_run  = 1'b1;
     end else if (park_arr) begin
-      hw = HW_PARK;
+      hw      = HW_PARK;
+      hw_line = snoop_kind;
     end else if (park_pend) begin
       hw    = HW_PARK;
       hw_on = rw_trk_t'(ITRK_BASE) + rw_trk_t'(i_sf_hit_ent.owner);
@@ -339,6 +363,8 @@ module rw_pe_lkp
     o_out.sf_alloc_ent = i_sf_alloc_ent;
     o_out.hw           = hw;
     o_out.hw_on        = hw_on;
+    o_out.hw_line      = hw_line;
+    o_out.hw_run       = hw_run;
     o_out.hent_vld     = hent_need;
     o_out.hent         = i_trk_rd_ent;
   end
@@ -425,6 +451,12 @@ module rw_pe_lkp
 
   a_port_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_r |-> vld_r);
+
+  // No new event, and no woken snoop, is keyed on a holder whose wake is
+  // pending
+  a_no_key_on_woke :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adv && holder_woke && (lkp_r.is_new || snoop_kind) |-> (hw != HW_NONE));
 `endif
 
 endmodule

@@ -101,6 +101,8 @@ package rw_pe_pkg;
     rw_sfway_t   sf_alloc_ent;
     rw_pe_hw_e   hw;
     rw_trk_t     hw_on;
+    logic        hw_line;
+    logic        hw_run;
     logic        hent_vld;
     rw_trk_ent_t hent;
   } rw_pe_lkp_t;
@@ -143,6 +145,9 @@ package rw_pe_pkg;
     logic           cfl_ins_holder;
     logic           cfl_wait;
     logic           cfl_park;
+    logic           cfl_park_line;
+    logic           cfl_park_run;
+    logic           cfl_lock;
     rw_trk_t        cfl_on;
     logic           cfl_rel;
     logic           cfl_wkp;
@@ -197,7 +202,7 @@ package rw_pe_pkg;
   function automatic logic code_allocates(rw_ecode_e code);
     case (code)
       EV_A_L_RDS, EV_A_L_RDU, EV_A_L_CLU, EV_A_L_RDS_NH, EV_A_L_RDU_NH: code_allocates = 1'b1;
-      default: code_allocates = 1'b0;
+      default:                                                          code_allocates = 1'b0;
     endcase
   endfunction
 

@@ -190,6 +190,7 @@ module rw_ccb
   rw_addr_t               cmp_addr;
   logic                   cmp_hit;
   rw_trk_t                cmp_holder;
+  logic                   cmp_woke;
   logic                   cfl_vld;
   rw_trk_t                cfl_trk;
   rw_addr_t               cfl_addr;
@@ -197,6 +198,8 @@ module rw_ccb
   logic                   cfl_ins_holder;
   logic                   cfl_wait;
   logic                   cfl_park;
+  logic                   cfl_park_line;
+  logic                   cfl_park_run;
   rw_trk_t                cfl_on_trk;
   logic                   cfl_rel;
   logic                   cfl_wkp;
@@ -523,6 +526,7 @@ module rw_ccb
     .o_cmp_addr       (cmp_addr),
     .i_cmp_hit        (cmp_hit),
     .i_cmp_holder     (cmp_holder),
+    .i_cmp_woke       (cmp_woke),
     .o_cfl_vld        (cfl_vld),
     .o_cfl_trk        (cfl_trk),
     .o_cfl_addr       (cfl_addr),
@@ -530,6 +534,8 @@ module rw_ccb
     .o_cfl_ins_holder (cfl_ins_holder),
     .o_cfl_wait       (cfl_wait),
     .o_cfl_park       (cfl_park),
+    .o_cfl_park_line  (cfl_park_line),
+    .o_cfl_park_run   (cfl_park_run),
     .o_cfl_on_trk     (cfl_on_trk),
     .o_cfl_rel        (cfl_rel),
     .o_cfl_wkp        (cfl_wkp),
@@ -677,6 +683,7 @@ module rw_ccb
     .i_cmp_addr       (cmp_addr),
     .o_cmp_hit        (cmp_hit),
     .o_cmp_holder     (cmp_holder),
+    .o_cmp_woke       (cmp_woke),
     .i_op_vld         (cfl_vld),
     .i_op_trk         (cfl_trk),
     .i_op_addr        (cfl_addr),
@@ -684,6 +691,8 @@ module rw_ccb
     .i_op_ins_holder  (cfl_ins_holder),
     .i_op_wait        (cfl_wait),
     .i_op_park        (cfl_park),
+    .i_op_park_line   (cfl_park_line),
+    .i_op_park_run    (cfl_park_run),
     .i_op_on_trk      (cfl_on_trk),
     .i_op_rel         (cfl_rel),
     .i_op_wkp         (cfl_wkp),

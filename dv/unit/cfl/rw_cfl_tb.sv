@@ -32,6 +32,7 @@ module rw_cfl_tb
   rw_addr_t cmp_addr;
   logic     cmp_hit;
   rw_trk_t  cmp_holder;
+  logic     cmp_woke;
 
   logic     op_vld;
   rw_trk_t  op_trk;
@@ -40,6 +41,8 @@ module rw_cfl_tb
   logic     op_ins_holder;
   logic     op_wait;
   logic     op_park;
+  logic     op_park_line;
+  logic     op_park_run;
   rw_trk_t  op_on_trk;
   logic     op_rel;
   logic     op_wkp;
@@ -60,32 +63,35 @@ module rw_cfl_tb
   always #5 clk = ~clk;
 
   rw_cfl u_cfl (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_cmp_vld        (cmp_vld),
-      .i_cmp_addr       (cmp_addr),
-      .o_cmp_hit        (cmp_hit),
-      .o_cmp_holder     (cmp_holder),
-      .i_op_vld         (op_vld),
-      .i_op_trk         (op_trk),
-      .i_op_addr        (op_addr),
-      .i_op_ins         (op_ins),
-      .i_op_ins_holder  (op_ins_holder),
-      .i_op_wait        (op_wait),
-      .i_op_park        (op_park),
-      .i_op_on_trk      (op_on_trk),
-      .i_op_rel         (op_rel),
-      .i_op_wkp         (op_wkp),
-      .i_op_resend      (op_resend),
-      .i_frel_vld       (frel_vld),
-      .i_frel_trk       (frel_trk),
-      .o_wake_snp_vld   (wake_snp_vld),
-      .o_wake_snp_trk   (wake_snp_trk),
-      .i_wake_snp_pop   (wake_snp_pop),
-      .o_wake_req_vld   (wake_req_vld),
-      .o_wake_req_trk   (wake_req_trk),
-      .o_wake_req_resend(wake_req_resend),
-      .i_wake_req_pop   (wake_req_pop)
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_cmp_vld        (cmp_vld),
+    .i_cmp_addr       (cmp_addr),
+    .o_cmp_hit        (cmp_hit),
+    .o_cmp_holder     (cmp_holder),
+    .o_cmp_woke       (cmp_woke),
+    .i_op_vld         (op_vld),
+    .i_op_trk         (op_trk),
+    .i_op_addr        (op_addr),
+    .i_op_ins         (op_ins),
+    .i_op_ins_holder  (op_ins_holder),
+    .i_op_wait        (op_wait),
+    .i_op_park        (op_park),
+    .i_op_park_line   (op_park_line),
+    .i_op_park_run    (op_park_run),
+    .i_op_on_trk      (op_on_trk),
+    .i_op_rel         (op_rel),
+    .i_op_wkp         (op_wkp),
+    .i_op_resend      (op_resend),
+    .i_frel_vld       (frel_vld),
+    .i_frel_trk       (frel_trk),
+    .o_wake_snp_vld   (wake_snp_vld),
+    .o_wake_snp_trk   (wake_snp_trk),
+    .i_wake_snp_pop   (wake_snp_pop),
+    .o_wake_req_vld   (wake_req_vld),
+    .o_wake_req_trk   (wake_req_trk),
+    .o_wake_req_resend(wake_req_resend),
+    .i_wake_req_pop   (wake_req_pop)
   );
 
   // ---------------------------------------------------------------------------
@@ -93,26 +99,24 @@ module rw_cfl_tb
   // ---------------------------------------------------------------------------
 
   // CAM entries, lock and parking
-  bit       act           [  N_TRK];
-  rw_addr_t line          [  N_TRK];
-  bit       hold          [  N_TRK];
-  int       parked_on     [  N_TRK];
+  bit       act             [  N_TRK];
+  rw_addr_t line            [  N_TRK];
+  bit       hold            [  N_TRK];
+  int       parked_on       [  N_TRK];
+  bit       park_line       [  N_TRK];
+  bit       park_run        [  N_TRK];
 
   // Retry queue of each line, oldest first
-  int       queue         [N_LINES] [$];
+  int       queue           [N_LINES] [$];
 
   // Pending wakes, the cycle each was raised, and the snoops a waiter must
   // not overtake
-  bit       pend_snp      [  N_TRK];
-  bit       pend_req      [  N_TRK];
-  bit       pend_rsd      [  N_TRK];
-  bit       any_port      [  N_TRK];
-  int       must_follow   [  N_TRK] [$];
+  bit       pend_snp        [  N_TRK];
+  bit       pend_req        [  N_TRK];
+  bit       pend_rsd        [  N_TRK];
+  int       must_follow     [  N_TRK] [$];
 
-  // Random runs accept a woken parked request on either wake port
-  bit       lenient;
-
-  rw_addr_t lines         [N_LINES];
+  rw_addr_t lines           [N_LINES];
 
   string    test_name;
   int       seed;
@@ -120,11 +124,13 @@ module rw_cfl_tb
   int       errors;
   int       snp_idle_run;
   int       req_idle_run;
-  int       any_idle_run;
 
-  // Compare of the previous cycle
+  // Compare of the previous cycle, with the holder it must report from the
+  // state before that cycle's edge
   bit       cmp_prev;
   rw_addr_t cmp_prev_addr;
+  int       cmp_prev_holder;
+  bit       cmp_prev_woke;
 
   // Wake pops as sampled by the design
   bit       s_snp_pop;
@@ -162,6 +168,11 @@ module rw_cfl_tb
     return pend_snp[t] || pend_req[t] || pend_rsd[t];
   endfunction
 
+  // A lock handoff or parked wake that select has not taken
+  function automatic bit woke(int t);
+    return pend_snp[t] || pend_req[t];
+  endfunction
+
   function automatic bit queued(int t);
     for (int l = 0; l < N_LINES; l++) begin
       foreach (queue[l][i]) begin
@@ -193,10 +204,11 @@ module rw_cfl_tb
       hold[t]      = 1'b0;
       line[t]      = '0;
       parked_on[t] = NO_TRK;
+      park_line[t] = 1'b0;
+      park_run[t]  = 1'b0;
       pend_snp[t]  = 1'b0;
       pend_req[t]  = 1'b0;
       pend_rsd[t]  = 1'b0;
-      any_port[t]  = 1'b0;
       must_follow[t].delete();
     end
     for (int l = 0; l < N_LINES; l++) begin
@@ -205,31 +217,46 @@ module rw_cfl_tb
     cmp_prev     = 1'b0;
     snp_idle_run = 0;
     req_idle_run = 0;
-    any_idle_run = 0;
   endfunction
 
+  // Parked entries, requests included, wake on the parked port, and lock
+  // handoffs on the request port
   function automatic void raise_wake(int t, bit parked);
-    if (is_snp_kind(t)) begin
+    if (parked || is_snp_kind(t)) begin
       pend_snp[t] = 1'b1;
     end else begin
       pend_req[t] = 1'b1;
-      any_port[t] = parked && lenient;
     end
   endfunction
 
-  // Parked entries are woken first, then the lock passes to the oldest waiter
+  function automatic void unpark(int p);
+    parked_on[p] = NO_TRK;
+    park_line[p] = 1'b0;
+    park_run[p]  = 1'b0;
+    raise_wake(p, 1'b1);
+  endfunction
+
+  // Everything parked on the holder is woken. The lock passes to the lowest
+  // snoop parked there for the line, or else to the oldest waiter.
   function automatic void model_release(int t);
-    int snoops[$];
+    int snoops     [$];
     int l;
+    int s = NO_TRK;
+    if (hold[t]) begin
+      for (int p = 0; p < N_TRK && s == NO_TRK; p++) begin
+        if (parked_on[p] == t && park_line[p] && is_snp_kind(p)) s = p;
+      end
+    end
     for (int p = 0; p < N_TRK; p++) begin
       if (parked_on[p] == t) begin
-        parked_on[p] = NO_TRK;
-        raise_wake(p, 1'b1);
+        unpark(p);
         if (is_snp_kind(p)) snoops.push_back(p);
       end
     end
     l = line_idx(line[t]);
-    if (hold[t] && l != NO_TRK && queue[l].size() != 0) begin
+    if (s != NO_TRK) begin
+      hold[s] = 1'b1;
+    end else if (hold[t] && l != NO_TRK && queue[l].size() != 0) begin
       int w = queue[l].pop_front();
       hold[w] = 1'b1;
       raise_wake(w, 1'b0);
@@ -241,10 +268,14 @@ module rw_cfl_tb
 
   function automatic void model_wake_parked(int t);
     for (int p = 0; p < N_TRK; p++) begin
-      if (parked_on[p] == t) begin
-        parked_on[p] = NO_TRK;
-        raise_wake(p, 1'b1);
-      end
+      if (parked_on[p] == t) unpark(p);
+    end
+  endfunction
+
+  // A run park ends when select takes the target's wake
+  function automatic void model_taken(int t);
+    for (int p = 0; p < N_TRK; p++) begin
+      if (parked_on[p] == t && park_run[p]) unpark(p);
     end
   endfunction
 
@@ -252,12 +283,13 @@ module rw_cfl_tb
   function automatic void model_step();
     if (s_snp_pop) begin
       pend_snp[s_snp_trk] = 1'b0;
-      if (any_port[s_snp_trk]) pend_req[s_snp_trk] = 1'b0;
+      model_taken(s_snp_trk);
     end
     if (s_req_pop) begin
       pend_req[s_req_trk] = 1'b0;
       pend_rsd[s_req_trk] = 1'b0;
       must_follow[s_req_trk].delete();
+      model_taken(s_req_trk);
     end
 
     if (op_vld) begin
@@ -268,7 +300,13 @@ module rw_cfl_tb
         hold[t] = op_ins_holder;
       end
       if (op_wait) queue[line_idx(op_addr)].push_back(t);
-      if (op_park) parked_on[t] = int'(op_on_trk);
+      if (op_park && op_park_run && !woke(int'(op_on_trk))) begin
+        raise_wake(t, 1'b1);
+      end else if (op_park) begin
+        parked_on[t] = int'(op_on_trk);
+        park_line[t] = op_park_line;
+        park_run[t]  = op_park_run;
+      end
       if (op_rel) model_release(t);
       if (op_wkp) model_wake_parked(t);
       if (op_resend) pend_rsd[t] = 1'b1;
@@ -283,30 +321,31 @@ module rw_cfl_tb
   function automatic void check_compare();
     int h;
     if (!cmp_prev) return;
-    h = holder_of(cmp_prev_addr);
+    h = cmp_prev_holder;
     if (cmp_hit !== (h != NO_TRK)) begin
       fail($sformatf("o_cmp_hit for %010h", cmp_prev_addr), $sformatf("%0d", h != NO_TRK),
            $sformatf("%b", cmp_hit));
     end else if (h != NO_TRK && int'(cmp_holder) != h) begin
       fail($sformatf("o_cmp_holder for %010h", cmp_prev_addr), $sformatf("%0d", h), $sformatf(
            "%0d", cmp_holder));
+    end else if (cmp_woke !== cmp_prev_woke) begin
+      fail($sformatf("o_cmp_woke for %010h", cmp_prev_addr), $sformatf("%0d", cmp_prev_woke),
+           $sformatf("%b", cmp_woke));
     end
   endfunction
 
   function automatic void check_wakes();
     bit any_snp = 1'b0;
     bit any_req = 1'b0;
-    bit any_any = 1'b0;
     for (int t = 0; t < N_TRK; t++) begin
       any_snp |= pend_snp[t];
-      any_req |= (pend_req[t] && !any_port[t]) || pend_rsd[t];
-      any_any |= pend_req[t] && any_port[t];
+      any_req |= pend_req[t] || pend_rsd[t];
     end
 
-    // Snoop wakes
+    // Parked wakes
     if (wake_snp_vld) begin
       int t = int'(wake_snp_trk);
-      if (!(pend_snp[t] || (pend_req[t] && any_port[t]))) begin
+      if (!pend_snp[t]) begin
         fail("o_wake_snp_trk", "a pending snoop wake", $sformatf("tracker %0d", t));
       end
       snp_idle_run = 0;
@@ -342,12 +381,6 @@ module rw_cfl_tb
       req_idle_run = 0;
     end
 
-    if (any_any && !wake_snp_vld && !wake_req_vld) begin
-      any_idle_run++;
-    end else begin
-      any_idle_run = 0;
-    end
-
     if (snp_idle_run > WAKE_SLACK) begin
       fail("o_wake_snp_vld", "1 (snoop wake pending)", "0");
       snp_idle_run = 0;
@@ -355,10 +388,6 @@ module rw_cfl_tb
     if (req_idle_run > WAKE_SLACK) begin
       fail("o_wake_req_vld", "1 (request wake pending)", "0");
       req_idle_run = 0;
-    end
-    if (any_idle_run > WAKE_SLACK) begin
-      fail("o_wake_snp_vld or o_wake_req_vld", "1 (parked request wake pending)", "0");
-      any_idle_run = 0;
     end
   endfunction
 
@@ -376,6 +405,8 @@ module rw_cfl_tb
     op_ins_holder = 1'b0;
     op_wait       = 1'b0;
     op_park       = 1'b0;
+    op_park_line  = 1'b0;
+    op_park_run   = 1'b0;
     op_on_trk     = '0;
     op_rel        = 1'b0;
     op_wkp        = 1'b0;
@@ -392,11 +423,15 @@ module rw_cfl_tb
     s_snp_trk = int'(wake_snp_trk);
     s_req_pop = wake_req_pop && wake_req_vld;
     s_req_trk = int'(wake_req_trk);
+    if (rst_n) begin
+      cmp_prev        = cmp_vld;
+      cmp_prev_addr   = cmp_addr;
+      cmp_prev_holder = holder_of(cmp_addr);
+      cmp_prev_woke   = cmp_prev_holder != NO_TRK && woke(cmp_prev_holder);
+    end
     @(posedge clk);
     if (rst_n) begin
       model_step();
-      cmp_prev      = cmp_vld;
-      cmp_prev_addr = cmp_addr;
     end
     #1;
     cycle++;
@@ -430,10 +465,14 @@ module rw_cfl_tb
     op_on_trk = rw_trk_t'(on);
   endtask
 
-  task automatic set_park(int t, rw_addr_t a, int on);
+  // A line park is on the holder of the snoop's own line, and a run park
+  // ends when the holder's pending wake is taken
+  task automatic set_park(int t, rw_addr_t a, int on, bit for_line = 1'b0, bit run = 1'b0);
     set_ins(t, a, 1'b0);
-    op_park   = 1'b1;
-    op_on_trk = rw_trk_t'(on);
+    op_park      = 1'b1;
+    op_park_line = for_line;
+    op_park_run  = run;
+    op_on_trk    = rw_trk_t'(on);
   endtask
 
   task automatic set_rel(int t);
@@ -537,8 +576,9 @@ module rw_cfl_tb
     expect_holder(lines[4], 0);
   endtask
 
-  // The result in lookup includes the commit and the release of the cycle
-  // in which the compare was made
+  // The result in lookup is the state before the edge that ends the compare
+  // cycle, so it leaves out the insert and keeps the holder released in that
+  // cycle
   task automatic test_cam_same_cycle();
     int a = trk_of(KIND_ITRK, 0);
     int b = trk_of(KIND_OTRK, 5);
@@ -562,7 +602,7 @@ module rw_cfl_tb
   // The lock passes to the waiters in arrival order
   task automatic test_lock_handoff();
     int h = trk_of(KIND_ITRK, 10);
-    int w[4];
+    int w                         [4];
     w[0] = trk_of(KIND_ITRK, 2);
     w[1] = trk_of(KIND_OTRK, 7);
     w[2] = trk_of(KIND_ITRK, 0);
@@ -588,11 +628,13 @@ module rw_cfl_tb
     expect_holder(lines[5], NO_TRK);
   endtask
 
-  // Snoops parked on the holder are offered no later than the waiter
+  // At a release the lowest snoop parked on the holder for its line takes
+  // the lock and the retry queue, the other parked snoops are woken, and the
+  // waiter gets the lock only when that snoop releases it
   task automatic test_parked_first();
     int h = trk_of(KIND_ITRK, 4);
     int w = trk_of(KIND_ITRK, 5);
-    int s[3];
+    int s                        [3];
     s[0] = trk_of(KIND_SNP_IN, 0);
     s[1] = trk_of(KIND_SNP_OUT, 1);
     s[2] = trk_of(KIND_SNP_IN, N_SNP_IN - 1);
@@ -602,13 +644,13 @@ module rw_cfl_tb
     set_wait(w, h);
     tick();
     for (int i = 0; i < 3; i++) begin
-      set_park(s[i], lines[2], h);
+      set_park(s[i], lines[2], h, 1'b1);
       tick();
     end
 
-    // Hold the request wake until the snoops are taken
     set_rel(h);
     tick();
+    expect_holder(lines[2], s[1]);
     for (int i = 0; i < 12; i++) begin
       wake_snp_pop = wake_snp_vld;
       tick();
@@ -616,8 +658,58 @@ module rw_cfl_tb
     for (int i = 0; i < 3; i++) begin
       if (pend_snp[s[i]]) fail($sformatf("snoop %0d wake", s[i]), "taken", "still pending");
     end
+    if (wake_req_vld)
+      fail("request wake while the snoop holds the line", "none", $sformatf(
+           "tracker %0d", wake_req_trk));
+
+    set_rel(s[1]);
+    tick();
     take_req_wake(w, 1'b0);
     expect_holder(lines[2], w);
+  endtask
+
+  // A snoop parked until the holder's wake is taken, and a woken snoop that
+  // takes a free line
+  task automatic test_park_run();
+    int h = trk_of(KIND_OTRK, 2);
+    int w = trk_of(KIND_OTRK, 3);
+    int s0 = trk_of(KIND_SNP_IN, 1);
+    int s1 = trk_of(KIND_SNP_IN, 2);
+
+    set_ins(h, lines[1], 1'b1);
+    tick();
+    set_wait(w, h);
+    tick();
+    set_rel(h);
+    tick();
+
+    // The waiter holds the line with its wake pending
+    expect_holder(lines[1], w);
+    set_park(s0, lines[1], w, 1'b1, 1'b1);
+    tick();
+    repeat (3) tick();
+    if (pend_snp[s0] || parked_on[s0] != w) fail("run park", "parked on the waiter", "woken");
+    take_req_wake(w, 1'b0);
+    if (!pend_snp[s0]) fail("run park after the waiter's wake", "snoop woken", "still parked");
+
+    // Target already taken its wake: woken at once
+    set_park(s1, lines[1], w, 1'b1, 1'b1);
+    tick();
+    if (!pend_snp[s1]) fail("run park on a run holder", "snoop woken", "parked");
+    drain(10);
+
+    // A woken snoop whose line has no holder enters as holder
+    set_rel(w);
+    tick();
+    expect_holder(lines[1], NO_TRK);
+    set_ins(s0, lines[1], 1'b1);
+    tick();
+    expect_holder(lines[1], s0);
+    set_rel(s0);
+    tick();
+    set_rel(s1);
+    tick();
+    expect_holder(lines[1], NO_TRK);
   endtask
 
   // Release on the second port, alongside an operation on another line
@@ -712,7 +804,6 @@ module rw_cfl_tb
     int h = trk_of(KIND_ITRK, 20);
     int n = 0;
 
-    lenient = 1'b1;
     set_ins(h, lines[0], 1'b1);
     tick();
     for (int i = 0; i < N_SNP_IN; i++) begin
@@ -803,7 +894,8 @@ module rw_cfl_tb
         end else if (can_wait(t) && $urandom_range(1) == 0) begin
           set_wait(t, h);
         end else if (can_park(t)) begin
-          set_park(t, a, h);
+          bit for_line = is_snp_kind(t);
+          set_park(t, a, h, for_line, for_line && woke(h) && $urandom_range(3) != 0);
         end else begin
           set_ins(t, a, 1'b0);
         end
@@ -813,6 +905,10 @@ module rw_cfl_tb
       t = pick_trk(1'b1, 4'b1110);
       h = pick_trk(1'b0, 4'b0010);
       if (t != NO_TRK && h != NO_TRK && hold[h] && line[h] != a) set_park(t, a, h);
+    end else if (choice < 42) begin
+      // A woken snoop that finds its line free takes the lock
+      t = pick_trk(1'b0, 4'b1100);
+      if (t != NO_TRK && !hold[t] && holder_of(line[t]) == NO_TRK) set_ins(t, line[t], 1'b1);
     end else if (choice < 65) begin
       t = pick_trk(1'b0, 4'b1111);
       if (t != NO_TRK) set_rel(t);
@@ -855,7 +951,6 @@ module rw_cfl_tb
   endtask
 
   task automatic test_random();
-    lenient = 1'b1;
     for (int i = 0; i < RANDOM_CYCLES && errors == 0; i++) begin
       random_cycle();
     end
@@ -870,9 +965,8 @@ module rw_cfl_tb
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors = 0;
-    cycle = 0;
-    lenient = 1'b0;
+    errors   = 0;
+    cycle    = 0;
 
     // Lines differ in a high bit, a low bit or only the tag
     lines[0] = 40'h00_0000_0040;
@@ -892,6 +986,7 @@ module rw_cfl_tb
       "cam_same_cycle": test_cam_same_cycle();
       "lock_handoff":   test_lock_handoff();
       "parked_first":   test_parked_first();
+      "park_run":       test_park_run();
       "frel_port":      test_frel_port();
       "resend":         test_resend();
       "wake_parked":    test_wake_parked();
