@@ -333,13 +333,18 @@ first link message when there is no data, so the release needs no tracker
 read.
 
 One release is applied a cycle, alternating between CompAcks and link
-releases. Every release produces one trace record with ``frel`` set. A
-release that fires in the same cycle as a commit waits in a one-entry
-holding register, no other release fires while it is full, and select
-leaves one cycle free for its record. While a release waits, select takes no event, because the line of
-the released tracker is not known without a tracker read. A release can go
-ahead of an event held in lookup. That event then sees the release in its
-previous-commit comparison and repeats its reads.
+releases. A release fires only when no event from lookup to commit names
+its tracker, as its own tracker or as the holder it was keyed on. While a
+release waits, select takes no event, because the line of the released
+tracker is not known without a tracker read. Every release is traced. It
+rides in the record of the commit of its cycle (``rel_vld`` and
+``rel_trk``) and is applied after that commit, or makes a record of its own
+with ``frel`` set when nothing commits.
+
+A release can go ahead of an event held in lookup whose compare has not yet
+returned. That event then sees the release in its previous-commit
+comparison and repeats its reads, so it is keyed without the released
+holder.
 
 7. Conflict Unit
 ================

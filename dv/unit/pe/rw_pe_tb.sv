@@ -1374,11 +1374,14 @@ module rw_pe_tb
     expect_no_error();
   endtask
 
-  // A release waits while an event in the pipeline names the tracker
+  // A release may go ahead of a snoop held in lookup, which then repeats its
+  // reads and is keyed without the released holder. Otherwise the release
+  // waits until the snoop, keyed on the holder, has committed.
   task automatic test_frel_interlock();
     int      t = 16;
     rw_rel_t r;
     int      a;
+    bit      first;
     preset_trk(t, 4'd5, line_at(1700, 1), 1'b1);
     t_frel[t] = FREL_ON_TX;
     drive_inputs();
@@ -1388,12 +1391,31 @@ module rw_pe_tb
     r.trk = rw_trk_t'(t);
     rel_q.push_back(r);
     run(SETTLE);
-    a = trcs.size() != 0 ? int'(trcs[0].cycle) : -1;
-    if (frels.size() != 1) begin
-      fail("fast release", "1", $sformatf("%0d", frels.size()));
-    end else if (a < 0 || frels[0].cycle <= a) begin
-      fail("fast release after the snoop commit", $sformatf("after cycle %0d", a), $sformatf(
-           "cycle %0d", frels[0].cycle));
+    if (frels.size() != 1 || trcs.size() != 1) begin
+      fail("fast releases and snoop transitions", "1 and 1", $sformatf(
+           "%0d and %0d", frels.size(), trcs.size()));
+      return;
+    end
+    a     = int'(trcs[0].cycle);
+    first = frels[0].cycle < a;
+    if (frels[0].cycle == a && trcs[0].rec.holder_vld && int'(trcs[0].rec.holder) == t) begin
+      fail("release in the cycle of a commit that names it", "other cycles", $sformatf(
+           "cycle %0d", a));
+    end else if (first && (trcs[0].rec.holder_vld || trcs[0].rec.tidx != tidx(
+            ST_IDLE, EV_H_L_SNPS
+        ))) begin
+      fail("snoop after the release", $sformatf(
+           "key %03h without holder", tidx(ST_IDLE, EV_H_L_SNPS)), $sformatf(
+           "key %03h holder %0d",
+           trcs[0].rec.tidx,
+           trcs[0].rec.holder_vld ? int'(trcs[0].rec.holder) : -1
+           ));
+    end else if (!first && (!trcs[0].rec.holder_vld || int'(trcs[0].rec.holder) != t ||
+                            trcs[0].rec.tidx != tidx(
+            4'd5, EV_H_L_SNPS
+        ))) begin
+      fail("snoop before the release", $sformatf("key %03h holder %0d", tidx(4'd5, EV_H_L_SNPS), t),
+           $sformatf("key %03h", trcs[0].rec.tidx));
     end
   endtask
 
