@@ -101,7 +101,9 @@ The agent-side request codes (``EV_A_L_RDS`` to ``EV_A_L_EVICT``) and snoop
 codes (``EV_A_F_SNPS``, ``EV_A_F_SNPU``) are bases. The engine adds the filter
 state of the line (``rw_fst_e``: invalid 0, shared 1, owned 2, exclusive 3) to
 form the code. Forwarding snoops use the same codes as their plain forms and
-carry ``fwd`` in the event.
+carry ``fwd`` in the event. WrData is split by its state before select, into
+``EV_H_F_WRDATA`` when dirty, ``EV_H_F_WRDATA_O`` when dirty in state O and
+``EV_H_F_WRDATA_C`` when clean.
 
 The state field is chosen as follows.
 

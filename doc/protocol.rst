@@ -84,7 +84,7 @@ No.    State     Meaning
 10     H_ACK     Granted, waiting for CompAck or for transmission (fast
                  release armed)
 11     H_WB      WrGo sent, waiting for the writer's WrData
-12     H_WBO     Owned writeback, local SnpUnique outstanding
+12     H_WBO     Owned WrData in the slot, local SnpUnique outstanding
 13     H_WBL     WriteBack on the link, waiting for WrGo or Stale
 14     H_DONE    Local side complete, waiting for a late link answer
 15     SI_SNP    Snoop from the peer, local broadcast outstanding
@@ -164,10 +164,12 @@ passed back as M.
 4.3 Local writeback
 -------------------
 
-L-P answers a WriteBack of an M line with WrGo. For an O line it first
-sends a SnpUnique naming the writer and sends WrGo only once it has the
-answer, so no untracked sharer survives the writeback. Once WrData is in
-the slot, the tracker is marked for a resend and the WriteBack goes on the
+L-P answers a local WriteBack with WrGo once it holds the line lock, and
+judges the writer's ownership from the state that its WrData carries. Dirty
+data in state O first has the remaining sharers invalidated by a SnpUnique
+naming nobody, so no untracked sharer survives the writeback. Clean WrData
+is dropped and the tracker freed (rule R6). Once dirty WrData is in the
+slot, the tracker is marked for a resend and the WriteBack goes on the
 link. P-L answers Stale when its filter shows the line invalid or shared,
 otherwise it issues the WriteBack to P's home, passes the home's WrGo back
 on the link with its own slot, writes the peer's WrData to the home and
@@ -240,6 +242,12 @@ required.
 * R5. Every line the peer may hold is valid or pending in the filter, or
   locked by an active agent-side transaction that has not yet written its
   way.
+
+* R6. A local WriteBack that waits for the line lock can lose its dirty
+  data to a snoop of the transaction ahead of it, because its writer
+  answers snoops from its data until WrGo. Its WrData then carries a clean
+  state and holds no newer data than the line's owner, so it is dropped and
+  never written back.
 
 The home-proxy rows also order a peer snoop against a RdUnique or
 CleanUnique with its local SnpUnique out. The snoop is parked until the
@@ -373,6 +381,8 @@ No.  Convention
 16   No new event is taken for a line whose holder has a wake pending.
 17   The response-arrived flag is cleared only by its own header.
 18   A data message built with state M or O carries dirty.
+19   WrData raises EV_H_F_WRDATA when dirty, EV_H_F_WRDATA_O when dirty in
+     state O and EV_H_F_WRDATA_C when clean.
 ===  ======================================================================
 
 10. Model Checking

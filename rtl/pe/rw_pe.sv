@@ -218,6 +218,18 @@ module rw_pe
     trk_evt.trk     = trk;
   endfunction
 
+  // A writer whose dirty data a snoop took while its WriteBack waited sends
+  // clean WrData, which must not be written back over the newer copy
+  function automatic rw_ecode_e wrdata_code(rw_cst_e cst, logic dirty);
+    if (!dirty) begin
+      wrdata_code = EV_H_F_WRDATA_C;
+    end else if (cst == CST_O) begin
+      wrdata_code = EV_H_F_WRDATA_O;
+    end else begin
+      wrdata_code = EV_H_F_WRDATA;
+    end
+  endfunction
+
   logic    [N_SRC-1:0] src_vld;
   rw_evt_t [N_SRC-1:0] src_evt;
   logic    [N_SRC-1:0] src_pop;
@@ -241,11 +253,14 @@ module rw_pe
   end
 
   always_comb begin
-    src_evt               = '0;
-    src_evt[SRC_FAB_REQ]  = i_fab_req_evt;
-    src_evt[SRC_FAB_SNP]  = i_fab_snp_evt;
-    src_evt[SRC_FAB_RSP]  = i_fab_rsp_evt;
-    src_evt[SRC_FAB_DAT]  = i_fab_dat_evt;
+    src_evt              = '0;
+    src_evt[SRC_FAB_REQ] = i_fab_req_evt;
+    src_evt[SRC_FAB_SNP] = i_fab_snp_evt;
+    src_evt[SRC_FAB_RSP] = i_fab_rsp_evt;
+    src_evt[SRC_FAB_DAT] = i_fab_dat_evt;
+    if (i_fab_dat_evt.code == EV_H_F_WRDATA) begin
+      src_evt[SRC_FAB_DAT].code = wrdata_code(i_fab_dat_evt.cst, i_fab_dat_evt.dirty);
+    end
     src_evt[SRC_LNK_REQ]  = i_lnk_req_evt;
     src_evt[SRC_LNK_SNP]  = i_lnk_snp_evt;
     src_evt[SRC_LNK_RSP]  = i_lnk_rsp_evt;

@@ -189,7 +189,8 @@ package rw_pkg;
   // Home-proxy side: local requests to peer-homed lines and peer snoops of
   // them. Agent-proxy side: peer requests to local lines and local snoops.
   // Agent-side request and snoop codes are bases that the filter state of the
-  // line (rw_fst_e) is added to.
+  // line (rw_fst_e) is added to. The engine splits WrData by its state into
+  // dirty (EV_H_F_WRDATA), owned and clean codes.
   typedef enum logic [ECODE_W-1:0] {
     EV_H_F_RDS        = 6'd0,
     EV_H_F_RDU        = 6'd1,
@@ -213,6 +214,8 @@ package rw_pkg;
     EV_H_PEERLOST     = 6'd19,
     EV_H_RESEND       = 6'd20,
     EV_H_L_ERR        = 6'd21,
+    EV_H_F_WRDATA_O   = 6'd22,
+    EV_H_F_WRDATA_C   = 6'd23,
     EV_A_L_RDS        = 6'd24,
     EV_A_L_RDU        = 6'd28,
     EV_A_L_CLU        = 6'd32,
