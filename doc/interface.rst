@@ -253,7 +253,7 @@ RdShared            1      request       request
 RdUnique            2      request       request
 CleanUnique         3      request       request
 WriteBack           4      request       request
-Evict               5      request       request
+Evict               5      request
 SnpShared           8      snoop         snoop
 SnpUnique           9      snoop         snoop
 SnpFwdShared        10     snoop

@@ -207,16 +207,18 @@ writes the line over the pending way in state E.
 4.6 Evict
 ---------
 
-L-P completes a local Evict with Comp and sends Evict on the link with no
-tracker kept. P-L sets an exclusive filter entry invalid and ignores the
-others. A link Evict is never answered.
+L-P completes a local Evict with Comp at once and sends nothing on the
+link (rule R7). The peer's filter keeps showing L, which costs only a later
+snoop or back-invalidation that finds the line gone. P-L sets an exclusive
+filter entry invalid on a link Evict and ignores the others. A link Evict is
+never answered.
 
 5. Races
 ========
 
 The rules below decide what happens when events meet on one line. They
-take rules R1 to R5 of the architecture and add what the protocol model
-required.
+take rules R1 to R5 of the architecture and add what the protocol model and
+the random tests required.
 
 * R1. Requests wait for the line lock. A snoop never waits for a request to
   be granted. It is parked only on events that arrive without any request
@@ -242,12 +244,16 @@ required.
 * R5. Every line the peer may hold is valid or pending in the filter, or
   locked by an active agent-side transaction that has not yet written its
   way.
-
 * R6. A local WriteBack that waits for the line lock can lose its dirty
   data to a snoop of the transaction ahead of it, because its writer
   answers snoops from its data until WrGo. Its WrData then carries a clean
   state and holds no newer data than the line's owner, so it is dropped and
   never written back.
+* R7. A local Evict cannot be judged by L-P, which records no local holders.
+  A snoop can take the evicting agent's copy while the Evict waits in the
+  fabric queue or for the lock, and the line can then be granted to another
+  local agent. Forwarded, the stale Evict would clear the peer's filter
+  entry of a line that L still holds, so it is never forwarded.
 
 The home-proxy rows also order a peer snoop against a RdUnique or
 CleanUnique with its local SnpUnique out. The snoop is parked until the
