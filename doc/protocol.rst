@@ -132,12 +132,21 @@ grant is passed on as S, because other copies in L must not be overtaken
 by an exclusive grant. L-P sends CompData to the requester and frees the
 tracker on its CompAck by fast release.
 
-RdUnique and CleanUnique go on the link together with a local SnpUnique
-that names the requester, because P's home never snoops the requesting
-socket. The grant waits for both answers. A clean local answer takes the
-link grant as it is. Dirty local data is granted as CompData in state M
-whatever the link returned, since it is newer than any copy at P. Comp for
-a CleanUnique is always passed on as M (see 4.3).
+A RdUnique goes on the link together with a local SnpUnique that names the
+requester, because P's home never snoops the requesting socket. The grant
+waits for both answers. A clean local answer takes the link grant as it is.
+Dirty local data is granted as CompData in state M whatever the link
+returned, since it is newer than any copy at P.
+
+A CleanUnique is sent on the link as RdUnique, and its local SnpUnique
+names nobody, so the requester's own copy is snooped too. L-P keeps no
+record of which local agent holds the line, so it cannot tell whether a
+peer snoop removed the requester's copy while the upgrade was waiting for
+the line or still in the fabric. The peer may then have granted the line to
+another local agent, and P-L would answer a CleanUnique with Comp. Sending
+RdUnique makes the grant carry data in every case, as the fabric requires
+for an upgrade whose copy was invalidated. An owned requester gives its
+dirty data to the local snoop and is granted it back in state M.
 
 4.2 OwnedLocal and the not-held resend
 --------------------------------------
@@ -472,6 +481,10 @@ The decisions taken while the table and model were written are these.
   on transmission.
 * A Comp for CleanUnique is passed on as M. The requester may own the line
   dirty, and granting M to a clean copy only costs a later writeback.
+* The home proxy sends every upgrade as RdUnique and snoops the requester
+  with the other local agents (section 4.1). An upgrade then always moves a
+  line of data on the link, in exchange for no record of local holders.
+  The agent proxy still serves a link CleanUnique as section 4.2 describes.
 * A grant that finishes a pending victim records the line as exclusive,
   because one row cannot both finish the victim and write the line's
   granted state.
