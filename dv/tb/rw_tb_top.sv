@@ -252,6 +252,10 @@ module rw_tb_top;
         for (int s = 0; s < N_SOCK; s++) begin
           if (rst_n[s] && env != null) begin
             env.sock[s].count_credits(snap[s]);
+            // A late answer can retire after the models went quiet
+            if (snap_trc_vld[s] && env.finished) begin
+              env.trc[s].record(snap_trc[s]);
+            end
           end
         end
         idle_inputs();
