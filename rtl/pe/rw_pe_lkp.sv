@@ -159,9 +159,15 @@ module rw_pe_lkp
   logic    want_hent;
   rw_trk_t want_trk;
   logic    rd_hent;
+  logic    snp_pend;
+  rw_trk_t way_owner;
 
-  assign holder_vld = need_cmp && cur_cmp_r && i_cmp_hit;
-  assign holder     = i_cmp_holder;
+  // A snoop of a back-invalidation victim takes the way's owner as its
+  // holder, so the table answers it from the owner's state and victim slot
+  assign snp_pend   = snoop && need_sf && cur_sf_r && i_sf_hit && i_sf_hit_ent.pend;
+  assign way_owner  = rw_trk_t'(ITRK_BASE) + rw_trk_t'(i_sf_hit_ent.owner);
+  assign holder_vld = need_cmp && cur_cmp_r && (i_cmp_hit || snp_pend);
+  assign holder     = snp_pend ? way_owner : i_cmp_holder;
   assign hent_need  = snoop && holder_vld && (holder != lkp_r.trk);
 
   assign own_have   = ent_cap_r || cur_trk_r;
@@ -280,8 +286,8 @@ module rw_pe_lkp
   assign park_arr = snoop && holder_vld && (holder != lkp_r.trk) && i_trk_rsp_arr[holder];
 
   // A new request with a holder goes to the table, which makes it wait
-  assign park_pend = need_sf && i_sf_hit && i_sf_hit_ent.pend &&
-                     (snoop || !lkp_r.is_new || !holder_vld);
+  assign park_pend = need_sf && i_sf_hit && i_sf_hit_ent.pend && !snoop &&
+                     (!lkp_r.is_new || !holder_vld);
 
   // The lock passes to the oldest waiter before that waiter replays, so a
   // holder in state 0 is a request not yet started. A new request queues

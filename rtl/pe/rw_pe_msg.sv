@@ -74,9 +74,10 @@ module rw_pe_msg
         end
         default: o_msg[i].cst = CST_I;
       endcase
-      // Written-back and snooped-out data is always dirty
+      // Snooped-out data is always dirty. WrData built with state I is the
+      // stale writeback of a line whose data a snoop already took.
       o_msg[i].dirty  = o_msg[i].dirty || (i_tmsg[i].op == OP_SNP_RSP_DATA) ||
-                        (i_tmsg[i].op == OP_WR_DATA);
+                        ((i_tmsg[i].op == OP_WR_DATA) && (o_msg[i].cst != CST_I));
       o_msg[i].poison = (i_tmsg[i].st == MST_PSN) || i_evt_poison || i_poison;
 
       // Queue and variant
@@ -130,9 +131,16 @@ module rw_pe_msg
               o_msg[i].req_vld  = 1'b1;
               o_msg[i].req_node = i_req_node;
             end
+            // The victim slot, to the home after its WrGo or to the home
+            // that snooped the victim
             2'd3: begin
-              o_msg[i].tgt   = i_home_node;
-              o_msg[i].id    = i_home_id;
+              if (i_tmsg[i].op == OP_SNP_RSP_DATA) begin
+                o_msg[i].tgt = i_req_node;
+                o_msg[i].id  = i_req_id;
+              end else begin
+                o_msg[i].tgt = i_home_node;
+                o_msg[i].id  = i_home_id;
+              end
               o_msg[i].lslot = i_vslot;
             end
             default: begin
