@@ -111,6 +111,8 @@ The state field is chosen as follows.
 * A woken request uses its own tracker's state.
 * A woken snoop uses the holder's state, or idle when it has none or is the
   holder itself.
+* A new or woken snoop whose line is in a pending way uses the state of the
+  way's owner, which it takes as its holder.
 * A resend of a tracker in the idle state replays its stored request with
   the filter state added to the code. Any other resend uses the side's
   resend code with the tracker's own state.
@@ -166,10 +168,11 @@ order.
 
 * A new snoop whose line holder has its response-arrived flag set is parked
   on the holder (rule R2).
-* A new agent-side request or snoop whose line is in a pending way (a
+* A new agent-side request whose line is in a pending way (a
   back-invalidation victim) is parked on the way's owner and woken when the
   back-invalidation completes. A parked request takes the line lock when
-  the line has no holder.
+  the line has no holder. A snoop of such a line is not parked here. It
+  goes to the table with the way's owner as its holder.
 * A new RdShared, RdUnique or CleanUnique (plain or not held) on a filter
   miss whose set has no unpinned way is given its tracker in the idle state,
   with the event saved, and marked for a resend, so it is retried without
@@ -244,7 +247,8 @@ FAB_DAT     0        To the requester, data from ``slot``
 FAB_DAT     1        To the home after its WrGo, data from ``slot``
 FAB_DAT     2        To the forwarding target, data from ``slot``, DBID the
                      stored requester ID
-FAB_DAT     3        To the home after its WrGo, data from ``vslot``
+FAB_DAT     3        Data from ``vslot``. WrData goes to the home after its
+                     WrGo, SnpRspData to the home that snooped.
 LNK_REQ     0        Tracker line, own slot for the response data
 LNK_REQ     1        As 0, marked not held
 LNK_SNP     0        Tracker line, own slot for snoop data

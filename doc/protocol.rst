@@ -101,8 +101,8 @@ No.    State     Meaning
 0      A_IDLE    Idle, waiting, parked, or granted with fast release armed
 1      A_RD      Read at the local home, data grant passed on as received
 2      A_RDS     Read at the local home, grant passed on as shared
-3      A_CU      CleanUnique at the local home, Comp passed on as M
-4      A_CUO     RdUnique on an owned line, issued as CleanUnique
+3      A_RD_VX   As A_RD_VR or A_RD_VG after a snoop took the victim data
+4      A_DV_X    As A_DV_R or A_DV_G after a snoop took the victim data
 5      A_RD_V    Read outstanding, BackInv of the victim outstanding
 6      A_RD_VR   Read outstanding, victim dirty, its WriteBack to be sent
 7      A_RD_VG   Read outstanding, victim WriteBack waiting for WrGo
@@ -167,8 +167,9 @@ not-held requests to P's home whatever its filter shows.
 A RdUnique on a line that P-L shows owned is issued to P's home as
 CleanUnique, because other sockets can hold it shared. Its Comp is passed
 back as OwnedLocal, and L-P grants with the owner's data from its local
-snoop. A CleanUnique on an owned line is issued the same way and its Comp
-passed back as M.
+snoop. A link CleanUnique on an owned line is served the same way, and one
+on a shared line is issued to P's home as RdUnique, so its grant carries
+data.
 
 4.3 Local writeback
 -------------------
@@ -206,10 +207,20 @@ request's victim slot. The request goes to the local home at once. L-P
 treats the BackInv like SnpUnique. A clean answer finishes the victim
 (SF_VICDONE). Dirty data arrives in the victim slot with the answer, and
 the tracker writes it to the local home with its own WriteBack. The victim
-is finished only after that WrData is sent, so a local snoop of the victim
-stays parked on the pending way until the home has the data. The request's
-own grant waits for the victim, and when its data arrives first the grant
-writes the line over the pending way in state E.
+is finished once that WrData is sent. The request's own grant waits for
+the victim, and when its data arrives first the grant writes the line over
+the pending way in state E.
+
+A local snoop of the victim takes the way's owner as its line holder. It is
+parked on the owner until the BackInv answer has arrived, and the answer
+wakes it. Once dirty data is in the victim slot, the snoop is answered with
+SnpRspData from that slot in state I, and the owner moves to A_RD_VX or
+A_DV_X. The home then no longer records the bridge as a holder, so the
+owner's WriteBack is stale. One still to be sent is dropped and the victim
+is finished at once. One already at the home ends with WrData in state I,
+which the home discards, as for a local writeback crossing a snoop. After
+the snoop has taken the data, a later snoop of the victim is answered
+SnpRsp in state I.
 
 4.6 Evict
 ---------
@@ -229,11 +240,12 @@ required.
   be granted. It is parked only on events that arrive without any request
   making progress: the holder's local-fabric answers (CompAck, a combined
   snoop answer, WrData after WrGo), its link answer once received, and the
-  end of a back-invalidation. At a release the lock passes to a snoop parked
-  on the holder before any waiting request, and the snoop then runs as
-  holder. No new request or snoop is taken for a line whose holder has a
-  wake pending, so a snoop is never keyed on a woken request that has not
-  yet run.
+  answer of a back-invalidation. A snoop never waits for a home's response
+  to the bridge's own request, because the home may be waiting for the
+  snoop. At a release the lock passes to a snoop parked on the holder
+  before any waiting request, and the snoop then runs as holder. No new
+  request or snoop is taken for a line whose holder has a wake pending, so
+  a snoop is never keyed on a woken request that has not yet run.
 * R2. A snoop that finds a home-proxy tracker without its link answer is
   answered from the local socket's state. The response-arrived flag, set as
   a response or data header is unpacked, parks a new snoop on its holder.
@@ -264,10 +276,10 @@ following rules of its homes and agents.
 
 * A combined SnpRsp whose dirty bit is set is followed by a SnpRspData with
   the same final state. rw_fab_if raises no event for such a SnpRsp.
-* A home answers a WriteBack from a recorded holder with WrGo at once, also
-  while another transaction on the line is open, and judges the writer's
-  ownership at that moment. It does not supply the line from memory while
-  WrData that it has asked for is outstanding.
+* A home serves a WriteBack in its turn among the transactions of the line
+  and answers it with WrGo. WrData in state I is stale and leaves memory
+  unchanged. A home does not supply the line from memory while WrData that
+  it has asked for is outstanding.
 * A home takes the requester's CompAck before the answer of an agent that
   forwarded the data.
 * A forwarded CompData carries the requester's own ID.
@@ -382,6 +394,8 @@ No.  Convention
 16   No new event is taken for a line whose holder has a wake pending.
 17   The response-arrived flag is cleared only by its own header.
 18   A data message built with state M or O carries dirty.
+19   A snoop whose line is in a pending way takes the way's owner as its
+     holder.
 ===  ======================================================================
 
 10. Model Checking
@@ -474,9 +488,10 @@ OwnedLocal RdShared
 
 The decisions taken while the table and model were written are these.
 
-* A dirty victim is written back by its evicting tracker and finished only
-  after its WrData is sent. This needs the home rule of section 6, because
-  a local snoop of the victim stays parked until then.
+* A dirty victim is written back by its evicting tracker, and a local snoop
+  of the victim waits only for the BackInv answer (section 4.5). The home
+  may be serving that snoop's transaction while the WriteBack waits behind
+  it, so the snoop takes the victim data and the WriteBack becomes stale.
 * Writeback completion needs no Comp. The WrData is sent with fast release
   on transmission.
 * A Comp for CleanUnique is passed on as M. The requester may own the line
