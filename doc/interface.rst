@@ -722,9 +722,11 @@ request already arrived             (local CompAck). The snoop is ordered
                                     after the request.
 Local snoop, peer request active    Answered from the transaction's state.
 on a local line                     The local home orders the two.
-Snoop on a line with an active      Waits until the back-invalidation or
-back-invalidation or snoop to the   snoop completes.
-peer
+Snoop on a line with an active      Waits until the back-invalidation is
+back-invalidation or snoop to the   answered or the snoop completes. A
+peer                                victim answered with dirty data gives
+                                    that data to the snoop, and the
+                                    victim's WriteBack ends stale.
 ==================================  ==========================================
 
 A waiting snoop is woken before any waiting request on every release of the
