@@ -57,7 +57,8 @@ The findings and their coverage are listed in the following table.
      - Data corruption
      - The victim way stays pending until the back-invalidation answer, and
        a snoop that meets it waits for it.
-     - dr4_victim_snoop (known failure: the dirty victim case hangs)
+     - dr4_victim_snoop, race_victim_snoop_parked, race_victim_wb_snoop
+       (pass)
    * - DR-5
      - Both sides hammer one line each. Both bridges escalate and stop
        admitting link requests, so each escalated request waits in the
@@ -78,7 +79,7 @@ The findings and their coverage are listed in the following table.
      - Data corruption
      - A timed-out tracker keeps its ID and slot until the late response
        arrives or the peer is lost.
-     - timeout_poison (known failure: completes late)
+     - timeout_poison (passes)
    * - DR-8
      - During a table reload one bridge stops taking snoops while a home in
        its socket waits on a snoop to it for another bridge's request.
@@ -140,7 +141,7 @@ The findings and their coverage are listed in the following table.
      - Deadlock
      - The victim slot is reserved when the victim is chosen and dirty data
        returns with the back-invalidation answer. No pull is needed.
-     - sf_evict_upgrade (passes), dr4_victim_snoop (known failure)
+     - sf_evict_upgrade, dr4_victim_snoop (pass)
    * - SR-2
      - A writeback of an owned line from one local agent leaves another local
        sharer that the peer's home no longer tracks.

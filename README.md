@@ -131,13 +131,9 @@ every build without failing it.
   not follow yet: at a release the lock passes to a snoop parked on the holder
   before any waiting request, and no new event is taken for a line whose holder
   has a wake pending. This cause was found by reading, not confirmed by a run.
-- A CleanUnique that loses its copy to a peer snoop while it waits for the
-  line lock is answered Comp (`hdr_full_rate`).
-- A local snoop parked on a dirty back-invalidation victim is never woken,
-  because the victim's WriteBack waits at the home behind that snoop
-  (`dr4_victim_snoop`, `model_victim_wrdata_race` in the reduced set). This is
-  a hang.
-- `timeout_poison` completes at 7,268 cycles against its 7,000-cycle deadline.
+- A local snoop of a line whose peer writeback waits at the home behind the
+  snoop's own transaction is parked until the WrGo, which never comes
+  (`race_peer_wb_snoop`). This is a hang.
 - Inbound response latency is 10 cycles against 8, after two attempts
   (13 cycles at first). The second data flit trails its header by two
   cycles, and the header waits for it.
