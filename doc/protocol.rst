@@ -295,9 +295,12 @@ following rules of its homes and agents.
 
 An expired home-side tracker that waits only on the link completes its
 requester with a poisoned ErrRsp and moves to H_DONE, keeping its ID and
-slot. The late answer then frees both. A tracker that still waits on its
-local fabric logs the expiry and keeps waiting. Agent-side trackers wait on
-the local fabric or on the peer's own local fabric and only log.
+slot. The late answer then frees both. A late grant stays recorded in the
+peer's filter and at the peer's home, so the next transaction on the line
+at the peer still snoops this socket across the link. A tracker that still
+waits on its local fabric logs the expiry and keeps waiting. Agent-side
+trackers wait on the local fabric or on the peer's own local fabric and
+only log.
 
 7.2 Peer loss
 -------------
