@@ -84,7 +84,7 @@ No.    State     Meaning
 10     H_ACK     Granted, waiting for CompAck or for transmission (fast
                  release armed)
 11     H_WB      WrGo sent, waiting for the writer's WrData
-12     H_WBO     Owned writeback, local SnpUnique outstanding
+12     H_WBO     Owned WrData in the slot, local SnpUnique outstanding
 13     H_WBL     WriteBack on the link, waiting for WrGo or Stale
 14     H_DONE    Local side complete, waiting for a late link answer
 15     SI_SNP    Snoop from the peer, local broadcast outstanding
@@ -174,10 +174,12 @@ data.
 4.3 Local writeback
 -------------------
 
-L-P answers a WriteBack of an M line with WrGo. For an O line it first
-sends a SnpUnique naming the writer and sends WrGo only once it has the
-answer, so no untracked sharer survives the writeback. Once WrData is in
-the slot, the tracker is marked for a resend and the WriteBack goes on the
+L-P answers a local WriteBack with WrGo once it holds the line lock, and
+judges the writer's ownership from the state that its WrData carries. Dirty
+data in state O first has the remaining sharers invalidated by a SnpUnique
+naming nobody, so no untracked sharer survives the writeback. Clean WrData
+is dropped and the tracker freed (rule R6). Once dirty WrData is in the
+slot, the tracker is marked for a resend and the WriteBack goes on the
 link. P-L answers Stale when its filter shows the line invalid or shared,
 otherwise it issues the WriteBack to P's home, passes the home's WrGo back
 on the link with its own slot, writes the peer's WrData to the home and
@@ -225,16 +227,18 @@ SnpRsp in state I.
 4.6 Evict
 ---------
 
-L-P completes a local Evict with Comp and sends Evict on the link with no
-tracker kept. P-L sets an exclusive filter entry invalid and ignores the
-others. A link Evict is never answered.
+L-P completes a local Evict with Comp at once and sends nothing on the
+link (rule R7). The peer's filter keeps showing L, which costs only a later
+snoop or back-invalidation that finds the line gone. P-L sets an exclusive
+filter entry invalid on a link Evict and ignores the others. A link Evict is
+never answered.
 
 5. Races
 ========
 
 The rules below decide what happens when events meet on one line. They
-take rules R1 to R5 of the architecture and add what the protocol model
-required.
+take rules R1 to R5 of the architecture and add what the protocol model and
+the random tests required.
 
 * R1. Requests wait for the line lock. A snoop never waits for a request to
   be granted. It is parked only on events that arrive without any request
@@ -261,6 +265,16 @@ required.
 * R5. Every line the peer may hold is valid or pending in the filter, or
   locked by an active agent-side transaction that has not yet written its
   way.
+* R6. A local WriteBack that waits for the line lock can lose its dirty
+  data to a snoop of the transaction ahead of it, because its writer
+  answers snoops from its data until WrGo. Its WrData then carries a clean
+  state and holds no newer data than the line's owner, so it is dropped and
+  never written back.
+* R7. A local Evict cannot be judged by L-P, which records no local holders.
+  A snoop can take the evicting agent's copy while the Evict waits in the
+  fabric queue or for the lock, and the line can then be granted to another
+  local agent. Forwarded, the stale Evict would clear the peer's filter
+  entry of a line that L still holds, so it is never forwarded.
 
 The home-proxy rows also order a peer snoop against a RdUnique or
 CleanUnique with its local SnpUnique out. The snoop is parked until the
@@ -399,6 +413,8 @@ No.  Convention
 18   A data message built with state M or O carries dirty.
 19   A snoop whose line is in a pending way takes the way's owner as its
      holder.
+20   WrData raises EV_H_F_WRDATA when dirty, EV_H_F_WRDATA_O when dirty in
+     state O and EV_H_F_WRDATA_C when clean.
 ===  ======================================================================
 
 10. Model Checking

@@ -99,6 +99,8 @@ module rw_pe_tb
   rw_addr_t                 cmp_addr;
   logic                     cmp_hit;
   rw_trk_t                  cmp_holder;
+  logic                     cfl_park_line;
+  logic                     cfl_park_run;
   logic                     cfl_vld;
   rw_trk_t                  cfl_trk;
   rw_addr_t                 cfl_addr;
@@ -159,144 +161,147 @@ module rw_pe_tb
   always #5 clk = ~clk;
 
   rw_pe u_pe (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_node_id        (NODE),
-      .i_en             (en),
-      .i_qsc_step       (qsc_step),
-      .i_peer_lost      (peer_lost),
-      .i_esc_home       (esc_home),
-      .i_esc_agent      (esc_agent),
-      .o_busy           (busy),
-      .i_fab_req_vld    (src_vld[SRC_FAB_REQ]),
-      .i_fab_req_evt    (src_evt[SRC_FAB_REQ]),
-      .o_fab_req_pop    (src_pop[SRC_FAB_REQ]),
-      .i_fab_snp_vld    (src_vld[SRC_FAB_SNP]),
-      .i_fab_snp_evt    (src_evt[SRC_FAB_SNP]),
-      .o_fab_snp_pop    (src_pop[SRC_FAB_SNP]),
-      .i_fab_rsp_vld    (src_vld[SRC_FAB_RSP]),
-      .i_fab_rsp_evt    (src_evt[SRC_FAB_RSP]),
-      .o_fab_rsp_pop    (src_pop[SRC_FAB_RSP]),
-      .i_fab_dat_vld    (src_vld[SRC_FAB_DAT]),
-      .i_fab_dat_evt    (src_evt[SRC_FAB_DAT]),
-      .o_fab_dat_pop    (src_pop[SRC_FAB_DAT]),
-      .i_lnk_req_vld    (src_vld[SRC_LNK_REQ]),
-      .i_lnk_req_evt    (src_evt[SRC_LNK_REQ]),
-      .o_lnk_req_pop    (src_pop[SRC_LNK_REQ]),
-      .i_lnk_snp_vld    (src_vld[SRC_LNK_SNP]),
-      .i_lnk_snp_evt    (src_evt[SRC_LNK_SNP]),
-      .o_lnk_snp_pop    (src_pop[SRC_LNK_SNP]),
-      .i_lnk_rsp_vld    (src_vld[SRC_LNK_RSP]),
-      .i_lnk_rsp_evt    (src_evt[SRC_LNK_RSP]),
-      .o_lnk_rsp_pop    (src_pop[SRC_LNK_RSP]),
-      .i_lnk_dat_vld    (src_vld[SRC_LNK_DAT]),
-      .i_lnk_dat_evt    (src_evt[SRC_LNK_DAT]),
-      .o_lnk_dat_pop    (src_pop[SRC_LNK_DAT]),
-      .i_wake_snp_vld   (wake_snp_vld),
-      .i_wake_snp_trk   (wake_snp_trk),
-      .o_wake_snp_pop   (wake_snp_pop),
-      .i_wake_req_vld   (wake_req_vld),
-      .i_wake_req_trk   (wake_req_trk),
-      .i_wake_req_resend(wake_req_resend),
-      .o_wake_req_pop   (wake_req_pop),
-      .i_otrk_to_vld    (1'b0),
-      .i_otrk_to_trk    ('0),
-      .o_otrk_to_pop    (otrk_to_pop),
-      .i_itrk_to_vld    (1'b0),
-      .i_itrk_to_trk    ('0),
-      .o_itrk_to_pop    (itrk_to_pop),
-      .i_otrk_pl_vld    (1'b0),
-      .i_otrk_pl_trk    ('0),
-      .o_otrk_pl_pop    (otrk_pl_pop),
-      .i_itrk_pl_vld    (1'b0),
-      .i_itrk_pl_trk    ('0),
-      .o_itrk_pl_pop    (itrk_pl_pop),
-      .i_lrel_vld       (lrel_vld),
-      .i_lrel           (lrel),
-      .o_lrel_pop       (lrel_pop),
-      .o_park_vld       (park_vld),
-      .o_park_node      (park_node),
-      .o_park_id        (park_id),
-      .i_park_rdy       (1'b1),
-      .i_trk_vld        (trk_vld_in),
-      .i_trk_state      (trk_state_in),
-      .i_trk_rsp_arr    (trk_arr_in),
-      .i_trk_frel       (trk_frel_in),
-      .i_trk_avail      (trk_avail),
-      .i_trk_free_id    (trk_free_id),
-      .o_trk_alloc      (trk_alloc),
-      .o_trk_rd_vld     (trk_rd_vld),
-      .o_trk_rd_trk     (trk_rd_trk),
-      .i_trk_rd_ent     (trk_rd_ent),
-      .o_trk_wr_vld     (trk_wr_vld),
-      .o_trk_wr_trk     (trk_wr_trk),
-      .o_trk_wr_ent     (trk_wr_ent),
-      .o_trk_st_vld     (trk_st_vld),
-      .o_trk_st_trk     (trk_st_trk),
-      .o_trk_st_state   (trk_st_state),
-      .o_trk_st_frel    (trk_st_frel),
-      .o_trk_st_arr_clr (trk_st_arr_clr),
-      .o_trk_free_vld   (trk_free_vld),
-      .o_trk_free_trk   (trk_free_trk),
-      .o_trk_ret_vld    (trk_ret_vld),
-      .o_trk_ret_trk    (trk_ret_trk),
-      .o_trk_frel_vld   (trk_frel_vld),
-      .o_trk_frel_trk   (trk_frel_trk),
-      .o_cmp_vld        (cmp_vld),
-      .o_cmp_addr       (cmp_addr),
-      .i_cmp_hit        (cmp_hit),
-      .i_cmp_holder     (cmp_holder),
-      .o_cfl_vld        (cfl_vld),
-      .o_cfl_trk        (cfl_trk),
-      .o_cfl_addr       (cfl_addr),
-      .o_cfl_ins        (cfl_ins),
-      .o_cfl_ins_holder (cfl_ins_holder),
-      .o_cfl_wait       (cfl_wait),
-      .o_cfl_park       (cfl_park),
-      .o_cfl_on_trk     (cfl_on_trk),
-      .o_cfl_rel        (cfl_rel),
-      .o_cfl_wkp        (cfl_wkp),
-      .o_cfl_resend     (cfl_resend),
-      .o_cfl_frel_vld   (cfl_frel_vld),
-      .o_cfl_frel_trk   (cfl_frel_trk),
-      .o_sf_rd_vld      (sf_rd_vld),
-      .o_sf_rd_addr     (sf_rd_addr),
-      .i_sf_rd_rdy      (1'b1),
-      .i_sf_hit         (sf_hit),
-      .i_sf_hit_way     (sf_hit_way),
-      .i_sf_hit_ent     (sf_hit_ent),
-      .i_sf_alloc_ok    (sf_alloc_ok),
-      .i_sf_alloc_way   (sf_alloc_way),
-      .i_sf_alloc_vic   (sf_alloc_vic),
-      .i_sf_alloc_ent   (sf_alloc_ent),
-      .o_sf_wr_vld      (sf_wr_vld),
-      .o_sf_wr_set      (sf_wr_set),
-      .o_sf_wr_way      (sf_wr_way),
-      .o_sf_wr_ent      (sf_wr_ent),
-      .i_slot_avail1    (slot_avail1),
-      .i_slot_avail2    (slot_avail2),
-      .i_slot_free_id   (slot_free_id),
-      .o_slot_alloc_vld (slot_alloc_vld),
-      .o_slot_alloc_cls (slot_alloc_cls),
-      .o_slot_alloc_two (slot_alloc_two),
-      .o_slot_free_vld  (slot_free_vld),
-      .o_slot_free_id   (slot_free_ids),
-      .o_oq_vld         (oq_vld),
-      .o_oq_msg         (oq_msg),
-      .i_oq_afull       (oq_afull),
-      .i_tbl_we         (tbl_we),
-      .i_tbl_waddr      (tbl_waddr),
-      .i_tbl_wdata      (tbl_wdata),
-      .i_tbl_re         (tbl_re),
-      .i_tbl_raddr      (tbl_raddr),
-      .o_tbl_rdata      (tbl_rdata),
-      .o_err_vld        (err_vld),
-      .o_err_code       (err_code),
-      .o_err_tidx       (err_tidx),
-      .o_err_trk        (err_trk),
-      .o_err_addr       (err_addr),
-      .o_trc_vld        (trc_vld),
-      .o_trc            (trc)
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_node_id        (NODE),
+    .i_en             (en),
+    .i_qsc_step       (qsc_step),
+    .i_peer_lost      (peer_lost),
+    .i_esc_home       (esc_home),
+    .i_esc_agent      (esc_agent),
+    .o_busy           (busy),
+    .i_fab_req_vld    (src_vld[SRC_FAB_REQ]),
+    .i_fab_req_evt    (src_evt[SRC_FAB_REQ]),
+    .o_fab_req_pop    (src_pop[SRC_FAB_REQ]),
+    .i_fab_snp_vld    (src_vld[SRC_FAB_SNP]),
+    .i_fab_snp_evt    (src_evt[SRC_FAB_SNP]),
+    .o_fab_snp_pop    (src_pop[SRC_FAB_SNP]),
+    .i_fab_rsp_vld    (src_vld[SRC_FAB_RSP]),
+    .i_fab_rsp_evt    (src_evt[SRC_FAB_RSP]),
+    .o_fab_rsp_pop    (src_pop[SRC_FAB_RSP]),
+    .i_fab_dat_vld    (src_vld[SRC_FAB_DAT]),
+    .i_fab_dat_evt    (src_evt[SRC_FAB_DAT]),
+    .o_fab_dat_pop    (src_pop[SRC_FAB_DAT]),
+    .i_lnk_req_vld    (src_vld[SRC_LNK_REQ]),
+    .i_lnk_req_evt    (src_evt[SRC_LNK_REQ]),
+    .o_lnk_req_pop    (src_pop[SRC_LNK_REQ]),
+    .i_lnk_snp_vld    (src_vld[SRC_LNK_SNP]),
+    .i_lnk_snp_evt    (src_evt[SRC_LNK_SNP]),
+    .o_lnk_snp_pop    (src_pop[SRC_LNK_SNP]),
+    .i_lnk_rsp_vld    (src_vld[SRC_LNK_RSP]),
+    .i_lnk_rsp_evt    (src_evt[SRC_LNK_RSP]),
+    .o_lnk_rsp_pop    (src_pop[SRC_LNK_RSP]),
+    .i_lnk_dat_vld    (src_vld[SRC_LNK_DAT]),
+    .i_lnk_dat_evt    (src_evt[SRC_LNK_DAT]),
+    .o_lnk_dat_pop    (src_pop[SRC_LNK_DAT]),
+    .i_wake_snp_vld   (wake_snp_vld),
+    .i_wake_snp_trk   (wake_snp_trk),
+    .o_wake_snp_pop   (wake_snp_pop),
+    .i_wake_req_vld   (wake_req_vld),
+    .i_wake_req_trk   (wake_req_trk),
+    .i_wake_req_resend(wake_req_resend),
+    .o_wake_req_pop   (wake_req_pop),
+    .i_otrk_to_vld    (1'b0),
+    .i_otrk_to_trk    ('0),
+    .o_otrk_to_pop    (otrk_to_pop),
+    .i_itrk_to_vld    (1'b0),
+    .i_itrk_to_trk    ('0),
+    .o_itrk_to_pop    (itrk_to_pop),
+    .i_otrk_pl_vld    (1'b0),
+    .i_otrk_pl_trk    ('0),
+    .o_otrk_pl_pop    (otrk_pl_pop),
+    .i_itrk_pl_vld    (1'b0),
+    .i_itrk_pl_trk    ('0),
+    .o_itrk_pl_pop    (itrk_pl_pop),
+    .i_lrel_vld       (lrel_vld),
+    .i_lrel           (lrel),
+    .o_lrel_pop       (lrel_pop),
+    .o_park_vld       (park_vld),
+    .o_park_node      (park_node),
+    .o_park_id        (park_id),
+    .i_park_rdy       (1'b1),
+    .i_trk_vld        (trk_vld_in),
+    .i_trk_state      (trk_state_in),
+    .i_trk_rsp_arr    (trk_arr_in),
+    .i_trk_frel       (trk_frel_in),
+    .i_trk_avail      (trk_avail),
+    .i_trk_free_id    (trk_free_id),
+    .o_trk_alloc      (trk_alloc),
+    .o_trk_rd_vld     (trk_rd_vld),
+    .o_trk_rd_trk     (trk_rd_trk),
+    .i_trk_rd_ent     (trk_rd_ent),
+    .o_trk_wr_vld     (trk_wr_vld),
+    .o_trk_wr_trk     (trk_wr_trk),
+    .o_trk_wr_ent     (trk_wr_ent),
+    .o_trk_st_vld     (trk_st_vld),
+    .o_trk_st_trk     (trk_st_trk),
+    .o_trk_st_state   (trk_st_state),
+    .o_trk_st_frel    (trk_st_frel),
+    .o_trk_st_arr_clr (trk_st_arr_clr),
+    .o_trk_free_vld   (trk_free_vld),
+    .o_trk_free_trk   (trk_free_trk),
+    .o_trk_ret_vld    (trk_ret_vld),
+    .o_trk_ret_trk    (trk_ret_trk),
+    .o_trk_frel_vld   (trk_frel_vld),
+    .o_trk_frel_trk   (trk_frel_trk),
+    .o_cmp_vld        (cmp_vld),
+    .o_cmp_addr       (cmp_addr),
+    .i_cmp_hit        (cmp_hit),
+    .i_cmp_holder     (cmp_holder),
+    .i_cmp_woke       (1'b0),
+    .o_cfl_vld        (cfl_vld),
+    .o_cfl_trk        (cfl_trk),
+    .o_cfl_addr       (cfl_addr),
+    .o_cfl_ins        (cfl_ins),
+    .o_cfl_ins_holder (cfl_ins_holder),
+    .o_cfl_wait       (cfl_wait),
+    .o_cfl_park       (cfl_park),
+    .o_cfl_park_line  (cfl_park_line),
+    .o_cfl_park_run   (cfl_park_run),
+    .o_cfl_on_trk     (cfl_on_trk),
+    .o_cfl_rel        (cfl_rel),
+    .o_cfl_wkp        (cfl_wkp),
+    .o_cfl_resend     (cfl_resend),
+    .o_cfl_frel_vld   (cfl_frel_vld),
+    .o_cfl_frel_trk   (cfl_frel_trk),
+    .o_sf_rd_vld      (sf_rd_vld),
+    .o_sf_rd_addr     (sf_rd_addr),
+    .i_sf_rd_rdy      (1'b1),
+    .i_sf_hit         (sf_hit),
+    .i_sf_hit_way     (sf_hit_way),
+    .i_sf_hit_ent     (sf_hit_ent),
+    .i_sf_alloc_ok    (sf_alloc_ok),
+    .i_sf_alloc_way   (sf_alloc_way),
+    .i_sf_alloc_vic   (sf_alloc_vic),
+    .i_sf_alloc_ent   (sf_alloc_ent),
+    .o_sf_wr_vld      (sf_wr_vld),
+    .o_sf_wr_set      (sf_wr_set),
+    .o_sf_wr_way      (sf_wr_way),
+    .o_sf_wr_ent      (sf_wr_ent),
+    .i_slot_avail1    (slot_avail1),
+    .i_slot_avail2    (slot_avail2),
+    .i_slot_free_id   (slot_free_id),
+    .o_slot_alloc_vld (slot_alloc_vld),
+    .o_slot_alloc_cls (slot_alloc_cls),
+    .o_slot_alloc_two (slot_alloc_two),
+    .o_slot_free_vld  (slot_free_vld),
+    .o_slot_free_id   (slot_free_ids),
+    .o_oq_vld         (oq_vld),
+    .o_oq_msg         (oq_msg),
+    .i_oq_afull       (oq_afull),
+    .i_tbl_we         (tbl_we),
+    .i_tbl_waddr      (tbl_waddr),
+    .i_tbl_wdata      (tbl_wdata),
+    .i_tbl_re         (tbl_re),
+    .i_tbl_raddr      (tbl_raddr),
+    .o_tbl_rdata      (tbl_rdata),
+    .o_err_vld        (err_vld),
+    .o_err_code       (err_code),
+    .o_err_tidx       (err_tidx),
+    .o_err_trk        (err_trk),
+    .o_err_addr       (err_addr),
+    .o_trc_vld        (trc_vld),
+    .o_trc            (trc)
   );
 
   // ---------------------------------------------------------------------------
@@ -971,11 +976,11 @@ module rw_pe_tb
   task automatic test_table_window();
     rw_tent_t exp[16];
     for (int i = 0; i < 16; i++) begin
-      exp[i] = rw_tent_t'({$urandom, $urandom});
+      exp[i]      = rw_tent_t'({$urandom, $urandom});
       exp[i].rsvd = '0;
-      tbl_we    = 1'b1;
-      tbl_waddr = TIDX_W'(i * 67);
-      tbl_wdata = exp[i];
+      tbl_we      = 1'b1;
+      tbl_waddr   = TIDX_W'(i * 67);
+      tbl_wdata   = exp[i];
       tick();
     end
     tbl_we = 1'b0;
@@ -1369,11 +1374,14 @@ module rw_pe_tb
     expect_no_error();
   endtask
 
-  // A release waits while an event in the pipeline names the tracker
+  // A release may go ahead of a snoop held in lookup, which then repeats its
+  // reads and is keyed without the released holder. Otherwise the release
+  // waits until the snoop, keyed on the holder, has committed.
   task automatic test_frel_interlock();
     int      t = 16;
     rw_rel_t r;
     int      a;
+    bit      first;
     preset_trk(t, 4'd5, line_at(1700, 1), 1'b1);
     t_frel[t] = FREL_ON_TX;
     drive_inputs();
@@ -1383,12 +1391,31 @@ module rw_pe_tb
     r.trk = rw_trk_t'(t);
     rel_q.push_back(r);
     run(SETTLE);
-    a = trcs.size() != 0 ? int'(trcs[0].cycle) : -1;
-    if (frels.size() != 1) begin
-      fail("fast release", "1", $sformatf("%0d", frels.size()));
-    end else if (a < 0 || frels[0].cycle <= a) begin
-      fail("fast release after the snoop commit", $sformatf("after cycle %0d", a), $sformatf(
-           "cycle %0d", frels[0].cycle));
+    if (frels.size() != 1 || trcs.size() != 1) begin
+      fail("fast releases and snoop transitions", "1 and 1", $sformatf(
+           "%0d and %0d", frels.size(), trcs.size()));
+      return;
+    end
+    a     = int'(trcs[0].cycle);
+    first = frels[0].cycle < a;
+    if (frels[0].cycle == a && trcs[0].rec.holder_vld && int'(trcs[0].rec.holder) == t) begin
+      fail("release in the cycle of a commit that names it", "other cycles", $sformatf(
+           "cycle %0d", a));
+    end else if (first && (trcs[0].rec.holder_vld || trcs[0].rec.tidx != tidx(
+            ST_IDLE, EV_H_L_SNPS
+        ))) begin
+      fail("snoop after the release", $sformatf(
+           "key %03h without holder", tidx(ST_IDLE, EV_H_L_SNPS)), $sformatf(
+           "key %03h holder %0d",
+           trcs[0].rec.tidx,
+           trcs[0].rec.holder_vld ? int'(trcs[0].rec.holder) : -1
+           ));
+    end else if (!first && (!trcs[0].rec.holder_vld || int'(trcs[0].rec.holder) != t ||
+                            trcs[0].rec.tidx != tidx(
+            4'd5, EV_H_L_SNPS
+        ))) begin
+      fail("snoop before the release", $sformatf("key %03h holder %0d", tidx(4'd5, EV_H_L_SNPS), t),
+           $sformatf("key %03h", trcs[0].rec.tidx));
     end
   endtask
 
