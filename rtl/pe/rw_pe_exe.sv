@@ -639,7 +639,7 @@ module rw_pe_exe
                            !(park_any && snoop_src);
     o_cmt.cfl_wait = t_wait || hw_wait;
     o_cmt.cfl_park = park_any;
-    o_cmt.cfl_park_line = hw_park ? ev.hw_line : (t_park && snp_kind);
+    o_cmt.cfl_park_line = hw_park ? ev.hw_line : (t_park && snp_kind && ev.holder_line);
     o_cmt.cfl_park_run = hw_park && ev.hw_run;
     o_cmt.cfl_lock = wake_lock;
     o_cmt.cfl_on = hw_park ? ev.hw_on : ev.holder;

@@ -296,7 +296,7 @@ module rw_pe_lkp
   // A holder whose lock handoff or parked wake is not yet taken has not run,
   // so its state says nothing of the line. A snoop parks until select takes
   // that wake, and is then keyed again behind it.
-  assign holder_woke = holder_vld && (holder != lkp_r.trk) && i_cmp_woke;
+  assign holder_woke = holder_vld && !snp_pend && (holder != lkp_r.trk) && i_cmp_woke;
   assign park_run = snoop_kind && holder_woke;
 
   assign park_arr = snoop && holder_vld && (holder != lkp_r.trk) && i_trk_rsp_arr[holder];
@@ -330,7 +330,7 @@ module rw_pe_lkp
       hw_run  = 1'b1;
     end else if (park_arr) begin
       hw      = HW_PARK;
-      hw_line = snoop_kind;
+      hw_line = snoop_kind && !snp_pend;
     end else if (park_pend) begin
       hw    = HW_PARK;
       hw_on = rw_trk_t'(ITRK_BASE) + rw_trk_t'(i_sf_hit_ent.owner);
@@ -359,6 +359,7 @@ module rw_pe_lkp
     o_out.tidx         = o_tidx;
     o_out.holder_vld   = holder_vld;
     o_out.holder       = holder;
+    o_out.holder_line  = !snp_pend;
     o_out.sf_vld       = need_sf;
     o_out.sf_hit       = i_sf_hit;
     o_out.sf_hit_way   = i_sf_hit_way;

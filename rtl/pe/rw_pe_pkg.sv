@@ -91,6 +91,7 @@ package rw_pe_pkg;
     rw_tidx_t    tidx;
     logic        holder_vld;
     rw_trk_t     holder;
+    logic        holder_line;
     logic        sf_vld;
     logic        sf_hit;
     rw_way_t     sf_hit_way;
