@@ -257,7 +257,13 @@ the random tests required.
   another event of the tracker.
 * R3. A snoop that finds a local writeback waiting for WrGo or Stale is
   answered with the written data and final state I. The tracker then waits
-  for Stale, sending its WriteBack late if the resend had not yet run.
+  for Stale, sending its WriteBack late if the resend had not yet run. When
+  the WriteBack had already reached the peer's home, the home answers it
+  with WrGo in its turn, and the tracker sends WrData in state I, which
+  leaves the home's memory unchanged. On the peer's side, a local snoop that
+  finds that WriteBack waiting at its home for WrGo is forwarded across the
+  link like any other, because the home serves the WriteBack only after the
+  snoop's own transaction.
 * R4. A request that finds its line pending in the filter is parked on the
   way's owner. A CleanUnique that then finds the filter invalid is issued
   as RdUnique. A way is pinned while a request or a forwarded snoop will
@@ -312,7 +318,8 @@ requester with a poisoned ErrRsp and moves to H_DONE, keeping its ID and
 slot. The late answer then frees both. A late grant stays recorded in the
 peer's filter and at the peer's home, so the next transaction on the line
 at the peer still snoops this socket across the link. A tracker that still
-waits on its local fabric logs the expiry and keeps waiting. Agent-side
+waits on its local fabric, or a writeback whose writer is already complete,
+logs the expiry and keeps waiting. Agent-side
 trackers wait on the local fabric or on the peer's own local fabric and
 only log.
 
