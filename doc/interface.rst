@@ -737,7 +737,9 @@ transaction it waits for.
 
 A snoop that finds the line under a pending writeback is answered from the
 writeback's data, waiting for that data if it is still on its way. The
-writeback is then completed as Stale without moving data. A home side that
+writeback is then completed as Stale without moving data or, when it already
+waits at the home for WrGo, with WrData in state I that leaves the home's
+memory unchanged. A home side that
 receives a writeback for a line its filter no longer shows held answers
 Stale.
 
