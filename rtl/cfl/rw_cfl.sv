@@ -663,11 +663,9 @@ module rw_cfl
     !(op_pass && (|op_snp_cand)) && !(fr_pass && (|fr_snp_cand)));
 
   a_snoop_pass_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      op_snp_hot
-  ) && $onehot0(
-      fr_snp_hot
-  ) && ((op_snp_hot & fr_snp_hot) == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((op_snp_hot & (op_snp_hot - 1'b1)) == '0) && ((fr_snp_hot & (fr_snp_hot - 1'b1)) == '0) &&
+    ((op_snp_hot & fr_snp_hot) == '0));
 
   // The lock never reaches an entry that already holds it
   a_pass_new_holder :
