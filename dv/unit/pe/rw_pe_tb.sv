@@ -99,6 +99,7 @@ module rw_pe_tb
   rw_addr_t                 cmp_addr;
   logic                     cmp_hit;
   rw_trk_t                  cmp_holder;
+  logic                     cmp_woke;
   logic                     cfl_park_line;
   logic                     cfl_park_run;
   logic                     cfl_vld;
@@ -248,7 +249,7 @@ module rw_pe_tb
     .o_cmp_addr       (cmp_addr),
     .i_cmp_hit        (cmp_hit),
     .i_cmp_holder     (cmp_holder),
-    .i_cmp_woke       (1'b0),
+    .i_cmp_woke       (cmp_woke),
     .o_cfl_vld        (cfl_vld),
     .o_cfl_trk        (cfl_trk),
     .o_cfl_addr       (cfl_addr),
@@ -321,6 +322,8 @@ module rw_pe_tb
   bit          c_hold    [   N_TRK];
   rw_addr_t    c_line    [   N_TRK];
   int          c_on      [   N_TRK];
+  bit          c_pline   [   N_TRK];
+  bit          c_run     [   N_TRK];
   int          c_queue   [   N_TRK] [      $];
   bit          c_wsnp    [   N_TRK];
   bit          c_wreq    [   N_TRK];
@@ -442,15 +445,35 @@ module rw_pe_tb
   // Stand-in updates, one clock edge
   // ---------------------------------------------------------------------------
 
+  function automatic bit c_woke(int t);
+    return c_wsnp[t] || c_wreq[t];
+  endfunction
+
+  // Parked entries, requests included, wake on the parked port
+  function automatic void cfl_unpark(int p);
+    c_on[p]    = NO_TRK;
+    c_pline[p] = 1'b0;
+    c_run[p]   = 1'b0;
+    c_wsnp[p]  = 1'b1;
+  endfunction
+
+  // The lowest snoop parked on the holder for its line takes the lock and
+  // the retry queue, else the oldest waiter does
   function automatic void cfl_release(int t);
-    for (int p = 0; p < N_TRK; p++) begin
-      if (c_on[p] == t) begin
-        c_on[p] = NO_TRK;
-        if (trk_kind(rw_trk_t'(p)) inside {KIND_SNP_OUT, KIND_SNP_IN}) c_wsnp[p] = 1'b1;
-        else c_wreq[p] = 1'b1;
+    int s = NO_TRK;
+    if (c_hold[t]) begin
+      for (int p = 0; p < N_TRK && s == NO_TRK; p++) begin
+        if (c_on[p] == t && c_pline[p] && trk_kind(rw_trk_t'(p)) inside {KIND_SNP_OUT, KIND_SNP_IN})
+          s = p;
       end
     end
-    if (c_hold[t] && c_queue[t].size() != 0) begin
+    for (int p = 0; p < N_TRK; p++) begin
+      if (c_on[p] == t) cfl_unpark(p);
+    end
+    if (s != NO_TRK) begin
+      c_hold[s]  = 1'b1;
+      c_queue[s] = c_queue[t];
+    end else if (c_hold[t] && c_queue[t].size() != 0) begin
       int w = c_queue[t].pop_front();
       c_hold[w]  = 1'b1;
       c_wreq[w]  = 1'b1;
@@ -472,6 +495,7 @@ module rw_pe_tb
   rw_trk_ent_t rd_ent_nxt;
   bit          cmp_hit_nxt;
   rw_trk_t     cmp_holder_nxt;
+  bit          cmp_woke_nxt;
 
   task automatic stand_in_step(bit s_cmp_vld, rw_addr_t s_cmp_addr, bit s_rd_vld, rw_trk_t s_rd_trk,
                                bit s_sf_rd_vld, rw_addr_t s_sf_rd_addr);
@@ -499,10 +523,18 @@ module rw_pe_tb
     end
 
     // Conflict unit
-    if (wake_snp_pop && wake_snp_vld) c_wsnp[int'(wake_snp_trk)] = 1'b0;
+    if (wake_snp_pop && wake_snp_vld) begin
+      c_wsnp[int'(wake_snp_trk)] = 1'b0;
+      for (int p = 0; p < N_TRK; p++) begin
+        if (c_on[p] == int'(wake_snp_trk) && c_run[p]) cfl_unpark(p);
+      end
+    end
     if (wake_req_pop && wake_req_vld) begin
       c_wreq[int'(wake_req_trk)] = 1'b0;
       c_wrsd[int'(wake_req_trk)] = 1'b0;
+      for (int p = 0; p < N_TRK; p++) begin
+        if (c_on[p] == int'(wake_req_trk) && c_run[p]) cfl_unpark(p);
+      end
     end
     if (cfl_vld) begin
       int t = int'(cfl_trk);
@@ -515,15 +547,17 @@ module rw_pe_tb
         int h = int'(cfl_on_trk);
         c_queue[h].push_back(t);
       end
-      if (cfl_park) c_on[t] = int'(cfl_on_trk);
+      if (cfl_park && cfl_park_run && !c_woke(int'(cfl_on_trk))) begin
+        c_wsnp[t] = 1'b1;
+      end else if (cfl_park) begin
+        c_on[t]    = int'(cfl_on_trk);
+        c_pline[t] = cfl_park_line;
+        c_run[t]   = cfl_park_run;
+      end
       if (cfl_rel) cfl_release(t);
       if (cfl_wkp) begin
         for (int p = 0; p < N_TRK; p++) begin
-          if (c_on[p] == t) begin
-            c_on[p] = NO_TRK;
-            if (trk_kind(rw_trk_t'(p)) inside {KIND_SNP_OUT, KIND_SNP_IN}) c_wsnp[p] = 1'b1;
-            else c_wreq[p] = 1'b1;
-          end
+          if (c_on[p] == t) cfl_unpark(p);
         end
       end
       if (cfl_resend) c_wrsd[t] = 1'b1;
@@ -544,6 +578,7 @@ module rw_pe_tb
       int h = holder_of(s_cmp_addr);
       cmp_hit_nxt    = h != NO_TRK;
       cmp_holder_nxt = (h != NO_TRK) ? rw_trk_t'(h) : '0;
+      cmp_woke_nxt   = h != NO_TRK && c_woke(h);
     end
     if (s_sf_rd_vld) sf_lookup(s_sf_rd_addr);
   endtask
@@ -610,6 +645,7 @@ module rw_pe_tb
     trk_rd_ent      = rd_ent_nxt;
     cmp_hit         = cmp_hit_nxt;
     cmp_holder      = cmp_holder_nxt;
+    cmp_woke        = cmp_woke_nxt;
     sf_hit          = sf_hit_nxt;
     sf_hit_way      = sf_hit_way_nxt;
     sf_hit_ent      = sf_hit_ent_nxt;
@@ -727,11 +763,13 @@ module rw_pe_tb
   function automatic void stand_in_reset();
     for (int t = 0; t < N_TRK; t++) begin
       free_tracker(t);
-      t_ent[t]  = '0;
-      c_act[t]  = 1'b0;
-      c_hold[t] = 1'b0;
-      c_line[t] = '0;
-      c_on[t]   = NO_TRK;
+      t_ent[t]   = '0;
+      c_act[t]   = 1'b0;
+      c_hold[t]  = 1'b0;
+      c_line[t]  = '0;
+      c_on[t]    = NO_TRK;
+      c_pline[t] = 1'b0;
+      c_run[t]   = 1'b0;
       c_queue[t].delete();
       c_wsnp[t] = 1'b0;
       c_wreq[t] = 1'b0;
@@ -753,6 +791,7 @@ module rw_pe_tb
     n_lrel_pop       = 0;
     rd_ent_nxt       = '0;
     cmp_hit_nxt      = 1'b0;
+    cmp_woke_nxt     = 1'b0;
     cmp_holder_nxt   = '0;
     sf_hit_nxt       = 1'b0;
     sf_hit_way_nxt   = '0;
@@ -1419,6 +1458,51 @@ module rw_pe_tb
     end
   endtask
 
+  // A holder whose wake is not yet taken has not run. Here it is a peer
+  // snoop that took the line lock from the holder it was parked on. A new
+  // snoop parks on it until select takes that wake and is then keyed behind
+  // it, and a new request waits on it.
+  task automatic test_woke_key();
+    int       h = SNP_IN_BASE + 2;
+    rw_addr_t x = line_at(1750, 2);
+    int       snp                  [$];
+    int       own = -1;
+    int       req                  [$];
+    preset_trk(h, ST_IDLE, x, 1'b1);
+    t_ent[h].code = EV_H_L_SNPS;
+    c_wsnp[h]     = 1'b1;
+    push(SRC_LNK_SNP, new_evt(EV_H_L_SNPS, x));
+    push(SRC_FAB_REQ, new_evt(EV_H_F_RDS, x));
+    drive_inputs();
+    run(4 * SETTLE);
+    foreach (trcs[i]) begin
+      rw_ecode_e code = rw_ecode_e'(trcs[i].rec.tidx[ECODE_W-1:0]);
+      if (int'(trcs[i].rec.trk) == h) own = i;
+      else if (code == EV_H_L_SNPS) snp.push_back(i);
+      else if (code == EV_H_F_RDS) req.push_back(i);
+    end
+    if (own < 0) begin
+      fail("holder's woken snoop", "one transition", "none");
+      return;
+    end
+    if (snp.size() != 2) begin
+      fail("new snoop transitions", "2", $sformatf("%0d", snp.size()));
+    end else begin
+      if (snp[0] > own || trcs[snp[0]].rec.tent != '0 || !trcs[snp[0]].rec.holder_vld ||
+          int'(trcs[snp[0]].rec.holder) != h)
+        fail("first snoop transition", $sformatf("hardware park on %0d before it runs", h),
+             $sformatf("record %0d key %03h", snp[0], trcs[snp[0]].rec.tidx));
+      if (snp[1] < own || trcs[snp[1]].rec.tent == '0)
+        fail("snoop after the holder ran", "a table row", $sformatf(
+             "record %0d key %03h", snp[1], trcs[snp[1]].rec.tidx));
+    end
+    if (req.size() != 1 || trcs[req[0]].rec.tent != '0 || !trcs[req[0]].rec.holder_vld ||
+        int'(trcs[req[0]].rec.holder) != h)
+      fail("new request", $sformatf("hardware wait on %0d", h), req.size() == 1 ? $sformatf(
+           "key %03h", trcs[req[0]].rec.tidx) : "no single transition");
+    expect_no_error();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests: errors and reset
   // ---------------------------------------------------------------------------
@@ -1521,6 +1605,7 @@ module rw_pe_tb
       "frel_tx":         test_frel_tx();
       "frel_ack":        test_frel_ack();
       "frel_interlock":  test_frel_interlock();
+      "woke_key":        test_woke_key();
       "bad_row":         test_bad_row();
       "reset":           test_reset();
       default:           fail("test name", "a known test", test_name);
