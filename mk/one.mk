@@ -7,11 +7,14 @@
 # time-out prints no summary, so it is never counted as a result.
 .PHONY: test-top-one
 
-test-top-one: $(BUILD)/tb/reduced/Vrw_tb_top
+# A test listed for the three-socket sets runs on the reduced three-socket build
+ONE_SET = $(if $(filter %_s3,$(shell awk -v t="$(T)" '$$1 == t { print $$2 }' dv/tb/rw_tb_tests.txt)),reduced_s3,reduced)
+
+test-top-one: $(BUILD)/tb/$(ONE_SET)/Vrw_tb_top
 	@args=$$(awk -v t="$(T)" '$$1 == t { $$1 = ""; $$2 = ""; print }' dv/tb/rw_tb_tests.txt); \
 	[ -n "$$args" ] || { echo "test-top-one: no test $(T)"; exit 2; }; \
-	log=$(BUILD)/tb/reduced/one_$(T).log; \
-	timeout 600 $(BUILD)/tb/reduced/Vrw_tb_top $$args > $$log 2>&1; rc=$$?; \
+	log=$(BUILD)/tb/$(ONE_SET)/one_$(T).log; \
+	timeout 600 $(BUILD)/tb/$(ONE_SET)/Vrw_tb_top $$args > $$log 2>&1; rc=$$?; \
 	if [ $$rc -eq 124 ]; then echo "test-top-one: $(T) timed out"; exit 3; fi; \
 	if [ $$rc -eq 0 ] && grep -q '^TEST PASS' $$log; then \
 	  echo "PASS $(T)"; echo "1 passed, 0 failed"; \

@@ -32,6 +32,7 @@ class rw_tb_agent;
   // Knobs
   int ack_delay_max;
   int max_outstanding;
+  int pass_owned_pct;
   bit allow_poison;
   int poisoned;
 
@@ -44,16 +45,17 @@ class rw_tb_agent;
   int unsigned id_next;
 
   function new(rw_tb_socket parent, rw_tb_ref model, int socket, int agent);
-    sock = parent;
-    ref_m = model;
-    sid = socket;
-    aid = agent;
-    gidx = sid * N_AGENT + aid;
-    ack_delay_max = 0;
+    sock            = parent;
+    ref_m           = model;
+    sid             = socket;
+    aid             = agent;
+    gidx            = sid * N_AGENT + aid;
+    ack_delay_max   = 0;
     max_outstanding = 64;
-    allow_poison = 1'b0;
-    poisoned = 0;
-    id_next = 0;
+    pass_owned_pct  = 0;
+    allow_poison    = 1'b0;
+    poisoned        = 0;
+    id_next         = 0;
   endfunction
 
   function rw_cst_e state(rw_addr_t addr);
@@ -77,11 +79,11 @@ class rw_tb_agent;
 
   function void push_op(int uid, tb_aop_e op, rw_addr_t addr);
     tb_op_t entry;
-    entry.uid = uid;
-    entry.sock = sid;
-    entry.agent = aid;
-    entry.op = op;
-    entry.addr = addr;
+    entry.uid     = uid;
+    entry.sock    = sid;
+    entry.agent   = aid;
+    entry.op      = op;
+    entry.addr    = addr;
     entry.t_issue = ref_m.now;
     ops.push_back(entry);
   endfunction
@@ -164,26 +166,26 @@ class rw_tb_agent;
 
   function void request(tb_op_t entry, rw_op_e op, bit owned, bit store_after);
     tb_msg_t msg;
-    txn_t t;
-    msg = empty_msg();
-    msg.ch = CH_REQ;
-    msg.op = op;
-    msg.addr = entry.addr;
-    msg.src = rw_node_t'(aid);
-    msg.tgt = (home_of(entry.addr) == sid) ? HOME_NODE : BRIDGE_NODE;
-    msg.id = rw_fid_t'({4'(aid), 16'(id_next)});
+    txn_t    t;
+    msg       = empty_msg();
+    msg.ch    = CH_REQ;
+    msg.op    = op;
+    msg.addr  = entry.addr;
+    msg.src   = rw_node_t'(aid);
+    msg.tgt   = (home_of(entry.addr) == sid) ? HOME_NODE : sock.toward(home_of(entry.addr));
+    msg.id    = rw_fid_t'({4'(aid), 16'(id_next)});
     msg.owned = owned;
     id_next++;
 
-    t.uid = entry.uid;
-    t.aop = entry.op;
-    t.req = op;
-    t.id = msg.id;
-    t.tgt = msg.tgt;
-    t.lost = 1'b0;
-    t.store_after = store_after;
-    t.ack_wait = 1'b0;
-    t.t_start = ref_m.now;
+    t.uid           = entry.uid;
+    t.aop           = entry.op;
+    t.req           = op;
+    t.id            = msg.id;
+    t.tgt           = msg.tgt;
+    t.lost          = 1'b0;
+    t.store_after   = store_after;
+    t.ack_wait      = 1'b0;
+    t.t_start       = ref_m.now;
     txn[entry.addr] = t;
     id_line[msg.id] = entry.addr;
     sock.send(msg);
@@ -205,19 +207,19 @@ class rw_tb_agent;
 
   function void complete_ack(rw_addr_t addr, rw_fid_t dbid);
     tb_msg_t ack;
-    ack = empty_msg();
-    ack.ch = CH_RSP;
-    ack.op = OP_COMP_ACK;
-    ack.src = rw_node_t'(aid);
-    ack.tgt = txn[addr].tgt;
-    ack.id = dbid;
+    ack      = empty_msg();
+    ack.ch   = CH_RSP;
+    ack.op   = OP_COMP_ACK;
+    ack.src  = rw_node_t'(aid);
+    ack.tgt  = txn[addr].tgt;
+    ack.id   = dbid;
     ack.addr = addr;
     if (ack_delay_max > 0) begin
       ack_t entry;
       txn[addr].ack_wait = 1'b1;
-      entry.due = ref_m.now + longint'(urand_range(0, ack_delay_max));
-      entry.addr = addr;
-      entry.msg = ack;
+      entry.due          = ref_m.now + longint'(urand_range(0, ack_delay_max));
+      entry.addr         = addr;
+      entry.msg          = ack;
       acks.push_back(entry);
     end else begin
       sock.send(ack);
@@ -263,8 +265,8 @@ class rw_tb_agent;
 
   function void comp_data(tb_msg_t msg);
     rw_addr_t addr;
-    txn_t t;
-    bit legal;
+    txn_t     t;
+    bit       legal;
     if (!lookup(msg, addr)) begin
       return;
     end
@@ -305,7 +307,7 @@ class rw_tb_agent;
 
   function void comp(tb_msg_t msg);
     rw_addr_t addr;
-    txn_t t;
+    txn_t     t;
     if (!lookup(msg, addr)) begin
       return;
     end
@@ -369,17 +371,17 @@ class rw_tb_agent;
                   ));
       return;
     end
-    cst = state(addr);
-    data = empty_msg();
-    data.ch = CH_DAT;
-    data.op = OP_WR_DATA;
-    data.addr = addr;
-    data.src = rw_node_t'(aid);
-    data.tgt = msg.src;
-    data.id = msg.dbid;
-    data.cst = cst;
-    data.dirty = cst_dirty(cst);
-    data.ver = ver.exists(addr) ? ver[addr] : 0;
+    cst         = state(addr);
+    data        = empty_msg();
+    data.ch     = CH_DAT;
+    data.op     = OP_WR_DATA;
+    data.addr   = addr;
+    data.src    = rw_node_t'(aid);
+    data.tgt    = msg.src;
+    data.id     = msg.dbid;
+    data.cst    = cst;
+    data.dirty  = cst_dirty(cst);
+    data.ver    = ver.exists(addr) ? ver[addr] : 0;
     data.ver_ok = 1'b1;
     sock.send(data);
     set(addr, CST_I);
@@ -390,11 +392,11 @@ class rw_tb_agent;
   // so the writeback then carries clean data when a snoop took the dirt away.
   function void snoop(tb_msg_t msg);
     rw_addr_t addr;
-    rw_cst_e cst;
-    rw_cst_e final_cst;
-    bit fwd;
-    bit uniq;
-    tb_msg_t rsp;
+    rw_cst_e  cst;
+    rw_cst_e  final_cst;
+    bit       fwd;
+    bit       uniq;
+    tb_msg_t  rsp;
     addr = msg.addr;
     cst  = state(addr);
     fwd  = (msg.op == OP_SNP_FWD_SHARED) || (msg.op == OP_SNP_FWD_UNIQUE);
@@ -406,30 +408,37 @@ class rw_tb_agent;
           "s%0d a%0d: %s of line %h between its data and CompAck", sid, aid, msg.op.name(), addr));
     end
 
-    rsp = empty_msg();
-    rsp.ch = CH_RSP;
-    rsp.op = OP_SNP_RSP;
+    rsp      = empty_msg();
+    rsp.ch   = CH_RSP;
+    rsp.op   = OP_SNP_RSP;
     rsp.addr = addr;
-    rsp.src = rw_node_t'(aid);
-    rsp.tgt = msg.src;
-    rsp.id = msg.id;
+    rsp.src  = rw_node_t'(aid);
+    rsp.tgt  = msg.src;
+    rsp.id   = msg.id;
 
     if (fwd && cst_owner(cst)) begin
       tb_msg_t data;
-      data = empty_msg();
-      data.ch = CH_DAT;
-      data.op = OP_COMP_DATA;
-      data.addr = addr;
-      data.src = rw_node_t'(aid);
-      data.tgt = msg.req_node;
-      data.home = msg.src;
-      data.id = msg.req_id;
-      data.dbid = msg.id;
-      data.ver = ver[addr];
+      data        = empty_msg();
+      data.ch     = CH_DAT;
+      data.op     = OP_COMP_DATA;
+      data.addr   = addr;
+      data.src    = rw_node_t'(aid);
+      data.tgt    = msg.req_node;
+      data.home   = msg.src;
+      data.id     = msg.req_id;
+      data.dbid   = msg.id;
+      data.ver    = ver[addr];
       data.ver_ok = 1'b1;
       if (uniq) begin
         data.cst  = cst_dirty(cst) ? CST_M : CST_E;
         final_cst = CST_I;
+      end else if (cst == CST_O && pass_owned_pct > 0 && chance(pass_owned_pct)) begin
+        // An O copy may hand its ownership to the reader and keep S. The
+        // answer tells the home, as a fabric model's own mark (owned).
+        data.cst   = CST_O;
+        data.dirty = 1'b1;
+        final_cst  = CST_S;
+        rsp.owned  = 1'b1;
       end else begin
         data.cst  = CST_S;
         final_cst = cst_dirty(cst) ? CST_O : CST_S;
@@ -441,10 +450,10 @@ class rw_tb_agent;
     end else begin
       final_cst = (uniq || !cst_valid(cst)) ? CST_I : CST_S;
       if (cst_dirty(cst)) begin
-        rsp.ch = CH_DAT;
-        rsp.op = OP_SNP_RSP_DATA;
-        rsp.dirty = 1'b1;
-        rsp.ver = ver[addr];
+        rsp.ch     = CH_DAT;
+        rsp.op     = OP_SNP_RSP_DATA;
+        rsp.dirty  = 1'b1;
+        rsp.ver    = ver[addr];
         rsp.ver_ok = 1'b1;
       end
     end

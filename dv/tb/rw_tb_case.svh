@@ -50,11 +50,11 @@ class rw_tb_case;
   hold_t holds[$];
   delay_t delays[$];
   deadline_t deadlines[$];
-  bit expect_full[N_SOCK][4];
-  bit poison_expected[N_SOCK];
-  bit expect_victim_snoop[N_SOCK];
+  bit expect_full[SOCKETS][4];
+  bit poison_expected[SOCKETS];
+  bit expect_victim_snoop[SOCKETS];
   rw_addr_t unchecked[$];
-  bit poison[N_SOCK];
+  bit poison[SOCKETS];
   int link_delay;
   longint expect_done;
 
@@ -62,7 +62,7 @@ class rw_tb_case;
     ref_m = model;
     link_delay = -1;
     expect_done = -1;
-    for (int sock = 0; sock < N_SOCK; sock++) begin
+    for (int sock = 0; sock < SOCKETS; sock++) begin
       poison[sock] = 1'b0;
       poison_expected[sock] = 1'b0;
       expect_victim_snoop[sock] = 1'b0;
@@ -209,7 +209,7 @@ class rw_tb_case;
         end
         entry.name = words[3];
         return field(
-            words[1], "s", N_SOCK, entry.sock
+            words[1], "s", SOCKETS, entry.sock
         ) && field(
             words[2], "a", N_AGENT, entry.agent
         ) && line_addr(
@@ -228,7 +228,7 @@ class rw_tb_case;
         return number(
             words[1], entry.at
         ) && field(
-            words[2], "s", N_SOCK, entry.sock
+            words[2], "s", SOCKETS, entry.sock
         ) && field(
             words[3], "a", N_AGENT, entry.agent
         ) && operation(
@@ -247,7 +247,7 @@ class rw_tb_case;
         return channel(
             words[1], entry.lnk, entry.index
         ) && field(
-            words[2], "s", N_SOCK, entry.sock
+            words[2], "s", SOCKETS, entry.sock
         ) && number(
             words[3], entry.from
         ) && number(
@@ -276,7 +276,7 @@ class rw_tb_case;
       end
       "poison": begin
         int sock;
-        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 2 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         poison[sock] = 1'b1;
@@ -284,7 +284,7 @@ class rw_tb_case;
       end
       "expect_poison": begin
         int sock;
-        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 2 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         poison[sock] = 1'b1;
@@ -297,7 +297,7 @@ class rw_tb_case;
           return 1'b0;
         end
         return field(
-            words[1], "s", N_SOCK, entry.sock
+            words[1], "s", SOCKETS, entry.sock
         ) && field(
             words[2], "a", N_AGENT, entry.agent
         ) && line_addr(
@@ -310,7 +310,7 @@ class rw_tb_case;
       end
       "expect_victim_snoop": begin
         int sock;
-        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 2 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         expect_victim_snoop[sock] = 1'b1;
@@ -318,7 +318,7 @@ class rw_tb_case;
       end
       "expect_full": begin
         int sock;
-        if (words.size() != 3 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 3 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         case (words[2])

@@ -1,14 +1,14 @@
 // =============================================================================
 // rw_tb_env.svh
-// Two-socket environment, stimulus and end checks
+// System environment, stimulus and end checks
 // =============================================================================
 
 class rw_tb_env;
 
   rw_tb_ref ref_m;
-  rw_tb_socket sock[N_SOCK];
-  rw_tb_link link;
-  rw_tb_trace trc[N_SOCK];
+  rw_tb_socket sock[SOCKETS];
+  rw_tb_link link[LINKS];
+  rw_tb_trace trc[BRIDGES];
   rw_tb_case cs;
 
   // ---------------------------------------------------------------------------
@@ -41,6 +41,7 @@ class rw_tb_env;
   int link_starve_len;
   bit snoop_all;
   bit allow_poison;
+  int pass_owned_pct;
 
   // ---------------------------------------------------------------------------
   // Run state
@@ -62,10 +63,11 @@ class rw_tb_env;
   bit finished;
   bit failed_stall;
 
-  // A socket whose bridge is in reset is not stepped (off), and a socket cut
-  // off from the system by a reset of its bridge alone gets no stimulus (cut)
-  bit off[N_SOCK];
-  bit cut[N_SOCK];
+  // A bridge in reset is not stepped (off), nor is the socket that holds it,
+  // and a socket cut off from the system by a reset of its bridge alone gets
+  // no stimulus (cut)
+  bit off[BRIDGES];
+  bit cut[SOCKETS];
 
   // A test sequence can keep the run from finishing while it works
   bit hold_finish;
@@ -76,93 +78,101 @@ class rw_tb_env;
 
   // Fabric snoops that entered a bridge while their line was a pending
   // back-invalidation victim in its filter
-  int victim_snoops[N_SOCK];
+  int victim_snoops[BRIDGES];
 
   function new();
-    ref_m = new();
-    test = "random";
-    ops_target = 1000;
-    pool = 16;
-    rate_pct = 20;
-    init_random = 1'b0;
-    both_ways = 1'b1;
-    local_only = 1'b0;
-    stream_lines = 1000;
-    stall_limit = 8000;
-    trace_on = 1'b0;
-    trace_print = 1'b0;
-    home_lat = 20;
-    fab_lat = 2;
-    jitter = 0;
-    ack_delay = 0;
-    fab_starve_pct = 0;
-    fab_starve_len = 0;
-    service_max = 0;
-    send_gap_pct = 0;
-    link_delay = 100;
-    link_bp_pct = 0;
+    ref_m           = new();
+    test            = "random";
+    ops_target      = 1000;
+    pool            = 16;
+    rate_pct        = 20;
+    init_random     = 1'b0;
+    both_ways       = 1'b1;
+    local_only      = 1'b0;
+    stream_lines    = 1000;
+    stall_limit     = 8000;
+    trace_on        = 1'b0;
+    trace_print     = 1'b0;
+    home_lat        = 20;
+    fab_lat         = 2;
+    jitter          = 0;
+    ack_delay       = 0;
+    fab_starve_pct  = 0;
+    fab_starve_len  = 0;
+    service_max     = 0;
+    send_gap_pct    = 0;
+    link_delay      = 100;
+    link_bp_pct     = 0;
     link_starve_pct = 0;
     link_starve_len = 0;
-    snoop_all = 1'b0;
-    allow_poison = 1'b0;
+    snoop_all       = 1'b0;
+    allow_poison    = 1'b0;
+    pass_owned_pct  = 0;
     build();
   endfunction
 
   // Models are built again after a reset, keeping the error count
   function void build();
     int errors;
-    errors = ref_m.errors;
-    ref_m = new();
+    errors       = ref_m.errors;
+    ref_m        = new();
     ref_m.errors = errors;
-    for (int s = 0; s < N_SOCK; s++) begin
+    for (int s = 0; s < SOCKETS; s++) begin
       sock[s] = new(ref_m, s);
-      trc[s] = new(ref_m, s);
-      trc[s].print = trace_print;
     end
-    link = new(ref_m);
+    for (int b = 0; b < BRIDGES; b++) begin
+      trc[b]       = new(ref_m, b);
+      trc[b].print = trace_print;
+    end
+    for (int k = 0; k < LINKS; k++) begin
+      link[k] = new(ref_m);
+    end
     if (cs == null) begin
       cs = new(ref_m);
     end else begin
       cs.ref_m = ref_m;
     end
-    phase = PH_WARM_EXCL;
-    issued = 0;
-    case_next = 0;
-    stream_next = 0;
-    finished = 1'b0;
+    phase        = PH_WARM_EXCL;
+    issued       = 0;
+    case_next    = 0;
+    stream_next  = 0;
+    finished     = 1'b0;
     failed_stall = 1'b0;
-    hold_finish = 1'b0;
-    drain_since = 0;
+    hold_finish  = 1'b0;
+    drain_since  = 0;
     step_uid.delete();
-    for (int s = 0; s < N_SOCK; s++) begin
-      off[s] = 1'b0;
+    for (int s = 0; s < SOCKETS; s++) begin
       cut[s] = 1'b0;
-      victim_snoops[s] = 0;
+    end
+    for (int b = 0; b < BRIDGES; b++) begin
+      off[b]           = 1'b0;
+      victim_snoops[b] = 0;
     end
   endfunction
 
   // Every trace record is printed, for debug
   function void set_trace_print(bit on);
     trace_print = on;
-    for (int s = 0; s < N_SOCK; s++) begin
-      trc[s].print = on;
+    for (int b = 0; b < BRIDGES; b++) begin
+      trc[b].print = on;
     end
   endfunction
 
   function void apply_knobs();
-    for (int s = 0; s < N_SOCK; s++) begin
-      sock[s].fab_lat = (fab_lat < 1) ? 1 : fab_lat;
-      sock[s].jitter = jitter;
-      sock[s].starve_pct = fab_starve_pct;
-      sock[s].starve_len = fab_starve_len;
-      sock[s].service_max = service_max;
-      sock[s].send_gap_pct = send_gap_pct;
-      sock[s].home.latency = home_lat;
-      sock[s].home.snoop_all = snoop_all;
+    for (int s = 0; s < SOCKETS; s++) begin
+      sock[s].fab_lat           = (fab_lat < 1) ? 1 : fab_lat;
+      sock[s].jitter            = jitter;
+      sock[s].starve_pct        = fab_starve_pct;
+      sock[s].starve_len        = fab_starve_len;
+      sock[s].service_max       = service_max;
+      sock[s].send_gap_pct      = send_gap_pct;
+      sock[s].home.latency      = home_lat;
+      sock[s].home.snoop_all    = snoop_all;
       sock[s].home.allow_poison = allow_poison || cs.poison[s];
       foreach (sock[s].agents[a]) begin
-        sock[s].agents[a].ack_delay_max = ack_delay;
-        sock[s].agents[a].allow_poison  = allow_poison || cs.poison[s];
+        sock[s].agents[a].ack_delay_max  = ack_delay;
+        sock[s].agents[a].allow_poison   = allow_poison || cs.poison[s];
+        sock[s].agents[a].pass_owned_pct = pass_owned_pct;
       end
     end
     foreach (cs.delays[index]) begin
@@ -172,10 +182,12 @@ class rw_tb_env;
     foreach (cs.unchecked[index]) begin
       ref_m.unchecked[cs.unchecked[index]] = 1'b1;
     end
-    link.delay = (cs.link_delay > 0) ? cs.link_delay : link_delay;
-    link.backpressure_pct = link_bp_pct;
-    link.starve_pct = link_starve_pct;
-    link.starve_len = link_starve_len;
+    for (int k = 0; k < LINKS; k++) begin
+      link[k].delay            = (cs.link_delay > 0) ? cs.link_delay : link_delay;
+      link[k].backpressure_pct = link_bp_pct;
+      link[k].starve_pct       = link_starve_pct;
+      link[k].starve_len       = link_starve_len;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -187,11 +199,11 @@ class rw_tb_env;
   function void init_home_line(rw_addr_t addr, int pattern);
     int s;
     int first;
-    s = home_of(addr);
+    s     = home_of(addr);
     first = int'(urand_range(0, N_AGENT - 1));
     case (pattern)
-      1: set_line(s, first, addr, CST_M);
-      2: set_line(s, first, addr, CST_E);
+      1:       set_line(s, first, addr, CST_M);
+      2:       set_line(s, first, addr, CST_E);
       3: begin
         set_line(s, first, addr, CST_O);
         set_line(s, (first + 1) % N_AGENT, addr, CST_S);
@@ -230,9 +242,9 @@ class rw_tb_env;
   // ---------------------------------------------------------------------------
 
   function void start(longint now);
-    ref_m.now = now;
+    ref_m.now          = now;
     ref_m.last_done_at = now;
-    t0 = now;
+    t0                 = now;
     apply_knobs();
     if (init_random) begin
       for (int index = 0; index < pool; index++) begin
@@ -325,7 +337,7 @@ class rw_tb_env;
   endfunction
 
   function void stim_random();
-    for (int s = 0; s < N_SOCK; s++) begin
+    for (int s = 0; s < SOCKETS; s++) begin
       if ((s == 1 && !both_ways) || cut[s]) begin
         continue;
       end
@@ -335,8 +347,11 @@ class rw_tb_env;
             )) begin
           int line;
           line = int'($urandom % 32'(pool));
-          if (local_only) begin
+          if (local_only && SOCKETS == N_SOCK) begin
             line = (line & ~1) | s;
+          end else if (local_only) begin
+            line = line - home_of(RAND_BASE + rw_addr_t'(line)) + s;
+            line = (line < 0) ? line + SOCKETS : line;
           end
           void'(push(s, agent, random_op(), RAND_BASE + rw_addr_t'(line)));
         end
@@ -377,7 +392,7 @@ class rw_tb_env;
     // One uncontended read in each direction, far apart
     if (issued == 0) begin
       void'(push(0, 0, AOP_RDS, STREAM_BASE + 1));
-    end else if (issued == 1 && ref_m.ops_open() == 0 && link.idle()) begin
+    end else if (issued == 1 && ref_m.ops_open() == 0 && link[0].idle()) begin
       void'(push(1, 0, AOP_RDS, STREAM_BASE + 2));
     end
   endfunction
@@ -387,7 +402,15 @@ class rw_tb_env;
   // ---------------------------------------------------------------------------
 
   function bit quiet();
-    return (ref_m.ops_open() == 0) && sock[0].idle() && sock[1].idle() && link.idle();
+    bit idle;
+    idle = ref_m.ops_open() == 0;
+    for (int s = 0; s < SOCKETS; s++) begin
+      idle &= sock[s].idle();
+    end
+    for (int k = 0; k < LINKS; k++) begin
+      idle &= link[k].idle();
+    end
+    return idle;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -395,13 +418,14 @@ class rw_tb_env;
   // ---------------------------------------------------------------------------
 
   // The link goes down at both ends, the socket of the reset bridge leaves
-  // the system, and its partner may complete requests with errors from now on
+  // the system, and its partner may complete requests with errors from now
+  // on. This is built for the two-socket system, where bridge k is socket k.
   function void cut_socket(int k);
     off[k] = 1'b1;
     cut[k] = 1'b1;
-    link.go_down();
+    link[0].go_down();
     ref_m.drop_socket(k);
-    for (int s = 0; s < N_SOCK; s++) begin
+    for (int s = 0; s < SOCKETS; s++) begin
       sock[s].home.allow_poison = 1'b1;
       foreach (sock[s].agents[a]) begin
         sock[s].agents[a].allow_poison = 1'b1;
@@ -412,17 +436,17 @@ class rw_tb_env;
   // The run goes on for more random operations
   function void extend(int more);
     ops_target = int'(issued) + more;
-    phase = PH_RUN;
-    finished = 1'b0;
+    phase      = PH_RUN;
+    finished   = 1'b0;
   endfunction
 
   // The socket comes back empty, with no credit on either side
   function void revive_socket(int k);
-    sock[k] = new(ref_m, k);
-    trc[k] = new(ref_m, k);
+    sock[k]      = new(ref_m, k);
+    trc[k]       = new(ref_m, k);
     trc[k].print = trace_print;
     apply_knobs();
-    for (int s = 0; s < N_SOCK; s++) begin
+    for (int s = 0; s < SOCKETS; s++) begin
       sock[s].home.allow_poison = 1'b1;
       foreach (sock[s].agents[a]) begin
         sock[s].agents[a].allow_poison = 1'b1;
@@ -431,18 +455,53 @@ class rw_tb_env;
     off[k] = 1'b0;
   endfunction
 
+  // A link hold of a socket holds the credits of every bridge in it
   function void holds();
-    for (int s = 0; s < N_SOCK; s++) begin
+    for (int s = 0; s < SOCKETS; s++) begin
       for (int ch = 0; ch < N_CH; ch++) begin
         sock[s].held[ch] = (phase == PH_RUN) && cs.held(1'b0, ch, s, ref_m.now - t0);
       end
+    end
+    for (int b = 0; b < BRIDGES; b++) begin
       for (int vc = 0; vc < N_VC; vc++) begin
-        link.held[s][vc] = (phase == PH_RUN) && cs.held(1'b1, vc, s, ref_m.now - t0);
+        link[b/2].held[b%2][vc] = (phase == PH_RUN) &&
+            cs.held(1'b1, vc, bridge_sock(b), ref_m.now - t0);
       end
     end
   endfunction
 
-  function void step(longint now, tb_bout_t out[N_SOCK], ref tb_bin_t in[N_SOCK]);
+  // Each link model sees its two bridges as its sides 0 and 1
+  function void step_links(tb_bout_t out[BRIDGES], ref tb_bin_t in[BRIDGES]);
+    for (int k = 0; k < LINKS; k++) begin
+      tb_bout_t side_out[N_SOCK];
+      tb_bin_t  side_in [N_SOCK];
+      for (int side = 0; side < N_SOCK; side++) begin
+        side_out[side] = out[2*k+side];
+        side_in[side]  = in[2*k+side];
+      end
+      link[k].step(side_out, side_in);
+      for (int side = 0; side < N_SOCK; side++) begin
+        in[2*k+side] = side_in[side];
+      end
+    end
+  endfunction
+
+  function void count_credits(int b, tb_bout_t out);
+    rw_tb_socket fabric;
+    fabric = sock[bridge_sock(b)];
+    fabric.count_credits(fabric.port_of(bridge_node(b)), out);
+  endfunction
+
+  function bit sock_off(int s);
+    for (int b = 0; b < BRIDGES; b++) begin
+      if (bridge_sock(b) == s && off[b]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void step(longint now, tb_bout_t out[BRIDGES], ref tb_bin_t in[BRIDGES]);
     ref_m.now = now;
 
     // Phases
@@ -457,7 +516,7 @@ class rw_tb_env;
         if (quiet()) begin
           report_warm();
           phase = PH_RUN;
-          t0 = now;
+          t0    = now;
         end
       end
       PH_RUN: begin
@@ -473,7 +532,7 @@ class rw_tb_env;
       end
       PH_DRAIN: begin
         if (quiet() && !hold_finish) begin
-          phase = PH_DONE;
+          phase    = PH_DONE;
           finished = 1'b1;
         end
       end
@@ -481,32 +540,37 @@ class rw_tb_env;
     endcase
 
     holds();
-    link.step(out, in);
-    for (int s = 0; s < N_SOCK; s++) begin
-      if (off[s]) begin
-        in[s].fab_rx_req_vld = 1'b0;
-        in[s].fab_rx_snp_vld = 1'b0;
-        in[s].fab_rx_rsp_vld = 1'b0;
-        in[s].fab_rx_dat_vld = 1'b0;
+    step_links(out, in);
+    for (int s = 0; s < SOCKETS; s++) begin
+      if (!sock_off(s)) begin
+        sock[s].step(out, in);
+      end
+    end
+    for (int b = 0; b < BRIDGES; b++) begin
+      if (off[b]) begin
+        in[b].fab_rx_req_vld = 1'b0;
+        in[b].fab_rx_snp_vld = 1'b0;
+        in[b].fab_rx_rsp_vld = 1'b0;
+        in[b].fab_rx_dat_vld = 1'b0;
         for (int ch = 0; ch < N_CH; ch++) begin
-          in[s].fab_tx_crd[ch] = 1'b0;
+          in[b].fab_tx_crd[ch] = 1'b0;
         end
-      end else begin
-        sock[s].step(out[s], in[s]);
       end
     end
 
     // Trace-side checks
     if (trace_on) begin
-      for (int s = 0; s < N_SOCK; s++) begin
-        while (link.victim_slot[s].size() > 0) begin
-          trc[s].check_victim(link.victim_slot[s].pop_front(), link.victim_trk[s].pop_front());
+      for (int b = 0; b < BRIDGES; b++) begin
+        rw_tb_link side;
+        side = link[b/2];
+        while (side.victim_slot[b%2].size() > 0) begin
+          trc[b].check_victim(side.victim_slot[b%2].pop_front(), side.victim_trk[b%2].pop_front());
         end
-        while (link.flit_slot[s].size() > 0) begin
-          trc[s].check_sink(link.flit_slot[s].pop_front());
+        while (side.flit_slot[b%2].size() > 0) begin
+          trc[b].check_sink(side.flit_slot[b%2].pop_front());
         end
-        if (in[s].fab_rx_snp_vld && trc[s].victim_pending(in[s].fab_rx_snp.addr)) begin
-          victim_snoops[s]++;
+        if (in[b].fab_rx_snp_vld && trc[b].victim_pending(in[b].fab_rx_snp.addr)) begin
+          victim_snoops[b]++;
         end
       end
       // A reset of one bridge alone voids inclusion until both are reset
@@ -523,7 +587,7 @@ class rw_tb_env;
       failed_stall = 1'b1;
       ref_m.error($sformatf(
                   "watchdog: models not idle %0d cycles after the last operation", stall_limit));
-      for (int s = 0; s < N_SOCK; s++) begin
+      for (int s = 0; s < SOCKETS; s++) begin
         $display("  s%0d home transactions open %0d, snoops combining %0d", s,
                  sock[s].home.active.num(), sock[s].comb.num());
       end
@@ -542,24 +606,35 @@ class rw_tb_env;
   endfunction
 
   function void dump_ports();
-    for (int s = 0; s < N_SOCK; s++) begin
-      $display("  s%0d fabric to bridge: queued %0d/%0d/%0d/%0d credits %0d/%0d/%0d/%0d", s,
-               sock[s].to_bridge[CH_REQ].size(), sock[s].to_bridge[CH_SNP].size(),
-               sock[s].to_bridge[CH_RSP].size(), sock[s].to_bridge[CH_DAT].size(),
-               sock[s].bridge_crd[CH_REQ], sock[s].bridge_crd[CH_SNP], sock[s].bridge_crd[CH_RSP],
-               sock[s].bridge_crd[CH_DAT]);
-      $display("  s%0d link headers sent %0d/%0d/%0d/%0d, data flits %0d, trace records %0d", s,
-               link.hdr_count[s][0], link.hdr_count[s][1], link.hdr_count[s][2],
-               link.hdr_count[s][3], link.dat_flits[s], trc[s].records);
+    for (int b = 0; b < BRIDGES; b++) begin
+      rw_tb_socket fabric;
+      rw_tb_link   side;
+      int          port;
+      fabric = sock[bridge_sock(b)];
+      port   = fabric.port_of(bridge_node(b));
+      side   = link[b/2];
+      $display("  s%0d fabric to bridge: queued %0d/%0d/%0d/%0d credits %0d/%0d/%0d/%0d", b,
+               fabric.to_bridge[port][CH_REQ].size(), fabric.to_bridge[port][CH_SNP].size(),
+               fabric.to_bridge[port][CH_RSP].size(), fabric.to_bridge[port][CH_DAT].size(),
+               fabric.bridge_crd[port][CH_REQ], fabric.bridge_crd[port][CH_SNP],
+               fabric.bridge_crd[port][CH_RSP], fabric.bridge_crd[port][CH_DAT]);
+      $display("  s%0d link headers sent %0d/%0d/%0d/%0d, data flits %0d, trace records %0d", b,
+               side.hdr_count[b%2][0], side.hdr_count[b%2][1], side.hdr_count[b%2][2],
+               side.hdr_count[b%2][3], side.dat_flits[b%2], trc[b].records);
     end
   endfunction
 
+  // Every copy outside the home socket is covered by the filter of the
+  // home's bridge facing the holder's socket
   function void sweep_inclusion();
     foreach (ref_m.holder[addr]) begin
+      bit seen[SOCKETS];
       foreach (ref_m.holder[addr][gidx]) begin
-        if (cst_valid(ref_m.holder[addr][gidx]) && gidx / N_AGENT != home_of(addr)) begin
-          trc[home_of(addr)].check_inclusion(addr, $sformatf("agent %0d", gidx));
-          break;
+        int s;
+        s = gidx / N_AGENT;
+        if (cst_valid(ref_m.holder[addr][gidx]) && s != home_of(addr) && !seen[s]) begin
+          seen[s] = 1'b1;
+          trc[bridge_of(home_of(addr), s)].check_inclusion(addr, $sformatf("agent %0d", gidx));
         end
       end
     end
@@ -608,21 +683,23 @@ class rw_tb_env;
       end
     end
 
-    for (int s = 0; s < N_SOCK; s++) begin
+    for (int b = 0; b < BRIDGES; b++) begin
       int size[4];
-      size[KIND_OTRK] = N_OTRK;
-      size[KIND_ITRK] = N_ITRK;
+      int s;
+      s                  = bridge_sock(b);
+      size[KIND_OTRK]    = N_OTRK;
+      size[KIND_ITRK]    = N_ITRK;
       size[KIND_SNP_OUT] = N_SNP_OUT;
-      size[KIND_SNP_IN] = N_SNP_IN;
-      $display("s%0d peak trackers busy: outbound %0d, inbound %0d, snoop %0d/%0d", s,
-               trc[s].peak[KIND_OTRK], trc[s].peak[KIND_ITRK], trc[s].peak[KIND_SNP_OUT],
-               trc[s].peak[KIND_SNP_IN]);
+      size[KIND_SNP_IN]  = N_SNP_IN;
+      $display("s%0d peak trackers busy: outbound %0d, inbound %0d, snoop %0d/%0d", b,
+               trc[b].peak[KIND_OTRK], trc[b].peak[KIND_ITRK], trc[b].peak[KIND_SNP_OUT],
+               trc[b].peak[KIND_SNP_IN]);
       for (int kind = 0; kind < 2; kind++) begin
-        if (cs.expect_full[s][kind] && trace_on && trc[s].peak[kind] < size[kind]) begin
+        if (cs.expect_full[s][kind] && trace_on && trc[b].peak[kind] < size[kind]) begin
           ref_m.error($sformatf(
                       "s%0d: at most %0d of %0d trackers of kind %0d were busy at once",
-                      s,
-                      trc[s].peak[kind],
+                      b,
+                      trc[b].peak[kind],
                       size[kind],
                       kind
                       ));
@@ -630,16 +707,23 @@ class rw_tb_env;
       end
     end
 
-    for (int s = 0; s < N_SOCK; s++) begin
+    for (int s = 0; s < SOCKETS; s++) begin
+      int count;
+      count = 0;
+      for (int b = 0; b < BRIDGES; b++) begin
+        if (bridge_sock(b) == s) begin
+          count += victim_snoops[b];
+        end
+      end
       if (cs.expect_victim_snoop[s]) begin
-        $display("s%0d fabric snoops of pending victims: %0d", s, victim_snoops[s]);
-        if (!trace_on || victim_snoops[s] == 0) begin
+        $display("s%0d fabric snoops of pending victims: %0d", s, count);
+        if (!trace_on || count == 0) begin
           ref_m.error($sformatf("s%0d: no fabric snoop met a pending back-invalidation victim", s));
         end
       end
     end
 
-    for (int s = 0; s < N_SOCK; s++) begin
+    for (int s = 0; s < SOCKETS; s++) begin
       int count;
       count = 0;
       foreach (sock[s].agents[agent]) begin
@@ -658,16 +742,16 @@ class rw_tb_env;
     for (int s = 0; s < N_SOCK; s++) begin
       rw_addr_t addr;
       addr = STREAM_BASE + ((s == 0) ? 40'd1 : 40'd2);
-      if (sock[s].req_drive_at.exists(addr) && link.req_out_at[s].exists(addr)) begin
+      if (sock[s].req_drive_at.exists(addr) && link[0].req_out_at[s].exists(addr)) begin
         ref_m.measure($sformatf("outbound_request_latency_s%0d", s),
-                      real'(link.req_out_at[s][addr] - sock[s].req_drive_at[addr]), "cycles", "<=",
-                      10.0, 1'b1);
+                      real'(link[0].req_out_at[s][addr] - sock[s].req_drive_at[addr]), "cycles",
+                      "<=", 10.0, 1'b1);
       end else begin
         ref_m.error($sformatf("s%0d outbound request latency not measured", s));
       end
-      if (link.rsp_in_at[s].exists(addr) && sock[s].fab_out_at.exists(addr)) begin
+      if (link[0].rsp_in_at[s].exists(addr) && sock[s].fab_out_at.exists(addr)) begin
         ref_m.measure($sformatf("inbound_response_latency_s%0d", s),
-                      real'(sock[s].fab_out_at[addr] - link.rsp_in_at[s][addr]), "cycles", "<=",
+                      real'(sock[s].fab_out_at[addr] - link[0].rsp_in_at[s][addr]), "cycles", "<=",
                       8.0, 1'b1);
       end else begin
         ref_m.error($sformatf("s%0d inbound response latency not measured", s));
@@ -695,24 +779,24 @@ class rw_tb_env;
   endfunction
 
   function void report_stream(bit has_target, bit beyond, string name);
-    int count;
-    int from;
-    int to;
+    int     count;
+    int     from;
+    int     to;
     longint first;
     longint last;
-    real share;
-    count = link.dat_flit_at[1].size();
-    from = beyond ? SF_SETS * SF_WAYS : count / 10;
-    to = count - count / 10 - 1;
+    real    share;
+    count = link[0].dat_flit_at[1].size();
+    from  = beyond ? SF_SETS * SF_WAYS : count / 10;
+    to    = count - count / 10 - 1;
     if (count < 20 || to - from < 20) begin
       ref_m.error($sformatf("%s: only %0d data flits seen", name, count));
       return;
     end
-    first = link.dat_flit_at[1][from];
-    last  = link.dat_flit_at[1][to];
+    first = link[0].dat_flit_at[1][from];
+    last  = link[0].dat_flit_at[1][to];
     share = 100.0 * real'(to - from) / real'(last - first);
     $display("%s: %0d lines, flits %0d to %0d of %0d, link round trip %0d cycles", name,
-             stream_lines, from, to, count, 2 * link.delay);
+             stream_lines, from, to, count, 2 * link[0].delay);
     ref_m.measure_info({name, "_home_latency"}, real'(home_lat), "cycles", "none");
     if (beyond) begin
       ref_m.measure_info(name, share, "%", "90.00");

@@ -13,6 +13,7 @@ class rw_tb_home;
     int       pending;
     int       owner;
     bit       fwded;
+    bit       fwd_owned;
     bit       ack_seen;
     bit       wait_ack;
     bit       wait_data;
@@ -37,13 +38,13 @@ class rw_tb_home;
   int unsigned tid_next;
 
   function new(rw_tb_socket parent, rw_tb_ref model, int socket);
-    sock = parent;
-    ref_m = model;
-    sid = socket;
-    latency = 20;
-    snoop_all = 1'b0;
+    sock         = parent;
+    ref_m        = model;
+    sid          = socket;
+    latency      = 20;
+    snoop_all    = 1'b0;
     allow_poison = 1'b0;
-    tid_next = 1;
+    tid_next     = 1;
   endfunction
 
   function bit idle();
@@ -89,25 +90,26 @@ class rw_tb_home;
   function void schedule(rw_addr_t addr);
     txn_t t;
     int   delay;
-    t.op = OP_NOP;
-    t.req = '0;
-    t.req_id = '0;
-    t.tid = '0;
-    t.pending = 0;
-    t.owner = -1;
-    t.fwded = 1'b0;
-    t.ack_seen = 1'b0;
-    t.wait_ack = 1'b0;
-    t.wait_data = 1'b0;
+    t.op         = OP_NOP;
+    t.req        = '0;
+    t.req_id     = '0;
+    t.tid        = '0;
+    t.pending    = 0;
+    t.owner      = -1;
+    t.fwded      = 1'b0;
+    t.fwd_owned  = 1'b0;
+    t.ack_seen   = 1'b0;
+    t.wait_ack   = 1'b0;
+    t.wait_data  = 1'b0;
     active[addr] = t;
-    delay = latency + (extra.exists(addr) ? extra[addr] : 0);
+    delay        = latency + (extra.exists(addr) ? extra[addr] : 0);
     starts[ref_m.now+longint'(delay)].push_back(addr);
   endfunction
 
   function void step();
     forever begin
-      longint first;
-      rw_addr_t due[$];
+      longint   first;
+      rw_addr_t due   [$];
       if (starts.first(first) == 0 || first > ref_m.now) begin
         break;
       end
@@ -133,26 +135,26 @@ class rw_tb_home;
 
   function void begin_txn(rw_addr_t addr);
     tb_msg_t req;
-    txn_t t;
-    int owner;
-    int targets[$];
-    req = queue[addr].pop_front();
-    t = active[addr];
-    t.op = req.op;
-    t.req = req.src;
-    t.req_id = req.id;
-    t.tid = rw_fid_t'(tid_next);
-    tid_next = (tid_next % 32'hFFFFF) + 1;
+    txn_t    t;
+    int      owner;
+    int      targets[$];
+    req             = queue[addr].pop_front();
+    t               = active[addr];
+    t.op            = req.op;
+    t.req           = req.src;
+    t.req_id        = req.id;
+    t.tid           = rw_fid_t'(tid_next);
+    tid_next        = (tid_next % 32'hFFFFF) + 1;
     tid_line[t.tid] = addr;
 
     // Snoop targets: every recorded holder but the requester, or with
     // snoop_all every node that could hold a copy
-    owner = -1;
+    owner           = -1;
     for (int node = 0; node < 64; node++) begin
       rw_cst_e cst;
-      bit candidate;
-      cst = dir_state(addr, node);
-      candidate = (node < N_AGENT) || (node == int'(BRIDGE_NODE));
+      bit      candidate;
+      cst       = dir_state(addr, node);
+      candidate = (node < N_AGENT) || (sock.port_of(rw_node_t'(node)) >= 0);
       if (node != int'(req.src) && candidate && (cst_valid(cst) || snoop_all)) begin
         targets.push_back(node);
         if (cst_owner(cst)) begin
@@ -212,7 +214,7 @@ class rw_tb_home;
       OP_EVICT: begin
         reply(addr, t, CH_RSP, OP_COMP, CST_I);
         dir[addr][int'(t.req)] = CST_I;
-        active[addr] = t;
+        active[addr]           = t;
         finish(addr);
         return;
       end
@@ -231,13 +233,13 @@ class rw_tb_home;
 
   function void snoop(rw_addr_t addr, txn_t t, int node, rw_op_e op);
     tb_msg_t msg;
-    msg = empty_msg();
-    msg.ch = CH_SNP;
-    msg.op = op;
+    msg      = empty_msg();
+    msg.ch   = CH_SNP;
+    msg.op   = op;
     msg.addr = addr;
-    msg.src = HOME_NODE;
-    msg.tgt = rw_node_t'(node);
-    msg.id = t.tid;
+    msg.src  = HOME_NODE;
+    msg.tgt  = rw_node_t'(node);
+    msg.id   = t.tid;
     if (op == OP_SNP_FWD_SHARED || op == OP_SNP_FWD_UNIQUE) begin
       msg.req_vld  = 1'b1;
       msg.req_node = t.req;
@@ -248,18 +250,18 @@ class rw_tb_home;
 
   function void reply(rw_addr_t addr, txn_t t, tb_ch_e ch, rw_op_e op, rw_cst_e cst);
     tb_msg_t msg;
-    msg = empty_msg();
-    msg.ch = ch;
-    msg.op = op;
+    msg      = empty_msg();
+    msg.ch   = ch;
+    msg.op   = op;
     msg.addr = addr;
-    msg.src = HOME_NODE;
+    msg.src  = HOME_NODE;
     msg.home = HOME_NODE;
-    msg.tgt = t.req;
-    msg.id = t.req_id;
+    msg.tgt  = t.req;
+    msg.id   = t.req_id;
     msg.dbid = t.tid;
-    msg.cst = cst;
+    msg.cst  = cst;
     if (ch == CH_DAT) begin
-      msg.ver = memory(addr);
+      msg.ver    = memory(addr);
       msg.ver_ok = 1'b1;
     end
     sock.send(msg);
@@ -269,7 +271,7 @@ class rw_tb_home;
   function void grant(rw_addr_t addr);
     txn_t t;
     bit   others;
-    t = active[addr];
+    t      = active[addr];
     others = 1'b0;
     foreach (dir[addr][node]) begin
       if (node != int'(t.req) && cst_valid(dir[addr][node])) begin
@@ -282,7 +284,7 @@ class rw_tb_home;
           reply(addr, t, CH_DAT, OP_COMP_DATA, others ? CST_S : CST_E);
           dir[addr][int'(t.req)] = others ? CST_S : CST_E;
         end else begin
-          dir[addr][int'(t.req)] = CST_S;
+          dir[addr][int'(t.req)] = t.fwd_owned ? CST_O : CST_S;
         end
       end
       OP_RD_UNIQUE: begin
@@ -320,7 +322,7 @@ class rw_tb_home;
 
   function void response(tb_msg_t msg);
     rw_addr_t addr;
-    txn_t t;
+    txn_t     t;
     if (!tid_line.exists(msg.id)) begin
       ref_m.error(
           $sformatf(
@@ -328,7 +330,7 @@ class rw_tb_home;
       return;
     end
     addr = tid_line[msg.id];
-    t = active[addr];
+    t    = active[addr];
     decode_data(msg, addr);
     case (msg.op)
       OP_SNP_RSP, OP_SNP_RSP_DATA: begin
@@ -347,6 +349,10 @@ class rw_tb_home;
           end else if (msg.dirty) begin
             mem[addr] = msg.ver;
           end
+        end
+        // The forwarder marks a forward that passed its ownership on
+        if (msg.fwded && msg.owned) begin
+          t.fwd_owned = 1'b1;
         end
         dir[addr][int'(msg.src)] = msg.cst;
         t.fwded |= msg.fwded;

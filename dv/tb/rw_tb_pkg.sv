@@ -12,7 +12,18 @@ package rw_tb_pkg;
   // System layout
   // ---------------------------------------------------------------------------
 
+  // N_SOCK is the two-socket system, and also the two ends of one link. The
+  // three-socket build (RW_TB_S3) joins every pair of sockets by a link, with
+  // one bridge at each end, so each socket fabric holds two bridges.
   localparam int N_SOCK = 2;
+`ifdef RW_TB_S3
+  localparam int SOCKETS = 3;
+`else
+  localparam int SOCKETS = N_SOCK;
+`endif
+  localparam int LINKS = (SOCKETS == N_SOCK) ? 1 : 3;
+  localparam int BRIDGES = 2 * LINKS;
+  localparam int N_PORT = SOCKETS - 1;
   localparam int N_AGENT = 4;
   localparam int N_CH = 4;
   localparam int N_VC = 4;
@@ -129,13 +140,51 @@ package rw_tb_pkg;
   } tb_bin_t;
 
   // ---------------------------------------------------------------------------
-  // Helpers
+  // System shape
   // ---------------------------------------------------------------------------
 
-  // Even lines are homed in socket 0, odd lines in socket 1
+  // Lines are interleaved over the sockets by line address
   function automatic int home_of(rw_addr_t addr);
-    return int'(addr % 2);
+    return int'(addr % rw_addr_t'(SOCKETS));
   endfunction
+
+  // Link k joins the sockets below, bridge 2k sitting in the first and
+  // bridge 2k+1 in the second. Bridge messages (s<n>) give the bridge
+  // number, which on two sockets is the socket number.
+  function automatic int link_sock(int link, int side);
+    case (link)
+      0:       return side;
+      1:       return (side == 0) ? 0 : 2;
+      default: return (side == 0) ? 1 : 2;
+    endcase
+  endfunction
+
+  function automatic int bridge_sock(int bridge);
+    return link_sock(bridge / 2, bridge % 2);
+  endfunction
+
+  function automatic int bridge_peer(int bridge);
+    return link_sock(bridge / 2, 1 - bridge % 2);
+  endfunction
+
+  function automatic int bridge_of(int sock, int peer);
+    for (int bridge = 0; bridge < BRIDGES; bridge++) begin
+      if (bridge_sock(bridge) == sock && bridge_peer(bridge) == peer) begin
+        return bridge;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Each bridge of a socket has its own node, numbered by its link, so both
+  // bridges of the two-socket system are BRIDGE_NODE
+  function automatic rw_node_t bridge_node(int bridge);
+    return BRIDGE_NODE + rw_node_t'(bridge / 2);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
 
   function automatic rw_addr_t xline(int index);
     return XLINE_BASE + rw_addr_t'(index);
@@ -195,26 +244,26 @@ package rw_tb_pkg;
 
   function automatic tb_msg_t empty_msg();
     tb_msg_t msg;
-    msg.ch = CH_REQ;
-    msg.op = OP_NOP;
-    msg.addr = '0;
-    msg.src = '0;
-    msg.tgt = '0;
-    msg.id = '0;
-    msg.dbid = '0;
-    msg.req_vld = 1'b0;
+    msg.ch       = CH_REQ;
+    msg.op       = OP_NOP;
+    msg.addr     = '0;
+    msg.src      = '0;
+    msg.tgt      = '0;
+    msg.id       = '0;
+    msg.dbid     = '0;
+    msg.req_vld  = 1'b0;
     msg.req_node = '0;
-    msg.req_id = '0;
-    msg.cst = CST_I;
-    msg.dirty = 1'b0;
-    msg.poison = 1'b0;
-    msg.fwded = 1'b0;
-    msg.owned = 1'b0;
-    msg.ver = 0;
-    msg.ver_ok = 1'b0;
-    msg.raw = 1'b0;
-    msg.beat0 = '0;
-    msg.beat1 = '0;
+    msg.req_id   = '0;
+    msg.cst      = CST_I;
+    msg.dirty    = 1'b0;
+    msg.poison   = 1'b0;
+    msg.fwded    = 1'b0;
+    msg.owned    = 1'b0;
+    msg.ver      = 0;
+    msg.ver_ok   = 1'b0;
+    msg.raw      = 1'b0;
+    msg.beat0    = '0;
+    msg.beat1    = '0;
     return msg;
   endfunction
 
@@ -223,17 +272,17 @@ package rw_tb_pkg;
   function automatic void decode_data(ref tb_msg_t msg, input rw_addr_t addr);
     int unsigned ver0;
     int unsigned ver1;
-    bit ok0;
-    bit ok1;
+    bit          ok0;
+    bit          ok1;
     if (!msg.raw) begin
       return;
     end
-    ok0 = dec_beat(addr, 1'b0, msg.beat0, ver0);
-    ok1 = dec_beat(addr, 1'b1, msg.beat1, ver1);
-    msg.addr = addr;
-    msg.ver = ver0;
+    ok0        = dec_beat(addr, 1'b0, msg.beat0, ver0);
+    ok1        = dec_beat(addr, 1'b1, msg.beat1, ver1);
+    msg.addr   = addr;
+    msg.ver    = ver0;
     msg.ver_ok = ok0 && ok1 && (ver0 == ver1);
-    msg.raw = 1'b0;
+    msg.raw    = 1'b0;
   endfunction
 
   function automatic int unsigned urand_range(int unsigned low, int unsigned high);

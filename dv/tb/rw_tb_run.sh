@@ -5,9 +5,11 @@
 # =============================================================================
 #
 # Usage: rw_tb_run.sh <build dir> <size set>...
-# Every set's simulator is <build dir>/<set>/Vrw_tb_top. Case files named
-# model_*.case are added as one test each. A test that crashes, times out or
-# prints no verdict is a failure.
+# Every set's simulator is <build dir>/<set>/Vrw_tb_top. Sets ending in _s3
+# are three-socket builds and run the tests listed for all_s3 or for that
+# set, the others run those listed for all or for the set. Case files named
+# model_*.case are added as one test each on the two-socket sets. A test that
+# crashes, times out or prints no verdict is a failure.
 
 set -u
 
@@ -25,11 +27,14 @@ jobs=${TB_JOBS:-2}
 
 runs=()
 for set in "${sets[@]}"; do
+  group=all
+  [[ "$set" == *_s3 ]] && group=all_s3
   while read -r name where args; do
     [[ -z "$name" || "$name" == \#* ]] && continue
-    [[ "$where" != all && "$where" != "$set" ]] && continue
+    [[ "$where" != "$group" && "$where" != "$set" ]] && continue
     runs+=("$set|$name|$args")
   done < "$list"
+  [[ "$group" == all_s3 ]] && continue
   for file in dv/tests/cases/model_*.case; do
     [[ -e "$file" ]] || continue
     name=$(basename "$file" .case)

@@ -5,15 +5,26 @@
 
 class rw_tb_socket;
 
+  // A bridge broadcast being combined, under a tag of the fabric's own, as
+  // the snoop IDs of two bridges can be equal
   typedef struct {
-    int      pending;
-    rw_cst_e cst;
-    bit      have_data;
-    tb_msg_t data;
+    int       port;
+    rw_fid_t  id;
+    rw_addr_t addr;
+    int       pending;
+    rw_cst_e  cst;
+    bit       have_data;
+    tb_msg_t  data;
   } comb_t;
 
   int sid;
   rw_tb_ref ref_m;
+
+  // Bridge ports: global bridge index, node and peer socket of each
+  int ports;
+  int bridge[N_PORT];
+  int peer[N_PORT];
+  rw_node_t node[N_PORT];
   rw_tb_agent agents[N_AGENT];
   rw_tb_home home;
 
@@ -31,23 +42,24 @@ class rw_tb_socket;
   // Messages inside the fabric, by delivery cycle
   tb_msg_t flight[longint][$];
 
-  // Toward the bridge: queues, credits granted by the bridge
-  tb_msg_t to_bridge[N_CH][$];
-  int bridge_crd[N_CH];
-  longint bridge_crd_total[N_CH];
-  longint bridge_sent_total[N_CH];
-  bit beat1_next;
+  // Toward each bridge: queues, credits granted by the bridge
+  tb_msg_t to_bridge[N_PORT][N_CH][$];
+  int bridge_crd[N_PORT][N_CH];
+  longint bridge_crd_total[N_PORT][N_CH];
+  longint bridge_sent_total[N_PORT][N_CH];
+  bit beat1_next[N_PORT];
 
-  // From the bridge: credits it holds, entries being served
-  int tb_crd_avail[N_CH];
-  int tb_crd_pend[N_CH];
-  longint tb_free_at[N_CH][$];
-  int starve_left[N_CH];
-  bit beat0_vld;
-  tb_msg_t beat0_msg;
+  // From each bridge: credits it holds, entries being served
+  int tb_crd_avail[N_PORT][N_CH];
+  int tb_crd_pend[N_PORT][N_CH];
+  longint tb_free_at[N_PORT][N_CH][$];
+  int starve_left[N_PORT][N_CH];
+  bit beat0_vld[N_PORT];
+  tb_msg_t beat0_msg[N_PORT];
 
-  // Broadcast snoops of the bridge being combined
+  // Broadcast snoops of the bridges being combined
   comb_t comb[rw_fid_t];
+  int unsigned comb_next;
 
   // Measurement stamps
   longint req_drive_at[rw_addr_t];
@@ -57,38 +69,74 @@ class rw_tb_socket;
   function new(rw_tb_ref model, int socket);
     ref_m = model;
     sid   = socket;
+    ports = 0;
+    for (int index = 0; index < BRIDGES; index++) begin
+      if (bridge_sock(index) == sid) begin
+        bridge[ports] = index;
+        peer[ports]   = bridge_peer(index);
+        node[ports]   = bridge_node(index);
+        ports++;
+      end
+    end
     for (int agent = 0; agent < N_AGENT; agent++) begin
       agents[agent] = new(this, ref_m, sid, agent);
     end
-    home = new(this, ref_m, sid);
-    fab_lat = 2;
-    jitter = 0;
-    starve_pct = 0;
-    starve_len = 0;
-    service_max = 0;
-    send_gap_pct = 0;
-    beat1_next = 1'b0;
-    beat0_vld = 1'b0;
+    home           = new(this, ref_m, sid);
+    fab_lat        = 2;
+    jitter         = 0;
+    starve_pct     = 0;
+    starve_len     = 0;
+    service_max    = 0;
+    send_gap_pct   = 0;
     data_beats_out = 0;
+    comb_next      = 0;
     for (int ch = 0; ch < N_CH; ch++) begin
       held[ch] = 1'b0;
-      bridge_crd[ch] = 0;
-      bridge_crd_total[ch] = 0;
-      bridge_sent_total[ch] = 0;
-      tb_crd_avail[ch] = 0;
-      tb_crd_pend[ch] = TB_RX_DEPTH;
-      starve_left[ch] = 0;
     end
+    for (int port = 0; port < N_PORT; port++) begin
+      beat1_next[port] = 1'b0;
+      beat0_vld[port]  = 1'b0;
+      for (int ch = 0; ch < N_CH; ch++) begin
+        bridge_crd[port][ch]        = 0;
+        bridge_crd_total[port][ch]  = 0;
+        bridge_sent_total[port][ch] = 0;
+        tb_crd_avail[port][ch]      = 0;
+        tb_crd_pend[port][ch]       = TB_RX_DEPTH;
+        starve_left[port][ch]       = 0;
+      end
+    end
+  endfunction
+
+  function int port_of(rw_node_t target);
+    for (int port = 0; port < ports; port++) begin
+      if (node[port] == target) begin
+        return port;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Node that a request for a line homed in another socket is sent to
+  function rw_node_t toward(int home_sock);
+    for (int port = 0; port < ports; port++) begin
+      if (peer[port] == home_sock) begin
+        return node[port];
+      end
+    end
+    return BRIDGE_NODE;
   endfunction
 
   function bit idle();
     bit quiet;
-    quiet = home.idle() && (flight.num() == 0) && (comb.num() == 0) && !beat0_vld;
+    quiet = home.idle() && (flight.num() == 0) && (comb.num() == 0);
     foreach (agents[agent]) begin
       quiet &= agents[agent].idle();
     end
-    for (int ch = 0; ch < N_CH; ch++) begin
-      quiet &= (to_bridge[ch].size() == 0) && (tb_free_at[ch].size() == 0);
+    for (int port = 0; port < ports; port++) begin
+      quiet &= !beat0_vld[port];
+      for (int ch = 0; ch < N_CH; ch++) begin
+        quiet &= (to_bridge[port][ch].size() == 0) && (tb_free_at[port][ch].size() == 0);
+      end
     end
     return quiet;
   endfunction
@@ -96,15 +144,17 @@ class rw_tb_socket;
   // A socket model built again while its bridge runs on takes over the
   // credits held on both sides of the bridge ports
   function void adopt_credits(rw_tb_socket old);
-    for (int ch = 0; ch < N_CH; ch++) begin
-      bridge_crd[ch] = old.bridge_crd[ch];
-      bridge_crd_total[ch] = old.bridge_crd_total[ch];
-      bridge_sent_total[ch] = old.bridge_sent_total[ch];
-      tb_crd_avail[ch] = old.tb_crd_avail[ch];
-      tb_crd_pend[ch] = old.tb_crd_pend[ch];
-      tb_free_at[ch] = old.tb_free_at[ch];
+    for (int port = 0; port < ports; port++) begin
+      for (int ch = 0; ch < N_CH; ch++) begin
+        bridge_crd[port][ch]        = old.bridge_crd[port][ch];
+        bridge_crd_total[port][ch]  = old.bridge_crd_total[port][ch];
+        bridge_sent_total[port][ch] = old.bridge_sent_total[port][ch];
+        tb_crd_avail[port][ch]      = old.tb_crd_avail[port][ch];
+        tb_crd_pend[port][ch]       = old.tb_crd_pend[port][ch];
+        tb_free_at[port][ch]        = old.tb_free_at[port][ch];
+      end
+      beat1_next[port] = old.beat1_next[port];
     end
-    beat1_next = old.beat1_next;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -118,6 +168,7 @@ class rw_tb_socket;
   endfunction
 
   function void deliver(tb_msg_t msg);
+    int port;
     if (ref_m.watch_vld && msg.addr == ref_m.watch) begin
       ref_m.note($sformatf(
                  "s%0d %s %0d->%0d id %h dbid %h cst %s dirty %0d fwded %0d ver %0d",
@@ -135,8 +186,9 @@ class rw_tb_socket;
                  msg.ver
                  ));
     end
-    if (msg.tgt == BRIDGE_NODE) begin
-      to_bridge[msg.ch].push_back(msg);
+    port = port_of(msg.tgt);
+    if (port >= 0) begin
+      to_bridge[port][msg.ch].push_back(msg);
     end else if (msg.tgt == HOME_NODE) begin
       home.receive(msg);
     end else if (msg.tgt == COMBINER_NODE) begin
@@ -152,8 +204,11 @@ class rw_tb_socket;
   // Snoop broadcast and combined response
   // ---------------------------------------------------------------------------
 
-  function void broadcast(tb_msg_t snp);
-    comb_t entry;
+  // A bridge snoop reaches every caching agent of the socket, the other
+  // bridge included, and the fabric answers it once
+  function void broadcast(int port, tb_msg_t snp);
+    comb_t   entry;
+    rw_fid_t tag;
     if (snp.op != OP_SNP_SHARED && snp.op != OP_SNP_UNIQUE) begin
       ref_m.error($sformatf("s%0d bridge broadcast a %s", sid, snp.op.name()));
       return;
@@ -161,28 +216,48 @@ class rw_tb_socket;
     if (home_of(snp.addr) == sid) begin
       ref_m.error($sformatf("s%0d bridge snooped local line %h", sid, snp.addr));
     end
-    if (comb.exists(snp.id)) begin
-      ref_m.error($sformatf("s%0d bridge reused snoop id %h in flight", sid, snp.id));
-      return;
+    foreach (comb[key]) begin
+      if (comb[key].port == port && comb[key].id == snp.id) begin
+        ref_m.error($sformatf("s%0d bridge reused snoop id %h in flight", sid, snp.id));
+        return;
+      end
     end
-    entry.pending = 0;
-    entry.cst = CST_I;
+    tag = rw_fid_t'(comb_next);
+    comb_next++;
+    entry.port      = port;
+    entry.id        = snp.id;
+    entry.addr      = snp.addr;
+    entry.pending   = 0;
+    entry.cst       = CST_I;
     entry.have_data = 1'b0;
-    entry.data = empty_msg();
+    entry.data      = empty_msg();
     for (int agent = 0; agent < N_AGENT; agent++) begin
       if (!(snp.req_vld && int'(snp.req_node) == agent)) begin
         tb_msg_t copy;
-        copy = snp;
-        copy.src = COMBINER_NODE;
-        copy.tgt = rw_node_t'(agent);
+        copy         = snp;
+        copy.src     = COMBINER_NODE;
+        copy.tgt     = rw_node_t'(agent);
+        copy.id      = tag;
         copy.req_vld = 1'b0;
         send(copy);
         entry.pending++;
       end
     end
-    comb[snp.id] = entry;
+    for (int other = 0; other < ports; other++) begin
+      if (other != port && !(snp.req_vld && snp.req_node == node[other])) begin
+        tb_msg_t copy;
+        copy         = snp;
+        copy.src     = COMBINER_NODE;
+        copy.tgt     = node[other];
+        copy.id      = tag;
+        copy.req_vld = 1'b0;
+        send(copy);
+        entry.pending++;
+      end
+    end
+    comb[tag] = entry;
     if (entry.pending == 0) begin
-      combine_done(snp.id, snp.addr);
+      combine_done(tag);
     end
   endfunction
 
@@ -199,49 +274,57 @@ class rw_tb_socket;
         ref_m.error($sformatf("s%0d fabric: two dirty answers for line %h", sid, rsp.addr));
       end
       comb[rsp.id].have_data = 1'b1;
-      comb[rsp.id].data = rsp;
+      comb[rsp.id].data      = rsp;
     end
     comb[rsp.id].pending--;
     if (comb[rsp.id].pending == 0) begin
-      combine_done(rsp.id, rsp.addr);
+      combine_done(rsp.id);
     end
   endfunction
 
-  function void combine_done(rw_fid_t id, rw_addr_t addr);
+  function void combine_done(rw_fid_t tag);
     tb_msg_t rsp;
-    rsp = empty_msg();
-    rsp.ch = CH_RSP;
-    rsp.op = OP_SNP_RSP;
-    rsp.addr = addr;
-    rsp.src = COMBINER_NODE;
-    rsp.tgt = BRIDGE_NODE;
-    rsp.id = id;
-    rsp.cst = comb[id].cst;
-    rsp.dirty = comb[id].have_data;
+    comb_t   entry;
+    entry     = comb[tag];
+    rsp       = empty_msg();
+    rsp.ch    = CH_RSP;
+    rsp.op    = OP_SNP_RSP;
+    rsp.addr  = entry.addr;
+    rsp.src   = COMBINER_NODE;
+    rsp.tgt   = node[entry.port];
+    rsp.id    = entry.id;
+    rsp.cst   = entry.cst;
+    rsp.dirty = entry.have_data;
     send(rsp);
-    if (comb[id].have_data) begin
+    if (entry.have_data) begin
       tb_msg_t data;
-      data = comb[id].data;
+      data     = entry.data;
       data.src = COMBINER_NODE;
-      data.tgt = BRIDGE_NODE;
-      data.cst = comb[id].cst;
+      data.tgt = node[entry.port];
+      data.id  = entry.id;
+      data.cst = entry.cst;
       send(data);
     end
-    comb.delete(id);
+    comb.delete(tag);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Bridge transmit side, as the fabric receives it
   // ---------------------------------------------------------------------------
 
-  function void take(tb_ch_e ch, tb_msg_t msg);
-    if (tb_crd_avail[ch] <= 0) begin
+  function void take(int port, tb_ch_e ch, tb_msg_t msg);
+    if (tb_crd_avail[port][ch] <= 0) begin
       ref_m.error($sformatf(
-                  "s%0d bridge sent %s on channel %0d without a credit", sid, msg.op.name(), ch));
+                  "s%0d bridge %0d sent %s on channel %0d without a credit",
+                  sid,
+                  bridge[port],
+                  msg.op.name(),
+                  ch
+                  ));
     end else begin
-      tb_crd_avail[ch]--;
+      tb_crd_avail[port][ch]--;
     end
-    tb_free_at[ch].push_back(ref_m.now + longint'(urand_range(0, service_max)));
+    tb_free_at[port][ch].push_back(ref_m.now + longint'(urand_range(0, service_max)));
   endfunction
 
   // An agent finds the line of a response by its own ID, which the bridge
@@ -256,20 +339,20 @@ class rw_tb_socket;
     end
   endfunction
 
-  function void from_bridge(tb_bout_t out);
+  function void from_bridge(int port, tb_bout_t out);
     tb_msg_t msg;
 
     if (out.fab_tx_req_vld) begin
-      msg = empty_msg();
-      msg.ch = CH_REQ;
-      msg.op = out.fab_tx_req.op;
-      msg.addr = out.fab_tx_req.addr;
-      msg.src = out.fab_tx_req.src;
-      msg.id = out.fab_tx_req.id;
+      msg       = empty_msg();
+      msg.ch    = CH_REQ;
+      msg.op    = out.fab_tx_req.op;
+      msg.addr  = out.fab_tx_req.addr;
+      msg.src   = out.fab_tx_req.src;
+      msg.id    = out.fab_tx_req.id;
       msg.owned = out.fab_tx_req.owned;
-      msg.tgt = HOME_NODE;
-      take(CH_REQ, msg);
-      if (msg.src != BRIDGE_NODE) begin
+      msg.tgt   = HOME_NODE;
+      take(port, CH_REQ, msg);
+      if (msg.src != node[port]) begin
         ref_m.error($sformatf("s%0d bridge request with source node %0d", sid, msg.src));
       end
       if (home_of(msg.addr) != sid) begin
@@ -282,87 +365,88 @@ class rw_tb_socket;
     end
 
     if (out.fab_tx_snp_vld) begin
-      msg = empty_msg();
-      msg.ch = CH_SNP;
-      msg.op = out.fab_tx_snp.op;
-      msg.addr = out.fab_tx_snp.addr;
-      msg.src = out.fab_tx_snp.src;
-      msg.id = out.fab_tx_snp.id;
-      msg.req_vld = out.fab_tx_snp.req_vld;
+      msg          = empty_msg();
+      msg.ch       = CH_SNP;
+      msg.op       = out.fab_tx_snp.op;
+      msg.addr     = out.fab_tx_snp.addr;
+      msg.src      = out.fab_tx_snp.src;
+      msg.id       = out.fab_tx_snp.id;
+      msg.req_vld  = out.fab_tx_snp.req_vld;
       msg.req_node = out.fab_tx_snp.req_node;
-      msg.req_id = out.fab_tx_snp.req_id;
-      take(CH_SNP, msg);
-      broadcast(msg);
+      msg.req_id   = out.fab_tx_snp.req_id;
+      take(port, CH_SNP, msg);
+      broadcast(port, msg);
     end
 
     if (out.fab_tx_rsp_vld) begin
-      msg = empty_msg();
-      msg.ch = CH_RSP;
-      msg.op = out.fab_tx_rsp.op;
-      msg.tgt = out.fab_tx_rsp.tgt;
-      msg.src = out.fab_tx_rsp.src;
-      msg.id = out.fab_tx_rsp.id;
-      msg.dbid = out.fab_tx_rsp.dbid;
-      msg.cst = out.fab_tx_rsp.cst;
-      msg.dirty = out.fab_tx_rsp.dirty;
+      msg        = empty_msg();
+      msg.ch     = CH_RSP;
+      msg.op     = out.fab_tx_rsp.op;
+      msg.tgt    = out.fab_tx_rsp.tgt;
+      msg.src    = out.fab_tx_rsp.src;
+      msg.id     = out.fab_tx_rsp.id;
+      msg.dbid   = out.fab_tx_rsp.dbid;
+      msg.cst    = out.fab_tx_rsp.cst;
+      msg.dirty  = out.fab_tx_rsp.dirty;
       msg.poison = out.fab_tx_rsp.poison;
-      msg.fwded = out.fab_tx_rsp.fwded;
-      take(CH_RSP, msg);
+      msg.fwded  = out.fab_tx_rsp.fwded;
+      take(port, CH_RSP, msg);
       stamp_out(msg);
       send(msg);
     end
 
     if (out.fab_tx_dat_vld) begin
-      msg = empty_msg();
-      msg.ch = CH_DAT;
-      msg.op = out.fab_tx_dat.op;
-      msg.tgt = out.fab_tx_dat.tgt;
-      msg.src = out.fab_tx_dat.src;
-      msg.home = out.fab_tx_dat.home;
-      msg.id = out.fab_tx_dat.id;
-      msg.dbid = out.fab_tx_dat.dbid;
-      msg.cst = out.fab_tx_dat.cst;
-      msg.dirty = out.fab_tx_dat.dirty;
+      msg        = empty_msg();
+      msg.ch     = CH_DAT;
+      msg.op     = out.fab_tx_dat.op;
+      msg.tgt    = out.fab_tx_dat.tgt;
+      msg.src    = out.fab_tx_dat.src;
+      msg.home   = out.fab_tx_dat.home;
+      msg.id     = out.fab_tx_dat.id;
+      msg.dbid   = out.fab_tx_dat.dbid;
+      msg.cst    = out.fab_tx_dat.cst;
+      msg.dirty  = out.fab_tx_dat.dirty;
       msg.poison = out.fab_tx_dat.poison;
-      take(CH_DAT, msg);
+      take(port, CH_DAT, msg);
       data_beats_out++;
       if (out.fab_tx_dat.beat == 1'b0) begin
-        if (beat0_vld) begin
+        if (beat0_vld[port]) begin
           ref_m.error($sformatf(
                       "s%0d bridge data: beat 0 of id %h interleaved after beat 0 of %h",
                       sid,
                       msg.id,
-                      beat0_msg.id
+                      beat0_msg[port].id
                       ));
         end
         stamp_out(msg);
-        msg.raw   = 1'b1;
-        msg.beat0 = out.fab_tx_dat.data;
-        beat0_msg = msg;
-        beat0_vld = 1'b1;
-      end else if (!beat0_vld || beat0_msg.id != msg.id || beat0_msg.tgt != msg.tgt) begin
+        msg.raw         = 1'b1;
+        msg.beat0       = out.fab_tx_dat.data;
+        beat0_msg[port] = msg;
+        beat0_vld[port] = 1'b1;
+      end else if (!beat0_vld[port] || beat0_msg[port].id != msg.id ||
+                   beat0_msg[port].tgt != msg.tgt) begin
         ref_m.error($sformatf("s%0d bridge data: beat 1 of id %h without its beat 0", sid, msg.id));
-        beat0_vld = 1'b0;
+        beat0_vld[port] = 1'b0;
       end else begin
-        msg = beat0_msg;
-        msg.beat1 = out.fab_tx_dat.data;
-        beat0_vld = 1'b0;
+        msg             = beat0_msg[port];
+        msg.beat1       = out.fab_tx_dat.data;
+        beat0_vld[port] = 1'b0;
         send(msg);
       end
     end
 
-    count_credits(out);
+    count_credits(port, out);
   endfunction
 
   // Credits granted by the bridge for its receive queues. They start in the
   // first cycle after reset, before the environment runs, so this is also
   // called while the table is loaded.
-  function void count_credits(tb_bout_t out);
+  function void count_credits(int port, tb_bout_t out);
     for (int ch = 0; ch < N_CH; ch++) begin
       if (out.fab_rx_crd[ch]) begin
-        bridge_crd[ch]++;
-        bridge_crd_total[ch]++;
-        if (bridge_crd_total[ch] - bridge_sent_total[ch] > longint'(FAB_REQ_Q)) begin
+        bridge_crd[port][ch]++;
+        bridge_crd_total[port][ch]++;
+        if (bridge_crd_total[port][ch] - bridge_sent_total[port][ch] > longint'(FAB_REQ_Q)) begin
           ref_m.error($sformatf(
                       "s%0d bridge granted more than %0d credits on channel %0d", sid, FAB_REQ_Q, ch
                       ));
@@ -375,29 +459,30 @@ class rw_tb_socket;
   // Bridge receive side, driven by the fabric
   // ---------------------------------------------------------------------------
 
-  function void to_bridge_drive(ref tb_bin_t in);
-    tb_msg_t msg;
-    bit [N_CH-1:0] go;
+  function void to_bridge_drive(int port, ref tb_bin_t in);
+    tb_msg_t            msg;
+    bit      [N_CH-1:0] go;
 
     in.fab_rx_req_vld = 1'b0;
     in.fab_rx_snp_vld = 1'b0;
     in.fab_rx_rsp_vld = 1'b0;
     in.fab_rx_dat_vld = 1'b0;
     for (int ch = 0; ch < N_CH; ch++) begin
-      go[ch] = (to_bridge[ch].size() > 0) && (bridge_crd[ch] > 0) && !chance(send_gap_pct);
+      go[ch] = (to_bridge[port][ch].size() > 0) && (bridge_crd[port][ch] > 0) &&
+          !chance(send_gap_pct);
       if (go[ch]) begin
-        bridge_crd[ch]--;
-        bridge_sent_total[ch]++;
+        bridge_crd[port][ch]--;
+        bridge_sent_total[port][ch]++;
       end
     end
 
     if (go[CH_REQ]) begin
-      msg = to_bridge[CH_REQ].pop_front();
-      in.fab_rx_req_vld = 1'b1;
-      in.fab_rx_req.op = msg.op;
-      in.fab_rx_req.addr = msg.addr;
-      in.fab_rx_req.src = msg.src;
-      in.fab_rx_req.id = msg.id;
+      msg                 = to_bridge[port][CH_REQ].pop_front();
+      in.fab_rx_req_vld   = 1'b1;
+      in.fab_rx_req.op    = msg.op;
+      in.fab_rx_req.addr  = msg.addr;
+      in.fab_rx_req.src   = msg.src;
+      in.fab_rx_req.id    = msg.id;
       in.fab_rx_req.owned = msg.owned;
       if (!req_drive_at.exists(msg.addr)) begin
         req_drive_at[msg.addr] = ref_m.now;
@@ -405,71 +490,71 @@ class rw_tb_socket;
     end
 
     if (go[CH_SNP]) begin
-      msg = to_bridge[CH_SNP].pop_front();
-      in.fab_rx_snp_vld = 1'b1;
-      in.fab_rx_snp.op = msg.op;
-      in.fab_rx_snp.addr = msg.addr;
-      in.fab_rx_snp.src = msg.src;
-      in.fab_rx_snp.id = msg.id;
-      in.fab_rx_snp.req_vld = msg.req_vld;
+      msg                    = to_bridge[port][CH_SNP].pop_front();
+      in.fab_rx_snp_vld      = 1'b1;
+      in.fab_rx_snp.op       = msg.op;
+      in.fab_rx_snp.addr     = msg.addr;
+      in.fab_rx_snp.src      = msg.src;
+      in.fab_rx_snp.id       = msg.id;
+      in.fab_rx_snp.req_vld  = msg.req_vld;
       in.fab_rx_snp.req_node = msg.req_node;
-      in.fab_rx_snp.req_id = msg.req_id;
+      in.fab_rx_snp.req_id   = msg.req_id;
     end
 
     if (go[CH_RSP]) begin
-      msg = to_bridge[CH_RSP].pop_front();
-      in.fab_rx_rsp_vld = 1'b1;
-      in.fab_rx_rsp.op = msg.op;
-      in.fab_rx_rsp.tgt = msg.tgt;
-      in.fab_rx_rsp.src = msg.src;
-      in.fab_rx_rsp.id = msg.id;
-      in.fab_rx_rsp.dbid = msg.dbid;
-      in.fab_rx_rsp.cst = msg.cst;
-      in.fab_rx_rsp.dirty = msg.dirty;
+      msg                  = to_bridge[port][CH_RSP].pop_front();
+      in.fab_rx_rsp_vld    = 1'b1;
+      in.fab_rx_rsp.op     = msg.op;
+      in.fab_rx_rsp.tgt    = msg.tgt;
+      in.fab_rx_rsp.src    = msg.src;
+      in.fab_rx_rsp.id     = msg.id;
+      in.fab_rx_rsp.dbid   = msg.dbid;
+      in.fab_rx_rsp.cst    = msg.cst;
+      in.fab_rx_rsp.dirty  = msg.dirty;
       in.fab_rx_rsp.poison = msg.poison;
-      in.fab_rx_rsp.fwded = msg.fwded;
+      in.fab_rx_rsp.fwded  = msg.fwded;
     end
 
     // Both beats of a message go out before the next message starts
     if (go[CH_DAT]) begin
-      msg = to_bridge[CH_DAT][0];
-      in.fab_rx_dat_vld = 1'b1;
-      in.fab_rx_dat.op = msg.op;
-      in.fab_rx_dat.tgt = msg.tgt;
-      in.fab_rx_dat.src = msg.src;
-      in.fab_rx_dat.home = msg.home;
-      in.fab_rx_dat.id = msg.id;
-      in.fab_rx_dat.dbid = msg.dbid;
-      in.fab_rx_dat.cst = msg.cst;
-      in.fab_rx_dat.dirty = msg.dirty;
+      msg                  = to_bridge[port][CH_DAT][0];
+      in.fab_rx_dat_vld    = 1'b1;
+      in.fab_rx_dat.op     = msg.op;
+      in.fab_rx_dat.tgt    = msg.tgt;
+      in.fab_rx_dat.src    = msg.src;
+      in.fab_rx_dat.home   = msg.home;
+      in.fab_rx_dat.id     = msg.id;
+      in.fab_rx_dat.dbid   = msg.dbid;
+      in.fab_rx_dat.cst    = msg.cst;
+      in.fab_rx_dat.dirty  = msg.dirty;
       in.fab_rx_dat.poison = msg.poison;
-      in.fab_rx_dat.beat = beat1_next;
-      in.fab_rx_dat.data = enc_beat(msg.addr, msg.ver, beat1_next);
-      if (beat1_next) begin
-        void'(to_bridge[CH_DAT].pop_front());
+      in.fab_rx_dat.beat   = beat1_next[port];
+      in.fab_rx_dat.data   = enc_beat(msg.addr, msg.ver, beat1_next[port]);
+      if (beat1_next[port]) begin
+        void'(to_bridge[port][CH_DAT].pop_front());
       end
-      beat1_next = !beat1_next;
+      beat1_next[port] = !beat1_next[port];
     end
   endfunction
 
   // Credits for the bridge transmit channels: the initial ones one per
   // cycle, then one per entry served, except while held or starved
-  function void credit_drive(ref tb_bin_t in);
+  function void credit_drive(int port, ref tb_bin_t in);
     for (int ch = 0; ch < N_CH; ch++) begin
       in.fab_tx_crd[ch] = 1'b0;
-      while (tb_free_at[ch].size() > 0 && tb_free_at[ch][0] <= ref_m.now) begin
-        void'(tb_free_at[ch].pop_front());
-        tb_crd_pend[ch]++;
+      while (tb_free_at[port][ch].size() > 0 && tb_free_at[port][ch][0] <= ref_m.now) begin
+        void'(tb_free_at[port][ch].pop_front());
+        tb_crd_pend[port][ch]++;
       end
-      if (starve_left[ch] > 0) begin
-        starve_left[ch]--;
+      if (starve_left[port][ch] > 0) begin
+        starve_left[port][ch]--;
       end else if (starve_pct > 0 && chance(starve_pct)) begin
-        starve_left[ch] = int'(urand_range(1, starve_len));
+        starve_left[port][ch] = int'(urand_range(1, starve_len));
       end
-      if (tb_crd_pend[ch] > 0 && !held[ch] && starve_left[ch] == 0) begin
+      if (tb_crd_pend[port][ch] > 0 && !held[ch] && starve_left[port][ch] == 0) begin
         in.fab_tx_crd[ch] = 1'b1;
-        tb_crd_pend[ch]--;
-        tb_crd_avail[ch]++;
+        tb_crd_pend[port][ch]--;
+        tb_crd_avail[port][ch]++;
       end
     end
   endfunction
@@ -478,14 +563,16 @@ class rw_tb_socket;
   // Cycle
   // ---------------------------------------------------------------------------
 
-  function void step(tb_bout_t out, ref tb_bin_t in);
-    from_bridge(out);
+  function void step(tb_bout_t out[BRIDGES], ref tb_bin_t in[BRIDGES]);
+    for (int port = 0; port < ports; port++) begin
+      from_bridge(port, out[bridge[port]]);
+    end
 
     // Anything due earlier is delivered too, so no message is stranded by a
     // cycle in which the environment did not step
     forever begin
-      longint first;
-      tb_msg_t due[$];
+      longint  first;
+      tb_msg_t due   [$];
       if (flight.first(first) == 0 || first > ref_m.now) begin
         break;
       end
@@ -501,8 +588,10 @@ class rw_tb_socket;
       agents[agent].step();
     end
 
-    credit_drive(in);
-    to_bridge_drive(in);
+    for (int port = 0; port < ports; port++) begin
+      credit_drive(port, in[bridge[port]]);
+      to_bridge_drive(port, in[bridge[port]]);
+    end
   endfunction
 
 endclass

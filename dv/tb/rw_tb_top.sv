@@ -1,6 +1,6 @@
 // =============================================================================
 // rw_tb_top.sv
-// Two-socket testbench top with two bridges
+// System testbench top, two sockets or three (RW_TB_S3)
 // =============================================================================
 
 `timescale 1ns / 1ns
@@ -20,7 +20,7 @@ module rw_tb_top;
   // ---------------------------------------------------------------------------
 
   logic   clk;
-  logic   rst_n[N_SOCK];
+  logic   rst_n[BRIDGES];
   longint cyc;
 
   initial begin
@@ -36,114 +36,114 @@ module rw_tb_top;
   // Bridge ports
   // ---------------------------------------------------------------------------
 
-  logic                     fab_rx_req_vld[N_SOCK];
-  rw_fab_req_t              fab_rx_req    [N_SOCK];
-  logic                     fab_rx_req_crd[N_SOCK];
-  logic                     fab_rx_snp_vld[N_SOCK];
-  rw_fab_snp_t              fab_rx_snp    [N_SOCK];
-  logic                     fab_rx_snp_crd[N_SOCK];
-  logic                     fab_rx_rsp_vld[N_SOCK];
-  rw_fab_rsp_t              fab_rx_rsp    [N_SOCK];
-  logic                     fab_rx_rsp_crd[N_SOCK];
-  logic                     fab_rx_dat_vld[N_SOCK];
-  rw_fab_dat_t              fab_rx_dat    [N_SOCK];
-  logic                     fab_rx_dat_crd[N_SOCK];
-  logic                     fab_tx_req_vld[N_SOCK];
-  rw_fab_req_t              fab_tx_req    [N_SOCK];
-  logic                     fab_tx_req_crd[N_SOCK];
-  logic                     fab_tx_snp_vld[N_SOCK];
-  rw_fab_snp_t              fab_tx_snp    [N_SOCK];
-  logic                     fab_tx_snp_crd[N_SOCK];
-  logic                     fab_tx_rsp_vld[N_SOCK];
-  rw_fab_rsp_t              fab_tx_rsp    [N_SOCK];
-  logic                     fab_tx_rsp_crd[N_SOCK];
-  logic                     fab_tx_dat_vld[N_SOCK];
-  rw_fab_dat_t              fab_tx_dat    [N_SOCK];
-  logic                     fab_tx_dat_crd[N_SOCK];
-  logic                     lnk_tx_hdr_vld[N_SOCK];
-  rw_hflit_t                lnk_tx_hdr    [N_SOCK];
-  logic                     lnk_tx_hdr_rdy[N_SOCK];
-  logic                     lnk_tx_dat_vld[N_SOCK];
-  logic        [FLIT_W-1:0] lnk_tx_dat    [N_SOCK];
-  rw_dtag_t                 lnk_tx_dtag   [N_SOCK];
-  logic                     lnk_tx_dat_rdy[N_SOCK];
-  logic                     lnk_rx_hdr_vld[N_SOCK];
-  rw_hflit_t                lnk_rx_hdr    [N_SOCK];
-  logic                     lnk_rx_dat_vld[N_SOCK];
-  logic        [FLIT_W-1:0] lnk_rx_dat    [N_SOCK];
-  rw_dtag_t                 lnk_rx_dtag   [N_SOCK];
-  logic                     lnk_up        [N_SOCK];
-  logic                     psel          [N_SOCK];
-  logic                     penable       [N_SOCK];
-  logic                     pwrite        [N_SOCK];
-  logic        [      11:0] paddr         [N_SOCK];
-  logic        [      31:0] pwdata        [N_SOCK];
-  logic        [      31:0] prdata        [N_SOCK];
-  logic                     pready        [N_SOCK];
-  logic                     pslverr       [N_SOCK];
-  logic                     irq           [N_SOCK];
-  logic                     trc_vld       [N_SOCK];
-  rw_trc_t                  trc           [N_SOCK];
+  logic                     fab_rx_req_vld[BRIDGES];
+  rw_fab_req_t              fab_rx_req    [BRIDGES];
+  logic                     fab_rx_req_crd[BRIDGES];
+  logic                     fab_rx_snp_vld[BRIDGES];
+  rw_fab_snp_t              fab_rx_snp    [BRIDGES];
+  logic                     fab_rx_snp_crd[BRIDGES];
+  logic                     fab_rx_rsp_vld[BRIDGES];
+  rw_fab_rsp_t              fab_rx_rsp    [BRIDGES];
+  logic                     fab_rx_rsp_crd[BRIDGES];
+  logic                     fab_rx_dat_vld[BRIDGES];
+  rw_fab_dat_t              fab_rx_dat    [BRIDGES];
+  logic                     fab_rx_dat_crd[BRIDGES];
+  logic                     fab_tx_req_vld[BRIDGES];
+  rw_fab_req_t              fab_tx_req    [BRIDGES];
+  logic                     fab_tx_req_crd[BRIDGES];
+  logic                     fab_tx_snp_vld[BRIDGES];
+  rw_fab_snp_t              fab_tx_snp    [BRIDGES];
+  logic                     fab_tx_snp_crd[BRIDGES];
+  logic                     fab_tx_rsp_vld[BRIDGES];
+  rw_fab_rsp_t              fab_tx_rsp    [BRIDGES];
+  logic                     fab_tx_rsp_crd[BRIDGES];
+  logic                     fab_tx_dat_vld[BRIDGES];
+  rw_fab_dat_t              fab_tx_dat    [BRIDGES];
+  logic                     fab_tx_dat_crd[BRIDGES];
+  logic                     lnk_tx_hdr_vld[BRIDGES];
+  rw_hflit_t                lnk_tx_hdr    [BRIDGES];
+  logic                     lnk_tx_hdr_rdy[BRIDGES];
+  logic                     lnk_tx_dat_vld[BRIDGES];
+  logic        [FLIT_W-1:0] lnk_tx_dat    [BRIDGES];
+  rw_dtag_t                 lnk_tx_dtag   [BRIDGES];
+  logic                     lnk_tx_dat_rdy[BRIDGES];
+  logic                     lnk_rx_hdr_vld[BRIDGES];
+  rw_hflit_t                lnk_rx_hdr    [BRIDGES];
+  logic                     lnk_rx_dat_vld[BRIDGES];
+  logic        [FLIT_W-1:0] lnk_rx_dat    [BRIDGES];
+  rw_dtag_t                 lnk_rx_dtag   [BRIDGES];
+  logic                     lnk_up        [BRIDGES];
+  logic                     psel          [BRIDGES];
+  logic                     penable       [BRIDGES];
+  logic                     pwrite        [BRIDGES];
+  logic        [      11:0] paddr         [BRIDGES];
+  logic        [      31:0] pwdata        [BRIDGES];
+  logic        [      31:0] prdata        [BRIDGES];
+  logic                     pready        [BRIDGES];
+  logic                     pslverr       [BRIDGES];
+  logic                     irq           [BRIDGES];
+  logic                     trc_vld       [BRIDGES];
+  rw_trc_t                  trc           [BRIDGES];
 
-  for (genvar s = 0; s < N_SOCK; s++) begin : g_sock
+  for (genvar s = 0; s < BRIDGES; s++) begin : g_sock
     rw_ccb u_ccb (
-        .i_clk           (clk),
-        .i_rst_n         (rst_n[s]),
-        .i_fab_rx_req_vld(fab_rx_req_vld[s]),
-        .i_fab_rx_req    (fab_rx_req[s]),
-        .o_fab_rx_req_crd(fab_rx_req_crd[s]),
-        .i_fab_rx_snp_vld(fab_rx_snp_vld[s]),
-        .i_fab_rx_snp    (fab_rx_snp[s]),
-        .o_fab_rx_snp_crd(fab_rx_snp_crd[s]),
-        .i_fab_rx_rsp_vld(fab_rx_rsp_vld[s]),
-        .i_fab_rx_rsp    (fab_rx_rsp[s]),
-        .o_fab_rx_rsp_crd(fab_rx_rsp_crd[s]),
-        .i_fab_rx_dat_vld(fab_rx_dat_vld[s]),
-        .i_fab_rx_dat    (fab_rx_dat[s]),
-        .o_fab_rx_dat_crd(fab_rx_dat_crd[s]),
-        .o_fab_tx_req_vld(fab_tx_req_vld[s]),
-        .o_fab_tx_req    (fab_tx_req[s]),
-        .i_fab_tx_req_crd(fab_tx_req_crd[s]),
-        .o_fab_tx_snp_vld(fab_tx_snp_vld[s]),
-        .o_fab_tx_snp    (fab_tx_snp[s]),
-        .i_fab_tx_snp_crd(fab_tx_snp_crd[s]),
-        .o_fab_tx_rsp_vld(fab_tx_rsp_vld[s]),
-        .o_fab_tx_rsp    (fab_tx_rsp[s]),
-        .i_fab_tx_rsp_crd(fab_tx_rsp_crd[s]),
-        .o_fab_tx_dat_vld(fab_tx_dat_vld[s]),
-        .o_fab_tx_dat    (fab_tx_dat[s]),
-        .i_fab_tx_dat_crd(fab_tx_dat_crd[s]),
-        .o_lnk_tx_hdr_vld(lnk_tx_hdr_vld[s]),
-        .o_lnk_tx_hdr    (lnk_tx_hdr[s]),
-        .i_lnk_tx_hdr_rdy(lnk_tx_hdr_rdy[s]),
-        .o_lnk_tx_dat_vld(lnk_tx_dat_vld[s]),
-        .o_lnk_tx_dat    (lnk_tx_dat[s]),
-        .o_lnk_tx_dtag   (lnk_tx_dtag[s]),
-        .i_lnk_tx_dat_rdy(lnk_tx_dat_rdy[s]),
-        .i_lnk_rx_hdr_vld(lnk_rx_hdr_vld[s]),
-        .i_lnk_rx_hdr    (lnk_rx_hdr[s]),
-        .i_lnk_rx_dat_vld(lnk_rx_dat_vld[s]),
-        .i_lnk_rx_dat    (lnk_rx_dat[s]),
-        .i_lnk_rx_dtag   (lnk_rx_dtag[s]),
-        .i_lnk_up        (lnk_up[s]),
-        .i_psel          (psel[s]),
-        .i_penable       (penable[s]),
-        .i_pwrite        (pwrite[s]),
-        .i_paddr         (paddr[s]),
-        .i_pwdata        (pwdata[s]),
-        .o_prdata        (prdata[s]),
-        .o_pready        (pready[s]),
-        .o_pslverr       (pslverr[s]),
-        .o_irq           (irq[s])
+      .i_clk           (clk),
+      .i_rst_n         (rst_n[s]),
+      .i_fab_rx_req_vld(fab_rx_req_vld[s]),
+      .i_fab_rx_req    (fab_rx_req[s]),
+      .o_fab_rx_req_crd(fab_rx_req_crd[s]),
+      .i_fab_rx_snp_vld(fab_rx_snp_vld[s]),
+      .i_fab_rx_snp    (fab_rx_snp[s]),
+      .o_fab_rx_snp_crd(fab_rx_snp_crd[s]),
+      .i_fab_rx_rsp_vld(fab_rx_rsp_vld[s]),
+      .i_fab_rx_rsp    (fab_rx_rsp[s]),
+      .o_fab_rx_rsp_crd(fab_rx_rsp_crd[s]),
+      .i_fab_rx_dat_vld(fab_rx_dat_vld[s]),
+      .i_fab_rx_dat    (fab_rx_dat[s]),
+      .o_fab_rx_dat_crd(fab_rx_dat_crd[s]),
+      .o_fab_tx_req_vld(fab_tx_req_vld[s]),
+      .o_fab_tx_req    (fab_tx_req[s]),
+      .i_fab_tx_req_crd(fab_tx_req_crd[s]),
+      .o_fab_tx_snp_vld(fab_tx_snp_vld[s]),
+      .o_fab_tx_snp    (fab_tx_snp[s]),
+      .i_fab_tx_snp_crd(fab_tx_snp_crd[s]),
+      .o_fab_tx_rsp_vld(fab_tx_rsp_vld[s]),
+      .o_fab_tx_rsp    (fab_tx_rsp[s]),
+      .i_fab_tx_rsp_crd(fab_tx_rsp_crd[s]),
+      .o_fab_tx_dat_vld(fab_tx_dat_vld[s]),
+      .o_fab_tx_dat    (fab_tx_dat[s]),
+      .i_fab_tx_dat_crd(fab_tx_dat_crd[s]),
+      .o_lnk_tx_hdr_vld(lnk_tx_hdr_vld[s]),
+      .o_lnk_tx_hdr    (lnk_tx_hdr[s]),
+      .i_lnk_tx_hdr_rdy(lnk_tx_hdr_rdy[s]),
+      .o_lnk_tx_dat_vld(lnk_tx_dat_vld[s]),
+      .o_lnk_tx_dat    (lnk_tx_dat[s]),
+      .o_lnk_tx_dtag   (lnk_tx_dtag[s]),
+      .i_lnk_tx_dat_rdy(lnk_tx_dat_rdy[s]),
+      .i_lnk_rx_hdr_vld(lnk_rx_hdr_vld[s]),
+      .i_lnk_rx_hdr    (lnk_rx_hdr[s]),
+      .i_lnk_rx_dat_vld(lnk_rx_dat_vld[s]),
+      .i_lnk_rx_dat    (lnk_rx_dat[s]),
+      .i_lnk_rx_dtag   (lnk_rx_dtag[s]),
+      .i_lnk_up        (lnk_up[s]),
+      .i_psel          (psel[s]),
+      .i_penable       (penable[s]),
+      .i_pwrite        (pwrite[s]),
+      .i_paddr         (paddr[s]),
+      .i_pwdata        (pwdata[s]),
+      .o_prdata        (prdata[s]),
+      .o_pready        (pready[s]),
+      .o_pslverr       (pslverr[s]),
+      .o_irq           (irq[s])
 `ifdef RW_TRACE,
-        .o_trc_vld       (trc_vld[s]),
-        .o_trc           (trc[s])
+      .o_trc_vld       (trc_vld[s]),
+      .o_trc           (trc[s])
 `endif
     );
 
 `ifndef RW_TRACE
     assign trc_vld[s] = 1'b0;
-    assign trc[s] = '0;
+    assign trc[s]     = '0;
 `endif
   end
 
@@ -155,103 +155,112 @@ module rw_tb_top;
   // loop applies them at the next falling edge, so the first cycle after
   // reset carries inputs from the environment and the APB task alike.
   rw_tb_env env;
-  bit env_on;
-  bit rst_want[N_SOCK];
-  bit link_cut;
-  tb_bout_t snap[N_SOCK];
-  tb_bin_t drive[N_SOCK];
-  bit snap_trc_vld[N_SOCK];
-  rw_trc_t snap_trc[N_SOCK];
+  bit       env_on;
+  bit       rst_want    [BRIDGES];
+  bit       link_cut;
+  tb_bout_t snap        [BRIDGES];
+  tb_bin_t  drive       [BRIDGES];
+  bit       snap_trc_vld[BRIDGES];
+  rw_trc_t  snap_trc    [BRIDGES];
 
   function automatic void idle_inputs();
-    for (int s = 0; s < N_SOCK; s++) begin
-      drive[s] = '{default: '0};
-      drive[s].lnk_tx_hdr_rdy = 1'b1;
-      drive[s].lnk_tx_dat_rdy = 1'b1;
+    for (int b = 0; b < BRIDGES; b++) begin
+      drive[b]                = '{default: '0};
+      drive[b].lnk_tx_hdr_rdy = 1'b1;
+      drive[b].lnk_tx_dat_rdy = 1'b1;
     end
   endfunction
 
   function automatic void apply_inputs();
-    for (int s = 0; s < N_SOCK; s++) begin
-      fab_rx_req_vld[s] = drive[s].fab_rx_req_vld;
-      fab_rx_req[s] = drive[s].fab_rx_req;
-      fab_rx_snp_vld[s] = drive[s].fab_rx_snp_vld;
-      fab_rx_snp[s] = drive[s].fab_rx_snp;
-      fab_rx_rsp_vld[s] = drive[s].fab_rx_rsp_vld;
-      fab_rx_rsp[s] = drive[s].fab_rx_rsp;
-      fab_rx_dat_vld[s] = drive[s].fab_rx_dat_vld;
-      fab_rx_dat[s] = drive[s].fab_rx_dat;
-      fab_tx_req_crd[s] = drive[s].fab_tx_crd[CH_REQ];
-      fab_tx_snp_crd[s] = drive[s].fab_tx_crd[CH_SNP];
-      fab_tx_rsp_crd[s] = drive[s].fab_tx_crd[CH_RSP];
-      fab_tx_dat_crd[s] = drive[s].fab_tx_crd[CH_DAT];
-      lnk_tx_hdr_rdy[s] = drive[s].lnk_tx_hdr_rdy;
-      lnk_tx_dat_rdy[s] = drive[s].lnk_tx_dat_rdy;
-      lnk_rx_hdr_vld[s] = drive[s].lnk_rx_hdr_vld;
-      lnk_rx_hdr[s] = drive[s].lnk_rx_hdr;
-      lnk_rx_dat_vld[s] = drive[s].lnk_rx_dat_vld;
-      lnk_rx_dat[s] = drive[s].lnk_rx_dat;
-      lnk_rx_dtag[s] = drive[s].lnk_rx_dtag;
+    for (int b = 0; b < BRIDGES; b++) begin
+      fab_rx_req_vld[b] = drive[b].fab_rx_req_vld;
+      fab_rx_req[b]     = drive[b].fab_rx_req;
+      fab_rx_snp_vld[b] = drive[b].fab_rx_snp_vld;
+      fab_rx_snp[b]     = drive[b].fab_rx_snp;
+      fab_rx_rsp_vld[b] = drive[b].fab_rx_rsp_vld;
+      fab_rx_rsp[b]     = drive[b].fab_rx_rsp;
+      fab_rx_dat_vld[b] = drive[b].fab_rx_dat_vld;
+      fab_rx_dat[b]     = drive[b].fab_rx_dat;
+      fab_tx_req_crd[b] = drive[b].fab_tx_crd[CH_REQ];
+      fab_tx_snp_crd[b] = drive[b].fab_tx_crd[CH_SNP];
+      fab_tx_rsp_crd[b] = drive[b].fab_tx_crd[CH_RSP];
+      fab_tx_dat_crd[b] = drive[b].fab_tx_crd[CH_DAT];
+      lnk_tx_hdr_rdy[b] = drive[b].lnk_tx_hdr_rdy;
+      lnk_tx_dat_rdy[b] = drive[b].lnk_tx_dat_rdy;
+      lnk_rx_hdr_vld[b] = drive[b].lnk_rx_hdr_vld;
+      lnk_rx_hdr[b]     = drive[b].lnk_rx_hdr;
+      lnk_rx_dat_vld[b] = drive[b].lnk_rx_dat_vld;
+      lnk_rx_dat[b]     = drive[b].lnk_rx_dat;
+      lnk_rx_dtag[b]    = drive[b].lnk_rx_dtag;
     end
   endfunction
 
   // Outputs are sampled just before the rising edge, once the inputs driven
   // after the falling edge have settled, so the sample is what the edge takes
   function automatic void sample_outputs();
-    for (int s = 0; s < N_SOCK; s++) begin
-      snap[s].fab_rx_crd[CH_REQ] = fab_rx_req_crd[s];
-      snap[s].fab_rx_crd[CH_SNP] = fab_rx_snp_crd[s];
-      snap[s].fab_rx_crd[CH_RSP] = fab_rx_rsp_crd[s];
-      snap[s].fab_rx_crd[CH_DAT] = fab_rx_dat_crd[s];
-      snap[s].fab_tx_req_vld = fab_tx_req_vld[s];
-      snap[s].fab_tx_req = fab_tx_req[s];
-      snap[s].fab_tx_snp_vld = fab_tx_snp_vld[s];
-      snap[s].fab_tx_snp = fab_tx_snp[s];
-      snap[s].fab_tx_rsp_vld = fab_tx_rsp_vld[s];
-      snap[s].fab_tx_rsp = fab_tx_rsp[s];
-      snap[s].fab_tx_dat_vld = fab_tx_dat_vld[s];
-      snap[s].fab_tx_dat = fab_tx_dat[s];
-      snap[s].lnk_tx_hdr_vld = lnk_tx_hdr_vld[s];
-      snap[s].lnk_tx_hdr = lnk_tx_hdr[s];
-      snap[s].lnk_tx_dat_vld = lnk_tx_dat_vld[s];
-      snap[s].lnk_tx_dat = lnk_tx_dat[s];
-      snap[s].lnk_tx_dtag = lnk_tx_dtag[s];
-      snap_trc_vld[s] = trc_vld[s];
-      snap_trc[s] = trc[s];
+    for (int b = 0; b < BRIDGES; b++) begin
+      snap[b].fab_rx_crd[CH_REQ] = fab_rx_req_crd[b];
+      snap[b].fab_rx_crd[CH_SNP] = fab_rx_snp_crd[b];
+      snap[b].fab_rx_crd[CH_RSP] = fab_rx_rsp_crd[b];
+      snap[b].fab_rx_crd[CH_DAT] = fab_rx_dat_crd[b];
+      snap[b].fab_tx_req_vld     = fab_tx_req_vld[b];
+      snap[b].fab_tx_req         = fab_tx_req[b];
+      snap[b].fab_tx_snp_vld     = fab_tx_snp_vld[b];
+      snap[b].fab_tx_snp         = fab_tx_snp[b];
+      snap[b].fab_tx_rsp_vld     = fab_tx_rsp_vld[b];
+      snap[b].fab_tx_rsp         = fab_tx_rsp[b];
+      snap[b].fab_tx_dat_vld     = fab_tx_dat_vld[b];
+      snap[b].fab_tx_dat         = fab_tx_dat[b];
+      snap[b].lnk_tx_hdr_vld     = lnk_tx_hdr_vld[b];
+      snap[b].lnk_tx_hdr         = lnk_tx_hdr[b];
+      snap[b].lnk_tx_dat_vld     = lnk_tx_dat_vld[b];
+      snap[b].lnk_tx_dat         = lnk_tx_dat[b];
+      snap[b].lnk_tx_dtag        = lnk_tx_dtag[b];
+      snap_trc_vld[b]            = trc_vld[b];
+      snap_trc[b]                = trc[b];
     end
+  endfunction
+
+  function automatic bit any_running();
+    for (int b = 0; b < BRIDGES; b++) begin
+      if (rst_n[b]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   initial begin
     env_on = 1'b0;
-    for (int s = 0; s < N_SOCK; s++) begin
-      lnk_up[s] = 1'b1;
+    for (int b = 0; b < BRIDGES; b++) begin
+      lnk_up[b] = 1'b1;
     end
     idle_inputs();
     apply_inputs();
     sample_outputs();
-    // The link is up while both bridges are out of reset and no reset of
+    // A link is up while both its bridges are out of reset and no reset of
     // one bridge alone has cut it
     forever begin
       @(negedge clk);
-      for (int s = 0; s < N_SOCK; s++) begin
-        rst_n[s] = !rst_want[s];
+      for (int b = 0; b < BRIDGES; b++) begin
+        rst_n[b] = !rst_want[b];
       end
       env.ref_m.now = cyc;
-      for (int s = 0; s < N_SOCK; s++) begin
-        lnk_up[s] = rst_n[0] && rst_n[1] && !link_cut;
+      for (int b = 0; b < BRIDGES; b++) begin
+        lnk_up[b] = rst_n[b] && rst_n[b^1] && !link_cut;
       end
-      if (env_on && (rst_n[0] || rst_n[1])) begin
-        for (int s = 0; s < N_SOCK; s++) begin
-          env.off[s] = !rst_n[s];
-          if (snap_trc_vld[s] && rst_n[s]) begin
-            env.trc[s].record(snap_trc[s]);
+      if (env_on && any_running()) begin
+        for (int b = 0; b < BRIDGES; b++) begin
+          env.off[b] = !rst_n[b];
+          if (snap_trc_vld[b] && rst_n[b]) begin
+            env.trc[b].record(snap_trc[b]);
           end
         end
         env.step(cyc, snap, drive);
       end else begin
-        for (int s = 0; s < N_SOCK; s++) begin
-          if (rst_n[s] && env != null) begin
-            env.sock[s].count_credits(snap[s]);
+        for (int b = 0; b < BRIDGES; b++) begin
+          if (rst_n[b] && env != null) begin
+            env.count_credits(b, snap[b]);
           end
         end
         idle_inputs();
@@ -268,7 +277,7 @@ module rw_tb_top;
 
   // After one access times out the bridge is not accessed again, so a dead
   // register port ends the test quickly
-  bit apb_dead[N_SOCK];
+  bit apb_dead[BRIDGES];
 
   task automatic apb_xfer(input int s, input bit write, input logic [11:0] addr,
                           input logic [31:0] wdata, output logic [31:0] rdata);
@@ -278,14 +287,14 @@ module rw_tb_top;
       return;
     end
     @(negedge clk);
-    psel[s] = 1'b1;
+    psel[s]    = 1'b1;
     penable[s] = 1'b0;
-    pwrite[s] = write;
-    paddr[s] = addr;
-    pwdata[s] = wdata;
+    pwrite[s]  = write;
+    paddr[s]   = addr;
+    pwdata[s]  = wdata;
     @(negedge clk);
     penable[s] = 1'b1;
-    waited = 0;
+    waited     = 0;
     forever begin
       #(CLK_PERIOD / 2 - 1);
       if (pready[s]) begin
@@ -315,7 +324,7 @@ module rw_tb_top;
   // sequence of accesses
   task automatic apb_idle(input int s);
     @(negedge clk);
-    psel[s] = 1'b0;
+    psel[s]    = 1'b0;
     penable[s] = 1'b0;
   endtask
 
@@ -332,9 +341,9 @@ module rw_tb_top;
   // Table load
   // ---------------------------------------------------------------------------
 
-  logic [TBL_W-1:0] table_image[TBL_DEPTH];
-  logic [TBL_W-1:0] reload_image[TBL_DEPTH];
-  string table_path;
+  logic  [TBL_W-1:0] table_image [TBL_DEPTH];
+  logic  [TBL_W-1:0] reload_image[TBL_DEPTH];
+  string             table_path;
 
   function automatic bit read_table();
     int fd;
@@ -353,19 +362,19 @@ module rw_tb_top;
 
   function automatic logic [31:0] ctrl_word(int s, bit table_valid, bit enable);
     logic [31:0] word;
-    word = '0;
-    word[CTRL_NODE_ID_LSB+:CTRL_NODE_ID_W] = BRIDGE_NODE;
-    word[CTRL_TBL_VLD_LSB] = table_valid;
-    word[CTRL_EN_LSB] = enable;
+    word                                   = '0;
+    word[CTRL_NODE_ID_LSB+:CTRL_NODE_ID_W] = bridge_node(s);
+    word[CTRL_TBL_VLD_LSB]                 = table_valid;
+    word[CTRL_EN_LSB]                      = enable;
     return (s >= 0) ? word : '0;
   endfunction
 
   // The window index advances after every high word, written or read
   task automatic load_table(input int s, input bit read_back, input bit changed);
-    logic [31:0] word;
-    logic [31:0] high;
+    logic [     31:0] word;
+    logic [     31:0] high;
     logic [TBL_W-1:0] entry;
-    int mismatches;
+    int               mismatches;
 
     apb_write(s, REG_TBL_ADDR, '0);
     for (int index = 0; index < TBL_DEPTH && !apb_dead[s]; index++) begin
@@ -423,11 +432,58 @@ module rw_tb_top;
     apb_idle(s);
   endtask
 
-  task automatic boot_all(input bit read_back);
+  // ---------------------------------------------------------------------------
+  // One job on every bridge at once
+  // ---------------------------------------------------------------------------
+
+  // The branches are spelled out in a plain fork and join. A fork with
+  // join_none and wait fork would give each branch a process object, whose
+  // creation draws on the random generator and shifts the stimulus of every
+  // seed.
+  typedef enum int {
+    JOB_BOOT,
+    JOB_LIMITS,
+    JOB_QUIESCE,
+    JOB_LOAD
+  } job_e;
+
+  bit job_ok[BRIDGES];
+
+  task automatic bridge_job(input job_e job, input int b, input int arg);
+    case (job)
+      JOB_BOOT:   boot(b, arg != 0);
+      JOB_LIMITS: limits(b);
+      JOB_QUIESCE: begin
+        apb_write(b, REG_QSC, 32'(arg));
+        apb_idle(b);
+        wait_status(b, quiesce_bit(arg), 20000, $sformatf("quiesce step %0d", arg), job_ok[b]);
+      end
+      default: begin
+        load_table(b, 1'b1, 1'b1);
+        apb_idle(b);
+      end
+    endcase
+  endtask
+
+  task automatic all_bridges(input job_e job, input int arg);
     fork
-      boot(0, read_back);
-      boot(1, read_back);
+      bridge_job(job, 0, arg);
+      bridge_job(job, 1, arg);
+`ifdef RW_TB_S3
+      bridge_job(job, 2, arg);
+      bridge_job(job, 3, arg);
+      bridge_job(job, 4, arg);
+      bridge_job(job, 5, arg);
+`endif
     join
+  endtask
+
+  task automatic limits_all();
+    all_bridges(JOB_LIMITS, 0);
+  endtask
+
+  task automatic boot_all(input bit read_back);
+    all_bridges(JOB_BOOT, int'(read_back));
   endtask
 
   // After traffic has drained every tracker and slot must be back
@@ -466,8 +522,8 @@ module rw_tb_top;
 
   task automatic wait_status(input int s, input int lsb, input int limit, input string what,
                              output bit seen);
-    logic [31:0] word;
-    longint start;
+    logic   [31:0] word;
+    longint        start;
     seen  = 1'b0;
     start = cyc;
     while (!seen && cyc - start < longint'(limit) && !apb_dead[s]) begin
@@ -524,9 +580,9 @@ module rw_tb_top;
     end
   endtask
 
-  // Error expectations from plusargs, per socket
+  // Error expectations from plusargs, per bridge (err_s<index>)
   task automatic error_checks();
-    for (int s = 0; s < N_SOCK; s++) begin
+    for (int s = 0; s < BRIDGES; s++) begin
       int must;
       int may;
       int info;
@@ -542,10 +598,10 @@ module rw_tb_top;
 
   // Timeout, escalation and interrupt settings, written after the boot
   task automatic limits(input int s);
-    int epoch;
-    int timeout;
-    int escalate;
-    int enable;
+    int          epoch;
+    int          timeout;
+    int          escalate;
+    int          enable;
     logic [31:0] word;
     if ($value$plusargs("to_epoch=%d", epoch)) begin
       apb_write(s, REG_TO_EPOCH, 32'(epoch));
@@ -553,8 +609,8 @@ module rw_tb_top;
     if ($value$plusargs("to_limit=%d", timeout) || $value$plusargs("esc_limit=%d", escalate)) begin
       if (!$value$plusargs("to_limit=%d", timeout)) timeout = 0;
       if (!$value$plusargs("esc_limit=%d", escalate)) escalate = 0;
-      word = '0;
-      word[TO_LIMIT_TO_LSB+:TO_LIMIT_TO_W] = TO_LIMIT_TO_W'(timeout);
+      word                                   = '0;
+      word[TO_LIMIT_TO_LSB+:TO_LIMIT_TO_W]   = TO_LIMIT_TO_W'(timeout);
       word[TO_LIMIT_ESC_LSB+:TO_LIMIT_ESC_W] = TO_LIMIT_ESC_W'(escalate);
       apb_write(s, REG_TO_LIMIT, word);
     end
@@ -569,10 +625,10 @@ module rw_tb_top;
   task automatic first_cycle_apb(input int s);
     logic [31:0] word;
     @(negedge clk);
-    psel[s] = 1'b1;
+    psel[s]    = 1'b1;
     penable[s] = 1'b0;
-    pwrite[s] = 1'b0;
-    paddr[s] = REG_ID;
+    pwrite[s]  = 1'b0;
+    paddr[s]   = REG_ID;
     @(negedge clk);
     penable[s] = 1'b1;
     #(CLK_PERIOD / 2 - 1);
@@ -583,7 +639,7 @@ module rw_tb_top;
           "s%0d APB read in the first cycle after reset: ready %0d ID %h", s, pready[s], word));
     end
     @(negedge clk);
-    psel[s] = 1'b0;
+    psel[s]    = 1'b0;
     penable[s] = 1'b0;
   endtask
 
@@ -602,108 +658,144 @@ module rw_tb_top;
   // Table reload under traffic
   // ---------------------------------------------------------------------------
 
-  // The changed row gives the remote RdShared of a free line error code 9,
+  // The error change gives the remote RdShared of a free line error code 9,
   // a code the table does not use, so each bridge logs it once the new
-  // table runs and the read itself completes as before
-  localparam logic [TIDX_W-1:0] RELOAD_INDEX = {ST_IDLE, EV_H_F_RDS};
-  localparam logic [3:0] RELOAD_CODE = 4'd9;
+  // table runs and the read itself completes as before. The shared change
+  // sends a peer RdShared that misses the filter to state A_RDS (grant
+  // passed on as shared) in place of A_RD, so a line held nowhere is
+  // granted S where it was granted E, and nothing is logged.
+  localparam logic [TIDX_W-1:0] RELOAD_ERR_INDEX = {ST_IDLE, EV_H_F_RDS};
+  localparam logic [3:0] RELOAD_ERR_CODE = 4'd9;
+  localparam logic [TIDX_W-1:0] RELOAD_SHARED_INDEX = {ST_IDLE, 6'(EV_A_L_RDS) + 6'(FST_I)};
+  localparam rw_state_t RELOAD_SHARED_STATE = 4'd2;
+  localparam int TENT_NXT_LSB = 59;
 
-  task automatic reload_sequence();
-    logic [31:0] word;
-    bit seen[N_SOCK];
-    int step_bit[4];
-    int uid[N_SOCK];
-    longint start;
+  function automatic int quiesce_bit(int step);
+    case (step)
+      1:       return STATUS_OTRK_IDLE_LSB;
+      2:       return STATUS_ITRK_REQ_IDLE_LSB;
+      default: return STATUS_ALL_IDLE_LSB;
+    endcase
+  endfunction
 
-    step_bit[1] = STATUS_OTRK_IDLE_LSB;
-    step_bit[2] = STATUS_ITRK_REQ_IDLE_LSB;
-    step_bit[3] = STATUS_ALL_IDLE_LSB;
+  // Every bridge is taken to a quiesce step, and every one must report it
+  task automatic quiesce_step(input int step, output bit all_seen);
+    $display("[%0d] quiesce step %0d", cyc, step);
+    all_bridges(JOB_QUIESCE, step);
+    all_seen = 1'b1;
+    for (int b = 0; b < BRIDGES; b++) begin
+      all_seen &= job_ok[b];
+    end
+  endtask
+
+  // A line of the stream region homed in the given socket, one per bridge
+  function automatic rw_addr_t reload_line(int b, int home);
+    rw_addr_t addr;
+    int       offset;
+    addr   = STREAM_BASE + 40'd11 + rw_addr_t'(3 * b);
+    offset = (home - home_of(addr) + SOCKETS) % SOCKETS;
+    return addr + rw_addr_t'(offset);
+  endfunction
+
+  task automatic reload_sequence(input bit shared_change);
+    logic     [31:0] word;
+    bit              seen;
+    int              uid   [BRIDGES];
+    int              reader[BRIDGES];
+    rw_addr_t        line  [BRIDGES];
+    bit              open;
+    longint          start;
+
     for (int index = 0; index < TBL_DEPTH; index++) begin
       reload_image[index] = table_image[index];
     end
-    reload_image[RELOAD_INDEX][10:7] = RELOAD_CODE;
+    if (shared_change) begin
+      reload_image[RELOAD_SHARED_INDEX][TENT_NXT_LSB+:STATE_W] = RELOAD_SHARED_STATE;
+    end else begin
+      reload_image[RELOAD_ERR_INDEX][10:7] = RELOAD_ERR_CODE;
+    end
 
-    for (int s = 0; s < N_SOCK; s++) begin
-      apb_read(s, REG_ERR_STAT, word);
-      apb_idle(s);
+    for (int b = 0; b < BRIDGES; b++) begin
+      apb_read(b, REG_ERR_STAT, word);
+      apb_idle(b);
       if (word != 0) begin
-        env.ref_m.error($sformatf("s%0d ERR_STAT %h before the reload", s, word));
+        env.ref_m.error($sformatf("s%0d ERR_STAT %h before the reload", b, word));
       end
     end
 
     // Every bridge reaches a step before any is taken to the next
     for (int step = 1; step <= 3; step++) begin
-      $display("[%0d] quiesce step %0d", cyc, step);
-      fork
-        begin
-          apb_write(0, REG_QSC, 32'(step));
-          apb_idle(0);
-          wait_status(0, step_bit[step], 20000, $sformatf("quiesce step %0d", step), seen[0]);
-        end
-        begin
-          apb_write(1, REG_QSC, 32'(step));
-          apb_idle(1);
-          wait_status(1, step_bit[step], 20000, $sformatf("quiesce step %0d", step), seen[1]);
-        end
-      join
-      if (!seen[0] || !seen[1]) begin
+      quiesce_step(step, seen);
+      if (!seen) begin
         return;
       end
     end
 
-    for (int s = 0; s < N_SOCK; s++) begin
-      apb_read(s, REG_STATUS, word);
-      apb_idle(s);
+    for (int b = 0; b < BRIDGES; b++) begin
+      apb_read(b, REG_STATUS, word);
+      apb_idle(b);
       if (!word[STATUS_TBL_WIN_LSB]) begin
-        env.ref_m.error($sformatf("s%0d table window closed at quiesce step 3 (STATUS %h)", s, word
+        env.ref_m.error($sformatf("s%0d table window closed at quiesce step 3 (STATUS %h)", b, word
                         ));
       end
     end
     $display("[%0d] loading the changed table", cyc);
-    fork
-      begin
-        load_table(0, 1'b1, 1'b1);
-        apb_idle(0);
-      end
-      begin
-        load_table(1, 1'b1, 1'b1);
-        apb_idle(1);
-      end
-    join
-    for (int s = 0; s < N_SOCK; s++) begin
-      apb_write(s, REG_QSC, '0);
-      apb_idle(s);
+    all_bridges(JOB_LOAD, 0);
+    for (int b = 0; b < BRIDGES; b++) begin
+      apb_write(b, REG_QSC, '0);
+      apb_idle(b);
     end
     $display("[%0d] quiesce released", cyc);
 
-    // A remote read of a free line from each side runs the changed row
-    uid[0] = env.push(0, 0, AOP_RDS, STREAM_BASE + 11);
-    uid[1] = env.push(1, 0, AOP_RDS, STREAM_BASE + 12);
-    start  = cyc;
-    while ((!env.ref_m.closed_at.exists(
-        uid[0]
-    ) || !env.ref_m.closed_at.exists(
-        uid[1]
-    )) && cyc - start < 20000) begin
-      @(posedge clk);
+    // One read of a free line through each bridge runs the changed row: on
+    // its home-proxy side for the error change, on its agent-proxy side for
+    // the shared change
+    for (int b = 0; b < BRIDGES; b++) begin
+      reader[b] = shared_change ? bridge_peer(b) : bridge_sock(b);
+      line[b]   = reload_line(b, shared_change ? bridge_sock(b) : bridge_peer(b));
+      uid[b]    = env.push(reader[b], 0, AOP_RDS, line[b]);
     end
-    for (int s = 0; s < N_SOCK; s++) begin
-      if (!env.ref_m.closed_at.exists(uid[s])) begin
-        env.ref_m.error($sformatf("s%0d remote read after the reload did not complete", s));
+    start = cyc;
+    open  = 1'b1;
+    while (open && cyc - start < 20000) begin
+      @(posedge clk);
+      open = 1'b0;
+      for (int b = 0; b < BRIDGES; b++) begin
+        open |= !env.ref_m.closed_at.exists(uid[b]);
       end
-      error_check(s, 3'b001, 3'b000, 1'b1, {RELOAD_INDEX, RELOAD_CODE, 4'd1});
+    end
+    for (int b = 0; b < BRIDGES; b++) begin
+      if (!env.ref_m.closed_at.exists(uid[b])) begin
+        env.ref_m.error($sformatf("s%0d read after the reload did not complete", b));
+      end else if (shared_change && env.sock[reader[b]].agents[0].state(line[b]) != CST_S) begin
+        env.ref_m.error($sformatf(
+                        "s%0d line %h granted %s after the reload, expected S",
+                        b,
+                        line[b],
+                        cst_name(
+                            env.sock[reader[b]].agents[0].state(line[b])
+                        )
+                        ));
+      end
+      if (shared_change) begin
+        error_check(b, 3'b000, 3'b000, 1'b0, '0);
+      end else begin
+        error_check(b, 3'b001, 3'b000, 1'b1, {RELOAD_ERR_INDEX, RELOAD_ERR_CODE, 4'd1});
+      end
     end
   endtask
 
   task automatic reload_test();
-    int reload_at;
+    int    reload_at;
+    string reload_change;
     if (!$value$plusargs("reload_at=%d", reload_at)) reload_at = 2000;
+    if (!$value$plusargs("reload_change=%s", reload_change)) reload_change = "error";
     env.hold_finish = 1'b1;
     fork
       run_traffic();
       begin
         repeat (reload_at) @(posedge clk);
-        reload_sequence();
+        reload_sequence(reload_change == "shared");
         env.hold_finish = 1'b0;
       end
     join
@@ -718,13 +810,13 @@ module rw_tb_top;
   // with its old table, then bridge p is reset alone, which brings the link
   // up again, and traffic resumes with fresh models.
   task automatic reset_alone_test(input int k);
-    int p;
-    int uid;
-    int more;
-    bit seen;
-    logic [31:0] word;
-    rw_tb_socket old;
-    rw_tb_link::entry_t first;
+    int                        p;
+    int                        uid;
+    int                        more;
+    bit                        seen;
+    logic               [31:0] word;
+    rw_tb_socket               old;
+    rw_tb_link::entry_t        first;
 
     p = 1 - k;
     if (!$value$plusargs("more=%d", more)) more = 400;
@@ -737,10 +829,10 @@ module rw_tb_top;
     env.cut_socket(k);
     env.extend(more);
     env.hold_finish = 1'b1;
-    link_cut = 1'b1;
-    rst_want[k] = 1'b1;
-    psel[k] = 1'b0;
-    penable[k] = 1'b0;
+    link_cut        = 1'b1;
+    rst_want[k]     = 1'b1;
+    psel[k]         = 1'b0;
+    penable[k]      = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     env.revive_socket(k);
     rst_want[k] = 1'b0;
@@ -756,15 +848,15 @@ module rw_tb_top;
 
     // A local snoop that misses the empty filter is answered at once
     env.sock[k].home.snoop_all = 1'b1;
-    uid = env.push(k, 1, AOP_STORE, RAND_BASE + 40'd64 + 40'(k));
-    env.hold_finish = 1'b0;
+    uid                        = env.push(k, 1, AOP_STORE, RAND_BASE + 40'd64 + 40'(k));
+    env.hold_finish            = 1'b0;
     wait_finished("partner traffic after peer loss");
     if (!env.ref_m.closed_at.exists(uid)) begin
       env.ref_m.error($sformatf("s%0d local snoop after the reset was not answered", k));
     end
     for (int ch = 0; ch < N_CH; ch++) begin
       longint held;
-      held = env.sock[k].bridge_crd_total[ch] - env.sock[k].bridge_sent_total[ch];
+      held = env.sock[k].bridge_crd_total[0][ch] - env.sock[k].bridge_sent_total[0][ch];
       if (held != longint'(FAB_REQ_Q)) begin
         env.ref_m.error($sformatf(
                         "s%0d holds %0d credits on channel %0d after its reset, expected %0d",
@@ -789,15 +881,15 @@ module rw_tb_top;
       env.ref_m.error($sformatf("s%0d reports peer loss after its own reset (STATUS %h)", k, word));
     end
     error_check(p, 3'b100, 3'b011, 1'b0, '0);
-    $display("s%0d peer loss: %0d flits discarded by the link", p, env.link.discarded);
+    $display("s%0d peer loss: %0d flits discarded by the link", p, env.link[0].discarded);
 
     // Reset of bridge p alone, after which the link is up at both ends
     $display("[%0d] reset of bridge %0d alone", cyc, p);
-    env_on = 1'b0;
+    env_on      = 1'b0;
     rst_want[p] = 1'b1;
-    link_cut = 1'b0;
-    psel[p] = 1'b0;
-    penable[p] = 1'b0;
+    link_cut    = 1'b0;
+    psel[p]     = 1'b0;
+    penable[p]  = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     old = env.sock[k];
     env.build();
@@ -805,13 +897,13 @@ module rw_tb_top;
     env.start(cyc + 1);
     void'(env.push(p, 0, AOP_RDS, STREAM_BASE + 40'd6 + 40'(k)));
     void'(env.push(k, 0, AOP_RDS, STREAM_BASE + 40'd8 + 40'(p)));
-    first = '{default: '0};
-    first.due = cyc + 1;
+    first         = '{default: '0};
+    first.due     = cyc + 1;
     first.hdr_vld = 1'b1;
-    env.link.pipe[k].push_back(first);
-    env.link.pipe[p].push_back(first);
+    env.link[0].pipe[k].push_back(first);
+    env.link[0].pipe[p].push_back(first);
     env.extend(more);
-    env_on = 1'b1;
+    env_on      = 1'b1;
     rst_want[p] = 1'b0;
     first_cycle_apb(p);
     boot(p, 1'b0);
@@ -824,11 +916,11 @@ module rw_tb_top;
   // Test sequence
   // ---------------------------------------------------------------------------
 
-  string test;
-  string case_path;
-  int no_boot;
+  string  test;
+  string  case_path;
+  int     no_boot;
   longint max_cycles;
-  int reset_at;
+  int     reset_at;
 
   task automatic run_traffic();
     @(posedge clk);
@@ -849,8 +941,8 @@ module rw_tb_top;
   // the first cycle after reset ends, and fabric requests wait only for the
   // first credits.
   task automatic reset_test();
-    logic [31:0] word;
-    rw_tb_link::entry_t first;
+    logic               [31:0] word;
+    rw_tb_link::entry_t        first;
 
     @(posedge clk);
     env.start(cyc);
@@ -858,32 +950,34 @@ module rw_tb_top;
     repeat (reset_at) @(posedge clk);
     env_on   = 1'b0;
     rst_want = '{default: 1'b1};
-    for (int s = 0; s < N_SOCK; s++) begin
-      psel[s] = 1'b0;
-      penable[s] = 1'b0;
+    for (int b = 0; b < BRIDGES; b++) begin
+      psel[b]    = 1'b0;
+      penable[b] = 1'b0;
     end
     repeat (RESET_CYCLES) @(posedge clk);
 
     env.build();
     env.start(cyc + 1);
-    for (int s = 0; s < N_SOCK; s++) begin
+    for (int s = 0; s < SOCKETS; s++) begin
       env.sock[s].agents[0].push_op(env.ref_m.op_open(s, 0, AOP_RDS, STREAM_BASE + 7), AOP_RDS,
                                     STREAM_BASE + 7);
       env.issued++;
     end
-    first = '{default: '0};
-    first.due = cyc + 1;
+    first         = '{default: '0};
+    first.due     = cyc + 1;
     first.hdr_vld = 1'b1;
-    env.link.pipe[0].push_back(first);
-    env.link.pipe[1].push_back(first);
+    for (int k = 0; k < LINKS; k++) begin
+      env.link[k].pipe[0].push_back(first);
+      env.link[k].pipe[1].push_back(first);
+    end
     env_on   = 1'b1;
     rst_want = '{default: 1'b0};
 
     @(negedge clk);
-    psel[0] = 1'b1;
+    psel[0]    = 1'b1;
     penable[0] = 1'b0;
-    pwrite[0] = 1'b0;
-    paddr[0] = REG_ID;
+    pwrite[0]  = 1'b0;
+    paddr[0]   = REG_ID;
     @(negedge clk);
     penable[0] = 1'b1;
     #(CLK_PERIOD / 2 - 1);
@@ -893,7 +987,7 @@ module rw_tb_top;
                       "APB read in the first cycle after reset: ready %0d ID %h", pready[0], word));
     end
     @(negedge clk);
-    psel[0] = 1'b0;
+    psel[0]    = 1'b0;
     penable[0] = 1'b0;
 
     boot_all(1'b0);
@@ -908,19 +1002,20 @@ module rw_tb_top;
   endtask
 
   initial begin
-    int seed;
-    int value;
+    int    seed;
+    int    value;
+    string records;
 
-    env = new();
+    env      = new();
     rst_want = '{default: 1'b1};
     link_cut = 1'b0;
-    cyc = 0;
-    for (int s = 0; s < N_SOCK; s++) begin
-      psel[s] = 1'b0;
-      penable[s] = 1'b0;
-      pwrite[s] = 1'b0;
-      paddr[s] = '0;
-      pwdata[s] = '0;
+    cyc      = 0;
+    for (int b = 0; b < BRIDGES; b++) begin
+      psel[b]    = 1'b0;
+      penable[b] = 1'b0;
+      pwrite[b]  = 1'b0;
+      paddr[b]   = '0;
+      pwdata[b]  = '0;
     end
 
     // Options
@@ -931,7 +1026,7 @@ module rw_tb_top;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 3000;
     case (test)
       "reset", "table_rd", "reload", "hammer", "reset_alone": env.test = "random";
-      default: env.test = test;
+      default:                                                env.test = test;
     endcase
     if ($value$plusargs("ops=%d", value)) env.ops_target = value;
     if ($value$plusargs("pool=%d", value)) env.pool = value;
@@ -955,14 +1050,18 @@ module rw_tb_top;
     if ($value$plusargs("poison=%d", value)) env.allow_poison = (value != 0);
     if ($value$plusargs("stall=%d", value)) env.stall_limit = longint'(value);
     if ($value$plusargs("local_only=%d", value)) env.local_only = (value != 0);
+    if ($value$plusargs("pass_owned=%d", value)) env.pass_owned_pct = value;
     if ($value$plusargs("watch=%h", env.ref_m.watch)) env.ref_m.watch_vld = 1'b1;
     if (!$value$plusargs("no_boot=%d", no_boot)) no_boot = 0;
     if ($test$plusargs("trace_print")) env.set_trace_print(1'b1);
 `ifdef RW_TRACE
     env.trace_on = 1'b1;
 `endif
-    $display("TEST %s seed %0d size %s trace %0d", test, seed, REDUCED ? "reduced" : "full",
-             env.trace_on);
+    $display("TEST %s seed %0d size %s sockets %0d trace %0d", test, seed,
+             REDUCED ? "reduced" : "full", SOCKETS, env.trace_on);
+    if (SOCKETS != N_SOCK && test inside {"reset_alone", "stream", "latency"}) begin
+      env.ref_m.error($sformatf("test %s runs on two sockets only", test));
+    end
 
     if (test == "case") begin
       if (!$value$plusargs("case=%s", case_path)) begin
@@ -979,16 +1078,14 @@ module rw_tb_top;
     if (read_table() && env.ref_m.errors == 0) begin
       // One row made invalid, to be driven by the traffic
       if ($value$plusargs("bad_row=%d", value)) begin
-        table_image[value][63]   = 1'b0;
-        env.trc[0].allow_bad_row = 1'b1;
-        env.trc[1].allow_bad_row = 1'b1;
+        table_image[value][63] = 1'b0;
+        for (int b = 0; b < BRIDGES; b++) begin
+          env.trc[b].allow_bad_row = 1'b1;
+        end
       end
       if (no_boot == 0) begin
         boot_all(test == "table_rd");
-        fork
-          limits(0);
-          limits(1);
-        join
+        limits_all();
       end
       if (env.ref_m.errors != 0) begin
         $display("boot failed, traffic not started");
@@ -1020,15 +1117,20 @@ module rw_tb_top;
         end
       end
       if (env.ref_m.errors == 0 && env.finished && no_boot == 0) begin
-        drain_check(0);
-        drain_check(1);
+        for (int b = 0; b < BRIDGES; b++) begin
+          drain_check(b);
+        end
       end
     end
 
     // Result
-    $display("SUMMARY cycles %0d ops %0d/%0d reads checked %0d stores %0d trace records %0d/%0d",
-             cyc, env.ref_m.ops_done, env.ref_m.ops_issued, env.ref_m.reads_checked,
-             env.ref_m.stores_done, env.trc[0].records, env.trc[1].records);
+    records = "";
+    for (int b = 0; b < BRIDGES; b++) begin
+      records = {records, (b == 0) ? "" : "/", $sformatf("%0d", env.trc[b].records)};
+    end
+    $display("SUMMARY cycles %0d ops %0d/%0d reads checked %0d stores %0d trace records %s", cyc,
+             env.ref_m.ops_done, env.ref_m.ops_issued, env.ref_m.reads_checked,
+             env.ref_m.stores_done, records);
     if (env.ref_m.errors == 0) begin
       $display("TEST PASS %s", test);
     end else begin
@@ -1043,11 +1145,11 @@ module rw_tb_top;
 
   // No port takes or offers a transfer while its bridge is in reset, and a
   // link transmitter holds its flit until the link layer takes it.
-  // The flit of the previous cycle is kept in a register of each socket
+  // The flit of the previous cycle is kept in a register of each bridge
   // instead of $past or $stable. Verilator 5.052 gives the wide $past of the
-  // two loop iterations one shared variable, written from socket 0, so the
-  // socket 1 check compared its flit with socket 0's.
-  for (genvar s = 0; s < N_SOCK; s++) begin : g_assert
+  // loop iterations one shared variable, written from bridge 0, so the
+  // bridge 1 check compared its flit with bridge 0's.
+  for (genvar s = 0; s < BRIDGES; s++) begin : g_assert
     logic                                    crd_any;
     logic                                    tx_any;
     logic                                    ready;

@@ -4,7 +4,7 @@
 # =============================================================================
 
 TB_BUILD  := $(BUILD)/tb
-TB_SETS   := reduced full
+TB_SETS   ?= reduced full reduced_s3
 TB_JOBS   ?= 2
 
 # The CSR package is compiled here until the design file list carries it
@@ -18,8 +18,11 @@ TB_FLAGS  := --binary --timing --assert -Wall -j $(TB_JOBS) -O2 \
              --timescale 1ns/1ns --top-module rw_tb_top -Idv/tb \
              -CFLAGS -O1
 
-TB_DEFS_reduced := +define+RW_REDUCED
-TB_DEFS_full    :=
+# Sets named _s3 build the three-socket system
+TB_DEFS_reduced    := +define+RW_REDUCED
+TB_DEFS_full       :=
+TB_DEFS_reduced_s3 := +define+RW_REDUCED +define+RW_TB_S3
+TB_DEFS_full_s3    := +define+RW_TB_S3
 
 .PHONY: test-top tb-build
 
