@@ -26,6 +26,15 @@ class rw_tb_case;
     int       cycles;
   } delay_t;
 
+  // The state an agent must hold a line in at a given time
+  typedef struct {
+    longint   at;
+    int       sock;
+    int       agent;
+    rw_addr_t addr;
+    rw_cst_e  cst;
+  } state_t;
+
   // An operation of the timeline that must complete by a given time
   typedef struct {
     int       sock;
@@ -50,6 +59,7 @@ class rw_tb_case;
   hold_t holds[$];
   delay_t delays[$];
   deadline_t deadlines[$];
+  state_t states[$];
   bit expect_full[SOCKETS][4];
   bit poison_expected[SOCKETS];
   bit expect_victim_snoop[SOCKETS];
@@ -308,6 +318,25 @@ class rw_tb_case;
             entry
         );
       end
+      "expect_state": begin
+        state_t entry;
+        if (words.size() != 6) begin
+          return 1'b0;
+        end
+        return number(
+            words[1], entry.at
+        ) && field(
+            words[2], "s", SOCKETS, entry.sock
+        ) && field(
+            words[3], "a", N_AGENT, entry.agent
+        ) && line_addr(
+            words[4], entry.addr
+        ) && state(
+            words[5], entry.cst
+        ) && push_state(
+            entry
+        );
+      end
       "expect_victim_snoop": begin
         int sock;
         if (words.size() != 2 || !field(words[1], "s", SOCKETS, sock)) begin
@@ -361,6 +390,11 @@ class rw_tb_case;
     return 1'b1;
   endfunction
 
+  function bit push_state(state_t entry);
+    states.push_back(entry);
+    return 1'b1;
+  endfunction
+
   function bit push_hold(hold_t entry);
     holds.push_back(entry);
     return 1'b1;
@@ -390,6 +424,7 @@ class rw_tb_case;
     end
     $fclose(fd);
     steps.sort() with (item.at);
+    states.sort() with (item.at);
     return 1'b1;
   endfunction
 

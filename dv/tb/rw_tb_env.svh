@@ -59,6 +59,7 @@ class rw_tb_env;
   longint t0;
   longint issued;
   int case_next;
+  int state_next;
   int stream_next;
   bit finished;
   bit failed_stall;
@@ -135,6 +136,7 @@ class rw_tb_env;
     phase        = PH_WARM_EXCL;
     issued       = 0;
     case_next    = 0;
+    state_next   = 0;
     stream_next  = 0;
     finished     = 1'b0;
     failed_stall = 1'b0;
@@ -322,6 +324,28 @@ class rw_tb_env;
       );
       case_next++;
     end
+    while (state_next < cs.states.size() && cs.states[state_next].at <= ref_m.now - t0) begin
+      rw_tb_case::state_t want;
+      rw_cst_e            got;
+      want = cs.states[state_next];
+      got  = sock[want.sock].agents[want.agent].state(want.addr);
+      if (got != want.cst) begin
+        ref_m.error($sformatf(
+                    "s%0d a%0d line %h in %s at %0d, expected %s",
+                    want.sock,
+                    want.agent,
+                    want.addr,
+                    cst_name(
+                        got
+                    ),
+                    want.at,
+                    cst_name(
+                        want.cst
+                    )
+                    ));
+      end
+      state_next++;
+    end
   endfunction
 
   function tb_aop_e random_op();
@@ -381,7 +405,7 @@ class rw_tb_env;
 
   function bit stim_done();
     case (test)
-      "case":    return case_next >= cs.steps.size();
+      "case":    return case_next >= cs.steps.size() && state_next >= cs.states.size();
       "stream":  return stream_next >= stream_lines;
       "latency": return issued >= 2;
       default:   return issued >= longint'(ops_target);
