@@ -12,7 +12,7 @@ SEED       ?= 1
 
 export BUILD VERILATOR SLANG YOSYS SEED
 
-.PHONY: all lint elab test model synth pnr mutants clean
+.PHONY: all lint elab test model synth pnr mutants regress clean
 
 all: lint elab test
 
@@ -24,6 +24,7 @@ include dv/unit/unit.mk
 include dv/tb/tb.mk
 include model/model.mk
 include mk/one.mk
+include mk/regress.mk
 include mk/synth.mk
 include mk/mutants.mk
 

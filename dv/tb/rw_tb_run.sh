@@ -10,6 +10,10 @@
 # set, the others run those listed for all or for the set. Case files named
 # model_*.case are added as one test each on the two-socket sets. A test that
 # crashes, times out or prints no verdict is a failure.
+#
+# With TB_SEEDS set, every random, hammer, reset and reload test of the list
+# runs instead on TB_SEEDS seeds in the reduced sets and TB_SEEDS_FULL seeds
+# in the full sets, from TB_SEED_BASE + 1 up, whatever sets it is listed for.
 
 set -u
 
@@ -20,6 +24,9 @@ list=dv/tb/rw_tb_tests.txt
 known=dv/tb/known_failures.txt
 limit=${TB_TIMEOUT:-300}
 jobs=${TB_JOBS:-2}
+seeds=${TB_SEEDS:-}
+seeds_full=${TB_SEEDS_FULL:-$seeds}
+seed_base=${TB_SEED_BASE:-1000}
 
 # -----------------------------------------------------------------------------
 # Test table
@@ -31,10 +38,23 @@ for set in "${sets[@]}"; do
   [[ "$set" == *_s3 ]] && group=all_s3
   while read -r name where args; do
     [[ -z "$name" || "$name" == \#* ]] && continue
+    if [[ -n "$seeds" ]]; then
+      three=all
+      [[ "$where" == *_s3 ]] && three=all_s3
+      [[ "$three" == "$group" ]] || continue
+      [[ " $args " =~ \ \+test=(random|hammer|reset|reset_alone|reload)\  ]] || continue
+      count=$seeds
+      [[ "$set" == full* ]] && count=$seeds_full
+      for ((index = 1; index <= count; index++)); do
+        seed=$((seed_base + index))
+        runs+=("$set|$name.$seed|$(sed 's/+seed=[0-9]*//' <<< "$args") +seed=$seed")
+      done
+      continue
+    fi
     [[ "$where" != "$group" && "$where" != "$set" ]] && continue
     runs+=("$set|$name|$args")
   done < "$list"
-  [[ "$group" == all_s3 ]] && continue
+  [[ "$group" == all_s3 || -n "$seeds" ]] && continue
   for file in dv/tests/cases/model_*.case; do
     [[ -e "$file" ]] || continue
     name=$(basename "$file" .case)
@@ -61,24 +81,37 @@ printf '%s\n' "${runs[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"
 passed=0
 failed=0
 unexpected=0
+declare -A test_pass test_fail
 for run in "${runs[@]}"; do
   IFS='|' read -r set name args <<< "$run"
   log=$build/$set/$name.log
+  test=$set/${name%.*}
+  [[ -z "$seeds" ]] && test=$set/$name
   if grep -q "^TEST PASS" "$log" && grep -q "^exit 0$" "$log"; then
     echo "PASS $set/$name"
     passed=$((passed + 1))
+    test_pass[$test]=$((${test_pass[$test]:-0} + 1))
   else
     reason=$(grep -m1 -E "ERROR|%Error|Assertion|TEST FAIL" "$log" | cut -c1-150)
     [[ -z "$reason" ]] && reason="no verdict ($(tail -n1 "$log"))"
-    if grep -qE "^($set/)?$name([[:space:]]|$)" "$known"; then
+    if grep -qE "^($set/)?${test#*/}([[:space:]]|$)" "$known"; then
       echo "FAIL $set/$name (known) $reason"
     else
       echo "FAIL $set/$name $reason"
       unexpected=$((unexpected + 1))
     fi
     failed=$((failed + 1))
+    test_fail[$test]="${test_fail[$test]:-} ${name##*.}"
   fi
 done
+
+# Seed sweep summary, one line a test
+if [[ -n "$seeds" ]]; then
+  for test in $(printf '%s\n' "${runs[@]}" | cut -d'|' -f1,2 | sed 's/|/\//; s/\.[0-9]*$//' | sort -u); do
+    fails=${test_fail[$test]:-}
+    echo "SEEDS $test: ${test_pass[$test]:-0} passed, $(wc -w <<< "$fails") failed${fails:+ (seeds$fails)}"
+  done
+fi
 
 echo "$passed passed, $failed failed"
 [[ $unexpected -eq 0 ]]
