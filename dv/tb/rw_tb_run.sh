@@ -13,7 +13,9 @@
 #
 # With TB_SEEDS set, every random, hammer, reset and reload test of the list
 # runs instead on TB_SEEDS seeds in the reduced sets and TB_SEEDS_FULL seeds
-# in the full sets, from TB_SEED_BASE + 1 up, whatever sets it is listed for.
+# in the full sets, whatever sets it is listed for. The n-th such line of
+# the list takes seeds from TB_SEED_BASE + 1000 n + 1 up, so that tests with
+# the same stimulus do not share their seeds.
 
 set -u
 
@@ -34,6 +36,7 @@ seed_base=${TB_SEED_BASE:-1000}
 
 runs=()
 for set in "${sets[@]}"; do
+  line=0
   group=all
   [[ "$set" == *_s3 ]] && group=all_s3
   while read -r name where args; do
@@ -43,10 +46,11 @@ for set in "${sets[@]}"; do
       [[ "$where" == *_s3 ]] && three=all_s3
       [[ "$three" == "$group" ]] || continue
       [[ " $args " =~ \ \+test=(random|hammer|reset|reset_alone|reload)\  ]] || continue
+      line=$((line + 1))
       count=$seeds
       [[ "$set" == full* ]] && count=$seeds_full
       for ((index = 1; index <= count; index++)); do
-        seed=$((seed_base + index))
+        seed=$((seed_base + 1000 * line + index))
         runs+=("$set|$name.$seed|$(sed 's/+seed=[0-9]*//' <<< "$args") +seed=$seed")
       done
       continue

@@ -1052,6 +1052,7 @@ module rw_tb_top;
     if ($value$plusargs("local_only=%d", value)) env.local_only = (value != 0);
     if ($value$plusargs("pass_owned=%d", value)) env.pass_owned_pct = value;
     if ($value$plusargs("watch=%h", env.ref_m.watch)) env.ref_m.watch_vld = 1'b1;
+    if ($value$plusargs("max_print=%d", value)) env.ref_m.max_print = value;
     if (!$value$plusargs("no_boot=%d", no_boot)) no_boot = 0;
     if ($test$plusargs("trace_print")) env.set_trace_print(1'b1);
 `ifdef RW_TRACE
