@@ -31,13 +31,13 @@ class rw_tb_trace;
   int peak[4];
 
   function new(rw_tb_ref model, int socket);
-    ref_m = model;
-    sid = socket;
+    ref_m         = model;
+    sid           = socket;
     allow_bad_row = 1'b0;
-    print = 1'b0;
-    records = 0;
-    seq_next = 0;
-    seq_started = 1'b0;
+    print         = 1'b0;
+    records       = 0;
+    seq_next      = 0;
+    seq_started   = 1'b0;
     for (int kind = 0; kind < 4; kind++) begin
       peak[kind] = 0;
     end
@@ -95,7 +95,7 @@ class rw_tb_trace;
                   slot_trk[slot]
                   ));
     end
-    slot_trk[slot] = trk;
+    slot_trk[slot]    = trk;
     slot_victim[slot] = vic;
   endfunction
 
@@ -179,6 +179,9 @@ class rw_tb_trace;
       text = {text, $sformatf(" sf %0d.%0d %h", rec.sf_set, rec.sf_way, rec.sf_new)};
     end
     if (rec.bad_row) text = {text, " bad"};
+    if (rec.rel_vld) text = {text, $sformatf(" rel %0d", rec.rel_trk)};
+    if (rec.rel_slot_free) text = {text, $sformatf(" rslot-%0d", rec.rel_slot)};
+    if (rec.rel_vslot_free) text = {text, $sformatf(" rvslot-%0d", rec.rel_vslot)};
     $display("%s", text);
   endfunction
 
@@ -194,7 +197,7 @@ class rw_tb_trace;
       ref_m.error($sformatf("s%0d trace: retire number %0d, expected %0d", sid, rec.seq, seq_next));
     end
     seq_started = 1'b1;
-    seq_next = longint'(rec.seq) + 1;
+    seq_next    = longint'(rec.seq) + 1;
 
     if (rec.bad_row && !allow_bad_row) begin
       ref_m.error(
@@ -203,20 +206,31 @@ class rw_tb_trace;
           ));
     end
 
-    // Fast release, a record without a table entry
+    // A record of a fast release alone has no table entry and carries the
+    // release in the same fields as a release riding with a commit
     if (rec.frel) begin
-      if (trk_active.exists(trk) && !trk_armed.exists(trk)) begin
-        ref_m.error($sformatf("s%0d trace: tracker %0d fast-released without being armed", sid, trk
+      if (rec.trk_alloc || rec.slot_alloc || rec.vslot_alloc || rec.trk_free || rec.slot_free ||
+          rec.vslot_free || rec.sf_wr) begin
+        ref_m.error($sformatf("s%0d trace: fast release of tracker %0d carries a commit", sid, trk
                     ));
       end
-      if (rec.trk_alloc || rec.slot_alloc || rec.vslot_alloc) begin
-        ref_m.error($sformatf("s%0d trace: fast release of tracker %0d allocates", sid, trk));
+      if (!rec.rel_vld) begin
+        ref_m.error($sformatf("s%0d trace: fast release record %0d names no tracker", sid, rec.seq
+                    ));
       end
-      if (rec.slot_free) free_slot(int'(rec.slot_freed), trk, 1'b0);
-      if (rec.vslot_free) free_slot(int'(rec.vslot_freed), trk, 1'b1);
-      free_trk(trk, "fast-released");
-      return;
+    end else begin
+      commit(rec);
     end
+
+    // A fast release riding with the commit is applied after it
+    if (rec.rel_vld) begin
+      fast_release(rec);
+    end
+  endfunction
+
+  function void commit(rw_trc_t rec);
+    int trk;
+    trk = int'(rec.trk);
 
     // Allocations, then what the row gives back
     if (rec.trk_alloc) take_trk(trk, rec.addr);
@@ -233,7 +247,7 @@ class rw_tb_trace;
 
     // Filter: the old value of every write must be what was last written
     if (rec.sf_wr) begin
-      int key;
+      int        key;
       rw_sfway_t old;
       key = int'(rec.sf_set) * SF_WAYS + int'(rec.sf_way);
       old = filter.exists(key) ? filter[key] : '0;
@@ -249,17 +263,17 @@ class rw_tb_trace;
       end
       filter[key] = rec.sf_new;
     end
+  endfunction
 
-    // A fast release riding with the commit is applied after it
-    if (rec.rel_vld) begin
-      int rel;
-      rel = int'(rec.rel_trk);
-      if (trk_active.exists(rel) && !trk_armed.exists(rel)) begin
-        ref_m.error($sformatf("s%0d trace: tracker %0d fast-released without being armed", sid, rel
-                    ));
-      end
-      free_trk(rel, "fast-released");
+  function void fast_release(rw_trc_t rec);
+    int rel;
+    rel = int'(rec.rel_trk);
+    if (trk_active.exists(rel) && !trk_armed.exists(rel)) begin
+      ref_m.error($sformatf("s%0d trace: tracker %0d fast-released without being armed", sid, rel));
     end
+    if (rec.rel_slot_free) free_slot(int'(rec.rel_slot), rel, 1'b0);
+    if (rec.rel_vslot_free) free_slot(int'(rec.rel_vslot), rel, 1'b1);
+    free_trk(rel, "fast-released");
   endfunction
 
   // ---------------------------------------------------------------------------
