@@ -230,7 +230,8 @@ module rw_tb_top;
     apply_inputs();
     sample_outputs();
     // The link is up while both bridges are out of reset and no reset of
-    // one bridge alone has cut it
+    // one bridge alone has cut it. Records retired after the traffic has
+    // drained still reach the trace checks that the drain check reads.
     forever begin
       @(negedge clk);
       for (int s = 0; s < N_SOCK; s++) begin
@@ -252,6 +253,9 @@ module rw_tb_top;
         for (int s = 0; s < N_SOCK; s++) begin
           if (rst_n[s] && env != null) begin
             env.sock[s].count_credits(snap[s]);
+            if (snap_trc_vld[s]) begin
+              env.trc[s].record(snap_trc[s]);
+            end
           end
         end
         idle_inputs();
