@@ -366,7 +366,7 @@ class rw_tb_env;
 
   function bit stim_done();
     case (test)
-      "case":    return case_next >= cs.steps.size();
+      "case":    return case_next >= cs.steps.size() && (cs.link_down_at < 0 || link.down);
       "stream":  return stream_next >= stream_lines;
       "latency": return issued >= 2;
       default:   return issued >= longint'(ops_target);
@@ -401,6 +401,31 @@ class rw_tb_env;
     cut[k] = 1'b1;
     link.go_down();
     ref_m.drop_socket(k);
+    for (int s = 0; s < N_SOCK; s++) begin
+      sock[s].home.allow_poison = 1'b1;
+      foreach (sock[s].agents[a]) begin
+        sock[s].agents[a].allow_poison = 1'b1;
+      end
+    end
+  endfunction
+
+  // Peer loss without a reset. Both sockets stay, but copies and
+  // transactions that crossed the link have lost their order.
+  function void lose_link();
+    $display("[%0d] link down", ref_m.now);
+    link.go_down();
+    foreach (ref_m.holder[addr]) begin
+      foreach (ref_m.holder[addr][gidx]) begin
+        if (cst_valid(ref_m.holder[addr][gidx]) && gidx / N_AGENT != home_of(addr)) begin
+          ref_m.mark_unchecked(addr, "held across the link at peer loss");
+        end
+      end
+    end
+    foreach (ref_m.open_ops[uid]) begin
+      if (ref_m.open_ops[uid].sock != home_of(ref_m.open_ops[uid].addr)) begin
+        ref_m.mark_unchecked(ref_m.open_ops[uid].addr, "open across the link at peer loss");
+      end
+    end
     for (int s = 0; s < N_SOCK; s++) begin
       sock[s].home.allow_poison = 1'b1;
       foreach (sock[s].agents[a]) begin
@@ -480,6 +505,10 @@ class rw_tb_env;
       default: ;
     endcase
 
+    if (cs.link_down_at >= 0 && !link.down && phase >= PH_RUN && now - t0 >= cs.link_down_at) begin
+      lose_link();
+    end
+
     holds();
     link.step(out, in);
     for (int s = 0; s < N_SOCK; s++) begin
@@ -510,7 +539,7 @@ class rw_tb_env;
         end
       end
       // A reset of one bridge alone voids inclusion until both are reset
-      if (now % 1024 == 0 && !cut[0] && !cut[1]) begin
+      if (now % 1024 == 0 && !cut[0] && !cut[1] && !link.down) begin
         sweep_inclusion();
       end
     end
@@ -579,6 +608,7 @@ class rw_tb_env;
     if (test != "case") begin
       return;
     end
+    cs.check_trace(trc, trace_on);
 
     // The first timeline step that matches a deadline is the one checked
     foreach (cs.deadlines[entry]) begin

@@ -239,7 +239,7 @@ module rw_tb_top;
       end
       env.ref_m.now = cyc;
       for (int s = 0; s < N_SOCK; s++) begin
-        lnk_up[s] = rst_n[0] && rst_n[1] && !link_cut;
+        lnk_up[s] = rst_n[0] && rst_n[1] && !link_cut && !env.link.down;
       end
       if (env_on && (rst_n[0] || rst_n[1])) begin
         for (int s = 0; s < N_SOCK; s++) begin
@@ -540,6 +540,14 @@ module rw_tb_top;
       info_vld = $value$plusargs($sformatf("err_info_s%0d=%%h", s), info);
       if (must != 0 || may != 0 || info_vld) begin
         error_check(s, 3'(must), 3'(may), info_vld, 18'(info));
+      end
+      if (must[ERR_STAT_PEER_LOST_LSB]) begin
+        logic [31:0] word;
+        apb_read(s, REG_STATUS, word);
+        apb_idle(s);
+        if (!word[STATUS_PEER_LOST_LSB] || !word[STATUS_ALL_IDLE_LSB]) begin
+          env.ref_m.error($sformatf("s%0d STATUS %h, expected peer lost and all idle", s, word));
+        end
       end
     end
   endtask
