@@ -43,6 +43,13 @@ class rw_tb_case;
     longint       to;
   } hold_t;
 
+  // A (state, event) pair that the trace of one socket must show
+  typedef struct {
+    int       sock;
+    rw_tidx_t tidx;
+    string    text;
+  } row_t;
+
   rw_tb_ref ref_m;
   string path;
   init_t inits[$];
@@ -53,19 +60,28 @@ class rw_tb_case;
   bit expect_full[N_SOCK][4];
   bit poison_expected[N_SOCK];
   bit expect_victim_snoop[N_SOCK];
+  row_t rows[$];
+  bit expect_timeout[N_SOCK];
+  bit expect_snoop_full[N_SOCK][4];
+  longint link_down_at;
   rw_addr_t unchecked[$];
   bit poison[N_SOCK];
   int link_delay;
   longint expect_done;
 
   function new(rw_tb_ref model);
-    ref_m = model;
-    link_delay = -1;
-    expect_done = -1;
+    ref_m        = model;
+    link_delay   = -1;
+    expect_done  = -1;
+    link_down_at = -1;
     for (int sock = 0; sock < N_SOCK; sock++) begin
-      poison[sock] = 1'b0;
-      poison_expected[sock] = 1'b0;
+      poison[sock]              = 1'b0;
+      poison_expected[sock]     = 1'b0;
       expect_victim_snoop[sock] = 1'b0;
+      expect_timeout[sock]      = 1'b0;
+      for (int kind = 0; kind < 4; kind++) begin
+        expect_snoop_full[sock][kind] = 1'b0;
+      end
     end
   endfunction
 
@@ -127,11 +143,11 @@ class rw_tb_case;
   static function bit state(string word, output rw_cst_e cst);
     cst = CST_I;
     case (word)
-      "I": cst = CST_I;
-      "S": cst = CST_S;
-      "E": cst = CST_E;
-      "O": cst = CST_O;
-      "M": cst = CST_M;
+      "I":     cst = CST_I;
+      "S":     cst = CST_S;
+      "E":     cst = CST_E;
+      "O":     cst = CST_O;
+      "M":     cst = CST_M;
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -194,6 +210,104 @@ class rw_tb_case;
       return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Tracker states by the names of the protocol specification
+  static function bit tracker_state(string word, output rw_state_t st);
+    string names[2][16] = '{
+        '{
+            "H_IDLE",
+            "H_RD",
+            "H_RU",
+            "H_RU_LD",
+            "H_RU_LC",
+            "H_RU_LO",
+            "H_RU_S",
+            "H_RU_D",
+            "H_RU_DX",
+            "H_OL",
+            "H_ACK",
+            "H_WB",
+            "H_WBO",
+            "H_WBL",
+            "H_DONE",
+            "SI_SNP"
+        },
+        '{
+            "A_IDLE",
+            "A_RD",
+            "A_RDS",
+            "A_CU",
+            "A_CUO",
+            "A_RD_V",
+            "A_RD_VR",
+            "A_RD_VG",
+            "A_DV",
+            "A_DV_R",
+            "A_DV_G",
+            "A_DV2",
+            "A_WB",
+            "A_WBD",
+            "SO_SNP",
+            "SO_SNPP"
+        }
+    };
+    st = '0;
+    for (int side = 0; side < 2; side++) begin
+      for (int index = 0; index < 16; index++) begin
+        if (names[side][index] == word) begin
+          st = rw_state_t'(index);
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An event code by its name in rw_pkg, an agent-side base taking the
+  // filter state as a suffix (EV_A_L_WB+I)
+  static function bit event_code(string word, output rw_ecode_e code);
+    string     base;
+    int        add;
+    rw_ecode_e each;
+    base = word;
+    add  = 0;
+    code = EV_H_F_RDS;
+    if (word.len() > 2 && word[word.len()-2] == "+") begin
+      base = word.substr(0, word.len() - 3);
+      case (word[word.len()-1])
+        "I":     add = int'(FST_I);
+        "S":     add = int'(FST_S);
+        "O":     add = int'(FST_O);
+        "E":     add = int'(FST_E);
+        default: return 1'b0;
+      endcase
+    end
+    each = each.first();
+    forever begin
+      if (each.name() == base) begin
+        code = rw_ecode_e'(int'(each) + add);
+        return 1'b1;
+      end
+      if (each == each.last()) begin
+        return 1'b0;
+      end
+      each = each.next();
+    end
+  endfunction
+
+  function bit push_row(int sock, string state_word, string event_word);
+    row_t      entry;
+    rw_state_t st;
+    rw_ecode_e code;
+    if (!tracker_state(state_word, st) || !event_code(event_word, code)) begin
+      return 1'b0;
+    end
+    entry.sock = sock;
+    entry.tidx = {st, code};
+    entry.text = {state_word, " ", event_word};
+    rows.push_back(entry);
+    return 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -287,7 +401,7 @@ class rw_tb_case;
         if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
           return 1'b0;
         end
-        poison[sock] = 1'b1;
+        poison[sock]          = 1'b1;
         poison_expected[sock] = 1'b1;
         return 1'b1;
       end
@@ -336,6 +450,39 @@ class rw_tb_case;
         link_delay = int'(value);
         return 1'b1;
       end
+      "expect_row": begin
+        int sock;
+        if (words.size() != 4 || !field(words[1], "s", N_SOCK, sock)) begin
+          return 1'b0;
+        end
+        return push_row(sock, words[2], words[3]);
+      end
+      "expect_timeout": begin
+        int sock;
+        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+          return 1'b0;
+        end
+        expect_timeout[sock] = 1'b1;
+        return 1'b1;
+      end
+      "expect_snoop_full": begin
+        int sock;
+        if (words.size() != 3 || !field(words[1], "s", N_SOCK, sock)) begin
+          return 1'b0;
+        end
+        case (words[2])
+          "out":   expect_snoop_full[sock][KIND_OTRK] = 1'b1;
+          "in":    expect_snoop_full[sock][KIND_ITRK] = 1'b1;
+          default: return 1'b0;
+        endcase
+        return 1'b1;
+      end
+      "linkdown": begin
+        if (words.size() != 2) begin
+          return 1'b0;
+        end
+        return number(words[1], link_down_at);
+      end
       "expect_done": begin
         if (words.size() != 2) begin
           return 1'b0;
@@ -368,10 +515,10 @@ class rw_tb_case;
 
   // Every line must parse. A line that does not is an error, never skipped.
   function bit load(string file);
-    int fd;
-    int line_no;
+    int    fd;
+    int    line_no;
     string text;
-    string words[$];
+    string words   [$];
     path = file;
     fd   = $fopen(path, "r");
     if (fd == 0) begin
@@ -391,6 +538,52 @@ class rw_tb_case;
     $fclose(fd);
     steps.sort() with (item.at);
     return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // End checks on the trace
+  // ---------------------------------------------------------------------------
+
+  // Each expectation needs the trace port, so without it each one fails
+  function void check_trace(rw_tb_trace trc[N_SOCK], bit trace_on);
+    foreach (rows[index]) begin
+      int hits;
+      hits = 0;
+      if (trace_on && trc[rows[index].sock].row_hits.exists(int'(rows[index].tidx))) begin
+        hits = trc[rows[index].sock].row_hits[int'(rows[index].tidx)];
+      end
+      $display("s%0d row %s (index %h): %0d transitions", rows[index].sock, rows[index].text,
+               rows[index].tidx, hits);
+      if (hits == 0) begin
+        ref_m.error($sformatf(
+                    "s%0d: no transition at %s%s",
+                    rows[index].sock,
+                    rows[index].text,
+                    trace_on ? "" : " (no trace port)"
+                    ));
+      end
+    end
+
+    for (int sock = 0; sock < N_SOCK; sock++) begin
+      if (expect_timeout[sock]) begin
+        $display("s%0d timeouts %0d, late answers after a timeout %0d", sock,
+                 trace_on ? trc[sock].timeouts : 0, trace_on ? trc[sock].late_answers : 0);
+        if (!trace_on || trc[sock].timeouts == 0 || trc[sock].late_answers == 0) begin
+          ref_m.error($sformatf("s%0d: no timeout was followed by its late answer", sock));
+        end
+      end
+      for (int kind = 0; kind < 2; kind++) begin
+        if (expect_snoop_full[sock][kind]) begin
+          $display("s%0d snoops taken with every tracker of kind %0d busy: %0d", sock, kind,
+                   trace_on ? trc[sock].snoops_full[kind] : 0);
+          if (!trace_on || trc[sock].snoops_full[kind] == 0) begin
+            ref_m.error(
+                $sformatf(
+                "s%0d: no snoop was taken while every tracker of kind %0d was busy", sock, kind));
+          end
+        end
+      end
+    end
   endfunction
 
   function bit held(bit lnk, int index, int sock, longint t);

@@ -27,8 +27,29 @@ class rw_tb_trace;
   // Filter image, by set and way
   rw_sfway_t filter[int];
 
-  // Most trackers of each kind seen busy at once
+  // Trackers of each kind busy now and at most, and snoops taken while
+  // every tracker of a kind was busy
+  int busy[4];
   int peak[4];
+  int snoops_full[4];
+
+  // Transitions retired, by table index
+  int row_hits[int];
+
+  // Home-side trackers waiting in H_DONE for the late answer after their
+  // timeout, and the count of timeouts and late answers seen
+  localparam rw_state_t H_DONE = 4'd14;
+  bit timed_out[int];
+  int timeouts;
+  int late_answers;
+
+  // Timeout settings that the test writes, or their reset values, and the
+  // cycle of every active tracker's last transition. A timeout event is
+  // offered until taken, so it may retire a few cycles after the tick.
+  localparam int TIMEOUT_SLACK = 64;
+  int to_epoch;
+  int to_limit;
+  longint last_at[int];
 
   function new(rw_tb_ref model, int socket);
     ref_m         = model;
@@ -38,8 +59,14 @@ class rw_tb_trace;
     records       = 0;
     seq_next      = 0;
     seq_started   = 1'b0;
+    timeouts      = 0;
+    late_answers  = 0;
+    if (!$value$plusargs("to_epoch=%d", to_epoch)) to_epoch = 'h1000;
+    if (!$value$plusargs("to_limit=%d", to_limit)) to_limit = 'hF;
     for (int kind = 0; kind < 4; kind++) begin
-      peak[kind] = 0;
+      busy[kind]        = 0;
+      peak[kind]        = 0;
+      snoops_full[kind] = 0;
     end
   endfunction
 
@@ -48,13 +75,16 @@ class rw_tb_trace;
   // ---------------------------------------------------------------------------
 
   function void take_trk(int trk, rw_addr_t addr);
+    if (timed_out.exists(trk)) begin
+      ref_m.error($sformatf("s%0d trace: tracker %0d allocated before its late answer", sid, trk));
+    end
     if (trk_active.exists(trk)) begin
       ref_m.error($sformatf("s%0d trace: tracker %0d allocated while in use", sid, trk));
     end
     trk_active[trk] = 1'b1;
     trk_armed.delete(trk);
     trk_addr[trk] = addr;
-    count_busy(trk_kind(rw_trk_t'(trk)));
+    count_busy(trk_kind(rw_trk_t'(trk)), 1);
   endfunction
 
   // A freed tracker must have given back every slot it held
@@ -78,6 +108,8 @@ class rw_tb_trace;
     trk_active.delete(trk);
     trk_armed.delete(trk);
     trk_addr.delete(trk);
+    last_at.delete(trk);
+    count_busy(trk_kind(rw_trk_t'(trk)), -1);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -85,6 +117,14 @@ class rw_tb_trace;
   // ---------------------------------------------------------------------------
 
   function void take_slot(int slot, int trk, bit vic);
+    if (slot_trk.exists(slot) && timed_out.exists(slot_trk[slot])) begin
+      ref_m.error($sformatf(
+                  "s%0d trace: slot %0d of timed-out tracker %0d allocated before its late answer",
+                  sid,
+                  slot,
+                  slot_trk[slot]
+                  ));
+    end
     if (slot_trk.exists(slot)) begin
       ref_m.error($sformatf(
                   "s%0d trace: %s %0d allocated to tracker %0d while held by tracker %0d",
@@ -185,6 +225,95 @@ class rw_tb_trace;
     $display("%s", text);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Rows, snoops under full trackers, timeouts
+  // ---------------------------------------------------------------------------
+
+  static function bit snoop_code(rw_ecode_e code);
+    case (code)
+      EV_H_L_SNPS, EV_H_L_SNPU, EV_H_L_BINV: return 1'b1;
+      default: return (code >= EV_A_F_SNPS) && (code < EV_A_F_COMPDATA);
+    endcase
+  endfunction
+
+  static function bit late_answer_code(rw_ecode_e code);
+    case (code)
+      EV_H_L_COMPDATA, EV_H_L_COMP, EV_H_L_WRGO, EV_H_L_OWNED, EV_H_L_STALE, EV_H_L_ERR,
+          EV_H_PEERLOST:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // A new snoop is counted against the trackers busy before its own record
+  function void count_row(rw_trc_t rec);
+    rw_ecode_e code;
+    int        size [4];
+    code                     = rw_ecode_e'(rec.tidx[ECODE_W-1:0]);
+    row_hits[int'(rec.tidx)] = row_hits.exists(int'(rec.tidx)) ? row_hits[int'(rec.tidx)] + 1 : 1;
+    size[KIND_OTRK]          = N_OTRK;
+    size[KIND_ITRK]          = N_ITRK;
+    size[KIND_SNP_OUT]       = N_SNP_OUT;
+    size[KIND_SNP_IN]        = N_SNP_IN;
+    if (rec.trk_alloc && snoop_code(code)) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        if (busy[kind] >= size[kind]) begin
+          snoops_full[kind]++;
+        end
+      end
+    end
+  endfunction
+
+  // A timeout never gives back its tracker or slot. A home-side tracker
+  // that moves to H_DONE keeps both until its late link answer or peer loss,
+  // and nothing else may free it in between.
+  function void check_timeout(rw_trc_t rec);
+    int        trk;
+    rw_ecode_e code;
+    trk  = int'(rec.trk);
+    code = rw_ecode_e'(rec.tidx[ECODE_W-1:0]);
+    if (code == EV_H_TIMEOUT || code == EV_A_TIMEOUT) begin
+      timeouts++;
+      if (to_epoch == 0 || to_limit == 0) begin
+        ref_m.error($sformatf("s%0d trace: tracker %0d timed out with timeouts off", sid, trk));
+      end else if (last_at.exists(trk)) begin
+        longint age;
+        longint earliest;
+        longint latest;
+        age      = ref_m.now - last_at[trk];
+        earliest = (longint'(to_limit) - 1) * longint'(to_epoch);
+        latest   = longint'(to_limit) * longint'(to_epoch) + longint'(TIMEOUT_SLACK);
+        if (age < earliest || age > latest) begin
+          ref_m.error($sformatf(
+                      "s%0d trace: tracker %0d timed out %0d cycles after its last transition",
+                      sid,
+                      trk,
+                      age
+                      ));
+        end
+      end
+      if (rec.trk_free || rec.slot_free || rec.vslot_free) begin
+        ref_m.error($sformatf(
+                    "s%0d trace: timeout of tracker %0d gives back its ID or a slot", sid, trk));
+      end
+      if (code == EV_H_TIMEOUT && rec.tent.nxt == H_DONE && !rec.tent.t_hold) begin
+        timed_out[trk] = 1'b1;
+      end
+    end else if (timed_out.exists(trk) && rec.trk_free) begin
+      if (late_answer_code(code)) begin
+        late_answers++;
+      end else begin
+        ref_m.error($sformatf(
+                    "s%0d trace: tracker %0d freed by %s after its timeout, before its late answer",
+                    sid,
+                    trk,
+                    code.name()
+                    ));
+      end
+      timed_out.delete(trk);
+    end
+  endfunction
+
   function void record(rw_trc_t rec);
     int trk;
     records++;
@@ -231,6 +360,7 @@ class rw_tb_trace;
   function void commit(rw_trc_t rec);
     int trk;
     trk = int'(rec.trk);
+    count_row(rec);
 
     // Allocations, then what the row gives back
     if (rec.trk_alloc) take_trk(trk, rec.addr);
@@ -239,6 +369,11 @@ class rw_tb_trace;
     free_on_read(trk, rec);
     if (rec.slot_free) free_slot(int'(rec.slot_freed), trk, 1'b0);
     if (rec.vslot_free) free_slot(int'(rec.vslot_freed), trk, 1'b1);
+    check_timeout(rec);
+    last_at[trk] = ref_m.now;
+    if (rec.tent.t_hold && rec.holder_vld) begin
+      last_at[int'(rec.holder)] = ref_m.now;
+    end
     if (rec.trk_free) begin
       free_trk(trk, "freed");
     end else if (trk_active.exists(trk) && (rec.tent.frel != FREL_NONE || rec.bad_row)) begin
@@ -270,6 +405,14 @@ class rw_tb_trace;
     rel = int'(rec.rel_trk);
     if (trk_active.exists(rel) && !trk_armed.exists(rel)) begin
       ref_m.error($sformatf("s%0d trace: tracker %0d fast-released without being armed", sid, rel));
+    end
+    if (timed_out.exists(rel)) begin
+      ref_m.error($sformatf(
+                  "s%0d trace: tracker %0d fast-released after its timeout, before its late answer",
+                  sid,
+                  rel
+                  ));
+      timed_out.delete(rel);
     end
     if (rec.rel_slot_free) free_slot(int'(rec.rel_slot), rel, 1'b0);
     if (rec.rel_vslot_free) free_slot(int'(rec.rel_vslot), rel, 1'b1);
@@ -352,16 +495,10 @@ class rw_tb_trace;
     end
   endfunction
 
-  function void count_busy(rw_kind_e kind);
-    int busy;
-    busy = 0;
-    foreach (trk_active[trk]) begin
-      if (trk_kind(rw_trk_t'(trk)) == kind) begin
-        busy++;
-      end
-    end
-    if (busy > peak[int'(kind)]) begin
-      peak[int'(kind)] = busy;
+  function void count_busy(rw_kind_e kind, int change);
+    busy[int'(kind)] += change;
+    if (busy[int'(kind)] > peak[int'(kind)]) begin
+      peak[int'(kind)] = busy[int'(kind)];
     end
   endfunction
 
