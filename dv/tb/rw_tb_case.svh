@@ -196,13 +196,17 @@ class rw_tb_case;
     return 1'b1;
   endfunction
 
-  // Lines x0 to x127 follow each other. Lines c0 to c15 share the filter set
-  // of x1 and are homed in socket 1 like it.
+  // Lines x0 to x127 and then y0 to y255 follow each other. Lines c0 to c15
+  // share the filter set of x1 and are homed in socket 1 like it.
   static function bit line_addr(string word, output rw_addr_t addr);
     int index;
     addr = '0;
     if (field(word, "x", 128, index)) begin
       addr = xline(index);
+      return 1'b1;
+    end
+    if (field(word, "y", 256, index)) begin
+      addr = xline(128 + index);
       return 1'b1;
     end
     if (field(word, "c", 16, index)) begin

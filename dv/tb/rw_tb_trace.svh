@@ -245,6 +245,14 @@ class rw_tb_trace;
     endcase
   endfunction
 
+  // After peer loss the hardware completes a new fabric request with an
+  // error and arms its tracker, with an all-zero entry in the record
+  static function bit error_completion(rw_trc_t rec);
+    rw_ecode_e code;
+    code = rw_ecode_e'(rec.tidx[ECODE_W-1:0]);
+    return rec.tent == '0 && rec.trk_alloc && code <= EV_H_F_CLU;
+  endfunction
+
   // A new snoop is counted against the trackers busy before its own record
   function void count_row(rw_trc_t rec);
     rw_ecode_e code;
@@ -376,7 +384,11 @@ class rw_tb_trace;
     end
     if (rec.trk_free) begin
       free_trk(trk, "freed");
-    end else if (trk_active.exists(trk) && (rec.tent.frel != FREL_NONE || rec.bad_row)) begin
+    end else if (trk_active.exists(
+            trk
+        ) && (rec.tent.frel != FREL_NONE || rec.bad_row || error_completion(
+            rec
+        ))) begin
       trk_armed[trk] = 1'b1;
     end
 
