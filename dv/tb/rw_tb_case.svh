@@ -62,6 +62,7 @@ class rw_tb_case;
   bit expect_victim_snoop[N_SOCK];
   row_t rows[$];
   bit expect_timeout[N_SOCK];
+  bit expect_way_retry[N_SOCK];
   bit expect_snoop_full[N_SOCK][4];
   longint link_down_at;
   rw_addr_t unchecked[$];
@@ -469,6 +470,14 @@ class rw_tb_case;
         expect_timeout[sock] = 1'b1;
         return 1'b1;
       end
+      "expect_way_retry": begin
+        int sock;
+        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+          return 1'b0;
+        end
+        expect_way_retry[sock] = 1'b1;
+        return 1'b1;
+      end
       "expect_snoop_full": begin
         int sock;
         if (words.size() != 3 || !field(words[1], "s", N_SOCK, sock)) begin
@@ -574,6 +583,13 @@ class rw_tb_case;
                  trace_on ? trc[sock].timeouts : 0, trace_on ? trc[sock].late_answers : 0);
         if (!trace_on || trc[sock].timeouts == 0 || trc[sock].late_answers == 0) begin
           ref_m.error($sformatf("s%0d: no timeout was followed by its late answer", sock));
+        end
+      end
+      if (expect_way_retry[sock]) begin
+        $display("s%0d requests replayed for lack of a filter way: %0d", sock,
+                 trace_on ? trc[sock].way_retries : 0);
+        if (!trace_on || trc[sock].way_retries == 0) begin
+          ref_m.error($sformatf("s%0d: no request was put back for lack of a filter way", sock));
         end
       end
       for (int kind = 0; kind < 2; kind++) begin

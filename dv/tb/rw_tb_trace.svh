@@ -33,8 +33,10 @@ class rw_tb_trace;
   int peak[4];
   int snoops_full[4];
 
-  // Transitions retired, by table index
+  // Transitions retired, by table index, and replays of agent-side
+  // requests put back for lack of an unpinned filter way
   int row_hits[int];
+  int way_retries;
 
   // Home-side trackers waiting in H_DONE for the late answer after their
   // timeout, and the count of timeouts and late answers seen
@@ -61,6 +63,7 @@ class rw_tb_trace;
     seq_started   = 1'b0;
     timeouts      = 0;
     late_answers  = 0;
+    way_retries   = 0;
     if (!$value$plusargs("to_epoch=%d", to_epoch)) to_epoch = 'h1000;
     if (!$value$plusargs("to_limit=%d", to_limit)) to_limit = 'hF;
     for (int kind = 0; kind < 4; kind++) begin
@@ -263,6 +266,9 @@ class rw_tb_trace;
     size[KIND_ITRK]          = N_ITRK;
     size[KIND_SNP_OUT]       = N_SNP_OUT;
     size[KIND_SNP_IN]        = N_SNP_IN;
+    if (rec.tent == '0 && !rec.trk_alloc && code >= EV_A_L_RDS && code <= EV_A_L_RDU_NH) begin
+      way_retries++;
+    end
     if (rec.trk_alloc && snoop_code(code)) begin
       for (int kind = 0; kind < 4; kind++) begin
         if (busy[kind] >= size[kind]) begin
