@@ -101,7 +101,9 @@ The agent-side request codes (``EV_A_L_RDS`` to ``EV_A_L_EVICT``) and snoop
 codes (``EV_A_F_SNPS``, ``EV_A_F_SNPU``) are bases. The engine adds the filter
 state of the line (``rw_fst_e``: invalid 0, shared 1, owned 2, exclusive 3) to
 form the code. Forwarding snoops use the same codes as their plain forms and
-carry ``fwd`` in the event.
+carry ``fwd`` in the event. WrData is split by its state before select, into
+``EV_H_F_WRDATA`` when dirty, ``EV_H_F_WRDATA_O`` when dirty in state O and
+``EV_H_F_WRDATA_C`` when clean.
 
 The state field is chosen as follows.
 
@@ -111,6 +113,8 @@ The state field is chosen as follows.
 * A woken request uses its own tracker's state.
 * A woken snoop uses the holder's state, or idle when it has none or is the
   holder itself.
+* A new or woken snoop whose line is in a pending way uses the state of the
+  way's owner, which it takes as its holder.
 * A resend of a tracker in the idle state replays its stored request with
   the filter state added to the code. Any other resend uses the side's
   resend code with the tracker's own state.
@@ -161,22 +165,31 @@ edge, so lookup also compares against the event that committed in the
 previous cycle. A held event repeats its reads in the following cycle, so a
 hold costs at least two cycles. There are no bypasses.
 
-Three cases are decided by hardware before the table is read, in this
-order.
+The following cases are decided by hardware before the table is read, in
+this order.
 
+* A new request whose line holder is in state 0 or has a pending wake is
+  entered in the holder's retry queue, because the table reads state 0 as a
+  free line. A pending wake is a lock handoff or a parked wake that select
+  has not yet taken (section 7.1).
+* A new snoop, or a woken snoop, whose line holder has a pending wake is
+  parked on the holder until select takes that wake (rule R1). It is then
+  woken again and keyed on the state that the holder's event has written.
 * A new snoop whose line holder has its response-arrived flag set is parked
   on the holder (rule R2).
-* A new agent-side request or snoop whose line is in a pending way (a
+* A new agent-side request whose line is in a pending way (a
   back-invalidation victim) is parked on the way's owner and woken when the
   back-invalidation completes. A parked request takes the line lock when
-  the line has no holder.
+  the line has no holder. A snoop of such a line is not parked here. It
+  goes to the table with the way's owner as its holder.
 * A new RdShared, RdUnique or CleanUnique (plain or not held) on a filter
   miss whose set has no unpinned way is given its tracker in the idle state,
   with the event saved, and marked for a resend, so it is retried without
   blocking its queue.
 
 A new request that finds a holder goes to the table, which decides whether
-it waits.
+it waits. A woken snoop that finds no holder and is kept by its row takes
+the line lock.
 
 4. Table Entry
 ==============
@@ -244,7 +257,8 @@ FAB_DAT     0        To the requester, data from ``slot``
 FAB_DAT     1        To the home after its WrGo, data from ``slot``
 FAB_DAT     2        To the forwarding target, data from ``slot``, DBID the
                      stored requester ID
-FAB_DAT     3        To the home after its WrGo, data from ``vslot``
+FAB_DAT     3        Data from ``vslot``. WrData goes to the home after its
+                     WrGo, SnpRspData to the home that snooped.
 LNK_REQ     0        Tracker line, own slot for the response data
 LNK_REQ     1        As 0, marked not held
 LNK_SNP     0        Tracker line, own slot for snoop data
@@ -325,13 +339,18 @@ first link message when there is no data, so the release needs no tracker
 read.
 
 One release is applied a cycle, alternating between CompAcks and link
-releases. Every release produces one trace record with ``frel`` set. A
-release that fires in the same cycle as a commit waits in a one-entry
-holding register, no other release fires while it is full, and select
-leaves one cycle free for its record. While a release waits, select takes no event, because the line of
-the released tracker is not known without a tracker read. A release can go
-ahead of an event held in lookup. That event then sees the release in its
-previous-commit comparison and repeats its reads.
+releases. A release fires only when no event from lookup to commit names
+its tracker, as its own tracker or as the holder it was keyed on. While a
+release waits, select takes no event, because the line of the released
+tracker is not known without a tracker read. Every release is traced. It
+rides in the record of the commit of its cycle (``rel_vld`` and
+``rel_trk``) and is applied after that commit, or makes a record of its own
+with ``frel`` set when nothing commits.
+
+A release can go ahead of an event held in lookup whose compare has not yet
+returned. That event then sees the release in its previous-commit
+comparison and repeats its reads, so it is keyed without the released
+holder.
 
 7. Conflict Unit
 ================
@@ -341,13 +360,24 @@ previous-commit comparison and repeats its reads.
 
 rw_cfl holds the line address, a valid bit and a holder bit of every
 tracker entry in flops. A compare issued in select returns in lookup the
-holder of the line, from the state before the clock edge. The holder encode
-is split across the edge: select registers a hit flag and a 4-bit index for
-every group of 16 entries, and lookup finishes the encode. A tracker is
-entered once. A request that waits is entered as a non-holder. At release
-the lock passes to the oldest waiter in the same cycle, which becomes the
-holder, inherits the rest of the queue and is woken. Only request trackers
-can wait, and only inbound request and snoop entries can park.
+holder of the line, from the state before the clock edge, and whether that
+holder has a pending wake. The holder encode is split across the edge:
+select registers a hit flag, a wake flag and a 4-bit index for every group
+of 16 entries, and lookup finishes the encode. A tracker is entered once. A
+request that waits is entered as a non-holder. Only request trackers can
+wait, and only inbound request and snoop entries can park.
+
+A park records its target and its kind. A line park is on the holder of the
+entry's own line, and only snoops make it. A victim park is on the owner of
+a pending way. A run park is a line park that also ends when select takes
+the target's pending wake.
+
+At release the lock passes in the same cycle. The snoop with the lowest ID
+that is line parked on the holder takes it. When there is none, the oldest
+waiter takes it. The new holder inherits the rest of the retry queue and is
+woken, so a snoop parked on a holder always runs as holder before any
+waiting request (rule R1). A woken snoop that finds its line free and is
+kept by its row is entered again as holder.
 
 A release must name an entry that is entered or parked, and a waiting entry
 cannot be released before it holds the lock. Releasing a parked entry
@@ -360,9 +390,15 @@ subject of the same cycle's operation or its holder.
 
 Wakes are one pending bit per tracker, so they never overflow. Parked
 entries, requests included, are offered on the parked wake port, and lock
-handoffs and resends on the request wake port. Offers are registered and
-held until taken, lowest ID first. A wake is offered two cycles after its
-operation at the earliest. A released tracker loses its pending wake.
+handoffs to waiters and resends on the request wake port. Offers are
+registered and held until taken, lowest ID first. A wake is offered two
+cycles after its operation at the earliest. A released tracker loses its
+pending wake.
+
+A lock handoff or a parked wake stays pending from its operation until
+select takes its offer. Resends do not count. A run park whose target has
+no pending wake when the park is committed is woken at once, because the
+target's event has already passed select and the interlock orders the two.
 
 7.3 Ages, timeouts and escalation
 ---------------------------------
