@@ -35,6 +35,9 @@ PE_TESTS     := table_window:1 stream:1 stall_trk:1 stall_set:1 stall_line:1 \
 
 UNIT_RUNS    := $(addprefix cfl.,$(CFL_TESTS)) $(addprefix pe.,$(PE_TESTS))
 
+# Only the benches that the runs name are built
+UNIT_BENCHES  = $(sort $(foreach run,$(UNIT_RUNS),$(firstword $(subst ., ,$(run)))))
+
 ifneq ($(wildcard dv/unit/ram/ram.mk),)
 include dv/unit/ram/ram.mk
 UNIT_RAM     := full reduced
@@ -59,7 +62,7 @@ unit-build-cfl unit-build-pe: unit-build-%:
 # -----------------------------------------------------------------------------
 
 test-unit:
-	@$(MAKE) --no-print-directory -k unit-build-cfl unit-build-pe
+	@$(if $(UNIT_BENCHES),$(MAKE) --no-print-directory -k $(addprefix unit-build-,$(UNIT_BENCHES)),true)
 	@pass=0; fail=0; bad=0; \
 	known() { [ -f $(UNIT_KNOWN) ] && grep -qx "$$1" <(sed 's/[[:space:]]*#.*//' $(UNIT_KNOWN)); }; \
 	result() { \
