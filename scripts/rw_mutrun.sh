@@ -6,15 +6,20 @@
 
 set -u
 
-table=dv/mutants/mutants.tsv
+table=${MUT_TABLE:-dv/mutants/mutants.tsv}
 waivers=dv/mutants/waivers.tsv
 work=${MUT_BUILD:-build/mut}
+base_build=${MUT_BASE_BUILD:-$work/base}
 limit=${MUT_TIMEOUT:-900}
 jobs=${MUT_JOBS:-1}
-export table work limit
+tb_jobs=${MUT_TB_JOBS:-1}
+export table work base_build limit tb_jobs
 
 [[ -f $table ]] || { echo "mutants: $table not found"; exit 1; }
 mkdir -p "$work"
+work=$(cd "$work" && pwd)
+mkdir -p "$base_build"
+base_build=$(cd "$base_build" && pwd)
 
 # -----------------------------------------------------------------------------
 # Helpers
@@ -26,28 +31,40 @@ copy_tree() {
   rsync -a --delete --exclude=/build/ --exclude=/.git/ ./ "$1/"
 }
 
-# Run a test line inside a copy, free of this make's flags
-run_test() {
-  local cmd=$2
-  [[ $cmd == make\ * ]] || cmd="make $cmd"
-  (cd "$1" && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS BUILD=build \
-    timeout -k 30 "$limit" bash -c "$cmd") > "$3" 2>&1
-  echo "exit $?" >> "$3"
+# A row's test field holds one or more make commands separated by ';'
+split_tests() {
+  tr ';' '\n' <<< "$1" | sed -E 's/^[[:space:]]+|[[:space:]]+$//g; /^$/d; /^make /!s/^/make /'
+}
+
+# Run one make command in a tree and build folder, free of this make's flags
+run_cmd() {
+  (cd "$1" && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS BUILD="$2" TB_JOBS="$tb_jobs" \
+    timeout -k 30 "$limit" bash -c "$3") > "$4" 2>&1
+  echo "exit $?" >> "$4"
+}
+
+base_log() {
+  echo "$work/base_$(printf '%s' "$1" | md5sum | cut -c1-12).log"
 }
 
 # Names of failing tests, and the failed count of every summary line
 failed_names() {
-  grep -E '^(TEST )?FAIL\b' "$1" | sed -E 's/^(TEST )?FAIL:? *([^ :]*).*/\2/' | sort -u
+  grep -hE '^(TEST )?FAIL\b' "$@" | sed -E 's/^(TEST )?FAIL:? *([^ :]*).*/\2/' | sort -u
 }
 
 failed_counts() {
-  sed -nE 's/^[0-9]+ passed, ([0-9]+) failed.*/\1/p' "$1"
+  sed -nE 's/^[0-9]+ passed, ([0-9]+) failed.*/\1/p' "$@"
 }
 
 # A bench that does not build reports its tests as failed, so its build
 # message is looked for first
 build_error() {
-  grep -qE '^build of the .* bench failed|Vrw_\w+\] Error' "$1"
+  grep -qE '^build of the .* bench failed|Vrw_\w+\] Error' "$@"
+}
+
+# A command judges only if it printed a summary and was not cut off
+judged() {
+  ! grep -q '^exit 124$' "$1" && ! build_error "$1" && [[ -n $(failed_counts "$1") ]]
 }
 
 # More failures than the baseline in any summary line
@@ -56,22 +73,33 @@ more_failed() {
     awk '$1 > $2 + 0 { more = 1 } END { exit !more }'
 }
 
-export -f copy_tree run_test failed_names failed_counts build_error more_failed
+export -f copy_tree split_tests run_cmd base_log failed_names failed_counts \
+  build_error judged more_failed
 
 # -----------------------------------------------------------------------------
-# One mutant
+# Jobs
 # -----------------------------------------------------------------------------
 
+# The baseline runs every distinct command once, in the working tree, so a
+# test binary that the suite has already built is reused
+run_base() {
+  local cmd
+  while IFS= read -r cmd; do
+    run_cmd . "$base_build" "$cmd" "$(base_log "$cmd")"
+  done < "$work/base.cmds"
+}
+
+# One mutant: copy, edit the line, build and run its commands in the copy
 run_row() {
-  local id unit class file line old new test dir log text base
+  local id unit class file line old new test dir text cmd index
   IFS=$'\t' read -r id unit class file line old new test <<< "$1"
   dir=$work/$id
-  log=$work/$id.log
+  rm -f "$work/$id".*
   copy_tree "$dir"
 
   text=$(sed -n "${line}p" "$dir/$file" | sed -E 's/^[[:space:]]+|[[:space:]]+$//g')
   if [[ "$text" != "$old" ]]; then
-    echo "not run (line $line of $file changed)" > "$work/$id.result"
+    echo "not run (line $line of $file changed)" > "$work/$id.moved"
     rm -rf "$dir"
     return
   fi
@@ -80,29 +108,18 @@ run_row() {
                $0 = substr($0, 1, i - 1) ENVIRON["NEW"] substr($0, i + length(ENVIRON["OLD"])) }
      { print }' "$dir/$file" > "$dir/$file.mut" && mv "$dir/$file.mut" "$dir/$file"
 
-  # Only a failure that the unmutated copy does not show kills the mutant.
-  # Known failures of the suite therefore never count.
-  run_test "$dir" "$test" "$log"
-  base=$work/base/$(printf '%s' "$test" | md5sum | cut -c1-12).log
-  if grep -q '^exit 124$' "$log"; then
-    echo "not run (time-out)" > "$work/$id.result"
-  elif build_error "$log"; then
-    echo "not run (build error)" > "$work/$id.result"
-  elif [[ -n $(comm -13 <(failed_names "$base") <(failed_names "$log")) ]] ||
-       more_failed "$log" "$base"; then
-    echo "killed" > "$work/$id.result"
-  elif grep -q '^exit 0$' "$log" || [[ -n $(failed_counts "$base") &&
-       $(failed_counts "$log" | wc -l) -ge $(failed_counts "$base" | wc -l) ]]; then
-    echo "survived" > "$work/$id.result"
-  else
-    echo "not run (build error or no result)" > "$work/$id.result"
-  fi
+  index=0
+  while IFS= read -r cmd; do
+    index=$((index + 1))
+    run_cmd "$dir" build "$cmd" "$work/$id.$index.log"
+  done < <(split_tests "$test")
   [[ -n ${MUT_KEEP:-} ]] || rm -rf "$dir"
 }
-export -f run_row
+
+export -f run_base run_row
 
 # -----------------------------------------------------------------------------
-# Rows, baselines, runs
+# Rows
 # -----------------------------------------------------------------------------
 
 # Arguments pick rows by id or unit
@@ -111,33 +128,65 @@ mapfile -t rows < <(grep -vE '^#|^[[:space:]]*$' "$table" |
                                           index(" " pick " ", " " $2 " "))')
 [[ ${#rows[@]} -gt 0 ]] || { echo "mutants: no row selected"; exit 1; }
 
-# Each distinct test runs once unmutated. A test that cannot run there
-# cannot judge a mutant, so its rows are reported as not run.
-copy_tree "$work/base/tree"
+printf '%s\n' "${rows[@]}" | cut -f8 | while IFS= read -r test; do
+  split_tests "$test"
+done | sort -u > "$work/base.cmds"
+
+# The baseline goes first in the queue and runs beside the mutants
+start=$SECONDS
+{
+  echo base
+  printf '%s\n' "${rows[@]}"
+} | xargs -d '\n' -P "$jobs" -I{} bash -c \
+  '[[ "$1" == base ]] && run_base || run_row "$1"' _ {}
+
+# -----------------------------------------------------------------------------
+# Verdicts
+# -----------------------------------------------------------------------------
+
+# A command that cannot run unmutated cannot judge a mutant
 declare -A base_ok=()
-while IFS= read -r test; do
-  base=$work/base/$(printf '%s' "$test" | md5sum | cut -c1-12).log
-  run_test "$work/base/tree" "$test" "$base"
-  if { grep -q '^exit 0$' "$base" || [[ -n $(failed_counts "$base") ]]; } &&
-     ! build_error "$base" && ! grep -q '^exit 124$' "$base"; then
-    base_ok[$test]=1
+while IFS= read -r cmd; do
+  if judged "$(base_log "$cmd")"; then
+    base_ok[$cmd]=1
   else
-    echo "baseline of '$test' did not run, see $base"
+    echo "baseline of '$cmd' did not run, see $(base_log "$cmd")"
   fi
-done < <(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u)
+done < "$work/base.cmds"
 
-rm -f "$work"/*.result
-for row in "${rows[@]}"; do
-  IFS=$'\t' read -r id _ _ _ _ _ _ test <<< "$row"
-  [[ -n ${base_ok[$test]:-} ]] || echo "not run (baseline)" > "$work/$id.result"
-done
-printf '%s\n' "${rows[@]}" | while IFS= read -r row; do
-  [[ -f $work/$(cut -f1 <<< "$row").result ]] || printf '%s\n' "$row"
-done | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_row "$1"' _ {}
-
-# -----------------------------------------------------------------------------
-# Waivers and summary
-# -----------------------------------------------------------------------------
+# Only a failure that the unmutated tree does not show kills a mutant, so
+# the suite's known failures never count
+verdict() {
+  local id=$1 test=$2 cmd index=0 log base any=0 all=1
+  [[ -f $work/$id.moved ]] && { cat "$work/$id.moved"; return; }
+  while IFS= read -r cmd; do
+    index=$((index + 1))
+    log=$work/$id.$index.log
+    base=$(base_log "$cmd")
+    if [[ -z ${base_ok[$cmd]:-} ]]; then
+      all=0
+      continue
+    fi
+    if judged "$log"; then
+      if [[ -n $(comm -13 <(failed_names "$base") <(failed_names "$log")) ]] ||
+         more_failed "$log" "$base"; then
+        any=1
+      fi
+    elif build_error "$log"; then
+      echo "not run (build error)"
+      return
+    else
+      all=0
+    fi
+  done < <(split_tests "$test")
+  if [[ $any -eq 1 ]]; then
+    echo killed
+  elif [[ $all -eq 1 ]]; then
+    echo survived
+  else
+    echo "not run (no result)"
+  fi
+}
 
 declare -A waived=()
 if [[ -f $waivers ]]; then
@@ -154,19 +203,20 @@ survived=0
 excused=0
 not_run=0
 for row in "${rows[@]}"; do
-  id=$(cut -f1 <<< "$row")
-  result=$(cat "$work/$id.result" 2> /dev/null || echo "not run (no result)")
+  IFS=$'\t' read -r id _ _ _ _ _ _ test <<< "$row"
+  result=$(verdict "$id" "$test")
   if [[ $result == survived && -n ${waived[$id]:-} ]]; then
     result="survived, waived"
     excused=$((excused + 1))
   fi
   case $result in
-    killed)   killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
+    killed)    killed=$((killed + 1)) ;;
+    survived)  survived=$((survived + 1)) ;;
     not\ run*) not_run=$((not_run + 1)) ;;
   esac
-  printf '%-6s %s\n' "$id" "$result"
+  printf '%-6s %-6s %s\n' "$id" "$(cut -f2 <<< "$row")" "$result"
 done
 
-echo "$killed killed, $survived survived, $excused waived, $not_run not run"
+echo "$killed killed, $survived survived, $excused waived, $not_run not run" \
+  "in $((SECONDS - start)) s"
 [[ $survived -eq 0 && $not_run -eq 0 ]]
