@@ -41,7 +41,7 @@ test-top-directed: $(BUILD)/tb/reduced/Vrw_tb_top
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 # One unit bench alone
-.PHONY: test-unit-pe test-unit-cfl
+.PHONY: test-unit-pe test-unit-cfl test-unit-csr
 
-test-unit-pe test-unit-cfl: test-unit-%:
+test-unit-pe test-unit-cfl test-unit-csr: test-unit-%:
 	@$(MAKE) --no-print-directory test-unit UNIT_RUNS="$(filter $*.%,$(UNIT_RUNS))" UNIT_RAM=

@@ -1,6 +1,6 @@
 # =============================================================================
 # unit.mk
-# Unit testbenches of the engine and the conflict unit
+# Unit testbenches of the engine, conflict unit and registers
 # =============================================================================
 
 UNIT_DIR     := $(BUILD)/unit
@@ -8,7 +8,7 @@ UNIT_KNOWN   := dv/unit/known_failures.txt
 UNIT_TIMEOUT ?= 300
 
 # Units are found by name, so a bench builds only what it instantiates
-UNIT_LIBS    := -y rtl/pkg -y rtl/pe -y rtl/cfl -y rtl/trk -y rtl/sf -y rtl/dbuf \
+UNIT_LIBS    := -y rtl/pkg -y rtl/pe -y rtl/cfl -y rtl/csr -y rtl/trk -y rtl/sf -y rtl/dbuf \
                 -y rtl/ram -y rtl/ram/macros
 
 # Packages go first because a type cannot be found by name
@@ -33,7 +33,10 @@ PE_TESTS     := table_window:1 stream:1 stall_trk:1 stall_set:1 stall_line:1 \
                 admit_quiesce:1 priority:1 starvation:1 frel_tx:1 frel_ack:1 \
                 frel_interlock:1 bad_row:1 reset:1
 
-UNIT_RUNS    := $(addprefix cfl.,$(CFL_TESTS)) $(addprefix pe.,$(PE_TESTS))
+CSR_TESTS    := access:1 window:1 window:2 reset_access:1
+
+UNIT_RUNS    := $(addprefix cfl.,$(CFL_TESTS)) $(addprefix pe.,$(PE_TESTS)) \
+                $(addprefix csr.,$(CSR_TESTS))
 
 # Only the benches that the runs name are built
 UNIT_BENCHES  = $(sort $(foreach run,$(UNIT_RUNS),$(firstword $(subst ., ,$(run)))))
@@ -43,14 +46,14 @@ include dv/unit/ram/ram.mk
 UNIT_RAM     := full reduced
 endif
 
-.PHONY: test-unit unit-build-cfl unit-build-pe
+.PHONY: test-unit unit-build-cfl unit-build-pe unit-build-csr
 
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
 
 # A build that fails leaves no binary, so every test of that bench fails
-unit-build-cfl unit-build-pe: unit-build-%:
+unit-build-cfl unit-build-pe unit-build-csr: unit-build-%:
 	@mkdir -p $(UNIT_DIR)/$*
 	@rm -f $(UNIT_DIR)/$*/obj/Vrw_$*_tb
 	@$(VERILATOR) $(UNIT_FLAGS) --top-module rw_$*_tb -Mdir $(UNIT_DIR)/$*/obj \

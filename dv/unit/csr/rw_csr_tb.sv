@@ -1,0 +1,386 @@
+// =============================================================================
+// rw_csr_tb.sv
+// Unit testbench of the APB register block
+// =============================================================================
+
+module rw_csr_tb
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+
+  localparam int RESET_CYCLES = 3;
+  localparam int READY_LIMIT = 8;
+  localparam int DEPTH = 1024;
+
+  // Offsets and values from the register map
+  localparam logic [11:0] A_ID = 12'h000;
+  localparam logic [11:0] A_VERSION = 12'h004;
+  localparam logic [11:0] A_CTRL = 12'h008;
+  localparam logic [11:0] A_STATUS = 12'h010;
+  localparam logic [11:0] A_TO_EPOCH = 12'h020;
+  localparam logic [11:0] A_TO_LIMIT = 12'h024;
+  localparam logic [11:0] A_TBL_ADDR = 12'h040;
+  localparam logic [11:0] A_TBL_DATA_LO = 12'h044;
+  localparam logic [11:0] A_TBL_DATA_HI = 12'h048;
+  localparam logic [11:0] A_HOLE = 12'h018;
+  localparam logic [11:0] A_UNALIGNED = 12'h022;
+
+  localparam logic [31:0] V_ID = 32'h5243_4342;
+  localparam logic [31:0] V_VERSION = 32'h0001_0100;
+  localparam logic [31:0] V_TO_EPOCH = 32'h0000_1000;
+  localparam logic [31:0] V_TO_LIMIT = 32'h0000_020F;
+  localparam logic [31:0] V_CTRL_RUN = 32'h0000_0003;
+
+  // STATUS with every tracker idle and the link up, with the engine stopped
+  // (window open) and running (window closed)
+  localparam logic [31:0] V_STATUS_STOPPED = 32'h0000_0097;
+  localparam logic [31:0] V_STATUS_RUNNING = 32'h0000_0057;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and ports
+  // ---------------------------------------------------------------------------
+
+  logic                  clk;
+  logic                  rst_n;
+
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic     [      11:0] paddr;
+  logic     [      31:0] pwdata;
+  logic     [      31:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
+
+  logic                  tbl_we;
+  logic     [TIDX_W-1:0] tbl_waddr;
+  logic     [ TBL_W-1:0] tbl_wdata;
+  logic                  tbl_re;
+  logic     [TIDX_W-1:0] tbl_raddr;
+  logic     [ TBL_W-1:0] tbl_rdata;
+
+  // Configuration, interrupt and peer-loss outputs are not checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  irq;
+  rw_node_t              node_id;
+  logic                  en;
+  logic     [       1:0] qsc_step;
+  logic     [      15:0] to_epoch;
+  logic     [       3:0] to_limit;
+  logic     [       3:0] esc_limit;
+  logic                  peer_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  rw_csr u_csr (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_psel         (psel),
+    .i_penable      (penable),
+    .i_pwrite       (pwrite),
+    .i_paddr        (paddr),
+    .i_pwdata       (pwdata),
+    .o_prdata       (prdata),
+    .o_pready       (pready),
+    .o_pslverr      (pslverr),
+    .o_irq          (irq),
+    .o_node_id      (node_id),
+    .o_en           (en),
+    .o_qsc_step     (qsc_step),
+    .o_to_epoch     (to_epoch),
+    .o_to_limit     (to_limit),
+    .o_esc_limit    (esc_limit),
+    .o_tbl_we       (tbl_we),
+    .o_tbl_waddr    (tbl_waddr),
+    .o_tbl_wdata    (tbl_wdata),
+    .o_tbl_re       (tbl_re),
+    .o_tbl_raddr    (tbl_raddr),
+    .i_tbl_rdata    (tbl_rdata),
+    .i_busy         (1'b0),
+    .i_otrk_idle    (1'b1),
+    .i_itrk_req_idle(1'b1),
+    .i_itrk_idle    (1'b1),
+    .i_sf_init_busy (1'b0),
+    .i_slot_used    ('0),
+    .i_err_vld      (1'b0),
+    .i_err_code     ('0),
+    .i_err_tidx     ('0),
+    .i_err_trk      ('0),
+    .i_err_addr     ('0),
+    .i_to_vld       (1'b0),
+    .i_to_trk       ('0),
+    .i_lnk_up       (1'b1),
+    .o_peer_lost    (peer_lost)
+  );
+
+  // Table RAM stand-in, one cycle read. Like the macro it has no reset and
+  // keeps its contents through a reset of the block.
+  logic [TBL_W-1:0] ram[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (tbl_we) begin
+      ram[tbl_waddr] <= tbl_wdata;
+    end
+    if (tbl_re) begin
+      tbl_rdata <= ram[tbl_raddr];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  string test_name;
+  int    seed;
+  int    errors;
+  int    cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string what, string expected, string seen);
+    errors++;
+    if (errors <= 10) begin
+      $display("FAIL %s seed=%0d cycle=%0d %s: expected %s, seen %s", test_name, seed, cycle, what,
+               expected, seen);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB master
+  // ---------------------------------------------------------------------------
+
+  // Inputs change after the falling edge and outputs are sampled one time
+  // unit before the rising edge
+  task automatic bus_idle();
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                          output logic [31:0] rdata, output bit err, output int waits);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    forever begin
+      #4;
+      if (pready) begin
+        break;
+      end
+      if (++waits > READY_LIMIT) begin
+        fail($sformatf("PREADY for %h", addr), "within the limit", "none");
+        break;
+      end
+      @(negedge clk);
+    end
+    rdata = prdata;
+    err   = pslverr;
+  endtask
+
+  // A register access with its expected wait states and PSLVERR
+  task automatic expect_read(input logic [11:0] addr, input logic [31:0] value, input int waits,
+                             input bit err);
+    logic [31:0] rdata;
+    bit          seen_err;
+    int          seen_waits;
+    transfer(1'b0, addr, '0, rdata, seen_err, seen_waits);
+    if (rdata !== value)
+      fail($sformatf("read data of %h", addr), $sformatf("%h", value), $sformatf("%h", rdata));
+    if (seen_waits != waits)
+      fail($sformatf("wait states of the read of %h", addr), $sformatf("%0d", waits), $sformatf(
+           "%0d", seen_waits));
+    if (seen_err !== err)
+      fail($sformatf("PSLVERR of the read of %h", addr), $sformatf("%0d", err), $sformatf(
+           "%0d", seen_err));
+  endtask
+
+  task automatic expect_write(input logic [11:0] addr, input logic [31:0] value, input bit err);
+    logic [31:0] rdata;
+    bit          seen_err;
+    int          seen_waits;
+    transfer(1'b1, addr, value, rdata, seen_err, seen_waits);
+    if (seen_waits != 0)
+      fail($sformatf("wait states of the write of %h", addr), "0", $sformatf("%0d", seen_waits));
+    if (seen_err !== err)
+      fail($sformatf("PSLVERR of the write of %h", addr), $sformatf("%0d", err), $sformatf(
+           "%0d", seen_err));
+    if (err && rdata !== '0)
+      fail($sformatf("read data of the refused write of %h", addr), "0", $sformatf("%h", rdata));
+  endtask
+
+  task automatic write_entry(input int index, input logic [63:0] value);
+    expect_write(A_TBL_ADDR, 32'(index), 1'b0);
+    expect_write(A_TBL_DATA_LO, value[31:0], 1'b0);
+    expect_write(A_TBL_DATA_HI, value[63:32], 1'b0);
+  endtask
+
+  task automatic expect_entry(input int index, input logic [63:0] value);
+    expect_write(A_TBL_ADDR, 32'(index), 1'b0);
+    expect_read(A_TBL_DATA_LO, value[31:0], 1, 1'b0);
+    expect_read(A_TBL_DATA_HI, value[63:32], 0, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Reset values, wait states, PSLVERR and the zero read data of a refused
+  // access
+  task automatic test_access();
+    expect_read(A_ID, V_ID, 0, 1'b0);
+    expect_read(A_VERSION, V_VERSION, 0, 1'b0);
+    expect_read(A_TO_EPOCH, V_TO_EPOCH, 0, 1'b0);
+    expect_read(A_TO_LIMIT, V_TO_LIMIT, 0, 1'b0);
+    expect_read(A_CTRL, 32'h0, 0, 1'b0);
+    expect_read(A_HOLE, 32'h0, 0, 1'b1);
+    expect_read(A_UNALIGNED, 32'h0, 0, 1'b1);
+    expect_write(A_ID, 32'hFFFF_FFFF, 1'b1);
+    expect_read(A_ID, V_ID, 0, 1'b0);
+    expect_write(A_HOLE, 32'h1234_5678, 1'b1);
+    expect_write(A_UNALIGNED, 32'h0000_0055, 1'b1);
+    expect_read(A_TO_EPOCH, V_TO_EPOCH, 0, 1'b0);
+    expect_write(A_TO_EPOCH, 32'hFFFF_0123, 1'b0);
+    expect_read(A_TO_EPOCH, 32'h0000_0123, 0, 1'b0);
+    expect_write(A_TO_LIMIT, 32'hFFFF_F5F3, 1'b0);
+    expect_read(A_TO_LIMIT, 32'h0000_0503, 0, 1'b0);
+    bus_idle();
+  endtask
+
+  // Window writes and reads, index increment and wrap, and the closed window
+  task automatic test_window();
+    logic [63:0] value[4];
+    for (int i = 0; i < 4; i++) begin
+      value[i] = {$urandom(), $urandom()};
+    end
+    expect_read(A_STATUS, V_STATUS_STOPPED, 0, 1'b0);
+    expect_write(A_TBL_ADDR, 32'd1022, 1'b0);
+    for (int i = 0; i < 4; i++) begin
+      expect_write(A_TBL_DATA_LO, value[i][31:0], 1'b0);
+      expect_write(A_TBL_DATA_HI, value[i][63:32], 1'b0);
+    end
+    expect_read(A_TBL_ADDR, 32'd2, 0, 1'b0);
+    expect_write(A_TBL_ADDR, 32'd1022, 1'b0);
+    for (int i = 0; i < 4; i++) begin
+      expect_read(A_TBL_DATA_LO, value[i][31:0], 1, 1'b0);
+      expect_read(A_TBL_DATA_HI, value[i][63:32], 0, 1'b0);
+    end
+    expect_read(A_TBL_ADDR, 32'd2, 0, 1'b0);
+
+    // Closed window: the high write is refused and the index stays
+    expect_write(A_CTRL, V_CTRL_RUN, 1'b0);
+    expect_read(A_STATUS, V_STATUS_RUNNING, 0, 1'b0);
+    expect_write(A_TBL_ADDR, 32'd1023, 1'b0);
+    expect_write(A_TBL_DATA_LO, ~value[1][31:0], 1'b0);
+    expect_write(A_TBL_DATA_HI, ~value[1][63:32], 1'b1);
+    expect_read(A_TBL_ADDR, 32'd1023, 0, 1'b0);
+    expect_read(A_TBL_DATA_LO, value[1][31:0], 1, 1'b0);
+    expect_read(A_TBL_DATA_HI, value[1][63:32], 0, 1'b0);
+    expect_read(A_TBL_ADDR, 32'd0, 0, 1'b0);
+    bus_idle();
+  endtask
+
+  // A reset in the access cycle of a table write ends the write without
+  // effect, and an access already in its access phase when reset ends has
+  // one wait state
+  task automatic test_reset_access();
+    logic [63:0] old_entry;
+    logic [63:0] new_entry;
+    old_entry = {$urandom(), $urandom()};
+    new_entry = ~old_entry;
+    write_entry(37, old_entry);
+    expect_write(A_TBL_ADDR, 32'd37, 1'b0);
+    expect_write(A_TBL_DATA_LO, new_entry[31:0], 1'b0);
+
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = A_TBL_DATA_HI;
+    pwdata  = new_entry[63:32];
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    #4;
+    if (pready !== 1'b0) fail("PREADY in a reset cycle", "0", $sformatf("%b", pready));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    repeat (RESET_CYCLES) begin
+      #4;
+      if (pready !== 1'b0) fail("PREADY in a reset cycle", "0", $sformatf("%b", pready));
+      @(negedge clk);
+    end
+
+    // Read of ID whose setup cycle is the last reset cycle
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = A_ID;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    #4;
+    if (pready !== 1'b0)
+      fail("PREADY in the first cycle new_entry reset", "0", $sformatf("%b", pready));
+    @(negedge clk);
+    #4;
+    if (pready !== 1'b1 || prdata !== V_ID) begin
+      fail("read of ID in the second cycle new_entry reset", $sformatf("ready, %h", V_ID),
+           $sformatf("ready %b, %h", pready, prdata));
+    end
+    expect_entry(37, old_entry);
+    bus_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "access";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors  = 0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    rst_n   = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "access":       test_access();
+      "window":       test_window();
+      "reset_access": test_reset_access();
+      default:        fail("test name", "a known test", test_name);
+    endcase
+
+    if (errors == 0) begin
+      $display("PASS %s seed=%0d cycles=%0d", test_name, seed, cycle);
+    end else begin
+      $display("FAIL %s seed=%0d errors=%0d", test_name, seed, errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #1_000_000;
+    $display("FAIL %s seed=%0d time-out", test_name, seed);
+    $finish;
+  end
+
+endmodule
