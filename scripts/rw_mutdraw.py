@@ -3,18 +3,22 @@
 # rw_mutdraw.py
 # Draw mutant lines with shuf and pick their faults
 # =============================================================================
-"""Appends drawn rows to dv/mutants/mutants.tsv; rows already there are kept."""
+"""Appends drawn rows to dv/mutants/mutants.tsv. Rows already there are kept."""
 
 import argparse
 import pathlib
 import re
 import subprocess
 import sys
+import tempfile
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 NOTICE = ("# Deliberate test bugs. Each row is a one-line fault that make mutants "
           "applies to a copy of the RTL, never to the product.\n")
 HEADER = NOTICE + "id\tunit\tclass\tfile\tline\told\tnew\ttest\n"
+# A row whose line is gone stays in the table behind this mark, so its id is
+# never drawn again
+LEFT = "# left: "
 
 # Fixed operator list, tried in order on the drawn line
 OPERATORS = [
@@ -60,11 +64,12 @@ def candidates(units):
 def shuf(lines, count, seed):
     source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
                             capture_output=True, check=True).stdout
-    rand = pathlib.Path("/tmp/rw_mutdraw.seed")
-    rand.write_bytes(source)
-    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={rand}"],
-                         input="\n".join(lines), capture_output=True,
-                         text=True, check=True).stdout
+    with tempfile.NamedTemporaryFile() as rand:
+        rand.write(source)
+        rand.flush()
+        out = subprocess.run(["shuf", "-n", str(count), f"--random-source={rand.name}"],
+                             input="\n".join(lines), capture_output=True,
+                             text=True, check=True).stdout
     return [line for line in out.splitlines() if line]
 
 
@@ -76,8 +81,19 @@ def mutate(text):
     return None
 
 
+# A moved line is looked for this many lines either side of its old place
+NEARBY = 200
+
+
+def row_id(row):
+    """Id of a live row, or of a row kept as a comment after it left."""
+    text = row[len(LEFT):] if row.startswith(LEFT) else row
+    head = text.split("\t")[0]
+    return int(head[1:]) if re.fullmatch(r"M\d+", head) else None
+
+
 def relocate():
-    """Follows moved lines; drops a row whose line is gone."""
+    """Follows moved lines and keeps a row whose line is gone as a comment."""
     lines = TABLE.read_text().splitlines(keepends=True)
     kept = []
     for row in lines:
@@ -85,38 +101,46 @@ def relocate():
         if row.startswith("#") or fields[0] == "id":
             kept.append(row)
             continue
-        text = pathlib.Path(fields[3]).read_text().splitlines()
+        path = pathlib.Path(fields[3])
+        text = path.read_text().splitlines() if path.exists() else []
         number = int(fields[4])
         if number <= len(text) and text[number - 1].strip() == fields[5]:
             kept.append(row)
             continue
-        found = [n for n, line in enumerate(text, 1) if line.strip() == fields[5]]
+        found = [n for n, line in enumerate(text, 1)
+                 if line.strip() == fields[5] and abs(n - number) <= NEARBY]
         if len(found) == 1:
             fields[4] = str(found[0])
             kept.append("\t".join(fields) + "\n")
             print(f"{fields[0]} moved to line {found[0]}")
         else:
-            print(f"{fields[0]} dropped, its line is gone")
+            kept.append(LEFT + row)
+            print(f"{fields[0]} left the table, its line is gone")
     TABLE.write_text("".join(kept))
 
 
 def main():
-    if sys.argv[1:] == ["--relocate"]:
-        return relocate()
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--units", nargs="+", required=True)
-    parser.add_argument("--control", type=int, required=True)
-    parser.add_argument("--data", type=int, required=True)
-    parser.add_argument("--test", required=True)
+    parser = argparse.ArgumentParser(
+        description="Follow moved rows, then draw new rows for the units given")
+    parser.add_argument("--units", nargs="+")
+    parser.add_argument("--control", type=int, default=0)
+    parser.add_argument("--data", type=int, default=0)
+    parser.add_argument("--test")
     parser.add_argument("--seed", default="rockwood")
     args = parser.parse_args()
 
     if not TABLE.exists():
         TABLE.write_text(HEADER)
-    existing = [row for row in TABLE.read_text().splitlines()[1:]
-                if not row.startswith("#")][1:]
+    relocate()
+    if not args.units:
+        return 0
+    if not args.test:
+        parser.error("--test is required with --units")
+    table = TABLE.read_text().splitlines()
+    existing = [row for row in table if not row.startswith("#") and not row.startswith("id\t")]
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing}
-    next_id = max([int(row.split("\t")[0][1:]) for row in existing], default=0) + 1
+    ids = [row_id(row) for row in table]
+    next_id = max([i for i in ids if i is not None], default=0) + 1
 
     pool = [row for row in candidates(args.units)
             if tuple(row.split("\t")[2:4]) not in taken]
