@@ -84,7 +84,7 @@ No.    State     Meaning
 10     H_ACK     Granted, waiting for CompAck or for transmission (fast
                  release armed)
 11     H_WB      WrGo sent, waiting for the writer's WrData
-12     H_WBO     Owned writeback, local SnpUnique outstanding
+12     H_WBO     Owned WrData in the slot, local SnpUnique outstanding
 13     H_WBL     WriteBack on the link, waiting for WrGo or Stale
 14     H_DONE    Local side complete, waiting for a late link answer
 15     SI_SNP    Snoop from the peer, local broadcast outstanding
@@ -101,8 +101,8 @@ No.    State     Meaning
 0      A_IDLE    Idle, waiting, parked, or granted with fast release armed
 1      A_RD      Read at the local home, data grant passed on as received
 2      A_RDS     Read at the local home, grant passed on as shared
-3      A_CU      CleanUnique at the local home, Comp passed on as M
-4      A_CUO     RdUnique on an owned line, issued as CleanUnique
+3      A_RD_VX   As A_RD_VR or A_RD_VG after a snoop took the victim data
+4      A_DV_X    As A_DV_R or A_DV_G after a snoop took the victim data
 5      A_RD_V    Read outstanding, BackInv of the victim outstanding
 6      A_RD_VR   Read outstanding, victim dirty, its WriteBack to be sent
 7      A_RD_VG   Read outstanding, victim WriteBack waiting for WrGo
@@ -132,12 +132,21 @@ grant is passed on as S, because other copies in L must not be overtaken
 by an exclusive grant. L-P sends CompData to the requester and frees the
 tracker on its CompAck by fast release.
 
-RdUnique and CleanUnique go on the link together with a local SnpUnique
-that names the requester, because P's home never snoops the requesting
-socket. The grant waits for both answers. A clean local answer takes the
-link grant as it is. Dirty local data is granted as CompData in state M
-whatever the link returned, since it is newer than any copy at P. Comp for
-a CleanUnique is always passed on as M (see 4.3).
+A RdUnique goes on the link together with a local SnpUnique that names the
+requester, because P's home never snoops the requesting socket. The grant
+waits for both answers. A clean local answer takes the link grant as it is.
+Dirty local data is granted as CompData in state M whatever the link
+returned, since it is newer than any copy at P.
+
+A CleanUnique is sent on the link as RdUnique, and its local SnpUnique
+names nobody, so the requester's own copy is snooped too. L-P keeps no
+record of which local agent holds the line, so it cannot tell whether a
+peer snoop removed the requester's copy while the upgrade was waiting for
+the line or still in the fabric. The peer may then have granted the line to
+another local agent, and P-L would answer a CleanUnique with Comp. Sending
+RdUnique makes the grant carry data in every case, as the fabric requires
+for an upgrade whose copy was invalidated. An owned requester gives its
+dirty data to the local snoop and is granted it back in state M.
 
 4.2 OwnedLocal and the not-held resend
 --------------------------------------
@@ -158,16 +167,19 @@ not-held requests to P's home whatever its filter shows.
 A RdUnique on a line that P-L shows owned is issued to P's home as
 CleanUnique, because other sockets can hold it shared. Its Comp is passed
 back as OwnedLocal, and L-P grants with the owner's data from its local
-snoop. A CleanUnique on an owned line is issued the same way and its Comp
-passed back as M.
+snoop. A link CleanUnique on an owned line is served the same way, and one
+on a shared line is issued to P's home as RdUnique, so its grant carries
+data.
 
 4.3 Local writeback
 -------------------
 
-L-P answers a WriteBack of an M line with WrGo. For an O line it first
-sends a SnpUnique naming the writer and sends WrGo only once it has the
-answer, so no untracked sharer survives the writeback. Once WrData is in
-the slot, the tracker is marked for a resend and the WriteBack goes on the
+L-P answers a local WriteBack with WrGo once it holds the line lock, and
+judges the writer's ownership from the state that its WrData carries. Dirty
+data in state O first has the remaining sharers invalidated by a SnpUnique
+naming nobody, so no untracked sharer survives the writeback. Clean WrData
+is dropped and the tracker freed (rule R6). Once dirty WrData is in the
+slot, the tracker is marked for a resend and the WriteBack goes on the
 link. P-L answers Stale when its filter shows the line invalid or shared,
 otherwise it issues the WriteBack to P's home, passes the home's WrGo back
 on the link with its own slot, writes the peer's WrData to the home and
@@ -197,34 +209,47 @@ request's victim slot. The request goes to the local home at once. L-P
 treats the BackInv like SnpUnique. A clean answer finishes the victim
 (SF_VICDONE). Dirty data arrives in the victim slot with the answer, and
 the tracker writes it to the local home with its own WriteBack. The victim
-is finished only after that WrData is sent, so a local snoop of the victim
-stays parked on the pending way until the home has the data. The request's
-own grant waits for the victim, and when its data arrives first the grant
-writes the line over the pending way in state E.
+is finished once that WrData is sent. The request's own grant waits for
+the victim, and when its data arrives first the grant writes the line over
+the pending way in state E.
+
+A local snoop of the victim takes the way's owner as its line holder. It is
+parked on the owner until the BackInv answer has arrived, and the answer
+wakes it. Once dirty data is in the victim slot, the snoop is answered with
+SnpRspData from that slot in state I, and the owner moves to A_RD_VX or
+A_DV_X. The home then no longer records the bridge as a holder, so the
+owner's WriteBack is stale. One still to be sent is dropped and the victim
+is finished at once. One already at the home ends with WrData in state I,
+which the home discards, as for a local writeback crossing a snoop. After
+the snoop has taken the data, a later snoop of the victim is answered
+SnpRsp in state I.
 
 4.6 Evict
 ---------
 
-L-P completes a local Evict with Comp and sends Evict on the link with no
-tracker kept. P-L sets an exclusive filter entry invalid and ignores the
-others. A link Evict is never answered.
+L-P completes a local Evict with Comp at once and sends nothing on the
+link (rule R7). The peer's filter keeps showing L, which costs only a later
+snoop or back-invalidation that finds the line gone. P-L sets an exclusive
+filter entry invalid on a link Evict and ignores the others. A link Evict is
+never answered.
 
 5. Races
 ========
 
 The rules below decide what happens when events meet on one line. They
-take rules R1 to R5 of the architecture and add what the protocol model
-required.
+take rules R1 to R5 of the architecture and add what the protocol model and
+the random tests required.
 
 * R1. Requests wait for the line lock. A snoop never waits for a request to
   be granted. It is parked only on events that arrive without any request
   making progress: the holder's local-fabric answers (CompAck, a combined
   snoop answer, WrData after WrGo), its link answer once received, and the
-  end of a back-invalidation. At a release the lock passes to a snoop parked
-  on the holder before any waiting request, and the snoop then runs as
-  holder. No new request or snoop is taken for a line whose holder has a
-  wake pending, so a snoop is never keyed on a woken request that has not
-  yet run.
+  answer of a back-invalidation. A snoop never waits for a home's response
+  to the bridge's own request, because the home may be waiting for the
+  snoop. At a release the lock passes to a snoop parked on the holder
+  before any waiting request, and the snoop then runs as holder. No new
+  request or snoop is taken for a line whose holder has a wake pending, so
+  a snoop is never keyed on a woken request that has not yet run.
 * R2. A snoop that finds a home-proxy tracker without its link answer is
   answered from the local socket's state. The response-arrived flag, set as
   a response or data header is unpacked, parks a new snoop on its holder.
@@ -240,6 +265,16 @@ required.
 * R5. Every line the peer may hold is valid or pending in the filter, or
   locked by an active agent-side transaction that has not yet written its
   way.
+* R6. A local WriteBack that waits for the line lock can lose its dirty
+  data to a snoop of the transaction ahead of it, because its writer
+  answers snoops from its data until WrGo. Its WrData then carries a clean
+  state and holds no newer data than the line's owner, so it is dropped and
+  never written back.
+* R7. A local Evict cannot be judged by L-P, which records no local holders.
+  A snoop can take the evicting agent's copy while the Evict waits in the
+  fabric queue or for the lock, and the line can then be granted to another
+  local agent. Forwarded, the stale Evict would clear the peer's filter
+  entry of a line that L still holds, so it is never forwarded.
 
 The home-proxy rows also order a peer snoop against a RdUnique or
 CleanUnique with its local SnpUnique out. The snoop is parked until the
@@ -255,10 +290,10 @@ following rules of its homes and agents.
 
 * A combined SnpRsp whose dirty bit is set is followed by a SnpRspData with
   the same final state. rw_fab_if raises no event for such a SnpRsp.
-* A home answers a WriteBack from a recorded holder with WrGo at once, also
-  while another transaction on the line is open, and judges the writer's
-  ownership at that moment. It does not supply the line from memory while
-  WrData that it has asked for is outstanding.
+* A home serves a WriteBack in its turn among the transactions of the line
+  and answers it with WrGo. WrData in state I is stale and leaves memory
+  unchanged. A home does not supply the line from memory while WrData that
+  it has asked for is outstanding.
 * A home takes the requester's CompAck before the answer of an agent that
   forwarded the data.
 * A forwarded CompData carries the requester's own ID.
@@ -274,9 +309,12 @@ following rules of its homes and agents.
 
 An expired home-side tracker that waits only on the link completes its
 requester with a poisoned ErrRsp and moves to H_DONE, keeping its ID and
-slot. The late answer then frees both. A tracker that still waits on its
-local fabric logs the expiry and keeps waiting. Agent-side trackers wait on
-the local fabric or on the peer's own local fabric and only log.
+slot. The late answer then frees both. A late grant stays recorded in the
+peer's filter and at the peer's home, so the next transaction on the line
+at the peer still snoops this socket across the link. A tracker that still
+waits on its local fabric logs the expiry and keeps waiting. Agent-side
+trackers wait on the local fabric or on the peer's own local fabric and
+only log.
 
 7.2 Peer loss
 -------------
@@ -373,6 +411,10 @@ No.  Convention
 16   No new event is taken for a line whose holder has a wake pending.
 17   The response-arrived flag is cleared only by its own header.
 18   A data message built with state M or O carries dirty.
+19   A snoop whose line is in a pending way takes the way's owner as its
+     holder.
+20   WrData raises EV_H_F_WRDATA when dirty, EV_H_F_WRDATA_O when dirty in
+     state O and EV_H_F_WRDATA_C when clean.
 ===  ======================================================================
 
 10. Model Checking
@@ -465,13 +507,18 @@ OwnedLocal RdShared
 
 The decisions taken while the table and model were written are these.
 
-* A dirty victim is written back by its evicting tracker and finished only
-  after its WrData is sent. This needs the home rule of section 6, because
-  a local snoop of the victim stays parked until then.
+* A dirty victim is written back by its evicting tracker, and a local snoop
+  of the victim waits only for the BackInv answer (section 4.5). The home
+  may be serving that snoop's transaction while the WriteBack waits behind
+  it, so the snoop takes the victim data and the WriteBack becomes stale.
 * Writeback completion needs no Comp. The WrData is sent with fast release
   on transmission.
 * A Comp for CleanUnique is passed on as M. The requester may own the line
   dirty, and granting M to a clean copy only costs a later writeback.
+* The home proxy sends every upgrade as RdUnique and snoops the requester
+  with the other local agents (section 4.1). An upgrade then always moves a
+  line of data on the link, in exchange for no record of local holders.
+  The agent proxy still serves a link CleanUnique as section 4.2 describes.
 * A grant that finishes a pending victim records the line as exclusive,
   because one row cannot both finish the victim and write the line's
   granted state.

@@ -247,7 +247,7 @@ module rw_tb_top;
       end
       env.ref_m.now = cyc;
       for (int b = 0; b < BRIDGES; b++) begin
-        lnk_up[b] = rst_n[b] && rst_n[b^1] && !link_cut;
+        lnk_up[b] = rst_n[b] && rst_n[b^1] && !link_cut && !env.link[b/2].down;
       end
       if (env_on && any_running()) begin
         for (int b = 0; b < BRIDGES; b++) begin
@@ -261,6 +261,10 @@ module rw_tb_top;
         for (int b = 0; b < BRIDGES; b++) begin
           if (rst_n[b] && env != null) begin
             env.count_credits(b, snap[b]);
+            // A late answer can retire after the models went quiet
+            if (snap_trc_vld[b] && env.finished) begin
+              env.trc[b].record(snap_trc[b]);
+            end
           end
         end
         idle_inputs();
@@ -592,6 +596,14 @@ module rw_tb_top;
       info_vld = $value$plusargs($sformatf("err_info_s%0d=%%h", s), info);
       if (must != 0 || may != 0 || info_vld) begin
         error_check(s, 3'(must), 3'(may), info_vld, 18'(info));
+      end
+      if (must[ERR_STAT_PEER_LOST_LSB]) begin
+        logic [31:0] word;
+        apb_read(s, REG_STATUS, word);
+        apb_idle(s);
+        if (!word[STATUS_PEER_LOST_LSB] || !word[STATUS_ALL_IDLE_LSB]) begin
+          env.ref_m.error($sformatf("s%0d STATUS %h, expected peer lost and all idle", s, word));
+        end
       end
     end
   endtask
