@@ -50,7 +50,8 @@ The findings and their coverage are listed in the following table.
      - Data corruption
      - OwnedLocal only for an exclusive line or a RdShared on an owned line.
        A unique request on an owned line goes to the home as CleanUnique.
-     - None in simulation: the testbench has two sockets. The three-socket message model checks the rule.
+     - s3_dr3_owned_unique (passes); random seed s3_rand_hot (listed known
+       failure)
    * - DR-4
      - A local forwarding snoop finds the way of a back-invalidation victim
        that the peer holds dirty already reused and answers Invalid.
@@ -85,7 +86,8 @@ The findings and their coverage are listed in the following table.
        its socket waits on a snoop to it for another bridge's request.
      - Deadlock
      - Quiesce in system-wide steps, with fabric snoops stopped last.
-     - reload, two sockets only (known failure)
+     - reload (known failure); s3_reload on six bridges (known failure,
+       the quiesce steps complete)
    * - DR-9
      - On peer loss an inbound tracker that holds data from its local home
        never sends CompAck, so the home blocks the line.

@@ -51,8 +51,9 @@ The following are built and in the repository.
   fakeregfile macros, with the project's own simulation models of them.
 - The transition table as a human-readable source with its assembler.
 - The C register header, checked against the RTL register package.
-- A Verilator testbench with two sockets and two bridges back to back, with
-  behavioral agents, homes and link, and a transaction-level reference model.
+- A Verilator testbench with two sockets and two bridges back to back, and a
+  three-socket build with six bridges (`RW_TB_S3`), with behavioral agents,
+  homes and links, and a transaction-level reference model.
 
 ## Documents
 
@@ -84,6 +85,7 @@ The following targets run outside CI.
 | `make synth` | Synthesizes the full set for ASAP7 and times it at 533 MHz at the slow corner |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the RTL and runs its test |
 | `make table` | Assembles `table/rw_table.hex` from `table/rw_table.src` |
+| `make regress` | Runs every random, hammer, reset and reload test on many seeds (`REGRESS_SEEDS`, `REGRESS_SEEDS_FULL`) in both size sets, two-socket and three-socket, and counts passes and failures per test |
 
 ## Measured results
 
@@ -131,6 +133,13 @@ every build without failing it.
   not follow yet: at a release the lock passes to a snoop parked on the holder
   before any waiting request, and no new event is taken for a line whose holder
   has a wake pending. This cause was found by reading, not confirmed by a run.
+- On three sockets the fabric snoop queues of three bridges can wait on each
+  other: each holds snoops waiting for a snoop-to-peer entry, whose
+  broadcasts wait behind the same kind of snoop in the next socket's other
+  bridge (`s3_rand_s1`). This is a hang.
+- An O grant from the home for a peer RdShared on a line that the filter
+  shows shared is passed on as S, so the dirty data is lost
+  (`s3_owned_grant_shared`, and `s3_rand_hot`).
 - A local snoop of a line whose peer writeback waits at the home behind the
   snoop's own transaction is parked until the WrGo, which never comes
   (`race_peer_wb_snoop`). This is a hang.
@@ -148,6 +157,5 @@ every build without failing it.
   expect behavior that the specification has since changed.
 - Mutants: the survivors and the rows not yet run are listed in
   `dv/mutants/results.md`.
-- Not built yet: the three-socket testbench (DR-3 is covered by the message
-  model only), formal proofs, the eqy equivalence of the trace-stripped build,
+- Not built yet: formal proofs, the eqy equivalence of the trace-stripped build,
   coverage collection, and `make pnr`.
