@@ -15,6 +15,7 @@ def main():
     parser.add_argument("--pkg", default="rtl/pkg/rw_pkg.sv")
     parser.add_argument("--src", default="table/rw_table.src")
     parser.add_argument("--hex", default="table/rw_table.hex")
+    parser.add_argument("--murphi", default="model/rw_table.m")
     parser.add_argument("--pairs", default="model/reached_pairs.txt")
     parser.add_argument("--build", default="build/table")
     args = parser.parse_args()
@@ -26,9 +27,10 @@ def main():
     # Assemble into the build folder
     os.makedirs(args.build, exist_ok=True)
     fresh = os.path.join(args.build, "rw_table.hex")
+    fresh_model = os.path.join(args.build, "rw_table.m")
     run = subprocess.run(
         [sys.executable, os.path.join(here, "rw_tblasm.py"), "--pkg", args.pkg,
-         "--src", args.src, "--out", fresh],
+         "--src", args.src, "--out", fresh, "--murphi", fresh_model],
         capture_output=True, text=True)
     if run.returncode != 0:
         print("test-table: FAIL, assembler: %s" % run.stderr.strip())
@@ -42,6 +44,14 @@ def main():
         return 1
     if committed != open(fresh).read():
         print("test-table: FAIL, %s differs from the assembled source" % args.hex)
+        return 1
+    try:
+        committed_model = open(args.murphi).read()
+    except OSError as exc:
+        print("test-table: FAIL, %s" % exc)
+        return 1
+    if committed_model != open(fresh_model).read():
+        print("test-table: FAIL, %s differs from the assembled source" % args.murphi)
         return 1
 
     # Every pair the model reached has a valid row
