@@ -7,8 +7,10 @@ MODEL_BUILD  := $(BUILD)/model
 RUMUR        ?= rumur
 MODEL_CC     ?= gcc
 MODEL_CFLAGS := -O2 -mcx16
+MODEL_LIMIT  ?= 300
 MODELS       := rw_msg rw_pipe
 MODEL_PAIRS  := model/reached_pairs.txt
+MODEL_TABLE  := model/rw_table.m
 
 # The message model's request budget ends every run, so any state without an
 # enabled rule is a deadlock (its drained end has a rule of its own). The
@@ -17,7 +19,11 @@ MODEL_PAIRS  := model/reached_pairs.txt
 MODEL_OPTS_rw_msg  := --threads 2 --deadlock-detection stuck
 MODEL_OPTS_rw_pipe := --threads 2 --deadlock-detection stuttering
 
-.PHONY: model $(addprefix model-,$(MODELS))
+# The message model runs the table image, placed ahead of its own text
+MODEL_SRC_rw_msg  := $(MODEL_TABLE) model/rw_msg.m
+MODEL_SRC_rw_pipe := model/rw_pipe.m
+
+.PHONY: model model-start $(addprefix model-,$(MODELS))
 
 # -----------------------------------------------------------------------------
 # Reached pairs
@@ -26,6 +32,10 @@ MODEL_OPTS_rw_pipe := --threads 2 --deadlock-detection stuttering
 # Every cover of rw_msg is hit once by the census in its start state, so a
 # pair is reached when its count is above that of the census cover
 model: $(addprefix model-,$(MODELS))
+	@secs=$$(( $$(date +%s) - $$(cat $(MODEL_BUILD)/start) )); \
+	if [ $$secs -gt $(MODEL_LIMIT) ]; then \
+	  echo "model: FAIL, $$secs s against the $(MODEL_LIMIT) s limit"; exit 1; \
+	fi
 	@awk -F'"' ' \
 	  $$1 ~ /cover $$/ && $$3 ~ /^ hit / { split($$3, f, " "); hits[$$2] = f[2] + 0 } \
 	  END { \
@@ -33,25 +43,45 @@ model: $(addprefix model-,$(MODELS))
 	    for (k in hits) if (k != "census" && hits[k] > hits["census"]) print k \
 	  }' $(MODEL_BUILD)/rw_msg.log > $(MODEL_BUILD)/reached_pairs.tmp
 	@{ echo "# (state, event) pairs reached by model/rw_msg.m, written by make model"; \
-	   echo "# '*' stands for every state of the side (the default waiting rows)"; \
 	   sort $(MODEL_BUILD)/reached_pairs.tmp; \
 	 } > $(MODEL_PAIRS)
 	@echo "model: $$(grep -vc '^#' $(MODEL_PAIRS)) reached pairs written to $(MODEL_PAIRS)"
 
 # -----------------------------------------------------------------------------
+# Start of the time limit, and the table image check
+# -----------------------------------------------------------------------------
+
+model-start:
+	@mkdir -p $(MODEL_BUILD)
+	@date +%s > $(MODEL_BUILD)/start
+	@command -v $(RUMUR) >/dev/null || { echo "model: FAIL, rumur not found"; exit 1; }
+	@python3 scripts/rw_tblasm.py --out $(MODEL_BUILD)/rw_table.hex \
+	  --murphi $(MODEL_BUILD)/rw_table.m >/dev/null
+	@cmp -s $(MODEL_BUILD)/rw_table.m $(MODEL_TABLE) || \
+	  { echo "model: FAIL, $(MODEL_TABLE) differs from the table source (make table)"; exit 1; }
+
+# -----------------------------------------------------------------------------
 # One model
 # -----------------------------------------------------------------------------
 
-$(addprefix model-,$(MODELS)): model-%:
-	@mkdir -p $(MODEL_BUILD)
-	@command -v $(RUMUR) >/dev/null || { echo "model $*: FAIL, rumur not found"; exit 1; }
-	@test -f model/$*.m || { echo "model $*: FAIL, model/$*.m is missing"; exit 1; }
-	$(RUMUR) $(MODEL_OPTS_$*) model/$*.m --output $(MODEL_BUILD)/$*.c
+# The verifier gets what is left of the limit, so a run that does not finish
+# in time fails instead of passing undecided
+# The runs take turns, so the verifiers never use more than two threads
+model-rw_pipe: | model-rw_msg
+
+$(addprefix model-,$(MODELS)): model-%: model-start
+	cat $(MODEL_SRC_$*) > $(MODEL_BUILD)/$*.m
+	$(RUMUR) $(MODEL_OPTS_$*) $(MODEL_BUILD)/$*.m --output $(MODEL_BUILD)/$*.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$* $(MODEL_BUILD)/$*.c -lpthread
 	@start=$$(date +%s); \
-	$(MODEL_BUILD)/$* > $(MODEL_BUILD)/$*.log 2>&1; rc=$$?; \
+	left=$$(( $(MODEL_LIMIT) - start + $$(cat $(MODEL_BUILD)/start) )); \
+	if [ $$left -le 0 ]; then echo "model $*: FAIL, no time left of the $(MODEL_LIMIT) s limit"; exit 1; fi; \
+	timeout $$left $(MODEL_BUILD)/$* > $(MODEL_BUILD)/$*.log 2>&1; rc=$$?; \
 	secs=$$(( $$(date +%s) - start )); \
 	states=$$(grep -m1 -o '[0-9]* states, [0-9]* rules fired' $(MODEL_BUILD)/$*.log); \
+	if [ $$rc -eq 124 ]; then \
+	  echo "model $*: FAIL, undecided after $$secs s, past the $(MODEL_LIMIT) s limit"; exit 1; \
+	fi; \
 	if [ $$rc -ne 0 ] || ! grep -q 'No error found' $(MODEL_BUILD)/$*.log; then \
 	  echo "model $*: FAIL after $$secs s, see $(MODEL_BUILD)/$*.log"; exit 1; \
 	fi; \

@@ -1,25 +1,18 @@
 -- =============================================================================
 -- rw_msg.m
--- Message-level protocol of the bridge
+-- Message-level protocol model running the transition table
 -- =============================================================================
+--
+-- make model places the generated table image (model/rw_table.m) ahead of
+-- this file, so every bridge transition is read from the image that ships.
+-- The agents, the home of socket 0 and the link are the model's own.
 --
 -- Socket 0 homes both lines and holds one agent. Sockets 1 and 2 reach the
 -- lines through their bridges to socket 0, socket 1 with two agents and
 -- socket 2 with one. Each link therefore has its home-proxy side in socket 1
--- or 2 and its agent-proxy side in socket 0. Every bridge has two request
+-- or 2 and its agent-proxy side in socket 0. Every side has two request
 -- trackers and one snoop entry, and the agent-proxy filter has a single way,
 -- so the second line always evicts the first.
---
--- The two lines form a scalarset, so rumur explores one of each pair of
--- states that differ only by swapping them.
---
--- Left out: timeouts, peer loss, quiesce, escalation, error responses, credit
--- counts (queues are bounded instead), output-queue reordering between link
--- VCs (a header is received in the order the engine committed it) and the
--- bridges between sockets 1 and 2, which carry no line here. The home sends
--- a forwarding SnpUnique together with the invalidations of other sharers,
--- which is only correct while at most two nodes can hold the line, so a
--- budget that lets all three sockets hold a line needs a stricter home.
 
 -- -----------------------------------------------------------------------------
 -- Sizes
@@ -29,6 +22,9 @@ const
   N_AGENT : 4;
   N_LINE  : 2;
   N_VER   : 2;
+  N_TRK   : 3;
+  SNP_TRK : 2;
+  NO_TRK  : 3;
   FAB_Q   : 8;
   LNK_Q   : 2;
   OPS     : 1;
@@ -39,36 +35,42 @@ const
 -- -----------------------------------------------------------------------------
 
 type
-  agent_t : 0..N_AGENT-1;
-  line_t  : scalarset(N_LINE);
-  pair_t  : 1..2;
-  sock_t  : 0..2;
-  trk_t   : 0..2;
-  rtrk_t  : 0..1;
-  ver_t   : 0..N_VER-1;
-  fidx_t  : 0..FAB_Q-1;
-  fcnt_t  : 0..FAB_Q;
-  lidx_t  : 0..LNK_Q-1;
-  lcnt_t  : 0..LNK_Q;
-  hn_t    : 0..2;
-  cnt_t   : 0..3;
-  ops_t   : 0..OPS;
+  agent_t  : 0..N_AGENT-1;
+  line_t   : scalarset(N_LINE);
+  pair_t   : 1..2;
+  sock_t   : 0..2;
+  trk_t    : 0..N_TRK-1;
+  trko_t   : 0..N_TRK;
+  rtrk_t   : 0..1;
+  ver_t    : 0..N_VER-1;
+  fidx_t   : 0..FAB_Q-1;
+  fcnt_t   : 0..FAB_Q;
+  lidx_t   : 0..LNK_Q-1;
+  lcnt_t   : 0..LNK_Q;
+  hn_t     : 0..2;
+  cnt_t    : 0..3;
+  ops_t    : 0..OPS;
   stores_t : 0..STORES;
+  state_t  : 0..15;
+  code_t   : 0..63;
+  tidx_t   : 0..TBL_DEPTH-1;
+  ent_t    : 0..4*N_TRK-1;
+  opnum_t  : 0..31;
+  word_t   : 0..TBL_WORD_MAX;
 
   cst_t  : enum { CI, CS, CE, CO, CM };
   fst_t  : enum { FI, FS, FO, FE };
   vc_t   : enum { V_REQ, V_SNP, V_RSP, V_DAT };
+  side_t : enum { HS, AS };
   node_t : enum { N_A0, N_A1, N_A2, N_A3, N_HOME, N_HB1, N_HB2, N_AB1, N_AB2,
                   N_CB1, N_CB2, N_NONE };
   op_t   : enum { O_RDS, O_RDU, O_CLU, O_WB, O_EVICT, O_SNPS, O_SNPU, O_SNPFS,
                   O_SNPFU, O_BINV, O_COMPDATA, O_COMP, O_WRGO, O_SNPRSP,
                   O_SNPRSPDATA, O_COMPACK, O_OWNED, O_STALE, O_WRDATA };
 
-  -- Tracker states, named as in the transition table
-  hst_t : enum { H_IDLE, H_RD, H_RU, H_RU_LD, H_RU_LC, H_RU_LO, H_RU_S, H_RU_D,
-                 H_RU_DX, H_OL, H_ACK, H_WB, H_WBO, H_WBL, H_DONE, SI_SNP };
-  ast_t : enum { A_IDLE, A_RD, A_RDS, A_CU, A_CUO, A_RD_V, A_RD_VR, A_RD_VG,
-                 A_DV, A_DV_R, A_DV_G, A_DV2, A_WB, A_WBD, SO_SNP, SO_SNPP };
+  -- Source of an engine event
+  kind_t : enum { K_FREQ, K_LREQ, K_FSNP, K_LSNP, K_FRSP, K_LRSP, K_INT };
+  src_t  : enum { E_NEW, E_RSP, E_WAKE, E_RESEND };
 
   fmsg_t : record
     op    : op_t;
@@ -90,6 +92,7 @@ type
     m   : array [fidx_t] of fmsg_t;
   end;
 
+  -- A link data message names the victim slot of its tracker with vic
   lmsg_t : record
     op   : op_t;
     line : line_t;
@@ -98,6 +101,7 @@ type
     cst  : cst_t;
     ver  : ver_t;
     nh   : boolean;
+    vic  : boolean;
   end;
 
   lq_t : record
@@ -136,12 +140,15 @@ type
     wbok  : array [hn_t] of boolean;
   end;
 
-  -- Home-proxy tracker; the record is undefined while the entry is free
-  htrk_t : record
-    st     : hst_t;
+  -- Tracker entry of either side. Fields the entry does not hold are left
+  -- undefined, so that they do not split states.
+  trk_r : record
+    vld    : boolean;
+    st     : state_t;
     line   : line_t;
     holder : boolean;
     wait   : boolean;
+    late   : boolean;
     park   : boolean;
     pon    : trk_t;
     wake   : boolean;
@@ -149,32 +156,18 @@ type
     arr    : boolean;
     frel   : boolean;
     op     : op_t;
+    nh     : boolean;
     owned  : boolean;
     req    : agent_t;
     peer   : trk_t;
-    dat    : ver_t;
+    pvic   : boolean;
     cst    : cst_t;
-  end;
-
-  -- Agent-proxy tracker
-  atrk_t : record
-    st      : ast_t;
-    line    : line_t;
-    holder  : boolean;
-    wait    : boolean;
-    park    : boolean;
-    pon     : trk_t;
-    wake    : boolean;
-    resend  : boolean;
-    retry   : boolean;
-    arr     : boolean;
-    op      : op_t;
-    nh      : boolean;
-    peer    : trk_t;
-    dat     : ver_t;
-    cst     : cst_t;
-    vline   : line_t;
-    vdat    : ver_t;
+    dty    : boolean;
+    sl     : boolean;
+    sd     : ver_t;
+    vs     : boolean;
+    vd     : ver_t;
+    vline  : line_t;
   end;
 
   sfway_t : record
@@ -191,6 +184,48 @@ type
     cst  : cst_t;
     dv   : boolean;
     ver  : ver_t;
+  end;
+
+  -- One event at the engine
+  ev_r : record
+    kind  : kind_t;
+    code  : code_t;
+    op    : op_t;
+    cst   : cst_t;
+    dty   : boolean;
+    req   : agent_t;
+    peer  : trk_t;
+    pvic  : boolean;
+    nh    : boolean;
+    owned : boolean;
+  end;
+
+  -- Decoded table entry
+  tmsg_r : record
+    dst : 0..15;
+    op  : opnum_t;
+    st  : 0..7;
+    vnt : 0..3;
+  end;
+
+  row_r : record
+    vld     : boolean;
+    nxt     : state_t;
+    nxt_vic : state_t;
+    m       : array [0..1] of tmsg_r;
+    sf_op   : 0..7;
+    sf_pin  : boolean;
+    t_alloc : boolean;
+    t_free  : boolean;
+    t_wait  : boolean;
+    t_park  : boolean;
+    t_hold  : boolean;
+    slot_op : 0..3;
+    frel    : 0..3;
+    resend  : boolean;
+    wake    : boolean;
+    save    : boolean;
+    err     : 0..15;
   end;
 
 -- -----------------------------------------------------------------------------
@@ -210,10 +245,7 @@ var
   dn_snp : array [pair_t] of lq_t;
   dn_rsp : array [pair_t] of lq_t;
   dn_dat : array [pair_t] of lq_t;
-  hvld   : array [pair_t] of array [trk_t] of boolean;
-  ht     : array [pair_t] of array [trk_t] of htrk_t;
-  avld   : array [pair_t] of array [trk_t] of boolean;
-  at     : array [pair_t] of array [trk_t] of atrk_t;
+  tk     : array [ent_t] of trk_r;
   sf     : array [pair_t] of sfway_t;
   cb     : array [pair_t] of array [trk_t] of comb_t;
 
@@ -462,12 +494,64 @@ begin
   undefine fab[s].m[fab[s].cnt];
 end;
 
+
+-- -----------------------------------------------------------------------------
+-- Data slots
+-- -----------------------------------------------------------------------------
+
+-- Tracker entries are kept in one flat array, which keeps the verifier small
+function en(p : pair_t; s : side_t; t : trk_t) : ent_t;
+begin
+  if s = HS then
+    return (p - 1) * 2 * N_TRK + t;
+  else
+    return (p - 1) * 2 * N_TRK + N_TRK + t;
+  end;
+end;
+
+procedure slot_write(p : pair_t; s : side_t; t : trk_t; vic : boolean; v : ver_t);
+begin
+  assert tk[en(p, s, t)].vld "data for a free tracker";
+  if vic then
+    assert tk[en(p, s, t)].vs "data into a victim slot that is not held";
+    tk[en(p, s, t)].vd := v;
+  else
+    assert tk[en(p, s, t)].sl "data into a slot that is not held";
+    tk[en(p, s, t)].sd := v;
+  end;
+end;
+
+function slot_read(p : pair_t; s : side_t; t : trk_t; vic : boolean) : ver_t;
+begin
+  if vic then
+    assert tk[en(p, s, t)].vs "data read from a victim slot that is not held";
+    assert !isundefined(tk[en(p, s, t)].vd) "data read from an unwritten victim slot";
+    return tk[en(p, s, t)].vd;
+  else
+    assert tk[en(p, s, t)].sl "data read from a slot that is not held";
+    assert !isundefined(tk[en(p, s, t)].sd) "data read from an unwritten slot";
+    return tk[en(p, s, t)].sd;
+  end;
+end;
+
+procedure slot_free(p : pair_t; s : side_t; t : trk_t);
+begin
+  tk[en(p, s, t)].sl := false;
+  undefine tk[en(p, s, t)].sd;
+end;
+
+procedure vslot_free(p : pair_t; s : side_t; t : trk_t);
+begin
+  tk[en(p, s, t)].vs := false;
+  undefine tk[en(p, s, t)].vd;
+end;
+
 -- -----------------------------------------------------------------------------
 -- Link queues, one per VC and direction, received in commit order
 -- -----------------------------------------------------------------------------
 
 procedure lpush(var q : lq_t; op : op_t; l : line_t; s : trk_t; d : trk_t;
-                c : cst_t; v : ver_t; nh : boolean);
+                c : cst_t; v : ver_t; nh : boolean; vic : boolean);
 begin
   assert q.cnt < LNK_Q "link queue overflow";
   q.m[q.cnt].op := op;
@@ -477,6 +561,7 @@ begin
   q.m[q.cnt].cst := c;
   q.m[q.cnt].ver := v;
   q.m[q.cnt].nh := nh;
+  q.m[q.cnt].vic := vic;
   q.cnt := q.cnt + 1;
 end;
 
@@ -496,33 +581,58 @@ begin
   return q.cnt < LNK_Q;
 end;
 
--- Link messages from the agent proxy set the response-arrived flag of the
--- home-proxy tracker they are addressed to as they are unpacked
+-- The link has no flight time. A response or data header sets the
+-- response-arrived flag of its tracker as it is sent, and link data is
+-- written into the named slot at the same time.
 procedure dn_send(p : pair_t; vc : vc_t; op : op_t; l : line_t; s : trk_t;
                   d : trk_t; c : cst_t; v : ver_t);
 begin
   switch vc
-    case V_SNP: lpush(dn_snp[p], op, l, s, d, c, v, false);
-    case V_RSP: lpush(dn_rsp[p], op, l, s, d, c, v, false);
+    case V_SNP: lpush(dn_snp[p], op, l, s, d, c, v, false, false);
+    case V_RSP: lpush(dn_rsp[p], op, l, s, d, c, v, false, false);
   else
-    lpush(dn_dat[p], op, l, s, d, c, v, false);
+    lpush(dn_dat[p], op, l, s, d, c, v, false, false);
   end;
-  if (vc = V_RSP | vc = V_DAT) & hvld[p][d] then
-    ht[p][d].arr := true;
+  if vc != V_SNP then
+    assert tk[en(p, HS, d)].vld "link answer to a free home-proxy tracker";
+    tk[en(p, HS, d)].arr := true;
+    if vc = V_DAT then
+      slot_write(p, HS, d, false, v);
+    end;
   end;
 end;
 
 procedure up_send(p : pair_t; vc : vc_t; op : op_t; l : line_t; s : trk_t;
-                  d : trk_t; c : cst_t; v : ver_t; nh : boolean);
+                  d : trk_t; c : cst_t; v : ver_t; nh : boolean; vic : boolean);
 begin
   switch vc
-    case V_REQ: lpush(up_req[p], op, l, s, d, c, v, nh);
-    case V_RSP: lpush(up_rsp[p], op, l, s, d, c, v, nh);
+    case V_REQ: lpush(up_req[p], op, l, s, d, c, v, nh, false);
+    case V_RSP: lpush(up_rsp[p], op, l, s, d, c, v, nh, false);
   else
-    lpush(up_dat[p], op, l, s, d, c, v, nh);
+    lpush(up_dat[p], op, l, s, d, c, v, nh, vic);
   end;
-  if (vc = V_RSP | vc = V_DAT) & avld[p][d] then
-    at[p][d].arr := true;
+  if vc != V_REQ then
+    assert tk[en(p, AS, d)].vld "link answer to a free agent-proxy tracker";
+    tk[en(p, AS, d)].arr := true;
+    if vc = V_DAT then
+      slot_write(p, AS, d, vic, v);
+    end;
+  end;
+end;
+
+-- A header still queued for the tracker keeps its flag set
+function hdr_queued(p : pair_t; s : side_t; t : trk_t) : boolean;
+begin
+  if s = HS then
+    return exists i : lidx_t do
+      (i < dn_rsp[p].cnt & dn_rsp[p].m[i].dtrk = t)
+      | (i < dn_dat[p].cnt & dn_dat[p].m[i].dtrk = t)
+    end;
+  else
+    return exists i : lidx_t do
+      (i < up_rsp[p].cnt & up_rsp[p].m[i].dtrk = t)
+      | (i < up_dat[p].cnt & up_dat[p].m[i].dtrk = t)
+    end;
   end;
 end;
 
@@ -533,6 +643,7 @@ end;
 procedure bcast(p : pair_t; e : trk_t; op : op_t; l : line_t; named : node_t);
 var n : cnt_t;
 begin
+  assert !cb[p][e].act "second broadcast from one entry";
   n := 0;
   for a : agent_t do
     if sock_of(a) = p & anode(a) != named then
@@ -553,1128 +664,203 @@ begin
 end;
 
 -- -----------------------------------------------------------------------------
--- Cover names, one per table key
+-- Table entry
 -- -----------------------------------------------------------------------------
 
--- Peer snoop at the home proxy, keyed by the holder's state
-procedure cov_hsnp(key : hst_t; op : op_t);
+function field(w : word_t; lsb : 0..63; width : 0..8) : 0..255;
 begin
-  switch key
-    case H_IDLE:
-      if op = O_SNPS then cover "H_IDLE EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_IDLE EV_H_L_SNPU" true;
-      else cover "H_IDLE EV_H_L_BINV" true; end;
-    case H_RD:
-      if op = O_SNPS then cover "H_RD EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_RD EV_H_L_SNPU" true;
-      else cover "H_RD EV_H_L_BINV" true; end;
-    case H_RU:
-      if op = O_SNPS then cover "H_RU EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_RU EV_H_L_SNPU" true;
-      else cover "H_RU EV_H_L_BINV" true; end;
-    case H_RU_LD:
-      if op = O_SNPS then cover "H_RU_LD EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_RU_LD EV_H_L_SNPU" true;
-      else cover "H_RU_LD EV_H_L_BINV" true; end;
-    case H_RU_LC:
-      if op = O_SNPS then cover "H_RU_LC EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_RU_LC EV_H_L_SNPU" true;
-      else cover "H_RU_LC EV_H_L_BINV" true; end;
-    case H_RU_LO:
-      if op = O_SNPS then cover "H_RU_LO EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_RU_LO EV_H_L_SNPU" true;
-      else cover "H_RU_LO EV_H_L_BINV" true; end;
-    case H_RU_S:
-      if op = O_SNPS then cover "H_RU_S EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_RU_S EV_H_L_SNPU" true;
-      else cover "H_RU_S EV_H_L_BINV" true; end;
-    case H_RU_D:
-      if op = O_SNPS then cover "H_RU_D EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_RU_D EV_H_L_SNPU" true;
-      else cover "H_RU_D EV_H_L_BINV" true; end;
-    case H_RU_DX:
-      if op = O_SNPS then cover "H_RU_DX EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_RU_DX EV_H_L_SNPU" true;
-      else cover "H_RU_DX EV_H_L_BINV" true; end;
-    case H_OL:
-      if op = O_SNPS then cover "H_OL EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_OL EV_H_L_SNPU" true;
-      else cover "H_OL EV_H_L_BINV" true; end;
-    case H_ACK:
-      if op = O_SNPS then cover "H_ACK EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_ACK EV_H_L_SNPU" true;
-      else cover "H_ACK EV_H_L_BINV" true; end;
-    case H_WB:
-      if op = O_SNPS then cover "H_WB EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_WB EV_H_L_SNPU" true;
-      else cover "H_WB EV_H_L_BINV" true; end;
-    case H_WBO:
-      if op = O_SNPS then cover "H_WBO EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_WBO EV_H_L_SNPU" true;
-      else cover "H_WBO EV_H_L_BINV" true; end;
-    case H_WBL:
-      if op = O_SNPS then cover "H_WBL EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_WBL EV_H_L_SNPU" true;
-      else cover "H_WBL EV_H_L_BINV" true; end;
-    case H_DONE:
-      if op = O_SNPS then cover "H_DONE EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "H_DONE EV_H_L_SNPU" true;
-      else cover "H_DONE EV_H_L_BINV" true; end;
-    case SI_SNP:
-      if op = O_SNPS then cover "SI_SNP EV_H_L_SNPS" true;
-      elsif op = O_SNPU then cover "SI_SNP EV_H_L_SNPU" true;
-      else cover "SI_SNP EV_H_L_BINV" true; end;
+  return (w >> lsb) & ((1 << width) - 1);
+end;
+
+function flag(w : word_t; lsb : 0..63) : boolean;
+begin
+  return field(w, lsb, 1) = 1;
+end;
+
+function row_of(index : tidx_t) : row_r;
+var w : word_t; r : row_r;
+begin
+  w := tbl_word(index);
+  r.vld := flag(w, TE_VLD_LSB);
+  r.nxt := field(w, TE_NXT_LSB, TE_NXT_W);
+  r.nxt_vic := field(w, TE_NXT_VIC_LSB, TE_NXT_VIC_W);
+  r.m[0].dst := field(w, TE_MSG0_DST_LSB, TE_MSG0_DST_W);
+  r.m[0].op := field(w, TE_MSG0_OP_LSB, TE_MSG0_OP_W);
+  r.m[0].st := field(w, TE_MSG0_ST_LSB, TE_MSG0_ST_W);
+  r.m[0].vnt := field(w, TE_MSG0_VAR_LSB, TE_MSG0_VAR_W);
+  r.m[1].dst := field(w, TE_MSG1_DST_LSB, TE_MSG1_DST_W);
+  r.m[1].op := field(w, TE_MSG1_OP_LSB, TE_MSG1_OP_W);
+  r.m[1].st := field(w, TE_MSG1_ST_LSB, TE_MSG1_ST_W);
+  r.m[1].vnt := field(w, TE_MSG1_VAR_LSB, TE_MSG1_VAR_W);
+  r.sf_op := field(w, TE_SF_OP_LSB, TE_SF_OP_W);
+  r.sf_pin := flag(w, TE_SF_PIN_LSB);
+  r.t_alloc := flag(w, TE_T_ALLOC_LSB);
+  r.t_free := flag(w, TE_T_FREE_LSB);
+  r.t_wait := flag(w, TE_T_WAIT_LSB);
+  r.t_park := flag(w, TE_T_PARK_LSB);
+  r.t_hold := flag(w, TE_T_HOLD_LSB);
+  r.slot_op := field(w, TE_SLOT_OP_LSB, TE_SLOT_OP_W);
+  r.frel := field(w, TE_FREL_LSB, TE_FREL_W);
+  r.resend := flag(w, TE_RESEND_LSB);
+  r.wake := flag(w, TE_WAKE_LSB);
+  r.save := flag(w, TE_SAVE_LSB);
+  r.err := field(w, TE_ERR_LSB, TE_ERR_W);
+  return r;
+end;
+
+-- Opcodes of the table as the model's messages
+function op_of(n : opnum_t) : op_t;
+begin
+  switch n
+    case OP_RD_SHARED: return O_RDS;
+    case OP_RD_UNIQUE: return O_RDU;
+    case OP_CLEAN_UNIQUE: return O_CLU;
+    case OP_WRITE_BACK: return O_WB;
+    case OP_EVICT: return O_EVICT;
+    case OP_SNP_SHARED: return O_SNPS;
+    case OP_SNP_UNIQUE: return O_SNPU;
+    case OP_COMP: return O_COMP;
+    case OP_WR_GO: return O_WRGO;
+    case OP_SNP_RSP: return O_SNPRSP;
+    case OP_COMP_ACK: return O_COMPACK;
+    case OP_OWNED_LOCAL: return O_OWNED;
+    case OP_STALE: return O_STALE;
+    case OP_COMP_DATA: return O_COMPDATA;
+    case OP_SNP_RSP_DATA: return O_SNPRSPDATA;
+    case OP_WR_DATA: return O_WRDATA;
+  else
+    error "row sends an opcode that no fault-free flow uses";
   end;
 end;
 
--- Local snoop at the agent proxy, keyed by the holder's state and the
--- line's filter state
-procedure cov_asnp(key : ast_t; op : op_t; f : fst_t);
-begin
-  switch key
-    case A_IDLE:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_IDLE EV_A_F_SNPS+I" true;
-          case FS: cover "A_IDLE EV_A_F_SNPS+S" true;
-          case FO: cover "A_IDLE EV_A_F_SNPS+O" true;
-          case FE: cover "A_IDLE EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_IDLE EV_A_F_SNPU+I" true;
-          case FS: cover "A_IDLE EV_A_F_SNPU+S" true;
-          case FO: cover "A_IDLE EV_A_F_SNPU+O" true;
-          case FE: cover "A_IDLE EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_RD:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_RD EV_A_F_SNPS+I" true;
-          case FS: cover "A_RD EV_A_F_SNPS+S" true;
-          case FO: cover "A_RD EV_A_F_SNPS+O" true;
-          case FE: cover "A_RD EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_RD EV_A_F_SNPU+I" true;
-          case FS: cover "A_RD EV_A_F_SNPU+S" true;
-          case FO: cover "A_RD EV_A_F_SNPU+O" true;
-          case FE: cover "A_RD EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_RDS:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_RDS EV_A_F_SNPS+I" true;
-          case FS: cover "A_RDS EV_A_F_SNPS+S" true;
-          case FO: cover "A_RDS EV_A_F_SNPS+O" true;
-          case FE: cover "A_RDS EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_RDS EV_A_F_SNPU+I" true;
-          case FS: cover "A_RDS EV_A_F_SNPU+S" true;
-          case FO: cover "A_RDS EV_A_F_SNPU+O" true;
-          case FE: cover "A_RDS EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_CU:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_CU EV_A_F_SNPS+I" true;
-          case FS: cover "A_CU EV_A_F_SNPS+S" true;
-          case FO: cover "A_CU EV_A_F_SNPS+O" true;
-          case FE: cover "A_CU EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_CU EV_A_F_SNPU+I" true;
-          case FS: cover "A_CU EV_A_F_SNPU+S" true;
-          case FO: cover "A_CU EV_A_F_SNPU+O" true;
-          case FE: cover "A_CU EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_CUO:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_CUO EV_A_F_SNPS+I" true;
-          case FS: cover "A_CUO EV_A_F_SNPS+S" true;
-          case FO: cover "A_CUO EV_A_F_SNPS+O" true;
-          case FE: cover "A_CUO EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_CUO EV_A_F_SNPU+I" true;
-          case FS: cover "A_CUO EV_A_F_SNPU+S" true;
-          case FO: cover "A_CUO EV_A_F_SNPU+O" true;
-          case FE: cover "A_CUO EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_RD_V:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_RD_V EV_A_F_SNPS+I" true;
-          case FS: cover "A_RD_V EV_A_F_SNPS+S" true;
-          case FO: cover "A_RD_V EV_A_F_SNPS+O" true;
-          case FE: cover "A_RD_V EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_RD_V EV_A_F_SNPU+I" true;
-          case FS: cover "A_RD_V EV_A_F_SNPU+S" true;
-          case FO: cover "A_RD_V EV_A_F_SNPU+O" true;
-          case FE: cover "A_RD_V EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_RD_VR:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_RD_VR EV_A_F_SNPS+I" true;
-          case FS: cover "A_RD_VR EV_A_F_SNPS+S" true;
-          case FO: cover "A_RD_VR EV_A_F_SNPS+O" true;
-          case FE: cover "A_RD_VR EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_RD_VR EV_A_F_SNPU+I" true;
-          case FS: cover "A_RD_VR EV_A_F_SNPU+S" true;
-          case FO: cover "A_RD_VR EV_A_F_SNPU+O" true;
-          case FE: cover "A_RD_VR EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_RD_VG:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_RD_VG EV_A_F_SNPS+I" true;
-          case FS: cover "A_RD_VG EV_A_F_SNPS+S" true;
-          case FO: cover "A_RD_VG EV_A_F_SNPS+O" true;
-          case FE: cover "A_RD_VG EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_RD_VG EV_A_F_SNPU+I" true;
-          case FS: cover "A_RD_VG EV_A_F_SNPU+S" true;
-          case FO: cover "A_RD_VG EV_A_F_SNPU+O" true;
-          case FE: cover "A_RD_VG EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_DV:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_DV EV_A_F_SNPS+I" true;
-          case FS: cover "A_DV EV_A_F_SNPS+S" true;
-          case FO: cover "A_DV EV_A_F_SNPS+O" true;
-          case FE: cover "A_DV EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_DV EV_A_F_SNPU+I" true;
-          case FS: cover "A_DV EV_A_F_SNPU+S" true;
-          case FO: cover "A_DV EV_A_F_SNPU+O" true;
-          case FE: cover "A_DV EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_DV_R:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_DV_R EV_A_F_SNPS+I" true;
-          case FS: cover "A_DV_R EV_A_F_SNPS+S" true;
-          case FO: cover "A_DV_R EV_A_F_SNPS+O" true;
-          case FE: cover "A_DV_R EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_DV_R EV_A_F_SNPU+I" true;
-          case FS: cover "A_DV_R EV_A_F_SNPU+S" true;
-          case FO: cover "A_DV_R EV_A_F_SNPU+O" true;
-          case FE: cover "A_DV_R EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_DV_G:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_DV_G EV_A_F_SNPS+I" true;
-          case FS: cover "A_DV_G EV_A_F_SNPS+S" true;
-          case FO: cover "A_DV_G EV_A_F_SNPS+O" true;
-          case FE: cover "A_DV_G EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_DV_G EV_A_F_SNPU+I" true;
-          case FS: cover "A_DV_G EV_A_F_SNPU+S" true;
-          case FO: cover "A_DV_G EV_A_F_SNPU+O" true;
-          case FE: cover "A_DV_G EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_DV2:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_DV2 EV_A_F_SNPS+I" true;
-          case FS: cover "A_DV2 EV_A_F_SNPS+S" true;
-          case FO: cover "A_DV2 EV_A_F_SNPS+O" true;
-          case FE: cover "A_DV2 EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_DV2 EV_A_F_SNPU+I" true;
-          case FS: cover "A_DV2 EV_A_F_SNPU+S" true;
-          case FO: cover "A_DV2 EV_A_F_SNPU+O" true;
-          case FE: cover "A_DV2 EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_WB:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_WB EV_A_F_SNPS+I" true;
-          case FS: cover "A_WB EV_A_F_SNPS+S" true;
-          case FO: cover "A_WB EV_A_F_SNPS+O" true;
-          case FE: cover "A_WB EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_WB EV_A_F_SNPU+I" true;
-          case FS: cover "A_WB EV_A_F_SNPU+S" true;
-          case FO: cover "A_WB EV_A_F_SNPU+O" true;
-          case FE: cover "A_WB EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case A_WBD:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "A_WBD EV_A_F_SNPS+I" true;
-          case FS: cover "A_WBD EV_A_F_SNPS+S" true;
-          case FO: cover "A_WBD EV_A_F_SNPS+O" true;
-          case FE: cover "A_WBD EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "A_WBD EV_A_F_SNPU+I" true;
-          case FS: cover "A_WBD EV_A_F_SNPU+S" true;
-          case FO: cover "A_WBD EV_A_F_SNPU+O" true;
-          case FE: cover "A_WBD EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case SO_SNP:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "SO_SNP EV_A_F_SNPS+I" true;
-          case FS: cover "SO_SNP EV_A_F_SNPS+S" true;
-          case FO: cover "SO_SNP EV_A_F_SNPS+O" true;
-          case FE: cover "SO_SNP EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "SO_SNP EV_A_F_SNPU+I" true;
-          case FS: cover "SO_SNP EV_A_F_SNPU+S" true;
-          case FO: cover "SO_SNP EV_A_F_SNPU+O" true;
-          case FE: cover "SO_SNP EV_A_F_SNPU+E" true;
-        end;
-      end;
-    case SO_SNPP:
-      if op = O_SNPS then
-        switch f
-          case FI: cover "SO_SNPP EV_A_F_SNPS+I" true;
-          case FS: cover "SO_SNPP EV_A_F_SNPS+S" true;
-          case FO: cover "SO_SNPP EV_A_F_SNPS+O" true;
-          case FE: cover "SO_SNPP EV_A_F_SNPS+E" true;
-        end;
-      else
-        switch f
-          case FI: cover "SO_SNPP EV_A_F_SNPU+I" true;
-          case FS: cover "SO_SNPP EV_A_F_SNPU+S" true;
-          case FO: cover "SO_SNPP EV_A_F_SNPU+O" true;
-          case FE: cover "SO_SNPP EV_A_F_SNPU+E" true;
-        end;
-      end;
-  end;
-end;
+-- -----------------------------------------------------------------------------
+-- Event codes
+-- -----------------------------------------------------------------------------
 
--- Request that finds the line held; every state has the waiting row
-procedure cov_hwait(op : op_t; owned : boolean);
+function h_code(op : op_t; owned : boolean) : code_t;
 begin
   switch op
-    case O_RDS: cover "* EV_H_F_RDS" true;
-    case O_RDU: cover "* EV_H_F_RDU" true;
-    case O_CLU: cover "* EV_H_F_CLU" true;
+    case O_RDS: return EV_H_F_RDS;
+    case O_RDU: return EV_H_F_RDU;
+    case O_CLU: return EV_H_F_CLU;
     case O_WB:
-      if owned then cover "* EV_H_F_WB_O" true; else cover "* EV_H_F_WB_M" true; end;
+      if owned then return EV_H_F_WB_O; else return EV_H_F_WB_M; end;
+    case O_EVICT: return EV_H_F_EVICT;
+    case O_SNPS: return EV_H_L_SNPS;
+    case O_SNPU: return EV_H_L_SNPU;
+    case O_BINV: return EV_H_L_BINV;
+    case O_COMPDATA: return EV_H_L_COMPDATA;
+    case O_COMP: return EV_H_L_COMP;
+    case O_WRGO: return EV_H_L_WRGO;
+    case O_OWNED: return EV_H_L_OWNED;
+    case O_STALE: return EV_H_L_STALE;
+    case O_SNPRSP: return EV_H_F_SNPRSP;
+    case O_SNPRSPDATA: return EV_H_F_SNPRSPDATA;
+    case O_COMPACK: return EV_H_F_COMPACK;
+    case O_WRDATA: return EV_H_F_WRDATA;
   else
-    cover "* EV_H_F_EVICT" true;
+    error "home proxy: message without an event code";
   end;
 end;
 
-procedure cov_await(op : op_t; nh : boolean; f : fst_t);
+-- Forwarding snoops take the codes of their plain forms
+function a_code(op : op_t; nh : boolean) : code_t;
 begin
-  if nh then
-    if op = O_RDS then cover "* EV_A_L_RDS_NH" true; else cover "* EV_A_L_RDU_NH" true; end;
-    return;
-  end;
   switch op
     case O_RDS:
-      switch f
-        case FI: cover "* EV_A_L_RDS+I" true;
-        case FS: cover "* EV_A_L_RDS+S" true;
-        case FO: cover "* EV_A_L_RDS+O" true;
-        case FE: cover "* EV_A_L_RDS+E" true;
-      end;
+      if nh then return EV_A_L_RDS_NH; else return EV_A_L_RDS; end;
     case O_RDU:
-      switch f
-        case FI: cover "* EV_A_L_RDU+I" true;
-        case FS: cover "* EV_A_L_RDU+S" true;
-        case FO: cover "* EV_A_L_RDU+O" true;
-        case FE: cover "* EV_A_L_RDU+E" true;
-      end;
-    case O_CLU:
-      switch f
-        case FI: cover "* EV_A_L_CLU+I" true;
-        case FS: cover "* EV_A_L_CLU+S" true;
-        case FO: cover "* EV_A_L_CLU+O" true;
-        case FE: cover "* EV_A_L_CLU+E" true;
-      end;
-    case O_WB:
-      switch f
-        case FI: cover "* EV_A_L_WB+I" true;
-        case FS: cover "* EV_A_L_WB+S" true;
-        case FO: cover "* EV_A_L_WB+O" true;
-        case FE: cover "* EV_A_L_WB+E" true;
-      end;
-    case O_EVICT:
-      switch f
-        case FI: cover "* EV_A_L_EVICT+I" true;
-        case FS: cover "* EV_A_L_EVICT+S" true;
-        case FO: cover "* EV_A_L_EVICT+O" true;
-        case FE: cover "* EV_A_L_EVICT+E" true;
-      end;
-  end;
-end;
-
-procedure cov_hidle(op : op_t; owned : boolean);
-begin
-  switch op
-    case O_RDS: cover "H_IDLE EV_H_F_RDS" true;
-    case O_RDU: cover "H_IDLE EV_H_F_RDU" true;
-    case O_CLU: cover "H_IDLE EV_H_F_CLU" true;
-    case O_WB:
-      if owned then cover "H_IDLE EV_H_F_WB_O" true; else cover "H_IDLE EV_H_F_WB_M" true; end;
-    case O_EVICT: cover "H_IDLE EV_H_F_EVICT" true;
-  end;
-end;
-
-procedure cov_hrsp(st : hst_t; op : op_t);
-begin
-  switch st
-    case H_RD:
-      switch op
-        case O_COMPDATA: cover "H_RD EV_H_L_COMPDATA" true;
-        case O_OWNED: cover "H_RD EV_H_L_OWNED" true;
-      end;
-    case H_RU:
-      switch op
-        case O_COMPDATA: cover "H_RU EV_H_L_COMPDATA" true;
-        case O_COMP: cover "H_RU EV_H_L_COMP" true;
-        case O_OWNED: cover "H_RU EV_H_L_OWNED" true;
-        case O_SNPRSP: cover "H_RU EV_H_F_SNPRSP" true;
-        case O_SNPRSPDATA: cover "H_RU EV_H_F_SNPRSPDATA" true;
-      end;
-    case H_RU_LD:
-      switch op
-        case O_SNPRSP: cover "H_RU_LD EV_H_F_SNPRSP" true;
-      end;
-    case H_RU_LC:
-      switch op
-        case O_SNPRSP: cover "H_RU_LC EV_H_F_SNPRSP" true;
-        case O_SNPRSPDATA: cover "H_RU_LC EV_H_F_SNPRSPDATA" true;
-      end;
-    case H_RU_LO:
-      switch op
-        case O_SNPRSP: cover "H_RU_LO EV_H_F_SNPRSP" true;
-        case O_SNPRSPDATA: cover "H_RU_LO EV_H_F_SNPRSPDATA" true;
-      end;
-    case H_RU_S:
-      switch op
-        case O_COMPDATA: cover "H_RU_S EV_H_L_COMPDATA" true;
-        case O_COMP: cover "H_RU_S EV_H_L_COMP" true;
-        case O_OWNED: cover "H_RU_S EV_H_L_OWNED" true;
-      end;
-    case H_RU_D:
-      switch op
-        case O_OWNED: cover "H_RU_D EV_H_L_OWNED" true;
-        case O_COMP: cover "H_RU_D EV_H_L_COMP" true;
-      end;
-    case H_RU_DX:
-      switch op
-        case O_SNPRSP: cover "H_RU_DX EV_H_F_SNPRSP" true;
-      end;
-    case H_OL:
-      switch op
-        case O_SNPRSPDATA: cover "H_OL EV_H_F_SNPRSPDATA" true;
-        case O_SNPRSP: cover "H_OL EV_H_F_SNPRSP" true;
-      end;
-    case H_WBO:
-      switch op
-        case O_SNPRSP: cover "H_WBO EV_H_F_SNPRSP" true;
-      end;
-    case H_WB:
-      switch op
-        case O_WRDATA: cover "H_WB EV_H_F_WRDATA" true;
-      end;
-    case H_WBL:
-      switch op
-        case O_WRGO: cover "H_WBL EV_H_L_WRGO" true;
-        case O_STALE: cover "H_WBL EV_H_L_STALE" true;
-      end;
-    case H_DONE:
-      switch op
-        case O_STALE: cover "H_DONE EV_H_L_STALE" true;
-      end;
-    case SI_SNP:
-      switch op
-        case O_SNPRSP: cover "SI_SNP EV_H_F_SNPRSP" true;
-        case O_SNPRSPDATA: cover "SI_SNP EV_H_F_SNPRSPDATA" true;
-      end;
-  end;
-end;
-
-procedure cov_hresend(st : hst_t);
-begin
-  switch st
-    case H_RD: cover "H_RD EV_H_RESEND" true;
-    case H_RU_S: cover "H_RU_S EV_H_RESEND" true;
-    case H_WBL: cover "H_WBL EV_H_RESEND" true;
-    case H_DONE: cover "H_DONE EV_H_RESEND" true;
-  end;
-end;
-
-procedure cov_aidle(op : op_t; nh : boolean; f : fst_t);
-begin
-  if nh then
-    if op = O_RDS then cover "A_IDLE EV_A_L_RDS_NH" true; else cover "A_IDLE EV_A_L_RDU_NH" true; end;
-    return;
-  end;
-  switch op
-    case O_RDS:
-      switch f
-        case FI: cover "A_IDLE EV_A_L_RDS+I" true;
-        case FS: cover "A_IDLE EV_A_L_RDS+S" true;
-        case FO: cover "A_IDLE EV_A_L_RDS+O" true;
-        case FE: cover "A_IDLE EV_A_L_RDS+E" true;
-      end;
-    case O_RDU:
-      switch f
-        case FI: cover "A_IDLE EV_A_L_RDU+I" true;
-        case FS: cover "A_IDLE EV_A_L_RDU+S" true;
-        case FO: cover "A_IDLE EV_A_L_RDU+O" true;
-        case FE: cover "A_IDLE EV_A_L_RDU+E" true;
-      end;
-    case O_CLU:
-      switch f
-        case FI: cover "A_IDLE EV_A_L_CLU+I" true;
-        case FS: cover "A_IDLE EV_A_L_CLU+S" true;
-        case FO: cover "A_IDLE EV_A_L_CLU+O" true;
-        case FE: cover "A_IDLE EV_A_L_CLU+E" true;
-      end;
-    case O_WB:
-      switch f
-        case FI: cover "A_IDLE EV_A_L_WB+I" true;
-        case FS: cover "A_IDLE EV_A_L_WB+S" true;
-        case FO: cover "A_IDLE EV_A_L_WB+O" true;
-        case FE: cover "A_IDLE EV_A_L_WB+E" true;
-      end;
-    case O_EVICT:
-      switch f
-        case FI: cover "A_IDLE EV_A_L_EVICT+I" true;
-        case FS: cover "A_IDLE EV_A_L_EVICT+S" true;
-        case FO: cover "A_IDLE EV_A_L_EVICT+O" true;
-        case FE: cover "A_IDLE EV_A_L_EVICT+E" true;
-      end;
-  end;
-end;
-
-procedure cov_arsp(st : ast_t; op : op_t);
-begin
-  switch st
-    case A_RD:
-      switch op
-        case O_COMPDATA: cover "A_RD EV_A_F_COMPDATA" true;
-      end;
-    case A_RDS:
-      switch op
-        case O_COMPDATA: cover "A_RDS EV_A_F_COMPDATA" true;
-      end;
-    case A_CU:
-      switch op
-        case O_COMP: cover "A_CU EV_A_F_COMP" true;
-        case O_COMPDATA: cover "A_CU EV_A_F_COMPDATA" true;
-      end;
-    case A_CUO:
-      switch op
-        case O_COMP: cover "A_CUO EV_A_F_COMP" true;
-        case O_COMPDATA: cover "A_CUO EV_A_F_COMPDATA" true;
-      end;
-    case A_RD_V:
-      switch op
-        case O_SNPRSP: cover "A_RD_V EV_A_L_SNPRSP" true;
-        case O_SNPRSPDATA: cover "A_RD_V EV_A_L_SNPRSPDATA" true;
-        case O_COMPDATA: cover "A_RD_V EV_A_F_COMPDATA" true;
-      end;
-    case A_RD_VR:
-      switch op
-        case O_COMPDATA: cover "A_RD_VR EV_A_F_COMPDATA" true;
-      end;
-    case A_RD_VG:
-      switch op
-        case O_WRGO: cover "A_RD_VG EV_A_F_WRGO" true;
-        case O_COMPDATA: cover "A_RD_VG EV_A_F_COMPDATA" true;
-      end;
-    case A_DV:
-      switch op
-        case O_SNPRSP: cover "A_DV EV_A_L_SNPRSP" true;
-        case O_SNPRSPDATA: cover "A_DV EV_A_L_SNPRSPDATA" true;
-      end;
-    case A_DV_G:
-      switch op
-        case O_WRGO: cover "A_DV_G EV_A_F_WRGO" true;
-      end;
-    case A_WB:
-      switch op
-        case O_WRGO: cover "A_WB EV_A_F_WRGO" true;
-      end;
-    case A_WBD:
-      switch op
-        case O_WRDATA: cover "A_WBD EV_A_L_WRDATA" true;
-      end;
-    case SO_SNP:
-      switch op
-        case O_SNPRSP: cover "SO_SNP EV_A_L_SNPRSP" true;
-        case O_SNPRSPDATA: cover "SO_SNP EV_A_L_SNPRSPDATA" true;
-      end;
-    case SO_SNPP:
-      switch op
-        case O_SNPRSP: cover "SO_SNPP EV_A_L_SNPRSP" true;
-        case O_SNPRSPDATA: cover "SO_SNPP EV_A_L_SNPRSPDATA" true;
-      end;
-  end;
-end;
-
-procedure cov_aresend(st : ast_t);
-begin
-  switch st
-    case A_RD_VR: cover "A_RD_VR EV_A_RESEND" true;
-    case A_DV_R: cover "A_DV_R EV_A_RESEND" true;
-    case A_DV2: cover "A_DV2 EV_A_RESEND" true;
-  end;
-end;
-
--- Every cover is hit once from the start state. A pair that the run never
--- reaches then keeps the census count instead of failing the run, which
--- would also skip the liveness check. make model lists the pairs hit more
--- often than the census.
-procedure census();
-begin
-  cover "census" true;
-  for k : hst_t do
-    cov_hsnp(k, O_SNPS);
-    cov_hsnp(k, O_SNPU);
-    cov_hsnp(k, O_BINV);
-    cov_hresend(k);
-    for op : op_t do
-      cov_hrsp(k, op);
-    end;
-  end;
-  for k : ast_t do
-    for f : fst_t do
-      cov_asnp(k, O_SNPS, f);
-      cov_asnp(k, O_SNPU, f);
-    end;
-    cov_aresend(k);
-    for op : op_t do
-      cov_arsp(k, op);
-    end;
-  end;
-  for op : op_t do
-    switch op
-      case O_RDS, O_RDU, O_CLU, O_EVICT:
-        cov_hwait(op, false);
-        cov_hidle(op, false);
-      case O_WB:
-        for b : boolean do
-          cov_hwait(op, b);
-          cov_hidle(op, b);
-        end;
-    end;
-    switch op
-      case O_RDS, O_RDU, O_CLU, O_WB, O_EVICT:
-        for f : fst_t do
-          cov_await(op, false, f);
-          cov_aidle(op, false, f);
-        end;
-    end;
-  end;
-  cov_await(O_RDS, true, FI);
-  cov_await(O_RDU, true, FI);
-  cov_aidle(O_RDS, true, FI);
-  cov_aidle(O_RDU, true, FI);
-end;
-
--- -----------------------------------------------------------------------------
--- Home-proxy tracker helpers
--- -----------------------------------------------------------------------------
-
-function h_holder(p : pair_t; l : line_t; self : trk_t) : trk_t;
-begin
-  for t : trk_t do
-    if hvld[p][t] & t != self then
-      if ht[p][t].holder & ht[p][t].line = l then
-        return t;
-      end;
-    end;
-  end;
-  return self;
-end;
-
-function h_free_req(p : pair_t) : trk_t;
-begin
-  for t : rtrk_t do
-    if !hvld[p][t] then
-      return t;
-    end;
-  end;
-  return 2;
-end;
-
-procedure h_new(p : pair_t; t : trk_t; l : line_t);
-begin
-  undefine ht[p][t];
-  hvld[p][t] := true;
-  ht[p][t].st := H_IDLE;
-  ht[p][t].line := l;
-  ht[p][t].holder := false;
-  ht[p][t].wait := false;
-  ht[p][t].park := false;
-  ht[p][t].wake := false;
-  ht[p][t].resend := false;
-  ht[p][t].arr := false;
-  ht[p][t].frel := false;
-end;
-
--- Wake entries parked on t without releasing the line
-procedure h_wake(p : pair_t; t : trk_t);
-begin
-  for u : trk_t do
-    if hvld[p][u] then
-      if ht[p][u].park & ht[p][u].pon = t then
-        ht[p][u].wake := true;
-      end;
-    end;
-  end;
-end;
-
--- Free t. The line lock passes to a snoop parked on t if there is one,
--- otherwise to the oldest waiter, and everything parked on t is woken.
-procedure h_free(p : pair_t; t : trk_t);
-var l : line_t; passed : boolean;
-begin
-  l := ht[p][t].line;
-  h_wake(p, t);
-  passed := false;
-  if ht[p][t].holder then
-    for u : trk_t do
-      if hvld[p][u] & u != t & !passed then
-        if ht[p][u].park & ht[p][u].pon = t & ht[p][u].line = l then
-          ht[p][u].holder := true;
-          passed := true;
-        end;
-      end;
-    end;
-    for u : trk_t do
-      if hvld[p][u] & u != t & !passed then
-        if ht[p][u].wait & ht[p][u].line = l then
-          ht[p][u].wait := false;
-          ht[p][u].holder := true;
-          ht[p][u].wake := true;
-          passed := true;
-        end;
-      end;
-    end;
-  end;
-  hvld[p][t] := false;
-  undefine ht[p][t];
-end;
-
--- No new event is taken for a line whose holder has a wake pending
-function h_hold_wake(p : pair_t; l : line_t) : boolean;
-begin
-  return exists u : trk_t do
-    hvld[p][u] & ht[p][u].holder & ht[p][u].wake & ht[p][u].line = l
-  end;
-end;
-
--- A woken waiter goes after the woken parked entries of its line
-function h_snp_woken(p : pair_t; l : line_t) : boolean;
-begin
-  return exists u : trk_t do
-    hvld[p][u] & ht[p][u].park & ht[p][u].wake & ht[p][u].line = l
-  end;
-end;
-
-procedure h_lreq(p : pair_t; op : op_t; t : trk_t; nh : boolean);
-begin
-  up_send(p, V_REQ, op, ht[p][t].line, t, 0, CI, 0, nh);
-end;
-
-procedure h_to_req(p : pair_t; t : trk_t; op : op_t; c : cst_t; v : ver_t);
-begin
-  fsend(p, op, ht[p][t].line, hbnode(p), anode(ht[p][t].req), t, c, false, false, v);
-end;
-
--- Grant and arm fast release on CompAck
-procedure h_grant(p : pair_t; t : trk_t; op : op_t; c : cst_t; v : ver_t);
-begin
-  h_to_req(p, t, op, c, v);
-  ht[p][t].st := H_ACK;
-  ht[p][t].frel := true;
-  undefine ht[p][t].dat;
-  undefine ht[p][t].cst;
-end;
-
--- -----------------------------------------------------------------------------
--- Home proxy: local requests on a free line (H_IDLE rows)
--- -----------------------------------------------------------------------------
-
-procedure h_req_idle(p : pair_t; t : trk_t);
-var l : line_t; a : agent_t;
-begin
-  l := ht[p][t].line;
-  a := ht[p][t].req;
-  ht[p][t].holder := true;
-  cov_hidle(ht[p][t].op, ht[p][t].owned);
-  switch ht[p][t].op
-    case O_RDS:
-      h_lreq(p, O_RDS, t, false);
-      ht[p][t].st := H_RD;
-    case O_RDU:
-      h_lreq(p, O_RDU, t, false);
-      bcast(p, t, O_SNPU, l, anode(a));
-      ht[p][t].st := H_RU;
-    case O_CLU:
-      h_lreq(p, O_CLU, t, false);
-      bcast(p, t, O_SNPU, l, anode(a));
-      ht[p][t].st := H_RU;
-    case O_WB:
-      if ht[p][t].owned then
-        bcast(p, t, O_SNPU, l, anode(a));
-        ht[p][t].st := H_WBO;
-      else
-        h_to_req(p, t, O_WRGO, CI, 0);
-        ht[p][t].st := H_WB;
-      end;
-    case O_EVICT:
-      h_to_req(p, t, O_COMP, CI, 0);
-      h_lreq(p, O_EVICT, t, false);
-      h_free(p, t);
-  end;
-end;
-
--- -----------------------------------------------------------------------------
--- Home proxy: peer snoops, keyed by the holder's state
--- -----------------------------------------------------------------------------
-
-procedure h_snp(p : pair_t; key : hst_t; h : trk_t; e : trk_t);
-var l : line_t; op : op_t; bop : op_t;
-begin
-  l := ht[p][e].line;
-  op := ht[p][e].op;
-  if op = O_SNPS then bop := O_SNPS; else bop := O_SNPU; end;
-  cov_hsnp(key, op);
-  switch key
-    case H_IDLE, H_RD, H_RU_S, H_DONE:
-      if h = e then
-        ht[p][e].holder := true;
-      end;
-      ht[p][e].st := SI_SNP;
-      ht[p][e].park := false;
-      undefine ht[p][e].pon;
-      bcast(p, e, bop, l, N_NONE);
-    case H_RU, H_RU_LD, H_RU_LC, H_RU_LO, H_OL, H_ACK, H_WB, H_WBO:
-      ht[p][e].st := H_IDLE;
-      ht[p][e].park := true;
-      ht[p][e].pon := h;
-    case H_RU_D:
-      ht[p][h].st := H_RU_DX;
-      ht[p][h].peer := ht[p][e].peer;
-      bcast(p, h, O_SNPU, l, N_NONE);
-      h_free(p, e);
-    case H_WBL:
-      up_send(p, V_DAT, O_SNPRSPDATA, l, h, ht[p][e].peer, CI, ht[p][h].dat, false);
-      undefine ht[p][h].dat;
-      ht[p][h].st := H_DONE;
-      h_free(p, e);
+      if nh then return EV_A_L_RDU_NH; else return EV_A_L_RDU; end;
+    case O_CLU: return EV_A_L_CLU;
+    case O_WB: return EV_A_L_WB;
+    case O_EVICT: return EV_A_L_EVICT;
+    case O_SNPS, O_SNPFS: return EV_A_F_SNPS;
+    case O_SNPU, O_SNPFU: return EV_A_F_SNPU;
+    case O_COMPDATA: return EV_A_F_COMPDATA;
+    case O_COMP: return EV_A_F_COMP;
+    case O_WRGO: return EV_A_F_WRGO;
+    case O_WRDATA: return EV_A_L_WRDATA;
+    case O_SNPRSP: return EV_A_L_SNPRSP;
+    case O_SNPRSPDATA: return EV_A_L_SNPRSPDATA;
   else
-    error "home proxy: snoop without a row";
+    error "agent proxy: message without an event code";
   end;
 end;
 
--- -----------------------------------------------------------------------------
--- Home proxy: responses and resends
--- -----------------------------------------------------------------------------
-
-procedure h_rsp(p : pair_t; t : trk_t; op : op_t; c : cst_t; v : ver_t; strk : trk_t);
-var st : hst_t;
+-- Bases that the filter state of the line is added to
+function folds(c : code_t) : boolean;
 begin
-  st := ht[p][t].st;
-  cov_hrsp(st, op);
-  switch st
-    case H_RD:
-      switch op
-        case O_COMPDATA:
-          h_grant(p, t, O_COMPDATA, c, v);
-        case O_OWNED:
-          bcast(p, t, O_SNPS, ht[p][t].line, anode(ht[p][t].req));
-          ht[p][t].st := H_OL;
-      else error "H_RD: unexpected message";
-      end;
-    case H_RU:
-      switch op
-        case O_COMPDATA:
-          ht[p][t].dat := v;
-          ht[p][t].cst := c;
-          ht[p][t].st := H_RU_LD;
-        case O_COMP:
-          ht[p][t].cst := c;
-          ht[p][t].st := H_RU_LC;
-        case O_OWNED:
-          ht[p][t].st := H_RU_LO;
-        case O_SNPRSP:
-          ht[p][t].st := H_RU_S;
-          h_wake(p, t);
-        case O_SNPRSPDATA:
-          ht[p][t].dat := v;
-          ht[p][t].st := H_RU_D;
-          h_wake(p, t);
-      else error "H_RU: unexpected message";
-      end;
-    case H_RU_LD:
-      switch op
-        case O_SNPRSP:
-          h_grant(p, t, O_COMPDATA, ht[p][t].cst, ht[p][t].dat);
-      else error "H_RU_LD: unexpected message";
-      end;
-    case H_RU_LC:
-      switch op
-        case O_SNPRSP:
-          h_grant(p, t, O_COMP, ht[p][t].cst, 0);
-        case O_SNPRSPDATA:
-          h_grant(p, t, O_COMPDATA, CM, v);
-      else error "H_RU_LC: unexpected message";
-      end;
-    case H_RU_LO:
-      switch op
-        case O_SNPRSP:
-          ht[p][t].resend := true;
-          ht[p][t].st := H_RU_S;
-          h_wake(p, t);
-        case O_SNPRSPDATA:
-          h_grant(p, t, O_COMPDATA, CM, v);
-      else error "H_RU_LO: unexpected message";
-      end;
-    case H_RU_S:
-      switch op
-        case O_COMPDATA:
-          h_grant(p, t, O_COMPDATA, c, v);
-        case O_COMP:
-          h_grant(p, t, O_COMP, c, 0);
-        case O_OWNED:
-          ht[p][t].resend := true;
-      else error "H_RU_S: unexpected message";
-      end;
-    case H_RU_D:
-      switch op
-        case O_OWNED:
-          h_grant(p, t, O_COMPDATA, CM, ht[p][t].dat);
-        case O_COMP:
-          h_grant(p, t, O_COMPDATA, CM, ht[p][t].dat);
-      else error "H_RU_D: unexpected message";
-      end;
-    case H_RU_DX:
-      switch op
-        case O_SNPRSP:
-          up_send(p, V_DAT, O_SNPRSPDATA, ht[p][t].line, t, ht[p][t].peer, CI,
-                  ht[p][t].dat, false);
-          undefine ht[p][t].dat;
-          ht[p][t].st := H_RU_S;
-      else error "H_RU_DX: unexpected message";
-      end;
-    case H_OL:
-      switch op
-        case O_SNPRSPDATA:
-          h_grant(p, t, O_COMPDATA, CO, v);
-        case O_SNPRSP:
-          ht[p][t].resend := true;
-          ht[p][t].st := H_RD;
-          h_wake(p, t);
-      else error "H_OL: unexpected message";
-      end;
-    case H_WBO:
-      switch op
-        case O_SNPRSP:
-          h_to_req(p, t, O_WRGO, CI, 0);
-          ht[p][t].st := H_WB;
-      else error "H_WBO: unexpected message";
-      end;
-    case H_WB:
-      switch op
-        case O_WRDATA:
-          ht[p][t].dat := v;
-          ht[p][t].resend := true;
-          ht[p][t].st := H_WBL;
-      else error "H_WB: unexpected message";
-      end;
-    case H_WBL:
-      switch op
-        case O_WRGO:
-          up_send(p, V_DAT, O_WRDATA, ht[p][t].line, t, strk, CM, ht[p][t].dat, false);
-          h_free(p, t);
-        case O_STALE:
-          h_free(p, t);
-      else error "H_WBL: unexpected message";
-      end;
-    case H_DONE:
-      switch op
-        case O_STALE:
-          h_free(p, t);
-      else error "H_DONE: unexpected message";
-      end;
-    case SI_SNP:
-      switch op
-        case O_SNPRSP:
-          up_send(p, V_RSP, O_SNPRSP, ht[p][t].line, t, ht[p][t].peer, c, 0, false);
-          h_free(p, t);
-        case O_SNPRSPDATA:
-          up_send(p, V_DAT, O_SNPRSPDATA, ht[p][t].line, t, ht[p][t].peer, c, v, false);
-          h_free(p, t);
-      else error "SI_SNP: unexpected message";
-      end;
+  return c = EV_A_L_RDS | c = EV_A_L_RDU | c = EV_A_L_CLU | c = EV_A_L_WB
+         | c = EV_A_L_EVICT | c = EV_A_F_SNPS | c = EV_A_F_SNPU;
+end;
+
+function allocates(c : code_t) : boolean;
+begin
+  return c = EV_A_L_RDS | c = EV_A_L_RDU | c = EV_A_L_CLU | c = EV_A_L_RDS_NH
+         | c = EV_A_L_RDU_NH;
+end;
+
+function fst_num(f : fst_t) : 0..3;
+begin
+  switch f
+    case FI: return 0;
+    case FS: return 1;
+    case FO: return 2;
   else
-    error "home proxy: message in a state without rows";
+    return 3;
   end;
 end;
 
-procedure h_resend(p : pair_t; t : trk_t);
+function snoop_kind(k : kind_t) : boolean;
 begin
-  ht[p][t].resend := false;
-  cov_hresend(ht[p][t].st);
-  switch ht[p][t].st
-    case H_RD:
-      h_lreq(p, O_RDS, t, true);
-    case H_RU_S:
-      h_lreq(p, O_RDU, t, true);
-    case H_WBL:
-      h_lreq(p, O_WB, t, false);
-    case H_DONE:
-      h_lreq(p, O_WB, t, false);
+  return k = K_FSNP | k = K_LSNP;
+end;
+
+-- Link destinations and fabric requesters come from the event for these
+function carries_ids(k : kind_t) : boolean;
+begin
+  return k = K_FREQ | k = K_LREQ | k = K_FSNP | k = K_LSNP;
+end;
+
+function ev_blank(k : kind_t) : ev_r;
+var e : ev_r;
+begin
+  undefine e;
+  e.kind := k;
+  e.cst := CI;
+  e.dty := false;
+  e.pvic := false;
+  e.nh := false;
+  e.owned := false;
+  return e;
+end;
+
+-- Replay of the request or snoop stored in an entry
+function ev_stored(p : pair_t; s : side_t; t : trk_t) : ev_r;
+var e : ev_r;
+begin
+  if s = HS then
+    if t = SNP_TRK then e := ev_blank(K_LSNP); else e := ev_blank(K_FREQ); end;
   else
-    error "home proxy: resend without a row";
+    if t = SNP_TRK then e := ev_blank(K_FSNP); else e := ev_blank(K_LREQ); end;
   end;
+  e.op := tk[en(p, s, t)].op;
+  e.nh := tk[en(p, s, t)].nh;
+  e.owned := tk[en(p, s, t)].owned;
+  e.pvic := tk[en(p, s, t)].pvic;
+  if !isundefined(tk[en(p, s, t)].req) then e.req := tk[en(p, s, t)].req; end;
+  if !isundefined(tk[en(p, s, t)].peer) then e.peer := tk[en(p, s, t)].peer; end;
+  if s = HS then
+    e.code := h_code(e.op, e.owned);
+  else
+    e.code := a_code(e.op, e.nh);
+  end;
+  return e;
 end;
 
 -- -----------------------------------------------------------------------------
--- Agent-proxy tracker helpers
+-- Filter
 -- -----------------------------------------------------------------------------
-
-function a_holder(p : pair_t; l : line_t; self : trk_t) : trk_t;
-begin
-  for t : trk_t do
-    if avld[p][t] & t != self then
-      if at[p][t].holder & at[p][t].line = l then
-        return t;
-      end;
-    end;
-  end;
-  return self;
-end;
-
-function a_free_req(p : pair_t) : trk_t;
-begin
-  for t : rtrk_t do
-    if !avld[p][t] then
-      return t;
-    end;
-  end;
-  return 2;
-end;
-
-procedure a_new(p : pair_t; t : trk_t; l : line_t);
-begin
-  undefine at[p][t];
-  avld[p][t] := true;
-  at[p][t].st := A_IDLE;
-  at[p][t].line := l;
-  at[p][t].holder := false;
-  at[p][t].wait := false;
-  at[p][t].park := false;
-  at[p][t].wake := false;
-  at[p][t].resend := false;
-  at[p][t].retry := false;
-  at[p][t].arr := false;
-  at[p][t].nh := false;
-end;
-
-procedure a_wake(p : pair_t; t : trk_t);
-begin
-  for u : trk_t do
-    if avld[p][u] then
-      if at[p][u].park & at[p][u].pon = t then
-        at[p][u].wake := true;
-      end;
-    end;
-  end;
-end;
-
-procedure a_free(p : pair_t; t : trk_t);
-var l : line_t; passed : boolean;
-begin
-  l := at[p][t].line;
-  a_wake(p, t);
-  passed := false;
-  if at[p][t].holder then
-    for u : trk_t do
-      if avld[p][u] & u != t & !passed then
-        if at[p][u].park & at[p][u].pon = t & at[p][u].line = l then
-          at[p][u].holder := true;
-          passed := true;
-        end;
-      end;
-    end;
-    for u : trk_t do
-      if avld[p][u] & u != t & !passed then
-        if at[p][u].wait & at[p][u].line = l then
-          at[p][u].wait := false;
-          at[p][u].holder := true;
-          at[p][u].wake := true;
-          passed := true;
-        end;
-      end;
-    end;
-  end;
-  avld[p][t] := false;
-  undefine at[p][t];
-end;
-
-function a_hold_wake(p : pair_t; l : line_t) : boolean;
-begin
-  return exists u : trk_t do
-    avld[p][u] & at[p][u].holder & at[p][u].wake & at[p][u].line = l
-  end;
-end;
-
-function a_snp_woken(p : pair_t; l : line_t) : boolean;
-begin
-  return exists u : trk_t do
-    avld[p][u] & at[p][u].park & at[p][u].wake & at[p][u].line = l
-  end;
-end;
 
 -- The tag of an invalid, unpinned way is left undefined, so it does not
 -- split states
@@ -1683,29 +869,22 @@ begin
   return !isundefined(sf[p].tag) & sf[p].tag = l;
 end;
 
--- Filter state of a line; a pending victim reads as not held here because
--- hardware parks anything that finds it
+function sf_hit(p : pair_t; l : line_t) : boolean;
+begin
+  return sf_tag_is(p, l) & !sf[p].pend;
+end;
+
+function sf_pending(p : pair_t; l : line_t) : boolean;
+begin
+  return sf_tag_is(p, l) & sf[p].pend;
+end;
+
 function a_fst(p : pair_t; l : line_t) : fst_t;
 begin
-  if sf_tag_is(p, l) & !sf[p].pend then
-    return sf[p].st;
-  else
-    return FI;
-  end;
+  if sf_hit(p, l) then return sf[p].st; else return FI; end;
 end;
 
-function a_pending(p : pair_t; l : line_t) : boolean;
-begin
-  return sf[p].pend & sf_tag_is(p, l);
-end;
-
--- A request that must allocate finds the only way pinned by another line
-function a_no_way(p : pair_t; l : line_t) : boolean;
-begin
-  return sf[p].pin & !sf_tag_is(p, l);
-end;
-
-procedure sf_set(p : pair_t; l : line_t; f : fst_t; pin : boolean);
+procedure sf_write(p : pair_t; l : line_t; f : fst_t; pin : boolean);
 begin
   sf[p].tag := l;
   sf[p].st := f;
@@ -1717,391 +896,558 @@ begin
   end;
 end;
 
--- SF_ALLOC: an invalid way or the line's own way is taken, otherwise the
--- valid unpinned way becomes a pending victim and is back-invalidated.
--- Returns true when a victim was taken.
-function sf_alloc(p : pair_t; t : rtrk_t) : boolean;
+-- SF_SET_*: the line's way, or the pending way of the tracker's victim
+procedure sf_set(p : pair_t; t : trk_t; f : fst_t; pin : boolean);
 var l : line_t;
 begin
-  l := at[p][t].line;
-  assert !sf[p].pin | sf_tag_is(p, l) "allocation into a pinned way";
-  if sf_tag_is(p, l) | sf[p].st = FI then
-    if !sf_tag_is(p, l) then
-      sf_set(p, l, FI, true);
-    else
-      sf[p].pin := true;
-    end;
-    return false;
-  else
-    at[p][t].vline := sf[p].tag;
-    sf[p].pend := true;
+  l := tk[en(p, AS, t)].line;
+  assert sf_hit(p, l) | (sf[p].pend & t = sf[p].owner)
+    "filter write for a line that holds no way";
+  if sf[p].pend then
+    undefine tk[en(p, AS, t)].vline;
+  end;
+  sf_write(p, l, f, pin);
+end;
+
+-- SF_ALLOC. Returns true when a victim was taken, whose back-invalidation
+-- the hardware sends on the link snoop VC with the tracker's victim slot.
+function sf_alloc(p : pair_t; t : trk_t) : boolean;
+var l : line_t;
+begin
+  l := tk[en(p, AS, t)].line;
+  if sf_hit(p, l) then
     sf[p].pin := true;
-    sf[p].owner := t;
-    dn_send(p, V_SNP, O_BINV, sf[p].tag, t, 0, CI, 0);
-    return true;
+    return false;
   end;
-end;
-
-procedure sf_vicdone(p : pair_t; t : rtrk_t);
-begin
-  sf_set(p, at[p][t].line, FI, true);
-  a_wake(p, t);
-  undefine at[p][t].vline;
-  undefine at[p][t].vdat;
-end;
-
-procedure a_to_home(p : pair_t; t : trk_t; op : op_t; l : line_t; c : cst_t;
-                    d : boolean; v : ver_t);
-begin
-  fsend(0, op, l, abnode(p), N_HOME, t, c, d, false, v);
-end;
-
--- Link answer to the peer tracker, then the parked CompAck once it is sent
-procedure a_grant_dat(p : pair_t; t : trk_t; c : cst_t; v : ver_t);
-begin
-  dn_send(p, V_DAT, O_COMPDATA, at[p][t].line, t, at[p][t].peer, c, v);
-  a_to_home(p, t, O_COMPACK, at[p][t].line, CI, false, 0);
-  a_free(p, t);
-end;
-
-procedure a_grant_rsp(p : pair_t; t : trk_t; op : op_t; c : cst_t);
-begin
-  dn_send(p, V_RSP, op, at[p][t].line, t, at[p][t].peer, c, 0);
-  a_to_home(p, t, O_COMPACK, at[p][t].line, CI, false, 0);
-  a_free(p, t);
-end;
-
-procedure a_lrsp(p : pair_t; t : trk_t; op : op_t; c : cst_t);
-begin
-  dn_send(p, V_RSP, op, at[p][t].line, t, at[p][t].peer, c, 0);
+  assert !sf_pending(p, l) "allocation of a pending line";
+  assert !sf[p].pin "allocation into a pinned way";
+  if isundefined(sf[p].tag) | sf[p].st = FI then
+    sf_write(p, l, FI, true);
+    return false;
+  end;
+  assert t != SNP_TRK & tk[en(p, AS, t)].vs "victim taken without a victim slot";
+  tk[en(p, AS, t)].vline := sf[p].tag;
+  sf[p].pend := true;
+  sf[p].pin := true;
+  sf[p].owner := t;
+  dn_send(p, V_SNP, O_BINV, sf[p].tag, t, 0, CI, 0);
+  return true;
 end;
 
 -- -----------------------------------------------------------------------------
--- Agent proxy: peer requests on a free line (A_IDLE rows)
+-- Trackers and the line lock
 -- -----------------------------------------------------------------------------
 
-procedure a_req_idle(p : pair_t; t : rtrk_t);
-var l : line_t; f : fst_t; op : op_t; vic : boolean;
+function holder_of(p : pair_t; s : side_t; l : line_t; self : trk_t) : trko_t;
 begin
-  l := at[p][t].line;
-  op := at[p][t].op;
-  f := a_fst(p, l);
-  at[p][t].holder := true;
-  vic := false;
-  cov_aidle(op, at[p][t].nh, f);
-  if at[p][t].nh then
-    if op = O_RDS then
-      vic := sf_alloc(p, t);
-      a_to_home(p, t, O_RDS, l, CI, false, 0);
-      if vic then at[p][t].st := A_RD_V; else at[p][t].st := A_RDS; end;
-    else
-      vic := sf_alloc(p, t);
-      a_to_home(p, t, O_RDU, l, CI, false, 0);
-      if vic then at[p][t].st := A_RD_V; else at[p][t].st := A_RD; end;
+  for t : trk_t do
+    if tk[en(p, s, t)].vld & t != self then
+      if tk[en(p, s, t)].holder & tk[en(p, s, t)].line = l then
+        return t;
+      end;
     end;
-    return;
   end;
-  switch op
-    case O_RDS:
-      switch f
-        case FI:
-          vic := sf_alloc(p, t);
-          a_to_home(p, t, O_RDS, l, CI, false, 0);
-          if vic then at[p][t].st := A_RD_V; else at[p][t].st := A_RD; end;
-        case FS:
-          sf_set(p, l, FS, true);
-          a_to_home(p, t, O_RDS, l, CI, false, 0);
-          at[p][t].st := A_RDS;
-        case FO:
-          a_lrsp(p, t, O_OWNED, CI);
-          a_free(p, t);
-        case FE:
-          a_lrsp(p, t, O_OWNED, CI);
-          a_free(p, t);
-      end;
-    case O_RDU:
-      switch f
-        case FI:
-          vic := sf_alloc(p, t);
-          a_to_home(p, t, O_RDU, l, CI, false, 0);
-          if vic then at[p][t].st := A_RD_V; else at[p][t].st := A_RD; end;
-        case FS:
-          sf_set(p, l, FS, true);
-          a_to_home(p, t, O_RDU, l, CI, false, 0);
-          at[p][t].st := A_RD;
-        case FO:
-          sf_set(p, l, FO, true);
-          a_to_home(p, t, O_CLU, l, CI, false, 0);
-          at[p][t].st := A_CUO;
-        case FE:
-          a_lrsp(p, t, O_OWNED, CI);
-          a_free(p, t);
-      end;
-    case O_CLU:
-      switch f
-        case FI:
-          vic := sf_alloc(p, t);
-          a_to_home(p, t, O_RDU, l, CI, false, 0);
-          if vic then at[p][t].st := A_RD_V; else at[p][t].st := A_RD; end;
-        case FS:
-          sf_set(p, l, FS, true);
-          a_to_home(p, t, O_CLU, l, CI, false, 0);
-          at[p][t].st := A_CU;
-        case FO:
-          sf_set(p, l, FO, true);
-          a_to_home(p, t, O_CLU, l, CI, false, 0);
-          at[p][t].st := A_CU;
-        case FE:
-          a_lrsp(p, t, O_COMP, CM);
-          a_free(p, t);
-      end;
-    case O_WB:
-      switch f
-        case FI:
-          a_lrsp(p, t, O_STALE, CI);
-          a_free(p, t);
-        case FS:
-          a_lrsp(p, t, O_STALE, CI);
-          a_free(p, t);
-        case FO:
-          sf_set(p, l, FO, true);
-          a_to_home(p, t, O_WB, l, CI, false, 0);
-          at[p][t].st := A_WB;
-        case FE:
-          sf_set(p, l, FE, true);
-          a_to_home(p, t, O_WB, l, CI, false, 0);
-          at[p][t].st := A_WB;
-      end;
-    case O_EVICT:
-      if f = FE then
-        sf_set(p, l, FI, false);
-      end;
-      a_free(p, t);
-  else
-    error "agent proxy: request without a row";
+  return NO_TRK;
+end;
+
+function free_trk(p : pair_t; s : side_t; snoop : boolean) : trko_t;
+begin
+  if snoop then
+    if tk[en(p, s, SNP_TRK)].vld then return NO_TRK; else return SNP_TRK; end;
+  end;
+  for t : rtrk_t do
+    if !tk[en(p, s, t)].vld then return t; end;
+  end;
+  return NO_TRK;
+end;
+
+-- No new event is taken for a line whose holder has a wake pending
+function wake_held(p : pair_t; s : side_t; l : line_t) : boolean;
+begin
+  return exists t : trk_t do
+    tk[en(p, s, t)].vld & tk[en(p, s, t)].holder & tk[en(p, s, t)].wake
+    & tk[en(p, s, t)].line = l
   end;
 end;
 
--- -----------------------------------------------------------------------------
--- Agent proxy: local snoops, keyed by the holder's state
--- -----------------------------------------------------------------------------
-
-procedure a_snp(p : pair_t; key : ast_t; h : trk_t; e : trk_t);
-var l : line_t; f : fst_t; op : op_t; lop : op_t; nxt : ast_t; pin : boolean;
+-- Preallocated entry of a new event, holding its message and a fresh slot
+procedure trk_new(p : pair_t; s : side_t; t : trk_t; l : line_t; e : ev_r);
 begin
-  l := at[p][e].line;
-  op := at[p][e].op;
-  f := a_fst(p, l);
-  cov_asnp(key, op, f);
-  switch key
-    case A_IDLE, A_RD, A_RDS, A_CU, A_CUO, A_RD_V, A_RD_VR, A_RD_VG:
-      if key = A_IDLE then
-        nxt := SO_SNP;
-        pin := false;
-      else
-        nxt := SO_SNPP;
-        pin := true;
+  undefine tk[en(p, s, t)];
+  tk[en(p, s, t)].vld := true;
+  tk[en(p, s, t)].st := 0;
+  tk[en(p, s, t)].line := l;
+  tk[en(p, s, t)].holder := false;
+  tk[en(p, s, t)].wait := false;
+  tk[en(p, s, t)].late := false;
+  tk[en(p, s, t)].park := false;
+  tk[en(p, s, t)].wake := false;
+  tk[en(p, s, t)].resend := false;
+  tk[en(p, s, t)].arr := false;
+  tk[en(p, s, t)].frel := false;
+  tk[en(p, s, t)].op := e.op;
+  tk[en(p, s, t)].nh := e.nh;
+  tk[en(p, s, t)].owned := e.owned;
+  tk[en(p, s, t)].pvic := e.pvic;
+  if !isundefined(e.req) then tk[en(p, s, t)].req := e.req; end;
+  if !isundefined(e.peer) then tk[en(p, s, t)].peer := e.peer; end;
+  tk[en(p, s, t)].sl := true;
+  tk[en(p, s, t)].vs := s = AS & t != SNP_TRK;
+end;
+
+procedure wake_parked(p : pair_t; s : side_t; t : trk_t);
+begin
+  for u : trk_t do
+    if tk[en(p, s, u)].vld then
+      if tk[en(p, s, u)].park & tk[en(p, s, u)].pon = t then
+        tk[en(p, s, u)].wake := true;
       end;
-      if (key = A_RD_V | key = A_RD_VR | key = A_RD_VG) & f != FI then
-        error "agent proxy: snoop hit for a line that is not in the filter yet";
-      end;
-      if f = FI | (op = O_SNPS & f = FS) then
-        if f = FI then
-          fsend(0, O_SNPRSP, l, abnode(p), N_HOME, 0, CI, false, false, 0);
-        else
-          fsend(0, O_SNPRSP, l, abnode(p), N_HOME, 0, CS, false, false, 0);
+    end;
+  end;
+end;
+
+-- Release of t. Everything parked on t is woken. The line lock passes to a
+-- snoop parked on t if there is one, otherwise to the oldest waiter.
+procedure release(p : pair_t; s : side_t; t : trk_t);
+var l : line_t; passed : boolean;
+begin
+  assert !tk[en(p, s, t)].wait "release of a waiting entry";
+  assert !tk[en(p, s, t)].sl "tracker freed while it holds its slot";
+  l := tk[en(p, s, t)].line;
+  wake_parked(p, s, t);
+  passed := false;
+  if tk[en(p, s, t)].holder then
+    for u : trk_t do
+      if tk[en(p, s, u)].vld & u != t & !passed then
+        if tk[en(p, s, u)].park & tk[en(p, s, u)].pon = t
+           & tk[en(p, s, u)].line = l then
+          tk[en(p, s, u)].holder := true;
+          passed := true;
         end;
-        a_free(p, e);
-      else
-        if op = O_SNPS then lop := O_SNPS; else lop := O_SNPU; end;
-        sf_set(p, l, f, true);
-        if h = e then
-          at[p][e].holder := true;
+      end;
+    end;
+    for u : trk_t do
+      if tk[en(p, s, u)].vld & u != t & !passed then
+        if tk[en(p, s, u)].wait & !tk[en(p, s, u)].late & tk[en(p, s, u)].line = l then
+          tk[en(p, s, u)].wait := false;
+          tk[en(p, s, u)].holder := true;
+          tk[en(p, s, u)].wake := true;
+          passed := true;
         end;
-        at[p][e].park := false;
-        at[p][e].st := nxt;
-        dn_send(p, V_SNP, lop, l, e, 0, CI, 0);
       end;
-    case A_WB, A_WBD:
-      at[p][e].st := A_IDLE;
-      at[p][e].park := true;
-      at[p][e].pon := h;
+    end;
+    for u : trk_t do
+      if tk[en(p, s, u)].vld & u != t then
+        if tk[en(p, s, u)].wait & tk[en(p, s, u)].line = l then
+          tk[en(p, s, u)].late := false;
+        end;
+      end;
+    end;
+  end;
+  undefine tk[en(p, s, t)];
+  tk[en(p, s, t)].vld := false;
+end;
+
+-- Entry of a new event that no row or hardware case keeps
+procedure trk_return(p : pair_t; s : side_t; t : trk_t);
+begin
+  undefine tk[en(p, s, t)];
+  tk[en(p, s, t)].vld := false;
+end;
+
+procedure enqueue(p : pair_t; s : side_t; t : trk_t);
+var l : line_t;
+begin
+  l := tk[en(p, s, t)].line;
+  assert t != SNP_TRK "a snoop entry waits for the line";
+  tk[en(p, s, t)].wait := true;
+  tk[en(p, s, t)].late := exists u : trk_t do
+    u != t & tk[en(p, s, u)].vld & tk[en(p, s, u)].wait & tk[en(p, s, u)].line = l
+  end;
+end;
+
+procedure park_on(p : pair_t; s : side_t; t : trk_t; on : trk_t);
+begin
+  tk[en(p, s, t)].park := true;
+  tk[en(p, s, t)].pon := on;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Message builder
+-- -----------------------------------------------------------------------------
+
+function home_room(p : pair_t) : boolean;
+begin
+  return fab_room(p, 3) & lq_room(up_req[p]) & lq_room(up_rsp[p])
+         & lq_room(up_dat[p]);
+end;
+
+function agent_room(p : pair_t) : boolean;
+begin
+  return fab_room(0, 3) & lq_room(dn_snp[p]) & lq_room(dn_rsp[p])
+         & lq_room(dn_dat[p]);
+end;
+
+function room(p : pair_t; s : side_t) : boolean;
+begin
+  if s = HS then return home_room(p); else return agent_room(p); end;
+end;
+
+function msg_cst(k : tmsg_r; e : ev_r; p : pair_t; s : side_t; w : trk_t) : cst_t;
+begin
+  switch k.st
+    case MST_EVT: return e.cst;
+    case MST_I: return CI;
+    case MST_S: return CS;
+    case MST_E: return CE;
+    case MST_O: return CO;
+    case MST_M: return CM;
+    case MST_TRK:
+      assert !isundefined(tk[en(p, s, w)].cst)
+        "message state from an entry that saved none";
+      return tk[en(p, s, w)].cst;
   else
-    error "agent proxy: snoop without a row";
+    error "poisoned message";
+  end;
+end;
+
+-- Data is dirty when its source says so, when its state is M or O, and
+-- always for snoop and writeback data
+function msg_dirty(k : tmsg_r; e : ev_r; p : pair_t; s : side_t; w : trk_t;
+                   c : cst_t) : boolean;
+var d : boolean;
+begin
+  d := c = CM | c = CO | k.op = OP_SNP_RSP_DATA | k.op = OP_WR_DATA;
+  if k.st = MST_EVT then d := d | e.dty; end;
+  if k.st = MST_TRK then d := d | tk[en(p, s, w)].dty; end;
+  return d;
+end;
+
+-- One message of a row. w is the entry the message is built from (the
+-- holder under t_hold), dpeer and dvic its link destination, and req its
+-- fabric requester.
+procedure send_home(p : pair_t; w : trk_t; e : ev_r; k : tmsg_r; dpeer : trko_t;
+                    dvic : boolean; req : 0..N_AGENT);
+var op : op_t; l : line_t; c : cst_t; d : boolean; v : ver_t;
+begin
+  op := op_of(k.op);
+  l := tk[en(p, HS, w)].line;
+  switch k.dst
+    case OQ_FAB_SNP:
+      if k.vnt = 1 then
+        assert req != N_AGENT "snoop names a requester the entry does not hold";
+        bcast(p, w, op, l, anode(req));
+      else
+        bcast(p, w, op, l, N_NONE);
+      end;
+    case OQ_FAB_RSP:
+      assert (k.vnt = 0 | k.vnt = 3) & req != N_AGENT
+        "home proxy: response without a requester";
+      c := msg_cst(k, e, p, HS, w);
+      fsend(p, op, l, hbnode(p), anode(req), w, c, false, false, 0);
+    case OQ_FAB_DAT:
+      assert k.vnt = 0 & req != N_AGENT "home proxy: data without a requester";
+      c := msg_cst(k, e, p, HS, w);
+      d := msg_dirty(k, e, p, HS, w, c);
+      v := slot_read(p, HS, w, false);
+      fsend(p, op, l, hbnode(p), anode(req), w, c, d, false, v);
+    case OQ_LNK_REQ:
+      up_send(p, V_REQ, op, l, w, 0, CI, 0, k.vnt = 1, false);
+    case OQ_LNK_RSP:
+      assert dpeer != NO_TRK "link response without a destination";
+      c := msg_cst(k, e, p, HS, w);
+      up_send(p, V_RSP, op, l, w, dpeer, c, 0, false, false);
+    case OQ_LNK_DAT:
+      assert dpeer != NO_TRK "link data without a destination";
+      c := msg_cst(k, e, p, HS, w);
+      v := slot_read(p, HS, w, false);
+      up_send(p, V_DAT, op, l, w, dpeer, c, v, false, dvic);
+  else
+    error "home proxy: row sends to a queue of the other side";
+  end;
+end;
+
+procedure send_agent(p : pair_t; w : trk_t; e : ev_r; k : tmsg_r; dpeer : trko_t);
+var op : op_t; l : line_t; c : cst_t; d : boolean; v : ver_t; m : fmsg_t;
+begin
+  op := op_of(k.op);
+  l := tk[en(p, AS, w)].line;
+  switch k.dst
+    case OQ_FAB_REQ:
+      if k.vnt = 1 then
+        assert !isundefined(tk[en(p, AS, w)].vline) "victim request without a victim";
+        m := fmsg(op, tk[en(p, AS, w)].vline, abnode(p), N_HOME, w, CI, false,
+                  false, 0);
+      else
+        m := fmsg(op, l, abnode(p), N_HOME, w, CI, false, false, 0);
+      end;
+      m.owned := op = O_WB & k.st = MST_O;
+      fput(0, m);
+    case OQ_FAB_RSP:
+      assert k.vnt = 1 | k.vnt = 2 | w = SNP_TRK
+        "agent proxy: fabric response to the link";
+      c := msg_cst(k, e, p, AS, w);
+      fsend(0, op, l, abnode(p), N_HOME, w, c, false, false, 0);
+    case OQ_FAB_DAT:
+      assert k.vnt != 2 "data forwarded by the bridge";
+      c := msg_cst(k, e, p, AS, w);
+      d := msg_dirty(k, e, p, AS, w, c);
+      if k.vnt = 3 then
+        assert !isundefined(tk[en(p, AS, w)].vline) "victim data without a victim";
+        fsend(0, op, tk[en(p, AS, w)].vline, abnode(p), N_HOME, w, c, d, false,
+              slot_read(p, AS, w, true));
+      else
+        fsend(0, op, l, abnode(p), N_HOME, w, c, d, false, slot_read(p, AS, w, false));
+      end;
+    case OQ_LNK_SNP:
+      dn_send(p, V_SNP, op, l, w, 0, CI, 0);
+    case OQ_LNK_RSP:
+      assert dpeer != NO_TRK "link response without a destination";
+      c := msg_cst(k, e, p, AS, w);
+      dn_send(p, V_RSP, op, l, w, dpeer, c, 0);
+    case OQ_LNK_DAT:
+      assert dpeer != NO_TRK "link data without a destination";
+      c := msg_cst(k, e, p, AS, w);
+      v := slot_read(p, AS, w, false);
+      dn_send(p, V_DAT, op, l, w, dpeer, c, v);
+  else
+    error "agent proxy: row sends to a queue of the other side";
   end;
 end;
 
 -- -----------------------------------------------------------------------------
--- Agent proxy: responses and resends
+-- Row execution
 -- -----------------------------------------------------------------------------
 
-procedure a_rsp(p : pair_t; t : trk_t; op : op_t; c : cst_t; v : ver_t);
-var st : ast_t; l : line_t;
+-- Stores what the event's source carries into an existing entry
+procedure save(p : pair_t; s : side_t; w : trk_t; e : ev_r);
 begin
-  st := at[p][t].st;
-  l := at[p][t].line;
-  cov_arsp(st, op);
-  switch st
-    case A_RD:
-      switch op
-        case O_COMPDATA:
-          sf_set(p, l, fst_of(c), false);
-          a_grant_dat(p, t, c, v);
-      else error "A_RD: unexpected message";
+  switch e.kind
+    case K_FRSP, K_LRSP:
+      tk[en(p, s, w)].cst := e.cst;
+      tk[en(p, s, w)].dty := e.dty;
+      if e.kind = K_LRSP then
+        tk[en(p, s, w)].peer := e.peer;
+        tk[en(p, s, w)].pvic := false;
       end;
-    case A_RDS:
-      switch op
-        case O_COMPDATA:
-          sf_set(p, l, FS, false);
-          a_grant_dat(p, t, CS, v);
-      else error "A_RDS: unexpected message";
-      end;
-    case A_CU:
-      switch op
-        case O_COMP:
-          sf_set(p, l, FE, false);
-          a_grant_rsp(p, t, O_COMP, CM);
-        case O_COMPDATA:
-          sf_set(p, l, FE, false);
-          a_grant_dat(p, t, c, v);
-      else error "A_CU: unexpected message";
-      end;
-    case A_CUO:
-      switch op
-        case O_COMP:
-          sf_set(p, l, FE, false);
-          a_grant_rsp(p, t, O_OWNED, CI);
-        case O_COMPDATA:
-          sf_set(p, l, FE, false);
-          a_grant_dat(p, t, c, v);
-      else error "A_CUO: unexpected message";
-      end;
-    case A_RD_V:
-      switch op
-        case O_SNPRSP:
-          sf_vicdone(p, t);
-          at[p][t].st := A_RD;
-        case O_SNPRSPDATA:
-          at[p][t].vdat := v;
-          at[p][t].resend := true;
-          at[p][t].st := A_RD_VR;
-        case O_COMPDATA:
-          at[p][t].dat := v;
-          at[p][t].cst := c;
-          at[p][t].st := A_DV;
-      else error "A_RD_V: unexpected message";
-      end;
-    case A_RD_VR:
-      switch op
-        case O_COMPDATA:
-          at[p][t].dat := v;
-          at[p][t].cst := c;
-          at[p][t].st := A_DV_R;
-      else error "A_RD_VR: unexpected message";
-      end;
-    case A_RD_VG:
-      switch op
-        case O_WRGO:
-          a_to_home(p, t, O_WRDATA, at[p][t].vline, CM, true, at[p][t].vdat);
-          sf_vicdone(p, t);
-          at[p][t].st := A_RD;
-        case O_COMPDATA:
-          at[p][t].dat := v;
-          at[p][t].cst := c;
-          at[p][t].st := A_DV_G;
-      else error "A_RD_VG: unexpected message";
-      end;
-    case A_DV:
-      switch op
-        case O_SNPRSP:
-          sf_set(p, l, FE, false);
-          a_wake(p, t);
-          a_grant_dat(p, t, at[p][t].cst, at[p][t].dat);
-        case O_SNPRSPDATA:
-          at[p][t].vdat := v;
-          at[p][t].resend := true;
-          at[p][t].st := A_DV_R;
-      else error "A_DV: unexpected message";
-      end;
-    case A_DV_G:
-      switch op
-        case O_WRGO:
-          a_to_home(p, t, O_WRDATA, at[p][t].vline, CM, true, at[p][t].vdat);
-          sf_vicdone(p, t);
-          at[p][t].resend := true;
-          at[p][t].st := A_DV2;
-      else error "A_DV_G: unexpected message";
-      end;
-    case A_WB:
-      switch op
-        case O_WRGO:
-          a_lrsp(p, t, O_WRGO, CI);
-          at[p][t].st := A_WBD;
-      else error "A_WB: unexpected message";
-      end;
-    case A_WBD:
-      switch op
-        case O_WRDATA:
-          a_to_home(p, t, O_WRDATA, l, c, dirty(c), v);
-          sf_set(p, l, FI, false);
-          a_free(p, t);
-      else error "A_WBD: unexpected message";
-      end;
-    case SO_SNP, SO_SNPP:
-      switch op
-        case O_SNPRSP:
-          fsend(0, O_SNPRSP, l, abnode(p), N_HOME, 0, c, false, false, 0);
-          sf_set(p, l, fst_of(c), st = SO_SNPP);
-          a_free(p, t);
-        case O_SNPRSPDATA:
-          fsend(0, O_SNPRSPDATA, l, abnode(p), N_HOME, 0, c, true, false, v);
-          sf_set(p, l, fst_of(c), st = SO_SNPP);
-          a_free(p, t);
-      else error "SO_SNP: unexpected message";
-      end;
+    case K_LSNP, K_LREQ:
+      tk[en(p, s, w)].peer := e.peer;
+      tk[en(p, s, w)].pvic := e.pvic;
+    case K_FREQ:
+      tk[en(p, s, w)].req := e.req;
   else
-    error "agent proxy: message in a state without rows";
   end;
 end;
 
-procedure a_resend(p : pair_t; t : trk_t);
+-- Executes a valid row for the event of entry t. h is the line's holder
+-- other than t (NO_TRK for none).
+procedure run_row(p : pair_t; s : side_t; t : trk_t; h : trko_t; e : ev_r;
+                  src : src_t; r : row_r);
+var w : trk_t; vic : boolean; keep : boolean; nxt : state_t; dpeer : trko_t;
+    dvic : boolean; req : 0..N_AGENT; free_sl : boolean; free_vs : boolean;
+    replay : boolean;
 begin
-  at[p][t].resend := false;
-  cov_aresend(at[p][t].st);
-  switch at[p][t].st
-    case A_RD_VR:
-      a_to_home(p, t, O_WB, at[p][t].vline, CI, false, 0);
-      at[p][t].st := A_RD_VG;
-    case A_DV_R:
-      a_to_home(p, t, O_WB, at[p][t].vline, CI, false, 0);
-      at[p][t].st := A_DV_G;
-    case A_DV2:
-      sf_set(p, at[p][t].line, FE, false);
-      a_grant_dat(p, t, at[p][t].cst, at[p][t].dat);
+  assert r.err = 0 "row logs an error in a fault-free run";
+
+  -- Entry the row acts on
+  w := t;
+  if r.t_hold then
+    assert h != NO_TRK "t_hold without a holder";
+    w := h;
+  end;
+
+  -- Destinations
+  dpeer := NO_TRK;
+  dvic := false;
+  req := N_AGENT;
+  if carries_ids(e.kind) | (e.kind = K_LRSP & e.op = O_WRGO) then
+    if !isundefined(e.peer) then dpeer := e.peer; end;
+    dvic := e.pvic;
   else
-    error "agent proxy: resend without a row";
+    if !isundefined(tk[en(p, s, w)].peer) then dpeer := tk[en(p, s, w)].peer; end;
+    if !isundefined(tk[en(p, s, w)].pvic) then dvic := tk[en(p, s, w)].pvic; end;
+  end;
+  if e.kind = K_FREQ then
+    req := e.req;
+  elsif !isundefined(tk[en(p, s, w)].req) then
+    req := tk[en(p, s, w)].req;
+  end;
+
+  -- Messages
+  for k : 0..1 do
+    if r.m[k].dst != OQ_NONE then
+      if s = HS then
+        send_home(p, w, e, r.m[k], dpeer, dvic, req);
+      else
+        send_agent(p, w, e, r.m[k], dpeer);
+      end;
+    end;
+  end;
+
+  -- Filter
+  vic := false;
+  if r.sf_op != SF_NONE then
+    assert s = AS "filter operation on the home-proxy side";
+    switch r.sf_op
+      case SF_ALLOC: vic := sf_alloc(p, t);
+      case SF_SET_I: sf_set(p, t, FI, r.sf_pin);
+      case SF_SET_S: sf_set(p, t, FS, r.sf_pin);
+      case SF_SET_O: sf_set(p, t, FO, r.sf_pin);
+      case SF_SET_E: sf_set(p, t, FE, r.sf_pin);
+      case SF_SET_EV: sf_set(p, t, fst_of(e.cst), r.sf_pin);
+      case SF_VICDONE:
+        assert sf[p].pend & sf[p].owner = t "victim finished without a pending way";
+        sf_write(p, tk[en(p, AS, t)].line, FI, true);
+        undefine tk[en(p, AS, t)].vline;
+        wake_parked(p, s, t);
+    end;
+  end;
+
+  -- Save into an existing entry; a kept new event already holds its message
+  if r.save & (src != E_NEW | r.t_hold) then
+    save(p, s, w, e);
+  end;
+
+  -- Slots, freed after the reads of this row
+  replay := src = E_WAKE | (src = E_RESEND & carries_ids(e.kind));
+  free_sl := r.slot_op = SLOT_FREE;
+  free_vs := r.slot_op = SLOT_VFREE;
+  for k : 0..1 do
+    if r.m[k].dst = OQ_LNK_DAT & r.m[k].vnt = 0 then free_sl := true; end;
+  end;
+  keep := true;
+  if src = E_NEW then
+    keep := (r.t_alloc | r.t_wait | r.t_park) & !r.t_free;
+    if keep then
+      if r.slot_op != SLOT_KEEP & !r.t_wait & !r.t_park then
+        slot_free(p, s, t);
+      end;
+      if tk[en(p, s, t)].vs & !vic & !r.t_wait & !r.t_park then
+        vslot_free(p, s, t);
+      end;
+    end;
+  elsif replay then
+    -- A replay that the row does not keep returns its own slots
+    if r.slot_op = SLOT_NONE & !r.t_wait & !r.t_park & tk[en(p, s, t)].sl then
+      if w = t then free_sl := true; else slot_free(p, s, t); end;
+    end;
+    if !vic & !r.t_wait & !r.t_park & tk[en(p, s, t)].vs then
+      vslot_free(p, s, t);
+    end;
+  end;
+  if free_sl then
+    assert tk[en(p, s, w)].sl "row frees a slot that is not held";
+    slot_free(p, s, w);
+  end;
+  if free_vs | r.frel != FREL_NONE then
+    vslot_free(p, s, w);
+  end;
+
+  -- Next state
+  if vic then nxt := r.nxt_vic; else nxt := r.nxt; end;
+  if r.t_hold then
+    tk[en(p, s, h)].st := nxt;
+  elsif keep & !r.t_free then
+    tk[en(p, s, t)].st := nxt;
+  end;
+
+  -- Tracker actions
+  if src = E_NEW & !keep then
+    tk[en(p, s, t)].sl := false;
+    trk_return(p, s, t);
+  else
+    if r.t_alloc & h = NO_TRK & !tk[en(p, s, t)].holder then
+      tk[en(p, s, t)].holder := true;
+    end;
+    if r.t_wait then
+      assert h != NO_TRK "t_wait without a holder";
+      enqueue(p, s, t);
+    end;
+    if r.t_park then
+      assert h != NO_TRK "t_park without a holder";
+      park_on(p, s, t, h);
+    end;
+    if r.t_free then
+      if !r.t_hold then
+        assert !tk[en(p, s, t)].sl "tracker freed while it holds its slot";
+      end;
+      vslot_free(p, s, t);
+      release(p, s, t);
+    end;
+  end;
+
+  -- Row flags and fast release, on the entry written
+  if tk[en(p, s, w)].vld then
+    if r.resend then tk[en(p, s, w)].resend := true; end;
+    if r.wake then wake_parked(p, s, w); end;
+    switch r.frel
+      case FREL_ON_ACK:
+        tk[en(p, s, w)].frel := true;
+      case FREL_ON_TX:
+        release(p, s, w);
+    else
+    end;
   end;
 end;
 
--- A new or retried peer request: hardware checks, then the rows
-procedure a_req_enter(p : pair_t; t : rtrk_t);
-var l : line_t; h : trk_t;
+-- -----------------------------------------------------------------------------
+-- Engine
+-- -----------------------------------------------------------------------------
+
+-- A replayed request that the hardware would only put back again
+function put_back(p : pair_t; s : side_t; t : trk_t) : boolean;
+var l : line_t;
 begin
-  l := at[p][t].line;
-  h := a_holder(p, l, t);
-  at[p][t].retry := false;
-  if h != t then
-    cov_await(at[p][t].op, at[p][t].nh, a_fst(p, l));
-    at[p][t].wait := true;
-  elsif a_pending(p, l) then
-    at[p][t].park := true;
-    at[p][t].pon := sf[p].owner;
-  elsif a_fst(p, l) = FI & at[p][t].op != O_WB & at[p][t].op != O_EVICT
-        & a_no_way(p, l) then
-    at[p][t].retry := true;
-  else
-    a_req_idle(p, t);
+  if s = HS | t = SNP_TRK | tk[en(p, s, t)].st != 0 then return false; end;
+  l := tk[en(p, s, t)].line;
+  return allocates(a_code(tk[en(p, s, t)].op, tk[en(p, s, t)].nh)) & !sf_tag_is(p, l)
+         & sf[p].pin;
+end;
+
+-- One event of entry t: hardware cases, then the row at the table index
+procedure engine(p : pair_t; s : side_t; t : trk_t; e : ev_r; src : src_t);
+var l : line_t; h : trko_t; key : state_t; code : code_t; snoop : boolean;
+    index : tidx_t; r : row_r;
+begin
+  l := tk[en(p, s, t)].line;
+  h := holder_of(p, s, l, t);
+  snoop := snoop_kind(e.kind);
+
+  -- Hardware cases, for a request or snoop
+  if carries_ids(e.kind) then
+    if snoop & h != NO_TRK then
+      if tk[en(p, s, h)].arr then
+        park_on(p, s, t, h);
+        return;
+      end;
+    end;
+    if s = AS & sf_pending(p, l) & (snoop | src != E_NEW | h = NO_TRK) then
+      park_on(p, s, t, sf[p].owner);
+      if !snoop & h = NO_TRK then tk[en(p, s, t)].holder := true; end;
+      return;
+    end;
+    if s = AS & allocates(e.code) & !sf_hit(p, l) & sf[p].pin
+       & (src != E_NEW | h = NO_TRK) then
+      tk[en(p, s, t)].resend := true;
+      if h = NO_TRK then tk[en(p, s, t)].holder := true; end;
+      return;
+    end;
   end;
+
+  -- Table index
+  if src = E_NEW | (src = E_WAKE & snoop) then
+    if h != NO_TRK then key := tk[en(p, s, h)].st; else key := 0; end;
+  else
+    key := tk[en(p, s, t)].st;
+  end;
+  code := e.code;
+  if s = AS & folds(code) then
+    code := code + fst_num(a_fst(p, l));
+  end;
+  index := key * 64 + code;
+  r := row_of(index);
+  tbl_visit(index, r.vld);
+  run_row(p, s, t, h, e, src, r);
 end;
 
 -- -----------------------------------------------------------------------------
@@ -2296,13 +1642,20 @@ begin
   if a = 3 then return 0; else return OPS; end;
 end;
 
+
 -- -----------------------------------------------------------------------------
 -- Start state
 -- -----------------------------------------------------------------------------
 
+-- Every pair is covered once from the start state. A pair that the run never
+-- reaches then keeps the census count instead of failing the run, and make
+-- model lists the pairs hit more often than the census.
 startstate
 begin
-  census();
+  cover "census" true;
+  for i : tidx_t do
+    tbl_visit(i, true);
+  end;
   undefine ag;
   for a : agent_t do
     for l : line_t do
@@ -2348,13 +1701,13 @@ begin
     dn_rsp[p].cnt := 0;
     dn_dat[p].cnt := 0;
   end;
-  undefine ht;
-  undefine at;
+  undefine tk;
   undefine cb;
+  for e : ent_t do
+    tk[e].vld := false;
+  end;
   for p : pair_t do
     for t : trk_t do
-      hvld[p][t] := false;
-      avld[p][t] := false;
       cb[p][t].act := false;
     end;
     undefine sf[p];
@@ -2605,15 +1958,10 @@ ruleset l : line_t do
   end;
 endruleset;
 
+
 -- -----------------------------------------------------------------------------
 -- Rules: home proxy (sockets 1 and 2)
 -- -----------------------------------------------------------------------------
-
-function h_room(p : pair_t) : boolean;
-begin
-  return fab_room(p, 3) & lq_room(up_req[p]) & lq_room(up_rsp[p])
-         & lq_room(up_dat[p]);
-end;
 
 function agent_at(n : node_t) : agent_t;
 begin
@@ -2621,45 +1969,62 @@ begin
     case N_A0: return 0;
     case N_A1: return 1;
     case N_A2: return 2;
-  else return 3;
+  else
+    return 3;
   end;
+end;
+
+function is_request(op : op_t) : boolean;
+begin
+  return op = O_RDS | op = O_RDU | op = O_CLU | op = O_WB | op = O_EVICT;
+end;
+
+function is_snoop(op : op_t) : boolean;
+begin
+  return op = O_SNPS | op = O_SNPU | op = O_SNPFS | op = O_SNPFU;
+end;
+
+-- A new request or snoop needs a free entry of its kind, and its line no
+-- holder with a wake pending
+function admit(p : pair_t; s : side_t; snoop : boolean; l : line_t) : boolean;
+begin
+  return free_trk(p, s, snoop) != NO_TRK & !wake_held(p, s, l);
 end;
 
 ruleset p : pair_t; i : fidx_t do
   rule "home proxy fabric message"
-    i < fab[p].cnt & fab[p].m[i].dst = hbnode(p) & h_room(p)
-    & !h_hold_wake(p, fab[p].m[i].line)
-    & (h_free_req(p) != 2
-       | !(fab[p].m[i].op = O_RDS | fab[p].m[i].op = O_RDU | fab[p].m[i].op = O_CLU
-           | fab[p].m[i].op = O_WB | fab[p].m[i].op = O_EVICT))
+    i < fab[p].cnt & fab[p].m[i].dst = hbnode(p) & home_room(p)
+    & (!is_request(fab[p].m[i].op) | admit(p, HS, false, fab[p].m[i].line))
   ==>
-  var m : fmsg_t; t : trk_t; h : trk_t;
+  var m : fmsg_t; t : trk_t; e : ev_r;
   begin
     m := fab[p].m[i];
     fdel(p, i);
-    switch m.op
-      case O_RDS, O_RDU, O_CLU, O_WB, O_EVICT:
-        t := h_free_req(p);
-        h_new(p, t, m.line);
-        ht[p][t].op := m.op;
-        ht[p][t].owned := m.owned;
-        ht[p][t].req := agent_at(m.src);
-        h := h_holder(p, m.line, t);
-        if h != t then
-          cov_hwait(m.op, m.owned);
-          ht[p][t].wait := true;
-        else
-          h_req_idle(p, t);
-        end;
-      case O_COMPACK:
-        -- fast release armed by the grant
-        assert hvld[p][m.id] & ht[p][m.id].frel "home proxy: CompAck without a grant";
-        h_free(p, m.id);
-      case O_WRDATA, O_SNPRSP, O_SNPRSPDATA:
-        assert hvld[p][m.id] "home proxy: answer for a free tracker";
-        h_rsp(p, m.id, m.op, m.cst, m.ver, 0);
+    if is_request(m.op) then
+      e := ev_blank(K_FREQ);
+      e.op := m.op;
+      e.owned := m.owned;
+      e.req := agent_at(m.src);
+      e.code := h_code(m.op, m.owned);
+      t := free_trk(p, HS, false);
+      trk_new(p, HS, t, m.line, e);
+      engine(p, HS, t, e, E_NEW);
     else
-      error "home proxy: unexpected fabric message";
+      t := m.id;
+      assert tk[en(p, HS, t)].vld "home proxy: fabric answer for a free tracker";
+      if m.op = O_COMPACK & tk[en(p, HS, t)].frel then
+        release(p, HS, t);
+      else
+        if m.op = O_WRDATA | m.op = O_SNPRSPDATA then
+          slot_write(p, HS, t, false, m.ver);
+        end;
+        e := ev_blank(K_FRSP);
+        e.op := m.op;
+        e.cst := m.cst;
+        e.dty := m.dirty;
+        e.code := h_code(m.op, false);
+        engine(p, HS, t, e, E_RSP);
+      end;
     end;
   end;
 endruleset;
@@ -2667,83 +2032,54 @@ endruleset;
 ruleset p : pair_t do
 
   rule "home proxy link snoop"
-    dn_snp[p].cnt > 0 & !hvld[p][2] & h_room(p)
-    & !h_hold_wake(p, dn_snp[p].m[0].line)
+    dn_snp[p].cnt > 0 & home_room(p) & admit(p, HS, true, dn_snp[p].m[0].line)
   ==>
-  var m : lmsg_t; h : trk_t; key : hst_t;
+  var m : lmsg_t; e : ev_r;
   begin
     m := dn_snp[p].m[0];
     lpop(dn_snp[p]);
-    h_new(p, 2, m.line);
-    ht[p][2].op := m.op;
-    ht[p][2].peer := m.strk;
-    h := h_holder(p, m.line, 2);
-    if h != 2 & ht[p][h].arr then
-      -- hardware: a response for the holder is already in
-      ht[p][2].park := true;
-      ht[p][2].pon := h;
-    else
-      if h != 2 then key := ht[p][h].st; else key := H_IDLE; end;
-      h_snp(p, key, h, 2);
-    end;
+    e := ev_blank(K_LSNP);
+    e.op := m.op;
+    e.peer := m.strk;
+    e.pvic := m.op = O_BINV;
+    e.code := h_code(m.op, false);
+    trk_new(p, HS, SNP_TRK, m.line, e);
+    engine(p, HS, SNP_TRK, e, E_NEW);
   end;
 
   rule "home proxy link response"
-    dn_rsp[p].cnt > 0 & h_room(p)
+    dn_rsp[p].cnt > 0 & home_room(p)
   ==>
-  var m : lmsg_t;
+  var m : lmsg_t; e : ev_r;
   begin
     m := dn_rsp[p].m[0];
     lpop(dn_rsp[p]);
-    assert hvld[p][m.dtrk] "home proxy: link response for a free tracker";
-    ht[p][m.dtrk].arr := false;
-    h_rsp(p, m.dtrk, m.op, m.cst, m.ver, m.strk);
+    assert tk[en(p, HS, m.dtrk)].vld "home proxy: link response for a free tracker";
+    tk[en(p, HS, m.dtrk)].arr := hdr_queued(p, HS, m.dtrk);
+    e := ev_blank(K_LRSP);
+    e.op := m.op;
+    e.cst := m.cst;
+    e.peer := m.strk;
+    e.code := h_code(m.op, false);
+    engine(p, HS, m.dtrk, e, E_RSP);
   end;
 
   rule "home proxy link data"
-    dn_dat[p].cnt > 0 & h_room(p)
+    dn_dat[p].cnt > 0 & home_room(p)
   ==>
-  var m : lmsg_t;
+  var m : lmsg_t; e : ev_r;
   begin
     m := dn_dat[p].m[0];
     lpop(dn_dat[p]);
-    assert hvld[p][m.dtrk] "home proxy: link data for a free tracker";
-    ht[p][m.dtrk].arr := false;
-    h_rsp(p, m.dtrk, m.op, m.cst, m.ver, m.strk);
-  end;
-
-endruleset;
-
-ruleset p : pair_t; t : trk_t do
-
-  rule "home proxy wake"
-    hvld[p][t] & h_room(p) & ht[p][t].wake
-    & (ht[p][t].park | !h_snp_woken(p, ht[p][t].line))
-  ==>
-  var h : trk_t; key : hst_t;
-  begin
-    ht[p][t].wake := false;
-    if ht[p][t].park then
-      ht[p][t].park := false;
-      undefine ht[p][t].pon;
-      h := h_holder(p, ht[p][t].line, t);
-      if h != t & ht[p][h].arr then
-        ht[p][t].park := true;
-        ht[p][t].pon := h;
-      else
-        if h != t then key := ht[p][h].st; else key := H_IDLE; end;
-        h_snp(p, key, h, t);
-      end;
-    else
-      h_req_idle(p, t);
-    end;
-  end;
-
-  rule "home proxy resend"
-    hvld[p][t] & h_room(p) & ht[p][t].resend
-  ==>
-  begin
-    h_resend(p, t);
+    assert tk[en(p, HS, m.dtrk)].vld "home proxy: link data for a free tracker";
+    tk[en(p, HS, m.dtrk)].arr := hdr_queued(p, HS, m.dtrk);
+    e := ev_blank(K_LRSP);
+    e.op := m.op;
+    e.cst := m.cst;
+    e.dty := dirty(m.cst) | m.op = O_SNPRSPDATA | m.op = O_WRDATA;
+    e.peer := m.strk;
+    e.code := h_code(m.op, false);
+    engine(p, HS, m.dtrk, e, E_RSP);
   end;
 
 endruleset;
@@ -2752,148 +2088,123 @@ endruleset;
 -- Rules: agent proxy (socket 0)
 -- -----------------------------------------------------------------------------
 
-function a_room(p : pair_t) : boolean;
-begin
-  return fab_room(0, 3) & lq_room(dn_snp[p]) & lq_room(dn_rsp[p])
-         & lq_room(dn_dat[p]);
-end;
-
--- A retried request that would only be put back again
-function a_blocked(p : pair_t; t : rtrk_t) : boolean;
-var l : line_t;
-begin
-  l := at[p][t].line;
-  return a_holder(p, l, t) = t & !a_pending(p, l) & a_fst(p, l) = FI
-         & a_no_way(p, l);
-end;
-
 ruleset p : pair_t do
 
   rule "agent proxy link request"
-    up_req[p].cnt > 0 & a_free_req(p) != 2 & a_room(p)
-    & !a_hold_wake(p, up_req[p].m[0].line)
+    up_req[p].cnt > 0 & agent_room(p) & admit(p, AS, false, up_req[p].m[0].line)
   ==>
-  var m : lmsg_t; t : trk_t;
+  var m : lmsg_t; t : trk_t; e : ev_r;
   begin
     m := up_req[p].m[0];
     lpop(up_req[p]);
-    t := a_free_req(p);
-    a_new(p, t, m.line);
-    at[p][t].op := m.op;
-    at[p][t].nh := m.nh;
-    at[p][t].peer := m.strk;
-    a_req_enter(p, t);
+    e := ev_blank(K_LREQ);
+    e.op := m.op;
+    e.nh := m.nh;
+    e.peer := m.strk;
+    e.code := a_code(m.op, m.nh);
+    t := free_trk(p, AS, false);
+    trk_new(p, AS, t, m.line, e);
+    engine(p, AS, t, e, E_NEW);
   end;
 
   rule "agent proxy link response"
-    up_rsp[p].cnt > 0 & a_room(p)
+    up_rsp[p].cnt > 0 & agent_room(p)
   ==>
-  var m : lmsg_t;
+  var m : lmsg_t; e : ev_r;
   begin
     m := up_rsp[p].m[0];
     lpop(up_rsp[p]);
-    assert avld[p][m.dtrk] "agent proxy: link response for a free tracker";
-    at[p][m.dtrk].arr := false;
-    a_rsp(p, m.dtrk, m.op, m.cst, m.ver);
+    assert tk[en(p, AS, m.dtrk)].vld "agent proxy: link response for a free tracker";
+    tk[en(p, AS, m.dtrk)].arr := hdr_queued(p, AS, m.dtrk);
+    e := ev_blank(K_LRSP);
+    e.op := m.op;
+    e.cst := m.cst;
+    e.peer := m.strk;
+    e.code := a_code(m.op, false);
+    engine(p, AS, m.dtrk, e, E_RSP);
   end;
 
   rule "agent proxy link data"
-    up_dat[p].cnt > 0 & a_room(p)
+    up_dat[p].cnt > 0 & agent_room(p)
   ==>
-  var m : lmsg_t;
+  var m : lmsg_t; e : ev_r;
   begin
     m := up_dat[p].m[0];
     lpop(up_dat[p]);
-    assert avld[p][m.dtrk] "agent proxy: link data for a free tracker";
-    at[p][m.dtrk].arr := false;
-    a_rsp(p, m.dtrk, m.op, m.cst, m.ver);
+    assert tk[en(p, AS, m.dtrk)].vld "agent proxy: link data for a free tracker";
+    tk[en(p, AS, m.dtrk)].arr := hdr_queued(p, AS, m.dtrk);
+    e := ev_blank(K_LRSP);
+    e.op := m.op;
+    e.cst := m.cst;
+    e.dty := dirty(m.cst) | m.op = O_SNPRSPDATA | m.op = O_WRDATA;
+    e.peer := m.strk;
+    e.code := a_code(m.op, false);
+    engine(p, AS, m.dtrk, e, E_RSP);
   end;
 
 endruleset;
 
 ruleset p : pair_t; i : fidx_t do
   rule "agent proxy fabric message"
-    i < fab[0].cnt & fab[0].m[i].dst = abnode(p) & a_room(p)
-    & !a_hold_wake(p, fab[0].m[i].line)
-    & (!avld[p][2]
-       | !(fab[0].m[i].op = O_SNPS | fab[0].m[i].op = O_SNPU
-           | fab[0].m[i].op = O_SNPFS | fab[0].m[i].op = O_SNPFU))
+    i < fab[0].cnt & fab[0].m[i].dst = abnode(p) & agent_room(p)
+    & (!is_snoop(fab[0].m[i].op) | admit(p, AS, true, fab[0].m[i].line))
   ==>
-  var m : fmsg_t; h : trk_t; key : ast_t;
+  var m : fmsg_t; e : ev_r;
   begin
     m := fab[0].m[i];
     fdel(0, i);
-    switch m.op
-      case O_SNPS, O_SNPU, O_SNPFS, O_SNPFU:
-        a_new(p, 2, m.line);
-        if m.op = O_SNPS | m.op = O_SNPFS then
-          at[p][2].op := O_SNPS;
-        else
-          at[p][2].op := O_SNPU;
-        end;
-        h := a_holder(p, m.line, 2);
-        if h != 2 & at[p][h].arr then
-          at[p][2].park := true;
-          at[p][2].pon := h;
-        elsif a_pending(p, m.line) then
-          at[p][2].park := true;
-          at[p][2].pon := sf[p].owner;
-        else
-          if h != 2 then key := at[p][h].st; else key := A_IDLE; end;
-          a_snp(p, key, h, 2);
-        end;
-      case O_COMPDATA, O_COMP, O_WRGO:
-        assert avld[p][m.id] "agent proxy: home answer for a free tracker";
-        a_rsp(p, m.id, m.op, m.cst, m.ver);
+    if is_snoop(m.op) then
+      e := ev_blank(K_FSNP);
+      if m.op = O_SNPS | m.op = O_SNPFS then e.op := O_SNPS; else e.op := O_SNPU; end;
+      e.code := a_code(e.op, false);
+      trk_new(p, AS, SNP_TRK, m.line, e);
+      engine(p, AS, SNP_TRK, e, E_NEW);
     else
-      error "agent proxy: unexpected fabric message";
+      assert tk[en(p, AS, m.id)].vld "agent proxy: home answer for a free tracker";
+      if m.op = O_COMPDATA then
+        slot_write(p, AS, m.id, false, m.ver);
+      end;
+      e := ev_blank(K_FRSP);
+      e.op := m.op;
+      e.cst := m.cst;
+      e.dty := m.dirty;
+      e.code := a_code(m.op, false);
+      engine(p, AS, m.id, e, E_RSP);
     end;
   end;
 endruleset;
 
-ruleset p : pair_t; t : trk_t do
+-- -----------------------------------------------------------------------------
+-- Rules: wakes and resends of either side
+-- -----------------------------------------------------------------------------
 
-  rule "agent proxy wake"
-    avld[p][t] & a_room(p) & at[p][t].wake
-    & (at[p][t].park | !a_snp_woken(p, at[p][t].line))
+ruleset p : pair_t; s : side_t; t : trk_t do
+
+  rule "bridge wake"
+    tk[en(p, s, t)].vld & tk[en(p, s, t)].wake & room(p, s)
   ==>
-  var h : trk_t; key : ast_t; l : line_t;
   begin
-    at[p][t].wake := false;
-    l := at[p][t].line;
-    if at[p][t].park & t = 2 then
-      at[p][t].park := false;
-      undefine at[p][t].pon;
-      h := a_holder(p, l, t);
-      if h != t & at[p][h].arr then
-        at[p][t].park := true;
-        at[p][t].pon := h;
-      elsif a_pending(p, l) then
-        at[p][t].park := true;
-        at[p][t].pon := sf[p].owner;
-      else
-        if h != t then key := at[p][h].st; else key := A_IDLE; end;
-        a_snp(p, key, h, t);
-      end;
-    else
-      at[p][t].park := false;
-      undefine at[p][t].pon;
-      a_req_enter(p, t);
+    tk[en(p, s, t)].wake := false;
+    if tk[en(p, s, t)].park then
+      tk[en(p, s, t)].park := false;
+      undefine tk[en(p, s, t)].pon;
     end;
+    engine(p, s, t, ev_stored(p, s, t), E_WAKE);
   end;
 
-  rule "agent proxy retry"
-    t != 2 & avld[p][t] & a_room(p) & at[p][t].retry & !a_blocked(p, t)
+  rule "bridge resend"
+    tk[en(p, s, t)].vld & tk[en(p, s, t)].resend & room(p, s) & !put_back(p, s, t)
   ==>
+  var e : ev_r;
   begin
-    a_req_enter(p, t);
-  end;
-
-  rule "agent proxy resend"
-    avld[p][t] & a_room(p) & at[p][t].resend
-  ==>
-  begin
-    a_resend(p, t);
+    tk[en(p, s, t)].resend := false;
+    if tk[en(p, s, t)].st = 0 then
+      e := ev_stored(p, s, t);
+    else
+      e := ev_blank(K_INT);
+      if s = HS then e.code := EV_H_RESEND; else e.code := EV_A_RESEND; end;
+    end;
+    engine(p, s, t, e, E_RESEND);
   end;
 
 endruleset;
@@ -2909,7 +2220,7 @@ begin
     & (forall p : pair_t do
          up_req[p].cnt = 0 & up_rsp[p].cnt = 0 & up_dat[p].cnt = 0
          & dn_snp[p].cnt = 0 & dn_rsp[p].cnt = 0 & dn_dat[p].cnt = 0
-         & (forall t : trk_t do !hvld[p][t] & !avld[p][t] end)
+         & (forall s : side_t do forall t : trk_t do !tk[en(p, s, t)].vld end end)
        end)
     & (forall l : line_t do !home[l].act & home[l].qcnt = 0 end);
 end;
@@ -2969,8 +2280,8 @@ begin
     if sf[p].st != FI | sf[p].pend then return true; end;
   end;
   for t : trk_t do
-    if avld[p][t] then
-      if at[p][t].line = l & at[p][t].holder then return true; end;
+    if tk[en(p, AS, t)].vld then
+      if tk[en(p, AS, t)].line = l & tk[en(p, AS, t)].holder then return true; end;
     end;
   end;
   return false;
