@@ -381,53 +381,112 @@ No.  Convention
 10.1 Message model
 ------------------
 
-``model/rw_msg.m`` checks the protocol at message level in rumur. Socket 0
-homes both lines and holds one agent. Socket 1 holds two agents and socket
-2 one, and each reaches the lines through its link to socket 0. Every
-bridge has two request trackers and one snoop entry, with the tracker
-states and events of the table, and a one-way filter, so the second line
-always evicts the first. Fabric messages are unordered. Link headers are
-received in commit order per VC and taken from any VC. Any message that a
-state does not expect is an error.
+``model/rw_msg.m`` checks the protocol at message level in rumur, with the
+bridges running the transition table itself. ``make table`` writes the
+image as ``model/rw_table.m`` as well as the hex file, and ``make model``
+places it ahead of the model, so every bridge transition is a lookup of the
+row that ships. ``make model`` and ``make test-table`` fail when the
+include differs from the table source.
 
-The model checks a single writer, that every copy holds the last write,
-filter inclusion, and freedom from deadlock. The request budget ends every
-run, so rumur's own deadlock detection is used in its stuck mode. A state
-with no enabled rule is reported unless it has drained (no request open,
-every queue and tracker empty), and a drained state has a rule of its own
-that changes nothing. Every other rule is enabled only when it changes the
-state, so a retry that cannot progress does not hide a deadlock. There is
-no depth bound.
+Socket 0 homes both lines and holds one agent. Socket 1 holds two agents
+and socket 2 one, and each reaches the lines through its link to socket 0.
+Every side of a bridge has two request trackers and one snoop entry, and
+the agent-proxy filter has one way, so the second line always evicts the
+first. The agents, the home of socket 0, the fabric and the link are the
+model's own. Fabric messages are unordered. Link headers are received in
+commit order per VC and taken from any VC.
 
-Each bridge transition covers its (state, event) pair. The start state hits
-every cover once, so a pair that the configuration cannot reach does not
-fail the run. ``make model`` writes the pairs hit more often to
+An event is executed as the engine would retire it, in one step. The model
+forms the index from the holder's state or the tracker's own state as
+given in microarchitecture section 3.2, adds the filter state to the
+agent-side request and snoop codes, reads the entry and executes every
+field: next state (or the victim next state when ``SF_ALLOC`` took a
+victim), both messages with their queue, opcode, state source and variant,
+the filter operation and pin, ``t_alloc``, ``t_free``, ``t_wait``,
+``t_park`` and ``t_hold``, the slot operation, fast release, resend, wake,
+save and the error field. Before the table is read, the three hardware
+cases of microarchitecture section 3.4 are applied in their order. A new
+request that finds a holder goes to the table without them, and a request
+that is parked on a pending way or put back takes the line lock when the
+line has no holder. The engine conventions of section 9 are modelled as
+stated, except convention 13 (peer loss is not modelled). Waiters pass the
+lock in arrival order.
+
+Each tracker entry holds its own slot and, for an agent-side request, a
+victim slot. Link data is written into the slot it names as it is sent,
+and fabric data as the engine takes its header. A waiting, parked or put
+back request keeps its slots, and a woken or replayed event returns the
+slots that its row does not keep.
+
+The model reports the following as errors.
+
+* A reached row that is invalid, named by its state and event.
+* A valid row with a non-zero error field, a poisoned message, or an
+  opcode that no fault-free flow sends (ErrRsp, forwarded data), because
+  the model injects no faults.
+* A message that reads a slot that is not held or was never written, data
+  for a slot that is not held, and an entry freed while it holds its slot.
+* A message state taken from an entry that saved none, a message without
+  a destination or requester, ``t_hold``, ``t_wait`` or ``t_park`` without
+  a holder, and a filter write or allocation that the way cannot take.
+* Any message that an agent or home does not expect.
+* A broken single writer, a copy that does not hold the last write, a
+  broken filter inclusion, and a deadlock.
+
+The request budget ends every run, so rumur's deadlock detection is used in
+its stuck mode. A state with no enabled rule is reported unless it has
+drained (no request open, every queue and tracker empty), and a drained
+state has a rule of its own that changes nothing. Every other rule is
+enabled only when it changes the state, and a resend that the hardware
+would only put back again is not offered, so a retry that cannot progress
+does not hide a deadlock. There is no depth bound.
+
+Every table index with a name has a cover. The start state hits each once,
+so a pair that the configuration cannot reach does not fail the run.
+``make model`` writes the pairs hit more often to
 ``model/reached_pairs.txt``, which ``make test-table`` checks against the
 table. Fabric channels are kept sorted, because their order carries no
 meaning, and the two lines form a scalarset. Both only merge equivalent
 states.
 
 The model gives each agent of sockets 0 and 1 one request, the agent of
-socket 2 none, one store per line and two data values. With one request
-per agent no agent can write a line back, evict it or upgrade it, so those
-flows and their races are not reached in this configuration. It also
-leaves out timeouts, peer loss, quiesce, escalation, error responses,
-credit counts (queues are bounded instead), reordering between link VCs in
-the output queues, and the bridges between sockets 1 and 2. A three-socket
-owned line with a shared copy elsewhere is left out as well, because the
-home model forwards the owner's data while other sharers are still being
-invalidated.
+socket 2 none, one store per line and two data values. It leaves out the
+following.
 
-With the current table the run stops at a deadlock within a minute, after
-a number of states that depends on the thread schedule. A RdUnique whose
-local answer was clean (H_RU_S) takes OwnedLocal with only a resend, so a
-peer snoop that was parked on the tracker by its response-arrived flag is
-never woken. The not-held
-RdUnique then waits at the peer behind the forwarded snoop, which waits
-for the parked one (case ``model_owned_resend_park``). With the wake flag
-added to that row, the run explores 1,108,888 states in 87 s on two
-threads with no error and reaches 83 (state, event) pairs. Generating and
-compiling the verifier takes about 80 s more.
+* Writebacks, evicts and upgrades of the agents, which one request per
+  agent cannot reach, and so the races of rules R3 and R4 that need them.
+* Timeouts, peer loss, quiesce, escalation and error responses.
+* Link flight time. A link message sets its response-arrived flag and
+  writes its data at the commit that sends it, so a fast release on
+  transmission takes effect at that commit.
+* Engine timing: interlocks, class priority and starvation, the fast
+  release holding register and the wake offer delay (section 10.2 covers
+  these). Events of one bridge are taken in any order.
+* Credit counts (queues are bounded instead), reordering between link VCs
+  in the output queues, and the bridges between sockets 1 and 2.
+* Forwarded data from the bridge (``FAB_DAT`` variant 2), and filters with
+  more than one way or set.
+* A three-socket owned line with a shared copy elsewhere, because the home
+  model forwards the owner's data while other sharers are still being
+  invalidated.
+
+With the current table the run stops at a deadlock. A RdUnique whose local
+answer was clean (H_RU_S) takes OwnedLocal with only a resend, so a peer
+snoop that was parked on the tracker by its response-arrived flag is never
+woken. The not-held RdUnique then waits at the peer behind the forwarded
+snoop, which waits for the parked one (case ``model_owned_resend_park``).
+The counterexample found is given in the following table.
+
+==========================  =====================================  =========
+Run                         Result                                 Time
+==========================  =====================================  =========
+Current table               Deadlock after 447,961 states          33 s
+Wake added to that row      No error, 1,240,358 states, 93 pairs   103 s
+==========================  =====================================  =========
+
+Both runs used two threads. Generating and compiling the verifier took
+about 120 s more. The reached pairs in ``model/reached_pairs.txt`` come from
+the second run.
 
 10.2 Pipeline model
 -------------------
