@@ -122,6 +122,7 @@ module rw_pe
   output rw_addr_t o_cmp_addr,
   input  logic     i_cmp_hit,
   input  rw_trk_t  i_cmp_holder,
+  input  logic     i_cmp_woke,
   output logic     o_cfl_vld,
   output rw_trk_t  o_cfl_trk,
   output rw_addr_t o_cfl_addr,
@@ -129,6 +130,8 @@ module rw_pe
   output logic     o_cfl_ins_holder,
   output logic     o_cfl_wait,
   output logic     o_cfl_park,
+  output logic     o_cfl_park_line,
+  output logic     o_cfl_park_run,
   output rw_trk_t  o_cfl_on_trk,
   output logic     o_cfl_rel,
   output logic     o_cfl_wkp,
@@ -215,6 +218,18 @@ module rw_pe
     trk_evt.trk     = trk;
   endfunction
 
+  // A writer whose dirty data a snoop took while its WriteBack waited sends
+  // clean WrData, which must not be written back over the newer copy
+  function automatic rw_ecode_e wrdata_code(rw_cst_e cst, logic dirty);
+    if (!dirty) begin
+      wrdata_code = EV_H_F_WRDATA_C;
+    end else if (cst == CST_O) begin
+      wrdata_code = EV_H_F_WRDATA_O;
+    end else begin
+      wrdata_code = EV_H_F_WRDATA;
+    end
+  endfunction
+
   logic    [N_SRC-1:0] src_vld;
   rw_evt_t [N_SRC-1:0] src_evt;
   logic    [N_SRC-1:0] src_pop;
@@ -238,11 +253,14 @@ module rw_pe
   end
 
   always_comb begin
-    src_evt               = '0;
-    src_evt[SRC_FAB_REQ]  = i_fab_req_evt;
-    src_evt[SRC_FAB_SNP]  = i_fab_snp_evt;
-    src_evt[SRC_FAB_RSP]  = i_fab_rsp_evt;
-    src_evt[SRC_FAB_DAT]  = i_fab_dat_evt;
+    src_evt              = '0;
+    src_evt[SRC_FAB_REQ] = i_fab_req_evt;
+    src_evt[SRC_FAB_SNP] = i_fab_snp_evt;
+    src_evt[SRC_FAB_RSP] = i_fab_rsp_evt;
+    src_evt[SRC_FAB_DAT] = i_fab_dat_evt;
+    if (i_fab_dat_evt.code == EV_H_F_WRDATA) begin
+      src_evt[SRC_FAB_DAT].code = wrdata_code(i_fab_dat_evt.cst, i_fab_dat_evt.dirty);
+    end
     src_evt[SRC_LNK_REQ]  = i_lnk_req_evt;
     src_evt[SRC_LNK_SNP]  = i_lnk_snp_evt;
     src_evt[SRC_LNK_RSP]  = i_lnk_rsp_evt;
@@ -342,6 +360,7 @@ module rw_pe
     .o_cmp_addr    (o_cmp_addr),
     .i_cmp_hit     (i_cmp_hit),
     .i_cmp_holder  (i_cmp_holder),
+    .i_cmp_woke    (i_cmp_woke),
     .o_trk_rd_vld  (o_trk_rd_vld),
     .o_trk_rd_trk  (o_trk_rd_trk),
     .i_trk_rd_ent  (i_trk_rd_ent),
@@ -437,6 +456,8 @@ module rw_pe
     .o_cfl_ins_holder(o_cfl_ins_holder),
     .o_cfl_wait      (o_cfl_wait),
     .o_cfl_park      (o_cfl_park),
+    .o_cfl_park_line (o_cfl_park_line),
+    .o_cfl_park_run  (o_cfl_park_run),
     .o_cfl_on_trk    (o_cfl_on_trk),
     .o_cfl_rel       (o_cfl_rel),
     .o_cfl_wkp       (o_cfl_wkp),
