@@ -150,6 +150,7 @@ type
     wait   : boolean;
     late   : boolean;
     park   : boolean;
+    run    : boolean;
     pon    : trk_t;
     wake   : boolean;
     resend : boolean;
@@ -757,9 +758,20 @@ begin
     case O_SNPRSP: return EV_H_F_SNPRSP;
     case O_SNPRSPDATA: return EV_H_F_SNPRSPDATA;
     case O_COMPACK: return EV_H_F_COMPACK;
-    case O_WRDATA: return EV_H_F_WRDATA;
   else
     error "home proxy: message without an event code";
+  end;
+end;
+
+-- WrData is split by its state
+function h_wrdata_code(c : cst_t; d : boolean) : code_t;
+begin
+  if !d then
+    return EV_H_F_WRDATA_C;
+  elsif c = CO then
+    return EV_H_F_WRDATA_O;
+  else
+    return EV_H_F_WRDATA;
   end;
 end;
 
@@ -879,9 +891,10 @@ begin
   return sf_tag_is(p, l) & sf[p].pend;
 end;
 
+-- A pending victim way keeps its state until the victim is finished
 function a_fst(p : pair_t; l : line_t) : fst_t;
 begin
-  if sf_hit(p, l) then return sf[p].st; else return FI; end;
+  if sf_tag_is(p, l) then return sf[p].st; else return FI; end;
 end;
 
 procedure sf_write(p : pair_t; l : line_t; f : fst_t; pin : boolean);
@@ -959,15 +972,6 @@ begin
     if !tk[en(p, s, t)].vld then return t; end;
   end;
   return NO_TRK;
-end;
-
--- No new event is taken for a line whose holder has a wake pending
-function wake_held(p : pair_t; s : side_t; l : line_t) : boolean;
-begin
-  return exists t : trk_t do
-    tk[en(p, s, t)].vld & tk[en(p, s, t)].holder & tk[en(p, s, t)].wake
-    & tk[en(p, s, t)].line = l
-  end;
 end;
 
 -- Preallocated entry of a new event, holding its message and a fresh slot
@@ -1069,7 +1073,26 @@ end;
 procedure park_on(p : pair_t; s : side_t; t : trk_t; on : trk_t);
 begin
   tk[en(p, s, t)].park := true;
+  tk[en(p, s, t)].run := false;
   tk[en(p, s, t)].pon := on;
+end;
+
+-- Select takes the wake of t, which ends the parks that waited for it
+procedure wake_taken(p : pair_t; s : side_t; t : trk_t);
+begin
+  tk[en(p, s, t)].wake := false;
+  for u : trk_t do
+    if tk[en(p, s, u)].vld then
+      if tk[en(p, s, u)].park & tk[en(p, s, u)].run & tk[en(p, s, u)].pon = t then
+        tk[en(p, s, u)].wake := true;
+      end;
+    end;
+  end;
+  if tk[en(p, s, t)].park then
+    tk[en(p, s, t)].park := false;
+    undefine tk[en(p, s, t)].run;
+    undefine tk[en(p, s, t)].pon;
+  end;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -1112,12 +1135,12 @@ begin
 end;
 
 -- Data is dirty when its source says so, when its state is M or O, and
--- always for snoop and writeback data
+-- always for snoop data and for WrData that is not stale (state I)
 function msg_dirty(k : tmsg_r; e : ev_r; p : pair_t; s : side_t; w : trk_t;
                    c : cst_t) : boolean;
 var d : boolean;
 begin
-  d := c = CM | c = CO | k.op = OP_SNP_RSP_DATA | k.op = OP_WR_DATA;
+  d := c = CM | c = CO | k.op = OP_SNP_RSP_DATA | (k.op = OP_WR_DATA & c != CI);
   if k.st = MST_EVT then d := d | e.dty; end;
   if k.st = MST_TRK then d := d | tk[en(p, s, w)].dty; end;
   return d;
@@ -1413,17 +1436,33 @@ begin
   h := holder_of(p, s, l, t);
   snoop := snoop_kind(e.kind);
 
+  -- A snoop of a back-invalidation victim takes the way's owner as holder
+  if carries_ids(e.kind) & snoop & s = AS & sf_pending(p, l) then
+    h := sf[p].owner;
+  end;
+
   -- Hardware cases, for a request or snoop
   if carries_ids(e.kind) then
+    if src = E_NEW & !snoop & h != NO_TRK then
+      if tk[en(p, s, h)].st = 0 | tk[en(p, s, h)].wake then
+        enqueue(p, s, t);
+        return;
+      end;
+    end;
     if snoop & h != NO_TRK then
+      if tk[en(p, s, h)].wake then
+        park_on(p, s, t, h);
+        tk[en(p, s, t)].run := true;
+        return;
+      end;
       if tk[en(p, s, h)].arr then
         park_on(p, s, t, h);
         return;
       end;
     end;
-    if s = AS & sf_pending(p, l) & (snoop | src != E_NEW | h = NO_TRK) then
+    if s = AS & !snoop & sf_pending(p, l) & (src != E_NEW | h = NO_TRK) then
       park_on(p, s, t, sf[p].owner);
-      if !snoop & h = NO_TRK then tk[en(p, s, t)].holder := true; end;
+      if h = NO_TRK then tk[en(p, s, t)].holder := true; end;
       return;
     end;
     if s = AS & allocates(e.code) & !sf_hit(p, l) & sf[p].pin
@@ -1534,6 +1573,16 @@ begin
   home[l].fwded := false;
   home[l].wack := false;
   home[l].acked := false;
+  -- A WriteBack is served in its turn and judged by the writer's recorded
+  -- state
+  if home[l].aop = O_WB then
+    home_send(l, O_WRGO, r, home[l].aid, CI, 0);
+    home[l].wbw[r] := true;
+    home[l].wbok[r] := owner(home[l].dir[r]);
+    home[l].pend := 0;
+    home[l].wack := true;
+    return;
+  end;
   if home[l].aop = O_CLU & !valid(home[l].dir[r]) then
     home[l].aop := O_RDU;
   end;
@@ -1886,18 +1935,12 @@ ruleset i : fidx_t do
     l := m.line;
     n := hn_of(m.src);
     switch m.op
-      case O_RDS, O_RDU, O_CLU:
+      case O_RDS, O_RDU, O_CLU, O_WB:
         assert home[l].qcnt < 3 "home: request queue overflow";
         home[l].q[home[l].qcnt].n := n;
         home[l].q[home[l].qcnt].op := m.op;
         home[l].q[home[l].qcnt].id := m.id;
         home[l].qcnt := home[l].qcnt + 1;
-      case O_WB:
-        -- a writeback is answered at once, also while the line is busy
-        assert !home[l].wbw[n] "home: second writeback";
-        home_send(l, O_WRGO, n, m.id, CI, 0);
-        home[l].wbw[n] := true;
-        home[l].wbok[n] := owner(home[l].dir[n]) | (home[l].act & home[l].areq = n);
       case O_EVICT:
         home_send(l, O_COMP, n, m.id, CI, 0);
         home[l].dir[n] := CI;
@@ -1915,17 +1958,17 @@ ruleset i : fidx_t do
         assert home[l].act & n = home[l].areq & !home[l].acked "home: unexpected CompAck";
         home[l].acked := true;
       case O_WRDATA:
-        assert home[l].wbw[n] "home: unexpected WrData";
-        if m.dirty then
-          -- ownership is judged when the writeback is accepted, because a
-          -- snoop answer can overtake the data; the requester of the open
-          -- transaction may already hold a line forwarded to it
+        -- WrData in state I is a stale writeback and leaves memory alone
+        assert home[l].act & home[l].aop = O_WB & home[l].areq = n & home[l].wbw[n]
+          "home: unexpected WrData";
+        if m.cst != CI & m.dirty then
           assert home[l].wbok[n] "home: dirty WrData from a non-owner";
           home[l].mem := m.ver;
         end;
         home[l].dir[n] := CI;
         home[l].wbw[n] := false;
         home[l].wbok[n] := false;
+        home_done(l);
     else
       error "home: unexpected message";
     end;
@@ -1984,11 +2027,10 @@ begin
   return op = O_SNPS | op = O_SNPU | op = O_SNPFS | op = O_SNPFU;
 end;
 
--- A new request or snoop needs a free entry of its kind, and its line no
--- holder with a wake pending
+-- A new request or snoop needs a free entry of its kind
 function admit(p : pair_t; s : side_t; snoop : boolean; l : line_t) : boolean;
 begin
-  return free_trk(p, s, snoop) != NO_TRK & !wake_held(p, s, l);
+  return free_trk(p, s, snoop) != NO_TRK;
 end;
 
 ruleset p : pair_t; i : fidx_t do
@@ -2022,7 +2064,11 @@ ruleset p : pair_t; i : fidx_t do
         e.op := m.op;
         e.cst := m.cst;
         e.dty := m.dirty;
-        e.code := h_code(m.op, false);
+        if m.op = O_WRDATA then
+          e.code := h_wrdata_code(m.cst, m.dirty);
+        else
+          e.code := h_code(m.op, false);
+        end;
         engine(p, HS, t, e, E_RSP);
       end;
     end;
@@ -2184,11 +2230,7 @@ ruleset p : pair_t; s : side_t; t : trk_t do
     tk[en(p, s, t)].vld & tk[en(p, s, t)].wake & room(p, s)
   ==>
   begin
-    tk[en(p, s, t)].wake := false;
-    if tk[en(p, s, t)].park then
-      tk[en(p, s, t)].park := false;
-      undefine tk[en(p, s, t)].pon;
-    end;
+    wake_taken(p, s, t);
     engine(p, s, t, ev_stored(p, s, t), E_WAKE);
   end;
 

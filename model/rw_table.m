@@ -33,8 +33,8 @@ const
   A_IDLE  : 0;
   A_RD    : 1;
   A_RDS   : 2;
-  A_CU    : 3;
-  A_CUO   : 4;
+  A_RD_VX : 3;
+  A_DV_X  : 4;
   A_RD_V  : 5;
   A_RD_VR : 6;
   A_RD_VG : 7;
@@ -77,6 +77,8 @@ const
   EV_H_PEERLOST     : 19;
   EV_H_RESEND       : 20;
   EV_H_L_ERR        : 21;
+  EV_H_F_WRDATA_O   : 22;
+  EV_H_F_WRDATA_C   : 23;
   EV_A_L_RDS        : 24;
   EV_A_L_RDU        : 28;
   EV_A_L_CLU        : 32;
@@ -226,10 +228,10 @@ begin
   switch index
     case    0: return  76931179328078352;  -- H_IDLE EV_H_F_RDS
     case    1: return  81716806142689808;  -- H_IDLE EV_H_F_RDU
-    case    2: return  81717355898503696;  -- H_IDLE EV_H_F_CLU
+    case    2: return  81716806141641232;  -- H_IDLE EV_H_F_CLU
     case    3: return 124755537089823248;  -- H_IDLE EV_H_F_WB_M
-    case    4: return 129518707360694800;  -- H_IDLE EV_H_F_WB_O
-    case    5: return  72119240945057792;  -- H_IDLE EV_H_F_EVICT
+    case    4: return 124755537089823248;  -- H_IDLE EV_H_F_WB_O
+    case    5: return  72119235408576512;  -- H_IDLE EV_H_F_EVICT
     case    6: return 143873295517778448;  -- H_IDLE EV_H_L_SNPS
     case    7: return 143873845273592336;  -- H_IDLE EV_H_L_SNPU
     case    8: return 143873845273592336;  -- H_IDLE EV_H_L_BINV
@@ -241,11 +243,11 @@ begin
     case   27: return  72191734456532992;  -- A_IDLE EV_A_L_RDS+E
     case   28: return  77987260246753808;  -- A_IDLE EV_A_L_RDU+I
     case   29: return  76861360340173328;  -- A_IDLE EV_A_L_RDU+S
-    case   30: return  91217133908361744;  -- A_IDLE EV_A_L_RDU+O
+    case   30: return  76861910096118288;  -- A_IDLE EV_A_L_RDU+O
     case   31: return  72191734456532992;  -- A_IDLE EV_A_L_RDU+E
     case   32: return  77987260246753808;  -- A_IDLE EV_A_L_CLU+I
-    case   33: return  86432059304149520;  -- A_IDLE EV_A_L_CLU+S
-    case   34: return  86432059304280592;  -- A_IDLE EV_A_L_CLU+O
+    case   33: return  76861360340173328;  -- A_IDLE EV_A_L_CLU+S
+    case   34: return  76861910096118288;  -- A_IDLE EV_A_L_CLU+O
     case   35: return  72189879030661120;  -- A_IDLE EV_A_L_CLU+E
     case   36: return  72192284212346880;  -- A_IDLE EV_A_L_WB+I
     case   37: return  72192284212346880;  -- A_IDLE EV_A_L_WB+S
@@ -272,7 +274,7 @@ begin
     case   66: return  72057594037936144;  -- H_RD EV_H_F_CLU
     case   67: return  72057594037936144;  -- H_RD EV_H_F_WB_M
     case   68: return  72057594037936144;  -- H_RD EV_H_F_WB_O
-    case   69: return  72057594037936144;  -- H_RD EV_H_F_EVICT
+    case   69: return  76904310012657664;  -- H_RD EV_H_F_EVICT
     case   70: return 143873295517778448;  -- H_RD EV_H_L_SNPS
     case   71: return 143873845273592336;  -- H_RD EV_H_L_SNPU
     case   72: return 143873845273592336;  -- H_RD EV_H_L_BINV
@@ -313,6 +315,7 @@ begin
     case  116: return 143944214018359824;  -- A_RD EV_A_F_SNPU+O
     case  117: return 143944214018490896;  -- A_RD EV_A_F_SNPU+E
     case  118: return  72211529527460096;  -- A_RD EV_A_F_COMPDATA
+    case  119: return  72191738318030080;  -- A_RD EV_A_F_COMP
     case  124: return  76842668642009089;  -- A_RD EV_A_TIMEOUT
     case  125: return  76842668642009088;  -- A_RD EV_A_PEERLOST
     case  127: return  72193315004761092;  -- A_RD EV_A_F_ERR
@@ -321,7 +324,7 @@ begin
     case  130: return  72057594037936144;  -- H_RU EV_H_F_CLU
     case  131: return  72057594037936144;  -- H_RU EV_H_F_WB_M
     case  132: return  72057594037936144;  -- H_RU EV_H_F_WB_O
-    case  133: return  72057594037936144;  -- H_RU EV_H_F_EVICT
+    case  133: return  81689384616738816;  -- H_RU EV_H_F_EVICT
     case  134: return  72057594037932560;  -- H_RU EV_H_L_SNPS
     case  135: return  72057594037932560;  -- H_RU EV_H_L_SNPU
     case  136: return  72057594037932560;  -- H_RU EV_H_L_BINV
@@ -372,54 +375,54 @@ begin
     case  194: return  72057594037936144;  -- H_RU_LD EV_H_F_CLU
     case  195: return  72057594037936144;  -- H_RU_LD EV_H_F_WB_M
     case  196: return  72057594037936144;  -- H_RU_LD EV_H_F_WB_O
-    case  197: return  72057594037936144;  -- H_RU_LD EV_H_F_EVICT
+    case  197: return  86474459220819968;  -- H_RU_LD EV_H_F_EVICT
     case  198: return  72057594037932560;  -- H_RU_LD EV_H_L_SNPS
     case  199: return  72057594037932560;  -- H_RU_LD EV_H_L_SNPU
     case  200: return  72057594037932560;  -- H_RU_LD EV_H_L_BINV
     case  206: return 119992315279312000;  -- H_RU_LD EV_H_F_SNPRSP
     case  210: return  86412817850171393;  -- H_RU_LD EV_H_TIMEOUT
     case  211: return  86412817850171392;  -- H_RU_LD EV_H_PEERLOST
-    case  216: return  72057594037936144;  -- A_CU EV_A_L_RDS+I
-    case  217: return  72057594037936144;  -- A_CU EV_A_L_RDS+S
-    case  218: return  72057594037936144;  -- A_CU EV_A_L_RDS+O
-    case  219: return  72057594037936144;  -- A_CU EV_A_L_RDS+E
-    case  220: return  72057594037936144;  -- A_CU EV_A_L_RDU+I
-    case  221: return  72057594037936144;  -- A_CU EV_A_L_RDU+S
-    case  222: return  72057594037936144;  -- A_CU EV_A_L_RDU+O
-    case  223: return  72057594037936144;  -- A_CU EV_A_L_RDU+E
-    case  224: return  72057594037936144;  -- A_CU EV_A_L_CLU+I
-    case  225: return  72057594037936144;  -- A_CU EV_A_L_CLU+S
-    case  226: return  72057594037936144;  -- A_CU EV_A_L_CLU+O
-    case  227: return  72057594037936144;  -- A_CU EV_A_L_CLU+E
-    case  228: return  72057594037936144;  -- A_CU EV_A_L_WB+I
-    case  229: return  72057594037936144;  -- A_CU EV_A_L_WB+S
-    case  230: return  72057594037936144;  -- A_CU EV_A_L_WB+O
-    case  231: return  72057594037936144;  -- A_CU EV_A_L_WB+E
-    case  232: return  72057594037936144;  -- A_CU EV_A_L_EVICT+I
-    case  233: return  72057594037936144;  -- A_CU EV_A_L_EVICT+S
-    case  234: return  72057594037936144;  -- A_CU EV_A_L_EVICT+O
-    case  235: return  72057594037936144;  -- A_CU EV_A_L_EVICT+E
-    case  236: return  72057594037936144;  -- A_CU EV_A_L_RDS_NH
-    case  237: return  72057594037936144;  -- A_CU EV_A_L_RDU_NH
-    case  238: return  72120352100073472;  -- A_CU EV_A_F_SNPS+I
-    case  239: return  72120420819550208;  -- A_CU EV_A_F_SNPS+S
-    case  240: return 143943664262545936;  -- A_CU EV_A_F_SNPS+O
-    case  241: return 143943664262677008;  -- A_CU EV_A_F_SNPS+E
-    case  242: return  72120352100073472;  -- A_CU EV_A_F_SNPU+I
-    case  243: return 143944214018228752;  -- A_CU EV_A_F_SNPU+S
-    case  244: return 143944214018359824;  -- A_CU EV_A_F_SNPU+O
-    case  245: return 143944214018490896;  -- A_CU EV_A_F_SNPU+E
-    case  246: return  72211529527329024;  -- A_CU EV_A_F_COMPDATA
-    case  247: return  72189882892158208;  -- A_CU EV_A_F_COMP
-    case  252: return  86412817850171393;  -- A_CU EV_A_TIMEOUT
-    case  253: return  86412817850171392;  -- A_CU EV_A_PEERLOST
-    case  255: return  72193315004761092;  -- A_CU EV_A_F_ERR
+    case  216: return  72057594037936144;  -- A_RD_VX EV_A_L_RDS+I
+    case  217: return  72057594037936144;  -- A_RD_VX EV_A_L_RDS+S
+    case  218: return  72057594037936144;  -- A_RD_VX EV_A_L_RDS+O
+    case  219: return  72057594037936144;  -- A_RD_VX EV_A_L_RDS+E
+    case  220: return  72057594037936144;  -- A_RD_VX EV_A_L_RDU+I
+    case  221: return  72057594037936144;  -- A_RD_VX EV_A_L_RDU+S
+    case  222: return  72057594037936144;  -- A_RD_VX EV_A_L_RDU+O
+    case  223: return  72057594037936144;  -- A_RD_VX EV_A_L_RDU+E
+    case  224: return  72057594037936144;  -- A_RD_VX EV_A_L_CLU+I
+    case  225: return  72057594037936144;  -- A_RD_VX EV_A_L_CLU+S
+    case  226: return  72057594037936144;  -- A_RD_VX EV_A_L_CLU+O
+    case  227: return  72057594037936144;  -- A_RD_VX EV_A_L_CLU+E
+    case  228: return  72057594037936144;  -- A_RD_VX EV_A_L_WB+I
+    case  229: return  72057594037936144;  -- A_RD_VX EV_A_L_WB+S
+    case  230: return  72057594037936144;  -- A_RD_VX EV_A_L_WB+O
+    case  231: return  72057594037936144;  -- A_RD_VX EV_A_L_WB+E
+    case  232: return  72057594037936144;  -- A_RD_VX EV_A_L_EVICT+I
+    case  233: return  72057594037936144;  -- A_RD_VX EV_A_L_EVICT+S
+    case  234: return  72057594037936144;  -- A_RD_VX EV_A_L_EVICT+O
+    case  235: return  72057594037936144;  -- A_RD_VX EV_A_L_EVICT+E
+    case  236: return  72057594037936144;  -- A_RD_VX EV_A_L_RDS_NH
+    case  237: return  72057594037936144;  -- A_RD_VX EV_A_L_RDU_NH
+    case  238: return  72120352100073472;  -- A_RD_VX EV_A_F_SNPS+I
+    case  239: return  72120352100073472;  -- A_RD_VX EV_A_F_SNPS+S
+    case  240: return  72120352100073472;  -- A_RD_VX EV_A_F_SNPS+O
+    case  241: return  72120352100073472;  -- A_RD_VX EV_A_F_SNPS+E
+    case  242: return  72120352100073472;  -- A_RD_VX EV_A_F_SNPU+I
+    case  243: return  72120352100073472;  -- A_RD_VX EV_A_F_SNPU+S
+    case  244: return  72120352100073472;  -- A_RD_VX EV_A_F_SNPU+O
+    case  245: return  72120352100073472;  -- A_RD_VX EV_A_F_SNPU+E
+    case  246: return  91197892454252560;  -- A_RD_VX EV_A_F_COMPDATA
+    case  248: return  76927451297351168;  -- A_RD_VX EV_A_F_WRGO
+    case  252: return  86412817850171393;  -- A_RD_VX EV_A_TIMEOUT
+    case  253: return  86412817850171392;  -- A_RD_VX EV_A_PEERLOST
+    case  254: return  76842668642928128;  -- A_RD_VX EV_A_RESEND
     case  256: return  72057594037936144;  -- H_RU_LC EV_H_F_RDS
     case  257: return  72057594037936144;  -- H_RU_LC EV_H_F_RDU
     case  258: return  72057594037936144;  -- H_RU_LC EV_H_F_CLU
     case  259: return  72057594037936144;  -- H_RU_LC EV_H_F_WB_M
     case  260: return  72057594037936144;  -- H_RU_LC EV_H_F_WB_O
-    case  261: return  72057594037936144;  -- H_RU_LC EV_H_F_EVICT
+    case  261: return  91259533824901120;  -- H_RU_LC EV_H_F_EVICT
     case  262: return  72057594037932560;  -- H_RU_LC EV_H_L_SNPS
     case  263: return  72057594037932560;  -- H_RU_LC EV_H_L_SNPU
     case  264: return  72057594037932560;  -- H_RU_LC EV_H_L_BINV
@@ -427,47 +430,44 @@ begin
     case  271: return 119992246559835264;  -- H_RU_LC EV_H_F_SNPRSPDATA
     case  274: return  91197892454252545;  -- H_RU_LC EV_H_TIMEOUT
     case  275: return  91197892454252544;  -- H_RU_LC EV_H_PEERLOST
-    case  280: return  72057594037936144;  -- A_CUO EV_A_L_RDS+I
-    case  281: return  72057594037936144;  -- A_CUO EV_A_L_RDS+S
-    case  282: return  72057594037936144;  -- A_CUO EV_A_L_RDS+O
-    case  283: return  72057594037936144;  -- A_CUO EV_A_L_RDS+E
-    case  284: return  72057594037936144;  -- A_CUO EV_A_L_RDU+I
-    case  285: return  72057594037936144;  -- A_CUO EV_A_L_RDU+S
-    case  286: return  72057594037936144;  -- A_CUO EV_A_L_RDU+O
-    case  287: return  72057594037936144;  -- A_CUO EV_A_L_RDU+E
-    case  288: return  72057594037936144;  -- A_CUO EV_A_L_CLU+I
-    case  289: return  72057594037936144;  -- A_CUO EV_A_L_CLU+S
-    case  290: return  72057594037936144;  -- A_CUO EV_A_L_CLU+O
-    case  291: return  72057594037936144;  -- A_CUO EV_A_L_CLU+E
-    case  292: return  72057594037936144;  -- A_CUO EV_A_L_WB+I
-    case  293: return  72057594037936144;  -- A_CUO EV_A_L_WB+S
-    case  294: return  72057594037936144;  -- A_CUO EV_A_L_WB+O
-    case  295: return  72057594037936144;  -- A_CUO EV_A_L_WB+E
-    case  296: return  72057594037936144;  -- A_CUO EV_A_L_EVICT+I
-    case  297: return  72057594037936144;  -- A_CUO EV_A_L_EVICT+S
-    case  298: return  72057594037936144;  -- A_CUO EV_A_L_EVICT+O
-    case  299: return  72057594037936144;  -- A_CUO EV_A_L_EVICT+E
-    case  300: return  72057594037936144;  -- A_CUO EV_A_L_RDS_NH
-    case  301: return  72057594037936144;  -- A_CUO EV_A_L_RDU_NH
-    case  302: return  72120352100073472;  -- A_CUO EV_A_F_SNPS+I
-    case  303: return  72120420819550208;  -- A_CUO EV_A_F_SNPS+S
-    case  304: return 143943664262545936;  -- A_CUO EV_A_F_SNPS+O
-    case  305: return 143943664262677008;  -- A_CUO EV_A_F_SNPS+E
-    case  306: return  72120352100073472;  -- A_CUO EV_A_F_SNPU+I
-    case  307: return 143944214018228752;  -- A_CUO EV_A_F_SNPU+S
-    case  308: return 143944214018359824;  -- A_CUO EV_A_F_SNPU+O
-    case  309: return 143944214018490896;  -- A_CUO EV_A_F_SNPU+E
-    case  310: return  72211529527329024;  -- A_CUO EV_A_F_COMPDATA
-    case  311: return  72191738318030080;  -- A_CUO EV_A_F_COMP
-    case  316: return  91197892454252545;  -- A_CUO EV_A_TIMEOUT
-    case  317: return  91197892454252544;  -- A_CUO EV_A_PEERLOST
-    case  319: return  72193315004761092;  -- A_CUO EV_A_F_ERR
+    case  280: return  72057594037936144;  -- A_DV_X EV_A_L_RDS+I
+    case  281: return  72057594037936144;  -- A_DV_X EV_A_L_RDS+S
+    case  282: return  72057594037936144;  -- A_DV_X EV_A_L_RDS+O
+    case  283: return  72057594037936144;  -- A_DV_X EV_A_L_RDS+E
+    case  284: return  72057594037936144;  -- A_DV_X EV_A_L_RDU+I
+    case  285: return  72057594037936144;  -- A_DV_X EV_A_L_RDU+S
+    case  286: return  72057594037936144;  -- A_DV_X EV_A_L_RDU+O
+    case  287: return  72057594037936144;  -- A_DV_X EV_A_L_RDU+E
+    case  288: return  72057594037936144;  -- A_DV_X EV_A_L_CLU+I
+    case  289: return  72057594037936144;  -- A_DV_X EV_A_L_CLU+S
+    case  290: return  72057594037936144;  -- A_DV_X EV_A_L_CLU+O
+    case  291: return  72057594037936144;  -- A_DV_X EV_A_L_CLU+E
+    case  292: return  72057594037936144;  -- A_DV_X EV_A_L_WB+I
+    case  293: return  72057594037936144;  -- A_DV_X EV_A_L_WB+S
+    case  294: return  72057594037936144;  -- A_DV_X EV_A_L_WB+O
+    case  295: return  72057594037936144;  -- A_DV_X EV_A_L_WB+E
+    case  296: return  72057594037936144;  -- A_DV_X EV_A_L_EVICT+I
+    case  297: return  72057594037936144;  -- A_DV_X EV_A_L_EVICT+S
+    case  298: return  72057594037936144;  -- A_DV_X EV_A_L_EVICT+O
+    case  299: return  72057594037936144;  -- A_DV_X EV_A_L_EVICT+E
+    case  300: return  72057594037936144;  -- A_DV_X EV_A_L_RDS_NH
+    case  301: return  72057594037936144;  -- A_DV_X EV_A_L_RDU_NH
+    case  303: return  72120352100073472;  -- A_DV_X EV_A_F_SNPS+S
+    case  304: return  72120352100073472;  -- A_DV_X EV_A_F_SNPS+O
+    case  305: return  72120352100073472;  -- A_DV_X EV_A_F_SNPS+E
+    case  307: return  72120352100073472;  -- A_DV_X EV_A_F_SNPU+S
+    case  308: return  72120352100073472;  -- A_DV_X EV_A_F_SNPU+O
+    case  309: return  72120352100073472;  -- A_DV_X EV_A_F_SNPU+E
+    case  312: return 124778197338162752;  -- A_DV_X EV_A_F_WRGO
+    case  316: return  91197892454252545;  -- A_DV_X EV_A_TIMEOUT
+    case  317: return  91197892454252544;  -- A_DV_X EV_A_PEERLOST
+    case  318: return  72211941844189472;  -- A_DV_X EV_A_RESEND
     case  320: return  72057594037936144;  -- H_RU_LO EV_H_F_RDS
     case  321: return  72057594037936144;  -- H_RU_LO EV_H_F_RDU
     case  322: return  72057594037936144;  -- H_RU_LO EV_H_F_CLU
     case  323: return  72057594037936144;  -- H_RU_LO EV_H_F_WB_M
     case  324: return  72057594037936144;  -- H_RU_LO EV_H_F_WB_O
-    case  325: return  72057594037936144;  -- H_RU_LO EV_H_F_EVICT
+    case  325: return  96044608428982272;  -- H_RU_LO EV_H_F_EVICT
     case  326: return  72057594037932560;  -- H_RU_LO EV_H_L_SNPS
     case  327: return  72057594037932560;  -- H_RU_LO EV_H_L_SNPU
     case  328: return  72057594037932560;  -- H_RU_LO EV_H_L_BINV
@@ -498,10 +498,16 @@ begin
     case  364: return  72057594037936144;  -- A_RD_V EV_A_L_RDS_NH
     case  365: return  72057594037936144;  -- A_RD_V EV_A_L_RDU_NH
     case  366: return  72120352100073472;  -- A_RD_V EV_A_F_SNPS+I
+    case  367: return  72057594037932560;  -- A_RD_V EV_A_F_SNPS+S
+    case  368: return  72057594037932560;  -- A_RD_V EV_A_F_SNPS+O
+    case  369: return  72057594037932560;  -- A_RD_V EV_A_F_SNPS+E
     case  370: return  72120352100073472;  -- A_RD_V EV_A_F_SNPU+I
+    case  371: return  72057594037932560;  -- A_RD_V EV_A_F_SNPU+S
+    case  372: return  72057594037932560;  -- A_RD_V EV_A_F_SNPU+O
+    case  373: return  72057594037932560;  -- A_RD_V EV_A_F_SNPU+E
     case  374: return 110338190870577168;  -- A_RD_V EV_A_F_COMPDATA
     case  378: return  76842668642926592;  -- A_RD_V EV_A_L_SNPRSP
-    case  379: return 100768041662414912;  -- A_RD_V EV_A_L_SNPRSPDATA
+    case  379: return 100768041662414944;  -- A_RD_V EV_A_L_SNPRSPDATA
     case  380: return  95982967058333697;  -- A_RD_V EV_A_TIMEOUT
     case  381: return  76842668642926594;  -- A_RD_V EV_A_PEERLOST
     case  384: return  72057594037936144;  -- H_RU_S EV_H_F_RDS
@@ -509,13 +515,13 @@ begin
     case  386: return  72057594037936144;  -- H_RU_S EV_H_F_CLU
     case  387: return  72057594037936144;  -- H_RU_S EV_H_F_WB_M
     case  388: return  72057594037936144;  -- H_RU_S EV_H_F_WB_O
-    case  389: return  72057594037936144;  -- H_RU_S EV_H_F_EVICT
+    case  389: return 100829683033063424;  -- H_RU_S EV_H_F_EVICT
     case  390: return 143873295517778448;  -- H_RU_S EV_H_L_SNPS
     case  391: return 143873845273592336;  -- H_RU_S EV_H_L_SNPU
     case  392: return 143873845273592336;  -- H_RU_S EV_H_L_BINV
     case  393: return 119991902962451584;  -- H_RU_S EV_H_L_COMPDATA
     case  394: return 119969912729896064;  -- H_RU_S EV_H_L_COMP
-    case  396: return 100768041662414912;  -- H_RU_S EV_H_L_OWNED
+    case  396: return 100768041662414944;  -- H_RU_S EV_H_L_OWNED
     case  402: return 139113990717440001;  -- H_RU_S EV_H_TIMEOUT
     case  403: return  72122946260321282;  -- H_RU_S EV_H_PEERLOST
     case  404: return 100857119284133888;  -- H_RU_S EV_H_RESEND
@@ -543,7 +549,13 @@ begin
     case  428: return  72057594037936144;  -- A_RD_VR EV_A_L_RDS_NH
     case  429: return  72057594037936144;  -- A_RD_VR EV_A_L_RDU_NH
     case  430: return  72120352100073472;  -- A_RD_VR EV_A_F_SNPS+I
+    case  431: return  86497050748798976;  -- A_RD_VR EV_A_F_SNPS+S
+    case  432: return  86497050748798976;  -- A_RD_VR EV_A_F_SNPS+O
+    case  433: return  86497050748798976;  -- A_RD_VR EV_A_F_SNPS+E
     case  434: return  72120352100073472;  -- A_RD_VR EV_A_F_SNPU+I
+    case  435: return  86497050748798976;  -- A_RD_VR EV_A_F_SNPU+S
+    case  436: return  86497050748798976;  -- A_RD_VR EV_A_F_SNPU+O
+    case  437: return  86497050748798976;  -- A_RD_VR EV_A_F_SNPU+E
     case  438: return 115123265474658320;  -- A_RD_VR EV_A_F_COMPDATA
     case  444: return 100768041662414849;  -- A_RD_VR EV_A_TIMEOUT
     case  445: return 100768041662414848;  -- A_RD_VR EV_A_PEERLOST
@@ -553,7 +565,7 @@ begin
     case  450: return  72057594037936144;  -- H_RU_D EV_H_F_CLU
     case  451: return  72057594037936144;  -- H_RU_D EV_H_F_WB_M
     case  452: return  72057594037936144;  -- H_RU_D EV_H_F_WB_O
-    case  453: return  72057594037936144;  -- H_RU_D EV_H_F_EVICT
+    case  453: return 105614757637144576;  -- H_RU_D EV_H_F_EVICT
     case  454: return 110378391764486160;  -- H_RU_D EV_H_L_SNPS
     case  455: return 110378391764486160;  -- H_RU_D EV_H_L_SNPU
     case  456: return 110378391764486160;  -- H_RU_D EV_H_L_BINV
@@ -585,7 +597,13 @@ begin
     case  492: return  72057594037936144;  -- A_RD_VG EV_A_L_RDS_NH
     case  493: return  72057594037936144;  -- A_RD_VG EV_A_L_RDU_NH
     case  494: return  72120352100073472;  -- A_RD_VG EV_A_F_SNPS+I
+    case  495: return  86497050748798976;  -- A_RD_VG EV_A_F_SNPS+S
+    case  496: return  86497050748798976;  -- A_RD_VG EV_A_F_SNPS+O
+    case  497: return  86497050748798976;  -- A_RD_VG EV_A_F_SNPS+E
     case  498: return  72120352100073472;  -- A_RD_VG EV_A_F_SNPU+I
+    case  499: return  86497050748798976;  -- A_RD_VG EV_A_F_SNPU+S
+    case  500: return  86497050748798976;  -- A_RD_VG EV_A_F_SNPU+O
+    case  501: return  86497050748798976;  -- A_RD_VG EV_A_F_SNPU+E
     case  502: return 119908340078739472;  -- A_RD_VG EV_A_F_COMPDATA
     case  504: return  76927726175258112;  -- A_RD_VG EV_A_F_WRGO
     case  508: return 105553116266496001;  -- A_RD_VG EV_A_TIMEOUT
@@ -595,7 +613,7 @@ begin
     case  514: return  72057594037936144;  -- H_RU_DX EV_H_F_CLU
     case  515: return  72057594037936144;  -- H_RU_DX EV_H_F_WB_M
     case  516: return  72057594037936144;  -- H_RU_DX EV_H_F_WB_O
-    case  517: return  72057594037936144;  -- H_RU_DX EV_H_F_EVICT
+    case  517: return 110399832241225728;  -- H_RU_DX EV_H_F_EVICT
     case  526: return 100922608945463296;  -- H_RU_DX EV_H_F_SNPRSP
     case  530: return 110338190870577153;  -- H_RU_DX EV_H_TIMEOUT
     case  531: return 139048638495064066;  -- H_RU_DX EV_H_PEERLOST
@@ -621,8 +639,14 @@ begin
     case  555: return  72057594037936144;  -- A_DV EV_A_L_EVICT+E
     case  556: return  72057594037936144;  -- A_DV EV_A_L_RDS_NH
     case  557: return  72057594037936144;  -- A_DV EV_A_L_RDU_NH
+    case  559: return  72057594037932560;  -- A_DV EV_A_F_SNPS+S
+    case  560: return  72057594037932560;  -- A_DV EV_A_F_SNPS+O
+    case  561: return  72057594037932560;  -- A_DV EV_A_F_SNPS+E
+    case  563: return  72057594037932560;  -- A_DV EV_A_F_SNPU+S
+    case  564: return  72057594037932560;  -- A_DV EV_A_F_SNPU+O
+    case  565: return  72057594037932560;  -- A_DV EV_A_F_SNPU+E
     case  570: return  72211941844189472;  -- A_DV EV_A_L_SNPRSP
-    case  571: return 115123265474658368;  -- A_DV EV_A_L_SNPRSPDATA
+    case  571: return 115123265474658400;  -- A_DV EV_A_L_SNPRSPDATA
     case  572: return 110338190870577153;  -- A_DV EV_A_TIMEOUT
     case  573: return  72211941844189474;  -- A_DV EV_A_PEERLOST
     case  576: return  72057594037936144;  -- H_OL EV_H_F_RDS
@@ -630,7 +654,7 @@ begin
     case  578: return  72057594037936144;  -- H_OL EV_H_F_CLU
     case  579: return  72057594037936144;  -- H_OL EV_H_F_WB_M
     case  580: return  72057594037936144;  -- H_OL EV_H_F_WB_O
-    case  581: return  72057594037936144;  -- H_OL EV_H_F_EVICT
+    case  581: return 115184906845306880;  -- H_OL EV_H_F_EVICT
     case  582: return  72057594037932560;  -- H_OL EV_H_L_SNPS
     case  583: return  72057594037932560;  -- H_OL EV_H_L_SNPU
     case  584: return  72057594037932560;  -- H_OL EV_H_L_BINV
@@ -660,6 +684,12 @@ begin
     case  619: return  72057594037936144;  -- A_DV_R EV_A_L_EVICT+E
     case  620: return  72057594037936144;  -- A_DV_R EV_A_L_RDS_NH
     case  621: return  72057594037936144;  -- A_DV_R EV_A_L_RDU_NH
+    case  623: return  91282125352880128;  -- A_DV_R EV_A_F_SNPS+S
+    case  624: return  91282125352880128;  -- A_DV_R EV_A_F_SNPS+O
+    case  625: return  91282125352880128;  -- A_DV_R EV_A_F_SNPS+E
+    case  627: return  91282125352880128;  -- A_DV_R EV_A_F_SNPU+S
+    case  628: return  91282125352880128;  -- A_DV_R EV_A_F_SNPU+O
+    case  629: return  91282125352880128;  -- A_DV_R EV_A_F_SNPU+E
     case  636: return 115123265474658305;  -- A_DV_R EV_A_TIMEOUT
     case  637: return 115123265474658304;  -- A_DV_R EV_A_PEERLOST
     case  638: return 119928492065292288;  -- A_DV_R EV_A_RESEND
@@ -668,7 +698,7 @@ begin
     case  642: return  72057594037936144;  -- H_ACK EV_H_F_CLU
     case  643: return  72057594037936144;  -- H_ACK EV_H_F_WB_M
     case  644: return  72057594037936144;  -- H_ACK EV_H_F_WB_O
-    case  645: return  72057594037936144;  -- H_ACK EV_H_F_EVICT
+    case  645: return 119969981449388032;  -- H_ACK EV_H_F_EVICT
     case  646: return  72057594037932560;  -- H_ACK EV_H_L_SNPS
     case  647: return  72057594037932560;  -- H_ACK EV_H_L_SNPU
     case  648: return  72057594037932560;  -- H_ACK EV_H_L_BINV
@@ -697,6 +727,12 @@ begin
     case  683: return  72057594037936144;  -- A_DV_G EV_A_L_EVICT+E
     case  684: return  72057594037936144;  -- A_DV_G EV_A_L_RDS_NH
     case  685: return  72057594037936144;  -- A_DV_G EV_A_L_RDU_NH
+    case  687: return  91282125352880128;  -- A_DV_G EV_A_F_SNPS+S
+    case  688: return  91282125352880128;  -- A_DV_G EV_A_F_SNPS+O
+    case  689: return  91282125352880128;  -- A_DV_G EV_A_F_SNPS+E
+    case  691: return  91282125352880128;  -- A_DV_G EV_A_F_SNPU+S
+    case  692: return  91282125352880128;  -- A_DV_G EV_A_F_SNPU+O
+    case  693: return  91282125352880128;  -- A_DV_G EV_A_F_SNPU+E
     case  696: return 124778472216069696;  -- A_DV_G EV_A_F_WRGO
     case  700: return 119908340078739457;  -- A_DV_G EV_A_TIMEOUT
     case  701: return 119908340078739456;  -- A_DV_G EV_A_PEERLOST
@@ -705,13 +741,16 @@ begin
     case  706: return  72057594037936144;  -- H_WB EV_H_F_CLU
     case  707: return  72057594037936144;  -- H_WB EV_H_F_WB_M
     case  708: return  72057594037936144;  -- H_WB EV_H_F_WB_O
-    case  709: return  72057594037936144;  -- H_WB EV_H_F_EVICT
+    case  709: return 124755056053469184;  -- H_WB EV_H_F_EVICT
     case  710: return  72057594037932560;  -- H_WB EV_H_L_SNPS
     case  711: return  72057594037932560;  -- H_WB EV_H_L_SNPU
     case  712: return  72057594037932560;  -- H_WB EV_H_L_BINV
+    case  718: return  72057594037945344;  -- H_WB EV_H_F_SNPRSP
     case  721: return 134263563890982976;  -- H_WB EV_H_F_WRDATA
     case  722: return 124693414682820609;  -- H_WB EV_H_TIMEOUT
     case  723: return 139048638495064066;  -- H_WB EV_H_PEERLOST
+    case  726: return 129518690180792320;  -- H_WB EV_H_F_WRDATA_O
+    case  727: return  72057594037945344;  -- H_WB EV_H_F_WRDATA_C
     case  728: return  72057594037936144;  -- A_DV2 EV_A_L_RDS+I
     case  729: return  72057594037936144;  -- A_DV2 EV_A_L_RDS+S
     case  730: return  72057594037936144;  -- A_DV2 EV_A_L_RDS+O
@@ -742,13 +781,13 @@ begin
     case  770: return  72057594037936144;  -- H_WBO EV_H_F_CLU
     case  771: return  72057594037936144;  -- H_WBO EV_H_F_WB_M
     case  772: return  72057594037936144;  -- H_WBO EV_H_F_WB_O
-    case  773: return  72057594037936144;  -- H_WBO EV_H_F_EVICT
+    case  773: return 129540130657550336;  -- H_WBO EV_H_F_EVICT
     case  774: return  72057594037932560;  -- H_WBO EV_H_L_SNPS
     case  775: return  72057594037932560;  -- H_WBO EV_H_L_SNPU
     case  776: return  72057594037932560;  -- H_WBO EV_H_L_BINV
-    case  782: return 124755537089789952;  -- H_WBO EV_H_F_SNPRSP
+    case  782: return 134263563890982976;  -- H_WBO EV_H_F_SNPRSP
     case  786: return 129478489286901761;  -- H_WBO EV_H_TIMEOUT
-    case  787: return 139048638495064066;  -- H_WBO EV_H_PEERLOST
+    case  787: return 124693414682820610;  -- H_WBO EV_H_PEERLOST
     case  792: return  72057594037936144;  -- A_WB EV_A_L_RDS+I
     case  793: return  72057594037936144;  -- A_WB EV_A_L_RDS+S
     case  794: return  72057594037936144;  -- A_WB EV_A_L_RDS+O
@@ -788,7 +827,7 @@ begin
     case  834: return  72057594037936144;  -- H_WBL EV_H_F_CLU
     case  835: return  72057594037936144;  -- H_WBL EV_H_F_WB_M
     case  836: return  72057594037936144;  -- H_WBL EV_H_F_WB_O
-    case  837: return  72057594037936144;  -- H_WBL EV_H_F_EVICT
+    case  837: return 134325205261631488;  -- H_WBL EV_H_F_EVICT
     case  838: return 139203205778130944;  -- H_WBL EV_H_L_SNPS
     case  839: return 139203205778130944;  -- H_WBL EV_H_L_SNPU
     case  840: return 139203205778130944;  -- H_WBL EV_H_L_BINV
@@ -837,7 +876,7 @@ begin
     case  898: return  72057594037936144;  -- H_DONE EV_H_F_CLU
     case  899: return  72057594037936144;  -- H_DONE EV_H_F_WB_M
     case  900: return  72057594037936144;  -- H_DONE EV_H_F_WB_O
-    case  901: return  72057594037936144;  -- H_DONE EV_H_F_EVICT
+    case  901: return 139110279865712640;  -- H_DONE EV_H_F_EVICT
     case  902: return 143873295517778448;  -- H_DONE EV_H_L_SNPS
     case  903: return 143873845273592336;  -- H_DONE EV_H_L_SNPU
     case  904: return 143873845273592336;  -- H_DONE EV_H_L_BINV
@@ -853,6 +892,8 @@ begin
     case  915: return  72057594037945346;  -- H_DONE EV_H_PEERLOST
     case  916: return 139138798448541696;  -- H_DONE EV_H_RESEND
     case  917: return  72057594037945349;  -- H_DONE EV_H_L_ERR
+    case  918: return  72057594037945344;  -- H_DONE EV_H_F_WRDATA_O
+    case  919: return  72057594037945344;  -- H_DONE EV_H_F_WRDATA_C
     case  920: return  72057594037936144;  -- SO_SNP EV_A_L_RDS+I
     case  921: return  72057594037936144;  -- SO_SNP EV_A_L_RDS+S
     case  922: return  72057594037936144;  -- SO_SNP EV_A_L_RDS+O
@@ -884,7 +925,7 @@ begin
     case  962: return  72057594037936144;  -- SI_SNP EV_H_F_CLU
     case  963: return  72057594037936144;  -- SI_SNP EV_H_F_WB_M
     case  964: return  72057594037936144;  -- SI_SNP EV_H_F_WB_O
-    case  965: return  72057594037936144;  -- SI_SNP EV_H_F_EVICT
+    case  965: return 143895354469793792;  -- SI_SNP EV_H_F_EVICT
     case  974: return  72190634944906240;  -- SI_SNP EV_H_F_SNPRSP
     case  975: return  72212075421646848;  -- SI_SNP EV_H_F_SNPRSPDATA
     case  978: return 143833713099145217;  -- SI_SNP EV_H_TIMEOUT
@@ -994,6 +1035,12 @@ begin
     case 21:
       cover "H_IDLE EV_H_L_ERR" true;
       assert valid "invalid row H_IDLE EV_H_L_ERR";
+    case 22:
+      cover "H_IDLE EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_IDLE EV_H_F_WRDATA_O";
+    case 23:
+      cover "H_IDLE EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_IDLE EV_H_F_WRDATA_C";
     case 24:
       cover "A_IDLE EV_A_L_RDS+I" true;
       assert valid "invalid row A_IDLE EV_A_L_RDS+I";
@@ -1180,6 +1227,12 @@ begin
     case 85:
       cover "H_RD EV_H_L_ERR" true;
       assert valid "invalid row H_RD EV_H_L_ERR";
+    case 86:
+      cover "H_RD EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_RD EV_H_F_WRDATA_O";
+    case 87:
+      cover "H_RD EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_RD EV_H_F_WRDATA_C";
     case 88:
       cover "A_RD EV_A_L_RDS+I" true;
       assert valid "invalid row A_RD EV_A_L_RDS+I";
@@ -1366,6 +1419,12 @@ begin
     case 149:
       cover "H_RU EV_H_L_ERR" true;
       assert valid "invalid row H_RU EV_H_L_ERR";
+    case 150:
+      cover "H_RU EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_RU EV_H_F_WRDATA_O";
+    case 151:
+      cover "H_RU EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_RU EV_H_F_WRDATA_C";
     case 152:
       cover "A_RDS EV_A_L_RDS+I" true;
       assert valid "invalid row A_RDS EV_A_L_RDS+I";
@@ -1552,126 +1611,132 @@ begin
     case 213:
       cover "H_RU_LD EV_H_L_ERR" true;
       assert valid "invalid row H_RU_LD EV_H_L_ERR";
+    case 214:
+      cover "H_RU_LD EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_RU_LD EV_H_F_WRDATA_O";
+    case 215:
+      cover "H_RU_LD EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_RU_LD EV_H_F_WRDATA_C";
     case 216:
-      cover "A_CU EV_A_L_RDS+I" true;
-      assert valid "invalid row A_CU EV_A_L_RDS+I";
+      cover "A_RD_VX EV_A_L_RDS+I" true;
+      assert valid "invalid row A_RD_VX EV_A_L_RDS+I";
     case 217:
-      cover "A_CU EV_A_L_RDS+S" true;
-      assert valid "invalid row A_CU EV_A_L_RDS+S";
+      cover "A_RD_VX EV_A_L_RDS+S" true;
+      assert valid "invalid row A_RD_VX EV_A_L_RDS+S";
     case 218:
-      cover "A_CU EV_A_L_RDS+O" true;
-      assert valid "invalid row A_CU EV_A_L_RDS+O";
+      cover "A_RD_VX EV_A_L_RDS+O" true;
+      assert valid "invalid row A_RD_VX EV_A_L_RDS+O";
     case 219:
-      cover "A_CU EV_A_L_RDS+E" true;
-      assert valid "invalid row A_CU EV_A_L_RDS+E";
+      cover "A_RD_VX EV_A_L_RDS+E" true;
+      assert valid "invalid row A_RD_VX EV_A_L_RDS+E";
     case 220:
-      cover "A_CU EV_A_L_RDU+I" true;
-      assert valid "invalid row A_CU EV_A_L_RDU+I";
+      cover "A_RD_VX EV_A_L_RDU+I" true;
+      assert valid "invalid row A_RD_VX EV_A_L_RDU+I";
     case 221:
-      cover "A_CU EV_A_L_RDU+S" true;
-      assert valid "invalid row A_CU EV_A_L_RDU+S";
+      cover "A_RD_VX EV_A_L_RDU+S" true;
+      assert valid "invalid row A_RD_VX EV_A_L_RDU+S";
     case 222:
-      cover "A_CU EV_A_L_RDU+O" true;
-      assert valid "invalid row A_CU EV_A_L_RDU+O";
+      cover "A_RD_VX EV_A_L_RDU+O" true;
+      assert valid "invalid row A_RD_VX EV_A_L_RDU+O";
     case 223:
-      cover "A_CU EV_A_L_RDU+E" true;
-      assert valid "invalid row A_CU EV_A_L_RDU+E";
+      cover "A_RD_VX EV_A_L_RDU+E" true;
+      assert valid "invalid row A_RD_VX EV_A_L_RDU+E";
     case 224:
-      cover "A_CU EV_A_L_CLU+I" true;
-      assert valid "invalid row A_CU EV_A_L_CLU+I";
+      cover "A_RD_VX EV_A_L_CLU+I" true;
+      assert valid "invalid row A_RD_VX EV_A_L_CLU+I";
     case 225:
-      cover "A_CU EV_A_L_CLU+S" true;
-      assert valid "invalid row A_CU EV_A_L_CLU+S";
+      cover "A_RD_VX EV_A_L_CLU+S" true;
+      assert valid "invalid row A_RD_VX EV_A_L_CLU+S";
     case 226:
-      cover "A_CU EV_A_L_CLU+O" true;
-      assert valid "invalid row A_CU EV_A_L_CLU+O";
+      cover "A_RD_VX EV_A_L_CLU+O" true;
+      assert valid "invalid row A_RD_VX EV_A_L_CLU+O";
     case 227:
-      cover "A_CU EV_A_L_CLU+E" true;
-      assert valid "invalid row A_CU EV_A_L_CLU+E";
+      cover "A_RD_VX EV_A_L_CLU+E" true;
+      assert valid "invalid row A_RD_VX EV_A_L_CLU+E";
     case 228:
-      cover "A_CU EV_A_L_WB+I" true;
-      assert valid "invalid row A_CU EV_A_L_WB+I";
+      cover "A_RD_VX EV_A_L_WB+I" true;
+      assert valid "invalid row A_RD_VX EV_A_L_WB+I";
     case 229:
-      cover "A_CU EV_A_L_WB+S" true;
-      assert valid "invalid row A_CU EV_A_L_WB+S";
+      cover "A_RD_VX EV_A_L_WB+S" true;
+      assert valid "invalid row A_RD_VX EV_A_L_WB+S";
     case 230:
-      cover "A_CU EV_A_L_WB+O" true;
-      assert valid "invalid row A_CU EV_A_L_WB+O";
+      cover "A_RD_VX EV_A_L_WB+O" true;
+      assert valid "invalid row A_RD_VX EV_A_L_WB+O";
     case 231:
-      cover "A_CU EV_A_L_WB+E" true;
-      assert valid "invalid row A_CU EV_A_L_WB+E";
+      cover "A_RD_VX EV_A_L_WB+E" true;
+      assert valid "invalid row A_RD_VX EV_A_L_WB+E";
     case 232:
-      cover "A_CU EV_A_L_EVICT+I" true;
-      assert valid "invalid row A_CU EV_A_L_EVICT+I";
+      cover "A_RD_VX EV_A_L_EVICT+I" true;
+      assert valid "invalid row A_RD_VX EV_A_L_EVICT+I";
     case 233:
-      cover "A_CU EV_A_L_EVICT+S" true;
-      assert valid "invalid row A_CU EV_A_L_EVICT+S";
+      cover "A_RD_VX EV_A_L_EVICT+S" true;
+      assert valid "invalid row A_RD_VX EV_A_L_EVICT+S";
     case 234:
-      cover "A_CU EV_A_L_EVICT+O" true;
-      assert valid "invalid row A_CU EV_A_L_EVICT+O";
+      cover "A_RD_VX EV_A_L_EVICT+O" true;
+      assert valid "invalid row A_RD_VX EV_A_L_EVICT+O";
     case 235:
-      cover "A_CU EV_A_L_EVICT+E" true;
-      assert valid "invalid row A_CU EV_A_L_EVICT+E";
+      cover "A_RD_VX EV_A_L_EVICT+E" true;
+      assert valid "invalid row A_RD_VX EV_A_L_EVICT+E";
     case 236:
-      cover "A_CU EV_A_L_RDS_NH" true;
-      assert valid "invalid row A_CU EV_A_L_RDS_NH";
+      cover "A_RD_VX EV_A_L_RDS_NH" true;
+      assert valid "invalid row A_RD_VX EV_A_L_RDS_NH";
     case 237:
-      cover "A_CU EV_A_L_RDU_NH" true;
-      assert valid "invalid row A_CU EV_A_L_RDU_NH";
+      cover "A_RD_VX EV_A_L_RDU_NH" true;
+      assert valid "invalid row A_RD_VX EV_A_L_RDU_NH";
     case 238:
-      cover "A_CU EV_A_F_SNPS+I" true;
-      assert valid "invalid row A_CU EV_A_F_SNPS+I";
+      cover "A_RD_VX EV_A_F_SNPS+I" true;
+      assert valid "invalid row A_RD_VX EV_A_F_SNPS+I";
     case 239:
-      cover "A_CU EV_A_F_SNPS+S" true;
-      assert valid "invalid row A_CU EV_A_F_SNPS+S";
+      cover "A_RD_VX EV_A_F_SNPS+S" true;
+      assert valid "invalid row A_RD_VX EV_A_F_SNPS+S";
     case 240:
-      cover "A_CU EV_A_F_SNPS+O" true;
-      assert valid "invalid row A_CU EV_A_F_SNPS+O";
+      cover "A_RD_VX EV_A_F_SNPS+O" true;
+      assert valid "invalid row A_RD_VX EV_A_F_SNPS+O";
     case 241:
-      cover "A_CU EV_A_F_SNPS+E" true;
-      assert valid "invalid row A_CU EV_A_F_SNPS+E";
+      cover "A_RD_VX EV_A_F_SNPS+E" true;
+      assert valid "invalid row A_RD_VX EV_A_F_SNPS+E";
     case 242:
-      cover "A_CU EV_A_F_SNPU+I" true;
-      assert valid "invalid row A_CU EV_A_F_SNPU+I";
+      cover "A_RD_VX EV_A_F_SNPU+I" true;
+      assert valid "invalid row A_RD_VX EV_A_F_SNPU+I";
     case 243:
-      cover "A_CU EV_A_F_SNPU+S" true;
-      assert valid "invalid row A_CU EV_A_F_SNPU+S";
+      cover "A_RD_VX EV_A_F_SNPU+S" true;
+      assert valid "invalid row A_RD_VX EV_A_F_SNPU+S";
     case 244:
-      cover "A_CU EV_A_F_SNPU+O" true;
-      assert valid "invalid row A_CU EV_A_F_SNPU+O";
+      cover "A_RD_VX EV_A_F_SNPU+O" true;
+      assert valid "invalid row A_RD_VX EV_A_F_SNPU+O";
     case 245:
-      cover "A_CU EV_A_F_SNPU+E" true;
-      assert valid "invalid row A_CU EV_A_F_SNPU+E";
+      cover "A_RD_VX EV_A_F_SNPU+E" true;
+      assert valid "invalid row A_RD_VX EV_A_F_SNPU+E";
     case 246:
-      cover "A_CU EV_A_F_COMPDATA" true;
-      assert valid "invalid row A_CU EV_A_F_COMPDATA";
+      cover "A_RD_VX EV_A_F_COMPDATA" true;
+      assert valid "invalid row A_RD_VX EV_A_F_COMPDATA";
     case 247:
-      cover "A_CU EV_A_F_COMP" true;
-      assert valid "invalid row A_CU EV_A_F_COMP";
+      cover "A_RD_VX EV_A_F_COMP" true;
+      assert valid "invalid row A_RD_VX EV_A_F_COMP";
     case 248:
-      cover "A_CU EV_A_F_WRGO" true;
-      assert valid "invalid row A_CU EV_A_F_WRGO";
+      cover "A_RD_VX EV_A_F_WRGO" true;
+      assert valid "invalid row A_RD_VX EV_A_F_WRGO";
     case 249:
-      cover "A_CU EV_A_L_WRDATA" true;
-      assert valid "invalid row A_CU EV_A_L_WRDATA";
+      cover "A_RD_VX EV_A_L_WRDATA" true;
+      assert valid "invalid row A_RD_VX EV_A_L_WRDATA";
     case 250:
-      cover "A_CU EV_A_L_SNPRSP" true;
-      assert valid "invalid row A_CU EV_A_L_SNPRSP";
+      cover "A_RD_VX EV_A_L_SNPRSP" true;
+      assert valid "invalid row A_RD_VX EV_A_L_SNPRSP";
     case 251:
-      cover "A_CU EV_A_L_SNPRSPDATA" true;
-      assert valid "invalid row A_CU EV_A_L_SNPRSPDATA";
+      cover "A_RD_VX EV_A_L_SNPRSPDATA" true;
+      assert valid "invalid row A_RD_VX EV_A_L_SNPRSPDATA";
     case 252:
-      cover "A_CU EV_A_TIMEOUT" true;
-      assert valid "invalid row A_CU EV_A_TIMEOUT";
+      cover "A_RD_VX EV_A_TIMEOUT" true;
+      assert valid "invalid row A_RD_VX EV_A_TIMEOUT";
     case 253:
-      cover "A_CU EV_A_PEERLOST" true;
-      assert valid "invalid row A_CU EV_A_PEERLOST";
+      cover "A_RD_VX EV_A_PEERLOST" true;
+      assert valid "invalid row A_RD_VX EV_A_PEERLOST";
     case 254:
-      cover "A_CU EV_A_RESEND" true;
-      assert valid "invalid row A_CU EV_A_RESEND";
+      cover "A_RD_VX EV_A_RESEND" true;
+      assert valid "invalid row A_RD_VX EV_A_RESEND";
     case 255:
-      cover "A_CU EV_A_F_ERR" true;
-      assert valid "invalid row A_CU EV_A_F_ERR";
+      cover "A_RD_VX EV_A_F_ERR" true;
+      assert valid "invalid row A_RD_VX EV_A_F_ERR";
     case 256:
       cover "H_RU_LC EV_H_F_RDS" true;
       assert valid "invalid row H_RU_LC EV_H_F_RDS";
@@ -1738,126 +1803,132 @@ begin
     case 277:
       cover "H_RU_LC EV_H_L_ERR" true;
       assert valid "invalid row H_RU_LC EV_H_L_ERR";
+    case 278:
+      cover "H_RU_LC EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_RU_LC EV_H_F_WRDATA_O";
+    case 279:
+      cover "H_RU_LC EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_RU_LC EV_H_F_WRDATA_C";
     case 280:
-      cover "A_CUO EV_A_L_RDS+I" true;
-      assert valid "invalid row A_CUO EV_A_L_RDS+I";
+      cover "A_DV_X EV_A_L_RDS+I" true;
+      assert valid "invalid row A_DV_X EV_A_L_RDS+I";
     case 281:
-      cover "A_CUO EV_A_L_RDS+S" true;
-      assert valid "invalid row A_CUO EV_A_L_RDS+S";
+      cover "A_DV_X EV_A_L_RDS+S" true;
+      assert valid "invalid row A_DV_X EV_A_L_RDS+S";
     case 282:
-      cover "A_CUO EV_A_L_RDS+O" true;
-      assert valid "invalid row A_CUO EV_A_L_RDS+O";
+      cover "A_DV_X EV_A_L_RDS+O" true;
+      assert valid "invalid row A_DV_X EV_A_L_RDS+O";
     case 283:
-      cover "A_CUO EV_A_L_RDS+E" true;
-      assert valid "invalid row A_CUO EV_A_L_RDS+E";
+      cover "A_DV_X EV_A_L_RDS+E" true;
+      assert valid "invalid row A_DV_X EV_A_L_RDS+E";
     case 284:
-      cover "A_CUO EV_A_L_RDU+I" true;
-      assert valid "invalid row A_CUO EV_A_L_RDU+I";
+      cover "A_DV_X EV_A_L_RDU+I" true;
+      assert valid "invalid row A_DV_X EV_A_L_RDU+I";
     case 285:
-      cover "A_CUO EV_A_L_RDU+S" true;
-      assert valid "invalid row A_CUO EV_A_L_RDU+S";
+      cover "A_DV_X EV_A_L_RDU+S" true;
+      assert valid "invalid row A_DV_X EV_A_L_RDU+S";
     case 286:
-      cover "A_CUO EV_A_L_RDU+O" true;
-      assert valid "invalid row A_CUO EV_A_L_RDU+O";
+      cover "A_DV_X EV_A_L_RDU+O" true;
+      assert valid "invalid row A_DV_X EV_A_L_RDU+O";
     case 287:
-      cover "A_CUO EV_A_L_RDU+E" true;
-      assert valid "invalid row A_CUO EV_A_L_RDU+E";
+      cover "A_DV_X EV_A_L_RDU+E" true;
+      assert valid "invalid row A_DV_X EV_A_L_RDU+E";
     case 288:
-      cover "A_CUO EV_A_L_CLU+I" true;
-      assert valid "invalid row A_CUO EV_A_L_CLU+I";
+      cover "A_DV_X EV_A_L_CLU+I" true;
+      assert valid "invalid row A_DV_X EV_A_L_CLU+I";
     case 289:
-      cover "A_CUO EV_A_L_CLU+S" true;
-      assert valid "invalid row A_CUO EV_A_L_CLU+S";
+      cover "A_DV_X EV_A_L_CLU+S" true;
+      assert valid "invalid row A_DV_X EV_A_L_CLU+S";
     case 290:
-      cover "A_CUO EV_A_L_CLU+O" true;
-      assert valid "invalid row A_CUO EV_A_L_CLU+O";
+      cover "A_DV_X EV_A_L_CLU+O" true;
+      assert valid "invalid row A_DV_X EV_A_L_CLU+O";
     case 291:
-      cover "A_CUO EV_A_L_CLU+E" true;
-      assert valid "invalid row A_CUO EV_A_L_CLU+E";
+      cover "A_DV_X EV_A_L_CLU+E" true;
+      assert valid "invalid row A_DV_X EV_A_L_CLU+E";
     case 292:
-      cover "A_CUO EV_A_L_WB+I" true;
-      assert valid "invalid row A_CUO EV_A_L_WB+I";
+      cover "A_DV_X EV_A_L_WB+I" true;
+      assert valid "invalid row A_DV_X EV_A_L_WB+I";
     case 293:
-      cover "A_CUO EV_A_L_WB+S" true;
-      assert valid "invalid row A_CUO EV_A_L_WB+S";
+      cover "A_DV_X EV_A_L_WB+S" true;
+      assert valid "invalid row A_DV_X EV_A_L_WB+S";
     case 294:
-      cover "A_CUO EV_A_L_WB+O" true;
-      assert valid "invalid row A_CUO EV_A_L_WB+O";
+      cover "A_DV_X EV_A_L_WB+O" true;
+      assert valid "invalid row A_DV_X EV_A_L_WB+O";
     case 295:
-      cover "A_CUO EV_A_L_WB+E" true;
-      assert valid "invalid row A_CUO EV_A_L_WB+E";
+      cover "A_DV_X EV_A_L_WB+E" true;
+      assert valid "invalid row A_DV_X EV_A_L_WB+E";
     case 296:
-      cover "A_CUO EV_A_L_EVICT+I" true;
-      assert valid "invalid row A_CUO EV_A_L_EVICT+I";
+      cover "A_DV_X EV_A_L_EVICT+I" true;
+      assert valid "invalid row A_DV_X EV_A_L_EVICT+I";
     case 297:
-      cover "A_CUO EV_A_L_EVICT+S" true;
-      assert valid "invalid row A_CUO EV_A_L_EVICT+S";
+      cover "A_DV_X EV_A_L_EVICT+S" true;
+      assert valid "invalid row A_DV_X EV_A_L_EVICT+S";
     case 298:
-      cover "A_CUO EV_A_L_EVICT+O" true;
-      assert valid "invalid row A_CUO EV_A_L_EVICT+O";
+      cover "A_DV_X EV_A_L_EVICT+O" true;
+      assert valid "invalid row A_DV_X EV_A_L_EVICT+O";
     case 299:
-      cover "A_CUO EV_A_L_EVICT+E" true;
-      assert valid "invalid row A_CUO EV_A_L_EVICT+E";
+      cover "A_DV_X EV_A_L_EVICT+E" true;
+      assert valid "invalid row A_DV_X EV_A_L_EVICT+E";
     case 300:
-      cover "A_CUO EV_A_L_RDS_NH" true;
-      assert valid "invalid row A_CUO EV_A_L_RDS_NH";
+      cover "A_DV_X EV_A_L_RDS_NH" true;
+      assert valid "invalid row A_DV_X EV_A_L_RDS_NH";
     case 301:
-      cover "A_CUO EV_A_L_RDU_NH" true;
-      assert valid "invalid row A_CUO EV_A_L_RDU_NH";
+      cover "A_DV_X EV_A_L_RDU_NH" true;
+      assert valid "invalid row A_DV_X EV_A_L_RDU_NH";
     case 302:
-      cover "A_CUO EV_A_F_SNPS+I" true;
-      assert valid "invalid row A_CUO EV_A_F_SNPS+I";
+      cover "A_DV_X EV_A_F_SNPS+I" true;
+      assert valid "invalid row A_DV_X EV_A_F_SNPS+I";
     case 303:
-      cover "A_CUO EV_A_F_SNPS+S" true;
-      assert valid "invalid row A_CUO EV_A_F_SNPS+S";
+      cover "A_DV_X EV_A_F_SNPS+S" true;
+      assert valid "invalid row A_DV_X EV_A_F_SNPS+S";
     case 304:
-      cover "A_CUO EV_A_F_SNPS+O" true;
-      assert valid "invalid row A_CUO EV_A_F_SNPS+O";
+      cover "A_DV_X EV_A_F_SNPS+O" true;
+      assert valid "invalid row A_DV_X EV_A_F_SNPS+O";
     case 305:
-      cover "A_CUO EV_A_F_SNPS+E" true;
-      assert valid "invalid row A_CUO EV_A_F_SNPS+E";
+      cover "A_DV_X EV_A_F_SNPS+E" true;
+      assert valid "invalid row A_DV_X EV_A_F_SNPS+E";
     case 306:
-      cover "A_CUO EV_A_F_SNPU+I" true;
-      assert valid "invalid row A_CUO EV_A_F_SNPU+I";
+      cover "A_DV_X EV_A_F_SNPU+I" true;
+      assert valid "invalid row A_DV_X EV_A_F_SNPU+I";
     case 307:
-      cover "A_CUO EV_A_F_SNPU+S" true;
-      assert valid "invalid row A_CUO EV_A_F_SNPU+S";
+      cover "A_DV_X EV_A_F_SNPU+S" true;
+      assert valid "invalid row A_DV_X EV_A_F_SNPU+S";
     case 308:
-      cover "A_CUO EV_A_F_SNPU+O" true;
-      assert valid "invalid row A_CUO EV_A_F_SNPU+O";
+      cover "A_DV_X EV_A_F_SNPU+O" true;
+      assert valid "invalid row A_DV_X EV_A_F_SNPU+O";
     case 309:
-      cover "A_CUO EV_A_F_SNPU+E" true;
-      assert valid "invalid row A_CUO EV_A_F_SNPU+E";
+      cover "A_DV_X EV_A_F_SNPU+E" true;
+      assert valid "invalid row A_DV_X EV_A_F_SNPU+E";
     case 310:
-      cover "A_CUO EV_A_F_COMPDATA" true;
-      assert valid "invalid row A_CUO EV_A_F_COMPDATA";
+      cover "A_DV_X EV_A_F_COMPDATA" true;
+      assert valid "invalid row A_DV_X EV_A_F_COMPDATA";
     case 311:
-      cover "A_CUO EV_A_F_COMP" true;
-      assert valid "invalid row A_CUO EV_A_F_COMP";
+      cover "A_DV_X EV_A_F_COMP" true;
+      assert valid "invalid row A_DV_X EV_A_F_COMP";
     case 312:
-      cover "A_CUO EV_A_F_WRGO" true;
-      assert valid "invalid row A_CUO EV_A_F_WRGO";
+      cover "A_DV_X EV_A_F_WRGO" true;
+      assert valid "invalid row A_DV_X EV_A_F_WRGO";
     case 313:
-      cover "A_CUO EV_A_L_WRDATA" true;
-      assert valid "invalid row A_CUO EV_A_L_WRDATA";
+      cover "A_DV_X EV_A_L_WRDATA" true;
+      assert valid "invalid row A_DV_X EV_A_L_WRDATA";
     case 314:
-      cover "A_CUO EV_A_L_SNPRSP" true;
-      assert valid "invalid row A_CUO EV_A_L_SNPRSP";
+      cover "A_DV_X EV_A_L_SNPRSP" true;
+      assert valid "invalid row A_DV_X EV_A_L_SNPRSP";
     case 315:
-      cover "A_CUO EV_A_L_SNPRSPDATA" true;
-      assert valid "invalid row A_CUO EV_A_L_SNPRSPDATA";
+      cover "A_DV_X EV_A_L_SNPRSPDATA" true;
+      assert valid "invalid row A_DV_X EV_A_L_SNPRSPDATA";
     case 316:
-      cover "A_CUO EV_A_TIMEOUT" true;
-      assert valid "invalid row A_CUO EV_A_TIMEOUT";
+      cover "A_DV_X EV_A_TIMEOUT" true;
+      assert valid "invalid row A_DV_X EV_A_TIMEOUT";
     case 317:
-      cover "A_CUO EV_A_PEERLOST" true;
-      assert valid "invalid row A_CUO EV_A_PEERLOST";
+      cover "A_DV_X EV_A_PEERLOST" true;
+      assert valid "invalid row A_DV_X EV_A_PEERLOST";
     case 318:
-      cover "A_CUO EV_A_RESEND" true;
-      assert valid "invalid row A_CUO EV_A_RESEND";
+      cover "A_DV_X EV_A_RESEND" true;
+      assert valid "invalid row A_DV_X EV_A_RESEND";
     case 319:
-      cover "A_CUO EV_A_F_ERR" true;
-      assert valid "invalid row A_CUO EV_A_F_ERR";
+      cover "A_DV_X EV_A_F_ERR" true;
+      assert valid "invalid row A_DV_X EV_A_F_ERR";
     case 320:
       cover "H_RU_LO EV_H_F_RDS" true;
       assert valid "invalid row H_RU_LO EV_H_F_RDS";
@@ -1924,6 +1995,12 @@ begin
     case 341:
       cover "H_RU_LO EV_H_L_ERR" true;
       assert valid "invalid row H_RU_LO EV_H_L_ERR";
+    case 342:
+      cover "H_RU_LO EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_RU_LO EV_H_F_WRDATA_O";
+    case 343:
+      cover "H_RU_LO EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_RU_LO EV_H_F_WRDATA_C";
     case 344:
       cover "A_RD_V EV_A_L_RDS+I" true;
       assert valid "invalid row A_RD_V EV_A_L_RDS+I";
@@ -2110,6 +2187,12 @@ begin
     case 405:
       cover "H_RU_S EV_H_L_ERR" true;
       assert valid "invalid row H_RU_S EV_H_L_ERR";
+    case 406:
+      cover "H_RU_S EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_RU_S EV_H_F_WRDATA_O";
+    case 407:
+      cover "H_RU_S EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_RU_S EV_H_F_WRDATA_C";
     case 408:
       cover "A_RD_VR EV_A_L_RDS+I" true;
       assert valid "invalid row A_RD_VR EV_A_L_RDS+I";
@@ -2296,6 +2379,12 @@ begin
     case 469:
       cover "H_RU_D EV_H_L_ERR" true;
       assert valid "invalid row H_RU_D EV_H_L_ERR";
+    case 470:
+      cover "H_RU_D EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_RU_D EV_H_F_WRDATA_O";
+    case 471:
+      cover "H_RU_D EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_RU_D EV_H_F_WRDATA_C";
     case 472:
       cover "A_RD_VG EV_A_L_RDS+I" true;
       assert valid "invalid row A_RD_VG EV_A_L_RDS+I";
@@ -2482,6 +2571,12 @@ begin
     case 533:
       cover "H_RU_DX EV_H_L_ERR" true;
       assert valid "invalid row H_RU_DX EV_H_L_ERR";
+    case 534:
+      cover "H_RU_DX EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_RU_DX EV_H_F_WRDATA_O";
+    case 535:
+      cover "H_RU_DX EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_RU_DX EV_H_F_WRDATA_C";
     case 536:
       cover "A_DV EV_A_L_RDS+I" true;
       assert valid "invalid row A_DV EV_A_L_RDS+I";
@@ -2668,6 +2763,12 @@ begin
     case 597:
       cover "H_OL EV_H_L_ERR" true;
       assert valid "invalid row H_OL EV_H_L_ERR";
+    case 598:
+      cover "H_OL EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_OL EV_H_F_WRDATA_O";
+    case 599:
+      cover "H_OL EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_OL EV_H_F_WRDATA_C";
     case 600:
       cover "A_DV_R EV_A_L_RDS+I" true;
       assert valid "invalid row A_DV_R EV_A_L_RDS+I";
@@ -2854,6 +2955,12 @@ begin
     case 661:
       cover "H_ACK EV_H_L_ERR" true;
       assert valid "invalid row H_ACK EV_H_L_ERR";
+    case 662:
+      cover "H_ACK EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_ACK EV_H_F_WRDATA_O";
+    case 663:
+      cover "H_ACK EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_ACK EV_H_F_WRDATA_C";
     case 664:
       cover "A_DV_G EV_A_L_RDS+I" true;
       assert valid "invalid row A_DV_G EV_A_L_RDS+I";
@@ -3040,6 +3147,12 @@ begin
     case 725:
       cover "H_WB EV_H_L_ERR" true;
       assert valid "invalid row H_WB EV_H_L_ERR";
+    case 726:
+      cover "H_WB EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_WB EV_H_F_WRDATA_O";
+    case 727:
+      cover "H_WB EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_WB EV_H_F_WRDATA_C";
     case 728:
       cover "A_DV2 EV_A_L_RDS+I" true;
       assert valid "invalid row A_DV2 EV_A_L_RDS+I";
@@ -3226,6 +3339,12 @@ begin
     case 789:
       cover "H_WBO EV_H_L_ERR" true;
       assert valid "invalid row H_WBO EV_H_L_ERR";
+    case 790:
+      cover "H_WBO EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_WBO EV_H_F_WRDATA_O";
+    case 791:
+      cover "H_WBO EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_WBO EV_H_F_WRDATA_C";
     case 792:
       cover "A_WB EV_A_L_RDS+I" true;
       assert valid "invalid row A_WB EV_A_L_RDS+I";
@@ -3412,6 +3531,12 @@ begin
     case 853:
       cover "H_WBL EV_H_L_ERR" true;
       assert valid "invalid row H_WBL EV_H_L_ERR";
+    case 854:
+      cover "H_WBL EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_WBL EV_H_F_WRDATA_O";
+    case 855:
+      cover "H_WBL EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_WBL EV_H_F_WRDATA_C";
     case 856:
       cover "A_WBD EV_A_L_RDS+I" true;
       assert valid "invalid row A_WBD EV_A_L_RDS+I";
@@ -3598,6 +3723,12 @@ begin
     case 917:
       cover "H_DONE EV_H_L_ERR" true;
       assert valid "invalid row H_DONE EV_H_L_ERR";
+    case 918:
+      cover "H_DONE EV_H_F_WRDATA_O" true;
+      assert valid "invalid row H_DONE EV_H_F_WRDATA_O";
+    case 919:
+      cover "H_DONE EV_H_F_WRDATA_C" true;
+      assert valid "invalid row H_DONE EV_H_F_WRDATA_C";
     case 920:
       cover "SO_SNP EV_A_L_RDS+I" true;
       assert valid "invalid row SO_SNP EV_A_L_RDS+I";
@@ -3784,6 +3915,12 @@ begin
     case 981:
       cover "SI_SNP EV_H_L_ERR" true;
       assert valid "invalid row SI_SNP EV_H_L_ERR";
+    case 982:
+      cover "SI_SNP EV_H_F_WRDATA_O" true;
+      assert valid "invalid row SI_SNP EV_H_F_WRDATA_O";
+    case 983:
+      cover "SI_SNP EV_H_F_WRDATA_C" true;
+      assert valid "invalid row SI_SNP EV_H_F_WRDATA_C";
     case 984:
       cover "SO_SNPP EV_A_L_RDS+I" true;
       assert valid "invalid row SO_SNPP EV_A_L_RDS+I";
