@@ -316,11 +316,12 @@ Specification, section Local Fabric Flows.
 
 The transmitter uses valid and ready on each lane. A flit is taken in a
 cycle in which both are high. Once valid is raised, the flit and valid are
-held until it is taken, except that peer loss withdraws valid. The receiver has no ready, because credits
-guarantee space. The link layer must deliver the flits of both lanes in the
-order in which they were taken: a flit taken on either lane is delivered no
-earlier than any flit taken in an earlier cycle on either lane, and flits
-taken in the same cycle are delivered in the same cycle.
+held until it is taken, except that peer loss withdraws valid. The receiver
+has no ready, because credits guarantee space. The link layer must deliver
+the flits of both lanes in the order in which they were taken: a flit taken
+on either lane is delivered no earlier than any flit taken in an earlier
+cycle on either lane, and flits taken in the same cycle are delivered in the
+same cycle.
 
 Credits are kept per virtual channel (VC) and count headers. The data VC
 counts data headers, because the two data flits of a message are written
@@ -401,7 +402,8 @@ Protocol Specification, section Link Flows.
 
 A data message is one header on the data VC plus two data flits. Each data
 flit carries 256 bits of payload and a tag (``rw_dtag_t``) with the fields
-in the following table.
+in the following table. The tag names the receiver's slot, so a data flit
+is written on arrival and never waits for its header.
 
 =========  =====  ============================================================
 Field      Bits   Meaning
@@ -411,7 +413,34 @@ beat       1      Beat number, 0 first
 poison     0      Beat is poisoned
 =========  =====  ============================================================
 
-4.4 Link state
+4.4 Order of header and data
+----------------------------
+
+The data of a message leads its header. The transmitter keeps the following
+rules, which are seen at its ports.
+
+* The two data flits of a message are taken beat 0 first, and no data flit
+  of another message is taken between them. They need not be taken in
+  consecutive cycles.
+* Data messages are taken in the same order on both lanes. The n-th data
+  header taken belongs to the n-th pair of data flits taken.
+* The second data flit of a message is taken in an earlier cycle than its
+  header. The header is carried by the first header flit that becomes valid
+  after that cycle and after the flit that carried the previous data header.
+  A header flit carries at most one data header.
+* At most four data messages have their second data flit taken while their
+  header is not yet taken. This is the largest lead of the data lane over
+  the header lane, and it is reached when the header lane is held back by
+  the link layer while the data lane is not.
+
+A receiver must accept a header in the same cycle as its second data flit,
+which a link layer may deliver when both were taken together. Because the
+link layer keeps the order of taking, a receiver always has both data flits
+of a message by the cycle in which its header arrives. The bridge therefore
+offers a data header to its engine as soon as the header is received, and
+relies on the data being in its slot by then.
+
+4.5 Link state
 --------------
 
 ``i_lnk_up`` is high while the link layer carries traffic. A fall of

@@ -390,7 +390,7 @@ The mapping is given in the following table.
 Array                     Full                    Reduced
 ========================  ======================  ======================
 Filter ways               16 x fakeram7_2048x39   fakeram7_128x64 tiles
-Data buffer               fakeram7_64x256 pairs   fakeram7_64x256 pairs
+Data buffer               6 x fakeram7_64x256     6 x fakeram7_64x256
 Tracker entries           fakeregfile_128x64      fakeregfile_64x64
 Transition table          fakeregfile_128x64      fakeregfile_128x64
 Link request queue        fakeregfile_128x64      flops
@@ -404,11 +404,79 @@ homes interleave on. An 8-entry write buffer merges writes to one way,
 forwards to lookups and drains into an idle bank. After reset a sweep writes every way invalid, and
 the engine admits nothing until it ends.
 
-The data buffer has three line-wide banks. Each write port assembles a line
-and writes it whole, so a slot has one valid bit. The link receive write is
-never refused. A line read is granted only when the slot has been written
-since it was allocated, and its beats return one and two cycles after the
-grant.
+8.1 Data buffer
+---------------
+
+The data buffer holds every slot as two beats in six single-port RAMs: three
+banks of consecutive slots, each with one RAM for beat 0 and one for beat 1.
+In the reduced set a bank holds 16 slots, and its RAMs are declared with 32
+rows so that they are placed as macros rather than as 4,096 bits of flops
+each.
+Every beat of every slot has a valid bit, cleared when the slot is allocated
+and set in the cycle its beat is written.
+
+Four streams use the RAMs, each at most one beat a cycle. They are listed in
+the following table.
+
+==================  =====  ===================================================
+Stream              Kind   Behavior
+==================  =====  ===================================================
+Link receive        Write  Written in the cycle it is presented. Never
+                           refused.
+Fabric ingress      Write  Written in the cycle it is presented, or in the next
+                           cycle from a one-beat staging register. Never
+                           refused.
+Fabric egress       Read   Line read. Granted with beat 0, beat 1 read as soon
+                           as it is valid.
+Link transmit       Read   Beat read, granted when the beat is valid. The
+                           reader frees the slot itself.
+==================  =====  ===================================================
+
+A RAM takes one access a cycle, chosen in the following order.
+
+1. A link receive beat.
+2. A staged fabric beat.
+3. A read that was refused in the previous cycle, when the only write for the
+   RAM is a fabric beat that can move to the staging register.
+4. A fabric ingress beat, which is staged when it loses its RAM.
+5. Reads, taking turns between the two read ports.
+
+A write port sends beat 0 and beat 1 of a message in order and never puts
+another message's beat between them, so its beats alternate between the beat 0
+and the beat 1 RAMs. A fabric beat is staged only when the link beat of the same
+beat number, or a waiting read, takes its RAM. In the next cycle the link beat
+has the other beat number, so the staged beat is written. After a read took its
+RAM it can lose once more to a link beat and is written one cycle later. The
+staging register therefore never holds more than one beat, and a fabric beat is
+written at most two cycles after it is presented.
+
+A read beat is returned one cycle after its grant. A read is granted only for
+a beat whose valid bit was set in an earlier cycle, so a beat can be read one
+cycle after it is written, and a line whose beat 1 is still on its way can be
+read from beat 0. The fabric egress port is busy from the grant of beat 0
+until beat 1 has been read, and frees the slot after beat 1 when the message
+asks for it. The link transmitter has one output register and no beat queue.
+It reads the next beat while the output register is still full and drops the
+returned beat when the link has not taken the register by then. A dropped beat
+is read again, so its slot is freed by the transmitter once beat 1 has been
+loaded into the output register.
+
+8.2 Link transmit order
+-----------------------
+
+The link transmitter takes a data message from the VC arbiter into a
+four-entry message queue and reads its beats from the data buffer. The
+header is placed in a header flit only after beat 1 has been taken by the
+link layer, and it takes the data slot of that flit ahead of the other VCs.
+When the VC arbiter offers three other headers in that cycle, the arbiter
+waits one flit. A tracker armed for release on transmission is released when
+its last header is taken.
+
+The receiver writes a data flit into the slot named by its tag in the cycle
+after it arrives. A data header arrives no earlier than its data, so it goes
+straight to its receive queue and the engine can take it in the next cycle.
+The receive queues keep one staging register for the data lane and no beat
+storage.
 
 9. Queues and Credits
 =====================
