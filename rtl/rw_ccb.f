@@ -23,7 +23,6 @@ rtl/sf/rw_sf_wbuf.sv
 rtl/sf/rw_sf.sv
 rtl/dbuf/rw_dbuf_alloc.sv
 rtl/dbuf/rw_dbuf_rd.sv
-rtl/dbuf/rw_dbuf_wq.sv
 rtl/dbuf/rw_dbuf.sv
 rtl/fab/rw_port_fifo.sv
 rtl/fab/rw_port_credit.sv

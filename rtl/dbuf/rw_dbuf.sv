@@ -1,88 +1,92 @@
 // =============================================================================
 // rw_dbuf.sv
-// Data buffer, line slots in banked single-port RAM
+// Data buffer, beat-wide banks in single-port RAM
 // =============================================================================
 
 module rw_dbuf
   import rw_cfg_pkg::*;
   import rw_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Slot allocation by class
-    output logic     [3:0] o_avail1,
-    output logic     [3:0] o_avail2,
-    output rw_slot_t [1:0] o_free_id,
-    input  logic           i_alloc_vld,
-    input  rw_kind_e       i_alloc_cls,
-    input  logic           i_alloc_two,
-    input  logic     [1:0] i_efree_vld,
-    input  rw_slot_t [1:0] i_efree_id,
+  // Slot allocation by class
+  output logic     [3:0] o_avail1,
+  output logic     [3:0] o_avail2,
+  output rw_slot_t [1:0] o_free_id,
+  input  logic           i_alloc_vld,
+  input  rw_kind_e       i_alloc_cls,
+  input  logic           i_alloc_two,
+  input  logic     [1:0] i_efree_vld,
+  input  rw_slot_t [1:0] i_efree_id,
 
-    // Fabric ingress write
-    input  logic     i_fw_vld,
-    input  rw_slot_t i_fw_slot,
-    input  logic     i_fw_beat,
-    input  rw_beat_t i_fw_data,
-    output logic     o_fw_rdy,
+  // Fabric ingress write, never refused
+  input logic     i_fw_vld,
+  input rw_slot_t i_fw_slot,
+  input logic     i_fw_beat,
+  input rw_beat_t i_fw_data,
 
-    // Link receive write, never refused
-    input logic     i_lw_vld,
-    input rw_slot_t i_lw_slot,
-    input logic     i_lw_beat,
-    input rw_beat_t i_lw_data,
+  // Link receive write, never refused
+  input logic     i_lw_vld,
+  input rw_slot_t i_lw_slot,
+  input logic     i_lw_beat,
+  input rw_beat_t i_lw_data,
 
-    // Fabric egress line read
-    input  logic     i_fr_vld,
-    input  rw_slot_t i_fr_slot,
-    input  logic     i_fr_free,
-    output logic     o_fr_gnt,
-    output logic     o_fr_dvld,
-    output logic     o_fr_beat,
-    output rw_beat_t o_fr_data,
+  // Fabric egress line read
+  input  logic     i_fr_vld,
+  input  rw_slot_t i_fr_slot,
+  input  logic     i_fr_free,
+  output logic     o_fr_gnt,
+  output logic     o_fr_dvld,
+  output logic     o_fr_beat,
+  output rw_beat_t o_fr_data,
 
-    // Link transmit line read
-    input  logic     i_lr_vld,
-    input  rw_slot_t i_lr_slot,
-    input  logic     i_lr_free,
-    output logic     o_lr_gnt,
-    output logic     o_lr_dvld,
-    output logic     o_lr_beat,
-    output rw_beat_t o_lr_data,
+  // Link transmit line read
+  input  logic     i_lr_vld,
+  input  rw_slot_t i_lr_slot,
+  input  logic     i_lr_free,
+  output logic     o_lr_gnt,
+  output logic     o_lr_dvld,
+  output logic     o_lr_beat,
+  output rw_beat_t o_lr_data,
 
-    // Occupancy
-    output logic [SLOT_IDX_W:0] o_used
+  // Occupancy
+  output logic [SLOT_IDX_W:0] o_used
 );
 
   // ---------------------------------------------------------------------------
   // Organization
   // ---------------------------------------------------------------------------
 
-  // Three line-wide banks, each a block of consecutive slots. Every access
-  // reads or writes a whole line, so four streams of one beat a cycle need two
-  // bank accesses a cycle at most.
+  // Three banks of consecutive slots, each with a beat 0 and a beat 1 RAM.
+  // RAM index is {bank, beat}.
   localparam int BANKS = 3;
   localparam int BANK_W = $clog2(BANKS);
   localparam int ROWS = N_SLOT / BANKS;
   localparam int ROW_W = SLOT_IDX_W - BANK_W;
+  localparam int N_RAM = 2 * BANKS;
+  localparam int RAM_W = BANK_W + 1;
   localparam int N_RD = 2;
   localparam int RD_FAB = 0;
   localparam int RD_LNK = 1;
 
+  // A bank of 4,096 bits or less would be built from flops by the wrapper,
+  // so the reduced set declares its bank RAMs twice as deep and leaves half
+  // of every RAM unused
+  localparam int RAM_ROWS = (ROWS * BEAT_W > rw_ram_pkg::FLOP_MAX_BITS) ? ROWS : 2 * ROWS;
+  localparam int RAM_ADDR_W = $clog2(RAM_ROWS);
+
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
-  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [RAM_W-1:0] ram_t;
 
-  logic live_r;
+  function automatic ram_t ram_of(rw_slot_t slot, logic beat);
+    ram_of = {BANK_W'(slot >> ROW_W), beat};
+  endfunction
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      live_r <= 1'b0;
-    end else begin
-      live_r <= 1'b1;
-    end
-  end
+  function automatic row_t row_of(rw_slot_t slot);
+    row_of = row_t'(slot & rw_slot_t'((1 << ROW_W) - 1));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Slot allocation
@@ -93,201 +97,168 @@ module rw_dbuf
   logic     [N_SLOT-1:0] alloc_map;
 
   rw_dbuf_alloc #(
-      .BANKS (BANKS),
-      .N_FREE(4)
+    .BANKS (BANKS),
+    .N_FREE(4)
   ) u_alloc (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_avail1   (o_avail1),
-      .o_avail2   (o_avail2),
-      .o_free_id  (o_free_id),
-      .i_alloc_vld(i_alloc_vld),
-      .i_alloc_cls(i_alloc_cls),
-      .i_alloc_two(i_alloc_two),
-      .i_free_vld ({rd_free_vld, i_efree_vld}),
-      .i_free_id  ({rd_free_id, i_efree_id}),
-      .o_alloc_map(alloc_map),
-      .o_used     (o_used)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .o_avail1   (o_avail1),
+    .o_avail2   (o_avail2),
+    .o_free_id  (o_free_id),
+    .i_alloc_vld(i_alloc_vld),
+    .i_alloc_cls(i_alloc_cls),
+    .i_alloc_two(i_alloc_two),
+    .i_free_vld ({rd_free_vld, i_efree_vld}),
+    .i_free_id  ({rd_free_id, i_efree_id}),
+    .o_alloc_map(alloc_map),
+    .o_used     (o_used)
   );
 
   // ---------------------------------------------------------------------------
-  // Write staging
+  // Beat valid
   // ---------------------------------------------------------------------------
 
-  // Each write port assembles a line and holds it until its bank is free. A
-  // line gives way to reads for one cycle at most, so the link line is always
-  // written before the next beat 1 can arrive.
-  logic     lw_wq_rdy;
-  logic     lw_head_vld;
-  rw_slot_t lw_head_slot;
-  line_t    lw_head_line;
-  logic     lw_urgent;
-  logic     lw_go;
-  logic     fw_wq_rdy;
-  logic     fw_acc;
-  logic     fw_head_vld;
-  rw_slot_t fw_head_slot;
-  line_t    fw_head_line;
-  logic     fw_urgent;
-  logic     fw_go;
+  logic     [N_SLOT-1:0][1:0] beat_vld_r;
+  logic     [N_SLOT-1:0][1:0] beat_set;
+  logic     [N_SLOT-1:0]      slot_clr;
 
-  rw_dbuf_wq #(
-      .NAME("link")
-  ) u_lw (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_vld      (i_lw_vld),
-      .i_slot     (i_lw_slot),
-      .i_beat     (i_lw_beat),
-      .i_data     (i_lw_data),
-      .o_rdy      (lw_wq_rdy),
-      .o_line_vld (lw_head_vld),
-      .o_line_slot(lw_head_slot),
-      .o_line_data(lw_head_line),
-      .o_urgent   (lw_urgent),
-      .i_go       (lw_go)
-  );
-
-  assign o_fw_rdy = live_r && fw_wq_rdy;
-  assign fw_acc   = i_fw_vld && o_fw_rdy;
-
-  rw_dbuf_wq #(
-      .NAME("fabric")
-  ) u_fw (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_vld      (fw_acc),
-      .i_slot     (i_fw_slot),
-      .i_beat     (i_fw_beat),
-      .i_data     (i_fw_data),
-      .o_rdy      (fw_wq_rdy),
-      .o_line_vld (fw_head_vld),
-      .o_line_slot(fw_head_slot),
-      .o_line_data(fw_head_line),
-      .o_urgent   (fw_urgent),
-      .i_go       (fw_go)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Line valid
-  // ---------------------------------------------------------------------------
-
-  logic [N_SLOT-1:0] line_vld_r;
-  logic [N_SLOT-1:0] line_set;
-  logic [N_SLOT-1:0] line_clr;
+  logic                       lw_go;
+  logic                       st_go;
+  logic                       fw_go;
+  logic                       st_vld_r;
+  rw_slot_t                   st_slot_r;
+  logic                       st_beat_r;
+  rw_beat_t                   st_data_r;
 
   always_comb begin
-    line_set = '0;
-    line_clr = '0;
+    beat_set = '0;
+    slot_clr = '0;
     if (lw_go) begin
-      line_set[lw_head_slot] = 1'b1;
+      beat_set[i_lw_slot][i_lw_beat] = 1'b1;
+    end
+    if (st_go) begin
+      beat_set[st_slot_r][st_beat_r] = 1'b1;
     end
     if (fw_go) begin
-      line_set[fw_head_slot] = 1'b1;
+      beat_set[i_fw_slot][i_fw_beat] = 1'b1;
     end
     if (i_alloc_vld) begin
-      line_clr[o_free_id[0]] = 1'b1;
+      slot_clr[o_free_id[0]] = 1'b1;
       if (i_alloc_two) begin
-        line_clr[o_free_id[1]] = 1'b1;
+        slot_clr[o_free_id[1]] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      line_vld_r <= '0;
+      beat_vld_r <= '0;
     end else begin
-      line_vld_r <= (line_vld_r | line_set) & ~line_clr;
+      for (int s = 0; s < N_SLOT; s++) begin
+        beat_vld_r[s] <= (beat_vld_r[s] | beat_set[s]) & ~{2{slot_clr[s]}};
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Bank arbitration
+  // Read requests
   // ---------------------------------------------------------------------------
 
-  // Order on a bank: a line write that already waited a cycle (link first),
-  // then reads taking turns, then a fresh line write (link first)
-  logic     [ N_RD-1:0]           rd_vld;
-  rw_slot_t [ N_RD-1:0]           rd_slot;
-  logic     [ N_RD-1:0]           rd_free;
-  logic     [ N_RD-1:0]           rd_ready;
-  logic     [ N_RD-1:0]           rd_want;
-  logic     [ N_RD-1:0]           rd_gnt;
-  logic                           rd_turn_r;
-  logic                           rd_clash;
-
-  logic     [BANKS-1:0]           bank_lw;
-  logic     [BANKS-1:0]           bank_fw;
-  logic     [BANKS-1:0][N_RD-1:0] bank_rd;
-  logic     [BANKS-1:0]           bank_en;
-  logic     [BANKS-1:0]           bank_we;
-  row_t     [BANKS-1:0]           bank_row;
-  line_t    [BANKS-1:0]           bank_wdata;
-  line_t    [BANKS-1:0]           bank_rdata;
-
-  bank_t    [ N_RD-1:0]           rd_bank;
-  row_t     [ N_RD-1:0]           rd_row;
-  bank_t                          lw_bank;
-  row_t                           lw_row;
-  bank_t                          fw_bank;
-  row_t                           fw_row;
-
-  assign rd_vld  = {i_lr_vld, i_fr_vld};
-  assign rd_slot = {i_lr_slot, i_fr_slot};
-  assign rd_free = {i_lr_free, i_fr_free};
-
-  // Slot split into bank and row
-  always_comb begin
-    for (int p = 0; p < N_RD; p++) begin
-      {rd_bank[p], rd_row[p]} = rd_slot[p];
-    end
-  end
-
-  assign {lw_bank, lw_row} = lw_head_slot;
-  assign {fw_bank, fw_row} = fw_head_slot;
+  // A read asks for one beat, and only for a beat written in an earlier cycle
+  logic     [N_RD-1:0] rd_ask;
+  rw_slot_t [N_RD-1:0] rd_slot;
+  logic     [N_RD-1:0] rd_beat;
+  logic     [N_RD-1:0] rd_req;
+  ram_t     [N_RD-1:0] rd_ram;
+  logic     [N_RD-1:0] rd_gnt;
+  logic     [N_RD-1:0] rd_late_r;
+  logic                rd_turn_r;
+  logic                rd_clash;
 
   always_comb begin
     for (int p = 0; p < N_RD; p++) begin
-      rd_want[p] = rd_vld[p] && rd_ready[p] && line_vld_r[rd_slot[p]];
+      rd_req[p] = rd_ask[p] && beat_vld_r[rd_slot[p]][rd_beat[p]];
+      rd_ram[p] = ram_of(rd_slot[p], rd_beat[p]);
     end
   end
+
+  // A read refused in this cycle is served ahead of a fresh fabric write next
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_late_r <= '0;
+    end else begin
+      rd_late_r <= rd_req & ~rd_gnt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RAM arbitration
+  // ---------------------------------------------------------------------------
+
+  // Order on a RAM: link write, staged fabric write, a late read that can push
+  // the fabric write into the staging register, fabric write, reads in turn.
+  // Both write ports alternate beat 0 and beat 1, so the staged beat never
+  // meets the link beat that displaced it again in the next cycle.
+  ram_t                       lw_ram;
+  ram_t                       st_ram;
+  ram_t                       fw_ram;
+  logic                       st_room;
+  logic                       fw_stage;
+
+  logic [N_RAM-1:0]           ram_lw;
+  logic [N_RAM-1:0]           ram_st;
+  logic [N_RAM-1:0]           ram_fw;
+  logic [N_RAM-1:0][N_RD-1:0] ram_rd;
+
+  assign lw_ram  = ram_of(i_lw_slot, i_lw_beat);
+  assign st_ram  = ram_of(st_slot_r, st_beat_r);
+  assign fw_ram  = ram_of(i_fw_slot, i_fw_beat);
+  assign st_go   = st_vld_r && !(i_lw_vld && (lw_ram == st_ram));
+  assign st_room = !st_vld_r || st_go;
 
   always_comb begin
     rd_gnt   = '0;
     lw_go    = 1'b0;
     fw_go    = 1'b0;
     rd_clash = 1'b0;
-    for (int b = 0; b < BANKS; b++) begin
+    for (int r = 0; r < N_RAM; r++) begin
       logic [N_RD-1:0] want;
+      logic [N_RD-1:0] late;
       logic            lw_here;
+      logic            st_here;
       logic            fw_here;
-      lw_here = lw_head_vld && (lw_bank == bank_t'(b));
-      fw_here = fw_head_vld && (fw_bank == bank_t'(b));
+      lw_here = i_lw_vld && (lw_ram == ram_t'(r));
+      st_here = st_vld_r && (st_ram == ram_t'(r));
+      fw_here = i_fw_vld && (fw_ram == ram_t'(r));
       for (int p = 0; p < N_RD; p++) begin
-        want[p] = rd_want[p] && (rd_bank[p] == bank_t'(b));
+        want[p] = rd_req[p] && (rd_ram[p] == ram_t'(r));
       end
-      bank_lw[b] = 1'b0;
-      bank_fw[b] = 1'b0;
-      bank_rd[b] = '0;
-      if (lw_here && lw_urgent) begin
-        bank_lw[b] = 1'b1;
-      end else if (fw_here && fw_urgent) begin
-        bank_fw[b] = 1'b1;
-      end else if (want == 2'b11) begin
-        rd_clash   = 1'b1;
-        bank_rd[b] = rd_turn_r ? 2'b10 : 2'b01;
-      end else if (want != '0) begin
-        bank_rd[b] = want;
-      end else if (lw_here) begin
-        bank_lw[b] = 1'b1;
-      end else begin
-        bank_fw[b] = fw_here;
+      late      = want & rd_late_r;
+      ram_lw[r] = lw_here;
+      ram_st[r] = !lw_here && st_here;
+      ram_fw[r] = 1'b0;
+      ram_rd[r] = '0;
+      if (!lw_here && !st_here) begin
+        if (fw_here && !(st_room && (late != '0))) begin
+          ram_fw[r] = 1'b1;
+        end else if (want == 2'b11) begin
+          if (late == 2'b01 || late == 2'b10) begin
+            ram_rd[r] = late;
+          end else begin
+            rd_clash  = 1'b1;
+            ram_rd[r] = rd_turn_r ? 2'b10 : 2'b01;
+          end
+        end else begin
+          ram_rd[r] = want;
+        end
       end
-      rd_gnt = rd_gnt | bank_rd[b];
-      lw_go  = lw_go | bank_lw[b];
-      fw_go  = fw_go | bank_fw[b];
+      lw_go  = lw_go | ram_lw[r];
+      fw_go  = fw_go | ram_fw[r];
+      rd_gnt = rd_gnt | ram_rd[r];
     end
   end
+
+  assign fw_stage = i_fw_vld && !fw_go;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,38 +268,76 @@ module rw_dbuf
     end
   end
 
-  assign o_fr_gnt = rd_gnt[RD_FAB];
-  assign o_lr_gnt = rd_gnt[RD_LNK];
+  // ---------------------------------------------------------------------------
+  // Fabric staging register
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_vld_r <= 1'b0;
+    end else begin
+      st_vld_r <= fw_stage || (st_vld_r && !st_go);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fw_stage) begin
+      st_slot_r <= i_fw_slot;
+      st_beat_r <= i_fw_beat;
+      st_data_r <= i_fw_data;
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // Banks
+  // RAMs
   // ---------------------------------------------------------------------------
+
+  // The staged and the fresh fabric beat always have different beat numbers,
+  // so the fabric write data is chosen once per beat number
+  rw_beat_t [1:0] fab_wdata;
 
   always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      bank_en[b]    = bank_lw[b] || bank_fw[b] || (bank_rd[b] != '0);
-      bank_we[b]    = bank_lw[b] || bank_fw[b];
-      bank_wdata[b] = bank_lw[b] ? lw_head_line : fw_head_line;
-      bank_row[b]   = bank_rd[b][RD_LNK] ? rd_row[RD_LNK] : rd_row[RD_FAB];
-      if (bank_lw[b]) begin
-        bank_row[b] = lw_row;
-      end else if (bank_fw[b]) begin
-        bank_row[b] = fw_row;
+    for (int b = 0; b < 2; b++) begin
+      fab_wdata[b] = (st_vld_r && (st_beat_r == 1'(b))) ? st_data_r : i_fw_data;
+    end
+  end
+
+  logic     [N_RAM-1:0] ram_en;
+  logic     [N_RAM-1:0] ram_we;
+  row_t     [N_RAM-1:0] ram_row;
+  rw_beat_t [N_RAM-1:0] ram_wdata;
+  rw_beat_t [N_RAM-1:0] ram_rdata;
+
+  always_comb begin
+    for (int r = 0; r < N_RAM; r++) begin
+      ram_en[r]    = ram_lw[r] || ram_st[r] || ram_fw[r] || (ram_rd[r] != '0);
+      ram_we[r]    = ram_lw[r] || ram_st[r] || ram_fw[r];
+      ram_wdata[r] = ram_lw[r] ? i_lw_data : fab_wdata[r%2];
+      if (ram_lw[r]) begin
+        ram_row[r] = row_of(i_lw_slot);
+      end else if (ram_st[r]) begin
+        ram_row[r] = row_of(st_slot_r);
+      end else if (ram_fw[r]) begin
+        ram_row[r] = row_of(i_fw_slot);
+      end else if (ram_rd[r][RD_LNK]) begin
+        ram_row[r] = row_of(rd_slot[RD_LNK]);
+      end else begin
+        ram_row[r] = row_of(rd_slot[RD_FAB]);
       end
     end
   end
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+  for (genvar r = 0; r < N_RAM; r++) begin : g_ram
     rw_ram_sp #(
-        .DEPTH(ROWS),
-        .WIDTH(LINE_W)
+      .DEPTH(RAM_ROWS),
+      .WIDTH(BEAT_W)
     ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (bank_en[b]),
-        .i_we   (bank_we[b]),
-        .i_addr (bank_row[b]),
-        .i_wdata(bank_wdata[b]),
-        .o_rdata(bank_rdata[b])
+      .i_clk  (i_clk),
+      .i_en   (ram_en[r]),
+      .i_we   (ram_we[r]),
+      .i_addr (RAM_ADDR_W'(ram_row[r])),
+      .i_wdata(ram_wdata[r]),
+      .o_rdata(ram_rdata[r])
     );
   end
 
@@ -336,35 +345,49 @@ module rw_dbuf
   // Read ports
   // ---------------------------------------------------------------------------
 
+  logic     [N_RD-1:0] rd_vld;
+  rw_slot_t [N_RD-1:0] rd_line_slot;
+  logic     [N_RD-1:0] rd_line_free;
+  logic     [N_RD-1:0] rd_line_gnt;
   logic     [N_RD-1:0] rd_dvld;
-  logic     [N_RD-1:0] rd_beat;
+  logic     [N_RD-1:0] rd_dbeat;
   rw_beat_t [N_RD-1:0] rd_data;
+
+  assign rd_vld       = {i_lr_vld, i_fr_vld};
+  assign rd_line_slot = {i_lr_slot, i_fr_slot};
+  assign rd_line_free = {i_lr_free, i_fr_free};
 
   for (genvar p = 0; p < N_RD; p++) begin : g_rd
     rw_dbuf_rd #(
-        .BANKS(BANKS)
+      .N_RAM(N_RAM)
     ) u_rd (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_vld       (rd_vld[p]),
-        .i_slot      (rd_slot[p]),
-        .i_free      (rd_free[p]),
-        .i_gnt       (rd_gnt[p]),
-        .o_ready     (rd_ready[p]),
-        .i_bank_rdata(bank_rdata),
-        .o_dvld      (rd_dvld[p]),
-        .o_beat      (rd_beat[p]),
-        .o_data      (rd_data[p]),
-        .o_free_vld  (rd_free_vld[p]),
-        .o_free_id   (rd_free_id[p])
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_vld      (rd_vld[p]),
+      .i_slot     (rd_line_slot[p]),
+      .i_free     (rd_line_free[p]),
+      .o_line_gnt (rd_line_gnt[p]),
+      .o_ask      (rd_ask[p]),
+      .o_ask_slot (rd_slot[p]),
+      .o_ask_beat (rd_beat[p]),
+      .i_gnt      (rd_gnt[p]),
+      .i_ram      (rd_ram[p]),
+      .i_ram_rdata(ram_rdata),
+      .o_dvld     (rd_dvld[p]),
+      .o_beat     (rd_dbeat[p]),
+      .o_data     (rd_data[p]),
+      .o_free_vld (rd_free_vld[p]),
+      .o_free_id  (rd_free_id[p])
     );
   end
 
+  assign o_fr_gnt  = rd_line_gnt[RD_FAB];
   assign o_fr_dvld = rd_dvld[RD_FAB];
-  assign o_fr_beat = rd_beat[RD_FAB];
+  assign o_fr_beat = rd_dbeat[RD_FAB];
   assign o_fr_data = rd_data[RD_FAB];
+  assign o_lr_gnt  = rd_line_gnt[RD_LNK];
   assign o_lr_dvld = rd_dvld[RD_LNK];
-  assign o_lr_beat = rd_beat[RD_LNK];
+  assign o_lr_beat = rd_dbeat[RD_LNK];
   assign o_lr_data = rd_data[RD_LNK];
 
   // ---------------------------------------------------------------------------
@@ -375,7 +398,7 @@ module rw_dbuf
     $error("rw_dbuf: N_SLOT must be three banks of a power-of-two depth");
   end
 
-  // No read of an unallocated slot
+  // Reads and writes name allocated slots
   a_fr_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_fr_vld || alloc_map[i_fr_slot]))
   else $error("rw_dbuf: fabric read of free slot %0d", i_fr_slot);
@@ -384,49 +407,88 @@ module rw_dbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_lr_vld || alloc_map[i_lr_slot]))
   else $error("rw_dbuf: link read of free slot %0d", i_lr_slot);
 
-  // No write to an unallocated slot
   a_fw_alloc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!fw_acc || alloc_map[i_fw_slot]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_fw_vld || alloc_map[i_fw_slot]))
   else $error("rw_dbuf: fabric write to free slot %0d", i_fw_slot);
 
   a_lw_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_lw_vld || alloc_map[i_lw_slot]))
   else $error("rw_dbuf: link write to free slot %0d", i_lw_slot);
 
-  // Fabric write handshake: a beat is held until taken
-  a_fw_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!$past(
-      i_fw_vld && !o_fw_rdy
-  ) || (i_fw_vld && (i_fw_slot == $past(
-      i_fw_slot
-  )) && (i_fw_beat == $past(
-      i_fw_beat
-  )))))
-  else $error("rw_dbuf: fabric write withdrawn before it was taken");
+  // Each write port alternates beat 0 and beat 1 of one slot
+  logic     lw_last_r;
+  rw_slot_t lw_last_slot_r;
+  logic     fw_last_r;
+  rw_slot_t fw_last_slot_r;
 
-  // The link staging always has room, because nothing can refuse it
-  a_lw_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_lw_vld || lw_wq_rdy))
-  else $error("rw_dbuf: link beat for slot %0d with the staging full", i_lw_slot);
-
-  // A link line that waited a cycle is written in the next
-  a_lw_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!lw_head_vld || !lw_urgent || lw_go))
-  else $error("rw_dbuf: link line write held back twice");
-
-  // A grant needs a written line
-  for (genvar p = 0; p < N_RD; p++) begin : g_rd_chk
-    a_gnt_line :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (!rd_gnt[p] || line_vld_r[rd_slot[p]]))
-    else $error("rw_dbuf: read %0d granted before its line was written", p);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lw_last_r <= 1'b1;
+      fw_last_r <= 1'b1;
+    end else begin
+      if (i_lw_vld) begin
+        lw_last_r <= i_lw_beat;
+      end
+      if (i_fw_vld) begin
+        fw_last_r <= i_fw_beat;
+      end
+    end
   end
 
-  // One access per bank
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank_chk
-    a_bank_one :
+  always_ff @(posedge i_clk) begin
+    if (i_lw_vld) begin
+      lw_last_slot_r <= i_lw_slot;
+    end
+    if (i_fw_vld) begin
+      fw_last_slot_r <= i_fw_slot;
+    end
+  end
+
+  a_lw_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_lw_vld || (i_lw_beat != lw_last_r) && (!i_lw_beat || (i_lw_slot == lw_last_slot_r))))
+  else $error("rw_dbuf: link beat %0d of slot %0d out of order", i_lw_beat, i_lw_slot);
+
+  a_fw_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_fw_vld || (i_fw_beat != fw_last_r) && (!i_fw_beat || (i_fw_slot == fw_last_slot_r))))
+  else $error("rw_dbuf: fabric beat %0d of slot %0d out of order", i_fw_beat, i_fw_slot);
+
+  // The staging register is free whenever a fabric beat must wait, and a
+  // staged beat loses its RAM in two cycles running at most
+  a_stage_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!fw_stage || st_room))
+  else $error("rw_dbuf: fabric beat for slot %0d with the staging register full", i_fw_slot);
+
+  logic st_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_wait_r <= 1'b0;
+    end else begin
+      st_wait_r <= st_vld_r && !st_go;
+    end
+  end
+
+  a_stage_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!st_wait_r || st_go))
+  else $error("rw_dbuf: staged fabric beat of slot %0d held back twice", st_slot_r);
+
+  // A grant needs a written beat
+  for (genvar p = 0; p < N_RD; p++) begin : g_rd_chk
+    a_gnt_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((32'(bank_lw[b]) + 32'(bank_fw[b]) + 32'(bank_rd[b][0]) + 32'(bank_rd[b][1])) <= 1))
-    else $error("rw_dbuf: two accesses on bank %0d", b);
+      (!rd_gnt[p] || beat_vld_r[rd_slot[p]][rd_beat[p]]))
+    else $error("rw_dbuf: read %0d granted before its beat was written", p);
+  end
+
+  // One access per RAM
+  for (genvar r = 0; r < N_RAM; r++) begin : g_ram_chk
+    a_ram_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((32'(ram_lw[r]) + 32'(ram_st[r]) + 32'(ram_fw[r]) + 32'(ram_rd[r][0]) +
+        32'(ram_rd[r][1])) <= 1))
+    else $error("rw_dbuf: two accesses on RAM %0d", r);
   end
 
 endmodule

@@ -1,110 +1,134 @@
 // =============================================================================
 // rw_dbuf_rd.sv
-// Data buffer line read port, two beats per grant
+// Data buffer line read port, one beat at a time
 // =============================================================================
 
 module rw_dbuf_rd
   import rw_cfg_pkg::*;
   import rw_pkg::*;
 #(
-    parameter  int BANKS  = 3,
-    localparam int BANK_W = $clog2(BANKS)
+  parameter  int N_RAM = 6,
+  localparam int RAM_W = $clog2(N_RAM)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Request, granted by the bank arbiter in the same cycle
-    input  logic     i_vld,
-    input  rw_slot_t i_slot,
-    input  logic     i_free,
-    input  logic     i_gnt,
-    output logic     o_ready,
+  // Line request, taken with the grant of beat 0
+  input  logic     i_vld,
+  input  rw_slot_t i_slot,
+  input  logic     i_free,
+  output logic     o_line_gnt,
 
-    // Line read from the bank in the cycle after the grant
-    input logic [BANKS-1:0][LINE_W-1:0] i_bank_rdata,
+  // Beat request to the RAM arbiter
+  output logic                 o_ask,
+  output rw_slot_t             o_ask_slot,
+  output logic                 o_ask_beat,
+  input  logic                 i_gnt,
+  input  logic     [RAM_W-1:0] i_ram,
 
-    // Beats out
-    output logic     o_dvld,
-    output logic     o_beat,
-    output rw_beat_t o_data,
+  // RAM read data, valid in the cycle after the grant
+  input logic [N_RAM-1:0][BEAT_W-1:0] i_ram_rdata,
 
-    // Free after the second beat
-    output logic     o_free_vld,
-    output rw_slot_t o_free_id
+  // Beats out
+  output logic     o_dvld,
+  output logic     o_beat,
+  output rw_beat_t o_data,
+
+  // Free after the second beat
+  output logic     o_free_vld,
+  output rw_slot_t o_free_id
 );
 
-  localparam int ROW_W = SLOT_IDX_W - BANK_W;
-
   // ---------------------------------------------------------------------------
-  // Beat 0, straight from the bank
+  // Beat 1 pending
   // ---------------------------------------------------------------------------
 
-  logic                  beat0_r;
-  logic     [BANK_W-1:0] bank_r;
-  rw_slot_t              slot0_r;
-  logic                  free0_r;
+  // Beat 1 is asked for from the cycle after beat 0 was granted until it is
+  // granted itself. A new line waits until then, so the port returns at most
+  // one beat a cycle and the beats of a line in order.
+  logic     pend_r;
+  rw_slot_t pend_slot_r;
+  logic     pend_free_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat0_r <= 1'b0;
-    end else begin
-      beat0_r <= i_vld && i_gnt;
+      pend_r <= 1'b0;
+    end else if (i_gnt) begin
+      pend_r <= !pend_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_vld && i_gnt) begin
-      bank_r  <= i_slot[SLOT_IDX_W-1:ROW_W];
-      slot0_r <= i_slot;
-      free0_r <= i_free;
+    if (i_gnt && !pend_r) begin
+      pend_slot_r <= i_slot;
+      pend_free_r <= i_free;
     end
   end
 
+  assign o_ask      = pend_r || i_vld;
+  assign o_ask_slot = pend_r ? pend_slot_r : i_slot;
+  assign o_ask_beat = pend_r;
+  assign o_line_gnt = i_gnt && !pend_r;
+
   // ---------------------------------------------------------------------------
-  // Beat 1, staged
+  // Return and free
   // ---------------------------------------------------------------------------
 
-  logic     beat1_r;
-  rw_beat_t beat1_data_r;
-  rw_slot_t slot1_r;
-  logic     free1_r;
+  logic             dvld_r;
+  logic             beat_r;
+  logic [RAM_W-1:0] ram_r;
+  logic             free_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat1_r <= 1'b0;
-      free1_r <= 1'b0;
+      dvld_r <= 1'b0;
+      free_r <= 1'b0;
     end else begin
-      beat1_r <= beat0_r;
-      free1_r <= beat0_r && free0_r;
+      dvld_r <= i_gnt;
+      free_r <= i_gnt && pend_r && pend_free_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat0_r) begin
-      beat1_data_r <= i_bank_rdata[bank_r][LINE_W-1:BEAT_W];
-      slot1_r      <= slot0_r;
+    if (i_gnt) begin
+      beat_r <= pend_r;
+      ram_r  <= i_ram;
     end
   end
 
-  // A grant in the cycle after another would put its beat 0 on top of the
-  // earlier beat 1
-  assign o_ready    = !beat0_r;
-  assign o_dvld     = beat0_r || beat1_r;
-  assign o_beat     = beat1_r;
-  assign o_data     = beat1_r ? beat1_data_r : i_bank_rdata[bank_r][BEAT_W-1:0];
-  assign o_free_vld = free1_r;
-  assign o_free_id  = slot1_r;
+  assign o_dvld     = dvld_r;
+  assign o_beat     = beat_r;
+  assign o_data     = i_ram_rdata[ram_r];
+  assign o_free_vld = free_r;
+  assign o_free_id  = pend_slot_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  a_gnt_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_gnt || (i_vld && o_ready)))
-  else $error("rw_dbuf_rd: grant while busy or idle");
+  a_gnt_ask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_gnt || o_ask))
+  else $error("rw_dbuf_rd: grant without a request");
 
-  a_beats_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!beat0_r || !beat1_r))
-  else $error("rw_dbuf_rd: two beats in one cycle");
+  // A line request is held until beat 0 is granted
+  logic     line_wait_r;
+  rw_slot_t line_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_wait_r <= 1'b0;
+    end else begin
+      line_wait_r <= i_vld && !o_line_gnt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    line_slot_r <= i_slot;
+  end
+
+  a_line_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!line_wait_r || (i_vld && (i_slot == line_slot_r))))
+  else $error("rw_dbuf_rd: line request withdrawn before its grant");
 
 endmodule

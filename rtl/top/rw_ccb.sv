@@ -723,6 +723,9 @@ module rw_ccb
     .o_init_busy(sf_init_busy)
   );
 
+  // Data buffer writes are never refused
+  assign fdbw_rdy = 1'b1;
+
   rw_dbuf u_dbuf (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
@@ -738,7 +741,6 @@ module rw_ccb
     .i_fw_slot  (fdbw_slot),
     .i_fw_beat  (fdbw_beat),
     .i_fw_data  (fdbw_data),
-    .o_fw_rdy   (fdbw_rdy),
     .i_lw_vld   (ldbw_vld),
     .i_lw_slot  (ldbw_slot),
     .i_lw_beat  (ldbw_beat),
