@@ -41,14 +41,14 @@ module rw_dbuf
   output logic     o_fr_beat,
   output rw_beat_t o_fr_data,
 
-  // Link transmit line read
+  // Link transmit beat read, data in the cycle after the grant
   input  logic     i_lr_vld,
   input  rw_slot_t i_lr_slot,
-  input  logic     i_lr_free,
+  input  logic     i_lr_beat,
   output logic     o_lr_gnt,
-  output logic     o_lr_dvld,
-  output logic     o_lr_beat,
   output rw_beat_t o_lr_data,
+  input  logic     i_lr_free_vld,
+  input  rw_slot_t i_lr_free_id,
 
   // Occupancy
   output logic [SLOT_IDX_W:0] o_used
@@ -92,8 +92,8 @@ module rw_dbuf
   // Slot allocation
   // ---------------------------------------------------------------------------
 
-  logic     [  N_RD-1:0] rd_free_vld;
-  rw_slot_t [  N_RD-1:0] rd_free_id;
+  logic                  fr_free_vld;
+  rw_slot_t              fr_free_id;
   logic     [N_SLOT-1:0] alloc_map;
 
   rw_dbuf_alloc #(
@@ -108,8 +108,8 @@ module rw_dbuf
     .i_alloc_vld(i_alloc_vld),
     .i_alloc_cls(i_alloc_cls),
     .i_alloc_two(i_alloc_two),
-    .i_free_vld ({rd_free_vld, i_efree_vld}),
-    .i_free_id  ({rd_free_id, i_efree_id}),
+    .i_free_vld ({i_lr_free_vld, fr_free_vld, i_efree_vld}),
+    .i_free_id  ({i_lr_free_id, fr_free_id, i_efree_id}),
     .o_alloc_map(alloc_map),
     .o_used     (o_used)
   );
@@ -345,50 +345,42 @@ module rw_dbuf
   // Read ports
   // ---------------------------------------------------------------------------
 
-  logic     [N_RD-1:0] rd_vld;
-  rw_slot_t [N_RD-1:0] rd_line_slot;
-  logic     [N_RD-1:0] rd_line_free;
-  logic     [N_RD-1:0] rd_line_gnt;
-  logic     [N_RD-1:0] rd_dvld;
-  logic     [N_RD-1:0] rd_dbeat;
-  rw_beat_t [N_RD-1:0] rd_data;
+  rw_dbuf_rd #(
+    .N_RAM(N_RAM)
+  ) u_fr (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_vld      (i_fr_vld),
+    .i_slot     (i_fr_slot),
+    .i_free     (i_fr_free),
+    .o_line_gnt (o_fr_gnt),
+    .o_ask      (rd_ask[RD_FAB]),
+    .o_ask_slot (rd_slot[RD_FAB]),
+    .o_ask_beat (rd_beat[RD_FAB]),
+    .i_gnt      (rd_gnt[RD_FAB]),
+    .i_ram      (rd_ram[RD_FAB]),
+    .i_ram_rdata(ram_rdata),
+    .o_dvld     (o_fr_dvld),
+    .o_beat     (o_fr_beat),
+    .o_data     (o_fr_data),
+    .o_free_vld (fr_free_vld),
+    .o_free_id  (fr_free_id)
+  );
 
-  assign rd_vld       = {i_lr_vld, i_fr_vld};
-  assign rd_line_slot = {i_lr_slot, i_fr_slot};
-  assign rd_line_free = {i_lr_free, i_fr_free};
+  assign rd_ask[RD_LNK]  = i_lr_vld;
+  assign rd_slot[RD_LNK] = i_lr_slot;
+  assign rd_beat[RD_LNK] = i_lr_beat;
 
-  for (genvar p = 0; p < N_RD; p++) begin : g_rd
-    rw_dbuf_rd #(
-      .N_RAM(N_RAM)
-    ) u_rd (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_vld      (rd_vld[p]),
-      .i_slot     (rd_line_slot[p]),
-      .i_free     (rd_line_free[p]),
-      .o_line_gnt (rd_line_gnt[p]),
-      .o_ask      (rd_ask[p]),
-      .o_ask_slot (rd_slot[p]),
-      .o_ask_beat (rd_beat[p]),
-      .i_gnt      (rd_gnt[p]),
-      .i_ram      (rd_ram[p]),
-      .i_ram_rdata(ram_rdata),
-      .o_dvld     (rd_dvld[p]),
-      .o_beat     (rd_dbeat[p]),
-      .o_data     (rd_data[p]),
-      .o_free_vld (rd_free_vld[p]),
-      .o_free_id  (rd_free_id[p])
-    );
+  ram_t lr_ram_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rd_gnt[RD_LNK]) begin
+      lr_ram_r <= rd_ram[RD_LNK];
+    end
   end
 
-  assign o_fr_gnt  = rd_line_gnt[RD_FAB];
-  assign o_fr_dvld = rd_dvld[RD_FAB];
-  assign o_fr_beat = rd_dbeat[RD_FAB];
-  assign o_fr_data = rd_data[RD_FAB];
-  assign o_lr_gnt  = rd_line_gnt[RD_LNK];
-  assign o_lr_dvld = rd_dvld[RD_LNK];
-  assign o_lr_beat = rd_dbeat[RD_LNK];
-  assign o_lr_data = rd_data[RD_LNK];
+  assign o_lr_gnt  = rd_gnt[RD_LNK];
+  assign o_lr_data = ram_rdata[lr_ram_r];
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -74,11 +74,11 @@ module rw_lnk_if
   output rw_beat_t o_dbw_data,
   output logic     o_dbr_vld,
   output rw_slot_t o_dbr_slot,
-  output logic     o_dbr_free,
+  output logic     o_dbr_beat,
   input  logic     i_dbr_gnt,
-  input  logic     i_dbr_dvld,
-  input  logic     i_dbr_beat,
-  input  rw_beat_t i_dbr_data
+  input  rw_beat_t i_dbr_data,
+  output logic     o_dbr_free_vld,
+  output rw_slot_t o_dbr_free_id
 );
 
   // ---------------------------------------------------------------------------
@@ -129,30 +129,30 @@ module rw_lnk_if
   assign crd_free[VC_DAT] = i_dat_pop;
 
   rw_lnk_tx u_tx (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_peer_lost (i_peer_lost),
-    .o_tx_hdr_vld(o_tx_hdr_vld),
-    .o_tx_hdr    (o_tx_hdr),
-    .i_tx_hdr_rdy(i_tx_hdr_rdy),
-    .o_tx_dat_vld(o_tx_dat_vld),
-    .o_tx_dat    (o_tx_dat),
-    .o_tx_dtag   (o_tx_dtag),
-    .i_tx_dat_rdy(i_tx_dat_rdy),
-    .i_pk_vld    (i_pk_vld),
-    .i_pk_msg    (i_pk_msg),
-    .o_pk_rdy    (o_pk_rdy),
-    .i_crd_free  (crd_free),
-    .o_rel_vld   (o_rel_vld),
-    .o_rel       (o_rel),
-    .i_rel_pop   (i_rel_pop),
-    .o_dbr_vld   (o_dbr_vld),
-    .o_dbr_slot  (o_dbr_slot),
-    .o_dbr_free  (o_dbr_free),
-    .i_dbr_gnt   (i_dbr_gnt),
-    .i_dbr_dvld  (i_dbr_dvld),
-    .i_dbr_beat  (i_dbr_beat),
-    .i_dbr_data  (i_dbr_data)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_peer_lost   (i_peer_lost),
+    .o_tx_hdr_vld  (o_tx_hdr_vld),
+    .o_tx_hdr      (o_tx_hdr),
+    .i_tx_hdr_rdy  (i_tx_hdr_rdy),
+    .o_tx_dat_vld  (o_tx_dat_vld),
+    .o_tx_dat      (o_tx_dat),
+    .o_tx_dtag     (o_tx_dtag),
+    .i_tx_dat_rdy  (i_tx_dat_rdy),
+    .i_pk_vld      (i_pk_vld),
+    .i_pk_msg      (i_pk_msg),
+    .o_pk_rdy      (o_pk_rdy),
+    .i_crd_free    (crd_free),
+    .o_rel_vld     (o_rel_vld),
+    .o_rel         (o_rel),
+    .i_rel_pop     (i_rel_pop),
+    .o_dbr_vld     (o_dbr_vld),
+    .o_dbr_slot    (o_dbr_slot),
+    .o_dbr_beat    (o_dbr_beat),
+    .i_dbr_gnt     (i_dbr_gnt),
+    .i_dbr_data    (i_dbr_data),
+    .o_dbr_free_vld(o_dbr_free_vld),
+    .o_dbr_free_id (o_dbr_free_id)
   );
 
 endmodule

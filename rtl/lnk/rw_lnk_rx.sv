@@ -319,33 +319,13 @@ module rw_lnk_rx
   assign o_crd      = crd_r;
 
   // ---------------------------------------------------------------------------
-  // Data header release
+  // Data headers
   // ---------------------------------------------------------------------------
 
-  // The data lane can deliver a message's flits several cycles after its
-  // header, so a data header is offered only once its second beat has
-  // arrived. Messages complete in header order, so a count is enough. After
-  // peer loss no data follows, and the headers are offered as they are.
-  // The beat is counted at the port, a cycle before its write. The line is
-  // in the buffer three cycles later at most, ahead of any commit of the
-  // event that could free its slot.
-  localparam int DONE_W = $clog2(LNK_DAT_Q + 1);
-
-  logic              dat_done;
-  logic [DONE_W-1:0] dat_done_r;
-
-  assign dat_done  = rx_en && i_rx_dat_vld && i_rx_dtag.beat && (int'(i_rx_dtag.slot) < N_SLOT);
-  assign o_dat_vld = dat_head_vld && ((dat_done_r != '0) || i_peer_lost);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dat_done_r <= '0;
-    end else if (dat_done && !(i_dat_pop && (dat_done_r != '0))) begin
-      dat_done_r <= dat_done_r + 1'b1;
-    end else if (!dat_done && i_dat_pop && (dat_done_r != '0)) begin
-      dat_done_r <= dat_done_r - 1'b1;
-    end
-  end
+  // Both data flits of a message arrive no later than its header, so a data
+  // header is offered as soon as it is queued. Its beat 1 is in the buffer two
+  // cycles after arrival at most, ahead of any commit that could free the slot.
+  assign o_dat_vld  = dat_head_vld;
 
   // Counts are bounded by the credits, and the VC tag is implied by the queue
   logic unused_fields;
@@ -380,12 +360,27 @@ module rw_lnk_rx
     );
   end
 
-  // A message's data never arrives ahead of its header
-  a_data_after_header :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    !i_peer_lost |-> (int'(dat_done_r) <= int'(dat_count))
-  );
+  // Every data header arrives with or after the second data flit of its
+  // message
+  localparam int AHEAD_W = $clog2(LNK_DAT_Q + 1) + 1;
+
+  logic               dat_done;
+  logic [AHEAD_W-1:0] dat_ahead_r;
+  logic [AHEAD_W-1:0] dat_ahead;
+
+  assign dat_done  = rx_en && i_rx_dat_vld && i_rx_dtag.beat && (int'(i_rx_dtag.slot) < N_SLOT);
+  assign dat_ahead = dat_ahead_r + AHEAD_W'(dat_done) - AHEAD_W'(vc_push[VC_DAT]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dat_ahead_r <= '0;
+    end else if (!i_peer_lost) begin
+      dat_ahead_r <= dat_ahead;
+    end
+  end
+
+  a_data_before_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_peer_lost |-> !dat_ahead[AHEAD_W-1]);
 
   a_req_credit :
   assert property (

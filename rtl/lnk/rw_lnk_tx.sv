@@ -33,32 +33,23 @@ module rw_lnk_tx
   output rw_rel_t o_rel,
   input  logic    i_rel_pop,
 
-  // Data buffer read
+  // Data buffer beat read
   output logic     o_dbr_vld,
   output rw_slot_t o_dbr_slot,
-  output logic     o_dbr_free,
+  output logic     o_dbr_beat,
   input  logic     i_dbr_gnt,
-  input  logic     i_dbr_dvld,
-  input  logic     i_dbr_beat,
-  input  rw_beat_t i_dbr_data
+  input  rw_beat_t i_dbr_data,
+  output logic     o_dbr_free_vld,
+  output rw_slot_t o_dbr_free_id
 );
 
   localparam int N_VC = 4;
-  localparam int JOB_Q = 4;
-  localparam int JOB_W = $clog2(JOB_Q + 1);
+  localparam int MSG_Q = 4;
   localparam int REL_Q = 8;
   localparam int REL_PTR_W = $clog2(REL_Q);
   localparam int REL_W = $clog2(REL_Q + 1);
   localparam int OWED_W = 8;
   localparam logic [LCRD_W-1:0] CRD_MAX = '1;
-
-  typedef struct packed {
-    logic [LSLOT_W-1:0] rslot;
-    logic               poison;
-    logic               rel_vld;
-    rw_rel_t            rel;
-    logic               drop;
-  } job_t;
 
   // ===========================================================================
   // Header lane
@@ -67,26 +58,49 @@ module rw_lnk_tx
   logic                  hdr_vld_r;
   rw_hflit_t             hdr_r;
   logic                  hdr_dat_r;
-  logic      [      2:0] hdr_rel_vld_r;
-  rw_rel_t   [      2:0] hdr_rel_r;
+  logic      [ N_VC-1:0] hdr_rel_vld_r;
+  rw_rel_t   [ N_VC-1:0] hdr_rel_r;
   logic                  hdr_free;
   logic                  hdr_sent;
   logic                  hdr_load;
   logic                  pk_take;
-  logic                  job_ok;
+  logic                  pk_flit;
   logic                  rel_ok;
-  logic      [JOB_W-1:0] job_count;
   logic      [REL_W-1:0] rel_reserved_r;
+
+  logic                  dat_room;
+  logic                  dh_vld;
+  logic                  dh_soon;
+  rw_lhdr_t              dh;
+  logic                  dh_rel_vld;
+  rw_rel_t               dh_rel;
+  logic                  dh_take;
+  logic      [      1:0] other_count;
+  logic                  other_fit;
 
   assign hdr_free = !hdr_vld_r || i_tx_hdr_rdy;
   assign hdr_sent = hdr_vld_r && i_tx_hdr_rdy && !i_peer_lost;
-  assign job_ok   = !i_pk_vld[VC_DAT] || (int'(job_count) < JOB_Q);
   assign rel_ok   = int'(rel_reserved_r) <= (REL_Q - N_VC);
+  assign pk_flit  = pk_take && (i_pk_vld[VC_DAT-1:0] != '0);
+
+  always_comb begin
+    other_count = '0;
+    for (int vc = 0; vc < VC_DAT; vc++) begin
+      other_count = other_count + 2'(i_pk_vld[vc]);
+    end
+  end
+
+  // A data header whose data has gone takes a slot ahead of the arbiter. The
+  // arbiter waits when it offers three other headers and a data header may
+  // need the flit, judged from flops. Data messages enter the data queue
+  // while the header register is held.
+  assign other_fit = (other_count != 2'd3) || !dh_soon;
 
   // While the peer is lost, offered headers are taken and dropped so that the
-  // arbiter queues drain and data slots are still freed by their reads.
-  assign o_pk_rdy = (i_peer_lost || hdr_free) && job_ok && rel_ok;
-  assign pk_take  = o_pk_rdy && (i_pk_vld != '0);
+  // arbiter queues drain and data slots are still freed.
+  assign o_pk_rdy = (i_peer_lost || ((hdr_free || (i_pk_vld[VC_DAT-1:0] == '0)) && other_fit)) &&
+                    (!i_pk_vld[VC_DAT] || dat_room) && rel_ok;
+  assign pk_take = o_pk_rdy && (i_pk_vld != '0);
 
   // ---------------------------------------------------------------------------
   // In-band credit return
@@ -105,7 +119,8 @@ module rw_lnk_tx
   end
 
   // A flit goes out when headers are taken or credits are owed
-  assign hdr_load = !i_peer_lost && hdr_free && (pk_take || crd_owed_any);
+  assign dh_take  = dh_vld && !i_peer_lost && hdr_free;
+  assign hdr_load = !i_peer_lost && hdr_free && (pk_flit || dh_take || crd_owed_any);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -141,13 +156,19 @@ module rw_lnk_tx
     end
   end
 
-  // Taken headers fill the slots from slot 0 in VC order
+  // The data header goes in slot 0, the other taken headers follow in VC order
   always_comb begin
     int fill;
     fill = 0;
     flit = '0;
     for (int vc = 0; vc < N_VC; vc++) begin
       flit.crd[vc*LCRD_W+:LCRD_W] = crd_send[vc];
+    end
+    if (dh_take) begin
+      flit.hdr[0] = dh;
+      fill        = 1;
+    end
+    for (int vc = 0; vc < VC_DAT; vc++) begin
       if (i_pk_vld[vc] && pk_take && fill < LHDR_SLOTS) begin
         flit.hdr[fill] = pk_hdr[vc];
         fill           = fill + 1;
@@ -166,10 +187,11 @@ module rw_lnk_tx
       hdr_rel_vld_r <= '0;
     end else if (hdr_load) begin
       hdr_vld_r <= 1'b1;
-      hdr_dat_r <= pk_take && i_pk_vld[VC_DAT];
-      for (int vc = 0; vc < 3; vc++) begin
+      hdr_dat_r <= dh_take;
+      for (int vc = 0; vc < VC_DAT; vc++) begin
         hdr_rel_vld_r[vc] <= pk_take && i_pk_vld[vc] && i_pk_msg[vc].rel_vld;
       end
+      hdr_rel_vld_r[VC_DAT] <= dh_take && dh_rel_vld;
     end else if (hdr_sent) begin
       hdr_vld_r     <= 1'b0;
       hdr_dat_r     <= 1'b0;
@@ -180,12 +202,13 @@ module rw_lnk_tx
   always_ff @(posedge i_clk) begin
     if (hdr_load) begin
       hdr_r <= flit;
-      for (int vc = 0; vc < 3; vc++) begin
+      for (int vc = 0; vc < VC_DAT; vc++) begin
         hdr_rel_r[vc].trk       <= i_pk_msg[vc].rel_trk;
         hdr_rel_r[vc].park_vld  <= i_pk_msg[vc].park_vld;
         hdr_rel_r[vc].park_node <= i_pk_msg[vc].park_node;
         hdr_rel_r[vc].park_id   <= i_pk_msg[vc].park_id;
       end
+      hdr_rel_r[VC_DAT] <= dh_rel;
     end
   end
 
@@ -196,108 +219,52 @@ module rw_lnk_tx
   // Data lane
   // ===========================================================================
 
-  // A data message is queued when its header enters the flit register. Its
-  // beats wait until that header leaves the register, so the link never
-  // carries data ahead of its header and the release follows both.
-  job_t     job_in;
-  job_t     job_head;
-  logic     job_push;
-  logic     beat_vld;
-  logic     beat_idx;
-  rw_beat_t beat_data;
-  logic     beat_rdy;
-  logic     dat_free;
-  logic     dat_load;
-  logic     dat_sent;
-  logic     dat_vld_r;
-  rw_beat_t dat_r;
-  rw_dtag_t dat_tag_r;
-  logic     dat_rel_vld_r;
-  rw_rel_t  dat_rel_r;
-
-  assign job_push = pk_take && i_pk_vld[VC_DAT];
-
-  always_comb begin
-    job_in               = '0;
-    job_in.rslot         = i_pk_msg[VC_DAT].rslot;
-    job_in.poison        = i_pk_msg[VC_DAT].poison;
-    job_in.rel_vld       = i_pk_msg[VC_DAT].rel_vld && !i_peer_lost;
-    job_in.rel.trk       = i_pk_msg[VC_DAT].rel_trk;
-    job_in.rel.park_vld  = i_pk_msg[VC_DAT].park_vld;
-    job_in.rel.park_node = i_pk_msg[VC_DAT].park_node;
-    job_in.rel.park_id   = i_pk_msg[VC_DAT].park_id;
-    job_in.drop          = i_peer_lost;
-  end
-
-  rw_line_reader #(
-    .DEPTH (JOB_Q),
-    .INFO_W($bits(job_t))
-  ) u_reader (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_push     (job_push),
-    .i_slot     (i_pk_msg[VC_DAT].lslot),
-    .i_free     (i_pk_msg[VC_DAT].free_after),
-    .i_info     (job_in),
-    .o_count    (job_count),
-    .i_hold_last(hdr_dat_r && !hdr_sent),
-    .o_dbr_vld  (o_dbr_vld),
-    .o_dbr_slot (o_dbr_slot),
-    .o_dbr_free (o_dbr_free),
-    .i_dbr_gnt  (i_dbr_gnt),
-    .i_dbr_dvld (i_dbr_dvld),
-    .i_dbr_beat (i_dbr_beat),
-    .i_dbr_data (i_dbr_data),
-    .o_vld      (beat_vld),
-    .o_beat     (beat_idx),
-    .o_data     (beat_data),
-    .o_info     (job_head),
-    .i_rdy      (beat_rdy)
+  rw_lnk_tx_data #(
+    .MSG_Q(MSG_Q)
+  ) u_data (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_peer_lost(i_peer_lost),
+    .i_push(pk_take && i_pk_vld[VC_DAT]),
+    .i_hdr(pk_hdr[VC_DAT]),
+    .i_lslot(i_pk_msg[VC_DAT].lslot),
+    .i_free(i_pk_msg[VC_DAT].free_after),
+    .i_rel_vld(i_pk_msg[VC_DAT].rel_vld),
+    .i_rel(
+    '{
+        trk: i_pk_msg[VC_DAT].rel_trk,
+        park_vld: i_pk_msg[VC_DAT].park_vld,
+        park_node: i_pk_msg[VC_DAT].park_node,
+        park_id: i_pk_msg[VC_DAT].park_id
+    }
+    ),
+    .i_hdr_held(hdr_vld_r && hdr_dat_r && !hdr_sent),
+    .o_room(dat_room),
+    .o_tx_dat_vld(o_tx_dat_vld),
+    .o_tx_dat(o_tx_dat),
+    .o_tx_dtag(o_tx_dtag),
+    .i_tx_dat_rdy(i_tx_dat_rdy),
+    .o_hdr_vld(dh_vld),
+    .o_hdr_soon(dh_soon),
+    .o_hdr(dh),
+    .o_hdr_rel_vld(dh_rel_vld),
+    .o_hdr_rel(dh_rel),
+    .i_hdr_take(dh_take),
+    .o_dbr_vld(o_dbr_vld),
+    .o_dbr_slot(o_dbr_slot),
+    .o_dbr_beat(o_dbr_beat),
+    .i_dbr_gnt(i_dbr_gnt),
+    .i_dbr_data(i_dbr_data),
+    .o_dbr_free_vld(o_dbr_free_vld),
+    .o_dbr_free_id(o_dbr_free_id)
   );
-
-  // Beats of a dropped message are read, so the slot is freed, and discarded
-  assign dat_free = !dat_vld_r || i_tx_dat_rdy;
-  assign beat_rdy = dat_free || job_head.drop || i_peer_lost;
-  assign dat_load = beat_vld && dat_free && !job_head.drop && !i_peer_lost;
-  assign dat_sent = dat_vld_r && i_tx_dat_rdy && !i_peer_lost;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dat_vld_r     <= 1'b0;
-      dat_rel_vld_r <= 1'b0;
-    end else if (i_peer_lost) begin
-      dat_vld_r     <= 1'b0;
-      dat_rel_vld_r <= 1'b0;
-    end else if (dat_load) begin
-      dat_vld_r     <= 1'b1;
-      dat_rel_vld_r <= beat_idx && job_head.rel_vld;
-    end else if (dat_sent) begin
-      dat_vld_r     <= 1'b0;
-      dat_rel_vld_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (dat_load) begin
-      dat_r            <= beat_data;
-      dat_tag_r.slot   <= job_head.rslot;
-      dat_tag_r.beat   <= beat_idx;
-      dat_tag_r.poison <= job_head.poison;
-      dat_rel_r        <= job_head.rel;
-    end
-  end
-
-  assign o_tx_dat_vld = dat_vld_r && !i_peer_lost;
-  assign o_tx_dat     = dat_r;
-  assign o_tx_dtag    = dat_tag_r;
 
   // ===========================================================================
   // Release queue
   // ===========================================================================
 
-  // Up to three headers of one flit and the last beat of a data message can
-  // finish in one cycle, so the queue takes four pushes. Space is reserved
-  // when the header is taken.
+  // A flit carries up to three headers, so the queue takes up to three pushes
+  // a cycle. Space is reserved when the arbiter hands the message over.
   logic    [     N_VC-1:0] rel_push;
   rw_rel_t [     N_VC-1:0] rel_in;
   logic    [REL_PTR_W-1:0] rel_wr_r;
@@ -310,12 +277,10 @@ module rw_lnk_tx
   rw_rel_t                 rel_mem_r        [REL_Q];
 
   always_comb begin
-    for (int vc = 0; vc < 3; vc++) begin
+    for (int vc = 0; vc < N_VC; vc++) begin
       rel_push[vc] = hdr_sent && hdr_rel_vld_r[vc];
       rel_in[vc]   = hdr_rel_r[vc];
     end
-    rel_push[VC_DAT] = dat_sent && dat_rel_vld_r;
-    rel_in[VC_DAT]   = dat_rel_r;
   end
 
   always_comb begin
@@ -381,21 +346,15 @@ module rw_lnk_tx
 
 `ifndef SYNTHESIS
   rw_hflit_t tx_hdr_q;
-  rw_beat_t  tx_dat_q;
-  rw_dtag_t  tx_dtag_q;
 
   always_ff @(posedge i_clk) begin
-    tx_hdr_q  <= o_tx_hdr;
-    tx_dat_q  <= o_tx_dat;
-    tx_dtag_q <= o_tx_dtag;
+    tx_hdr_q <= o_tx_hdr;
   end
 
   logic [2:0] pk_offered;
   logic       hdr_wait;
-  logic       dat_wait;
 
   assign hdr_wait = o_tx_hdr_vld && !i_tx_hdr_rdy;
-  assign dat_wait = o_tx_dat_vld && !i_tx_dat_rdy;
 
   always_comb begin
     pk_offered = '0;
@@ -416,11 +375,13 @@ module rw_lnk_tx
     hdr_wait |=> (o_tx_hdr == tx_hdr_q) || i_peer_lost
   );
 
-  a_dat_stable :
+  // No taken header is left out of the flit
+  a_flit_fits :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    dat_wait |=> ({o_tx_dat, o_tx_dtag} == {tx_dat_q, tx_dtag_q}) || i_peer_lost
+    !(dh_take && pk_take && (other_count == 2'd3))
   );
+
 
   a_data_vc_has_data :
   assert property (

@@ -249,11 +249,11 @@ module rw_ccb
   rw_beat_t               ldbw_data;
   logic                   ldbr_vld;
   rw_slot_t               ldbr_slot;
-  logic                   ldbr_free;
-  logic                   ldbr_gnt;
-  logic                   ldbr_dvld;
   logic                   ldbr_beat;
+  logic                   ldbr_gnt;
   rw_beat_t               ldbr_data;
+  logic                   ldbr_free_vld;
+  rw_slot_t               ldbr_free_id;
 
   // Output queues and link packing
   logic [N_OQ-1:0]        oq_vld;
@@ -408,13 +408,13 @@ module rw_ccb
     .o_dbw_slot  (ldbw_slot),
     .o_dbw_beat  (ldbw_beat),
     .o_dbw_data  (ldbw_data),
-    .o_dbr_vld   (ldbr_vld),
-    .o_dbr_slot  (ldbr_slot),
-    .o_dbr_free  (ldbr_free),
-    .i_dbr_gnt   (ldbr_gnt),
-    .i_dbr_dvld  (ldbr_dvld),
-    .i_dbr_beat  (ldbr_beat),
-    .i_dbr_data  (ldbr_data)
+    .o_dbr_vld     (ldbr_vld),
+    .o_dbr_slot    (ldbr_slot),
+    .o_dbr_beat    (ldbr_beat),
+    .i_dbr_gnt     (ldbr_gnt),
+    .i_dbr_data    (ldbr_data),
+    .o_dbr_free_vld(ldbr_free_vld),
+    .o_dbr_free_id (ldbr_free_id)
   );
 
   rw_vca u_vca (
@@ -752,13 +752,13 @@ module rw_ccb
     .o_fr_dvld  (fdbr_dvld),
     .o_fr_beat  (fdbr_beat),
     .o_fr_data  (fdbr_data),
-    .i_lr_vld   (ldbr_vld),
-    .i_lr_slot  (ldbr_slot),
-    .i_lr_free  (ldbr_free),
-    .o_lr_gnt   (ldbr_gnt),
-    .o_lr_dvld  (ldbr_dvld),
-    .o_lr_beat  (ldbr_beat),
-    .o_lr_data  (ldbr_data),
+    .i_lr_vld     (ldbr_vld),
+    .i_lr_slot    (ldbr_slot),
+    .i_lr_beat    (ldbr_beat),
+    .o_lr_gnt     (ldbr_gnt),
+    .o_lr_data    (ldbr_data),
+    .i_lr_free_vld(ldbr_free_vld),
+    .i_lr_free_id (ldbr_free_id),
     .o_used     (slot_used)
   );
 
