@@ -56,25 +56,43 @@ class rw_tb_link;
   int victim_slot[N_SOCK][$];
   int victim_trk[N_SOCK][$];
 
+  // Order of data and header at each transmitter: the beat expected next,
+  // the slot of the last beat 0, messages whose data has gone ahead of their
+  // header, and the state of the header flit in the last cycle
+  localparam int DATA_LEAD_MAX = 4;
+
+  bit dat_beat_next[N_SOCK];
+  int dat_slot0[N_SOCK];
+  int dat_ahead[N_SOCK];
+  int dat_ahead_max[N_SOCK];
+  bit hdr_was_vld[N_SOCK];
+  bit hdr_was_taken[N_SOCK];
+
+  // Header lane held back alone, which drives the data lead to its limit
+  int hdr_stall_left[N_SOCK];
+
   function new(rw_tb_ref model);
-    ref_m = model;
-    delay = 100;
+    ref_m            = model;
+    delay            = 100;
     backpressure_pct = 0;
-    starve_pct = 0;
-    starve_len = 0;
-    down = 1'b0;
-    discarded = 0;
+    starve_pct       = 0;
+    starve_len       = 0;
+    down             = 1'b0;
+    discarded        = 0;
     for (int sock = 0; sock < N_SOCK; sock++) begin
-      hdr_rdy[sock] = 1'b1;
-      dat_rdy[sock] = 1'b1;
-      dat_flits[sock] = 0;
-      full_flits[sock] = 0;
+      hdr_rdy[sock]        = 1'b1;
+      dat_rdy[sock]        = 1'b1;
+      dat_flits[sock]      = 0;
+      full_flits[sock]     = 0;
+      dat_ahead_max[sock]  = 0;
+      hdr_stall_left[sock] = 0;
+      clear_order(sock);
       for (int vc = 0; vc < N_VC; vc++) begin
-        held[sock][vc] = 1'b0;
-        crd_avail[sock][vc] = capacity(vc);
-        crd_kept[sock][vc] = 0;
+        held[sock][vc]        = 1'b0;
+        crd_avail[sock][vc]   = capacity(vc);
+        crd_kept[sock][vc]    = 0;
         starve_left[sock][vc] = 0;
-        hdr_count[sock][vc] = 0;
+        hdr_count[sock][vc]   = 0;
       end
     end
   endfunction
@@ -97,6 +115,14 @@ class rw_tb_link;
     return (pipe[0].size() == 0) && (pipe[1].size() == 0);
   endfunction
 
+  function void clear_order(int sock);
+    dat_beat_next[sock] = 1'b0;
+    dat_slot0[sock]     = -1;
+    dat_ahead[sock]     = 0;
+    hdr_was_vld[sock]   = 1'b0;
+    hdr_was_taken[sock] = 1'b0;
+  endfunction
+
   // Traffic in flight is lost in both directions
   function void go_down();
     down = 1'b1;
@@ -104,6 +130,7 @@ class rw_tb_link;
       discarded += longint'(pipe[sock].size());
       pipe[sock].delete();
       flit_slot[sock].delete();
+      clear_order(sock);
     end
   endfunction
 
@@ -113,7 +140,7 @@ class rw_tb_link;
 
   function void check_hdr(int sock, rw_hflit_t flit);
     bit [N_VC-1:0] seen;
-    int used;
+    int            used;
     seen = '0;
     used = 0;
     for (int slot = 0; slot < LHDR_SLOTS; slot++) begin
@@ -147,10 +174,74 @@ class rw_tb_link;
     end
   endfunction
 
+  // Rules of the Interface Specification, section Order of Header and Data.
+  // A data message counts as ahead from the cycle after its beat 1 is taken
+  // until its header is taken.
+  function void check_order(int sock, tb_bout_t out, bit take_hdr, bit take_dat);
+    int data_hdrs;
+    bit new_flit;
+    data_hdrs = 0;
+    for (int slot = 0; slot < LHDR_SLOTS; slot++) begin
+      if (out.lnk_tx_hdr.hdr[slot].vld && out.lnk_tx_hdr.hdr[slot].vc == VC_DAT) begin
+        data_hdrs++;
+      end
+    end
+    new_flit = out.lnk_tx_hdr_vld && (!hdr_was_vld[sock] || hdr_was_taken[sock]);
+    if (data_hdrs > 1) begin
+      ref_m.error($sformatf("s%0d link: %0d data headers in one flit", sock, data_hdrs));
+    end
+    if (new_flit && dat_ahead[sock] > 0 && data_hdrs == 0) begin
+      ref_m.error($sformatf(
+                  "s%0d link: header flit without the data header of data sent before it", sock));
+    end
+    if (take_hdr && data_hdrs > 0) begin
+      if (dat_ahead[sock] == 0) begin
+        ref_m.error($sformatf("s%0d link: data header taken before its second data flit", sock));
+      end else begin
+        dat_ahead[sock]--;
+      end
+    end
+    if (take_dat) begin
+      if (out.lnk_tx_dtag.beat != dat_beat_next[sock]) begin
+        ref_m.error($sformatf(
+                    "s%0d link: data beat %0d where beat %0d was due",
+                    sock,
+                    out.lnk_tx_dtag.beat,
+                    dat_beat_next[sock]
+                    ));
+      end else if (out.lnk_tx_dtag.beat && int'(out.lnk_tx_dtag.slot) != dat_slot0[sock]) begin
+        ref_m.error($sformatf(
+                    "s%0d link: beat 1 for slot %0d after beat 0 for slot %0d",
+                    sock,
+                    out.lnk_tx_dtag.slot,
+                    dat_slot0[sock]
+                    ));
+      end
+      dat_slot0[sock]     = int'(out.lnk_tx_dtag.slot);
+      dat_beat_next[sock] = !out.lnk_tx_dtag.beat;
+      if (out.lnk_tx_dtag.beat) begin
+        dat_ahead[sock]++;
+      end
+    end
+    if (dat_ahead[sock] > DATA_LEAD_MAX) begin
+      ref_m.error($sformatf(
+                  "s%0d link: %0d data messages ahead of their headers", sock, dat_ahead[sock]));
+    end
+    if (dat_ahead[sock] > dat_ahead_max[sock]) begin
+      dat_ahead_max[sock] = dat_ahead[sock];
+      if (dat_ahead[sock] == DATA_LEAD_MAX) begin
+        $display("s%0d link: data lane %0d messages ahead of the header lane at cycle %0d", sock,
+                 DATA_LEAD_MAX, ref_m.now);
+      end
+    end
+    hdr_was_vld[sock]   = out.lnk_tx_hdr_vld;
+    hdr_was_taken[sock] = take_hdr;
+  endfunction
+
   function void transmit(int sock, tb_bout_t out);
     entry_t entry;
-    bit take_hdr;
-    bit take_dat;
+    bit     take_hdr;
+    bit     take_dat;
 
     // The request stamp is taken when the flit is first valid, ready or not
     if (out.lnk_tx_hdr_vld) begin
@@ -170,13 +261,14 @@ class rw_tb_link;
       discarded += longint'(take_hdr || take_dat);
       return;
     end
+    check_order(sock, out, take_hdr, take_dat);
     if (take_hdr || take_dat) begin
-      entry.due = ref_m.now + longint'(delay);
+      entry.due     = ref_m.now + longint'(delay);
       entry.hdr_vld = take_hdr;
-      entry.hdr = out.lnk_tx_hdr;
+      entry.hdr     = out.lnk_tx_hdr;
       entry.dat_vld = take_dat;
-      entry.dat = out.lnk_tx_dat;
-      entry.dtag = out.lnk_tx_dtag;
+      entry.dat     = out.lnk_tx_dat;
+      entry.dtag    = out.lnk_tx_dtag;
       if (take_hdr) begin
         check_hdr(sock, out.lnk_tx_hdr);
       end
@@ -195,21 +287,21 @@ class rw_tb_link;
   // Credits for the receiving bridge ride in the flits it receives. A hold
   // keeps them back and gives them out again once it ends.
   function void deliver(int sock, ref tb_bin_t in);
-    int src;
-    bit have;
-    bit sent;
+    int        src;
+    bit        have;
+    bit        sent;
     rw_hflit_t flit;
-    src = (sock == 0) ? 1 : 0;
-    have = (pipe[src].size() > 0) && (pipe[src][0].due <= ref_m.now);
-    flit = '0;
-    sent = 1'b0;
+    src               = (sock == 0) ? 1 : 0;
+    have              = (pipe[src].size() > 0) && (pipe[src][0].due <= ref_m.now);
+    flit              = '0;
+    sent              = 1'b0;
     in.lnk_rx_hdr_vld = 1'b0;
     in.lnk_rx_dat_vld = 1'b0;
-    in.lnk_rx_dat = '0;
-    in.lnk_rx_dtag = '0;
+    in.lnk_rx_dat     = '0;
+    in.lnk_rx_dtag    = '0;
     if (down) begin
       in.lnk_rx_hdr_vld = 1'b0;
-      in.lnk_rx_hdr = '0;
+      in.lnk_rx_hdr     = '0;
       return;
     end
     if (have) begin
@@ -220,8 +312,8 @@ class rw_tb_link;
         sent = 1'b1;
       end
       in.lnk_rx_dat_vld = entry.dat_vld;
-      in.lnk_rx_dat = entry.dat;
-      in.lnk_rx_dtag = entry.dtag;
+      in.lnk_rx_dat     = entry.dat;
+      in.lnk_rx_dtag    = entry.dtag;
       if (entry.dat_vld) begin
         flit_slot[sock].push_back(int'(entry.dtag.slot));
       end
@@ -249,13 +341,13 @@ class rw_tb_link;
       if (give > (1 << LCRD_W) - 1) begin
         give = (1 << LCRD_W) - 1;
       end
-      crd_kept[sock][vc] = count - give;
+      crd_kept[sock][vc]          = count - give;
       flit.crd[vc*LCRD_W+:LCRD_W] = LCRD_W'(give);
       crd_avail[sock][vc] += give;
     end
 
     in.lnk_rx_hdr_vld = sent || (flit.crd != '0);
-    in.lnk_rx_hdr = flit;
+    in.lnk_rx_hdr     = flit;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -270,6 +362,14 @@ class rw_tb_link;
       deliver(sock, in[sock]);
       hdr_rdy[sock] = !chance(backpressure_pct);
       dat_rdy[sock] = !chance(backpressure_pct);
+      // With backpressure on, the header lane is also held alone for windows
+      // long enough for the data lane to reach its largest lead
+      if (hdr_stall_left[sock] > 0) begin
+        hdr_stall_left[sock]--;
+        hdr_rdy[sock] = 1'b0;
+      end else if (backpressure_pct > 0 && chance(1)) begin
+        hdr_stall_left[sock] = int'(urand_range(8, 32));
+      end
       in[sock].lnk_tx_hdr_rdy = hdr_rdy[sock];
       in[sock].lnk_tx_dat_rdy = dat_rdy[sock];
     end
