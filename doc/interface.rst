@@ -335,9 +335,18 @@ VC          Code  Full        Reduced
 ==========  ====  ==========  =============
 Request     0     128         32
 Snoop       1     16          16
-Response    2     16          16
-Data        3     128         64
+Response    2     264         68
+Data        3     192         64
 ==========  ====  ==========  =============
+
+The response and data capacities cover every answer that a bridge can owe
+its peer at one time, so a response or data message never waits for a
+credit. A bridge receives at most one response for each of its outbound
+trackers, snoop-to-peer entries and inbound request trackers (the last for a
+BackInv), and at most one data message for each of its data slots. Because
+no answer waits for a credit, answers drain from the output queues whatever
+the peer's engine is doing, and two bridges that owe each other answers
+cannot block each other's admission.
 
 4.2 Header flit
 ---------------
@@ -432,13 +441,29 @@ rules, which are seen at its ports.
   header is not yet taken. This is the largest lead of the data lane over
   the header lane, and it is reached when the header lane is held back by
   the link layer while the data lane is not.
+* A snoop-VC header (SnpShared, SnpUnique, BackInv) is carried in a later
+  header flit than the header of every data message that the bridge's
+  engine sent before it. Headers of the other VCs may pass a data header
+  that waits for its data.
 
-A receiver must accept a header in the same cycle as its second data flit,
-which a link layer may deliver when both were taken together. Because the
-link layer keeps the order of taking, a receiver always has both data flits
-of a message by the cycle in which its header arrives. The bridge therefore
-offers a data header to its engine as soon as the header is received, and
-relies on the data being in its slot by then.
+The last rule keeps a BackInv behind the CompData, SnpRspData or WrData of
+the same line that its engine sent earlier, so the peer never answers a
+BackInv from a state that the data would change.
+
+A link layer delivers a header in the same cycle as the second data flit of
+its message when both were taken in the same cycle, and a receiver must
+accept that. Because the link layer keeps the order of taking, a receiver
+always has both data flits of a message by the cycle in which its header
+arrives. The bridge therefore offers a data header to its engine as soon as
+the header is received, and relies on the data being in its slot by then.
+The inbound latency of a data message (section 11) is counted from the cycle
+its header is valid at the link port.
+
+After peer loss the transmitter discards every message that it still holds
+or is given. It still reads the data of a discarded data message, so the
+slot that the message would have freed after its read is freed. The release
+on transmission of a discarded message is not applied, because the peer-lost
+event of its tracker completes the tracker instead (section 7.3).
 
 4.5 Link state
 --------------

@@ -393,8 +393,9 @@ Filter ways               16 x fakeram7_2048x39   fakeram7_128x64 tiles
 Data buffer               6 x fakeram7_64x256     6 x fakeram7_64x256
 Tracker entries           fakeregfile_128x64      fakeregfile_64x64
 Transition table          fakeregfile_128x64      fakeregfile_128x64
-Link request queue        fakeregfile_128x64      flops
-Link data-header queue    fakeregfile_128x64      fakeregfile_64x64
+Link request queue        2 x fakeregfile_128x64  flops
+Link response queue       6 x fakeregfile_128x64  2 x fakeregfile_128x64
+Link data-header queue    4 x fakeregfile_128x64  2 x fakeregfile_64x64
 ========================  ======================  ======================
 
 The filter has two banks chosen by the parity of the set index, with every
@@ -450,6 +451,12 @@ RAM it can lose once more to a link beat and is written one cycle later. The
 staging register therefore never holds more than one beat, and a fabric beat is
 written at most two cycles after it is presented.
 
+The fabric ingress queue moves on as soon as a beat is presented, because the
+port never refuses it. Its event can therefore reach the engine before a staged
+beat 1 is written. Nothing reads the beat before its valid bit is set, and the
+engine's five stages end well after the two cycles that the beat can wait, so
+no commit frees the slot under a pending write.
+
 A read beat is returned one cycle after its grant. A read is granted only for
 a beat whose valid bit was set in an earlier cycle, so a beat can be read one
 cycle after it is written, and a line whose beat 1 is still on its way can be
@@ -489,9 +496,9 @@ Queue                        Full   Reduced  Storage
 ===========================  =====  =======  ================================
 Fabric receive, per channel  16     16       Flops (data in beats)
 Link request receive         128    32       Register file, empty bypass
-Link data-header receive     128    64       Register file, empty bypass
+Link data-header receive     192    64       Register file, empty bypass
 Link snoop receive           16     16       Flops
-Link response receive        16     16       Flops
+Link response receive        264    68       Register file, empty bypass
 Output queue, per channel    16     16       Flops, almost full below 10
                                              free
 ===========================  =====  =======  ================================
