@@ -117,7 +117,7 @@ module rw_lnk_rx
     .o_count(snp_count)
   );
 
-  rw_port_fifo #(
+  rw_lnk_rx_queue #(
     .DEPTH(LNK_RSP_Q),
     .WIDTH(HDR_W)
   ) u_rsp_q (

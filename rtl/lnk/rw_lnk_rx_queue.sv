@@ -19,6 +19,7 @@ module rw_lnk_rx_queue #(
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = $clog2(DEPTH + 1);
+  localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
   localparam int PRE_Q = 3;
   localparam int PRE_W = $clog2(PRE_Q + 1);
 
@@ -102,10 +103,10 @@ module rw_lnk_rx_queue #(
       flight_r    <= 1'b0;
     end else begin
       if (ram_we) begin
-        wr_ptr_r <= wr_ptr_r + 1'b1;
+        wr_ptr_r <= (wr_ptr_r == LAST) ? '0 : wr_ptr_r + 1'b1;
       end
       if (ram_re) begin
-        rd_ptr_r <= rd_ptr_r + 1'b1;
+        rd_ptr_r <= (rd_ptr_r == LAST) ? '0 : rd_ptr_r + 1'b1;
       end
       ram_count_r <= ram_count_nxt;
       flight_r    <= ram_re;
@@ -119,10 +120,6 @@ module rw_lnk_rx_queue #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  initial begin
-    a_depth_pow2 : assert (DEPTH == (1 << PTR_W));
-  end
-
   a_no_overflow :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)

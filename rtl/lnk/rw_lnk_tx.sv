@@ -48,7 +48,8 @@ module rw_lnk_tx
   localparam int REL_Q = 8;
   localparam int REL_PTR_W = $clog2(REL_Q);
   localparam int REL_W = $clog2(REL_Q + 1);
-  localparam int OWED_W = 8;
+  localparam int CAP_MAX = (LNK_RSP_Q > LNK_DAT_Q) ? LNK_RSP_Q : LNK_DAT_Q;
+  localparam int OWED_W = $clog2(((CAP_MAX > LNK_REQ_Q) ? CAP_MAX : LNK_REQ_Q) + 1);
   localparam logic [LCRD_W-1:0] CRD_MAX = '1;
 
   // ===========================================================================

@@ -29,11 +29,12 @@ module rw_vca
   localparam int N_VC = 4;
   localparam int STARVE_LIMIT = 8;
   localparam int STARVE_W = $clog2(STARVE_LIMIT + 1);
-  localparam int CRD_W = 8;
   localparam int CNT_W = $clog2(OUT_Q + 1);
 
   // Peer receive capacities, in VC order
   localparam int VC_CAP[N_VC] = '{LNK_REQ_Q, LNK_SNP_Q, LNK_RSP_Q, LNK_DAT_Q};
+  localparam int CAP_MAX = (LNK_RSP_Q > LNK_DAT_Q) ? LNK_RSP_Q : LNK_DAT_Q;
+  localparam int CRD_W = $clog2(((CAP_MAX > LNK_REQ_Q) ? CAP_MAX : LNK_REQ_Q) + 1);
 
   // Queue entry, the part of an engine message that reaches the link
   typedef struct packed {

@@ -21,6 +21,7 @@ package rw_cfg_pkg;
   localparam int N_SLOT       = 48;
   localparam int LNK_REQ_Q    = 32;
   localparam int LNK_DAT_Q    = 64;
+  localparam int LNK_RSP_Q    = 68;
 `else
   localparam bit REDUCED      = 1'b0;
   localparam int N_OTRK       = 128;
@@ -30,12 +31,12 @@ package rw_cfg_pkg;
   localparam int SF_SETS      = 4096;
   localparam int N_SLOT       = 192;
   localparam int LNK_REQ_Q    = 128;
-  localparam int LNK_DAT_Q    = 128;
+  localparam int LNK_DAT_Q    = 192;
+  localparam int LNK_RSP_Q    = 264;
 `endif
 
   localparam int SF_WAYS      = 8;
   localparam int LNK_SNP_Q    = 16;
-  localparam int LNK_RSP_Q    = 16;
   localparam int TBL_DEPTH    = 1024;
   localparam int TBL_W        = 64;
 
