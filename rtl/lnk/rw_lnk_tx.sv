@@ -45,6 +45,7 @@ module rw_lnk_tx
 
   localparam int N_VC = 4;
   localparam int MSG_Q = 4;
+  localparam int DCNT_W = $clog2(MSG_Q + 1);
   localparam int REL_Q = 8;
   localparam int REL_PTR_W = $clog2(REL_Q);
   localparam int REL_W = $clog2(REL_Q + 1);
@@ -56,33 +57,50 @@ module rw_lnk_tx
   // Header lane
   // ===========================================================================
 
-  logic                  hdr_vld_r;
-  rw_hflit_t             hdr_r;
-  logic                  hdr_dat_r;
-  logic      [ N_VC-1:0] hdr_rel_vld_r;
-  rw_rel_t   [ N_VC-1:0] hdr_rel_r;
-  logic                  hdr_free;
-  logic                  hdr_sent;
-  logic                  hdr_load;
-  logic                  pk_take;
-  logic                  pk_flit;
-  logic                  rel_ok;
-  logic      [REL_W-1:0] rel_reserved_r;
+  logic                   hdr_vld_r;
+  rw_hflit_t              hdr_r;
+  logic                   hdr_dat_r;
+  logic      [  N_VC-1:0] hdr_rel_vld_r;
+  rw_rel_t   [  N_VC-1:0] hdr_rel_r;
+  logic                   hdr_free;
+  logic                   hdr_sent;
+  logic                   hdr_load;
+  logic                   pk_take;
+  logic                   pk_flit;
+  logic                   rel_ok;
+  logic      [ REL_W-1:0] rel_reserved_r;
 
-  logic                  dat_room;
-  logic                  dh_vld;
-  logic                  dh_soon;
-  rw_lhdr_t              dh;
-  logic                  dh_rel_vld;
-  rw_rel_t               dh_rel;
-  logic                  dh_take;
-  logic      [      1:0] other_count;
-  logic                  other_fit;
+  rw_lhdr_t  [  N_VC-1:0] pk_hdr;
+  rw_rel_t   [  N_VC-1:0] pk_rel;
+
+  logic                   dat_room;
+  logic      [DCNT_W-1:0] dat_count;
+  logic                   dat_push;
+  logic                   dh_vld;
+  logic                   dh_soon;
+  rw_lhdr_t               dh;
+  logic                   dh_rel_vld;
+  rw_rel_t                dh_rel;
+  logic                   dh_take;
+
+  logic                   snp_vld_r;
+  rw_lhdr_t               snp_r;
+  logic                   snp_rel_vld_r;
+  rw_rel_t                snp_rel_r;
+  logic      [DCNT_W-1:0] snp_wait_r;
+  logic      [DCNT_W-1:0] snp_wait;
+  logic                   snp_soon;
+  logic                   snp_go;
+  logic                   snp_hold;
+  logic                   snp_direct;
+
+  logic      [       1:0] other_count;
+  logic                   other_fit;
 
   assign hdr_free = !hdr_vld_r || i_tx_hdr_rdy;
   assign hdr_sent = hdr_vld_r && i_tx_hdr_rdy && !i_peer_lost;
   assign rel_ok   = int'(rel_reserved_r) <= (REL_Q - N_VC);
-  assign pk_flit  = pk_take && (i_pk_vld[VC_DAT-1:0] != '0);
+  assign dat_push = pk_take && i_pk_vld[VC_DAT];
 
   always_comb begin
     other_count = '0;
@@ -91,17 +109,61 @@ module rw_lnk_tx
     end
   end
 
-  // A data header whose data has gone takes a slot ahead of the arbiter. The
-  // arbiter waits when it offers three other headers and a data header may
-  // need the flit, judged from flops. Data messages enter the data queue
-  // while the header register is held.
-  assign other_fit = (other_count != 2'd3) || !dh_soon;
+  // A data header whose data has gone and a released snoop take their slots
+  // ahead of the arbiter. The arbiter waits when its headers might not fit,
+  // judged from flops. Data messages enter the data queue while the header
+  // register is held.
+  assign other_fit = (32'(other_count) + 32'(dh_soon) + 32'(snp_soon)) <= LHDR_SLOTS;
 
   // While the peer is lost, offered headers are taken and dropped so that the
   // arbiter queues drain and data slots are still freed.
-  assign o_pk_rdy = (i_peer_lost || ((hdr_free || (i_pk_vld[VC_DAT-1:0] == '0)) && other_fit)) &&
+  assign o_pk_rdy = (i_peer_lost ||
+                     ((hdr_free || (i_pk_vld[VC_DAT-1:0] == '0)) && other_fit &&
+                      (!i_pk_vld[VC_SNP] || !snp_vld_r))) &&
                     (!i_pk_vld[VC_DAT] || dat_room) && rel_ok;
   assign pk_take = o_pk_rdy && (i_pk_vld != '0);
+
+  // ---------------------------------------------------------------------------
+  // Snoop behind earlier data
+  // ---------------------------------------------------------------------------
+
+  // A snoop waits in a holding register until every data header taken before
+  // it has been placed in an earlier flit, so a BackInv never passes the data
+  // of its line. The register empties without the arbiter, so a snoop offered
+  // while it is full only delays the arbiter.
+  assign snp_wait = dat_count + DCNT_W'(dat_push) - DCNT_W'(dh_take);
+  assign snp_hold = !i_peer_lost && pk_take && i_pk_vld[VC_SNP] && ((dat_count != '0) || dat_push);
+  assign snp_direct = pk_take && i_pk_vld[VC_SNP] && !snp_hold;
+  assign snp_soon = snp_vld_r && (snp_wait_r == '0);
+  assign snp_go = snp_soon && hdr_free && !i_peer_lost;
+  assign pk_flit = pk_take && (i_pk_vld[VC_REQ] || i_pk_vld[VC_RSP] || snp_direct);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snp_vld_r  <= 1'b0;
+      snp_wait_r <= '0;
+    end else if (i_peer_lost) begin
+      snp_vld_r  <= 1'b0;
+      snp_wait_r <= '0;
+    end else if (snp_hold) begin
+      snp_vld_r  <= 1'b1;
+      snp_wait_r <= snp_wait;
+    end else begin
+      snp_vld_r  <= snp_vld_r && !snp_go;
+      snp_wait_r <= snp_wait_r - DCNT_W'(dh_take && (snp_wait_r != '0));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (snp_hold) begin
+      snp_r               <= pk_hdr[VC_SNP];
+      snp_rel_vld_r       <= i_pk_msg[VC_SNP].rel_vld;
+      snp_rel_r.trk       <= i_pk_msg[VC_SNP].rel_trk;
+      snp_rel_r.park_vld  <= i_pk_msg[VC_SNP].park_vld;
+      snp_rel_r.park_node <= i_pk_msg[VC_SNP].park_node;
+      snp_rel_r.park_id   <= i_pk_msg[VC_SNP].park_id;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // In-band credit return
@@ -121,7 +183,7 @@ module rw_lnk_tx
 
   // A flit goes out when headers are taken or credits are owed
   assign dh_take  = dh_vld && !i_peer_lost && hdr_free;
-  assign hdr_load = !i_peer_lost && hdr_free && (pk_flit || dh_take || crd_owed_any);
+  assign hdr_load = !i_peer_lost && hdr_free && (pk_flit || dh_take || snp_go || crd_owed_any);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,7 +199,7 @@ module rw_lnk_tx
   // Flit packing
   // ---------------------------------------------------------------------------
 
-  rw_lhdr_t  [N_VC-1:0] pk_hdr;
+  logic      [N_VC-1:0] pk_in_flit;
   rw_hflit_t            flit;
 
   for (genvar vc = 0; vc < N_VC; vc++) begin : g_pk_hdr
@@ -155,9 +217,25 @@ module rw_lnk_tx
       pk_hdr[vc].poison  = i_pk_msg[vc].poison;
       pk_hdr[vc].nh      = i_pk_msg[vc].nh;
     end
+
+    always_comb begin
+      pk_rel[vc].trk       = i_pk_msg[vc].rel_trk;
+      pk_rel[vc].park_vld  = i_pk_msg[vc].park_vld;
+      pk_rel[vc].park_node = i_pk_msg[vc].park_node;
+      pk_rel[vc].park_id   = i_pk_msg[vc].park_id;
+    end
   end
 
-  // The data header goes in slot 0, the other taken headers follow in VC order
+  // Arbiter headers placed in this flit
+  always_comb begin
+    pk_in_flit         = '0;
+    pk_in_flit[VC_REQ] = pk_take && i_pk_vld[VC_REQ];
+    pk_in_flit[VC_SNP] = snp_direct;
+    pk_in_flit[VC_RSP] = pk_take && i_pk_vld[VC_RSP];
+  end
+
+  // The data header goes first and a released snoop second, then the arbiter
+  // headers in VC order
   always_comb begin
     int fill;
     fill = 0;
@@ -166,11 +244,15 @@ module rw_lnk_tx
       flit.crd[vc*LCRD_W+:LCRD_W] = crd_send[vc];
     end
     if (dh_take) begin
-      flit.hdr[0] = dh;
-      fill        = 1;
+      flit.hdr[fill] = dh;
+      fill           = fill + 1;
+    end
+    if (snp_go) begin
+      flit.hdr[fill] = snp_r;
+      fill           = fill + 1;
     end
     for (int vc = 0; vc < VC_DAT; vc++) begin
-      if (i_pk_vld[vc] && pk_take && fill < LHDR_SLOTS) begin
+      if (pk_in_flit[vc] && fill < LHDR_SLOTS) begin
         flit.hdr[fill] = pk_hdr[vc];
         fill           = fill + 1;
       end
@@ -190,7 +272,10 @@ module rw_lnk_tx
       hdr_vld_r <= 1'b1;
       hdr_dat_r <= dh_take;
       for (int vc = 0; vc < VC_DAT; vc++) begin
-        hdr_rel_vld_r[vc] <= pk_take && i_pk_vld[vc] && i_pk_msg[vc].rel_vld;
+        hdr_rel_vld_r[vc] <= pk_in_flit[vc] && i_pk_msg[vc].rel_vld;
+      end
+      if (snp_go) begin
+        hdr_rel_vld_r[VC_SNP] <= snp_rel_vld_r;
       end
       hdr_rel_vld_r[VC_DAT] <= dh_take && dh_rel_vld;
     end else if (hdr_sent) begin
@@ -204,16 +289,17 @@ module rw_lnk_tx
     if (hdr_load) begin
       hdr_r <= flit;
       for (int vc = 0; vc < VC_DAT; vc++) begin
-        hdr_rel_r[vc].trk       <= i_pk_msg[vc].rel_trk;
-        hdr_rel_r[vc].park_vld  <= i_pk_msg[vc].park_vld;
-        hdr_rel_r[vc].park_node <= i_pk_msg[vc].park_node;
-        hdr_rel_r[vc].park_id   <= i_pk_msg[vc].park_id;
+        hdr_rel_r[vc] <= pk_rel[vc];
+      end
+      if (snp_go) begin
+        hdr_rel_r[VC_SNP] <= snp_rel_r;
       end
       hdr_rel_r[VC_DAT] <= dh_rel;
     end
   end
 
-  assign o_tx_hdr_vld = hdr_vld_r && !i_peer_lost;
+  // Valid is masked in the first reset cycle, before the flops clear
+  assign o_tx_hdr_vld = hdr_vld_r && !i_peer_lost && i_rst_n;
   assign o_tx_hdr     = hdr_r;
 
   // ===========================================================================
@@ -223,41 +309,35 @@ module rw_lnk_tx
   rw_lnk_tx_data #(
     .MSG_Q(MSG_Q)
   ) u_data (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_peer_lost(i_peer_lost),
-    .i_push(pk_take && i_pk_vld[VC_DAT]),
-    .i_hdr(pk_hdr[VC_DAT]),
-    .i_lslot(i_pk_msg[VC_DAT].lslot),
-    .i_free(i_pk_msg[VC_DAT].free_after),
-    .i_rel_vld(i_pk_msg[VC_DAT].rel_vld),
-    .i_rel(
-    '{
-        trk: i_pk_msg[VC_DAT].rel_trk,
-        park_vld: i_pk_msg[VC_DAT].park_vld,
-        park_node: i_pk_msg[VC_DAT].park_node,
-        park_id: i_pk_msg[VC_DAT].park_id
-    }
-    ),
-    .i_hdr_held(hdr_vld_r && hdr_dat_r && !hdr_sent),
-    .o_room(dat_room),
-    .o_tx_dat_vld(o_tx_dat_vld),
-    .o_tx_dat(o_tx_dat),
-    .o_tx_dtag(o_tx_dtag),
-    .i_tx_dat_rdy(i_tx_dat_rdy),
-    .o_hdr_vld(dh_vld),
-    .o_hdr_soon(dh_soon),
-    .o_hdr(dh),
-    .o_hdr_rel_vld(dh_rel_vld),
-    .o_hdr_rel(dh_rel),
-    .i_hdr_take(dh_take),
-    .o_dbr_vld(o_dbr_vld),
-    .o_dbr_slot(o_dbr_slot),
-    .o_dbr_beat(o_dbr_beat),
-    .i_dbr_gnt(i_dbr_gnt),
-    .i_dbr_data(i_dbr_data),
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_peer_lost   (i_peer_lost),
+    .i_push        (dat_push),
+    .i_hdr         (pk_hdr[VC_DAT]),
+    .i_lslot       (i_pk_msg[VC_DAT].lslot),
+    .i_free        (i_pk_msg[VC_DAT].free_after),
+    .i_rel_vld     (i_pk_msg[VC_DAT].rel_vld),
+    .i_rel         (pk_rel[VC_DAT]),
+    .i_hdr_held    (hdr_vld_r && hdr_dat_r && !hdr_sent),
+    .o_room        (dat_room),
+    .o_count       (dat_count),
+    .o_tx_dat_vld  (o_tx_dat_vld),
+    .o_tx_dat      (o_tx_dat),
+    .o_tx_dtag     (o_tx_dtag),
+    .i_tx_dat_rdy  (i_tx_dat_rdy),
+    .o_hdr_vld     (dh_vld),
+    .o_hdr_soon    (dh_soon),
+    .o_hdr         (dh),
+    .o_hdr_rel_vld (dh_rel_vld),
+    .o_hdr_rel     (dh_rel),
+    .i_hdr_take    (dh_take),
+    .o_dbr_vld     (o_dbr_vld),
+    .o_dbr_slot    (o_dbr_slot),
+    .o_dbr_beat    (o_dbr_beat),
+    .i_dbr_gnt     (i_dbr_gnt),
+    .i_dbr_data    (i_dbr_data),
     .o_dbr_free_vld(o_dbr_free_vld),
-    .o_dbr_free_id(o_dbr_free_id)
+    .o_dbr_free_id (o_dbr_free_id)
   );
 
   // ===========================================================================
@@ -377,10 +457,27 @@ module rw_lnk_tx
   );
 
   // No taken header is left out of the flit
+  int flit_need;
+
+  always_comb begin
+    flit_need = int'(dh_take) + int'(snp_go);
+    for (int vc = 0; vc < VC_DAT; vc++) begin
+      flit_need = flit_need + int'(pk_in_flit[vc]);
+    end
+  end
+
   a_flit_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flit_need <= LHDR_SLOTS);
+
+  // A held snoop and a snoop from the arbiter never share a flit
+  a_one_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(snp_go && snp_direct));
+
+  // A snoop passes no data header taken before it
+  a_snoop_behind_data :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    !(dh_take && pk_take && (other_count == 2'd3))
+    snp_direct |-> (dat_count == '0) && !dat_push
   );
 
 

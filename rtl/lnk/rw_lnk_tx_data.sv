@@ -15,14 +15,15 @@ module rw_lnk_tx_data
   input logic i_peer_lost,
 
   // Data messages taken from the VC arbiter
-  input  logic     i_push,
-  input  rw_lhdr_t i_hdr,
-  input  rw_slot_t i_lslot,
-  input  logic     i_free,
-  input  logic     i_rel_vld,
-  input  rw_rel_t  i_rel,
-  input  logic     i_hdr_held,
-  output logic     o_room,
+  input  logic                 i_push,
+  input  rw_lhdr_t             i_hdr,
+  input  rw_slot_t             i_lslot,
+  input  logic                 i_free,
+  input  logic                 i_rel_vld,
+  input  rw_rel_t              i_rel,
+  input  logic                 i_hdr_held,
+  output logic                 o_room,
+  output logic     [CNT_W-1:0] o_count,
 
   // Data lane
   output logic                  o_tx_dat_vld,
@@ -92,7 +93,8 @@ module rw_lnk_tx_data
 
   // The lead of the data lane is bounded by the queue, counting a data header
   // that waits in the flit register
-  assign o_room = (32'(count_r) + 32'(i_hdr_held)) < MSG_Q;
+  assign o_count = count_r;
+  assign o_room  = (32'(count_r) + 32'(i_hdr_held)) < MSG_Q;
 
   // ---------------------------------------------------------------------------
   // Beat reads
@@ -205,7 +207,8 @@ module rw_lnk_tx_data
     end
   end
 
-  assign o_tx_dat_vld = dat_vld_r && !i_peer_lost;
+  // Valid is masked in the first reset cycle, before the flops clear
+  assign o_tx_dat_vld = dat_vld_r && !i_peer_lost && i_rst_n;
   assign o_tx_dat     = dat_r;
   assign o_tx_dtag    = dat_tag_r;
 
