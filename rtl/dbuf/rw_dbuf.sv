@@ -466,6 +466,11 @@ module rw_dbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!st_wait_r || st_go))
   else $error("rw_dbuf: staged fabric beat of slot %0d held back twice", st_slot_r);
 
+  // A staged beat lands in a slot that is still allocated
+  a_stage_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!st_vld_r || alloc_map[st_slot_r]))
+  else $error("rw_dbuf: staged fabric beat for slot %0d after the slot was freed", st_slot_r);
+
   // A grant needs a written beat
   for (genvar p = 0; p < N_RD; p++) begin : g_rd_chk
     a_gnt_beat :
