@@ -334,7 +334,7 @@ receiving engine takes the header.
 VC          Code  Full        Reduced
 ==========  ====  ==========  =============
 Request     0     128         32
-Snoop       1     16          16
+Snoop       1     128         64
 Response    2     264         68
 Data        3     192         64
 ==========  ====  ==========  =============
@@ -346,7 +346,9 @@ trackers, snoop-to-peer entries and inbound request trackers (the last for a
 BackInv), and at most one data message for each of its data slots. Because
 no answer waits for a credit, answers drain from the output queues whatever
 the peer's engine is doing, and two bridges that owe each other answers
-cannot block each other's admission.
+cannot block each other's admission. The snoop capacity covers the credit
+loop of a 200-cycle round trip at one BackInv for every line streamed at the
+full data-lane rate.
 
 4.2 Header flit
 ---------------

@@ -430,6 +430,7 @@ Data buffer               6 x fakeram7_64x256     6 x fakeram7_64x256
 Tracker entries           fakeregfile_128x64      fakeregfile_64x64
 Transition table          fakeregfile_128x64      fakeregfile_128x64
 Link request queue        2 x fakeregfile_128x64  flops
+Link snoop queue          2 x fakeregfile_128x64  2 x fakeregfile_64x64
 Link response queue       6 x fakeregfile_128x64  2 x fakeregfile_128x64
 Link data-header queue    4 x fakeregfile_128x64  2 x fakeregfile_64x64
 ========================  ======================  ======================
@@ -533,7 +534,7 @@ Queue                        Full   Reduced  Storage
 Fabric receive, per channel  16     16       Flops (data in beats)
 Link request receive         128    32       Register file, empty bypass
 Link data-header receive     192    64       Register file, empty bypass
-Link snoop receive           16     16       Flops
+Link snoop receive           128    64       Register file, empty bypass
 Link response receive        264    68       Register file, empty bypass
 Output queue, per channel    16     16       Flops, almost full below 10
                                              free

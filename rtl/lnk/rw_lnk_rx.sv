@@ -103,7 +103,7 @@ module rw_lnk_rx
     .o_count(req_count)
   );
 
-  rw_port_fifo #(
+  rw_lnk_rx_queue #(
     .DEPTH(LNK_SNP_Q),
     .WIDTH(HDR_W)
   ) u_snp_q (

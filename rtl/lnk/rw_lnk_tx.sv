@@ -49,8 +49,7 @@ module rw_lnk_tx
   localparam int REL_Q = 8;
   localparam int REL_PTR_W = $clog2(REL_Q);
   localparam int REL_W = $clog2(REL_Q + 1);
-  localparam int CAP_MAX = (LNK_RSP_Q > LNK_DAT_Q) ? LNK_RSP_Q : LNK_DAT_Q;
-  localparam int OWED_W = $clog2(((CAP_MAX > LNK_REQ_Q) ? CAP_MAX : LNK_REQ_Q) + 1);
+  localparam int OWED_W = $clog2(LNK_Q_MAX + 1);
   localparam logic [LCRD_W-1:0] CRD_MAX = '1;
 
   // ===========================================================================
@@ -424,6 +423,10 @@ module rw_lnk_tx
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  if ((LNK_REQ_Q > LNK_Q_MAX) || (LNK_SNP_Q > LNK_Q_MAX)) begin : g_bad_cap
+    $error("rw_lnk_tx: LNK_Q_MAX must be the largest link receive queue");
+  end
 
 `ifndef SYNTHESIS
   rw_hflit_t tx_hdr_q;

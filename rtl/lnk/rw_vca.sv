@@ -33,8 +33,7 @@ module rw_vca
 
   // Peer receive capacities, in VC order
   localparam int VC_CAP[N_VC] = '{LNK_REQ_Q, LNK_SNP_Q, LNK_RSP_Q, LNK_DAT_Q};
-  localparam int CAP_MAX = (LNK_RSP_Q > LNK_DAT_Q) ? LNK_RSP_Q : LNK_DAT_Q;
-  localparam int CRD_W = $clog2(((CAP_MAX > LNK_REQ_Q) ? CAP_MAX : LNK_REQ_Q) + 1);
+  localparam int CRD_W = $clog2(LNK_Q_MAX + 1);
 
   // Queue entry, the part of an engine message that reaches the link
   typedef struct packed {

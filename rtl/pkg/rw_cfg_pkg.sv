@@ -22,6 +22,7 @@ package rw_cfg_pkg;
   localparam int LNK_REQ_Q    = 32;
   localparam int LNK_DAT_Q    = 64;
   localparam int LNK_RSP_Q    = 68;
+  localparam int LNK_SNP_Q    = 64;
 `else
   localparam bit REDUCED      = 1'b0;
   localparam int N_OTRK       = 128;
@@ -33,10 +34,12 @@ package rw_cfg_pkg;
   localparam int LNK_REQ_Q    = 128;
   localparam int LNK_DAT_Q    = 192;
   localparam int LNK_RSP_Q    = 264;
+  localparam int LNK_SNP_Q    = 128;
 `endif
 
   localparam int SF_WAYS      = 8;
-  localparam int LNK_SNP_Q    = 16;
+  // Largest link receive queue, which sets the width of the credit counters
+  localparam int LNK_Q_MAX    = (LNK_RSP_Q > LNK_DAT_Q) ? LNK_RSP_Q : LNK_DAT_Q;
   localparam int TBL_DEPTH    = 1024;
   localparam int TBL_W        = 64;
 
