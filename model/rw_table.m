@@ -746,7 +746,7 @@ begin
     case  711: return  72057594037932560;  -- H_WB EV_H_L_SNPU
     case  712: return  72057594037932560;  -- H_WB EV_H_L_BINV
     case  718: return  72057594037945344;  -- H_WB EV_H_F_SNPRSP
-    case  721: return 134263563890982976;  -- H_WB EV_H_F_WRDATA
+    case  721: return 134263563890983008;  -- H_WB EV_H_F_WRDATA
     case  722: return 124693414682820609;  -- H_WB EV_H_TIMEOUT
     case  723: return 139048638495064066;  -- H_WB EV_H_PEERLOST
     case  726: return 129518690180792320;  -- H_WB EV_H_F_WRDATA_O
@@ -785,7 +785,7 @@ begin
     case  774: return  72057594037932560;  -- H_WBO EV_H_L_SNPS
     case  775: return  72057594037932560;  -- H_WBO EV_H_L_SNPU
     case  776: return  72057594037932560;  -- H_WBO EV_H_L_BINV
-    case  782: return 134263563890982976;  -- H_WBO EV_H_F_SNPRSP
+    case  782: return 134263563890983008;  -- H_WBO EV_H_F_SNPRSP
     case  786: return 129478489286901761;  -- H_WBO EV_H_TIMEOUT
     case  787: return 124693414682820610;  -- H_WBO EV_H_PEERLOST
     case  792: return  72057594037936144;  -- A_WB EV_A_L_RDS+I
@@ -810,14 +810,14 @@ begin
     case  811: return  72057594037936144;  -- A_WB EV_A_L_EVICT+E
     case  812: return  72057594037936144;  -- A_WB EV_A_L_RDS_NH
     case  813: return  72057594037936144;  -- A_WB EV_A_L_RDU_NH
-    case  814: return  72057594037932560;  -- A_WB EV_A_F_SNPS+I
-    case  815: return  72057594037932560;  -- A_WB EV_A_F_SNPS+S
-    case  816: return  72057594037932560;  -- A_WB EV_A_F_SNPS+O
-    case  817: return  72057594037932560;  -- A_WB EV_A_F_SNPS+E
-    case  818: return  72057594037932560;  -- A_WB EV_A_F_SNPU+I
-    case  819: return  72057594037932560;  -- A_WB EV_A_F_SNPU+S
-    case  820: return  72057594037932560;  -- A_WB EV_A_F_SNPU+O
-    case  821: return  72057594037932560;  -- A_WB EV_A_F_SNPU+E
+    case  814: return  72120352100073472;  -- A_WB EV_A_F_SNPS+I
+    case  815: return  72120420819550208;  -- A_WB EV_A_F_SNPS+S
+    case  816: return 143943664262545936;  -- A_WB EV_A_F_SNPS+O
+    case  817: return 143943664262677008;  -- A_WB EV_A_F_SNPS+E
+    case  818: return  72120352100073472;  -- A_WB EV_A_F_SNPU+I
+    case  819: return 143944214018228752;  -- A_WB EV_A_F_SNPU+S
+    case  820: return 143944214018359824;  -- A_WB EV_A_F_SNPU+O
+    case  821: return 143944214018490896;  -- A_WB EV_A_F_SNPU+E
     case  824: return 134396072221999120;  -- A_WB EV_A_F_WRGO
     case  828: return 129478489286901761;  -- A_WB EV_A_TIMEOUT
     case  829: return 134263563890982914;  -- A_WB EV_A_PEERLOST
@@ -833,7 +833,7 @@ begin
     case  840: return 139203205778130944;  -- H_WBL EV_H_L_BINV
     case  843: return 120063714815639808;  -- H_WBL EV_H_L_WRGO
     case  845: return  72057594037945344;  -- H_WBL EV_H_L_STALE
-    case  850: return 139048638495064065;  -- H_WBL EV_H_TIMEOUT
+    case  850: return 134263563890982913;  -- H_WBL EV_H_TIMEOUT
     case  851: return  72057594037945346;  -- H_WBL EV_H_PEERLOST
     case  852: return 134353723844460544;  -- H_WBL EV_H_RESEND
     case  853: return  72057594037945347;  -- H_WBL EV_H_L_ERR
@@ -882,7 +882,7 @@ begin
     case  904: return 143873845273592336;  -- H_DONE EV_H_L_BINV
     case  905: return  72057594037945349;  -- H_DONE EV_H_L_COMPDATA
     case  906: return  72057594037945349;  -- H_DONE EV_H_L_COMP
-    case  907: return  72212968774844421;  -- H_DONE EV_H_L_WRGO
+    case  907: return  72212693896937472;  -- H_DONE EV_H_L_WRGO
     case  908: return  72057594037945349;  -- H_DONE EV_H_L_OWNED
     case  909: return  72057594037945344;  -- H_DONE EV_H_L_STALE
     case  910: return  72122946260321280;  -- H_DONE EV_H_F_SNPRSP
