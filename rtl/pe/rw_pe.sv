@@ -205,9 +205,9 @@ module rw_pe
   // ---------------------------------------------------------------------------
 
   // The node ID is filled in by the fabric interface, so the engine leaves it
-  // unread. Tracker valid bits are not needed because state 0 is idle.
+  // unread
   logic unused;
-  assign unused = ^{i_node_id, i_trk_vld};
+  assign unused = ^i_node_id;
 
   function automatic rw_evt_t trk_evt(rw_trk_t trk, rw_ecode_e home_code, rw_ecode_e agent_code,
                                       logic wake);
@@ -374,6 +374,7 @@ module rw_pe
     .i_sf_alloc_way(i_sf_alloc_way),
     .i_sf_alloc_vic(i_sf_alloc_vic),
     .i_sf_alloc_ent(i_sf_alloc_ent),
+    .i_trk_vld     (i_trk_vld),
     .i_trk_state   (i_trk_state),
     .i_trk_rsp_arr (i_trk_rsp_arr),
     .i_older       (older),

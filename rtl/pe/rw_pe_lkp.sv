@@ -39,6 +39,7 @@ module rw_pe_lkp
   input  rw_sfway_t   i_sf_alloc_ent,
 
   // Tracker flops
+  input logic      [N_TRK-1:0] i_trk_vld,
   input rw_state_t [N_TRK-1:0] i_trk_state,
   input logic      [N_TRK-1:0] i_trk_rsp_arr,
 
@@ -233,9 +234,15 @@ module rw_pe_lkp
   // it longer would make every following event repeat its reads.
   logic port_next;
 
+  // A wake or resend taken by select while an older event frees its tracker
+  // is held by the interlock and then finds the tracker gone. It retires
+  // without a transition, as the released tracker has lost its wake.
+  logic drop;
+
+  assign drop      = vld_r && !hold && (wake_snp || wake_req) && !i_trk_vld[lkp_r.trk];
   assign port_next = !port_r || (snoop && need_cmp && !cur_cmp_r);
-  assign o_adv     = vld_r && !hold;
-  assign o_ready   = !vld_r || o_adv;
+  assign o_adv     = vld_r && !hold && !drop;
+  assign o_ready   = !vld_r || !hold;
   assign load      = i_take;
 
   // ---------------------------------------------------------------------------
@@ -455,6 +462,10 @@ module rw_pe_lkp
   a_adv_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_adv |-> fresh && !(|older_hit) && !rel_hit && !i_tbl_re);
+
+  a_drop_wake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop |-> !lkp_r.is_new && (lkp_r.src inside {SRC_WAKE_SNP, SRC_WAKE_REQ}));
 
   a_port_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_r |-> vld_r);
