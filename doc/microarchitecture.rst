@@ -299,8 +299,10 @@ A row that is not valid is logged with code 15 and its key and line
 address, and raises the interrupt. A valid row with a non-zero error field
 is logged too. The event is completed by its class as follows.
 
-* A new fabric request gets CompData with state I and poison. Its tracker
-  stays in the CAM, armed for fast release on the requester's CompAck.
+* A new fabric read or upgrade gets CompData with state I and poison. Its
+  tracker stays in the CAM, armed for fast release on the requester's
+  CompAck. A new WriteBack gets a poisoned ErrRsp and a new Evict gets Comp,
+  and neither keeps its tracker.
 * A new link request gets poisoned CompData on the link.
 * Error data names no slot. It is sent as two zero beats with poison, and
   the reserved slot is freed at commit.

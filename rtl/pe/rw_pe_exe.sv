@@ -346,6 +346,13 @@ module rw_pe_exe
   // because the reserved slot is never written and could not be read.
   rw_omsg_t err_msg;
   logic     err_owned;
+  logic     err_read;
+
+  // Only a read or an upgrade is answered with data and a CompAck. A
+  // WriteBack ends with ErrRsp and an Evict with Comp, and neither keeps
+  // its tracker.
+  assign err_read = (ev.evt.code == EV_H_F_RDS) || (ev.evt.code == EV_H_F_RDU) ||
+                    (ev.evt.code == EV_H_F_CLU);
 
   assign err_owned = sf_hit && ((ev.sf_hit_ent.st == FST_O) || (ev.sf_hit_ent.st == FST_E));
 
@@ -356,13 +363,22 @@ module rw_pe_exe
     err_msg.poison = 1'b1;
     case (ev.src)
       SRC_FAB_REQ: begin
-        err_msg.dst     = OQ_FAB_DAT;
-        err_msg.op      = OP_COMP_DATA;
-        err_msg.tgt     = ev.evt.node;
-        err_msg.id      = ev.evt.id;
-        err_msg.dbid    = bridge_id(ev.slot0, ev.trk);
-        err_msg.lslot   = NO_SLOT;
-        err_msg.dat_vld = 1'b1;
+        err_msg.tgt  = ev.evt.node;
+        err_msg.id   = ev.evt.id;
+        err_msg.dbid = bridge_id(ev.slot0, ev.trk);
+        if (err_read) begin
+          err_msg.dst     = OQ_FAB_DAT;
+          err_msg.op      = OP_COMP_DATA;
+          err_msg.lslot   = NO_SLOT;
+          err_msg.dat_vld = 1'b1;
+        end else if (ev.evt.code == EV_H_F_EVICT) begin
+          err_msg.dst    = OQ_FAB_RSP;
+          err_msg.op     = OP_COMP;
+          err_msg.poison = 1'b0;
+        end else begin
+          err_msg.dst = OQ_FAB_RSP;
+          err_msg.op  = OP_ERR_RSP;
+        end
       end
       SRC_LNK_REQ: begin
         err_msg.dst     = OQ_LNK_DAT;
@@ -436,7 +452,7 @@ module rw_pe_exe
     free1      = 1'b0;
     if (ev.is_new) begin
       keep_trk = ((t_alloc || t_wait || t_park) && !t_free) || hw_park || hw_resend || hw_wait ||
-                 (err_cpl && (ev.src == SRC_FAB_REQ));
+                 (err_cpl && (ev.src == SRC_FAB_REQ) && err_read);
       keep_slot0 = keep_trk && (row_ok ? ((tent.slot_op == SLOT_KEEP) || t_wait || t_park) :
                                          (hw_park || hw_resend || hw_wait));
       keep_slot1 = itrk_new && keep_trk &&
