@@ -159,20 +159,24 @@ module rw_pe_lkp
   logic    want_hent;
   rw_trk_t want_trk;
   logic    rd_hent;
+  logic    cam_vld;
   logic    snp_pend;
   rw_trk_t way_owner;
 
   // A snoop of a back-invalidation victim takes the way's owner as its
   // holder, so the table answers it from the owner's state and victim slot
+  assign cam_vld    = need_cmp && cur_cmp_r && i_cmp_hit;
   assign snp_pend   = snoop && need_sf && cur_sf_r && i_sf_hit && i_sf_hit_ent.pend;
   assign way_owner  = rw_trk_t'(ITRK_BASE) + rw_trk_t'(i_sf_hit_ent.owner);
-  assign holder_vld = need_cmp && cur_cmp_r && (i_cmp_hit || snp_pend);
+  assign holder_vld = cam_vld || (need_cmp && cur_cmp_r && snp_pend);
   assign holder     = snp_pend ? way_owner : i_cmp_holder;
   assign hent_need  = snoop && holder_vld && (holder != lkp_r.trk);
 
+  // The way owner's entry is read only from the registered request, a cycle
+  // later than a CAM holder's, to keep the filter read off the address
   assign own_have   = ent_cap_r || cur_trk_r;
-  assign want_hent  = cur_cmp_r ? hent_need : want_hent_r;
-  assign want_trk   = cur_cmp_r ? holder : want_trk_r;
+  assign want_hent  = cur_cmp_r ? (snoop && cam_vld && (i_cmp_holder != lkp_r.trk)) : want_hent_r;
+  assign want_trk   = cur_cmp_r ? i_cmp_holder : want_trk_r;
   assign rd_hent    = port_r && want_hent && (!need_trk || own_have);
 
   always_comb begin
@@ -206,16 +210,23 @@ module rw_pe_lkp
   // A woken snoop's own entry is written by nobody while it is parked, so
   // the captured copy stays current while the port reads the holder
   assign own_ok  = !need_trk || cur_trk_r || (wake_snp && ent_cap_r);
-  assign hent_ok = !hent_need || (cur_hent_r && (hent_trk_r == holder));
+  // The way owner is never the snoop itself, so its check needs no compare
+  // with the event's own tracker and stays short after the filter read
+  assign hent_ok = snp_pend ? (cur_hent_r && (hent_trk_r == way_owner)) :
+                   (!(snoop && cam_vld && (i_cmp_holder != lkp_r.trk)) ||
+                    (cur_hent_r && (hent_trk_r == i_cmp_holder)));
   assign fresh   = own_ok && (!need_cmp || cur_cmp_r) && (!need_sf || cur_sf_r) && hent_ok;
 
   // The stage just after commit is compared as well, because this event's
-  // reads may have been issued in the cycle that stage wrote
+  // reads may have been issued in the cycle that stage wrote. Only the CAM
+  // holder is compared. A victim's owner works on a line of the victim's
+  // filter set, which the set compare covers, and this keeps the filter
+  // read off the hold path.
   always_comb begin
     for (int s = 0; s < 4; s++) begin
       older_hit[s] = i_older[s].vld &&
                      ((!lkp_r.is_new && i_older[s].trk_vld && (i_older[s].trk == lkp_r.trk)) ||
-                      (holder_vld && i_older[s].trk_vld && (i_older[s].trk == holder)) ||
+                      (cam_vld && i_older[s].trk_vld && (i_older[s].trk == i_cmp_holder)) ||
                       (i_older[s].line == line) ||
                       (agent && i_older[s].agent &&
                        (addr_set(i_older[s].line) == addr_set(line))));
@@ -223,7 +234,7 @@ module rw_pe_lkp
   end
 
   assign rel_hit = i_rel_last_vld && ((!lkp_r.is_new && (i_rel_last_trk == lkp_r.trk)) ||
-                                      (holder_vld && (i_rel_last_trk == holder)));
+                                      (cam_vld && (i_rel_last_trk == i_cmp_holder)));
 
   assign hold = vld_r && (!fresh || (|older_hit) || rel_hit || i_tbl_re);
 
@@ -431,6 +442,11 @@ module rw_pe_lkp
 
   a_port_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_r |-> vld_r);
+
+  // A pending way always belongs to a request still at work
+  a_pend_owner_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adv && snp_pend |-> (i_trk_state[way_owner] != ST_IDLE) && hent_ok);
 `endif
 
 endmodule
