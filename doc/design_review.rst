@@ -32,9 +32,11 @@ The findings and their coverage are listed in the following table.
        The peer's home invalidates other sockets but never the requesting
        one, so the second local sharer keeps a stale copy.
      - Data corruption
-     - The home proxy sends a local SnpUnique naming the requester in
-       parallel with the link request and grants after both answers.
-     - dr1_two_sharers (passes)
+     - The home proxy sends a local SnpUnique in parallel with the link
+       request and grants after both answers. For an upgrade the snoop names
+       nobody and the link request is RdUnique, so the grant carries data
+       also when a peer snoop took the requester's copy.
+     - dr1_two_sharers, race_clu_invalidated (pass)
    * - DR-2
      - CompData for a RdUnique waits in the requester's link receive queue
        while a later snoop from the peer's home overtakes it through the
