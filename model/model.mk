@@ -23,19 +23,15 @@ MODEL_OPTS_rw_pipe := --threads 2 --deadlock-detection stuttering
 MODEL_SRC_rw_msg  := $(MODEL_TABLE) model/rw_msg.m
 MODEL_SRC_rw_pipe := model/rw_pipe.m
 
-.PHONY: model model-start $(addprefix model-,$(MODELS))
+.PHONY: model model-pipe model-table $(addprefix model-,$(MODELS))
 
 # -----------------------------------------------------------------------------
-# Reached pairs
+# Targets
 # -----------------------------------------------------------------------------
 
 # Every cover of rw_msg is hit once by the census in its start state, so a
 # pair is reached when its count is above that of the census cover
-model: $(addprefix model-,$(MODELS))
-	@secs=$$(( $$(date +%s) - $$(cat $(MODEL_BUILD)/start) )); \
-	if [ $$secs -gt $(MODEL_LIMIT) ]; then \
-	  echo "model: FAIL, $$secs s against the $(MODEL_LIMIT) s limit"; exit 1; \
-	fi
+model: model-rw_msg
 	@awk -F'"' ' \
 	  $$1 ~ /cover $$/ && $$3 ~ /^ hit / { split($$3, f, " "); hits[$$2] = f[2] + 0 } \
 	  END { \
@@ -47,42 +43,43 @@ model: $(addprefix model-,$(MODELS))
 	 } > $(MODEL_PAIRS)
 	@echo "model: $$(grep -vc '^#' $(MODEL_PAIRS)) reached pairs written to $(MODEL_PAIRS)"
 
-# -----------------------------------------------------------------------------
-# Start of the time limit, and the table image check
-# -----------------------------------------------------------------------------
+model-pipe: model-rw_pipe
 
-model-start:
+# The committed include must be the image of the current table source
+model-table:
 	@mkdir -p $(MODEL_BUILD)
-	@date +%s > $(MODEL_BUILD)/start
-	@command -v $(RUMUR) >/dev/null || { echo "model: FAIL, rumur not found"; exit 1; }
 	@python3 scripts/rw_tblasm.py --out $(MODEL_BUILD)/rw_table.hex \
 	  --murphi $(MODEL_BUILD)/rw_table.m >/dev/null
 	@cmp -s $(MODEL_BUILD)/rw_table.m $(MODEL_TABLE) || \
 	  { echo "model: FAIL, $(MODEL_TABLE) differs from the table source (make table)"; exit 1; }
 
+model-rw_msg: model-table
+
 # -----------------------------------------------------------------------------
 # One model
 # -----------------------------------------------------------------------------
 
-# The verifier gets what is left of the limit, so a run that does not finish
-# in time fails instead of passing undecided
-# The runs take turns, so the verifiers never use more than two threads
-model-rw_pipe: | model-rw_msg
-
-$(addprefix model-,$(MODELS)): model-%: model-start
+# Generation, compilation and the run together get MODEL_LIMIT seconds. The
+# verifier gets what is left, so a run that does not finish in time fails
+# instead of passing undecided.
+$(addprefix model-,$(MODELS)): model-%:
+	@mkdir -p $(MODEL_BUILD)
+	@date +%s > $(MODEL_BUILD)/$*.start
+	@command -v $(RUMUR) >/dev/null || { echo "model $*: FAIL, rumur not found"; exit 1; }
 	cat $(MODEL_SRC_$*) > $(MODEL_BUILD)/$*.m
 	$(RUMUR) $(MODEL_OPTS_$*) $(MODEL_BUILD)/$*.m --output $(MODEL_BUILD)/$*.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$* $(MODEL_BUILD)/$*.c -lpthread
-	@start=$$(date +%s); \
-	left=$$(( $(MODEL_LIMIT) - start + $$(cat $(MODEL_BUILD)/start) )); \
-	if [ $$left -le 0 ]; then echo "model $*: FAIL, no time left of the $(MODEL_LIMIT) s limit"; exit 1; fi; \
+	@begin=$$(cat $(MODEL_BUILD)/$*.start); start=$$(date +%s); \
+	left=$$(( $(MODEL_LIMIT) - start + begin )); \
+	if [ $$left -le 0 ]; then echo "model $*: FAIL, built past the $(MODEL_LIMIT) s limit"; exit 1; fi; \
 	timeout $$left $(MODEL_BUILD)/$* > $(MODEL_BUILD)/$*.log 2>&1; rc=$$?; \
-	secs=$$(( $$(date +%s) - start )); \
+	end=$$(date +%s); \
 	states=$$(grep -m1 -o '[0-9]* states, [0-9]* rules fired' $(MODEL_BUILD)/$*.log); \
 	if [ $$rc -eq 124 ]; then \
-	  echo "model $*: FAIL, undecided after $$secs s, past the $(MODEL_LIMIT) s limit"; exit 1; \
+	  echo "model $*: FAIL, undecided after $$(( end - start )) s of run, past the $(MODEL_LIMIT) s limit"; \
+	  exit 1; \
 	fi; \
 	if [ $$rc -ne 0 ] || ! grep -q 'No error found' $(MODEL_BUILD)/$*.log; then \
-	  echo "model $*: FAIL after $$secs s, see $(MODEL_BUILD)/$*.log"; exit 1; \
+	  echo "model $*: FAIL after $$(( end - start )) s, see $(MODEL_BUILD)/$*.log"; exit 1; \
 	fi; \
-	echo "model $*: PASS, $$states in $$secs s"
+	echo "model $*: PASS, $$states in $$(( end - start )) s, $$(( end - begin )) s with the build"

@@ -577,9 +577,9 @@ begin
   undefine q.m[q.cnt];
 end;
 
-function lq_room(q : lq_t) : boolean;
+function lq_room(n : lcnt_t) : boolean;
 begin
-  return q.cnt < LNK_Q;
+  return n < LNK_Q;
 end;
 
 -- The link has no flight time. A response or data header sets the
@@ -1101,14 +1101,14 @@ end;
 
 function home_room(p : pair_t) : boolean;
 begin
-  return fab_room(p, 3) & lq_room(up_req[p]) & lq_room(up_rsp[p])
-         & lq_room(up_dat[p]);
+  return fab_room(p, 3) & lq_room(up_req[p].cnt) & lq_room(up_rsp[p].cnt)
+         & lq_room(up_dat[p].cnt);
 end;
 
 function agent_room(p : pair_t) : boolean;
 begin
-  return fab_room(0, 3) & lq_room(dn_snp[p]) & lq_room(dn_rsp[p])
-         & lq_room(dn_dat[p]);
+  return fab_room(0, 3) & lq_room(dn_snp[p].cnt) & lq_room(dn_rsp[p].cnt)
+         & lq_room(dn_dat[p].cnt);
 end;
 
 function room(p : pair_t; s : side_t) : boolean;
@@ -2003,7 +2003,7 @@ endruleset;
 
 
 -- -----------------------------------------------------------------------------
--- Rules: home proxy (sockets 1 and 2)
+-- Rules: bridges
 -- -----------------------------------------------------------------------------
 
 function agent_at(n : node_t) : agent_t;
@@ -2027,218 +2027,212 @@ begin
   return op = O_SNPS | op = O_SNPU | op = O_SNPFS | op = O_SNPFU;
 end;
 
--- A new request or snoop needs a free entry of its kind
-function admit(p : pair_t; s : side_t; snoop : boolean; l : line_t) : boolean;
+-- Event sources of one side, tried in a single ruleset so that the engine
+-- has one caller
+--
+--   0 to FAB_Q-1   fabric message at that channel position
+--   SRC_LREQ       link request (agent proxy) or snoop (home proxy) VC head
+--   SRC_LRSP       link response VC head
+--   SRC_LDAT       link data VC head
+--   SRC_WAKE + t   wake of tracker t
+--   SRC_RSND + t   resend of tracker t
+const
+  SRC_LREQ : FAB_Q;
+  SRC_LRSP : FAB_Q + 1;
+  SRC_LDAT : FAB_Q + 2;
+  SRC_WAKE : FAB_Q + 3;
+  SRC_RSND : FAB_Q + 3 + N_TRK;
+
+type
+  esrc_t : 0..FAB_Q+2+2*N_TRK;
+
+function fab_sock(p : pair_t; s : side_t) : sock_t;
 begin
-  return free_trk(p, s, snoop) != NO_TRK;
+  if s = HS then return p; else return 0; end;
 end;
 
-ruleset p : pair_t; i : fidx_t do
-  rule "home proxy fabric message"
-    i < fab[p].cnt & fab[p].m[i].dst = hbnode(p) & home_room(p)
-    & (!is_request(fab[p].m[i].op) | admit(p, HS, false, fab[p].m[i].line))
-  ==>
-  var m : fmsg_t; t : trk_t; e : ev_r;
-  begin
-    m := fab[p].m[i];
-    fdel(p, i);
-    if is_request(m.op) then
-      e := ev_blank(K_FREQ);
-      e.op := m.op;
-      e.owned := m.owned;
-      e.req := agent_at(m.src);
-      e.code := h_code(m.op, m.owned);
-      t := free_trk(p, HS, false);
-      trk_new(p, HS, t, m.line, e);
-      engine(p, HS, t, e, E_NEW);
+function side_node(p : pair_t; s : side_t) : node_t;
+begin
+  if s = HS then return hbnode(p); else return abnode(p); end;
+end;
+
+-- A new request needs a free request tracker, a new snoop the snoop entry
+function fab_new(s : side_t; op : op_t) : boolean;
+begin
+  if s = HS then return is_request(op); else return is_snoop(op); end;
+end;
+
+function link_cnt(p : pair_t; s : side_t; k : esrc_t) : lcnt_t;
+begin
+  if s = HS then
+    switch k
+      case SRC_LREQ: return dn_snp[p].cnt;
+      case SRC_LRSP: return dn_rsp[p].cnt;
     else
-      t := m.id;
-      assert tk[en(p, HS, t)].vld "home proxy: fabric answer for a free tracker";
-      if m.op = O_COMPACK & tk[en(p, HS, t)].frel then
-        release(p, HS, t);
-      else
-        if m.op = O_WRDATA | m.op = O_SNPRSPDATA then
-          slot_write(p, HS, t, false, m.ver);
-        end;
-        e := ev_blank(K_FRSP);
+      return dn_dat[p].cnt;
+    end;
+  else
+    switch k
+      case SRC_LREQ: return up_req[p].cnt;
+      case SRC_LRSP: return up_rsp[p].cnt;
+    else
+      return up_dat[p].cnt;
+    end;
+  end;
+end;
+
+function link_head(p : pair_t; s : side_t; k : esrc_t) : lmsg_t;
+begin
+  if s = HS then
+    switch k
+      case SRC_LREQ: return dn_snp[p].m[0];
+      case SRC_LRSP: return dn_rsp[p].m[0];
+    else
+      return dn_dat[p].m[0];
+    end;
+  else
+    switch k
+      case SRC_LREQ: return up_req[p].m[0];
+      case SRC_LRSP: return up_rsp[p].m[0];
+    else
+      return up_dat[p].m[0];
+    end;
+  end;
+end;
+
+procedure link_pop(p : pair_t; s : side_t; k : esrc_t);
+begin
+  if s = HS then
+    switch k
+      case SRC_LREQ: lpop(dn_snp[p]);
+      case SRC_LRSP: lpop(dn_rsp[p]);
+    else
+      lpop(dn_dat[p]);
+    end;
+  else
+    switch k
+      case SRC_LREQ: lpop(up_req[p]);
+      case SRC_LRSP: lpop(up_rsp[p]);
+    else
+      lpop(up_dat[p]);
+    end;
+  end;
+end;
+
+function ready(p : pair_t; s : side_t; k : esrc_t) : boolean;
+var f : sock_t; t : trk_t;
+begin
+  if k < FAB_Q then
+    f := fab_sock(p, s);
+    if k >= fab[f].cnt then return false; end;
+    if fab[f].m[k].dst != side_node(p, s) then return false; end;
+    if fab_new(s, fab[f].m[k].op) & free_trk(p, s, s = AS) = NO_TRK then return false; end;
+  elsif k < SRC_WAKE then
+    if link_cnt(p, s, k) = 0 then return false; end;
+    if k = SRC_LREQ & free_trk(p, s, s = HS) = NO_TRK then return false; end;
+  elsif k < SRC_RSND then
+    t := k - SRC_WAKE;
+    if !tk[en(p, s, t)].vld then return false; end;
+    if !tk[en(p, s, t)].wake then return false; end;
+  else
+    t := k - SRC_RSND;
+    if !tk[en(p, s, t)].vld then return false; end;
+    if !tk[en(p, s, t)].resend | put_back(p, s, t) then return false; end;
+  end;
+  return room(p, s);
+end;
+
+-- Takes the event of source k. A fast release on CompAck needs no engine
+-- event, so go is cleared for it.
+procedure take(p : pair_t; s : side_t; k : esrc_t; var e : ev_r; var t : trk_t;
+               var src : src_t; var go : boolean);
+var f : sock_t; m : fmsg_t; lm : lmsg_t;
+begin
+  go := true;
+  if k < FAB_Q then
+    f := fab_sock(p, s);
+    m := fab[f].m[k];
+    fdel(f, k);
+    if fab_new(s, m.op) then
+      if s = HS then
+        e := ev_blank(K_FREQ);
         e.op := m.op;
-        e.cst := m.cst;
-        e.dty := m.dirty;
-        if m.op = O_WRDATA then
-          e.code := h_wrdata_code(m.cst, m.dirty);
-        else
-          e.code := h_code(m.op, false);
-        end;
-        engine(p, HS, t, e, E_RSP);
+        e.owned := m.owned;
+        e.req := agent_at(m.src);
+        e.code := h_code(m.op, m.owned);
+        t := free_trk(p, s, false);
+      else
+        e := ev_blank(K_FSNP);
+        if m.op = O_SNPS | m.op = O_SNPFS then e.op := O_SNPS; else e.op := O_SNPU; end;
+        e.code := a_code(e.op, false);
+        t := SNP_TRK;
       end;
+      trk_new(p, s, t, m.line, e);
+      src := E_NEW;
+      return;
     end;
-  end;
-endruleset;
-
-ruleset p : pair_t do
-
-  rule "home proxy link snoop"
-    dn_snp[p].cnt > 0 & home_room(p) & admit(p, HS, true, dn_snp[p].m[0].line)
-  ==>
-  var m : lmsg_t; e : ev_r;
-  begin
-    m := dn_snp[p].m[0];
-    lpop(dn_snp[p]);
-    e := ev_blank(K_LSNP);
-    e.op := m.op;
-    e.peer := m.strk;
-    e.pvic := m.op = O_BINV;
-    e.code := h_code(m.op, false);
-    trk_new(p, HS, SNP_TRK, m.line, e);
-    engine(p, HS, SNP_TRK, e, E_NEW);
-  end;
-
-  rule "home proxy link response"
-    dn_rsp[p].cnt > 0 & home_room(p)
-  ==>
-  var m : lmsg_t; e : ev_r;
-  begin
-    m := dn_rsp[p].m[0];
-    lpop(dn_rsp[p]);
-    assert tk[en(p, HS, m.dtrk)].vld "home proxy: link response for a free tracker";
-    tk[en(p, HS, m.dtrk)].arr := hdr_queued(p, HS, m.dtrk);
-    e := ev_blank(K_LRSP);
+    t := m.id;
+    assert tk[en(p, s, t)].vld "fabric answer for a free tracker";
+    if m.op = O_COMPACK & tk[en(p, s, t)].frel then
+      release(p, s, t);
+      go := false;
+      return;
+    end;
+    if m.op = O_WRDATA | m.op = O_SNPRSPDATA | m.op = O_COMPDATA then
+      slot_write(p, s, t, false, m.ver);
+    end;
+    e := ev_blank(K_FRSP);
     e.op := m.op;
     e.cst := m.cst;
-    e.peer := m.strk;
-    e.code := h_code(m.op, false);
-    engine(p, HS, m.dtrk, e, E_RSP);
-  end;
-
-  rule "home proxy link data"
-    dn_dat[p].cnt > 0 & home_room(p)
-  ==>
-  var m : lmsg_t; e : ev_r;
-  begin
-    m := dn_dat[p].m[0];
-    lpop(dn_dat[p]);
-    assert tk[en(p, HS, m.dtrk)].vld "home proxy: link data for a free tracker";
-    tk[en(p, HS, m.dtrk)].arr := hdr_queued(p, HS, m.dtrk);
-    e := ev_blank(K_LRSP);
-    e.op := m.op;
-    e.cst := m.cst;
-    e.dty := dirty(m.cst) | m.op = O_SNPRSPDATA | m.op = O_WRDATA;
-    e.peer := m.strk;
-    e.code := h_code(m.op, false);
-    engine(p, HS, m.dtrk, e, E_RSP);
-  end;
-
-endruleset;
-
--- -----------------------------------------------------------------------------
--- Rules: agent proxy (socket 0)
--- -----------------------------------------------------------------------------
-
-ruleset p : pair_t do
-
-  rule "agent proxy link request"
-    up_req[p].cnt > 0 & agent_room(p) & admit(p, AS, false, up_req[p].m[0].line)
-  ==>
-  var m : lmsg_t; t : trk_t; e : ev_r;
-  begin
-    m := up_req[p].m[0];
-    lpop(up_req[p]);
-    e := ev_blank(K_LREQ);
-    e.op := m.op;
-    e.nh := m.nh;
-    e.peer := m.strk;
-    e.code := a_code(m.op, m.nh);
-    t := free_trk(p, AS, false);
-    trk_new(p, AS, t, m.line, e);
-    engine(p, AS, t, e, E_NEW);
-  end;
-
-  rule "agent proxy link response"
-    up_rsp[p].cnt > 0 & agent_room(p)
-  ==>
-  var m : lmsg_t; e : ev_r;
-  begin
-    m := up_rsp[p].m[0];
-    lpop(up_rsp[p]);
-    assert tk[en(p, AS, m.dtrk)].vld "agent proxy: link response for a free tracker";
-    tk[en(p, AS, m.dtrk)].arr := hdr_queued(p, AS, m.dtrk);
-    e := ev_blank(K_LRSP);
-    e.op := m.op;
-    e.cst := m.cst;
-    e.peer := m.strk;
-    e.code := a_code(m.op, false);
-    engine(p, AS, m.dtrk, e, E_RSP);
-  end;
-
-  rule "agent proxy link data"
-    up_dat[p].cnt > 0 & agent_room(p)
-  ==>
-  var m : lmsg_t; e : ev_r;
-  begin
-    m := up_dat[p].m[0];
-    lpop(up_dat[p]);
-    assert tk[en(p, AS, m.dtrk)].vld "agent proxy: link data for a free tracker";
-    tk[en(p, AS, m.dtrk)].arr := hdr_queued(p, AS, m.dtrk);
-    e := ev_blank(K_LRSP);
-    e.op := m.op;
-    e.cst := m.cst;
-    e.dty := dirty(m.cst) | m.op = O_SNPRSPDATA | m.op = O_WRDATA;
-    e.peer := m.strk;
-    e.code := a_code(m.op, false);
-    engine(p, AS, m.dtrk, e, E_RSP);
-  end;
-
-endruleset;
-
-ruleset p : pair_t; i : fidx_t do
-  rule "agent proxy fabric message"
-    i < fab[0].cnt & fab[0].m[i].dst = abnode(p) & agent_room(p)
-    & (!is_snoop(fab[0].m[i].op) | admit(p, AS, true, fab[0].m[i].line))
-  ==>
-  var m : fmsg_t; e : ev_r;
-  begin
-    m := fab[0].m[i];
-    fdel(0, i);
-    if is_snoop(m.op) then
-      e := ev_blank(K_FSNP);
-      if m.op = O_SNPS | m.op = O_SNPFS then e.op := O_SNPS; else e.op := O_SNPU; end;
-      e.code := a_code(e.op, false);
-      trk_new(p, AS, SNP_TRK, m.line, e);
-      engine(p, AS, SNP_TRK, e, E_NEW);
-    else
-      assert tk[en(p, AS, m.id)].vld "agent proxy: home answer for a free tracker";
-      if m.op = O_COMPDATA then
-        slot_write(p, AS, m.id, false, m.ver);
-      end;
-      e := ev_blank(K_FRSP);
-      e.op := m.op;
-      e.cst := m.cst;
-      e.dty := m.dirty;
+    e.dty := m.dirty;
+    if s = AS then
       e.code := a_code(m.op, false);
-      engine(p, AS, m.id, e, E_RSP);
+    elsif m.op = O_WRDATA then
+      e.code := h_wrdata_code(m.cst, m.dirty);
+    else
+      e.code := h_code(m.op, false);
     end;
-  end;
-endruleset;
-
--- -----------------------------------------------------------------------------
--- Rules: wakes and resends of either side
--- -----------------------------------------------------------------------------
-
-ruleset p : pair_t; s : side_t; t : trk_t do
-
-  rule "bridge wake"
-    tk[en(p, s, t)].vld & tk[en(p, s, t)].wake & room(p, s)
-  ==>
-  begin
+    src := E_RSP;
+  elsif k < SRC_WAKE then
+    lm := link_head(p, s, k);
+    link_pop(p, s, k);
+    if k = SRC_LREQ then
+      if s = HS then
+        e := ev_blank(K_LSNP);
+        e.pvic := lm.op = O_BINV;
+        e.code := h_code(lm.op, false);
+        t := SNP_TRK;
+      else
+        e := ev_blank(K_LREQ);
+        e.nh := lm.nh;
+        e.code := a_code(lm.op, lm.nh);
+        t := free_trk(p, s, false);
+      end;
+      e.op := lm.op;
+      e.peer := lm.strk;
+      trk_new(p, s, t, lm.line, e);
+      src := E_NEW;
+      return;
+    end;
+    t := lm.dtrk;
+    assert tk[en(p, s, t)].vld "link answer for a free tracker";
+    tk[en(p, s, t)].arr := hdr_queued(p, s, t);
+    e := ev_blank(K_LRSP);
+    e.op := lm.op;
+    e.cst := lm.cst;
+    e.peer := lm.strk;
+    if k = SRC_LDAT then
+      e.dty := dirty(lm.cst) | lm.op = O_SNPRSPDATA | (lm.op = O_WRDATA & lm.cst != CI);
+    end;
+    if s = HS then e.code := h_code(lm.op, false); else e.code := a_code(lm.op, false); end;
+    src := E_RSP;
+  elsif k < SRC_RSND then
+    t := k - SRC_WAKE;
     wake_taken(p, s, t);
-    engine(p, s, t, ev_stored(p, s, t), E_WAKE);
-  end;
-
-  rule "bridge resend"
-    tk[en(p, s, t)].vld & tk[en(p, s, t)].resend & room(p, s) & !put_back(p, s, t)
-  ==>
-  var e : ev_r;
-  begin
+    e := ev_stored(p, s, t);
+    src := E_WAKE;
+  else
+    t := k - SRC_RSND;
     tk[en(p, s, t)].resend := false;
     if tk[en(p, s, t)].st = 0 then
       e := ev_stored(p, s, t);
@@ -2246,9 +2240,21 @@ ruleset p : pair_t; s : side_t; t : trk_t do
       e := ev_blank(K_INT);
       if s = HS then e.code := EV_H_RESEND; else e.code := EV_A_RESEND; end;
     end;
-    engine(p, s, t, e, E_RESEND);
+    src := E_RESEND;
   end;
+end;
 
+ruleset p : pair_t; s : side_t; k : esrc_t do
+  rule "bridge event"
+    ready(p, s, k)
+  ==>
+  var e : ev_r; t : trk_t; src : src_t; go : boolean;
+  begin
+    take(p, s, k, e, t, src, go);
+    if go then
+      engine(p, s, t, e, src);
+    end;
+  end;
 endruleset;
 
 -- -----------------------------------------------------------------------------
