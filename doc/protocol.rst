@@ -446,13 +446,16 @@ field: next state (or the victim next state when ``SF_ALLOC`` took a
 victim), both messages with their queue, opcode, state source and variant,
 the filter operation and pin, ``t_alloc``, ``t_free``, ``t_wait``,
 ``t_park`` and ``t_hold``, the slot operation, fast release, resend, wake,
-save and the error field. Before the table is read, the three hardware
-cases of microarchitecture section 3.4 are applied in their order. A new
-request that finds a holder goes to the table without them, and a request
-that is parked on a pending way or put back takes the line lock when the
-line has no holder. The engine conventions of section 9 are modelled as
-stated, except convention 13 (peer loss is not modelled). Waiters pass the
-lock in arrival order.
+save and the error field. Before the table is read, the hardware cases of
+microarchitecture section 3.4 are applied in their order, with the owner of
+a pending way as the holder of a snoop of its victim (convention 19). A new
+request whose holder is busy with no wake pending goes to the table without
+the pending-way and no-way cases, and a woken snoop is parked by the
+response-arrived flag as a new one is. A run park ends when select takes the
+holder's wake, and waiters pass the lock in arrival order. The engine
+conventions of section 9 are modelled as stated, except convention 13
+(peer loss is not modelled). The home of socket 0 serves a WriteBack in its
+turn and leaves memory unchanged for WrData in state I (section 6).
 
 Each tracker entry holds its own slot and, for an agent-side request, a
 victim slot. Link data is written into the slot it names as it is sent,
@@ -512,32 +515,38 @@ following.
   model forwards the owner's data while other sharers are still being
   invalidated.
 
-With the current table the run stops at a deadlock. A RdUnique whose local
-answer was clean (H_RU_S) takes OwnedLocal with only a resend, so a peer
-snoop that was parked on the tracker by its response-arrived flag is never
-woken. The not-held RdUnique then waits at the peer behind the forwarded
+With the current table the run finds no error. The known gap of row H_RU_S
+EV_H_L_OWNED, which took OwnedLocal with only a resend, is still found when
+the wake is removed from that row in a scratch copy of the table. A peer
+snoop parked on the tracker by its response-arrived flag is then never
+woken, and the not-held RdUnique waits at the peer behind the forwarded
 snoop, which waits for the parked one (case ``model_owned_resend_park``).
-The counterexample found is given in the following table.
+The runs are given in the following table.
 
-==========================  =====================================  =========
-Run                         Result                                 Time
-==========================  =====================================  =========
-Current table               Deadlock after 447,961 states          33 s
-Wake added to that row      No error, 1,240,358 states, 93 pairs   103 s
-==========================  =====================================  =========
+=====================================  ==========================  =========
+Table                                  Result                      Run
+=====================================  ==========================  =========
+Current                                No error, 1,185,520 states  188 s
+Current, wake removed from H_RU_S      Deadlock after 574,435      59 s
+EV_H_L_OWNED                           states
+=====================================  ==========================  =========
 
-Both runs used two threads. Generating and compiling the verifier took
-about 120 s more. The reached pairs in ``model/reached_pairs.txt`` come from
-the second run.
+Both runs used two threads, on a machine shared with other jobs. Generating
+and compiling the verifier took about 78 s more, and ``make model`` took
+266 s in all. The reached pairs in ``model/reached_pairs.txt`` (110)
+come from the first run. The state count of a deadlock run depends on the
+thread schedule.
 
 10.2 Pipeline model
 -------------------
 
 ``model/rw_pipe.m`` checks the engine pipeline cycle by cycle, with its
-interlocks, fast release and wakes. Its header lists what it leaves out.
-The pipeline clocks forever, so its deadlock is rumur's stuttering check, a
-state whose only move is an idle clock. The run explores 6,776,668 states
-in about 150 s on two threads.
+interlocks, fast release and wakes, and runs with ``make model-pipe``. Its
+header lists what it leaves out. It does not yet have the run parks and the
+waits behind an idle holder of microarchitecture section 3.4. The pipeline
+clocks forever, so its deadlock is rumur's stuttering check, a state whose
+only move is an idle clock. The run explores 6,776,668 states in 144 s on
+two threads.
 
 10.3 Counterexamples
 --------------------

@@ -80,10 +80,11 @@ The following targets run outside CI.
 
 | Target | What it does |
 |---|---|
-| `make model` | Runs the message-level protocol model and the engine pipeline model with rumur, and rewrites the list of reached (state, event) pairs |
+| `make model` | Runs the message-level protocol model on the table image with rumur, and rewrites the list of reached (state, event) pairs |
+| `make model-pipe` | Runs the engine pipeline model with rumur |
 | `make synth` | Synthesizes the full set for ASAP7 and times it at 533 MHz at the slow corner |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the RTL and runs its test |
-| `make table` | Assembles `table/rw_table.hex` from `table/rw_table.src` |
+| `make table` | Assembles `table/rw_table.hex` and the model image `model/rw_table.m` from `table/rw_table.src` |
 
 ## Measured results
 
@@ -142,8 +143,8 @@ every build without failing it.
 - Setup slack at 533 MHz is -701 ps before placement, after one attempt
   (-1,128 ps at first). The worst paths run from a fabric queue head through
   the engine's select stage into the CAM compare and the filter address.
-- `make model` fails: the message model runs past five minutes and its
-  deadlock check is not decided.
+- The engine pipeline model (`make model-pipe`) does not yet have the run
+  parks and the waits behind an idle holder of the current lookup rules.
 - Unit tests `cfl.cam_same_cycle`, `cfl.wake_parked` and `pe.frel_interlock`
   expect behavior that the specification has since changed.
 - Mutants: the survivors and the rows not yet run are listed in
