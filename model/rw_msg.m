@@ -497,10 +497,11 @@ end;
 
 
 -- -----------------------------------------------------------------------------
--- Data slots
+-- Tracker entries
 -- -----------------------------------------------------------------------------
 
--- Tracker entries are kept in one flat array, which keeps the verifier small
+-- The entries of every side are kept in one flat array, because rumur's
+-- verifier grows steeply with the nesting depth of state arrays
 function en(p : pair_t; s : side_t; t : trk_t) : ent_t;
 begin
   if s = HS then
@@ -509,6 +510,10 @@ begin
     return (p - 1) * 2 * N_TRK + N_TRK + t;
   end;
 end;
+
+-- -----------------------------------------------------------------------------
+-- Data slots
+-- -----------------------------------------------------------------------------
 
 procedure slot_write(p : pair_t; s : side_t; t : trk_t; vic : boolean; v : ver_t);
 begin
@@ -2126,7 +2131,9 @@ begin
     f := fab_sock(p, s);
     if k >= fab[f].cnt then return false; end;
     if fab[f].m[k].dst != side_node(p, s) then return false; end;
-    if fab_new(s, fab[f].m[k].op) & free_trk(p, s, s = AS) = NO_TRK then return false; end;
+    if fab_new(s, fab[f].m[k].op) & free_trk(p, s, s = AS) = NO_TRK then
+      return false;
+    end;
   elsif k < SRC_WAKE then
     if link_cnt(p, s, k) = 0 then return false; end;
     if k = SRC_LREQ & free_trk(p, s, s = HS) = NO_TRK then return false; end;
@@ -2224,7 +2231,11 @@ begin
     if k = SRC_LDAT then
       e.dty := dirty(lm.cst) | lm.op = O_SNPRSPDATA | (lm.op = O_WRDATA & lm.cst != CI);
     end;
-    if s = HS then e.code := h_code(lm.op, false); else e.code := a_code(lm.op, false); end;
+    if s = HS then
+      e.code := h_code(lm.op, false);
+    else
+      e.code := a_code(lm.op, false);
+    end;
     src := E_RSP;
   elsif k < SRC_RSND then
     t := k - SRC_WAKE;
