@@ -524,14 +524,24 @@ snoop, which waits for the parked one (case ``model_owned_resend_park``).
 The runs are given in the following table.
 
 =====================================  ==========================  =========
-Table                                  Result                      Run
+Table and start                        Result                      Run
 =====================================  ==========================  =========
 Current                                No error, 1,185,520 states  188 s
 Current, wake removed from H_RU_S      Deadlock after 574,435      59 s
 EV_H_L_OWNED                           states
+Current, one agent of socket 1         Deadlock after 71,940       9 s
+starting with a line in M              states
 =====================================  ==========================  =========
 
-Both runs used two threads, on a machine shared with other jobs. Generating
+The third run gives the agent a writeback, which the committed start state
+cannot reach. The home serves a RdShared of socket 0 and snoops the bridge,
+while the peer's WriteBack waits at the home behind it. The snoop is parked
+on the WriteBack's tracker in A_WB (row A_WB EV_A_F_SNPS+E), so neither
+completes (case ``model_peer_wb_snoop_rds``, the RdShared form of
+``race_peer_wb_snoop``). That run stops there, so the writeback flows past
+this point are not checked.
+
+All runs used two threads, on a machine shared with other jobs. Generating
 and compiling the verifier took about 78 s more, and ``make model`` took
 266 s in all. The reached pairs in ``model/reached_pairs.txt`` (110)
 come from the first run. The state count of a deadlock run depends on the
