@@ -266,7 +266,7 @@ def pack(pkg, struct, values, where):
 # Murphi image for the protocol model
 # -----------------------------------------------------------------------------
 
-# Package enums that the model uses, with the prefix each keeps
+# Package enums that the model uses, with their section titles
 MURPHI_ENUMS = [
     ("rw_ecode_e", "Event codes"),
     ("rw_op_e", "Opcodes"),
