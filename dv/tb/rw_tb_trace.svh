@@ -33,6 +33,11 @@ class rw_tb_trace;
   int peak[4];
   int snoops_full[4];
 
+  // Transitions on the probe lines, which no model uses
+  bit probe_vld;
+  rw_addr_t probe;
+  int probe_records;
+
   // Transitions retired, by table index, and replays of agent-side
   // requests put back for lack of an unpinned filter way
   int row_hits[int];
@@ -64,6 +69,9 @@ class rw_tb_trace;
     timeouts      = 0;
     late_answers  = 0;
     way_retries   = 0;
+    probe_vld     = 1'b0;
+    probe         = '0;
+    probe_records = 0;
     if (!$value$plusargs("to_epoch=%d", to_epoch)) to_epoch = 'h1000;
     if (!$value$plusargs("to_limit=%d", to_limit)) to_limit = 'hF;
     for (int kind = 0; kind < 4; kind++) begin
@@ -341,6 +349,9 @@ class rw_tb_trace;
     end
     seq_started = 1'b1;
     seq_next    = longint'(rec.seq) + 1;
+    if (probe_vld && !rec.frel && rec.addr >= probe && rec.addr < probe + 4) begin
+      probe_records++;
+    end
 
     if (rec.bad_row && !allow_bad_row) begin
       ref_m.error(
