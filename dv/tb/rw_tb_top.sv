@@ -163,6 +163,45 @@ module rw_tb_top;
   bit snap_trc_vld[N_SOCK];
   rw_trc_t snap_trc[N_SOCK];
 
+  // Transfers offered to a bridge while it is in reset, on lines no model
+  // uses. Every port must ignore them.
+  localparam rw_addr_t PROBE_BASE = STREAM_BASE + 40'h8000;
+  int probe_sock = -1;
+
+  function automatic void probe_inputs(int s);
+    rw_lhdr_t hdr;
+    drive[s].fab_rx_req_vld = 1'b1;
+    drive[s].fab_rx_req = '0;
+    drive[s].fab_rx_req.op = OP_RD_SHARED;
+    drive[s].fab_rx_req.addr = PROBE_BASE + 40'(1 - s);
+    drive[s].fab_rx_req.id = 20'd1;
+    drive[s].fab_rx_snp_vld = 1'b1;
+    drive[s].fab_rx_snp = '0;
+    drive[s].fab_rx_snp.op = OP_SNP_UNIQUE;
+    drive[s].fab_rx_snp.addr = PROBE_BASE + 40'(s);
+    drive[s].fab_rx_snp.src = HOME_NODE;
+    drive[s].fab_rx_snp.id = 20'd2;
+    drive[s].fab_rx_rsp_vld = 1'b1;
+    drive[s].fab_rx_rsp = '0;
+    drive[s].fab_rx_rsp.op = OP_COMP_ACK;
+    drive[s].fab_rx_rsp.tgt = BRIDGE_NODE;
+    drive[s].fab_rx_dat_vld = 1'b1;
+    drive[s].fab_rx_dat = '0;
+    drive[s].fab_rx_dat.op = OP_WR_DATA;
+    drive[s].fab_rx_dat.tgt = BRIDGE_NODE;
+    hdr = '0;
+    hdr.vld = 1'b1;
+    hdr.vc = VC_REQ;
+    hdr.op = OP_RD_SHARED;
+    hdr.addr = PROBE_BASE + 40'(s);
+    drive[s].lnk_rx_hdr_vld = 1'b1;
+    drive[s].lnk_rx_hdr = '0;
+    drive[s].lnk_rx_hdr.crd = '1;
+    drive[s].lnk_rx_hdr.hdr[0] = hdr;
+    drive[s].lnk_rx_dat_vld = 1'b1;
+    drive[s].lnk_rx_dtag = '0;
+  endfunction
+
   function automatic void idle_inputs();
     for (int s = 0; s < N_SOCK; s++) begin
       drive[s] = '{default: '0};
@@ -259,6 +298,9 @@ module rw_tb_top;
           end
         end
         idle_inputs();
+      end
+      if (probe_sock >= 0 && !rst_n[probe_sock]) begin
+        probe_inputs(probe_sock);
       end
       apply_inputs();
       #(CLK_PERIOD / 2 - 1);
@@ -599,6 +641,123 @@ module rw_tb_top;
     penable[s] = 1'b0;
   endtask
 
+  // An APB read of ID whose PSEL and PENABLE were already high when the
+  // reset of bridge s ended. The bridge did not see the setup cycle, so the
+  // access takes one wait state. Called where the reset is released.
+  task automatic held_cycle_apb(input int s);
+    logic [31:0] word;
+    bit first;
+    @(negedge clk);
+    #(CLK_PERIOD / 2 - 1);
+    first = pready[s];
+    if (pready[s]) begin
+      env.ref_m.error($sformatf("s%0d APB: PREADY in the first cycle after reset without setup", s
+                      ));
+    end
+    @(negedge clk);
+    #(CLK_PERIOD / 2 - 1);
+    word = prdata[s];
+    $display("[%0d] s%0d APB read held through reset: PREADY %0b then %0b, ID %h", cyc, s, first,
+             pready[s], word);
+    if (!pready[s] || word != ID_VALUE) begin
+      env.ref_m.error($sformatf(
+                      "s%0d APB read held through reset: ready %0d ID %h after one wait state",
+                      s,
+                      pready[s],
+                      word
+                      ));
+    end
+    @(negedge clk);
+    psel[s] = 1'b0;
+    penable[s] = 1'b0;
+  endtask
+
+  // Register values after a reset, from the register map of the interface
+  // specification. The table RAM keeps the entries loaded before the reset.
+  task automatic reset_values(input int s);
+    logic [11:0] addr[12] = '{
+        REG_ID,
+        REG_VERSION,
+        REG_CTRL,
+        REG_QSC,
+        REG_SLOT_USED,
+        REG_TO_EPOCH,
+        REG_TO_LIMIT,
+        REG_TBL_ADDR,
+        REG_ERR_STAT,
+        REG_ERR_IRQ_EN,
+        REG_ERR_INFO,
+        REG_ERR_CNT
+    };
+    logic [31:0] value[12] = '{
+        32'h5243_4342,
+        REDUCED ? 32'h0001_0100 : 32'h0000_0100,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0000_1000,
+        32'h0000_020F,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0
+    };
+    logic [31:0] word;
+    logic [31:0] high;
+    foreach (addr[index]) begin
+      apb_read(s, addr[index], word);
+      if (word != value[index]) begin
+        env.ref_m.error($sformatf(
+                        "s%0d register %h reads %h after reset, expected %h",
+                        s,
+                        addr[index],
+                        word,
+                        value[index]
+                        ));
+      end
+    end
+    apb_read(s, REG_ERR_ADDR_LO, word);
+    apb_read(s, REG_ERR_ADDR_HI, high);
+    if (word != 0 || high != 0) begin
+      env.ref_m.error($sformatf("s%0d error address %h %h after reset", s, high, word));
+    end
+    apb_read(s, REG_STATUS, word);
+    if (word[STATUS_EN_LSB] || word[STATUS_PEER_LOST_LSB]) begin
+      env.ref_m.error($sformatf("s%0d STATUS %h after reset, expected engine off, no peer loss", s,
+                                word));
+    end
+    for (int index = 0; index < TBL_DEPTH; index += 97) begin
+      apb_write(s, REG_TBL_ADDR, 32'(index));
+      apb_read(s, REG_TBL_DATA_LO, word);
+      apb_read(s, REG_TBL_DATA_HI, high);
+      if ({high, word} != table_image[index]) begin
+        env.ref_m.error($sformatf(
+                        "s%0d table entry %0d reads %h after reset, loaded %h",
+                        s,
+                        index,
+                        {high, word},
+                        table_image[index]
+                        ));
+      end
+    end
+    apb_write(s, REG_TBL_ADDR, '0);
+    apb_idle(s);
+  endtask
+
+  // Nothing offered during the reset may have been taken
+  task automatic probe_check(input int s);
+    $display("s%0d transitions for transfers offered during its reset: %0d", s,
+             env.trc[s].probe_records);
+    if (env.trc[s].probe_records != 0) begin
+      env.ref_m.error($sformatf(
+                      "s%0d retired %0d transitions for transfers offered during its reset",
+                      s,
+                      env.trc[s].probe_records
+                      ));
+    end
+  endtask
+
   task automatic wait_finished(input string what);
     while (!env.finished && cyc < max_cycles && !env.failed_stall) begin
       @(posedge clk);
@@ -751,12 +910,23 @@ module rw_tb_top;
     env.hold_finish = 1'b1;
     link_cut = 1'b1;
     rst_want[k] = 1'b1;
-    psel[k] = 1'b0;
-    penable[k] = 1'b0;
+    probe_sock = k;
+    psel[k] = held_apb;
+    penable[k] = held_apb;
+    pwrite[k] = 1'b0;
+    paddr[k] = REG_ID;
     repeat (RESET_CYCLES) @(posedge clk);
     env.revive_socket(k);
+    env.trc[k].probe_vld = 1'b1;
+    env.trc[k].probe = PROBE_BASE;
     rst_want[k] = 1'b0;
-    first_cycle_apb(k);
+    if (held_apb) begin
+      held_cycle_apb(k);
+    end else begin
+      first_cycle_apb(k);
+    end
+    probe_sock = -1;
+    reset_values(k);
 
     // The table survives the reset, so enabling the engine is enough
     apb_write(k, REG_CTRL, ctrl_word(k, 1'b1, 1'b1));
@@ -771,6 +941,8 @@ module rw_tb_top;
     uid = env.push(k, 1, AOP_STORE, RAND_BASE + 40'd64 + 40'(k));
     env.hold_finish = 1'b0;
     wait_finished("partner traffic after peer loss");
+    probe_check(k);
+    env.check_case_deadline();
     if (!env.ref_m.closed_at.exists(uid)) begin
       env.ref_m.error($sformatf("s%0d local snoop after the reset was not answered", k));
     end
@@ -808,11 +980,14 @@ module rw_tb_top;
     env_on = 1'b0;
     rst_want[p] = 1'b1;
     link_cut = 1'b0;
+    probe_sock = p;
     psel[p] = 1'b0;
     penable[p] = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     old = env.sock[k];
     env.build();
+    env.trc[p].probe_vld = 1'b1;
+    env.trc[p].probe = PROBE_BASE;
     env.sock[k].adopt_credits(old);
     env.start(cyc + 1);
     void'(env.push(p, 0, AOP_RDS, STREAM_BASE + 40'd6 + 40'(k)));
@@ -826,9 +1001,12 @@ module rw_tb_top;
     env_on = 1'b1;
     rst_want[p] = 1'b0;
     first_cycle_apb(p);
+    probe_sock = -1;
+    reset_values(p);
     boot(p, 1'b0);
     limits(p);
     wait_finished("traffic after both resets");
+    probe_check(p);
     env_on = 1'b0;
   endtask
 
@@ -838,6 +1016,7 @@ module rw_tb_top;
 
   string test;
   string case_path;
+  bit held_apb;
   int no_boot;
   longint max_cycles;
   int reset_at;
@@ -976,6 +1155,12 @@ module rw_tb_top;
     $display("TEST %s seed %0d size %s trace %0d", test, seed, REDUCED ? "reduced" : "full",
              env.trace_on);
 
+    held_apb  = $test$plusargs("apb_held");
+    probe_sock = -1;
+    if (test == "reset_alone" && $value$plusargs("case=%s", case_path)) begin
+      env.test = "case";
+      void'(env.cs.load(case_path));
+    end
     if (test == "case") begin
       if (!$value$plusargs("case=%s", case_path)) begin
         env.ref_m.error("case test without +case=<file>");
