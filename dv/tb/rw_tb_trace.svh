@@ -33,6 +33,13 @@ class rw_tb_trace;
   int peak[4];
   int snoops_full[4];
 
+  // Quiesce step written and when. STATUS idle bits ignore the first
+  // QSC_GRACE cycles after a write, and events admitted before it may still
+  // retire in them.
+  localparam int QSC_GRACE = 8;
+  int qsc_step;
+  longint qsc_at;
+
   // Transitions on the probe lines, which no model uses
   bit probe_vld;
   rw_addr_t probe;
@@ -69,6 +76,8 @@ class rw_tb_trace;
     timeouts      = 0;
     late_answers  = 0;
     way_retries   = 0;
+    qsc_step      = 0;
+    qsc_at        = 0;
     probe_vld     = 1'b0;
     probe         = '0;
     probe_records = 0;
@@ -286,6 +295,39 @@ class rw_tb_trace;
     end
   endfunction
 
+  function void quiesce(int step);
+    qsc_step = step;
+    qsc_at   = ref_m.now;
+  endfunction
+
+  // A new event of a source that the quiesce step stops is never admitted
+  function void check_quiesce(rw_trc_t rec, bit fresh);
+    rw_ecode_e code;
+    string     what;
+    code = rw_ecode_e'(rec.tidx[ECODE_W-1:0]);
+    what = "";
+    if (!fresh || qsc_step == 0 || ref_m.now - qsc_at <= longint'(QSC_GRACE)) begin
+      return;
+    end
+    if (code <= EV_H_F_EVICT) begin
+      what = "fabric request";
+    end else if (qsc_step >= 2 && code >= EV_A_L_RDS && code < EV_A_F_SNPS) begin
+      what = "link request";
+    end else if (qsc_step >= 3 && code >= EV_A_F_SNPS && code < EV_A_F_COMPDATA) begin
+      what = "fabric snoop";
+    end
+    if (what != "") begin
+      ref_m.error($sformatf(
+                  "s%0d trace: new %s %s admitted at quiesce step %0d, line %h",
+                  sid,
+                  what,
+                  code.name(),
+                  qsc_step,
+                  rec.addr
+                  ));
+    end
+  endfunction
+
   // A timeout never gives back its tracker or slot. A home-side tracker
   // that moves to H_DONE keeps both until its late link answer or peer loss,
   // and nothing else may free it in between.
@@ -385,6 +427,7 @@ class rw_tb_trace;
   function void commit(rw_trc_t rec);
     int trk;
     trk = int'(rec.trk);
+    check_quiesce(rec, !trk_active.exists(trk));
     count_row(rec);
 
     // Allocations, then what the row gives back
