@@ -808,11 +808,13 @@ module rw_tb_top;
       fork
         begin
           apb_write(0, REG_QSC, 32'(step));
+          env.trc[0].quiesce(step);
           apb_idle(0);
           wait_status(0, step_bit[step], 20000, $sformatf("quiesce step %0d", step), seen[0]);
         end
         begin
           apb_write(1, REG_QSC, 32'(step));
+          env.trc[1].quiesce(step);
           apb_idle(1);
           wait_status(1, step_bit[step], 20000, $sformatf("quiesce step %0d", step), seen[1]);
         end
@@ -843,6 +845,7 @@ module rw_tb_top;
     join
     for (int s = 0; s < N_SOCK; s++) begin
       apb_write(s, REG_QSC, '0);
+      env.trc[s].quiesce(0);
       apb_idle(s);
     end
     $display("[%0d] quiesce released", cyc);
