@@ -26,6 +26,15 @@ class rw_tb_case;
     int       cycles;
   } delay_t;
 
+  // The state an agent must hold a line in at a given time
+  typedef struct {
+    longint   at;
+    int       sock;
+    int       agent;
+    rw_addr_t addr;
+    rw_cst_e  cst;
+  } state_t;
+
   // An operation of the timeline that must complete by a given time
   typedef struct {
     int       sock;
@@ -57,16 +66,17 @@ class rw_tb_case;
   hold_t holds[$];
   delay_t delays[$];
   deadline_t deadlines[$];
-  bit expect_full[N_SOCK][4];
-  bit poison_expected[N_SOCK];
-  bit expect_victim_snoop[N_SOCK];
+  state_t states[$];
+  bit expect_full[SOCKETS][4];
+  bit poison_expected[SOCKETS];
+  bit expect_victim_snoop[SOCKETS];
   row_t rows[$];
-  bit expect_timeout[N_SOCK];
-  bit expect_way_retry[N_SOCK];
-  bit expect_snoop_full[N_SOCK][4];
+  bit expect_timeout[SOCKETS];
+  bit expect_way_retry[SOCKETS];
+  bit expect_snoop_full[SOCKETS][4];
   longint link_down_at;
   rw_addr_t unchecked[$];
-  bit poison[N_SOCK];
+  bit poison[SOCKETS];
   int link_delay;
   longint expect_done;
 
@@ -75,7 +85,7 @@ class rw_tb_case;
     link_delay   = -1;
     expect_done  = -1;
     link_down_at = -1;
-    for (int sock = 0; sock < N_SOCK; sock++) begin
+    for (int sock = 0; sock < SOCKETS; sock++) begin
       poison[sock]              = 1'b0;
       poison_expected[sock]     = 1'b0;
       expect_victim_snoop[sock] = 1'b0;
@@ -328,7 +338,7 @@ class rw_tb_case;
         end
         entry.name = words[3];
         return field(
-            words[1], "s", N_SOCK, entry.sock
+            words[1], "s", SOCKETS, entry.sock
         ) && field(
             words[2], "a", N_AGENT, entry.agent
         ) && line_addr(
@@ -347,7 +357,7 @@ class rw_tb_case;
         return number(
             words[1], entry.at
         ) && field(
-            words[2], "s", N_SOCK, entry.sock
+            words[2], "s", SOCKETS, entry.sock
         ) && field(
             words[3], "a", N_AGENT, entry.agent
         ) && operation(
@@ -366,7 +376,7 @@ class rw_tb_case;
         return channel(
             words[1], entry.lnk, entry.index
         ) && field(
-            words[2], "s", N_SOCK, entry.sock
+            words[2], "s", SOCKETS, entry.sock
         ) && number(
             words[3], entry.from
         ) && number(
@@ -395,7 +405,7 @@ class rw_tb_case;
       end
       "poison": begin
         int sock;
-        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 2 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         poison[sock] = 1'b1;
@@ -403,7 +413,7 @@ class rw_tb_case;
       end
       "expect_poison": begin
         int sock;
-        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 2 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         poison[sock]          = 1'b1;
@@ -416,7 +426,7 @@ class rw_tb_case;
           return 1'b0;
         end
         return field(
-            words[1], "s", N_SOCK, entry.sock
+            words[1], "s", SOCKETS, entry.sock
         ) && field(
             words[2], "a", N_AGENT, entry.agent
         ) && line_addr(
@@ -427,9 +437,28 @@ class rw_tb_case;
             entry
         );
       end
+      "expect_state": begin
+        state_t entry;
+        if (words.size() != 6) begin
+          return 1'b0;
+        end
+        return number(
+            words[1], entry.at
+        ) && field(
+            words[2], "s", SOCKETS, entry.sock
+        ) && field(
+            words[3], "a", N_AGENT, entry.agent
+        ) && line_addr(
+            words[4], entry.addr
+        ) && state(
+            words[5], entry.cst
+        ) && push_state(
+            entry
+        );
+      end
       "expect_victim_snoop": begin
         int sock;
-        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 2 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         expect_victim_snoop[sock] = 1'b1;
@@ -437,7 +466,7 @@ class rw_tb_case;
       end
       "expect_full": begin
         int sock;
-        if (words.size() != 3 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 3 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         case (words[2])
@@ -457,14 +486,14 @@ class rw_tb_case;
       end
       "expect_row": begin
         int sock;
-        if (words.size() != 4 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 4 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         return push_row(sock, words[2], words[3]);
       end
       "expect_timeout": begin
         int sock;
-        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 2 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         expect_timeout[sock] = 1'b1;
@@ -472,7 +501,7 @@ class rw_tb_case;
       end
       "expect_way_retry": begin
         int sock;
-        if (words.size() != 2 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 2 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         expect_way_retry[sock] = 1'b1;
@@ -480,7 +509,7 @@ class rw_tb_case;
       end
       "expect_snoop_full": begin
         int sock;
-        if (words.size() != 3 || !field(words[1], "s", N_SOCK, sock)) begin
+        if (words.size() != 3 || !field(words[1], "s", SOCKETS, sock)) begin
           return 1'b0;
         end
         case (words[2])
@@ -521,6 +550,11 @@ class rw_tb_case;
     return 1'b1;
   endfunction
 
+  function bit push_state(state_t entry);
+    states.push_back(entry);
+    return 1'b1;
+  endfunction
+
   function bit push_hold(hold_t entry);
     holds.push_back(entry);
     return 1'b1;
@@ -550,6 +584,7 @@ class rw_tb_case;
     end
     $fclose(fd);
     steps.sort() with (item.at);
+    states.sort() with (item.at);
     return 1'b1;
   endfunction
 
@@ -558,7 +593,7 @@ class rw_tb_case;
   // ---------------------------------------------------------------------------
 
   // Each expectation needs the trace port, so without it each one fails
-  function void check_trace(rw_tb_trace trc[N_SOCK], bit trace_on);
+  function void check_trace(rw_tb_trace trc[BRIDGES], bit trace_on);
     foreach (rows[index]) begin
       int hits;
       hits = 0;
@@ -577,7 +612,7 @@ class rw_tb_case;
       end
     end
 
-    for (int sock = 0; sock < N_SOCK; sock++) begin
+    for (int sock = 0; sock < SOCKETS; sock++) begin
       if (expect_timeout[sock]) begin
         $display("s%0d timeouts %0d, late answers after a timeout %0d", sock,
                  trace_on ? trc[sock].timeouts : 0, trace_on ? trc[sock].late_answers : 0);
