@@ -6,6 +6,7 @@
 TB_BUILD  := $(BUILD)/tb
 TB_SETS   := reduced full
 TB_JOBS   ?= 2
+TB_OPT    ?= -O1
 
 # The CSR package is compiled here until the design file list carries it
 TB_CSR_PKG := $(if $(shell grep -s rw_csr_pkg rtl/rw_ccb.f),,rtl/pkg/rw_csr_pkg.sv)
@@ -16,7 +17,7 @@ TB_DEPS   := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.vlt rtl/*.f rtl/*/*.sv)
 
 TB_FLAGS  := --binary --timing --assert -Wall -j $(TB_JOBS) -O2 \
              --timescale 1ns/1ns --top-module rw_tb_top -Idv/tb \
-             -CFLAGS -O1
+             -CFLAGS $(TB_OPT)
 
 TB_DEFS_reduced := +define+RW_REDUCED
 TB_DEFS_full    :=
