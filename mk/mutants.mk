@@ -3,13 +3,17 @@
 # One-line RTL faults run against their tests
 # =============================================================================
 
-MUT_JOBS    ?= 1
+MUT_JOBS    ?= 4
+MUT_TB_JOBS ?= 1
 MUT_TIMEOUT ?= 900
 MUT_ONLY    ?=
 
 .PHONY: mutants
 
-# MUT_ONLY narrows the run to some row ids or units (MUT_ONLY="pe M07")
+# MUT_ONLY narrows the run to some row ids or units (MUT_ONLY="pe M07").
+# The unmutated baseline runs in this tree and build folder, so a test
+# binary that make test has built is reused.
 mutants:
-	MUT_BUILD=$(BUILD)/mut MUT_JOBS=$(MUT_JOBS) MUT_TIMEOUT=$(MUT_TIMEOUT) \
+	MUT_BUILD=$(BUILD)/mut MUT_BASE_BUILD=$(BUILD) MUT_JOBS=$(MUT_JOBS) \
+	  MUT_TB_JOBS=$(MUT_TB_JOBS) MUT_TIMEOUT=$(MUT_TIMEOUT) \
 	  scripts/rw_mutrun.sh $(MUT_ONLY)

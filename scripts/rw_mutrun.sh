@@ -15,6 +15,11 @@ jobs=${MUT_JOBS:-1}
 tb_jobs=${MUT_TB_JOBS:-1}
 export table work base_build limit tb_jobs
 
+# A mutated copy builds once and runs a few short tests, so its simulator
+# is compiled without optimization
+mut_opt=${MUT_TB_OPT:--O0}
+export mut_opt
+
 [[ -f $table ]] || { echo "mutants: $table not found"; exit 1; }
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
@@ -39,7 +44,7 @@ split_tests() {
 # Run one make command in a tree and build folder, free of this make's flags
 run_cmd() {
   (cd "$1" && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS BUILD="$2" TB_JOBS="$tb_jobs" \
-    timeout -k 30 "$limit" bash -c "$3") > "$4" 2>&1
+    ${5:+TB_OPT="$5"} timeout -k 30 "$limit" bash -c "$3") > "$4" 2>&1
   echo "exit $?" >> "$4"
 }
 
@@ -111,7 +116,7 @@ run_row() {
   index=0
   while IFS= read -r cmd; do
     index=$((index + 1))
-    run_cmd "$dir" build "$cmd" "$work/$id.$index.log"
+    run_cmd "$dir" build "$cmd" "$work/$id.$index.log" "$mut_opt"
   done < <(split_tests "$test")
   [[ -n ${MUT_KEEP:-} ]] || rm -rf "$dir"
 }
