@@ -253,7 +253,7 @@ RdShared            1      request       request
 RdUnique            2      request       request
 CleanUnique         3      request       request
 WriteBack           4      request       request
-Evict               5      request       request
+Evict               5      request
 SnpShared           8      snoop         snoop
 SnpUnique           9      snoop         snoop
 SnpFwdShared        10     snoop
@@ -316,11 +316,12 @@ Specification, section Local Fabric Flows.
 
 The transmitter uses valid and ready on each lane. A flit is taken in a
 cycle in which both are high. Once valid is raised, the flit and valid are
-held until it is taken, except that peer loss withdraws valid. The receiver has no ready, because credits
-guarantee space. The link layer must deliver the flits of both lanes in the
-order in which they were taken: a flit taken on either lane is delivered no
-earlier than any flit taken in an earlier cycle on either lane, and flits
-taken in the same cycle are delivered in the same cycle.
+held until it is taken, except that peer loss withdraws valid. The receiver
+has no ready, because credits guarantee space. The link layer must deliver
+the flits of both lanes in the order in which they were taken: a flit taken
+on either lane is delivered no earlier than any flit taken in an earlier
+cycle on either lane, and flits taken in the same cycle are delivered in the
+same cycle.
 
 Credits are kept per virtual channel (VC) and count headers. The data VC
 counts data headers, because the two data flits of a message are written
@@ -333,10 +334,21 @@ receiving engine takes the header.
 VC          Code  Full        Reduced
 ==========  ====  ==========  =============
 Request     0     128         32
-Snoop       1     16          16
-Response    2     16          16
-Data        3     128         64
+Snoop       1     128         64
+Response    2     264         68
+Data        3     192         64
 ==========  ====  ==========  =============
+
+The response and data capacities cover every answer that a bridge can owe
+its peer at one time, so a response or data message never waits for a
+credit. A bridge receives at most one response for each of its outbound
+trackers, snoop-to-peer entries and inbound request trackers (the last for a
+BackInv), and at most one data message for each of its data slots. Because
+no answer waits for a credit, answers drain from the output queues whatever
+the peer's engine is doing, and two bridges that owe each other answers
+cannot block each other's admission. The snoop capacity covers the credit
+loop of a 200-cycle round trip at one BackInv for every line streamed at the
+full data-lane rate.
 
 4.2 Header flit
 ---------------
@@ -401,7 +413,8 @@ Protocol Specification, section Link Flows.
 
 A data message is one header on the data VC plus two data flits. Each data
 flit carries 256 bits of payload and a tag (``rw_dtag_t``) with the fields
-in the following table.
+in the following table. The tag names the receiver's slot, so a data flit
+is written on arrival and never waits for its header.
 
 =========  =====  ============================================================
 Field      Bits   Meaning
@@ -411,7 +424,50 @@ beat       1      Beat number, 0 first
 poison     0      Beat is poisoned
 =========  =====  ============================================================
 
-4.4 Link state
+4.4 Order of header and data
+----------------------------
+
+The data of a message leads its header. The transmitter keeps the following
+rules, which are seen at its ports.
+
+* The two data flits of a message are taken beat 0 first, and no data flit
+  of another message is taken between them. They need not be taken in
+  consecutive cycles.
+* Data messages are taken in the same order on both lanes. The n-th data
+  header taken belongs to the n-th pair of data flits taken.
+* The second data flit of a message is taken in an earlier cycle than its
+  header. The header is carried by the first header flit that becomes valid
+  after that cycle and after the flit that carried the previous data header.
+  A header flit carries at most one data header.
+* At most four data messages have their second data flit taken while their
+  header is not yet taken. This is the largest lead of the data lane over
+  the header lane, and it is reached when the header lane is held back by
+  the link layer while the data lane is not.
+* A snoop-VC header (SnpShared, SnpUnique, BackInv) is carried in a later
+  header flit than the header of every data message that the bridge's
+  engine sent before it. Headers of the other VCs may pass a data header
+  that waits for its data.
+
+The last rule keeps a BackInv behind the CompData, SnpRspData or WrData of
+the same line that its engine sent earlier, so the peer never answers a
+BackInv from a state that the data would change.
+
+A link layer delivers a header in the same cycle as the second data flit of
+its message when both were taken in the same cycle, and a receiver must
+accept that. Because the link layer keeps the order of taking, a receiver
+always has both data flits of a message by the cycle in which its header
+arrives. The bridge therefore offers a data header to its engine as soon as
+the header is received, and relies on the data being in its slot by then.
+The inbound latency of a data message (section 11) is counted from the cycle
+its header is valid at the link port.
+
+After peer loss the transmitter discards every message that it still holds
+or is given. It still reads the data of a discarded data message, so the
+slot that the message would have freed after its read is freed. The release
+on transmission of a discarded message is not applied, because the peer-lost
+event of its tracker completes the tracker instead (section 7.3).
+
+4.5 Link state
 --------------
 
 ``i_lnk_up`` is high while the link layer carries traffic. A fall of
@@ -722,9 +778,11 @@ request already arrived             (local CompAck). The snoop is ordered
                                     after the request.
 Local snoop, peer request active    Answered from the transaction's state.
 on a local line                     The local home orders the two.
-Snoop on a line with an active      Waits until the back-invalidation or
-back-invalidation or snoop to the   snoop completes.
-peer
+Snoop on a line with an active      Waits until the back-invalidation is
+back-invalidation or snoop to the   answered or the snoop completes. A
+peer                                victim answered with dirty data gives
+                                    that data to the snoop, and the
+                                    victim's WriteBack ends stale.
 ==================================  ==========================================
 
 A waiting snoop is woken before any waiting request on every release of the

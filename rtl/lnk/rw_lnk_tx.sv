@@ -33,60 +33,136 @@ module rw_lnk_tx
   output rw_rel_t o_rel,
   input  logic    i_rel_pop,
 
-  // Data buffer read
+  // Data buffer beat read
   output logic     o_dbr_vld,
   output rw_slot_t o_dbr_slot,
-  output logic     o_dbr_free,
+  output logic     o_dbr_beat,
   input  logic     i_dbr_gnt,
-  input  logic     i_dbr_dvld,
-  input  logic     i_dbr_beat,
-  input  rw_beat_t i_dbr_data
+  input  rw_beat_t i_dbr_data,
+  output logic     o_dbr_free_vld,
+  output rw_slot_t o_dbr_free_id
 );
 
   localparam int N_VC = 4;
-  localparam int JOB_Q = 4;
-  localparam int JOB_W = $clog2(JOB_Q + 1);
+  localparam int MSG_Q = 4;
+  localparam int DCNT_W = $clog2(MSG_Q + 1);
   localparam int REL_Q = 8;
   localparam int REL_PTR_W = $clog2(REL_Q);
   localparam int REL_W = $clog2(REL_Q + 1);
-  localparam int OWED_W = 8;
+  localparam int OWED_W = $clog2(LNK_Q_MAX + 1);
   localparam logic [LCRD_W-1:0] CRD_MAX = '1;
-
-  typedef struct packed {
-    logic [LSLOT_W-1:0] rslot;
-    logic               poison;
-    logic               rel_vld;
-    rw_rel_t            rel;
-    logic               drop;
-  } job_t;
 
   // ===========================================================================
   // Header lane
   // ===========================================================================
 
-  logic                  hdr_vld_r;
-  rw_hflit_t             hdr_r;
-  logic                  hdr_dat_r;
-  logic      [      2:0] hdr_rel_vld_r;
-  rw_rel_t   [      2:0] hdr_rel_r;
-  logic                  hdr_free;
-  logic                  hdr_sent;
-  logic                  hdr_load;
-  logic                  pk_take;
-  logic                  job_ok;
-  logic                  rel_ok;
-  logic      [JOB_W-1:0] job_count;
-  logic      [REL_W-1:0] rel_reserved_r;
+  logic                   hdr_vld_r;
+  rw_hflit_t              hdr_r;
+  logic                   hdr_dat_r;
+  logic      [  N_VC-1:0] hdr_rel_vld_r;
+  rw_rel_t   [  N_VC-1:0] hdr_rel_r;
+  logic                   hdr_free;
+  logic                   hdr_sent;
+  logic                   hdr_load;
+  logic                   pk_take;
+  logic                   pk_flit;
+  logic                   rel_ok;
+  logic      [ REL_W-1:0] rel_reserved_r;
+
+  rw_lhdr_t  [  N_VC-1:0] pk_hdr;
+  rw_rel_t   [  N_VC-1:0] pk_rel;
+
+  logic                   dat_room;
+  logic      [DCNT_W-1:0] dat_count;
+  logic                   dat_push;
+  logic                   dh_vld;
+  logic                   dh_soon;
+  rw_lhdr_t               dh;
+  logic                   dh_rel_vld;
+  rw_rel_t                dh_rel;
+  logic                   dh_take;
+
+  logic                   snp_vld_r;
+  rw_lhdr_t               snp_r;
+  logic                   snp_rel_vld_r;
+  rw_rel_t                snp_rel_r;
+  logic      [DCNT_W-1:0] snp_wait_r;
+  logic      [DCNT_W-1:0] snp_wait;
+  logic                   snp_soon;
+  logic                   snp_go;
+  logic                   snp_hold;
+  logic                   snp_direct;
+
+  logic      [       1:0] other_count;
+  logic                   other_fit;
 
   assign hdr_free = !hdr_vld_r || i_tx_hdr_rdy;
   assign hdr_sent = hdr_vld_r && i_tx_hdr_rdy && !i_peer_lost;
-  assign job_ok   = !i_pk_vld[VC_DAT] || (int'(job_count) < JOB_Q);
   assign rel_ok   = int'(rel_reserved_r) <= (REL_Q - N_VC);
+  assign dat_push = pk_take && i_pk_vld[VC_DAT];
+
+  always_comb begin
+    other_count = '0;
+    for (int vc = 0; vc < VC_DAT; vc++) begin
+      other_count = other_count + 2'(i_pk_vld[vc]);
+    end
+  end
+
+  // A data header whose data has gone and a released snoop take their slots
+  // ahead of the arbiter. The arbiter waits when its headers might not fit,
+  // judged from flops. Data messages enter the data queue while the header
+  // register is held.
+  assign other_fit = (32'(other_count) + 32'(dh_soon) + 32'(snp_soon)) <= LHDR_SLOTS;
 
   // While the peer is lost, offered headers are taken and dropped so that the
-  // arbiter queues drain and data slots are still freed by their reads.
-  assign o_pk_rdy = (i_peer_lost || hdr_free) && job_ok && rel_ok;
-  assign pk_take  = o_pk_rdy && (i_pk_vld != '0);
+  // arbiter queues drain and data slots are still freed.
+  assign o_pk_rdy = (i_peer_lost ||
+                     ((hdr_free || (i_pk_vld[VC_DAT-1:0] == '0)) && other_fit &&
+                      (!i_pk_vld[VC_SNP] || !snp_vld_r))) &&
+                    (!i_pk_vld[VC_DAT] || dat_room) && rel_ok;
+  assign pk_take = o_pk_rdy && (i_pk_vld != '0);
+
+  // ---------------------------------------------------------------------------
+  // Snoop behind earlier data
+  // ---------------------------------------------------------------------------
+
+  // A snoop waits in a holding register until every data header taken before
+  // it has been placed in an earlier flit, so a BackInv never passes the data
+  // of its line. The register empties without the arbiter, so a snoop offered
+  // while it is full only delays the arbiter.
+  assign snp_wait = dat_count + DCNT_W'(dat_push) - DCNT_W'(dh_take);
+  assign snp_hold = !i_peer_lost && pk_take && i_pk_vld[VC_SNP] && ((dat_count != '0) || dat_push);
+  assign snp_direct = pk_take && i_pk_vld[VC_SNP] && !snp_hold;
+  assign snp_soon = snp_vld_r && (snp_wait_r == '0);
+  assign snp_go = snp_soon && hdr_free && !i_peer_lost;
+  assign pk_flit = pk_take && (i_pk_vld[VC_REQ] || i_pk_vld[VC_RSP] || snp_direct);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snp_vld_r  <= 1'b0;
+      snp_wait_r <= '0;
+    end else if (i_peer_lost) begin
+      snp_vld_r  <= 1'b0;
+      snp_wait_r <= '0;
+    end else if (snp_hold) begin
+      snp_vld_r  <= 1'b1;
+      snp_wait_r <= snp_wait;
+    end else begin
+      snp_vld_r  <= snp_vld_r && !snp_go;
+      snp_wait_r <= snp_wait_r - DCNT_W'(dh_take && (snp_wait_r != '0));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (snp_hold) begin
+      snp_r               <= pk_hdr[VC_SNP];
+      snp_rel_vld_r       <= i_pk_msg[VC_SNP].rel_vld;
+      snp_rel_r.trk       <= i_pk_msg[VC_SNP].rel_trk;
+      snp_rel_r.park_vld  <= i_pk_msg[VC_SNP].park_vld;
+      snp_rel_r.park_node <= i_pk_msg[VC_SNP].park_node;
+      snp_rel_r.park_id   <= i_pk_msg[VC_SNP].park_id;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // In-band credit return
@@ -105,7 +181,8 @@ module rw_lnk_tx
   end
 
   // A flit goes out when headers are taken or credits are owed
-  assign hdr_load = !i_peer_lost && hdr_free && (pk_take || crd_owed_any);
+  assign dh_take  = dh_vld && !i_peer_lost && hdr_free;
+  assign hdr_load = !i_peer_lost && hdr_free && (pk_flit || dh_take || snp_go || crd_owed_any);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -121,7 +198,7 @@ module rw_lnk_tx
   // Flit packing
   // ---------------------------------------------------------------------------
 
-  rw_lhdr_t  [N_VC-1:0] pk_hdr;
+  logic      [N_VC-1:0] pk_in_flit;
   rw_hflit_t            flit;
 
   for (genvar vc = 0; vc < N_VC; vc++) begin : g_pk_hdr
@@ -139,16 +216,42 @@ module rw_lnk_tx
       pk_hdr[vc].poison  = i_pk_msg[vc].poison;
       pk_hdr[vc].nh      = i_pk_msg[vc].nh;
     end
+
+    always_comb begin
+      pk_rel[vc].trk       = i_pk_msg[vc].rel_trk;
+      pk_rel[vc].park_vld  = i_pk_msg[vc].park_vld;
+      pk_rel[vc].park_node = i_pk_msg[vc].park_node;
+      pk_rel[vc].park_id   = i_pk_msg[vc].park_id;
+    end
   end
 
-  // Taken headers fill the slots from slot 0 in VC order
+  // Arbiter headers placed in this flit
+  always_comb begin
+    pk_in_flit         = '0;
+    pk_in_flit[VC_REQ] = pk_take && i_pk_vld[VC_REQ];
+    pk_in_flit[VC_SNP] = snp_direct;
+    pk_in_flit[VC_RSP] = pk_take && i_pk_vld[VC_RSP];
+  end
+
+  // The data header goes first and a released snoop second, then the arbiter
+  // headers in VC order
   always_comb begin
     int fill;
     fill = 0;
     flit = '0;
     for (int vc = 0; vc < N_VC; vc++) begin
       flit.crd[vc*LCRD_W+:LCRD_W] = crd_send[vc];
-      if (i_pk_vld[vc] && pk_take && fill < LHDR_SLOTS) begin
+    end
+    if (dh_take) begin
+      flit.hdr[fill] = dh;
+      fill           = fill + 1;
+    end
+    if (snp_go) begin
+      flit.hdr[fill] = snp_r;
+      fill           = fill + 1;
+    end
+    for (int vc = 0; vc < VC_DAT; vc++) begin
+      if (pk_in_flit[vc] && fill < LHDR_SLOTS) begin
         flit.hdr[fill] = pk_hdr[vc];
         fill           = fill + 1;
       end
@@ -166,10 +269,14 @@ module rw_lnk_tx
       hdr_rel_vld_r <= '0;
     end else if (hdr_load) begin
       hdr_vld_r <= 1'b1;
-      hdr_dat_r <= pk_take && i_pk_vld[VC_DAT];
-      for (int vc = 0; vc < 3; vc++) begin
-        hdr_rel_vld_r[vc] <= pk_take && i_pk_vld[vc] && i_pk_msg[vc].rel_vld;
+      hdr_dat_r <= dh_take;
+      for (int vc = 0; vc < VC_DAT; vc++) begin
+        hdr_rel_vld_r[vc] <= pk_in_flit[vc] && i_pk_msg[vc].rel_vld;
       end
+      if (snp_go) begin
+        hdr_rel_vld_r[VC_SNP] <= snp_rel_vld_r;
+      end
+      hdr_rel_vld_r[VC_DAT] <= dh_take && dh_rel_vld;
     end else if (hdr_sent) begin
       hdr_vld_r     <= 1'b0;
       hdr_dat_r     <= 1'b0;
@@ -180,124 +287,64 @@ module rw_lnk_tx
   always_ff @(posedge i_clk) begin
     if (hdr_load) begin
       hdr_r <= flit;
-      for (int vc = 0; vc < 3; vc++) begin
-        hdr_rel_r[vc].trk       <= i_pk_msg[vc].rel_trk;
-        hdr_rel_r[vc].park_vld  <= i_pk_msg[vc].park_vld;
-        hdr_rel_r[vc].park_node <= i_pk_msg[vc].park_node;
-        hdr_rel_r[vc].park_id   <= i_pk_msg[vc].park_id;
+      for (int vc = 0; vc < VC_DAT; vc++) begin
+        hdr_rel_r[vc] <= pk_rel[vc];
       end
+      if (snp_go) begin
+        hdr_rel_r[VC_SNP] <= snp_rel_r;
+      end
+      hdr_rel_r[VC_DAT] <= dh_rel;
     end
   end
 
-  assign o_tx_hdr_vld = hdr_vld_r && !i_peer_lost;
+  // Valid is masked in the first reset cycle, before the flops clear
+  assign o_tx_hdr_vld = hdr_vld_r && !i_peer_lost && i_rst_n;
   assign o_tx_hdr     = hdr_r;
 
   // ===========================================================================
   // Data lane
   // ===========================================================================
 
-  // A data message is queued when its header enters the flit register. Its
-  // beats wait until that header leaves the register, so the link never
-  // carries data ahead of its header and the release follows both.
-  job_t     job_in;
-  job_t     job_head;
-  logic     job_push;
-  logic     beat_vld;
-  logic     beat_idx;
-  rw_beat_t beat_data;
-  logic     beat_rdy;
-  logic     dat_free;
-  logic     dat_load;
-  logic     dat_sent;
-  logic     dat_vld_r;
-  rw_beat_t dat_r;
-  rw_dtag_t dat_tag_r;
-  logic     dat_rel_vld_r;
-  rw_rel_t  dat_rel_r;
-
-  assign job_push = pk_take && i_pk_vld[VC_DAT];
-
-  always_comb begin
-    job_in               = '0;
-    job_in.rslot         = i_pk_msg[VC_DAT].rslot;
-    job_in.poison        = i_pk_msg[VC_DAT].poison;
-    job_in.rel_vld       = i_pk_msg[VC_DAT].rel_vld && !i_peer_lost;
-    job_in.rel.trk       = i_pk_msg[VC_DAT].rel_trk;
-    job_in.rel.park_vld  = i_pk_msg[VC_DAT].park_vld;
-    job_in.rel.park_node = i_pk_msg[VC_DAT].park_node;
-    job_in.rel.park_id   = i_pk_msg[VC_DAT].park_id;
-    job_in.drop          = i_peer_lost;
-  end
-
-  rw_line_reader #(
-    .DEPTH (JOB_Q),
-    .INFO_W($bits(job_t))
-  ) u_reader (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_push     (job_push),
-    .i_slot     (i_pk_msg[VC_DAT].lslot),
-    .i_free     (i_pk_msg[VC_DAT].free_after),
-    .i_info     (job_in),
-    .o_count    (job_count),
-    .i_hold_last(hdr_dat_r && !hdr_sent),
-    .o_dbr_vld  (o_dbr_vld),
-    .o_dbr_slot (o_dbr_slot),
-    .o_dbr_free (o_dbr_free),
-    .i_dbr_gnt  (i_dbr_gnt),
-    .i_dbr_dvld (i_dbr_dvld),
-    .i_dbr_beat (i_dbr_beat),
-    .i_dbr_data (i_dbr_data),
-    .o_vld      (beat_vld),
-    .o_beat     (beat_idx),
-    .o_data     (beat_data),
-    .o_info     (job_head),
-    .i_rdy      (beat_rdy)
+  rw_lnk_tx_data #(
+    .MSG_Q(MSG_Q)
+  ) u_data (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_peer_lost   (i_peer_lost),
+    .i_push        (dat_push),
+    .i_hdr         (pk_hdr[VC_DAT]),
+    .i_lslot       (i_pk_msg[VC_DAT].lslot),
+    .i_free        (i_pk_msg[VC_DAT].free_after),
+    .i_rel_vld     (i_pk_msg[VC_DAT].rel_vld),
+    .i_rel         (pk_rel[VC_DAT]),
+    .i_hdr_held    (hdr_vld_r && hdr_dat_r && !hdr_sent),
+    .o_room        (dat_room),
+    .o_count       (dat_count),
+    .o_tx_dat_vld  (o_tx_dat_vld),
+    .o_tx_dat      (o_tx_dat),
+    .o_tx_dtag     (o_tx_dtag),
+    .i_tx_dat_rdy  (i_tx_dat_rdy),
+    .o_hdr_vld     (dh_vld),
+    .o_hdr_soon    (dh_soon),
+    .o_hdr         (dh),
+    .o_hdr_rel_vld (dh_rel_vld),
+    .o_hdr_rel     (dh_rel),
+    .i_hdr_take    (dh_take),
+    .o_dbr_vld     (o_dbr_vld),
+    .o_dbr_slot    (o_dbr_slot),
+    .o_dbr_beat    (o_dbr_beat),
+    .i_dbr_gnt     (i_dbr_gnt),
+    .i_dbr_data    (i_dbr_data),
+    .o_dbr_free_vld(o_dbr_free_vld),
+    .o_dbr_free_id (o_dbr_free_id)
   );
-
-  // Beats of a dropped message are read, so the slot is freed, and discarded
-  assign dat_free = !dat_vld_r || i_tx_dat_rdy;
-  assign beat_rdy = dat_free || job_head.drop || i_peer_lost;
-  assign dat_load = beat_vld && dat_free && !job_head.drop && !i_peer_lost;
-  assign dat_sent = dat_vld_r && i_tx_dat_rdy && !i_peer_lost;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dat_vld_r     <= 1'b0;
-      dat_rel_vld_r <= 1'b0;
-    end else if (i_peer_lost) begin
-      dat_vld_r     <= 1'b0;
-      dat_rel_vld_r <= 1'b0;
-    end else if (dat_load) begin
-      dat_vld_r     <= 1'b1;
-      dat_rel_vld_r <= beat_idx && job_head.rel_vld;
-    end else if (dat_sent) begin
-      dat_vld_r     <= 1'b0;
-      dat_rel_vld_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (dat_load) begin
-      dat_r            <= beat_data;
-      dat_tag_r.slot   <= job_head.rslot;
-      dat_tag_r.beat   <= beat_idx;
-      dat_tag_r.poison <= job_head.poison;
-      dat_rel_r        <= job_head.rel;
-    end
-  end
-
-  assign o_tx_dat_vld = dat_vld_r && !i_peer_lost;
-  assign o_tx_dat     = dat_r;
-  assign o_tx_dtag    = dat_tag_r;
 
   // ===========================================================================
   // Release queue
   // ===========================================================================
 
-  // Up to three headers of one flit and the last beat of a data message can
-  // finish in one cycle, so the queue takes four pushes. Space is reserved
-  // when the header is taken.
+  // A flit carries up to three headers, so the queue takes up to three pushes
+  // a cycle. Space is reserved when the arbiter hands the message over.
   logic    [     N_VC-1:0] rel_push;
   rw_rel_t [     N_VC-1:0] rel_in;
   logic    [REL_PTR_W-1:0] rel_wr_r;
@@ -310,12 +357,10 @@ module rw_lnk_tx
   rw_rel_t                 rel_mem_r        [REL_Q];
 
   always_comb begin
-    for (int vc = 0; vc < 3; vc++) begin
+    for (int vc = 0; vc < N_VC; vc++) begin
       rel_push[vc] = hdr_sent && hdr_rel_vld_r[vc];
       rel_in[vc]   = hdr_rel_r[vc];
     end
-    rel_push[VC_DAT] = dat_sent && dat_rel_vld_r;
-    rel_in[VC_DAT]   = dat_rel_r;
   end
 
   always_comb begin
@@ -379,23 +424,21 @@ module rw_lnk_tx
   // Assertions
   // ===========================================================================
 
+  if ((LNK_REQ_Q > LNK_Q_MAX) || (LNK_SNP_Q > LNK_Q_MAX)) begin : g_bad_cap
+    $error("rw_lnk_tx: LNK_Q_MAX must be the largest link receive queue");
+  end
+
 `ifndef SYNTHESIS
   rw_hflit_t tx_hdr_q;
-  rw_beat_t  tx_dat_q;
-  rw_dtag_t  tx_dtag_q;
 
   always_ff @(posedge i_clk) begin
-    tx_hdr_q  <= o_tx_hdr;
-    tx_dat_q  <= o_tx_dat;
-    tx_dtag_q <= o_tx_dtag;
+    tx_hdr_q <= o_tx_hdr;
   end
 
   logic [2:0] pk_offered;
   logic       hdr_wait;
-  logic       dat_wait;
 
   assign hdr_wait = o_tx_hdr_vld && !i_tx_hdr_rdy;
-  assign dat_wait = o_tx_dat_vld && !i_tx_dat_rdy;
 
   always_comb begin
     pk_offered = '0;
@@ -416,11 +459,30 @@ module rw_lnk_tx
     hdr_wait |=> (o_tx_hdr == tx_hdr_q) || i_peer_lost
   );
 
-  a_dat_stable :
+  // No taken header is left out of the flit
+  int flit_need;
+
+  always_comb begin
+    flit_need = int'(dh_take) + int'(snp_go);
+    for (int vc = 0; vc < VC_DAT; vc++) begin
+      flit_need = flit_need + int'(pk_in_flit[vc]);
+    end
+  end
+
+  a_flit_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flit_need <= LHDR_SLOTS);
+
+  // A held snoop and a snoop from the arbiter never share a flit
+  a_one_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(snp_go && snp_direct));
+
+  // A snoop passes no data header taken before it
+  a_snoop_behind_data :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    dat_wait |=> ({o_tx_dat, o_tx_dtag} == {tx_dat_q, tx_dtag_q}) || i_peer_lost
+    snp_direct |-> (dat_count == '0) && !dat_push
   );
+
 
   a_data_vc_has_data :
   assert property (

@@ -190,6 +190,7 @@ module rw_ccb
   rw_addr_t               cmp_addr;
   logic                   cmp_hit;
   rw_trk_t                cmp_holder;
+  logic                   cmp_woke;
   logic                   cfl_vld;
   rw_trk_t                cfl_trk;
   rw_addr_t               cfl_addr;
@@ -197,6 +198,8 @@ module rw_ccb
   logic                   cfl_ins_holder;
   logic                   cfl_wait;
   logic                   cfl_park;
+  logic                   cfl_park_line;
+  logic                   cfl_park_run;
   rw_trk_t                cfl_on_trk;
   logic                   cfl_rel;
   logic                   cfl_wkp;
@@ -249,11 +252,11 @@ module rw_ccb
   rw_beat_t               ldbw_data;
   logic                   ldbr_vld;
   rw_slot_t               ldbr_slot;
-  logic                   ldbr_free;
-  logic                   ldbr_gnt;
-  logic                   ldbr_dvld;
   logic                   ldbr_beat;
+  logic                   ldbr_gnt;
   rw_beat_t               ldbr_data;
+  logic                   ldbr_free_vld;
+  rw_slot_t               ldbr_free_id;
 
   // Output queues and link packing
   logic [N_OQ-1:0]        oq_vld;
@@ -408,13 +411,13 @@ module rw_ccb
     .o_dbw_slot  (ldbw_slot),
     .o_dbw_beat  (ldbw_beat),
     .o_dbw_data  (ldbw_data),
-    .o_dbr_vld   (ldbr_vld),
-    .o_dbr_slot  (ldbr_slot),
-    .o_dbr_free  (ldbr_free),
-    .i_dbr_gnt   (ldbr_gnt),
-    .i_dbr_dvld  (ldbr_dvld),
-    .i_dbr_beat  (ldbr_beat),
-    .i_dbr_data  (ldbr_data)
+    .o_dbr_vld     (ldbr_vld),
+    .o_dbr_slot    (ldbr_slot),
+    .o_dbr_beat    (ldbr_beat),
+    .i_dbr_gnt     (ldbr_gnt),
+    .i_dbr_data    (ldbr_data),
+    .o_dbr_free_vld(ldbr_free_vld),
+    .o_dbr_free_id (ldbr_free_id)
   );
 
   rw_vca u_vca (
@@ -523,6 +526,7 @@ module rw_ccb
     .o_cmp_addr       (cmp_addr),
     .i_cmp_hit        (cmp_hit),
     .i_cmp_holder     (cmp_holder),
+    .i_cmp_woke       (cmp_woke),
     .o_cfl_vld        (cfl_vld),
     .o_cfl_trk        (cfl_trk),
     .o_cfl_addr       (cfl_addr),
@@ -530,6 +534,8 @@ module rw_ccb
     .o_cfl_ins_holder (cfl_ins_holder),
     .o_cfl_wait       (cfl_wait),
     .o_cfl_park       (cfl_park),
+    .o_cfl_park_line  (cfl_park_line),
+    .o_cfl_park_run   (cfl_park_run),
     .o_cfl_on_trk     (cfl_on_trk),
     .o_cfl_rel        (cfl_rel),
     .o_cfl_wkp        (cfl_wkp),
@@ -677,6 +683,7 @@ module rw_ccb
     .i_cmp_addr       (cmp_addr),
     .o_cmp_hit        (cmp_hit),
     .o_cmp_holder     (cmp_holder),
+    .o_cmp_woke       (cmp_woke),
     .i_op_vld         (cfl_vld),
     .i_op_trk         (cfl_trk),
     .i_op_addr        (cfl_addr),
@@ -684,6 +691,8 @@ module rw_ccb
     .i_op_ins_holder  (cfl_ins_holder),
     .i_op_wait        (cfl_wait),
     .i_op_park        (cfl_park),
+    .i_op_park_line   (cfl_park_line),
+    .i_op_park_run    (cfl_park_run),
     .i_op_on_trk      (cfl_on_trk),
     .i_op_rel         (cfl_rel),
     .i_op_wkp         (cfl_wkp),
@@ -723,6 +732,9 @@ module rw_ccb
     .o_init_busy(sf_init_busy)
   );
 
+  // Data buffer writes are never refused
+  assign fdbw_rdy = 1'b1;
+
   rw_dbuf u_dbuf (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
@@ -738,7 +750,6 @@ module rw_ccb
     .i_fw_slot  (fdbw_slot),
     .i_fw_beat  (fdbw_beat),
     .i_fw_data  (fdbw_data),
-    .o_fw_rdy   (fdbw_rdy),
     .i_lw_vld   (ldbw_vld),
     .i_lw_slot  (ldbw_slot),
     .i_lw_beat  (ldbw_beat),
@@ -750,13 +761,13 @@ module rw_ccb
     .o_fr_dvld  (fdbr_dvld),
     .o_fr_beat  (fdbr_beat),
     .o_fr_data  (fdbr_data),
-    .i_lr_vld   (ldbr_vld),
-    .i_lr_slot  (ldbr_slot),
-    .i_lr_free  (ldbr_free),
-    .o_lr_gnt   (ldbr_gnt),
-    .o_lr_dvld  (ldbr_dvld),
-    .o_lr_beat  (ldbr_beat),
-    .o_lr_data  (ldbr_data),
+    .i_lr_vld     (ldbr_vld),
+    .i_lr_slot    (ldbr_slot),
+    .i_lr_beat    (ldbr_beat),
+    .o_lr_gnt     (ldbr_gnt),
+    .o_lr_data    (ldbr_data),
+    .i_lr_free_vld(ldbr_free_vld),
+    .i_lr_free_id (ldbr_free_id),
     .o_used     (slot_used)
   );
 
