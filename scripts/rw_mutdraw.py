@@ -92,6 +92,27 @@ def row_id(row):
     return int(head[1:]) if re.fullmatch(r"M\d+", head) else None
 
 
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def respace(line, old, new):
+    """Old and new rewritten with the spacing of line, which differs only there."""
+    words = re.split(r"(\s+)", line.strip())
+    old_words, new_words = old.split(), new.split()
+    if len(old_words) != len(new_words):
+        return None
+    index = 0
+    out = []
+    for word in words:
+        if word.isspace():
+            out.append(word)
+            continue
+        out.append(new_words[index] if old_words[index] != new_words[index] else word)
+        index += 1
+    return line.strip(), "".join(out)
+
+
 def relocate():
     """Follows moved lines and keeps a row whose line is gone as a comment."""
     lines = TABLE.read_text().splitlines(keepends=True)
@@ -107,10 +128,13 @@ def relocate():
         if number <= len(text) and text[number - 1].strip() == fields[5]:
             kept.append(row)
             continue
+        # Verible may realign a line, so spacing is ignored in the search
         found = [n for n, line in enumerate(text, 1)
-                 if line.strip() == fields[5] and abs(n - number) <= NEARBY]
-        if len(found) == 1:
+                 if squeeze(line) == squeeze(fields[5]) and abs(n - number) <= NEARBY]
+        spaced = respace(text[found[0] - 1], fields[5], fields[6]) if len(found) == 1 else None
+        if spaced:
             fields[4] = str(found[0])
+            fields[5], fields[6] = spaced
             kept.append("\t".join(fields) + "\n")
             print(f"{fields[0]} moved to line {found[0]}")
         else:
