@@ -462,10 +462,10 @@ The inbound latency of a data message (section 11) is counted from the cycle
 its header is valid at the link port.
 
 After peer loss the transmitter discards every message that it still holds
-or is given. It still reads the data of a discarded data message, so the
-slot that the message would have freed after its read is freed. The release
-on transmission of a discarded message is not applied, because the peer-lost
-event of its tracker completes the tracker instead (section 7.3).
+or is given, with valid low on both lanes. It handles each discarded message
+as if the link layer had taken it: the data of a data message is read, the
+slot that the message frees after its read is freed, and a release on
+transmission is applied.
 
 4.5 Link state
 --------------

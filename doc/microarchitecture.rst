@@ -516,6 +516,15 @@ When the VC arbiter offers three other headers in that cycle, the arbiter
 waits one flit. A tracker armed for release on transmission is released when
 its last header is taken.
 
+A snoop header that the arbiter hands over while earlier data messages are
+still queued waits in a one-entry holding register. It is placed in the first
+flit after the one that carries the last of those data headers. While the
+register is full, a further snoop holds the arbiter.
+
+After peer loss both lanes run on as if the link took every flit, with valid
+held low at the ports, so queued messages still free their slots and apply
+their releases.
+
 The receiver writes a data flit into the slot named by its tag in the cycle
 after it arrives. A data header arrives no earlier than its data, so it goes
 straight to its receive queue and the engine can take it in the next cycle.

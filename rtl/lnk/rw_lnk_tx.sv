@@ -96,8 +96,11 @@ module rw_lnk_tx
   logic      [       1:0] other_count;
   logic                   other_fit;
 
-  assign hdr_free = !hdr_vld_r || i_tx_hdr_rdy;
-  assign hdr_sent = hdr_vld_r && i_tx_hdr_rdy && !i_peer_lost;
+  // After peer loss the lanes run on as if the link took every flit, with
+  // valid held low at the ports. Discarded messages so free their slots and
+  // apply their releases by the usual paths.
+  assign hdr_free = !hdr_vld_r || i_tx_hdr_rdy || i_peer_lost;
+  assign hdr_sent = hdr_vld_r && (i_tx_hdr_rdy || i_peer_lost);
   assign rel_ok   = int'(rel_reserved_r) <= (REL_Q - N_VC);
   assign dat_push = pk_take && i_pk_vld[VC_DAT];
 
@@ -114,12 +117,8 @@ module rw_lnk_tx
   // register is held.
   assign other_fit = (32'(other_count) + 32'(dh_soon) + 32'(snp_soon)) <= LHDR_SLOTS;
 
-  // While the peer is lost, offered headers are taken and dropped so that the
-  // arbiter queues drain and data slots are still freed.
-  assign o_pk_rdy = (i_peer_lost ||
-                     ((hdr_free || (i_pk_vld[VC_DAT-1:0] == '0)) && other_fit &&
-                      (!i_pk_vld[VC_SNP] || !snp_vld_r))) &&
-                    (!i_pk_vld[VC_DAT] || dat_room) && rel_ok;
+  assign o_pk_rdy = (hdr_free || (i_pk_vld[VC_DAT-1:0] == '0)) && other_fit &&
+                    (!i_pk_vld[VC_SNP] || !snp_vld_r) && (!i_pk_vld[VC_DAT] || dat_room) && rel_ok;
   assign pk_take = o_pk_rdy && (i_pk_vld != '0);
 
   // ---------------------------------------------------------------------------
@@ -131,17 +130,14 @@ module rw_lnk_tx
   // of its line. The register empties without the arbiter, so a snoop offered
   // while it is full only delays the arbiter.
   assign snp_wait = dat_count + DCNT_W'(dat_push) - DCNT_W'(dh_take);
-  assign snp_hold = !i_peer_lost && pk_take && i_pk_vld[VC_SNP] && ((dat_count != '0) || dat_push);
+  assign snp_hold = pk_take && i_pk_vld[VC_SNP] && ((dat_count != '0) || dat_push);
   assign snp_direct = pk_take && i_pk_vld[VC_SNP] && !snp_hold;
   assign snp_soon = snp_vld_r && (snp_wait_r == '0);
-  assign snp_go = snp_soon && hdr_free && !i_peer_lost;
+  assign snp_go = snp_soon && hdr_free;
   assign pk_flit = pk_take && (i_pk_vld[VC_REQ] || i_pk_vld[VC_RSP] || snp_direct);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      snp_vld_r  <= 1'b0;
-      snp_wait_r <= '0;
-    end else if (i_peer_lost) begin
       snp_vld_r  <= 1'b0;
       snp_wait_r <= '0;
     end else if (snp_hold) begin
@@ -181,8 +177,8 @@ module rw_lnk_tx
   end
 
   // A flit goes out when headers are taken or credits are owed
-  assign dh_take  = dh_vld && !i_peer_lost && hdr_free;
-  assign hdr_load = !i_peer_lost && hdr_free && (pk_flit || dh_take || snp_go || crd_owed_any);
+  assign dh_take  = dh_vld && hdr_free;
+  assign hdr_load = hdr_free && (pk_flit || dh_take || snp_go || crd_owed_any);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -260,10 +256,6 @@ module rw_lnk_tx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hdr_vld_r     <= 1'b0;
-      hdr_dat_r     <= 1'b0;
-      hdr_rel_vld_r <= '0;
-    end else if (i_peer_lost) begin
       hdr_vld_r     <= 1'b0;
       hdr_dat_r     <= 1'b0;
       hdr_rel_vld_r <= '0;
@@ -367,15 +359,11 @@ module rw_lnk_tx
     rel_npush    = '0;
     rel_nreserve = '0;
     for (int vc = 0; vc < N_VC; vc++) begin
-      rel_npush = rel_npush + 3'(rel_push[vc]);
-      rel_nreserve = rel_nreserve + 3'(pk_take && !i_peer_lost && i_pk_vld[vc] && i_pk_msg[vc].rel_vld);
+      rel_npush    = rel_npush + 3'(rel_push[vc]);
+      rel_nreserve = rel_nreserve + 3'(pk_take && i_pk_vld[vc] && i_pk_msg[vc].rel_vld);
     end
-    rel_count_nxt = rel_count_r + REL_W'(rel_npush) - REL_W'(i_rel_pop);
-    if (i_peer_lost) begin
-      rel_reserved_nxt = rel_count_nxt;
-    end else begin
-      rel_reserved_nxt = rel_reserved_r + REL_W'(rel_nreserve) - REL_W'(i_rel_pop);
-    end
+    rel_count_nxt    = rel_count_r + REL_W'(rel_npush) - REL_W'(i_rel_pop);
+    rel_reserved_nxt = rel_reserved_r + REL_W'(rel_nreserve) - REL_W'(i_rel_pop);
   end
 
   logic [N_VC-1:0][REL_PTR_W-1:0] rel_at;

@@ -86,7 +86,7 @@ module rw_lnk_tx_data
       hdr_r[wr_ptr_r[IDX_W-1:0]]     <= i_hdr;
       lslot_r[wr_ptr_r[IDX_W-1:0]]   <= i_lslot;
       free_r[wr_ptr_r[IDX_W-1:0]]    <= i_free;
-      rel_vld_r[wr_ptr_r[IDX_W-1:0]] <= i_rel_vld && !i_peer_lost;
+      rel_vld_r[wr_ptr_r[IDX_W-1:0]] <= i_rel_vld;
       rel_r[wr_ptr_r[IDX_W-1:0]]     <= i_rel;
     end
   end
@@ -246,9 +246,9 @@ module rw_lnk_tx_data
   assign o_hdr_vld = (ready_r != '0) || data_done;
   assign o_hdr_soon = (ready_r != '0) || (dat_vld_r && dat_beat_r);
   assign o_hdr = hdr_r[hdr_ptr_r[IDX_W-1:0]];
-  assign o_hdr_rel_vld = rel_vld_r[hdr_ptr_r[IDX_W-1:0]] && !i_peer_lost;
+  assign o_hdr_rel_vld = rel_vld_r[hdr_ptr_r[IDX_W-1:0]];
   assign o_hdr_rel = rel_r[hdr_ptr_r[IDX_W-1:0]];
-  assign hdr_pop = o_hdr_vld && (i_hdr_take || i_peer_lost);
+  assign hdr_pop = o_hdr_vld && i_hdr_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
