@@ -506,7 +506,9 @@ socket 2 none, one store per line and two data values. It leaves out the
 following.
 
 * Writebacks, evicts and upgrades of the agents, which one request per
-  agent cannot reach, and so the races of rules R3 and R4 that need them.
+  agent cannot reach, and so the races of rules R3, R4, R6 and R7 that need
+  them. The scratch runs below reach writebacks and upgrades but are not
+  decided within the limit.
 * Timeouts, peer loss, quiesce, escalation and error responses.
 * Link flight time. A link message sets its response-arrived flag and
   writes its data at the commit that sends it, so a fast release on
@@ -528,31 +530,38 @@ the wake is removed from that row in a scratch copy of the table. A peer
 snoop parked on the tracker by its response-arrived flag is then never
 woken, and the not-held RdUnique waits at the peer behind the forwarded
 snoop, which waits for the parked one (case ``model_owned_resend_park``).
-The runs are given in the following table.
+The runs are given in the following table. The last three change the
+start state in a scratch copy of the model, to reach flows that one request
+per agent cannot.
 
 =====================================  ==========================  =========
 Table and start                        Result                      Run
 =====================================  ==========================  =========
-Current                                No error, 1,185,520 states  188 s
+Current                                No error, 1,185,520 states  209 s
 Current, wake removed from H_RU_S      Deadlock after 574,435      59 s
 EV_H_L_OWNED                           states
-Current, one agent of socket 1         Deadlock after 71,940       9 s
-starting with a line in M              states
+One agent of socket 1 starting with    Deadlock after 71,940       9 s
+a line in M, table before its A_WB     states
+snoop rows were changed
+One agent of socket 1 starting with    No error in 3,270,000       600 s,
+a line in M, current table             states, undecided           stopped
+Agents of sockets 0 and 1 starting     No error in 5,240,000       900 s,
+with a line in S, current table        states, undecided           stopped
 =====================================  ==========================  =========
 
-The third run gives the agent a writeback, which the committed start state
-cannot reach. The home serves a RdShared of socket 0 and snoops the bridge,
-while the peer's WriteBack waits at the home behind it. The snoop is parked
-on the WriteBack's tracker in A_WB (row A_WB EV_A_F_SNPS+E), so neither
-completes (case ``model_peer_wb_snoop_rds``, the RdShared form of
-``race_peer_wb_snoop``). That run stops there, so the writeback flows past
-this point are not checked.
+The third run gives the agent a writeback. The home serves a RdShared of
+socket 0 and snoops the bridge, while the peer's WriteBack waits at the
+home behind it. The snoop was parked on the WriteBack's tracker in A_WB
+(row A_WB EV_A_F_SNPS+E), so neither completed (case
+``model_peer_wb_snoop_rds``, the RdShared form of ``race_peer_wb_snoop``).
+The current table forwards that snoop to the peer, and the fourth run finds
+no error before it is stopped. The last run reaches upgrades from S.
 
-All runs used two threads, on a machine shared with other jobs. Generating
-and compiling the verifier took about 78 s more, and ``make model`` took
-266 s in all. The reached pairs in ``model/reached_pairs.txt`` (110)
-come from the first run. The state count of a deadlock run depends on the
-thread schedule.
+All runs used two threads, on a machine shared with other jobs. For the
+first run, generating and compiling the verifier took 72 s more, and
+``make model`` took 281 s in all. The reached pairs in
+``model/reached_pairs.txt`` (110) come from that run. The state count of a
+deadlock run depends on the thread schedule.
 
 10.2 Pipeline model
 -------------------
