@@ -554,8 +554,8 @@ socket 0 and snoops the bridge, while the peer's WriteBack waits at the
 home behind it. The snoop was parked on the WriteBack's tracker in A_WB
 (row A_WB EV_A_F_SNPS+E), so neither completed (case
 ``model_peer_wb_snoop_rds``, the RdShared form of ``race_peer_wb_snoop``).
-The current table forwards that snoop to the peer, and the fourth run finds
-no error before it is stopped. The last run reaches upgrades from S.
+The current table forwards that snoop to the peer. The case then passes in
+both size sets, and the fourth run finds no error before it is stopped. The last run reaches upgrades from S.
 
 All runs used two threads, on a machine shared with other jobs. For the
 first run, generating and compiling the verifier took 72 s more, and
