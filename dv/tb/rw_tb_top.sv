@@ -538,7 +538,14 @@ module rw_tb_top;
   // After traffic has drained every tracker and slot must be back
   task automatic drain_check(input int s);
     logic [31:0] word;
-    apb_read(s, REG_STATUS, word);
+    // A message still in a receive queue when the models went quiet retires
+    // a few cycles later, so idle is polled for a short while
+    for (int tries = 0; tries < 32; tries++) begin
+      apb_read(s, REG_STATUS, word);
+      if (word[STATUS_ALL_IDLE_LSB]) begin
+        break;
+      end
+    end
     if (!word[STATUS_ALL_IDLE_LSB]) begin
       env.ref_m.error($sformatf("s%0d not idle after the traffic drained (STATUS %h)", s, word));
     end
