@@ -136,7 +136,7 @@ every build without failing it.
 - On three sockets the fabric snoop queues of three bridges can wait on each
   other: each holds snoops waiting for a snoop-to-peer entry, whose
   broadcasts wait behind the same kind of snoop in the next socket's other
-  bridge (`s3_rand_s1`). This is a hang.
+  bridge (`s3_rand_cycle`). This is a hang.
 - An O grant from the home for a peer RdShared on a line that the filter
   shows shared is passed on as S, so the dirty data is lost
   (`s3_owned_grant_shared`, and `s3_rand_hot`).
