@@ -257,7 +257,13 @@ the random tests required.
   another event of the tracker.
 * R3. A snoop that finds a local writeback waiting for WrGo or Stale is
   answered with the written data and final state I. The tracker then waits
-  for Stale, sending its WriteBack late if the resend had not yet run.
+  for Stale, sending its WriteBack late if the resend had not yet run. When
+  the WriteBack had already reached the peer's home, the home answers it
+  with WrGo in its turn, and the tracker sends WrData in state I, which
+  leaves the home's memory unchanged. On the peer's side, a local snoop that
+  finds that WriteBack waiting at its home for WrGo is forwarded across the
+  link like any other, because the home serves the WriteBack only after the
+  snoop's own transaction.
 * R4. A request that finds its line pending in the filter is parked on the
   way's owner. A CleanUnique that then finds the filter invalid is issued
   as RdUnique. A way is pinned while a request or a forwarded snoop will
@@ -312,7 +318,8 @@ requester with a poisoned ErrRsp and moves to H_DONE, keeping its ID and
 slot. The late answer then frees both. A late grant stays recorded in the
 peer's filter and at the peer's home, so the next transaction on the line
 at the peer still snoops this socket across the link. A tracker that still
-waits on its local fabric logs the expiry and keeps waiting. Agent-side
+waits on its local fabric, or a writeback whose writer is already complete,
+logs the expiry and keeps waiting. Agent-side
 trackers wait on the local fabric or on the peer's own local fabric and
 only log.
 
@@ -423,62 +430,140 @@ No.  Convention
 10.1 Message model
 ------------------
 
-``model/rw_msg.m`` checks the protocol at message level in rumur. Socket 0
-homes both lines and holds one agent. Socket 1 holds two agents and socket
-2 one, and each reaches the lines through its link to socket 0. Every
-bridge has two request trackers and one snoop entry, with the tracker
-states and events of the table, and a one-way filter, so the second line
-always evicts the first. Fabric messages are unordered. Link headers are
-received in commit order per VC and taken from any VC. Any message that a
-state does not expect is an error.
+``model/rw_msg.m`` checks the protocol at message level in rumur, with the
+bridges running the transition table itself. ``make table`` writes the
+image as ``model/rw_table.m`` as well as the hex file, and ``make model``
+places it ahead of the model, so every bridge transition is a lookup of the
+row that ships. ``make model`` and ``make test-table`` fail when the
+include differs from the table source.
 
-The model checks a single writer, that every copy holds the last write,
-filter inclusion, and freedom from deadlock. The request budget ends every
-run, so rumur's own deadlock detection is used in its stuck mode. A state
-with no enabled rule is reported unless it has drained (no request open,
-every queue and tracker empty), and a drained state has a rule of its own
-that changes nothing. Every other rule is enabled only when it changes the
-state, so a retry that cannot progress does not hide a deadlock. There is
-no depth bound.
+Socket 0 homes both lines and holds one agent. Socket 1 holds two agents
+and socket 2 one, and each reaches the lines through its link to socket 0.
+Every side of a bridge has two request trackers and one snoop entry, and
+the agent-proxy filter has one way, so the second line always evicts the
+first. The agents, the home of socket 0, the fabric and the link are the
+model's own. Fabric messages are unordered. Link headers are received in
+commit order per VC and taken from any VC.
 
-Each bridge transition covers its (state, event) pair. The start state hits
-every cover once, so a pair that the configuration cannot reach does not
-fail the run. ``make model`` writes the pairs hit more often to
+An event is executed as the engine would retire it, in one step. The model
+forms the index from the holder's state or the tracker's own state as
+given in microarchitecture section 3.2, adds the filter state to the
+agent-side request and snoop codes, reads the entry and executes every
+field: next state (or the victim next state when ``SF_ALLOC`` took a
+victim), both messages with their queue, opcode, state source and variant,
+the filter operation and pin, ``t_alloc``, ``t_free``, ``t_wait``,
+``t_park`` and ``t_hold``, the slot operation, fast release, resend, wake,
+save and the error field. Before the table is read, the hardware cases of
+microarchitecture section 3.4 are applied in their order, with the owner of
+a pending way as the holder of a snoop of its victim (convention 19). A new
+request whose holder is busy with no wake pending goes to the table without
+the pending-way and no-way cases, and a woken snoop is parked by the
+response-arrived flag as a new one is. A run park ends when select takes the
+holder's wake, and waiters pass the lock in arrival order. The engine
+conventions of section 9 are modelled as stated, except convention 13
+(peer loss is not modelled). The home of socket 0 serves a WriteBack in its
+turn and leaves memory unchanged for WrData in state I (section 6).
+
+Each tracker entry holds its own slot and, for an agent-side request, a
+victim slot. Link data is written into the slot it names as it is sent,
+and fabric data as the engine takes its header. A waiting, parked or put
+back request keeps its slots, and a woken or replayed event returns the
+slots that its row does not keep.
+
+The model reports the following as errors.
+
+* A reached row that is invalid, named by its state and event.
+* A valid row with a non-zero error field, a poisoned message, or an
+  opcode that no fault-free flow sends (ErrRsp, forwarded data), because
+  the model injects no faults.
+* A message that reads a slot that is not held or was never written, data
+  for a slot that is not held, and an entry freed while it holds its slot.
+* A message state taken from an entry that saved none, a message without
+  a destination or requester, ``t_hold``, ``t_wait`` or ``t_park`` without
+  a holder, and a filter write or allocation that the way cannot take.
+* Any message that an agent or home does not expect.
+* A broken single writer, a copy that does not hold the last write, a
+  broken filter inclusion, and a deadlock.
+
+The request budget ends every run, so rumur's deadlock detection is used in
+its stuck mode. A state with no enabled rule is reported unless it has
+drained (no request open, every queue and tracker empty), and a drained
+state has a rule of its own that changes nothing. Every other rule is
+enabled only when it changes the state, and a resend that the hardware
+would only put back again is not offered, so a retry that cannot progress
+does not hide a deadlock. There is no depth bound.
+
+Every table index with a name has a cover. The start state hits each once,
+so a pair that the configuration cannot reach does not fail the run.
+``make model`` writes the pairs hit more often to
 ``model/reached_pairs.txt``, which ``make test-table`` checks against the
 table. Fabric channels are kept sorted, because their order carries no
 meaning, and the two lines form a scalarset. Both only merge equivalent
 states.
 
 The model gives each agent of sockets 0 and 1 one request, the agent of
-socket 2 none, one store per line and two data values. With one request
-per agent no agent can write a line back, evict it or upgrade it, so those
-flows and their races are not reached in this configuration. It also
-leaves out timeouts, peer loss, quiesce, escalation, error responses,
-credit counts (queues are bounded instead), reordering between link VCs in
-the output queues, and the bridges between sockets 1 and 2. A three-socket
-owned line with a shared copy elsewhere is left out as well, because the
-home model forwards the owner's data while other sharers are still being
-invalidated.
+socket 2 none, one store per line and two data values. It leaves out the
+following.
 
-With the current table the run stops at a deadlock within a minute, after
-a number of states that depends on the thread schedule. A RdUnique whose
-local answer was clean (H_RU_S) takes OwnedLocal with only a resend, so a
-peer snoop that was parked on the tracker by its response-arrived flag is
-never woken. The not-held
-RdUnique then waits at the peer behind the forwarded snoop, which waits
-for the parked one (case ``model_owned_resend_park``). With the wake flag
-added to that row, the run explores 1,108,888 states in 87 s on two
-threads with no error and reaches 83 (state, event) pairs. Generating and
-compiling the verifier takes about 80 s more.
+* Writebacks, evicts and upgrades of the agents, which one request per
+  agent cannot reach, and so the races of rules R3 and R4 that need them.
+* Timeouts, peer loss, quiesce, escalation and error responses.
+* Link flight time. A link message sets its response-arrived flag and
+  writes its data at the commit that sends it, so a fast release on
+  transmission takes effect at that commit.
+* Engine timing: interlocks, class priority and starvation, the fast
+  release holding register and the wake offer delay (section 10.2 covers
+  these). Events of one bridge are taken in any order.
+* Credit counts (queues are bounded instead), reordering between link VCs
+  in the output queues, and the bridges between sockets 1 and 2.
+* Forwarded data from the bridge (``FAB_DAT`` variant 2), and filters with
+  more than one way or set.
+* A three-socket owned line with a shared copy elsewhere, because the home
+  model forwards the owner's data while other sharers are still being
+  invalidated.
+
+With the current table the run finds no error. The known gap of row H_RU_S
+EV_H_L_OWNED, which took OwnedLocal with only a resend, is still found when
+the wake is removed from that row in a scratch copy of the table. A peer
+snoop parked on the tracker by its response-arrived flag is then never
+woken, and the not-held RdUnique waits at the peer behind the forwarded
+snoop, which waits for the parked one (case ``model_owned_resend_park``).
+The runs are given in the following table.
+
+=====================================  ==========================  =========
+Table and start                        Result                      Run
+=====================================  ==========================  =========
+Current                                No error, 1,185,520 states  188 s
+Current, wake removed from H_RU_S      Deadlock after 574,435      59 s
+EV_H_L_OWNED                           states
+Current, one agent of socket 1         Deadlock after 71,940       9 s
+starting with a line in M              states
+=====================================  ==========================  =========
+
+The third run gives the agent a writeback, which the committed start state
+cannot reach. The home serves a RdShared of socket 0 and snoops the bridge,
+while the peer's WriteBack waits at the home behind it. The snoop is parked
+on the WriteBack's tracker in A_WB (row A_WB EV_A_F_SNPS+E), so neither
+completes (case ``model_peer_wb_snoop_rds``, the RdShared form of
+``race_peer_wb_snoop``). That run stops there, so the writeback flows past
+this point are not checked.
+
+All runs used two threads, on a machine shared with other jobs. Generating
+and compiling the verifier took about 78 s more, and ``make model`` took
+266 s in all. The reached pairs in ``model/reached_pairs.txt`` (110)
+come from the first run. The state count of a deadlock run depends on the
+thread schedule.
 
 10.2 Pipeline model
 -------------------
 
 ``model/rw_pipe.m`` checks the engine pipeline cycle by cycle, with its
-interlocks, fast release and wakes. Its header lists what it leaves out.
-The pipeline clocks forever, so its deadlock is rumur's stuttering check, a
-state whose only move is an idle clock. The run explores 6,776,668 states
-in about 150 s on two threads.
+interlocks, fast release and wakes, and runs with ``make model-pipe``. Its
+header lists what it leaves out. It does not yet have the run parks and the
+waits behind an idle holder of microarchitecture section 3.4. The pipeline
+clocks forever, so its deadlock is rumur's stuttering check, a state whose
+only move is an idle clock. The run explores 6,776,668 states in 144 s on
+two threads.
 
 10.3 Counterexamples
 --------------------

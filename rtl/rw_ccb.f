@@ -23,7 +23,6 @@ rtl/sf/rw_sf_wbuf.sv
 rtl/sf/rw_sf.sv
 rtl/dbuf/rw_dbuf_alloc.sv
 rtl/dbuf/rw_dbuf_rd.sv
-rtl/dbuf/rw_dbuf_wq.sv
 rtl/dbuf/rw_dbuf.sv
 rtl/fab/rw_port_fifo.sv
 rtl/fab/rw_port_credit.sv
@@ -33,6 +32,7 @@ rtl/fab/rw_line_reader.sv
 rtl/fab/rw_fab_if.sv
 rtl/lnk/rw_lnk_rx_queue.sv
 rtl/lnk/rw_lnk_rx.sv
+rtl/lnk/rw_lnk_tx_data.sv
 rtl/lnk/rw_lnk_tx.sv
 rtl/lnk/rw_lnk_if.sv
 rtl/lnk/rw_vca.sv
