@@ -88,8 +88,9 @@ The findings and their coverage are listed in the following table.
        its socket waits on a snoop to it for another bridge's request.
      - Deadlock
      - Quiesce in system-wide steps, with fabric snoops stopped last.
-     - reload (known failure); s3_reload on six bridges (known failure,
-       the quiesce steps complete)
+     - reload (known failure); s3_reload on six bridges (known failure: a
+       link snoop broadcast at step 3 reaches a bridge that has stopped
+       fabric snoops)
    * - DR-9
      - On peer loss an inbound tracker that holds data from its local home
        never sends CompAck, so the home blocks the line.

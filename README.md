@@ -138,6 +138,10 @@ every build without failing it.
   other: each holds snoops waiting for a snoop-to-peer entry, whose
   broadcasts wait behind the same kind of snoop in the next socket's other
   bridge (`s3_rand_cycle`). This is a hang.
+- On three sockets a table reload never reaches quiesce step 3 (`s3_reload`).
+  A link snoop, admitted in every step, is broadcast on its fabric and
+  reaches the socket's other bridge, which has stopped fabric snoops, so the
+  broadcast is never answered and ALL_IDLE is never reported.
 - An O grant from the home for a peer RdShared on a line that the filter
   shows shared is passed on as S, so the dirty data is lost
   (`s3_owned_grant_shared`, and `s3_rand_hot`).
