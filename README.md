@@ -137,7 +137,9 @@ every build without failing it.
 - On three sockets the fabric snoop queues of three bridges can wait on each
   other: each holds snoops waiting for a snoop-to-peer entry, whose
   broadcasts wait behind the same kind of snoop in the next socket's other
-  bridge (`s3_rand_cycle`). This is a hang.
+  bridge. This hang was seen with `s3_rand_cycle` before the link model's
+  header and data skew was merged. Since then that seed first fails on a
+  stale read.
 - On three sockets a table reload never reaches quiesce step 3 (`s3_reload`).
   A link snoop, admitted in every step, is broadcast on its fabric and
   reaches the socket's other bridge, which has stopped fabric snoops, so the
