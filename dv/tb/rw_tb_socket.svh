@@ -1,6 +1,6 @@
 // =============================================================================
 // rw_tb_socket.svh
-// Socket fabric with agents, home and bridge port
+// Socket fabric with agents, home and bridge ports
 // =============================================================================
 
 class rw_tb_socket;
