@@ -71,9 +71,9 @@ class rw_tb_case;
   bit poison_expected[SOCKETS];
   bit expect_victim_snoop[SOCKETS];
   row_t rows[$];
-  bit expect_timeout[SOCKETS];
-  bit expect_way_retry[SOCKETS];
-  bit expect_snoop_full[SOCKETS][4];
+  bit expect_timeout[BRIDGES];
+  bit expect_way_retry[BRIDGES];
+  bit expect_snoop_full[BRIDGES][4];
   longint link_down_at;
   rw_addr_t unchecked[$];
   bit poison[SOCKETS];
@@ -89,9 +89,12 @@ class rw_tb_case;
       poison[sock]              = 1'b0;
       poison_expected[sock]     = 1'b0;
       expect_victim_snoop[sock] = 1'b0;
-      expect_timeout[sock]      = 1'b0;
+    end
+    for (int bridge = 0; bridge < BRIDGES; bridge++) begin
+      expect_timeout[bridge]   = 1'b0;
+      expect_way_retry[bridge] = 1'b0;
       for (int kind = 0; kind < 4; kind++) begin
-        expect_snoop_full[sock][kind] = 1'b0;
+        expect_snoop_full[bridge][kind] = 1'b0;
       end
     end
   endfunction
@@ -486,14 +489,14 @@ class rw_tb_case;
       end
       "expect_row": begin
         int sock;
-        if (words.size() != 4 || !field(words[1], "s", SOCKETS, sock)) begin
+        if (words.size() != 4 || !field(words[1], "s", BRIDGES, sock)) begin
           return 1'b0;
         end
         return push_row(sock, words[2], words[3]);
       end
       "expect_timeout": begin
         int sock;
-        if (words.size() != 2 || !field(words[1], "s", SOCKETS, sock)) begin
+        if (words.size() != 2 || !field(words[1], "s", BRIDGES, sock)) begin
           return 1'b0;
         end
         expect_timeout[sock] = 1'b1;
@@ -501,7 +504,7 @@ class rw_tb_case;
       end
       "expect_way_retry": begin
         int sock;
-        if (words.size() != 2 || !field(words[1], "s", SOCKETS, sock)) begin
+        if (words.size() != 2 || !field(words[1], "s", BRIDGES, sock)) begin
           return 1'b0;
         end
         expect_way_retry[sock] = 1'b1;
@@ -509,7 +512,7 @@ class rw_tb_case;
       end
       "expect_snoop_full": begin
         int sock;
-        if (words.size() != 3 || !field(words[1], "s", SOCKETS, sock)) begin
+        if (words.size() != 3 || !field(words[1], "s", BRIDGES, sock)) begin
           return 1'b0;
         end
         case (words[2])
@@ -612,7 +615,8 @@ class rw_tb_case;
       end
     end
 
-    for (int sock = 0; sock < SOCKETS; sock++) begin
+    // Trace expectations name a bridge, which on two sockets is the socket
+    for (int sock = 0; sock < BRIDGES; sock++) begin
       if (expect_timeout[sock]) begin
         $display("s%0d timeouts %0d, late answers after a timeout %0d", sock,
                  trace_on ? trc[sock].timeouts : 0, trace_on ? trc[sock].late_answers : 0);
