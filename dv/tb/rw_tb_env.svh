@@ -459,24 +459,32 @@ class rw_tb_env;
     end
   endfunction
 
-  // Peer loss without a reset. Both sockets stay, but copies and
-  // transactions that crossed the link have lost their order.
+  // Peer loss of link 0 without a reset. The sockets stay, but copies and
+  // transactions that crossed the lost link have lost their order. Other
+  // links go on and stay fully checked.
+  function bit across_lost(int home, int other);
+    return (home == link_sock(0, 0) && other == link_sock(0, 1)) ||
+        (home == link_sock(0, 1) && other == link_sock(0, 0));
+  endfunction
+
   function void lose_link();
     $display("[%0d] link down", ref_m.now);
     link[0].go_down();
     foreach (ref_m.holder[addr]) begin
       foreach (ref_m.holder[addr][gidx]) begin
-        if (cst_valid(ref_m.holder[addr][gidx]) && gidx / N_AGENT != home_of(addr)) begin
+        if (cst_valid(ref_m.holder[addr][gidx]) && across_lost(home_of(addr), gidx / N_AGENT)) begin
           ref_m.mark_unchecked(addr, "held across the link at peer loss");
         end
       end
     end
     foreach (ref_m.open_ops[uid]) begin
-      if (ref_m.open_ops[uid].sock != home_of(ref_m.open_ops[uid].addr)) begin
+      if (across_lost(home_of(ref_m.open_ops[uid].addr), ref_m.open_ops[uid].sock)) begin
         ref_m.mark_unchecked(ref_m.open_ops[uid].addr, "open across the link at peer loss");
       end
     end
-    for (int s = 0; s < SOCKETS; s++) begin
+    for (int side = 0; side < 2; side++) begin
+      int s;
+      s = link_sock(0, side);
       sock[s].home.allow_poison = 1'b1;
       foreach (sock[s].agents[a]) begin
         sock[s].agents[a].allow_poison = 1'b1;
@@ -629,7 +637,7 @@ class rw_tb_env;
         end
       end
       // A reset of one bridge alone voids inclusion until both are reset
-      if (now % 1024 == 0 && !cut[0] && !cut[1] && !link[0].down) begin
+      if (now % 1024 == 0 && !cut[0] && !cut[1]) begin
         sweep_inclusion();
       end
     end
@@ -680,14 +688,15 @@ class rw_tb_env;
   endfunction
 
   // Every copy outside the home socket is covered by the filter of the
-  // home's bridge facing the holder's socket
+  // home's bridge facing the holder's socket, except across a lost link
   function void sweep_inclusion();
     foreach (ref_m.holder[addr]) begin
       bit seen[SOCKETS];
       foreach (ref_m.holder[addr][gidx]) begin
         int s;
         s = gidx / N_AGENT;
-        if (cst_valid(ref_m.holder[addr][gidx]) && s != home_of(addr) && !seen[s]) begin
+        if (cst_valid(ref_m.holder[addr][gidx]) && s != home_of(addr) && !seen[s] &&
+            !(link[0].down && across_lost(home_of(addr), s))) begin
           seen[s] = 1'b1;
           trc[bridge_of(home_of(addr), s)].check_inclusion(addr, $sformatf("agent %0d", gidx));
         end
