@@ -1419,6 +1419,52 @@ module rw_pe_tb
     end
   endtask
 
+  // A release never fires while an event for its own tracker is between
+  // lookup and commit. The release is offered at several delays after the
+  // event, so that one offer finds the event in lookup.
+  task automatic test_frel_own();
+    for (int delay = 0; delay < 4; delay++) begin
+      int      t = 20 + delay;
+      rw_rel_t r;
+      int      prior_pops;
+      int      prior_trcs;
+      int      prior_frels;
+      longint  taken;
+      longint  done;
+      longint  fired;
+      preset_trk(t, 4'd5, line_at(1710 + delay, 1), 1'b1);
+      t_frel[t] = FREL_ON_TX;
+      drive_inputs();
+      prior_pops  = pops.size();
+      prior_trcs  = trcs.size();
+      prior_frels = frels.size();
+      push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, t));
+      run(delay);
+      r     = '0;
+      r.trk = rw_trk_t'(t);
+      rel_q.push_back(r);
+      run(SETTLE);
+      if (pops.size() != prior_pops + 1 || trcs.size() != prior_trcs + 1 ||
+          frels.size() != prior_frels + 1) begin
+        fail($sformatf("pops, transitions and releases at delay %0d", delay), "1, 1 and 1",
+             $sformatf(
+             "%0d, %0d and %0d",
+             pops.size() - prior_pops,
+             trcs.size() - prior_trcs,
+             frels.size() - prior_frels
+             ));
+        continue;
+      end
+      taken = pops[prior_pops].cycle;
+      done  = trcs[prior_trcs].cycle;
+      fired = frels[prior_frels].cycle;
+      if (fired > taken && fired < done) begin
+        fail($sformatf("release of tracker %0d at delay %0d", t, delay), $sformatf(
+             "by cycle %0d or after cycle %0d", taken, done), $sformatf("cycle %0d", fired));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests: errors and reset
   // ---------------------------------------------------------------------------
@@ -1521,6 +1567,7 @@ module rw_pe_tb
       "frel_tx":         test_frel_tx();
       "frel_ack":        test_frel_ack();
       "frel_interlock":  test_frel_interlock();
+      "frel_own":        test_frel_own();
       "bad_row":         test_bad_row();
       "reset":           test_reset();
       default:           fail("test name", "a known test", test_name);
