@@ -299,8 +299,10 @@ A row that is not valid is logged with code 15 and its key and line
 address, and raises the interrupt. A valid row with a non-zero error field
 is logged too. The event is completed by its class as follows.
 
-* A new fabric request gets CompData with state I and poison. Its tracker
-  stays in the CAM, armed for fast release on the requester's CompAck.
+* A new fabric read or upgrade gets CompData with state I and poison. Its
+  tracker stays in the CAM, armed for fast release on the requester's
+  CompAck. A new WriteBack gets a poisoned ErrRsp and a new Evict gets Comp,
+  and neither keeps its tracker.
 * A new link request gets poisoned CompData on the link.
 * Error data names no slot. It is sent as two zero beats with poison, and
   the reserved slot is freed at commit.
@@ -515,6 +517,15 @@ link layer, and it takes the data slot of that flit ahead of the other VCs.
 When the VC arbiter offers three other headers in that cycle, the arbiter
 waits one flit. A tracker armed for release on transmission is released when
 its last header is taken.
+
+A snoop header that the arbiter hands over while earlier data messages are
+still queued waits in a one-entry holding register. It is placed in the first
+flit after the one that carries the last of those data headers. While the
+register is full, a further snoop holds the arbiter.
+
+After peer loss both lanes run on as if the link took every flit, with valid
+held low at the ports, so queued messages still free their slots and apply
+their releases.
 
 The receiver writes a data flit into the slot named by its tag in the cycle
 after it arrives. A data header arrives no earlier than its data, so it goes
