@@ -131,8 +131,8 @@ wait one selection more than the limit.
 An event is admitted only when the following hold.
 
 * No output queue that its class can reach is almost full (fewer than
-  ``OUT_Q_AFULL`` free entries, which covers two messages for every event
-  in flight). A response-class event can reach the response and data queues
+  ``OUT_Q_AFULL`` free entries, which covers one message a queue for every
+  event in flight). A response-class event can reach the response and data queues
   of both ports and the fabric snoop queue. It never needs request-queue
   space, so responses always sink. Snoop and request classes can reach every
   queue.
@@ -413,23 +413,122 @@ grant.
 9. Queues and Credits
 =====================
 
-Every ingress queue is sized to the credits it advertises. The sizes are
-given in the following table.
+9.1 Sizing rules
+----------------
 
-===========================  =====  =======  ================================
-Queue                        Full   Reduced  Storage
-===========================  =====  =======  ================================
-Fabric receive, per channel  16     16       Flops (data in beats)
-Link request receive         128    32       Register file, empty bypass
-Link data-header receive     128    64       Register file, empty bypass
-Link snoop receive           16     16       Flops
-Link response receive        16     16       Flops
-Output queue, per channel    16     16       Flops, almost full below 10
-                                             free
-===========================  =====  =======  ================================
+Every queue is sized to the loop that refills it, not to a common depth. A
+receive queue must cover its credit loop, the cycles from the pop of an
+entry until a message sent with the returned credit can be popped again. An
+output queue must cover the engine's admission loop. The following rules
+hold for every queue of rw_fab_if and rw_vca.
+
+* A 256-bit beat is never queued in flops. A data port holds at most one
+  beat, in its staging register, and the beats live in the data buffer.
+* Every queue head that select reads is a register. A message is decoded
+  into its event fields before it is written, so the event, its valid and
+  the almost-full flags reach select straight from flops.
+* A queue of more than 4,096 bits is placed in a register-file macro
+  through ``rw_ram_1r1w``. After sizing, no queue of rw_fab_if or rw_vca
+  reaches that size, so all of them are flops.
+
+9.2 Fabric receive
+------------------
+
+The request, snoop and response channels each have a queue whose oldest
+entry sits in a head register. A message that arrives while the queue is
+empty is written straight into the head register. A combined SnpRsp with
+dirty set is dropped at capture and its credit is returned at once, because
+the SnpRspData that follows carries the same final state.
+
+The credit loop of a header channel is given in the following table, for a
+fabric that sends in the cycle after it sees the credit.
+
+=====  ==================================================================
+Cycle  Step
+=====  ==================================================================
+0      Select pops the head register
+1      The credit pulse leaves the credit register
+2      The fabric sends the next message on that credit
+3      The message is in the head register and can be popped
+=====  ==================================================================
+
+An entry is therefore reused every 3 cycles, and every cycle of pipelining
+in the fabric's credit or message path adds one. The engine takes at most
+one event a cycle from a source, so the depth is 1 message/cycle x (3 + 1)
+cycles = 4 messages, which keeps one message a cycle flowing with one cycle
+of fabric delay. A snoop or response channel never needs more than the
+request channel, because each event draws from one source.
+
+A data beat is captured in the staging register and written into its slot
+through the fabric write port of rw_dbuf in the next cycle. The port takes
+one beat a cycle and must never refuse one, because the staging register is
+the only beat storage. The event of a message is queued once its beat 1 has
+been written, in a head-register queue of FAB_DAT_Q / 2 entries, so a slot
+is always written before select sees its event. Both credits of a message
+are returned when select takes its event. The loop of a beat 1 is 4 cycles
+(staging, write and event queue, pop, credit) plus one for the second
+credit pulse, and that of beat 0 one cycle more. With one cycle of fabric
+delay a beat holds its credit for at most 7 cycles, so 8 beat credits keep
+one beat a cycle flowing.
+
+9.3 Output queues
+-----------------
+
+Each event pushes at most one message into any one queue, and an event is
+pushed at commit. At most five events lie between the admission check in
+select and their push (select, lookup, table read, execute, commit), so a
+queue is almost full below ``OUT_Q_AFULL`` = 5 free entries. The flag is
+registered from the next count, so it has the same timing as the count. A
+queue holds ``OUT_Q`` = 6 entries, five reserved and one that lets a queue
+holding one message that waits for its credit keep admitting.
+
+The fabric request, snoop and response channels send their queue head
+through the output register when a credit is in hand. An empty queue hands
+a pushed message straight to the output register. The node ID is added at
+the output and is not stored. The parked CompAck of a fast release shares
+the response output register with its queue.
+
+The fabric data channel queues the message header and its slot. A line is
+read from its slot only when two beat credits are in hand, and both are
+reserved at the read. The data buffer returns the beats one and two cycles
+after the grant, and each beat goes straight into the output register, so
+reads issued every second cycle send one beat a cycle. A message pushed
+into an empty queue is read in its push cycle. An error completion names no
+slot and is sent as two zero beats in the cycles of a read.
+
+The link VC queues of rw_vca follow the same rule. Each VC queue holds
+``OUT_Q`` entries with its head in a register, and the head is offered to
+the flit packer when the VC has a link credit.
+
+9.4 Queue sizes
+---------------
+
+The queues and their storage are given in the following table. Widths are
+those of the stored entry.
+
+===========================  ======  =======  =====  =======================
+Queue                        Full    Reduced  Bits   Storage
+===========================  ======  =======  =====  =======================
+Fabric request receive       4       4        72     Flops, head register
+Fabric snoop receive         4       4        99     Flops, head register
+Fabric response receive      4       4        63     Flops, head register
+Fabric data receive          8       8        266    Staging register
+                             beats   beats           (one beat)
+Fabric data events           4       4        66     Flops, head register
+Fabric output, per channel   6       6        58 to  Flops
+                                              92
+Link VC output, per VC       6       6        124    Flops, head register
+Link request receive         128     32       80     Register file
+Link data-header receive     128     64       80     Register file
+Link snoop receive           16      16       80     Flops
+Link response receive        16      16       80     Flops
+===========================  ======  =======  =====  =======================
 
 10. Budgets
 ===========
+
+10.1 Latency
+------------
 
 The latency budget counts from the cycle a message is valid at the input
 port to the cycle the first flit or beat is valid at the output port, with
@@ -442,6 +541,32 @@ Outbound request, fabric to link     Capture 1, engine 5, header register 1
 Inbound response, link to fabric     Capture 1, engine 5, data read 1,
                                      transmit register 1
 ===================================  ========================================
+
+10.2 Area
+---------
+
+The requirements allow 150,000 cells at full size, macros excluded. The
+units are given 140,000 of them, and the remaining 10,000 are kept for the
+top-level glue and for growth. ``make synth`` reports every unit against
+its budget and fails when one is missing. The budgets are given in the
+following table.
+
+==========  =======  ========================================================
+Unit        Budget   Main content
+==========  =======  ========================================================
+rw_cfl      38,000   Address CAM over every tracker, wake and age bits
+rw_lnk_if   17,000   Flit packing and unpacking, link snoop and response
+                     queues
+rw_fab_if   16,000   Fabric queues of section 9, staging and credits
+rw_pe       16,000   Five stage registers, message builders
+rw_dbuf     14,000   Write ports, slot allocation, line valid bits
+rw_vca      12,000   Four VC queues, credits and arbitration
+rw_itrk     9,000    State, valid and flag arrays of inbound trackers
+rw_otrk     8,000    State, valid and flag arrays of outbound trackers
+rw_sf       8,000    Write buffer, lookup compare, sweep
+rw_csr      2,000    Registers, error log, table window
+Total       140,000
+==========  =======  ========================================================
 
 The measured latencies, throughput and area are listed in the README with
 the make target that measured them.
