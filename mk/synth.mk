@@ -6,6 +6,9 @@
 SYN_BUILD    := $(BUILD)/syn
 SYN_CORES    ?= 2
 SYN_BUDGET   := 150000
+SYN_UNITS    := rw_cfl=38000 rw_lnk_if=17000 rw_fab_if=16000 rw_pe=16000 \
+                rw_dbuf=14000 rw_vca=12000 rw_itrk=9000 rw_otrk=8000 \
+                rw_sf=8000 rw_csr=2000
 SYN_FILELIST ?= rtl/rw_ccb.f
 STA          ?= sta
 UNIT         ?=
@@ -39,6 +42,7 @@ define syn_run
 	  > $(SYN_BUILD)/$(1)/libs.txt
 	@test -s $(SYN_BUILD)/$(1)/libs.txt || { echo "synth $(1): no libraries"; exit 1; }
 	RW_TOP=$(1) RW_OUT=$(SYN_BUILD)/$(1) RW_BUDGET=$(SYN_BUDGET) \
+	  RW_UNIT_BUDGETS="$(SYN_UNITS)" \
 	  RW_LIBS=$(SYN_BUILD)/$(1)/libs.txt RW_SDC=syn/rw_ccb.sdc \
 	  RW_NETLIST=$(call syn_work,$(1))/results/asap7/$(1)/base/1_2_yosys.v \
 	  $(STA) -no_splash -exit syn/rw_sta.tcl > $(SYN_BUILD)/$(1)/sta.log 2>&1; \
@@ -51,6 +55,9 @@ define syn_run
 	    grep -q "^$$section" $(SYN_BUILD)/$(1)/summary.txt || \
 	      { echo "synth $(1): report lacks $$section"; exit 1; }; \
 	  done; \
+	  sed -n '/^Cells per unit/,/^$$/p' $(SYN_BUILD)/$(1)/summary.txt | sed '1d;$$d' | \
+	    grep -Ev '^  [a-z_()]+ +[0-9]+( +[0-9]+  (within|OVER))?$$' && \
+	    { echo "synth $(1): unparsed line in the cell counts"; exit 1; }; \
 	  if [ $$status -ne 0 ]; then echo "synth $(1): FAIL"; exit 1; fi; \
 	  echo "synth $(1): pass"
 endef

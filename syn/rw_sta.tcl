@@ -8,6 +8,24 @@ set out_dir  $::env(RW_OUT)
 set budget   $::env(RW_BUDGET)
 set n_paths  10
 
+# Unit budgets come as unit=cells words, and a word that does not parse
+# stops the run rather than drop a unit from the check
+set unit_budget [dict create]
+foreach word [split [string trim $::env(RW_UNIT_BUDGETS)]] {
+  if {$word eq ""} {
+    continue
+  }
+  if {![regexp {^(rw_[a-z_]+)=([0-9]+)$} $word -> unit cells]} {
+    puts "sta: cannot parse unit budget '$word'"
+    exit 1
+  }
+  dict set unit_budget $unit $cells
+}
+if {[dict size $unit_budget] == 0} {
+  puts "sta: no unit budgets given"
+  exit 1
+}
+
 # -----------------------------------------------------------------------------
 # Load
 # -----------------------------------------------------------------------------
@@ -60,11 +78,18 @@ dict for {unit count} $cells {
   incr total $count
 }
 
-# A unit that lost its hierarchy would vanish into the glue count
+# A unit that lost its hierarchy would vanish into the glue count, and a
+# counted unit without a budget would go unchecked
 if {$top eq "rw_ccb"} {
-  foreach unit {rw_pe rw_cfl rw_otrk rw_itrk rw_sf rw_dbuf rw_fab_if rw_lnk_if rw_vca rw_csr} {
+  dict for {unit limit} $unit_budget {
     if {![dict exists $cells $unit]} {
       puts "sta: no cells counted for $unit"
+      exit 1
+    }
+  }
+  dict for {unit count} $cells {
+    if {$unit ne "(glue)" && ![dict exists $unit_budget $unit]} {
+      puts "sta: no budget for $unit"
       exit 1
     }
   }
@@ -122,16 +147,28 @@ set fh [open $out_dir/summary.txt w]
 set period [get_property [get_clocks core_clk] period]
 puts $fh [format "Synthesis of %s, ASAP7 slow corner, clock %.0f ps" $top $period]
 puts $fh ""
-puts $fh "Cells per unit (macros excluded)"
+puts $fh "Cells per unit (macros excluded), cells, budget"
+set over 0
 foreach unit [lsort [dict keys $cells]] {
-  puts $fh [format "  %-12s %9d" $unit [dict get $cells $unit]]
+  set count [dict get $cells $unit]
+  if {[dict exists $unit_budget $unit]} {
+    set limit [dict get $unit_budget $unit]
+    set verdict [expr {$count <= $limit ? "within" : "OVER"}]
+    if {$count > $limit} {
+      set over 1
+    }
+    puts $fh [format "  %-12s %9d %9d  %s" $unit $count $limit $verdict]
+  } else {
+    puts $fh [format "  %-12s %9d" $unit $count]
+  }
 }
-puts $fh [format "  %-12s %9d" "total" $total]
-puts $fh [format "  %-12s %9d" "macros" $macros]
 if {$top eq "rw_ccb"} {
   set verdict [expr {$total <= $budget ? "within" : "OVER"}]
-  puts $fh [format "  %-12s %9d  %s budget" "budget" $budget $verdict]
+  puts $fh [format "  %-12s %9d %9d  %s" "total" $total $budget $verdict]
+} else {
+  puts $fh [format "  %-12s %9d" "total" $total]
 }
+puts $fh [format "  %-12s %9d" "macros" $macros]
 puts $fh ""
 puts $fh [format "Worst setup slack %.1f ps" $wns]
 dict for {group slack} $groups {
@@ -150,7 +187,7 @@ set failed 0
 if {$wns < 0} {
   set failed 1
 }
-if {$top eq "rw_ccb" && $total > $budget} {
+if {$over || ($top eq "rw_ccb" && $total > $budget)} {
   set failed 1
 }
 exit $failed
