@@ -164,11 +164,21 @@ counter is zero after reset, and a message (a data beat on the data channel)
 is sent only with a credit in hand. A sender sends at most one message (one
 beat) a channel each cycle.
 
-The bridge receive queues hold 16 messages on the request, snoop and
-response channels and 16 beats on the data channel. After reset ends the
-bridge grants these 16 credits on each channel one pulse a cycle, and then
-one credit each time an entry is freed. The bridge transmitters start with
-no credit and send only what the fabric model has granted.
+The bridge receive credits are given in the following table. After reset
+ends the bridge grants them one pulse a cycle on each channel, and then one
+credit each time an entry is freed. A SnpRsp with dirty set frees its entry
+when it arrives. The two beats of a data message free their entries when
+the engine takes the message. The bridge transmitters start with no credit
+and send only what the fabric model has granted.
+
+==========  =================
+Channel     Credits
+==========  =================
+Request     4 messages
+Snoop       4 messages
+Response    4 messages
+Data        8 beats
+==========  =================
 
 The two beats of a data message are sent beat 0 first and are never
 interleaved with the beats of another message on the same channel. The

@@ -27,8 +27,11 @@ rtl/dbuf/rw_dbuf_wq.sv
 rtl/dbuf/rw_dbuf.sv
 rtl/fab/rw_port_fifo.sv
 rtl/fab/rw_port_credit.sv
+rtl/fab/rw_head_fifo.sv
 rtl/fab/rw_fab_rx_data.sv
+rtl/fab/rw_fab_tx_queue.sv
 rtl/fab/rw_fab_tx_chan.sv
+rtl/fab/rw_fab_tx_data.sv
 rtl/fab/rw_line_reader.sv
 rtl/fab/rw_fab_if.sv
 rtl/lnk/rw_lnk_rx_queue.sv

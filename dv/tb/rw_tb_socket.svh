@@ -362,9 +362,9 @@ class rw_tb_socket;
       if (out.fab_rx_crd[ch]) begin
         bridge_crd[ch]++;
         bridge_crd_total[ch]++;
-        if (bridge_crd_total[ch] - bridge_sent_total[ch] > longint'(FAB_REQ_Q)) begin
+        if (bridge_crd_total[ch] - bridge_sent_total[ch] > longint'(FAB_RX_CRD[ch])) begin
           ref_m.error($sformatf(
-                      "s%0d bridge granted more than %0d credits on channel %0d", sid, FAB_REQ_Q, ch
+                      "s%0d bridge granted more than %0d credits on channel %0d", sid, FAB_RX_CRD[ch], ch
                       ));
         end
       end

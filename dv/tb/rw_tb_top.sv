@@ -765,13 +765,13 @@ module rw_tb_top;
     for (int ch = 0; ch < N_CH; ch++) begin
       longint held;
       held = env.sock[k].bridge_crd_total[ch] - env.sock[k].bridge_sent_total[ch];
-      if (held != longint'(FAB_REQ_Q)) begin
+      if (held != longint'(FAB_RX_CRD[ch])) begin
         env.ref_m.error($sformatf(
                         "s%0d holds %0d credits on channel %0d after its reset, expected %0d",
                         k,
                         held,
                         ch,
-                        FAB_REQ_Q
+                        FAB_RX_CRD[ch]
                         ));
       end
     end

@@ -93,33 +93,83 @@ module rw_fab_if
   // Receive
   // ===========================================================================
 
-  localparam int REQ_W = $bits(rw_fab_req_t);
-  localparam int SNP_W = $bits(rw_fab_snp_t);
-  localparam int RSP_W = $bits(rw_fab_rsp_t);
+  // Every message is decoded into its event fields before it is queued, so
+  // the engine reads its events straight from the head registers
 
-  rw_fab_req_t                           rx_req_head;
-  rw_fab_snp_t                           rx_snp_head;
-  rw_fab_rsp_t                           rx_rsp_head;
-  logic        [$clog2(FAB_REQ_Q+1)-1:0] rx_req_count;
-  logic        [$clog2(FAB_SNP_Q+1)-1:0] rx_snp_count;
-  logic        [$clog2(FAB_RSP_Q+1)-1:0] rx_rsp_count;
+  typedef struct packed {
+    rw_ecode_e code;
+    rw_addr_t  addr;
+    rw_node_t  src;
+    rw_fid_t   id;
+  } rx_req_t;
+
+  typedef struct packed {
+    rw_ecode_e code;
+    logic      fwd;
+    rw_addr_t  addr;
+    rw_node_t  src;
+    rw_fid_t   id;
+    rw_node_t  req_node;
+    rw_fid_t   req_id;
+  } rx_snp_t;
+
+  typedef struct packed {
+    rw_ecode_e code;
+    logic      trk_ok;
+    rw_node_t  src;
+    rw_fid_t   id;
+    rw_fid_t   dbid;
+    rw_cst_e   cst;
+    logic      dirty;
+    logic      poison;
+    logic      fwded;
+  } rx_rsp_t;
+
+  localparam int RX_REQ_W = $bits(rx_req_t);
+  localparam int RX_SNP_W = $bits(rx_snp_t);
+  localparam int RX_RSP_W = $bits(rx_rsp_t);
+
+  rx_req_t                           req_in;
+  rx_req_t                           req_head;
+  rx_snp_t                           snp_in;
+  rx_snp_t                           snp_head;
+  rx_rsp_t                           rsp_in;
+  rx_rsp_t                           rsp_head;
+  logic    [$clog2(FAB_REQ_Q+1)-1:0] req_count;
+  logic    [$clog2(FAB_SNP_Q+1)-1:0] snp_count;
+  logic    [$clog2(FAB_RSP_Q+1)-1:0] rsp_count;
 
   // ---------------------------------------------------------------------------
-  // Request, snoop and response queues
+  // Request
   // ---------------------------------------------------------------------------
 
-  rw_port_fifo #(
+  always_comb begin
+    req_in      = '0;
+    req_in.addr = i_rx_req.addr;
+    req_in.src  = i_rx_req.src;
+    req_in.id   = i_rx_req.id;
+    case (i_rx_req.op)
+      OP_RD_SHARED:    req_in.code = EV_H_F_RDS;
+      OP_RD_UNIQUE:    req_in.code = EV_H_F_RDU;
+      OP_CLEAN_UNIQUE: req_in.code = EV_H_F_CLU;
+      OP_WRITE_BACK:   req_in.code = i_rx_req.owned ? EV_H_F_WB_O : EV_H_F_WB_M;
+      OP_EVICT:        req_in.code = EV_H_F_EVICT;
+      default:         req_in.code = EV_A_F_ERR;
+    endcase
+  end
+
+  rw_head_fifo #(
     .DEPTH(FAB_REQ_Q),
-    .WIDTH(REQ_W)
+    .WIDTH(RX_REQ_W)
   ) u_rx_req_q (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (i_rx_req_vld),
-    .i_data (i_rx_req),
+    .i_data (req_in),
     .i_pop  (i_req_pop),
     .o_vld  (o_req_vld),
-    .o_data (rx_req_head),
-    .o_count(rx_req_count)
+    .o_data (req_head),
+    .o_count(req_count)
   );
 
   rw_port_credit #(
@@ -131,18 +181,60 @@ module rw_fab_if
     .o_crd  (o_rx_req_crd)
   );
 
-  rw_port_fifo #(
+  always_comb begin
+    o_req_evt      = '0;
+    o_req_evt.code = req_head.code;
+    o_req_evt.addr = req_head.addr;
+    o_req_evt.node = req_head.src;
+    o_req_evt.id   = req_head.id;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snoop
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    snp_in      = '0;
+    snp_in.addr = i_rx_snp.addr;
+    snp_in.src  = i_rx_snp.src;
+    snp_in.id   = i_rx_snp.id;
+    if (i_rx_snp.req_vld) begin
+      snp_in.req_node = i_rx_snp.req_node;
+      snp_in.req_id   = i_rx_snp.req_id;
+    end
+    case (i_rx_snp.op)
+      OP_SNP_SHARED: begin
+        snp_in.code = EV_A_F_SNPS;
+      end
+      OP_SNP_FWD_SHARED: begin
+        snp_in.code = EV_A_F_SNPS;
+        snp_in.fwd  = 1'b1;
+      end
+      OP_SNP_UNIQUE: begin
+        snp_in.code = EV_A_F_SNPU;
+      end
+      OP_SNP_FWD_UNIQUE: begin
+        snp_in.code = EV_A_F_SNPU;
+        snp_in.fwd  = 1'b1;
+      end
+      default: begin
+        snp_in.code = EV_A_F_ERR;
+      end
+    endcase
+  end
+
+  rw_head_fifo #(
     .DEPTH(FAB_SNP_Q),
-    .WIDTH(SNP_W)
+    .WIDTH(RX_SNP_W)
   ) u_rx_snp_q (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (i_rx_snp_vld),
-    .i_data (i_rx_snp),
+    .i_data (snp_in),
     .i_pop  (i_snp_pop),
     .o_vld  (o_snp_vld),
-    .o_data (rx_snp_head),
-    .o_count(rx_snp_count)
+    .o_data (snp_head),
+    .o_count(snp_count)
   );
 
   rw_port_credit #(
@@ -154,145 +246,112 @@ module rw_fab_if
     .o_crd  (o_rx_snp_crd)
   );
 
-  // A combined SnpRsp with dirty set is dropped at the head, because the
-  // SnpRspData that follows carries the same final state
-  logic rx_rsp_head_vld;
-  logic rx_rsp_drop;
-  logic rx_rsp_pop;
-
-  assign rx_rsp_drop = rx_rsp_head_vld && (rx_rsp_head.op == OP_SNP_RSP) && rx_rsp_head.dirty;
-  assign rx_rsp_pop  = i_rsp_pop || rx_rsp_drop;
-  assign o_rsp_vld   = rx_rsp_head_vld && !rx_rsp_drop;
-
-  rw_port_fifo #(
-    .DEPTH(FAB_RSP_Q),
-    .WIDTH(RSP_W)
-  ) u_rx_rsp_q (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (i_rx_rsp_vld),
-    .i_data (i_rx_rsp),
-    .i_pop  (rx_rsp_pop),
-    .o_vld  (rx_rsp_head_vld),
-    .o_data (rx_rsp_head),
-    .o_count(rx_rsp_count)
-  );
-
-  rw_port_credit #(
-    .DEPTH(FAB_RSP_Q)
-  ) u_rx_rsp_crd (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_free (rx_rsp_pop),
-    .o_crd  (o_rx_rsp_crd)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Request decode
-  // ---------------------------------------------------------------------------
-
   always_comb begin
-    o_req_evt      = '0;
-    o_req_evt.addr = rx_req_head.addr;
-    o_req_evt.node = rx_req_head.src;
-    o_req_evt.id   = rx_req_head.id;
-    case (rx_req_head.op)
-      OP_RD_SHARED:    o_req_evt.code = EV_H_F_RDS;
-      OP_RD_UNIQUE:    o_req_evt.code = EV_H_F_RDU;
-      OP_CLEAN_UNIQUE: o_req_evt.code = EV_H_F_CLU;
-      OP_WRITE_BACK:   o_req_evt.code = rx_req_head.owned ? EV_H_F_WB_O : EV_H_F_WB_M;
-      OP_EVICT:        o_req_evt.code = EV_H_F_EVICT;
-      default:         o_req_evt.code = EV_A_F_ERR;
-    endcase
+    o_snp_evt          = '0;
+    o_snp_evt.code     = snp_head.code;
+    o_snp_evt.fwd      = snp_head.fwd;
+    o_snp_evt.addr     = snp_head.addr;
+    o_snp_evt.node     = snp_head.src;
+    o_snp_evt.id       = snp_head.id;
+    o_snp_evt.aux_node = snp_head.req_node;
+    o_snp_evt.aux_id   = snp_head.req_id;
   end
 
   // ---------------------------------------------------------------------------
-  // Snoop decode
-  // ---------------------------------------------------------------------------
-
-  always_comb begin
-    o_snp_evt      = '0;
-    o_snp_evt.addr = rx_snp_head.addr;
-    o_snp_evt.node = rx_snp_head.src;
-    o_snp_evt.id   = rx_snp_head.id;
-    if (rx_snp_head.req_vld) begin
-      o_snp_evt.aux_node = rx_snp_head.req_node;
-      o_snp_evt.aux_id   = rx_snp_head.req_id;
-    end
-    case (rx_snp_head.op)
-      OP_SNP_SHARED: begin
-        o_snp_evt.code = EV_A_F_SNPS;
-      end
-      OP_SNP_FWD_SHARED: begin
-        o_snp_evt.code = EV_A_F_SNPS;
-        o_snp_evt.fwd  = 1'b1;
-      end
-      OP_SNP_UNIQUE: begin
-        o_snp_evt.code = EV_A_F_SNPU;
-      end
-      OP_SNP_FWD_UNIQUE: begin
-        o_snp_evt.code = EV_A_F_SNPU;
-        o_snp_evt.fwd  = 1'b1;
-      end
-      default: begin
-        o_snp_evt.code = EV_A_F_ERR;
-      end
-    endcase
-  end
-
-  // ---------------------------------------------------------------------------
-  // Response decode
+  // Response
   // ---------------------------------------------------------------------------
 
   // Responses are routed by the tracker kind that the echoed ID names
   rw_trk_t  rsp_trk;
   rw_kind_e rsp_kind;
-  logic     rsp_trk_ok;
+  logic     rsp_drop;
+  logic     rsp_push;
 
-  assign rsp_trk    = id_trk(rx_rsp_head.id);
-  assign rsp_kind   = trk_kind(rsp_trk);
-  assign rsp_trk_ok = (int'(rsp_trk) < N_TRK);
+  assign rsp_trk  = id_trk(i_rx_rsp.id);
+  assign rsp_kind = trk_kind(rsp_trk);
 
   always_comb begin
-    o_rsp_evt          = '0;
-    o_rsp_evt.trk_vld  = rsp_trk_ok;
-    o_rsp_evt.trk      = rsp_trk;
-    o_rsp_evt.node     = rx_rsp_head.src;
-    o_rsp_evt.id       = rx_rsp_head.id;
-    o_rsp_evt.aux_node = rx_rsp_head.src;
-    o_rsp_evt.aux_id   = rx_rsp_head.dbid;
-    o_rsp_evt.cst      = rx_rsp_head.cst;
-    o_rsp_evt.dirty    = rx_rsp_head.dirty;
-    o_rsp_evt.poison   = rx_rsp_head.poison;
-    o_rsp_evt.fwd      = rx_rsp_head.fwded;
-    o_rsp_evt.code     = EV_A_F_ERR;
-    if (rsp_trk_ok) begin
-      case (rx_rsp_head.op)
+    rsp_in        = '0;
+    rsp_in.trk_ok = (int'(rsp_trk) < N_TRK);
+    rsp_in.src    = i_rx_rsp.src;
+    rsp_in.id     = i_rx_rsp.id;
+    rsp_in.dbid   = i_rx_rsp.dbid;
+    rsp_in.cst    = i_rx_rsp.cst;
+    rsp_in.dirty  = i_rx_rsp.dirty;
+    rsp_in.poison = i_rx_rsp.poison;
+    rsp_in.fwded  = i_rx_rsp.fwded;
+    rsp_in.code   = EV_A_F_ERR;
+    if (rsp_in.trk_ok) begin
+      case (i_rx_rsp.op)
         OP_SNP_RSP: begin
           if (rsp_kind == KIND_OTRK || rsp_kind == KIND_SNP_IN) begin
-            o_rsp_evt.code = EV_H_F_SNPRSP;
+            rsp_in.code = EV_H_F_SNPRSP;
           end
         end
         OP_COMP_ACK: begin
           if (rsp_kind == KIND_OTRK) begin
-            o_rsp_evt.code = EV_H_F_COMPACK;
+            rsp_in.code = EV_H_F_COMPACK;
           end
         end
         OP_COMP: begin
           if (rsp_kind == KIND_ITRK) begin
-            o_rsp_evt.code = EV_A_F_COMP;
+            rsp_in.code = EV_A_F_COMP;
           end
         end
         OP_WR_GO: begin
           if (rsp_kind == KIND_ITRK) begin
-            o_rsp_evt.code = EV_A_F_WRGO;
+            rsp_in.code = EV_A_F_WRGO;
           end
         end
         default: begin
-          o_rsp_evt.code = EV_A_F_ERR;
+          rsp_in.code = EV_A_F_ERR;
         end
       endcase
     end
+  end
+
+  // A combined SnpRsp with dirty set is dropped at capture and its credit
+  // returned, because the SnpRspData that follows carries the same state
+  assign rsp_drop = i_rx_rsp_vld && (i_rx_rsp.op == OP_SNP_RSP) && i_rx_rsp.dirty;
+  assign rsp_push = i_rx_rsp_vld && !rsp_drop;
+
+  rw_head_fifo #(
+    .DEPTH(FAB_RSP_Q),
+    .WIDTH(RX_RSP_W)
+  ) u_rx_rsp_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (rsp_push),
+    .i_data (rsp_in),
+    .i_pop  (i_rsp_pop),
+    .o_vld  (o_rsp_vld),
+    .o_data (rsp_head),
+    .o_count(rsp_count)
+  );
+
+  rw_port_credit #(
+    .DEPTH (FAB_RSP_Q),
+    .FREE_W(2)
+  ) u_rx_rsp_crd (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_free (2'(i_rsp_pop) + 2'(rsp_drop)),
+    .o_crd  (o_rx_rsp_crd)
+  );
+
+  always_comb begin
+    o_rsp_evt          = '0;
+    o_rsp_evt.code     = rsp_head.code;
+    o_rsp_evt.trk_vld  = rsp_head.trk_ok;
+    o_rsp_evt.trk      = id_trk(rsp_head.id);
+    o_rsp_evt.node     = rsp_head.src;
+    o_rsp_evt.id       = rsp_head.id;
+    o_rsp_evt.aux_node = rsp_head.src;
+    o_rsp_evt.aux_id   = rsp_head.dbid;
+    o_rsp_evt.cst      = rsp_head.cst;
+    o_rsp_evt.dirty    = rsp_head.dirty;
+    o_rsp_evt.poison   = rsp_head.poison;
+    o_rsp_evt.fwd      = rsp_head.fwded;
   end
 
   // ---------------------------------------------------------------------------
@@ -324,119 +383,33 @@ module rw_fab_if
   localparam int Q_RSP = 2;
   localparam int Q_DAT = 3;
 
-  rw_fab_req_t tx_req_msg;
-  rw_fab_snp_t tx_snp_msg;
-  rw_fab_rsp_t tx_rsp_msg;
-  rw_fab_rsp_t tx_park_msg;
-  logic        tx_req_alt_rdy;
-  logic        tx_snp_alt_rdy;
+  // The node ID is added at the port and never queued
+  typedef struct packed {
+    rw_op_e   op;
+    rw_addr_t addr;
+    rw_fid_t  id;
+    logic     owned;
+  } tx_req_t;
 
-  // ---------------------------------------------------------------------------
-  // Message conversion
-  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    rw_op_e   op;
+    rw_addr_t addr;
+    rw_fid_t  id;
+    logic     req_vld;
+    rw_node_t req_node;
+    rw_fid_t  req_id;
+  } tx_snp_t;
 
-  // A WriteBack of an owned line is the only request whose state is sent
-  always_comb begin
-    tx_req_msg       = '0;
-    tx_req_msg.op    = i_oq_msg[Q_REQ].op;
-    tx_req_msg.addr  = i_oq_msg[Q_REQ].addr;
-    tx_req_msg.src   = i_node_id;
-    tx_req_msg.id    = i_oq_msg[Q_REQ].id;
-    tx_req_msg.owned = (i_oq_msg[Q_REQ].cst == CST_O);
-  end
-
-  always_comb begin
-    tx_snp_msg          = '0;
-    tx_snp_msg.op       = i_oq_msg[Q_SNP].op;
-    tx_snp_msg.addr     = i_oq_msg[Q_SNP].addr;
-    tx_snp_msg.src      = i_node_id;
-    tx_snp_msg.id       = i_oq_msg[Q_SNP].id;
-    tx_snp_msg.req_vld  = i_oq_msg[Q_SNP].req_vld;
-    tx_snp_msg.req_node = i_oq_msg[Q_SNP].req_node;
-    tx_snp_msg.req_id   = i_oq_msg[Q_SNP].req_id;
-  end
-
-  always_comb begin
-    tx_rsp_msg        = '0;
-    tx_rsp_msg.op     = i_oq_msg[Q_RSP].op;
-    tx_rsp_msg.tgt    = i_oq_msg[Q_RSP].tgt;
-    tx_rsp_msg.src    = i_node_id;
-    tx_rsp_msg.id     = i_oq_msg[Q_RSP].id;
-    tx_rsp_msg.dbid   = i_oq_msg[Q_RSP].dbid;
-    tx_rsp_msg.cst    = i_oq_msg[Q_RSP].cst;
-    tx_rsp_msg.dirty  = i_oq_msg[Q_RSP].dirty;
-    tx_rsp_msg.poison = i_oq_msg[Q_RSP].poison;
-    tx_rsp_msg.fwded  = i_oq_msg[Q_RSP].fwded;
-  end
-
-  always_comb begin
-    tx_park_msg     = '0;
-    tx_park_msg.op  = OP_COMP_ACK;
-    tx_park_msg.tgt = i_park_node;
-    tx_park_msg.src = i_node_id;
-    tx_park_msg.id  = i_park_id;
-    tx_park_msg.cst = CST_I;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Request, snoop and response channels
-  // ---------------------------------------------------------------------------
-
-  rw_fab_tx_chan #(
-    .WIDTH(REQ_W),
-    .CRD_W(FAB_CRD_W)
-  ) u_tx_req (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_push    (i_oq_vld[Q_REQ]),
-    .i_data    (tx_req_msg),
-    .o_afull   (o_oq_afull[Q_REQ]),
-    .i_alt_vld (1'b0),
-    .i_alt_data('0),
-    .o_alt_rdy (tx_req_alt_rdy),
-    .o_vld     (o_tx_req_vld),
-    .o_data    (o_tx_req),
-    .i_crd     (i_tx_req_crd)
-  );
-
-  rw_fab_tx_chan #(
-    .WIDTH(SNP_W),
-    .CRD_W(FAB_CRD_W)
-  ) u_tx_snp (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_push    (i_oq_vld[Q_SNP]),
-    .i_data    (tx_snp_msg),
-    .o_afull   (o_oq_afull[Q_SNP]),
-    .i_alt_vld (1'b0),
-    .i_alt_data('0),
-    .o_alt_rdy (tx_snp_alt_rdy),
-    .o_vld     (o_tx_snp_vld),
-    .o_data    (o_tx_snp),
-    .i_crd     (i_tx_snp_crd)
-  );
-
-  // The parked CompAck of a fast release joins the response channel here
-  rw_fab_tx_chan #(
-    .WIDTH(RSP_W),
-    .CRD_W(FAB_CRD_W)
-  ) u_tx_rsp (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_push    (i_oq_vld[Q_RSP]),
-    .i_data    (tx_rsp_msg),
-    .o_afull   (o_oq_afull[Q_RSP]),
-    .i_alt_vld (i_park_vld),
-    .i_alt_data(tx_park_msg),
-    .o_alt_rdy (o_park_rdy),
-    .o_vld     (o_tx_rsp_vld),
-    .o_data    (o_tx_rsp),
-    .i_crd     (i_tx_rsp_crd)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Data channel
-  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    rw_op_e   op;
+    rw_node_t tgt;
+    rw_fid_t  id;
+    rw_fid_t  dbid;
+    rw_cst_e  cst;
+    logic     dirty;
+    logic     poison;
+    logic     fwded;
+  } tx_rsp_t;
 
   typedef struct packed {
     rw_op_e   op;
@@ -447,109 +420,212 @@ module rw_fab_if
     rw_cst_e  cst;
     logic     dirty;
     logic     poison;
-  } dat_info_t;
+  } tx_dat_t;
 
-  localparam int DAT_INFO_W = $bits(dat_info_t);
-  localparam int DAT_CNT_W = $clog2(OUT_Q + 1);
+  localparam int TX_REQ_W = $bits(tx_req_t);
+  localparam int TX_SNP_W = $bits(tx_snp_t);
+  localparam int TX_RSP_W = $bits(tx_rsp_t);
+  localparam int TX_DAT_W = $bits(tx_dat_t);
 
-  dat_info_t                   dat_in_info;
-  dat_info_t                   dat_head_info;
-  logic        [DAT_CNT_W-1:0] dat_count;
-  logic                        dat_vld;
-  logic                        dat_beat;
-  rw_beat_t                    dat_data;
-  logic                        dat_load;
-  logic        [FAB_CRD_W-1:0] dat_crd_r;
-  logic        [FAB_CRD_W-1:0] dat_crd_nxt;
-  logic                        dat_out_vld_r;
-  rw_fab_dat_t                 dat_out_r;
+  tx_req_t req_msg;
+  tx_req_t req_out;
+  tx_snp_t snp_msg;
+  tx_snp_t snp_out;
+  tx_rsp_t rsp_msg;
+  tx_rsp_t rsp_out;
+  tx_rsp_t park_msg;
+  tx_dat_t dat_msg;
+  tx_dat_t dat_out;
 
+  // ---------------------------------------------------------------------------
+  // Message conversion
+  // ---------------------------------------------------------------------------
+
+  // A WriteBack of an owned line is the only request whose state is sent
   always_comb begin
-    dat_in_info        = '0;
-    dat_in_info.op     = i_oq_msg[Q_DAT].op;
-    dat_in_info.tgt    = i_oq_msg[Q_DAT].tgt;
-    dat_in_info.home   = i_oq_msg[Q_DAT].req_vld ? i_oq_msg[Q_DAT].req_node : i_node_id;
-    dat_in_info.id     = i_oq_msg[Q_DAT].id;
-    dat_in_info.dbid   = i_oq_msg[Q_DAT].dbid;
-    dat_in_info.cst    = i_oq_msg[Q_DAT].cst;
-    dat_in_info.dirty  = i_oq_msg[Q_DAT].dirty;
-    dat_in_info.poison = i_oq_msg[Q_DAT].poison;
+    req_msg       = '0;
+    req_msg.op    = i_oq_msg[Q_REQ].op;
+    req_msg.addr  = i_oq_msg[Q_REQ].addr;
+    req_msg.id    = i_oq_msg[Q_REQ].id;
+    req_msg.owned = (i_oq_msg[Q_REQ].cst == CST_O);
   end
 
-  rw_line_reader #(
-    .DEPTH (OUT_Q),
-    .INFO_W(DAT_INFO_W)
-  ) u_tx_dat (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_push     (i_oq_vld[Q_DAT]),
-    .i_slot     (i_oq_msg[Q_DAT].lslot),
-    .i_free     (i_oq_msg[Q_DAT].free_after),
-    .i_info     (dat_in_info),
-    .o_count    (dat_count),
-    .i_hold_last(1'b0),
-    .o_dbr_vld  (o_dbr_vld),
-    .o_dbr_slot (o_dbr_slot),
-    .o_dbr_free (o_dbr_free),
-    .i_dbr_gnt  (i_dbr_gnt),
-    .i_dbr_dvld (i_dbr_dvld),
-    .i_dbr_beat (i_dbr_beat),
-    .i_dbr_data (i_dbr_data),
-    .o_vld      (dat_vld),
-    .o_beat     (dat_beat),
-    .o_data     (dat_data),
-    .o_info     (dat_head_info),
-    .i_rdy      (dat_crd_r != '0)
+  always_comb begin
+    snp_msg          = '0;
+    snp_msg.op       = i_oq_msg[Q_SNP].op;
+    snp_msg.addr     = i_oq_msg[Q_SNP].addr;
+    snp_msg.id       = i_oq_msg[Q_SNP].id;
+    snp_msg.req_vld  = i_oq_msg[Q_SNP].req_vld;
+    snp_msg.req_node = i_oq_msg[Q_SNP].req_node;
+    snp_msg.req_id   = i_oq_msg[Q_SNP].req_id;
+  end
+
+  always_comb begin
+    rsp_msg        = '0;
+    rsp_msg.op     = i_oq_msg[Q_RSP].op;
+    rsp_msg.tgt    = i_oq_msg[Q_RSP].tgt;
+    rsp_msg.id     = i_oq_msg[Q_RSP].id;
+    rsp_msg.dbid   = i_oq_msg[Q_RSP].dbid;
+    rsp_msg.cst    = i_oq_msg[Q_RSP].cst;
+    rsp_msg.dirty  = i_oq_msg[Q_RSP].dirty;
+    rsp_msg.poison = i_oq_msg[Q_RSP].poison;
+    rsp_msg.fwded  = i_oq_msg[Q_RSP].fwded;
+  end
+
+  always_comb begin
+    park_msg     = '0;
+    park_msg.op  = OP_COMP_ACK;
+    park_msg.tgt = i_park_node;
+    park_msg.id  = i_park_id;
+    park_msg.cst = CST_I;
+  end
+
+  always_comb begin
+    dat_msg        = '0;
+    dat_msg.op     = i_oq_msg[Q_DAT].op;
+    dat_msg.tgt    = i_oq_msg[Q_DAT].tgt;
+    dat_msg.home   = i_oq_msg[Q_DAT].req_vld ? i_oq_msg[Q_DAT].req_node : i_node_id;
+    dat_msg.id     = i_oq_msg[Q_DAT].id;
+    dat_msg.dbid   = i_oq_msg[Q_DAT].dbid;
+    dat_msg.cst    = i_oq_msg[Q_DAT].cst;
+    dat_msg.dirty  = i_oq_msg[Q_DAT].dirty;
+    dat_msg.poison = i_oq_msg[Q_DAT].poison;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request, snoop and response channels
+  // ---------------------------------------------------------------------------
+
+  rw_fab_tx_queue #(
+    .WIDTH(TX_REQ_W),
+    .CRD_W(FAB_CRD_W)
+  ) u_tx_req (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (i_oq_vld[Q_REQ]),
+    .i_data (req_msg),
+    .o_afull(o_oq_afull[Q_REQ]),
+    .o_vld  (o_tx_req_vld),
+    .o_data (req_out),
+    .i_crd  (i_tx_req_crd)
   );
 
-  assign o_oq_afull[Q_DAT] = (OUT_Q - int'(dat_count)) < OUT_Q_AFULL;
-  assign dat_load          = dat_vld && (dat_crd_r != '0);
+  rw_fab_tx_queue #(
+    .WIDTH(TX_SNP_W),
+    .CRD_W(FAB_CRD_W)
+  ) u_tx_snp (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (i_oq_vld[Q_SNP]),
+    .i_data (snp_msg),
+    .o_afull(o_oq_afull[Q_SNP]),
+    .o_vld  (o_tx_snp_vld),
+    .o_data (snp_out),
+    .i_crd  (i_tx_snp_crd)
+  );
+
+  // The parked CompAck of a fast release joins the response channel here
+  rw_fab_tx_chan #(
+    .WIDTH(TX_RSP_W),
+    .CRD_W(FAB_CRD_W)
+  ) u_tx_rsp (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_push    (i_oq_vld[Q_RSP]),
+    .i_data    (rsp_msg),
+    .o_afull   (o_oq_afull[Q_RSP]),
+    .i_alt_vld (i_park_vld),
+    .i_alt_data(park_msg),
+    .o_alt_rdy (o_park_rdy),
+    .o_vld     (o_tx_rsp_vld),
+    .o_data    (rsp_out),
+    .i_crd     (i_tx_rsp_crd)
+  );
 
   always_comb begin
-    dat_crd_nxt = dat_crd_r;
-    case ({
-      i_tx_dat_crd, dat_load
-    })
-      2'b10:   dat_crd_nxt = dat_crd_r + 1'b1;
-      2'b01:   dat_crd_nxt = dat_crd_r - 1'b1;
-      default: dat_crd_nxt = dat_crd_r;
-    endcase
+    o_tx_req       = '0;
+    o_tx_req.op    = req_out.op;
+    o_tx_req.addr  = req_out.addr;
+    o_tx_req.src   = i_node_id;
+    o_tx_req.id    = req_out.id;
+    o_tx_req.owned = req_out.owned;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dat_crd_r     <= '0;
-      dat_out_vld_r <= 1'b0;
-    end else begin
-      dat_crd_r     <= dat_crd_nxt;
-      dat_out_vld_r <= dat_load;
-    end
+  always_comb begin
+    o_tx_snp          = '0;
+    o_tx_snp.op       = snp_out.op;
+    o_tx_snp.addr     = snp_out.addr;
+    o_tx_snp.src      = i_node_id;
+    o_tx_snp.id       = snp_out.id;
+    o_tx_snp.req_vld  = snp_out.req_vld;
+    o_tx_snp.req_node = snp_out.req_node;
+    o_tx_snp.req_id   = snp_out.req_id;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (dat_load) begin
-      dat_out_r.op     <= dat_head_info.op;
-      dat_out_r.tgt    <= dat_head_info.tgt;
-      dat_out_r.src    <= i_node_id;
-      dat_out_r.home   <= dat_head_info.home;
-      dat_out_r.id     <= dat_head_info.id;
-      dat_out_r.dbid   <= dat_head_info.dbid;
-      dat_out_r.cst    <= dat_head_info.cst;
-      dat_out_r.dirty  <= dat_head_info.dirty;
-      dat_out_r.poison <= dat_head_info.poison;
-      dat_out_r.beat   <= dat_beat;
-      dat_out_r.data   <= dat_data;
-    end
+  always_comb begin
+    o_tx_rsp        = '0;
+    o_tx_rsp.op     = rsp_out.op;
+    o_tx_rsp.tgt    = rsp_out.tgt;
+    o_tx_rsp.src    = i_node_id;
+    o_tx_rsp.id     = rsp_out.id;
+    o_tx_rsp.dbid   = rsp_out.dbid;
+    o_tx_rsp.cst    = rsp_out.cst;
+    o_tx_rsp.dirty  = rsp_out.dirty;
+    o_tx_rsp.poison = rsp_out.poison;
+    o_tx_rsp.fwded  = rsp_out.fwded;
   end
 
-  assign o_tx_dat_vld = dat_out_vld_r;
-  assign o_tx_dat     = dat_out_r;
+  // ---------------------------------------------------------------------------
+  // Data channel
+  // ---------------------------------------------------------------------------
+
+  logic     dat_beat;
+  rw_beat_t dat_data;
+
+  rw_fab_tx_data #(
+    .INFO_W(TX_DAT_W),
+    .CRD_W (FAB_CRD_W)
+  ) u_tx_dat (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_push    (i_oq_vld[Q_DAT]),
+    .i_slot    (i_oq_msg[Q_DAT].lslot),
+    .i_free    (i_oq_msg[Q_DAT].free_after),
+    .i_info    (dat_msg),
+    .o_afull   (o_oq_afull[Q_DAT]),
+    .o_dbr_vld (o_dbr_vld),
+    .o_dbr_slot(o_dbr_slot),
+    .o_dbr_free(o_dbr_free),
+    .i_dbr_gnt (i_dbr_gnt),
+    .i_dbr_dvld(i_dbr_dvld),
+    .i_dbr_beat(i_dbr_beat),
+    .i_dbr_data(i_dbr_data),
+    .o_vld     (o_tx_dat_vld),
+    .o_info    (dat_out),
+    .o_beat    (dat_beat),
+    .o_data    (dat_data),
+    .i_crd     (i_tx_dat_crd)
+  );
+
+  always_comb begin
+    o_tx_dat        = '0;
+    o_tx_dat.op     = dat_out.op;
+    o_tx_dat.tgt    = dat_out.tgt;
+    o_tx_dat.src    = i_node_id;
+    o_tx_dat.home   = dat_out.home;
+    o_tx_dat.id     = dat_out.id;
+    o_tx_dat.dbid   = dat_out.dbid;
+    o_tx_dat.cst    = dat_out.cst;
+    o_tx_dat.dirty  = dat_out.dirty;
+    o_tx_dat.poison = dat_out.poison;
+    o_tx_dat.beat   = dat_beat;
+    o_tx_dat.data   = dat_data;
+  end
 
   // The engine message format is shared by every queue, and each channel
   // carries only part of it. Receive counts are covered by the credits.
   logic unused_fields;
-  assign unused_fields = ^{i_oq_msg, rx_rsp_head.tgt, rx_req_count, rx_snp_count,
-                           rx_rsp_count, tx_req_alt_rdy, tx_snp_alt_rdy};
+  assign unused_fields = ^{i_oq_msg, i_rx_rsp.tgt, req_count, snp_count, rsp_count};
 
   // ===========================================================================
   // Assertions
@@ -571,26 +647,18 @@ module rw_fab_if
   a_rsp_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_pop |-> o_rsp_vld);
 
-  a_dat_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dat_load |-> (dat_crd_r != '0));
-
-  a_dat_crd_no_wrap :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    i_tx_dat_crd |-> (dat_crd_r != '1) || dat_load
-  );
-
-  a_dat_queue_room :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    i_oq_vld[Q_DAT] |-> (int'(dat_count) < OUT_Q)
-  );
-
   a_dat_has_data :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     i_oq_vld[Q_DAT] |-> i_oq_msg[Q_DAT].dat_vld
   );
+
+  // The fabric sends only on credits it was granted
+  a_req_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_req_vld |-> int'(req_count) < FAB_REQ_Q || i_req_pop);
+
+  a_snp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_snp_vld |-> int'(snp_count) < FAB_SNP_Q || i_snp_pop);
 
   logic park_wait;
 

@@ -1,6 +1,6 @@
 // =============================================================================
 // rw_fab_rx_data.sv
-// Fabric data ingress, beat queue and decode
+// Fabric data ingress, staging and event queue
 // =============================================================================
 
 module rw_fab_rx_data
@@ -28,23 +28,21 @@ module rw_fab_rx_data
   input  logic    i_pop
 );
 
-  localparam int DEPTH = FAB_DAT_Q;
-  localparam int PTR_W = $clog2(DEPTH);
-  localparam int CNT_W = $clog2(DEPTH + 1);
+  localparam int EVT_Q = FAB_DAT_Q / 2;
   localparam int ID_USED_W = TRK_IDX_W + SLOT_IDX_W;
-  localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
 
   typedef struct packed {
     rw_ecode_e code;
     logic      ok;
-    logic      beat;
     rw_node_t  home;
     rw_fid_t   id;
     rw_fid_t   dbid;
     rw_cst_e   cst;
     logic      dirty;
     logic      poison;
-  } beat_hdr_t;
+  } dat_evt_t;
+
+  localparam int EVT_W = $bits(dat_evt_t);
 
   // ---------------------------------------------------------------------------
   // Decode at capture
@@ -57,7 +55,7 @@ module rw_fab_rx_data
   logic      in_id_ok;
   logic      in_match;
   rw_ecode_e in_code;
-  beat_hdr_t in_hdr;
+  dat_evt_t  in_evt;
 
   assign in_trk = id_trk(i_dat.id);
   assign in_kind = trk_kind(in_trk);
@@ -89,155 +87,118 @@ module rw_fab_rx_data
   end
 
   always_comb begin
-    in_hdr        = '0;
-    in_hdr.ok     = in_id_ok && in_match;
-    in_hdr.code   = in_hdr.ok ? in_code : EV_A_F_ERR;
-    in_hdr.beat   = i_dat.beat;
-    in_hdr.home   = i_dat.home;
-    in_hdr.id     = i_dat.id;
-    in_hdr.dbid   = i_dat.dbid;
-    in_hdr.cst    = i_dat.cst;
-    in_hdr.dirty  = i_dat.dirty;
-    in_hdr.poison = i_dat.poison;
+    in_evt        = '0;
+    in_evt.ok     = in_id_ok && in_match;
+    in_evt.code   = in_evt.ok ? in_code : EV_A_F_ERR;
+    in_evt.home   = i_dat.home;
+    in_evt.id     = i_dat.id;
+    in_evt.dbid   = i_dat.dbid;
+    in_evt.cst    = i_dat.cst;
+    in_evt.dirty  = i_dat.dirty;
+    in_evt.poison = i_dat.poison;
   end
 
   // ---------------------------------------------------------------------------
-  // Beat queue
+  // Staging register
   // ---------------------------------------------------------------------------
 
-  // Push, data buffer write and event pointers walk one ring. An entry is
-  // freed, and its credit returned, when the event pointer passes it: a first
-  // beat once written, a second beat when the engine takes the event.
-  logic      [PTR_W-1:0] wr_ptr_r;
-  logic      [PTR_W-1:0] dbw_ptr_r;
-  logic      [PTR_W-1:0] rd_ptr_r;
-  logic      [CNT_W-1:0] count_r;
-  logic      [CNT_W-1:0] count_nxt;
-  logic      [CNT_W-1:0] unwritten_r;
-  logic      [CNT_W-1:0] unwritten_nxt;
-  beat_hdr_t             hdr_r         [DEPTH];
-  rw_beat_t              data_r        [DEPTH];
+  // The only beat storage of the channel. The data buffer port takes a beat a
+  // cycle, so a staged beat leaves in the cycle after its capture.
+  logic     stage_vld_r;
+  logic     stage_beat_r;
+  rw_beat_t stage_data_r;
+  dat_evt_t stage_evt_r;
+  logic     stage_done;
+  logic     stage_load;
 
-  logic                  push;
-  logic                  dbw_adv;
-  logic                  rd_adv;
-  logic                  rd_written;
-  beat_hdr_t             dbw_hdr;
-  beat_hdr_t             rd_hdr;
-
-  assign push = i_vld;
-
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      hdr_r[wr_ptr_r]  <= in_hdr;
-      data_r[wr_ptr_r] <= i_dat.data;
-    end
-  end
-
-  always_comb begin
-    count_nxt     = count_r;
-    unwritten_nxt = unwritten_r;
-    case ({
-      push, rd_adv
-    })
-      2'b10:   count_nxt = count_r + 1'b1;
-      2'b01:   count_nxt = count_r - 1'b1;
-      default: count_nxt = count_r;
-    endcase
-    case ({
-      push, dbw_adv
-    })
-      2'b10:   unwritten_nxt = unwritten_r + 1'b1;
-      2'b01:   unwritten_nxt = unwritten_r - 1'b1;
-      default: unwritten_nxt = unwritten_r;
-    endcase
-  end
+  assign stage_done = stage_vld_r && (!stage_evt_r.ok || i_dbw_rdy);
+  assign stage_load = !stage_vld_r || stage_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r    <= '0;
-      dbw_ptr_r   <= '0;
-      rd_ptr_r    <= '0;
-      count_r     <= '0;
-      unwritten_r <= '0;
-    end else begin
-      if (push) begin
-        wr_ptr_r <= (wr_ptr_r == LAST) ? '0 : wr_ptr_r + 1'b1;
-      end
-      if (dbw_adv) begin
-        dbw_ptr_r <= (dbw_ptr_r == LAST) ? '0 : dbw_ptr_r + 1'b1;
-      end
-      if (rd_adv) begin
-        rd_ptr_r <= (rd_ptr_r == LAST) ? '0 : rd_ptr_r + 1'b1;
-      end
-      count_r     <= count_nxt;
-      unwritten_r <= unwritten_nxt;
+      stage_vld_r <= 1'b0;
+    end else if (stage_load) begin
+      stage_vld_r <= i_vld;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (stage_load) begin
+      stage_beat_r <= i_dat.beat;
+      stage_data_r <= i_dat.data;
+      stage_evt_r  <= in_evt;
+    end
+  end
+
+  assign o_dbw_vld  = stage_vld_r && stage_evt_r.ok;
+  assign o_dbw_slot = id_slot(stage_evt_r.id);
+  assign o_dbw_beat = stage_beat_r;
+  assign o_dbw_data = stage_data_r;
+
   // ---------------------------------------------------------------------------
-  // Data buffer write
+  // Event queue
   // ---------------------------------------------------------------------------
 
-  assign dbw_hdr    = hdr_r[dbw_ptr_r];
-  assign o_dbw_vld  = (unwritten_r != '0) && dbw_hdr.ok;
-  assign o_dbw_slot = id_slot(dbw_hdr.id);
-  assign o_dbw_beat = dbw_hdr.beat;
-  assign o_dbw_data = data_r[dbw_ptr_r];
-  assign dbw_adv    = (unwritten_r != '0) && (!dbw_hdr.ok || i_dbw_rdy);
+  // An event is queued once beat 1 is written, so its slot is complete
+  // before the engine sees it
+  logic                           evt_push;
+  dat_evt_t                       evt_head;
+  logic     [$clog2(EVT_Q+1)-1:0] evt_count;
 
-  // ---------------------------------------------------------------------------
-  // Event
-  // ---------------------------------------------------------------------------
+  assign evt_push = stage_done && stage_beat_r;
 
-  assign rd_hdr     = hdr_r[rd_ptr_r];
-  assign rd_written = (count_r != unwritten_r);
-  assign o_vld      = rd_written && rd_hdr.beat;
-  assign rd_adv     = rd_written && (!rd_hdr.beat || i_pop);
+  rw_head_fifo #(
+    .DEPTH(EVT_Q),
+    .WIDTH(EVT_W)
+  ) u_evt_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (evt_push),
+    .i_data (stage_evt_r),
+    .i_pop  (i_pop),
+    .o_vld  (o_vld),
+    .o_data (evt_head),
+    .o_count(evt_count)
+  );
 
   always_comb begin
     o_evt          = '0;
-    o_evt.code     = rd_hdr.code;
-    o_evt.trk_vld  = rd_hdr.ok;
-    o_evt.trk      = id_trk(rd_hdr.id);
-    o_evt.node     = rd_hdr.home;
-    o_evt.id       = rd_hdr.id;
-    o_evt.aux_node = rd_hdr.home;
-    o_evt.aux_id   = rd_hdr.dbid;
-    o_evt.cst      = rd_hdr.cst;
-    o_evt.dirty    = rd_hdr.dirty;
-    o_evt.poison   = rd_hdr.poison;
+    o_evt.code     = evt_head.code;
+    o_evt.trk_vld  = evt_head.ok;
+    o_evt.trk      = id_trk(evt_head.id);
+    o_evt.node     = evt_head.home;
+    o_evt.id       = evt_head.id;
+    o_evt.aux_node = evt_head.home;
+    o_evt.aux_id   = evt_head.dbid;
+    o_evt.cst      = evt_head.cst;
+    o_evt.dirty    = evt_head.dirty;
+    o_evt.poison   = evt_head.poison;
   end
 
   // ---------------------------------------------------------------------------
   // Credit return
   // ---------------------------------------------------------------------------
 
+  // Both beat credits of a message come back when its event is taken
   rw_port_credit #(
-    .DEPTH(DEPTH)
+    .DEPTH (FAB_DAT_Q),
+    .FREE_W(2)
   ) u_credit (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_free (rd_adv),
+    .i_free ({i_pop, 1'b0}),
     .o_crd  (o_crd)
   );
 
-  // Target and op are checked at capture and not kept
+  // Target and source are checked by the fabric and not kept
   logic unused_fields;
-  assign unused_fields = ^{i_dat.tgt, i_dat.src, dbw_hdr.code, dbw_hdr.home, dbw_hdr.dbid,
-                           dbw_hdr.cst, dbw_hdr.dirty, dbw_hdr.poison};
+  assign unused_fields = ^{i_dat.tgt, i_dat.src, evt_count};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  rw_slot_t dbw_slot_q;
-
-  always_ff @(posedge i_clk) begin
-    dbw_slot_q <= o_dbw_slot;
-  end
-
   logic expect_beat_r;
 
   always_ff @(posedge i_clk) begin
@@ -248,26 +209,37 @@ module rw_fab_rx_data
     end
   end
 
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vld |-> (int'(count_r) < DEPTH));
-
   a_beat_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vld |-> (i_dat.beat == expect_beat_r));
+
+  // A beat that arrives while the staged one is refused would be lost
+  a_stage_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vld |-> stage_load);
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_vld);
 
-  a_unwritten_le_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unwritten_r <= count_r);
+  a_event_room :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    evt_push |-> (int'(evt_count) < EVT_Q) || i_pop
+  );
 
-  logic dbw_wait;
+  logic     dbw_wait;
+  logic     dbw_beat_q;
+  rw_slot_t dbw_slot_q;
+
+  always_ff @(posedge i_clk) begin
+    dbw_slot_q <= o_dbw_slot;
+    dbw_beat_q <= o_dbw_beat;
+  end
 
   assign dbw_wait = o_dbw_vld && !i_dbw_rdy;
 
   a_dbw_stable :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    dbw_wait |=> o_dbw_vld && (o_dbw_slot == dbw_slot_q)
+    dbw_wait |=> o_dbw_vld && (o_dbw_slot == dbw_slot_q) && (o_dbw_beat == dbw_beat_q)
   );
 `endif
 

@@ -54,7 +54,12 @@ module rw_fab_tx_chan
     .o_count(q_count)
   );
 
-  assign o_afull = (OUT_Q - int'(q_count)) < OUT_Q_AFULL;
+  // The flag is registered from the next count, so select reads a flop
+  logic             afull_r;
+  logic [CNT_W-1:0] q_count_nxt;
+
+  assign q_count_nxt = q_count + CNT_W'(q_push) - CNT_W'(q_pop);
+  assign o_afull     = afull_r;
 
   // ---------------------------------------------------------------------------
   // Source select
@@ -112,19 +117,20 @@ module rw_fab_tx_chan
       crd_r      <= '0;
       out_vld_r  <= 1'b0;
       alt_last_r <= 1'b0;
+      afull_r    <= 1'b0;
     end else begin
       crd_r     <= crd_nxt;
       out_vld_r <= load;
+      afull_r   <= (OUT_Q - int'(q_count_nxt)) < OUT_Q_AFULL;
       if (load && q_vld && i_alt_vld) begin
         alt_last_r <= pick_alt;
       end
     end
   end
 
+  // Loaded every cycle, because only a valid message is looked at
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      out_data_r <= pick_alt ? i_alt_data : main_data;
-    end
+    out_data_r <= pick_alt ? i_alt_data : main_data;
   end
 
   assign o_vld  = out_vld_r;

@@ -4,12 +4,13 @@
 // =============================================================================
 
 module rw_port_credit #(
-  parameter int DEPTH = 16
+  parameter int DEPTH  = 16,
+  parameter int FREE_W = 1
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_free,
-  output logic o_crd
+  input  logic              i_clk,
+  input  logic              i_rst_n,
+  input  logic [FREE_W-1:0] i_free,
+  output logic              o_crd
 );
 
   localparam int CNT_W = $clog2(DEPTH + 1);
@@ -26,9 +27,8 @@ module rw_port_credit #(
   logic             give;
   logic             crd_r;
 
-  assign give     = (owed_r != '0) || i_free;
-
-  assign owed_nxt = (give && !i_free) ? owed_r - 1'b1 : owed_r;
+  assign give     = (owed_r != '0) || (i_free != '0);
+  assign owed_nxt = owed_r + CNT_W'(i_free) - CNT_W'(give);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

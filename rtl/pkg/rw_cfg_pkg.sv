@@ -39,15 +39,17 @@ package rw_cfg_pkg;
   localparam int TBL_DEPTH    = 1024;
   localparam int TBL_W        = 64;
 
-  // Fabric ingress queues, in messages (data in beats)
-  localparam int FAB_REQ_Q    = 16;
-  localparam int FAB_SNP_Q    = 16;
-  localparam int FAB_RSP_Q    = 16;
-  localparam int FAB_DAT_Q    = 16;
+  // Fabric receive credits, in messages (data in beats), in channel order
+  localparam int FAB_REQ_Q    = 4;
+  localparam int FAB_SNP_Q    = 4;
+  localparam int FAB_RSP_Q    = 4;
+  localparam int FAB_DAT_Q    = 8;
+  localparam int FAB_RX_CRD[4] = '{FAB_REQ_Q, FAB_SNP_Q, FAB_RSP_Q, FAB_DAT_Q};
 
-  // Engine output queues, one per fabric channel and link VC
-  localparam int OUT_Q        = 16;
-  localparam int OUT_Q_AFULL  = 10;
+  // Engine output queues, one per fabric channel and link VC. Five events
+  // lie between admission and commit, each with one push a queue at most.
+  localparam int OUT_Q_AFULL  = 5;
+  localparam int OUT_Q        = OUT_Q_AFULL + 1;
 
   // ---------------------------------------------------------------------------
   // Tracker ID space
