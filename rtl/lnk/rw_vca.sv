@@ -68,29 +68,41 @@ module rw_vca
   logic    [N_VC-1:0][CNT_W-1:0] q_count;
   logic    [N_VC-1:0]            q_pop;
 
+  // Fields that the message builder never sets on a VC are not stored there,
+  // so synthesis drops their flops. The assertions below hold the builder to it.
+  localparam logic [N_VC-1:0] HAS_NH = 4'b0001;
+  localparam logic [N_VC-1:0] HAS_DST = 4'b1100;
+  localparam logic [N_VC-1:0] HAS_SLOT = 4'b1000;
+
   for (genvar vc = 0; vc < N_VC; vc++) begin : g_queue
     always_comb begin
-      q_in[vc]            = '0;
-      q_in[vc].op         = i_oq_msg[vc].op;
-      q_in[vc].addr       = i_oq_msg[vc].addr;
-      q_in[vc].cst        = i_oq_msg[vc].cst;
-      q_in[vc].dirty      = i_oq_msg[vc].dirty;
-      q_in[vc].poison     = i_oq_msg[vc].poison;
-      q_in[vc].nh         = i_oq_msg[vc].nh;
-      q_in[vc].src_trk    = i_oq_msg[vc].src_trk;
-      q_in[vc].dst_trk    = i_oq_msg[vc].dst_trk;
-      q_in[vc].rslot      = i_oq_msg[vc].rslot;
-      q_in[vc].lslot      = i_oq_msg[vc].lslot;
-      q_in[vc].dat_vld    = i_oq_msg[vc].dat_vld;
-      q_in[vc].free_after = i_oq_msg[vc].free_after;
-      q_in[vc].rel_vld    = i_oq_msg[vc].rel_vld;
-      q_in[vc].rel_trk    = i_oq_msg[vc].rel_trk;
-      q_in[vc].park_vld   = i_oq_msg[vc].park_vld;
-      q_in[vc].park_node  = i_oq_msg[vc].park_node;
-      q_in[vc].park_id    = i_oq_msg[vc].park_id;
+      q_in[vc]         = '0;
+      q_in[vc].op      = i_oq_msg[vc].op;
+      q_in[vc].addr    = i_oq_msg[vc].addr;
+      q_in[vc].cst     = i_oq_msg[vc].cst;
+      q_in[vc].dirty   = i_oq_msg[vc].dirty;
+      q_in[vc].poison  = i_oq_msg[vc].poison;
+      q_in[vc].src_trk = i_oq_msg[vc].src_trk;
+      q_in[vc].rslot   = i_oq_msg[vc].rslot;
+      if (HAS_NH[vc]) begin
+        q_in[vc].nh = i_oq_msg[vc].nh;
+      end
+      if (HAS_DST[vc]) begin
+        q_in[vc].dst_trk = i_oq_msg[vc].dst_trk;
+      end
+      if (HAS_SLOT[vc]) begin
+        q_in[vc].lslot      = i_oq_msg[vc].lslot;
+        q_in[vc].dat_vld    = 1'b1;
+        q_in[vc].free_after = i_oq_msg[vc].free_after;
+      end
+      q_in[vc].rel_vld   = i_oq_msg[vc].rel_vld;
+      q_in[vc].rel_trk   = i_oq_msg[vc].rel_trk;
+      q_in[vc].park_vld  = i_oq_msg[vc].park_vld;
+      q_in[vc].park_node = i_oq_msg[vc].park_node;
+      q_in[vc].park_id   = i_oq_msg[vc].park_id;
     end
 
-    rw_port_fifo #(
+    rw_head_fifo #(
       .DEPTH(OUT_Q),
       .WIDTH(ENT_W)
     ) u_queue (
@@ -104,7 +116,21 @@ module rw_vca
       .o_count(q_count[vc])
     );
 
-    assign o_oq_afull[vc] = (OUT_Q - int'(q_count[vc])) < OUT_Q_AFULL;
+    // Registered from the next count, so select reads a flop
+    logic [CNT_W-1:0] count_nxt;
+    logic             afull_r;
+
+    assign count_nxt = q_count[vc] + CNT_W'(i_oq_vld[vc]) - CNT_W'(q_pop[vc]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        afull_r <= 1'b0;
+      end else begin
+        afull_r <= (OUT_Q - int'(count_nxt)) < OUT_Q_AFULL;
+      end
+    end
+
+    assign o_oq_afull[vc] = afull_r;
 
     always_comb begin
       o_pk_msg[vc]            = '0;
@@ -219,6 +245,14 @@ module rw_vca
 
     a_crd_max :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(crd_r[vc]) <= VC_CAP[vc]);
+
+    a_fields_stored :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      i_oq_vld[vc] |-> (HAS_NH[vc] || !i_oq_msg[vc].nh)
+                    && (HAS_DST[vc] || (i_oq_msg[vc].dst_trk == '0))
+                    && (HAS_SLOT[vc] || !i_oq_msg[vc].dat_vld && !i_oq_msg[vc].free_after)
+    );
   end
 
   a_three_offered :
