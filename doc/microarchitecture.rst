@@ -511,11 +511,11 @@ Queue                        Full    Reduced  Bits   Storage
 ===========================  ======  =======  =====  =======================
 Fabric request receive       4       4        72     Flops, head register
 Fabric snoop receive         4       4        99     Flops, head register
-Fabric response receive      4       4        63     Flops, head register
-Fabric data receive          8       8        266    Staging register
+Fabric response receive      4       4        59     Flops, head register
+Fabric data receive          8       8        316    Staging register
                              beats   beats           (one beat)
-Fabric data events           4       4        66     Flops, head register
-Fabric output, per channel   6       6        58 to  Flops
+Fabric data events           4       4        58     Flops, head register
+Fabric output, per channel   6       6        57 to  Flops
                                               92
 Link VC output, per VC       6       6        124    Flops, head register
 Link request receive         128     32       80     Register file
@@ -554,13 +554,13 @@ following table.
 ==========  =======  ========================================================
 Unit        Budget   Main content
 ==========  =======  ========================================================
-rw_cfl      38,000   Address CAM over every tracker, wake and age bits
-rw_lnk_if   17,000   Flit packing and unpacking, link snoop and response
+rw_cfl      36,000   Address CAM over every tracker, wake and age bits
+rw_fab_if   17,000   Fabric queues of section 9, staging and credits
+rw_lnk_if   16,500   Flit packing and unpacking, link snoop and response
                      queues
-rw_fab_if   16,000   Fabric queues of section 9, staging and credits
-rw_pe       16,000   Five stage registers, message builders
+rw_pe       15,000   Five stage registers, message builders
+rw_vca      14,500   Four VC queues, credits and arbitration
 rw_dbuf     14,000   Write ports, slot allocation, line valid bits
-rw_vca      12,000   Four VC queues, credits and arbitration
 rw_itrk     9,000    State, valid and flag arrays of inbound trackers
 rw_otrk     8,000    State, valid and flag arrays of outbound trackers
 rw_sf       8,000    Write buffer, lookup compare, sweep
