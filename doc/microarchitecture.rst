@@ -482,11 +482,12 @@ registered from the next count, so it has the same timing as the count. A
 queue holds ``OUT_Q`` = 6 entries, five reserved and one that lets a queue
 holding one message that waits for its credit keep admitting.
 
-The fabric request, snoop and response channels send their queue head
-through the output register when a credit is in hand. An empty queue hands
-a pushed message straight to the output register. The node ID is added at
-the output and is not stored. The parked CompAck of a fast release shares
-the response output register with its queue.
+The request and snoop channels drive the port from the head register of
+their queue, and a message is sent in every cycle in which the head is
+valid and a credit is in hand. The response channel has an output register
+that its queue and the parked CompAck of a fast release take turns to load,
+and an empty queue hands a pushed message straight to that register. The
+node ID is added at the port and is not stored.
 
 The fabric data channel queues the message header and its slot. A line is
 read from its slot only when two beat credits are in hand, and both are
@@ -517,7 +518,8 @@ Fabric data receive          8       8        316    Staging register
 Fabric data events           4       4        58     Flops, head register
 Fabric output, per channel   6       6        57 to  Flops
                                               92
-Link VC output, per VC       6       6        124    Flops, head register
+Link VC output, per VC       6       6        104 to Flops, head register
+                                              122
 Link request receive         128     32       80     Register file
 Link data-header receive     128     64       80     Register file
 Link snoop receive           16      16       80     Flops
