@@ -383,18 +383,23 @@ module rw_fab_if
   localparam int Q_RSP = 2;
   localparam int Q_DAT = 3;
 
-  // The node ID is added at the port and never queued
+  // The node ID is added at the port and never queued. The bridge's own IDs
+  // are kept without the zero bits above the slot.
+  localparam int BID_W = TRK_IDX_W + SLOT_IDX_W;
+
+  typedef logic [BID_W-1:0] bid_t;
+
   typedef struct packed {
     rw_op_e   op;
     rw_addr_t addr;
-    rw_fid_t  id;
+    bid_t     id;
     logic     owned;
   } tx_req_t;
 
   typedef struct packed {
     rw_op_e   op;
     rw_addr_t addr;
-    rw_fid_t  id;
+    bid_t     id;
     logic     req_vld;
     rw_node_t req_node;
     rw_fid_t  req_id;
@@ -404,7 +409,7 @@ module rw_fab_if
     rw_op_e   op;
     rw_node_t tgt;
     rw_fid_t  id;
-    rw_fid_t  dbid;
+    bid_t     dbid;
     rw_cst_e  cst;
     logic     dirty;
     logic     poison;
@@ -446,7 +451,7 @@ module rw_fab_if
     req_msg       = '0;
     req_msg.op    = i_oq_msg[Q_REQ].op;
     req_msg.addr  = i_oq_msg[Q_REQ].addr;
-    req_msg.id    = i_oq_msg[Q_REQ].id;
+    req_msg.id    = bid_t'(i_oq_msg[Q_REQ].id);
     req_msg.owned = (i_oq_msg[Q_REQ].cst == CST_O);
   end
 
@@ -454,7 +459,7 @@ module rw_fab_if
     snp_msg          = '0;
     snp_msg.op       = i_oq_msg[Q_SNP].op;
     snp_msg.addr     = i_oq_msg[Q_SNP].addr;
-    snp_msg.id       = i_oq_msg[Q_SNP].id;
+    snp_msg.id       = bid_t'(i_oq_msg[Q_SNP].id);
     snp_msg.req_vld  = i_oq_msg[Q_SNP].req_vld;
     snp_msg.req_node = i_oq_msg[Q_SNP].req_node;
     snp_msg.req_id   = i_oq_msg[Q_SNP].req_id;
@@ -465,7 +470,7 @@ module rw_fab_if
     rsp_msg.op     = i_oq_msg[Q_RSP].op;
     rsp_msg.tgt    = i_oq_msg[Q_RSP].tgt;
     rsp_msg.id     = i_oq_msg[Q_RSP].id;
-    rsp_msg.dbid   = i_oq_msg[Q_RSP].dbid;
+    rsp_msg.dbid   = bid_t'(i_oq_msg[Q_RSP].dbid);
     rsp_msg.cst    = i_oq_msg[Q_RSP].cst;
     rsp_msg.dirty  = i_oq_msg[Q_RSP].dirty;
     rsp_msg.poison = i_oq_msg[Q_RSP].poison;
@@ -547,7 +552,7 @@ module rw_fab_if
     o_tx_req.op    = req_out.op;
     o_tx_req.addr  = req_out.addr;
     o_tx_req.src   = i_node_id;
-    o_tx_req.id    = req_out.id;
+    o_tx_req.id    = rw_fid_t'(req_out.id);
     o_tx_req.owned = req_out.owned;
   end
 
@@ -556,7 +561,7 @@ module rw_fab_if
     o_tx_snp.op       = snp_out.op;
     o_tx_snp.addr     = snp_out.addr;
     o_tx_snp.src      = i_node_id;
-    o_tx_snp.id       = snp_out.id;
+    o_tx_snp.id       = rw_fid_t'(snp_out.id);
     o_tx_snp.req_vld  = snp_out.req_vld;
     o_tx_snp.req_node = snp_out.req_node;
     o_tx_snp.req_id   = snp_out.req_id;
@@ -568,7 +573,7 @@ module rw_fab_if
     o_tx_rsp.tgt    = rsp_out.tgt;
     o_tx_rsp.src    = i_node_id;
     o_tx_rsp.id     = rsp_out.id;
-    o_tx_rsp.dbid   = rsp_out.dbid;
+    o_tx_rsp.dbid   = rw_fid_t'(rsp_out.dbid);
     o_tx_rsp.cst    = rsp_out.cst;
     o_tx_rsp.dirty  = rsp_out.dirty;
     o_tx_rsp.poison = rsp_out.poison;
@@ -646,6 +651,14 @@ module rw_fab_if
 
   a_rsp_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_pop |-> o_rsp_vld);
+
+  a_bridge_ids :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (!i_oq_vld[Q_REQ] || (i_oq_msg[Q_REQ].id[FID_W-1:BID_W] == '0))
+    && (!i_oq_vld[Q_SNP] || (i_oq_msg[Q_SNP].id[FID_W-1:BID_W] == '0))
+    && (!i_oq_vld[Q_RSP] || (i_oq_msg[Q_RSP].dbid[FID_W-1:BID_W] == '0))
+  );
 
   a_dat_has_data :
   assert property (
