@@ -133,7 +133,8 @@ module rw_fab_tx_chan
     out_data_r <= pick_alt ? i_alt_data : main_data;
   end
 
-  assign o_vld  = out_vld_r;
+  // Gated by reset, so that nothing is sent in the first reset cycle
+  assign o_vld  = out_vld_r && i_rst_n;
   assign o_data = out_data_r;
 
   // ---------------------------------------------------------------------------

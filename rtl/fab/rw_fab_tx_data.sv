@@ -206,7 +206,8 @@ module rw_fab_tx_data
     out_info_r <= info_r[send_ptr_r];
   end
 
-  assign o_vld  = out_vld_r;
+  // Gated by reset, so that nothing is sent in the first reset cycle
+  assign o_vld  = out_vld_r && i_rst_n;
   assign o_beat = out_beat_r;
   assign o_data = out_data_r;
   assign o_info = out_info_r;

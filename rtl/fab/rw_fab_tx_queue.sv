@@ -74,7 +74,8 @@ module rw_fab_tx_queue
     end
   end
 
-  assign o_vld = send;
+  // Gated by reset, so that nothing is sent in the first reset cycle
+  assign o_vld = send && i_rst_n;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -40,7 +40,8 @@ module rw_port_credit #(
     end
   end
 
-  assign o_crd = crd_r;
+  // Gated by reset, so that no credit leaves in the first reset cycle
+  assign o_crd = crd_r && i_rst_n;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -49,6 +50,9 @@ module rw_port_credit #(
 `ifndef SYNTHESIS
   a_owed_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(owed_r) <= DEPTH);
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_crd);
 `endif
 
 endmodule
