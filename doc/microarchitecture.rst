@@ -101,7 +101,9 @@ The agent-side request codes (``EV_A_L_RDS`` to ``EV_A_L_EVICT``) and snoop
 codes (``EV_A_F_SNPS``, ``EV_A_F_SNPU``) are bases. The engine adds the filter
 state of the line (``rw_fst_e``: invalid 0, shared 1, owned 2, exclusive 3) to
 form the code. Forwarding snoops use the same codes as their plain forms and
-carry ``fwd`` in the event.
+carry ``fwd`` in the event. WrData is split by its state before select, into
+``EV_H_F_WRDATA`` when dirty, ``EV_H_F_WRDATA_O`` when dirty in state O and
+``EV_H_F_WRDATA_C`` when clean.
 
 The state field is chosen as follows.
 
@@ -111,6 +113,8 @@ The state field is chosen as follows.
 * A woken request uses its own tracker's state.
 * A woken snoop uses the holder's state, or idle when it has none or is the
   holder itself.
+* A new or woken snoop whose line is in a pending way uses the state of the
+  way's owner, which it takes as its holder.
 * A resend of a tracker in the idle state replays its stored request with
   the filter state added to the code. Any other resend uses the side's
   resend code with the tracker's own state.
@@ -161,22 +165,31 @@ edge, so lookup also compares against the event that committed in the
 previous cycle. A held event repeats its reads in the following cycle, so a
 hold costs at least two cycles. There are no bypasses.
 
-Three cases are decided by hardware before the table is read, in this
-order.
+The following cases are decided by hardware before the table is read, in
+this order.
 
+* A new request whose line holder is in state 0 or has a pending wake is
+  entered in the holder's retry queue, because the table reads state 0 as a
+  free line. A pending wake is a lock handoff or a parked wake that select
+  has not yet taken (section 7.1).
+* A new snoop, or a woken snoop, whose line holder has a pending wake is
+  parked on the holder until select takes that wake (rule R1). It is then
+  woken again and keyed on the state that the holder's event has written.
 * A new snoop whose line holder has its response-arrived flag set is parked
   on the holder (rule R2).
-* A new agent-side request or snoop whose line is in a pending way (a
+* A new agent-side request whose line is in a pending way (a
   back-invalidation victim) is parked on the way's owner and woken when the
   back-invalidation completes. A parked request takes the line lock when
-  the line has no holder.
+  the line has no holder. A snoop of such a line is not parked here. It
+  goes to the table with the way's owner as its holder.
 * A new RdShared, RdUnique or CleanUnique (plain or not held) on a filter
   miss whose set has no unpinned way is given its tracker in the idle state,
   with the event saved, and marked for a resend, so it is retried without
   blocking its queue.
 
 A new request that finds a holder goes to the table, which decides whether
-it waits.
+it waits. A woken snoop that finds no holder and is kept by its row takes
+the line lock.
 
 4. Table Entry
 ==============
@@ -244,7 +257,8 @@ FAB_DAT     0        To the requester, data from ``slot``
 FAB_DAT     1        To the home after its WrGo, data from ``slot``
 FAB_DAT     2        To the forwarding target, data from ``slot``, DBID the
                      stored requester ID
-FAB_DAT     3        To the home after its WrGo, data from ``vslot``
+FAB_DAT     3        Data from ``vslot``. WrData goes to the home after its
+                     WrGo, SnpRspData to the home that snooped.
 LNK_REQ     0        Tracker line, own slot for the response data
 LNK_REQ     1        As 0, marked not held
 LNK_SNP     0        Tracker line, own slot for snoop data
@@ -325,13 +339,18 @@ first link message when there is no data, so the release needs no tracker
 read.
 
 One release is applied a cycle, alternating between CompAcks and link
-releases. Every release produces one trace record with ``frel`` set. A
-release that fires in the same cycle as a commit waits in a one-entry
-holding register, no other release fires while it is full, and select
-leaves one cycle free for its record. While a release waits, select takes no event, because the line of
-the released tracker is not known without a tracker read. A release can go
-ahead of an event held in lookup. That event then sees the release in its
-previous-commit comparison and repeats its reads.
+releases. A release fires only when no event from lookup to commit names
+its tracker, as its own tracker or as the holder it was keyed on. While a
+release waits, select takes no event, because the line of the released
+tracker is not known without a tracker read. Every release is traced. It
+rides in the record of the commit of its cycle (``rel_vld`` and
+``rel_trk``) and is applied after that commit, or makes a record of its own
+with ``frel`` set when nothing commits.
+
+A release can go ahead of an event held in lookup whose compare has not yet
+returned. That event then sees the release in its previous-commit
+comparison and repeats its reads, so it is keyed without the released
+holder.
 
 7. Conflict Unit
 ================
@@ -341,13 +360,24 @@ previous-commit comparison and repeats its reads.
 
 rw_cfl holds the line address, a valid bit and a holder bit of every
 tracker entry in flops. A compare issued in select returns in lookup the
-holder of the line, from the state before the clock edge. The holder encode
-is split across the edge: select registers a hit flag and a 4-bit index for
-every group of 16 entries, and lookup finishes the encode. A tracker is
-entered once. A request that waits is entered as a non-holder. At release
-the lock passes to the oldest waiter in the same cycle, which becomes the
-holder, inherits the rest of the queue and is woken. Only request trackers
-can wait, and only inbound request and snoop entries can park.
+holder of the line, from the state before the clock edge, and whether that
+holder has a pending wake. The holder encode is split across the edge:
+select registers a hit flag, a wake flag and a 4-bit index for every group
+of 16 entries, and lookup finishes the encode. A tracker is entered once. A
+request that waits is entered as a non-holder. Only request trackers can
+wait, and only inbound request and snoop entries can park.
+
+A park records its target and its kind. A line park is on the holder of the
+entry's own line, and only snoops make it. A victim park is on the owner of
+a pending way. A run park is a line park that also ends when select takes
+the target's pending wake.
+
+At release the lock passes in the same cycle. The snoop with the lowest ID
+that is line parked on the holder takes it. When there is none, the oldest
+waiter takes it. The new holder inherits the rest of the retry queue and is
+woken, so a snoop parked on a holder always runs as holder before any
+waiting request (rule R1). A woken snoop that finds its line free and is
+kept by its row is entered again as holder.
 
 A release must name an entry that is entered or parked, and a waiting entry
 cannot be released before it holds the lock. Releasing a parked entry
@@ -360,9 +390,15 @@ subject of the same cycle's operation or its holder.
 
 Wakes are one pending bit per tracker, so they never overflow. Parked
 entries, requests included, are offered on the parked wake port, and lock
-handoffs and resends on the request wake port. Offers are registered and
-held until taken, lowest ID first. A wake is offered two cycles after its
-operation at the earliest. A released tracker loses its pending wake.
+handoffs to waiters and resends on the request wake port. Offers are
+registered and held until taken, lowest ID first. A wake is offered two
+cycles after its operation at the earliest. A released tracker loses its
+pending wake.
+
+A lock handoff or a parked wake stays pending from its operation until
+select takes its offer. Resends do not count. A run park whose target has
+no pending wake when the park is committed is woken at once, because the
+target's event has already passed select and the interlock orders the two.
 
 7.3 Ages, timeouts and escalation
 ---------------------------------
@@ -390,11 +426,13 @@ The mapping is given in the following table.
 Array                     Full                    Reduced
 ========================  ======================  ======================
 Filter ways               16 x fakeram7_2048x39   fakeram7_128x64 tiles
-Data buffer               fakeram7_64x256 pairs   fakeram7_64x256 pairs
+Data buffer               6 x fakeram7_64x256     6 x fakeram7_64x256
 Tracker entries           fakeregfile_128x64      fakeregfile_64x64
 Transition table          fakeregfile_128x64      fakeregfile_128x64
-Link request queue        fakeregfile_128x64      flops
-Link data-header queue    fakeregfile_128x64      fakeregfile_64x64
+Link request queue        2 x fakeregfile_128x64  flops
+Link snoop queue          2 x fakeregfile_128x64  2 x fakeregfile_64x64
+Link response queue       6 x fakeregfile_128x64  2 x fakeregfile_128x64
+Link data-header queue    4 x fakeregfile_128x64  2 x fakeregfile_64x64
 ========================  ======================  ======================
 
 The filter has two banks chosen by the parity of the set index, with every
@@ -404,11 +442,85 @@ homes interleave on. An 8-entry write buffer merges writes to one way,
 forwards to lookups and drains into an idle bank. After reset a sweep writes every way invalid, and
 the engine admits nothing until it ends.
 
-The data buffer has three line-wide banks. Each write port assembles a line
-and writes it whole, so a slot has one valid bit. The link receive write is
-never refused. A line read is granted only when the slot has been written
-since it was allocated, and its beats return one and two cycles after the
-grant.
+8.1 Data buffer
+---------------
+
+The data buffer holds every slot as two beats in six single-port RAMs: three
+banks of consecutive slots, each with one RAM for beat 0 and one for beat 1.
+In the reduced set a bank holds 16 slots, and its RAMs are declared with 32
+rows so that they are placed as macros rather than as 4,096 bits of flops
+each.
+Every beat of every slot has a valid bit, cleared when the slot is allocated
+and set in the cycle its beat is written.
+
+Four streams use the RAMs, each at most one beat a cycle. They are listed in
+the following table.
+
+==================  =====  ===================================================
+Stream              Kind   Behavior
+==================  =====  ===================================================
+Link receive        Write  Written in the cycle it is presented. Never
+                           refused.
+Fabric ingress      Write  Written in the cycle it is presented, or in the next
+                           cycle from a one-beat staging register. Never
+                           refused.
+Fabric egress       Read   Line read. Granted with beat 0, beat 1 read as soon
+                           as it is valid.
+Link transmit       Read   Beat read, granted when the beat is valid. The
+                           reader frees the slot itself.
+==================  =====  ===================================================
+
+A RAM takes one access a cycle, chosen in the following order.
+
+1. A link receive beat.
+2. A staged fabric beat.
+3. A read that was refused in the previous cycle, when the only write for the
+   RAM is a fabric beat that can move to the staging register.
+4. A fabric ingress beat, which is staged when it loses its RAM.
+5. Reads, taking turns between the two read ports.
+
+A write port sends beat 0 and beat 1 of a message in order and never puts
+another message's beat between them, so its beats alternate between the beat 0
+and the beat 1 RAMs. A fabric beat is staged only when the link beat of the same
+beat number, or a waiting read, takes its RAM. In the next cycle the link beat
+has the other beat number, so the staged beat is written. After a read took its
+RAM it can lose once more to a link beat and is written one cycle later. The
+staging register therefore never holds more than one beat, and a fabric beat is
+written at most two cycles after it is presented.
+
+The fabric ingress queue moves on as soon as a beat is presented, because the
+port never refuses it. Its event can therefore reach the engine before a staged
+beat 1 is written. Nothing reads the beat before its valid bit is set, and the
+engine's five stages end well after the two cycles that the beat can wait, so
+no commit frees the slot under a pending write.
+
+A read beat is returned one cycle after its grant. A read is granted only for
+a beat whose valid bit was set in an earlier cycle, so a beat can be read one
+cycle after it is written, and a line whose beat 1 is still on its way can be
+read from beat 0. The fabric egress port is busy from the grant of beat 0
+until beat 1 has been read, and frees the slot after beat 1 when the message
+asks for it. The link transmitter has one output register and no beat queue.
+It reads the next beat while the output register is still full and drops the
+returned beat when the link has not taken the register by then. A dropped beat
+is read again, so its slot is freed by the transmitter once beat 1 has been
+loaded into the output register.
+
+8.2 Link transmit order
+-----------------------
+
+The link transmitter takes a data message from the VC arbiter into a
+four-entry message queue and reads its beats from the data buffer. The
+header is placed in a header flit only after beat 1 has been taken by the
+link layer, and it takes the data slot of that flit ahead of the other VCs.
+When the VC arbiter offers three other headers in that cycle, the arbiter
+waits one flit. A tracker armed for release on transmission is released when
+its last header is taken.
+
+The receiver writes a data flit into the slot named by its tag in the cycle
+after it arrives. A data header arrives no earlier than its data, so it goes
+straight to its receive queue and the engine can take it in the next cycle.
+The receive queues keep one staging register for the data lane and no beat
+storage.
 
 9. Queues and Credits
 =====================
@@ -521,9 +633,9 @@ Fabric output, per channel   6       6        57 to  Flops
 Link VC output, per VC       6       6        104 to Flops, head register
                                               122
 Link request receive         128     32       80     Register file
-Link data-header receive     128     64       80     Register file
-Link snoop receive           16      16       80     Flops
-Link response receive        16      16       80     Flops
+Link data-header receive     192     64       80     Register file
+Link snoop receive           128     64       80     Register file
+Link response receive        264     68       80     Register file
 ===========================  ======  =======  =====  =======================
 
 10. Budgets
