@@ -601,13 +601,15 @@ that its queue and the parked CompAck of a fast release take turns to load,
 and an empty queue hands a pushed message straight to that register. The
 node ID is added at the port and is not stored.
 
-The fabric data channel queues the message header and its slot. A line is
-read from its slot only when two beat credits are in hand, and both are
-reserved at the read. The data buffer returns the beats one and two cycles
-after the grant, and each beat goes straight into the output register, so
-reads issued every second cycle send one beat a cycle. A message pushed
-into an empty queue is read in its push cycle. An error completion names no
-slot and is sent as two zero beats in the cycles of a read.
+The fabric data channel queues the message header and its slot, and keeps a
+message until beat 1 of its line has been read, which takes three cycles or
+more. In a stream of one line every second cycle it therefore holds two
+messages, so it has ``OUT_DAT_Q`` = 7 entries. A line is read from its slot
+only when two beat credits are in hand, and both are reserved at the read.
+The data buffer returns the beats of a line in order, at most one a cycle,
+and each beat goes straight into the output register. A message pushed into
+an empty queue is read in its push cycle. An error completion names no slot
+and is sent as two zero beats, once no read beat is outstanding.
 
 The link VC queues of rw_vca follow the same rule. Each VC queue holds
 ``OUT_Q`` entries with its head in a register, and the head is offered to
@@ -630,6 +632,7 @@ Fabric data receive          8       8        316    Staging register
 Fabric data events           4       4        58     Flops, head register
 Fabric output, per channel   6       6        57 to  Flops
                                               92
+Fabric data output           7       7        71     Flops
 Link VC output, per VC       6       6        104 to Flops, head register
                                               122
 Link request receive         128     32       80     Register file

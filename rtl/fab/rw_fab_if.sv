@@ -77,7 +77,6 @@ module rw_fab_if
   output rw_slot_t o_dbw_slot,
   output logic     o_dbw_beat,
   output rw_beat_t o_dbw_data,
-  input  logic     i_dbw_rdy,
   output logic     o_dbr_vld,
   output rw_slot_t o_dbr_slot,
   output logic     o_dbr_free,
@@ -368,7 +367,6 @@ module rw_fab_if
     .o_dbw_slot(o_dbw_slot),
     .o_dbw_beat(o_dbw_beat),
     .o_dbw_data(o_dbw_data),
-    .i_dbw_rdy (i_dbw_rdy),
     .o_vld     (o_dat_vld),
     .o_evt     (o_dat_evt),
     .i_pop     (i_dat_pop)

@@ -20,7 +20,6 @@ module rw_fab_rx_data
   output rw_slot_t o_dbw_slot,
   output logic     o_dbw_beat,
   output rw_beat_t o_dbw_data,
-  input  logic     i_dbw_rdy,
 
   // Engine event
   output logic    o_vld,
@@ -102,32 +101,26 @@ module rw_fab_rx_data
   // Staging register
   // ---------------------------------------------------------------------------
 
-  // The only beat storage of the channel. The data buffer port takes a beat a
-  // cycle, so a staged beat leaves in the cycle after its capture.
+  // The only beat storage of the channel. The data buffer write port takes a
+  // beat every cycle, so a staged beat leaves in the cycle after its capture
+  // and the register is loaded every cycle.
   logic     stage_vld_r;
   logic     stage_beat_r;
   rw_beat_t stage_data_r;
   dat_evt_t stage_evt_r;
-  logic     stage_done;
-  logic     stage_load;
-
-  assign stage_done = stage_vld_r && (!stage_evt_r.ok || i_dbw_rdy);
-  assign stage_load = !stage_vld_r || stage_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_vld_r <= 1'b0;
-    end else if (stage_load) begin
+    end else begin
       stage_vld_r <= i_vld;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_load) begin
-      stage_beat_r <= i_dat.beat;
-      stage_data_r <= i_dat.data;
-      stage_evt_r  <= in_evt;
-    end
+    stage_beat_r <= i_dat.beat;
+    stage_data_r <= i_dat.data;
+    stage_evt_r  <= in_evt;
   end
 
   assign o_dbw_vld  = stage_vld_r && stage_evt_r.ok;
@@ -145,7 +138,7 @@ module rw_fab_rx_data
   dat_evt_t                       evt_head;
   logic     [$clog2(EVT_Q+1)-1:0] evt_count;
 
-  assign evt_push = stage_done && stage_beat_r;
+  assign evt_push = stage_vld_r && stage_beat_r;
 
   rw_head_fifo #(
     .DEPTH(EVT_Q),
@@ -212,34 +205,35 @@ module rw_fab_rx_data
   a_beat_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vld |-> (i_dat.beat == expect_beat_r));
 
-  // A beat that arrives while the staged one is refused would be lost
-  a_stage_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vld |-> stage_load);
-
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_vld);
+
+  // Beat 1 goes to the slot of the beat 0 before it
+  logic     staged_b0_r;
+  rw_slot_t staged_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      staged_b0_r <= 1'b0;
+    end else if (stage_vld_r) begin
+      staged_b0_r <= !stage_beat_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    staged_slot_r <= o_dbw_slot;
+  end
+
+  a_beat1_slot :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_dbw_vld && o_dbw_beat |-> staged_b0_r && (o_dbw_slot == staged_slot_r)
+  );
 
   a_event_room :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     evt_push |-> (int'(evt_count) < EVT_Q) || i_pop
-  );
-
-  logic     dbw_wait;
-  logic     dbw_beat_q;
-  rw_slot_t dbw_slot_q;
-
-  always_ff @(posedge i_clk) begin
-    dbw_slot_q <= o_dbw_slot;
-    dbw_beat_q <= o_dbw_beat;
-  end
-
-  assign dbw_wait = o_dbw_vld && !i_dbw_rdy;
-
-  a_dbw_stable :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    dbw_wait |=> o_dbw_vld && (o_dbw_slot == dbw_slot_q) && (o_dbw_beat == dbw_beat_q)
   );
 `endif
 

@@ -37,7 +37,7 @@ module rw_fab_tx_data
   input  logic                  i_crd
 );
 
-  localparam int DEPTH = OUT_Q;
+  localparam int DEPTH = OUT_DAT_Q;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = $clog2(DEPTH + 1);
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
@@ -140,37 +140,43 @@ module rw_fab_tx_data
   // ---------------------------------------------------------------------------
 
   // A message pushed while nothing waits to issue is read in its push cycle.
-  // Reads are at least two cycles apart, so the beats of two lines never
-  // meet at the output register.
-  logic     next_vld;
-  rw_slot_t next_slot;
-  logic     next_free;
-  logic     blank;
-  logic     blank_go;
-  logic     issued_r;
-  logic     blank_b0_r;
-  logic     blank_b1_r;
+  // The data buffer returns the beats of a line in order, at most one a
+  // cycle, and each goes straight into the output register.
+  logic           next_vld;
+  rw_slot_t       next_slot;
+  logic           next_free;
+  logic           blank;
+  logic           blank_go;
+  logic           issued_r;
+  logic           read_go;
+  logic     [1:0] flight_r;
+  logic           blank_b0_r;
+  logic           blank_b1_r;
 
   assign next_vld   = (unissued_r != '0) || i_push;
   assign next_slot  = (unissued_r != '0) ? slot_r[issue_ptr_r] : i_slot;
   assign next_free  = (unissued_r != '0) ? free_r[issue_ptr_r] : i_free;
 
-  // An error completion names no slot and is sent as two zero beats in the
-  // cycles of a read
+  // An error completion names no slot and is sent as two zero beats. It
+  // waits until no read beat is outstanding, and no read follows it in the
+  // next cycle, so its beats never meet those of a read.
   assign blank      = (next_slot == '1);
   assign o_dbr_vld  = next_vld && !blank && crd_two && !issued_r;
   assign o_dbr_slot = next_slot;
   assign o_dbr_free = next_free;
-  assign blank_go   = next_vld && blank && crd_two && !issued_r;
-  assign issue      = (o_dbr_vld && i_dbr_gnt) || blank_go;
+  assign read_go    = o_dbr_vld && i_dbr_gnt;
+  assign blank_go   = next_vld && blank && crd_two && !issued_r && (flight_r == '0);
+  assign issue      = read_go || blank_go;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issued_r   <= 1'b0;
+      flight_r   <= '0;
       blank_b0_r <= 1'b0;
       blank_b1_r <= 1'b0;
     end else begin
       issued_r   <= issue;
+      flight_r   <= flight_r + (read_go ? 2'd2 : 2'd0) - 2'(i_dbr_dvld);
       blank_b0_r <= blank_go;
       blank_b1_r <= blank_b0_r;
     end
@@ -232,6 +238,12 @@ module rw_fab_tx_data
 
   a_beat_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_vld |-> (beat_num == expect_beat_r));
+
+  a_flight_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r != 2'd3);
+
+  a_beat_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dbr_dvld |-> (flight_r != '0));
 
   a_beat_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_dbr_dvld && (blank_b0_r || blank_b1_r)));

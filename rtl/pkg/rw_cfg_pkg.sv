@@ -52,8 +52,11 @@ package rw_cfg_pkg;
 
   // Engine output queues, one per fabric channel and link VC. Five events
   // lie between admission and commit, each with one push a queue at most.
+  // The fabric data queue keeps a message until its line is read, so it
+  // holds two in a stream of one line every second cycle.
   localparam int OUT_Q_AFULL  = 5;
   localparam int OUT_Q        = OUT_Q_AFULL + 1;
+  localparam int OUT_DAT_Q    = OUT_Q_AFULL + 2;
 
   // ---------------------------------------------------------------------------
   // Tracker ID space

@@ -238,7 +238,6 @@ module rw_ccb
   rw_slot_t               fdbw_slot;
   logic                   fdbw_beat;
   rw_beat_t               fdbw_data;
-  logic                   fdbw_rdy;
   logic                   fdbr_vld;
   rw_slot_t               fdbr_slot;
   logic                   fdbr_free;
@@ -355,7 +354,6 @@ module rw_ccb
     .o_dbw_slot  (fdbw_slot),
     .o_dbw_beat  (fdbw_beat),
     .o_dbw_data  (fdbw_data),
-    .i_dbw_rdy   (fdbw_rdy),
     .o_dbr_vld   (fdbr_vld),
     .o_dbr_slot  (fdbr_slot),
     .o_dbr_free  (fdbr_free),
@@ -731,9 +729,6 @@ module rw_ccb
     .i_wr_ent   (sf_wr_ent),
     .o_init_busy(sf_init_busy)
   );
-
-  // Data buffer writes are never refused
-  assign fdbw_rdy = 1'b1;
 
   rw_dbuf u_dbuf (
     .i_clk      (i_clk),
