@@ -31,7 +31,6 @@ rtl/fab/rw_fab_rx_data.sv
 rtl/fab/rw_fab_tx_queue.sv
 rtl/fab/rw_fab_tx_chan.sv
 rtl/fab/rw_fab_tx_data.sv
-rtl/fab/rw_line_reader.sv
 rtl/fab/rw_fab_if.sv
 rtl/lnk/rw_lnk_rx_queue.sv
 rtl/lnk/rw_lnk_rx.sv
