@@ -472,10 +472,10 @@ The inbound latency of a data message (section 11) is counted from the cycle
 its header is valid at the link port.
 
 After peer loss the transmitter discards every message that it still holds
-or is given. It still reads the data of a discarded data message, so the
-slot that the message would have freed after its read is freed. The release
-on transmission of a discarded message is not applied, because the peer-lost
-event of its tracker completes the tracker instead (section 7.3).
+or is given, with valid low on both lanes. It handles each discarded message
+as if the link layer had taken it: the data of a data message is read, the
+slot that the message frees after its read is freed, and a release on
+transmission is applied.
 
 4.5 Link state
 --------------
@@ -803,7 +803,9 @@ transaction it waits for.
 
 A snoop that finds the line under a pending writeback is answered from the
 writeback's data, waiting for that data if it is still on its way. The
-writeback is then completed as Stale without moving data. A home side that
+writeback is then completed as Stale without moving data or, when it already
+waits at the home for WrGo, with WrData in state I that leaves the home's
+memory unchanged. A home side that
 receives a writeback for a line its filter no longer shows held answers
 Stale.
 
