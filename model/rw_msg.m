@@ -104,10 +104,10 @@ type
     vic  : boolean;
   end;
 
-  lq_t : record
-    cnt : lcnt_t;
-    m   : array [lidx_t] of lmsg_t;
-  end;
+  -- Link queues of every pair: requests, responses and data toward the
+  -- agent proxy (up), snoops, responses and data toward the home proxy (dn)
+  lqvc_t : enum { Q_UP_REQ, Q_UP_RSP, Q_UP_DAT, Q_DN_SNP, Q_DN_RSP, Q_DN_DAT };
+  lqid_t : 0..11;
 
   agline_t : record
     cst  : cst_t;
@@ -240,12 +240,8 @@ var
   latest : array [line_t] of ver_t;
   fab    : array [sock_t] of fab_t;
   home   : array [line_t] of home_t;
-  up_req : array [pair_t] of lq_t;
-  up_rsp : array [pair_t] of lq_t;
-  up_dat : array [pair_t] of lq_t;
-  dn_snp : array [pair_t] of lq_t;
-  dn_rsp : array [pair_t] of lq_t;
-  dn_dat : array [pair_t] of lq_t;
+  lq     : array [lqid_t] of array [lidx_t] of lmsg_t;
+  ln     : array [lqid_t] of lcnt_t;
   tk     : array [ent_t] of trk_r;
   sf     : array [pair_t] of sfway_t;
   cb     : array [pair_t] of array [trk_t] of comb_t;
@@ -556,30 +552,48 @@ end;
 -- Link queues, one per VC and direction, received in commit order
 -- -----------------------------------------------------------------------------
 
-procedure lpush(var q : lq_t; op : op_t; l : line_t; s : trk_t; d : trk_t;
-                c : cst_t; v : ver_t; nh : boolean; vic : boolean);
+-- The queues are kept in one flat array, for the reason given at en()
+function qi(p : pair_t; vc : lqvc_t) : lqid_t;
+var n : 0..5;
 begin
-  assert q.cnt < LNK_Q "link queue overflow";
-  q.m[q.cnt].op := op;
-  q.m[q.cnt].line := l;
-  q.m[q.cnt].strk := s;
-  q.m[q.cnt].dtrk := d;
-  q.m[q.cnt].cst := c;
-  q.m[q.cnt].ver := v;
-  q.m[q.cnt].nh := nh;
-  q.m[q.cnt].vic := vic;
-  q.cnt := q.cnt + 1;
+  switch vc
+    case Q_UP_REQ: n := 0;
+    case Q_UP_RSP: n := 1;
+    case Q_UP_DAT: n := 2;
+    case Q_DN_SNP: n := 3;
+    case Q_DN_RSP: n := 4;
+  else
+    n := 5;
+  end;
+  return (p - 1) * 6 + n;
 end;
 
-procedure lpop(var q : lq_t);
+procedure lpush(q : lqid_t; op : op_t; l : line_t; s : trk_t; d : trk_t;
+                c : cst_t; v : ver_t; nh : boolean; vic : boolean);
+var i : lidx_t;
+begin
+  assert ln[q] < LNK_Q "link queue overflow";
+  i := ln[q];
+  lq[q][i].op := op;
+  lq[q][i].line := l;
+  lq[q][i].strk := s;
+  lq[q][i].dtrk := d;
+  lq[q][i].cst := c;
+  lq[q][i].ver := v;
+  lq[q][i].nh := nh;
+  lq[q][i].vic := vic;
+  ln[q] := ln[q] + 1;
+end;
+
+procedure lpop(q : lqid_t);
 begin
   for j : lidx_t do
-    if j + 1 < q.cnt then
-      q.m[j] := q.m[j + 1];
+    if j + 1 < ln[q] then
+      lq[q][j] := lq[q][j + 1];
     end;
   end;
-  q.cnt := q.cnt - 1;
-  undefine q.m[q.cnt];
+  ln[q] := ln[q] - 1;
+  undefine lq[q][ln[q]];
 end;
 
 function lq_room(n : lcnt_t) : boolean;
@@ -594,10 +608,10 @@ procedure dn_send(p : pair_t; vc : vc_t; op : op_t; l : line_t; s : trk_t;
                   d : trk_t; c : cst_t; v : ver_t);
 begin
   switch vc
-    case V_SNP: lpush(dn_snp[p], op, l, s, d, c, v, false, false);
-    case V_RSP: lpush(dn_rsp[p], op, l, s, d, c, v, false, false);
+    case V_SNP: lpush(qi(p, Q_DN_SNP), op, l, s, d, c, v, false, false);
+    case V_RSP: lpush(qi(p, Q_DN_RSP), op, l, s, d, c, v, false, false);
   else
-    lpush(dn_dat[p], op, l, s, d, c, v, false, false);
+    lpush(qi(p, Q_DN_DAT), op, l, s, d, c, v, false, false);
   end;
   if vc != V_SNP then
     assert tk[en(p, HS, d)].vld "link answer to a free home-proxy tracker";
@@ -612,10 +626,10 @@ procedure up_send(p : pair_t; vc : vc_t; op : op_t; l : line_t; s : trk_t;
                   d : trk_t; c : cst_t; v : ver_t; nh : boolean; vic : boolean);
 begin
   switch vc
-    case V_REQ: lpush(up_req[p], op, l, s, d, c, v, nh, false);
-    case V_RSP: lpush(up_rsp[p], op, l, s, d, c, v, nh, false);
+    case V_REQ: lpush(qi(p, Q_UP_REQ), op, l, s, d, c, v, nh, false);
+    case V_RSP: lpush(qi(p, Q_UP_RSP), op, l, s, d, c, v, nh, false);
   else
-    lpush(up_dat[p], op, l, s, d, c, v, nh, vic);
+    lpush(qi(p, Q_UP_DAT), op, l, s, d, c, v, nh, vic);
   end;
   if vc != V_REQ then
     assert tk[en(p, AS, d)].vld "link answer to a free agent-proxy tracker";
@@ -631,13 +645,13 @@ function hdr_queued(p : pair_t; s : side_t; t : trk_t) : boolean;
 begin
   if s = HS then
     return exists i : lidx_t do
-      (i < dn_rsp[p].cnt & dn_rsp[p].m[i].dtrk = t)
-      | (i < dn_dat[p].cnt & dn_dat[p].m[i].dtrk = t)
+      (i < ln[qi(p, Q_DN_RSP)] & lq[qi(p, Q_DN_RSP)][i].dtrk = t)
+      | (i < ln[qi(p, Q_DN_DAT)] & lq[qi(p, Q_DN_DAT)][i].dtrk = t)
     end;
   else
     return exists i : lidx_t do
-      (i < up_rsp[p].cnt & up_rsp[p].m[i].dtrk = t)
-      | (i < up_dat[p].cnt & up_dat[p].m[i].dtrk = t)
+      (i < ln[qi(p, Q_UP_RSP)] & lq[qi(p, Q_UP_RSP)][i].dtrk = t)
+      | (i < ln[qi(p, Q_UP_DAT)] & lq[qi(p, Q_UP_DAT)][i].dtrk = t)
     end;
   end;
 end;
@@ -1106,14 +1120,14 @@ end;
 
 function home_room(p : pair_t) : boolean;
 begin
-  return fab_room(p, 3) & lq_room(up_req[p].cnt) & lq_room(up_rsp[p].cnt)
-         & lq_room(up_dat[p].cnt);
+  return fab_room(p, 3) & lq_room(ln[qi(p, Q_UP_REQ)]) & lq_room(ln[qi(p, Q_UP_RSP)])
+         & lq_room(ln[qi(p, Q_UP_DAT)]);
 end;
 
 function agent_room(p : pair_t) : boolean;
 begin
-  return fab_room(0, 3) & lq_room(dn_snp[p].cnt) & lq_room(dn_rsp[p].cnt)
-         & lq_room(dn_dat[p].cnt);
+  return fab_room(0, 3) & lq_room(ln[qi(p, Q_DN_SNP)]) & lq_room(ln[qi(p, Q_DN_RSP)])
+         & lq_room(ln[qi(p, Q_DN_DAT)]);
 end;
 
 function room(p : pair_t; s : side_t) : boolean;
@@ -1741,19 +1755,9 @@ begin
     home[l].act := false;
     home[l].qcnt := 0;
   end;
-  undefine up_req;
-  undefine up_rsp;
-  undefine up_dat;
-  undefine dn_snp;
-  undefine dn_rsp;
-  undefine dn_dat;
-  for p : pair_t do
-    up_req[p].cnt := 0;
-    up_rsp[p].cnt := 0;
-    up_dat[p].cnt := 0;
-    dn_snp[p].cnt := 0;
-    dn_rsp[p].cnt := 0;
-    dn_dat[p].cnt := 0;
+  undefine lq;
+  for q : lqid_t do
+    ln[q] := 0;
   end;
   undefine tk;
   undefine cb;
@@ -2071,17 +2075,17 @@ function link_cnt(p : pair_t; s : side_t; k : esrc_t) : lcnt_t;
 begin
   if s = HS then
     switch k
-      case SRC_LREQ: return dn_snp[p].cnt;
-      case SRC_LRSP: return dn_rsp[p].cnt;
+      case SRC_LREQ: return ln[qi(p, Q_DN_SNP)];
+      case SRC_LRSP: return ln[qi(p, Q_DN_RSP)];
     else
-      return dn_dat[p].cnt;
+      return ln[qi(p, Q_DN_DAT)];
     end;
   else
     switch k
-      case SRC_LREQ: return up_req[p].cnt;
-      case SRC_LRSP: return up_rsp[p].cnt;
+      case SRC_LREQ: return ln[qi(p, Q_UP_REQ)];
+      case SRC_LRSP: return ln[qi(p, Q_UP_RSP)];
     else
-      return up_dat[p].cnt;
+      return ln[qi(p, Q_UP_DAT)];
     end;
   end;
 end;
@@ -2090,17 +2094,17 @@ function link_head(p : pair_t; s : side_t; k : esrc_t) : lmsg_t;
 begin
   if s = HS then
     switch k
-      case SRC_LREQ: return dn_snp[p].m[0];
-      case SRC_LRSP: return dn_rsp[p].m[0];
+      case SRC_LREQ: return lq[qi(p, Q_DN_SNP)][0];
+      case SRC_LRSP: return lq[qi(p, Q_DN_RSP)][0];
     else
-      return dn_dat[p].m[0];
+      return lq[qi(p, Q_DN_DAT)][0];
     end;
   else
     switch k
-      case SRC_LREQ: return up_req[p].m[0];
-      case SRC_LRSP: return up_rsp[p].m[0];
+      case SRC_LREQ: return lq[qi(p, Q_UP_REQ)][0];
+      case SRC_LRSP: return lq[qi(p, Q_UP_RSP)][0];
     else
-      return up_dat[p].m[0];
+      return lq[qi(p, Q_UP_DAT)][0];
     end;
   end;
 end;
@@ -2109,17 +2113,17 @@ procedure link_pop(p : pair_t; s : side_t; k : esrc_t);
 begin
   if s = HS then
     switch k
-      case SRC_LREQ: lpop(dn_snp[p]);
-      case SRC_LRSP: lpop(dn_rsp[p]);
+      case SRC_LREQ: lpop(qi(p, Q_DN_SNP));
+      case SRC_LRSP: lpop(qi(p, Q_DN_RSP));
     else
-      lpop(dn_dat[p]);
+      lpop(qi(p, Q_DN_DAT));
     end;
   else
     switch k
-      case SRC_LREQ: lpop(up_req[p]);
-      case SRC_LRSP: lpop(up_rsp[p]);
+      case SRC_LREQ: lpop(qi(p, Q_UP_REQ));
+      case SRC_LRSP: lpop(qi(p, Q_UP_RSP));
     else
-      lpop(up_dat[p]);
+      lpop(qi(p, Q_UP_DAT));
     end;
   end;
 end;
@@ -2277,8 +2281,8 @@ begin
   return (forall a : agent_t do forall l : line_t do !ag[a][l].busy end end)
     & (forall s : sock_t do fab[s].cnt = 0 end)
     & (forall p : pair_t do
-         up_req[p].cnt = 0 & up_rsp[p].cnt = 0 & up_dat[p].cnt = 0
-         & dn_snp[p].cnt = 0 & dn_rsp[p].cnt = 0 & dn_dat[p].cnt = 0
+         ln[qi(p, Q_UP_REQ)] = 0 & ln[qi(p, Q_UP_RSP)] = 0 & ln[qi(p, Q_UP_DAT)] = 0
+         & ln[qi(p, Q_DN_SNP)] = 0 & ln[qi(p, Q_DN_RSP)] = 0 & ln[qi(p, Q_DN_DAT)] = 0
          & (forall s : side_t do forall t : trk_t do !tk[en(p, s, t)].vld end end)
        end)
     & (forall l : line_t do !home[l].act & home[l].qcnt = 0 end);
