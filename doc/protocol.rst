@@ -537,7 +537,7 @@ per agent cannot.
 =====================================  ==========================  =========
 Table and start                        Result                      Run
 =====================================  ==========================  =========
-Current                                No error, 1,185,520 states  214 s
+Current                                No error, 1,185,520 states  144 s
 Current, wake removed from H_RU_S      Deadlock after 574,435      59 s
 EV_H_L_OWNED                           states
 One agent of socket 1 starting with    Deadlock after 71,940       9 s
@@ -558,9 +558,9 @@ The current table forwards that snoop to the peer. The case then passes in
 both size sets, and the fourth run finds no error before it is stopped. The last run reaches upgrades from S.
 
 All runs used two threads, on a machine shared with other jobs (a load of
-about 20 on 8 cores). For the first run, generating and compiling the
-verifier took 84 s more, and ``make model`` took 298 s in all, close to its
-300 s limit. A slower run fails as undecided. The reached pairs in
+about 17 on 8 cores). For the first run, generating and compiling the
+verifier took 53 s more, and ``make model`` took 197 s in all against its
+300 s limit. A run past the limit fails as undecided. The reached pairs in
 ``model/reached_pairs.txt`` (110) come from that run. The state count of a
 deadlock run depends on the thread schedule.
 
