@@ -536,11 +536,17 @@ module rw_tb_top;
   endtask
 
   // After traffic has drained every tracker and slot must be back
+  // The models cannot see a late link answer inside a bridge, such as the
+  // Stale of a writeback sent late, so idle is awaited for two link round
+  // trips before it is judged.
   task automatic drain_check(input int s);
     logic [31:0] word;
-    apb_read(s, REG_STATUS, word);
-    if (!word[STATUS_ALL_IDLE_LSB]) begin
-      env.ref_m.error($sformatf("s%0d not idle after the traffic drained (STATUS %h)", s, word));
+    bit          idle;
+    wait_status(s, STATUS_ALL_IDLE_LSB, 4 * env.link_delay + 200, "idle after the traffic drained",
+                idle);
+    if (!idle) begin
+      apb_read(s, REG_STATUS, word);
+      $display("s%0d STATUS %h after the traffic drained", s, word);
     end
     apb_read(s, REG_SLOT_USED, word);
     if (word[SLOT_USED_COUNT_LSB+:SLOT_USED_COUNT_W] != 0) begin
