@@ -718,7 +718,6 @@ class rw_tb_env;
     if (test != "case") begin
       return;
     end
-    cs.check_trace(trc, trace_on);
 
     // The first timeline step that matches a deadline is the one checked
     foreach (cs.deadlines[entry]) begin

@@ -1045,6 +1045,7 @@ module rw_tb_top;
     wait_finished("partner traffic after peer loss");
     probe_check(k);
     env.check_case_deadline();
+    env.cs.check_trace(env.trc, env.trace_on);
     if (!env.ref_m.closed_at.exists(uid)) begin
       env.ref_m.error($sformatf("s%0d local snoop after the reset was not answered", k));
     end
@@ -1327,6 +1328,10 @@ module rw_tb_top;
         for (int b = 0; b < BRIDGES; b++) begin
           drain_check(b);
         end
+      end
+      // The trace expectations of a case, once late link answers have retired
+      if (test == "case") begin
+        env.cs.check_trace(env.trc, env.trace_on);
       end
     end
 
