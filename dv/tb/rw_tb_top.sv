@@ -535,10 +535,9 @@ module rw_tb_top;
     all_bridges(JOB_BOOT, int'(read_back));
   endtask
 
-  // After traffic has drained every tracker and slot must be back
-  // The models cannot see a late link answer inside a bridge, such as the
-  // Stale of a writeback sent late, so idle is awaited for two link round
-  // trips before it is judged.
+  // After traffic has drained every tracker and slot must be back. The
+  // models cannot see a late link answer inside a bridge, such as the Stale
+  // of a writeback sent late, so idle is awaited for two link round trips.
   task automatic drain_check(input int s);
     logic [31:0] word;
     bit          idle;
@@ -1052,13 +1051,13 @@ module rw_tb_top;
     for (int ch = 0; ch < N_CH; ch++) begin
       longint held;
       held = env.sock[k].bridge_crd_total[0][ch] - env.sock[k].bridge_sent_total[0][ch];
-      if (held != longint'(FAB_REQ_Q)) begin
+      if (held != longint'(FAB_RX_CRD[ch])) begin
         env.ref_m.error($sformatf(
                         "s%0d holds %0d credits on channel %0d after its reset, expected %0d",
                         k,
                         held,
                         ch,
-                        FAB_REQ_Q
+                        FAB_RX_CRD[ch]
                         ));
       end
     end
