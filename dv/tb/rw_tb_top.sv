@@ -535,19 +535,17 @@ module rw_tb_top;
     all_bridges(JOB_BOOT, int'(read_back));
   endtask
 
-  // After traffic has drained every tracker and slot must be back
+  // After traffic has drained every tracker and slot must be back. The
+  // models cannot see a late link answer inside a bridge, such as the Stale
+  // of a writeback sent late, so idle is awaited for two link round trips.
   task automatic drain_check(input int s);
     logic [31:0] word;
-    // A message still in a receive queue when the models went quiet retires
-    // a few cycles later, so idle is polled for a short while
-    for (int tries = 0; tries < 32; tries++) begin
+    bit          idle;
+    wait_status(s, STATUS_ALL_IDLE_LSB, 4 * env.link_delay + 200, "idle after the traffic drained",
+                idle);
+    if (!idle) begin
       apb_read(s, REG_STATUS, word);
-      if (word[STATUS_ALL_IDLE_LSB]) begin
-        break;
-      end
-    end
-    if (!word[STATUS_ALL_IDLE_LSB]) begin
-      env.ref_m.error($sformatf("s%0d not idle after the traffic drained (STATUS %h)", s, word));
+      $display("s%0d STATUS %h after the traffic drained", s, word);
     end
     apb_read(s, REG_SLOT_USED, word);
     if (word[SLOT_USED_COUNT_LSB+:SLOT_USED_COUNT_W] != 0) begin
@@ -1046,6 +1044,7 @@ module rw_tb_top;
     wait_finished("partner traffic after peer loss");
     probe_check(k);
     env.check_case_deadline();
+    env.cs.check_trace(env.trc, env.trace_on);
     if (!env.ref_m.closed_at.exists(uid)) begin
       env.ref_m.error($sformatf("s%0d local snoop after the reset was not answered", k));
     end
@@ -1328,6 +1327,10 @@ module rw_tb_top;
         for (int b = 0; b < BRIDGES; b++) begin
           drain_check(b);
         end
+      end
+      // The trace expectations of a case, once late link answers have retired
+      if (test == "case") begin
+        env.cs.check_trace(env.trc, env.trace_on);
       end
     end
 
