@@ -267,6 +267,7 @@ LNK_RSP     1        To the peer tracker, carrying the own slot (WrGo)
 LNK_DAT     0        To the peer tracker and its slot, data from ``slot``,
                      slot freed after the read
 LNK_DAT     1        As 0, slot kept
+LNK_DAT     2        As 1, with state E sent as S and M as O
 ==========  =======  =========================================================
 
 The back-invalidation for a victim is built by the hardware when
@@ -285,7 +286,8 @@ its tag and state, is marked pending and names the tracker as owner.
 ``SF_SET_I`` to ``SF_SET_E`` write the line's tag and that state at the
 line's way (the hit way, or the tracker's way), with ``sf_pin`` as the pin
 bit. ``SF_SET_EV`` takes the state from the event (shared for S, exclusive
-for E or M, owned for O). ``SF_VICDONE`` turns the tracker's pending way into
+for E or M, owned for O), or in a row with LNK_DAT variant 2 the state
+that message carries. ``SF_VICDONE`` turns the tracker's pending way into
 the tracker's own line, invalid and pinned, and wakes entries parked on the
 tracker.
 

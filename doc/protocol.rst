@@ -127,9 +127,10 @@ L-P and goes on the link. At P-L a filter miss allocates a way (pinned) and
 the request is issued to P's home. P-L passes CompData on with the granted
 state, records that state in the filter, and arms fast release on
 transmission with the home CompAck parked, so the CompAck leaves only after
-the data flit has been sent. When the filter already shows L shared, the
-grant is passed on as S, because other copies in L must not be overtaken
-by an exclusive grant. L-P sends CompData to the requester and frees the
+the data flit has been sent. When the filter already shows L shared, an
+E grant is passed on as S and an M grant as O, because other copies in L
+must not be overtaken by an exclusive grant. An O grant is passed on as O,
+so the dirty data keeps an owner. L-P sends CompData to the requester and frees the
 tracker on its CompAck by fast release.
 
 A RdUnique goes on the link together with a local SnpUnique that names the

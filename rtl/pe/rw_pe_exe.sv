@@ -208,15 +208,20 @@ module rw_pe_exe
   rw_sfway_t               sf_new;
   rw_sfop_e                sf_op;
 
-  assign line_tag  = addr_tag(ev.line);
-  assign line_set  = addr_set(ev.line);
-  assign owner     = OWNER_W'(ev.trk - rw_trk_t'(ITRK_BASE));
-  assign sf_hit    = ev.sf_vld && ev.sf_hit;
-  assign sf_op     = row_ok ? tent.sf_op : SF_NONE;
+  // SET_EV records the state that a shared grant to the peer carries
+  logic                    shared_grant;
+
+  assign shared_grant = ((tent.msg0.dst == OQ_LNK_DAT) && (tent.msg0.var_ == 2'd2)) ||
+                        ((tent.msg1.dst == OQ_LNK_DAT) && (tent.msg1.var_ == 2'd2));
+  assign line_tag = addr_tag(ev.line);
+  assign line_set = addr_set(ev.line);
+  assign owner = OWNER_W'(ev.trk - rw_trk_t'(ITRK_BASE));
+  assign sf_hit = ev.sf_vld && ev.sf_hit;
+  assign sf_op = row_ok ? tent.sf_op : SF_NONE;
   assign alloc_hit = (sf_op == SF_ALLOC) && sf_hit;
   assign alloc_new = (sf_op == SF_ALLOC) && ev.sf_vld && !ev.sf_hit && ev.sf_alloc_ok;
-  assign victim    = alloc_new && ev.sf_alloc_vic;
-  assign vtag_cur  = victim ? ev.sf_alloc_ent.tag : ent_eff.vtag;
+  assign victim = alloc_new && ev.sf_alloc_vic;
+  assign vtag_cur = victim ? ev.sf_alloc_ent.tag : ent_eff.vtag;
 
   always_comb begin
     if (alloc_new) begin
@@ -275,7 +280,7 @@ module rw_pe_exe
       end
       SF_SET_EV: begin
         sf_wr     = sf_hit || !ev.is_new;
-        sf_new.st = cst_to_fst(ev.evt.cst);
+        sf_new.st = cst_to_fst(shared_grant ? cst_shared(ev.evt.cst) : ev.evt.cst);
       end
       SF_VICDONE: begin
         sf_wr      = !ev.is_new;

@@ -6,6 +6,7 @@
 module rw_pe_msg
   import rw_cfg_pkg::*;
   import rw_pkg::*;
+  import rw_pe_pkg::*;
 (
   input logic           i_row_ok,
   input rw_tmsg_t [1:0] i_tmsg,
@@ -74,6 +75,11 @@ module rw_pe_msg
         end
         default: o_msg[i].cst = CST_I;
       endcase
+      // A grant that other copies in the peer must survive is not exclusive
+      if ((i_tmsg[i].dst == OQ_LNK_DAT) && (i_tmsg[i].var_ == 2'd2)) begin
+        o_msg[i].cst = cst_shared(o_msg[i].cst);
+      end
+
       // Snooped-out data is always dirty. WrData built with state I is the
       // stale writeback of a line whose data a snoop already took.
       o_msg[i].dirty  = o_msg[i].dirty || (i_tmsg[i].op == OP_SNP_RSP_DATA) ||

@@ -207,6 +207,15 @@ package rw_pe_pkg;
     endcase
   endfunction
 
+  // Grant state passed to a peer whose other copies must survive it
+  function automatic rw_cst_e cst_shared(rw_cst_e cst);
+    case (cst)
+      CST_E:   cst_shared = CST_S;
+      CST_M:   cst_shared = CST_O;
+      default: cst_shared = cst;
+    endcase
+  endfunction
+
   function automatic rw_fst_e cst_to_fst(rw_cst_e cst);
     case (cst)
       CST_S:        cst_to_fst = FST_S;
