@@ -345,9 +345,14 @@ module rw_cfl
     for (int i = PARK_FIRST; i < N; i++) begin
       unpark[i] = park_r[i] & ~rel_hot[i] &
                   ((op_wake & (park_on_r[i] == i_op_trk)) |
-                   (i_frel_vld & (park_on_r[i] == i_frel_trk)) |
-                   (park_run_r[i] & i_wake_snp_pop & (park_on_r[i] == snp_trk_r)) |
-                   (park_run_r[i] & i_wake_req_pop & (park_on_r[i] == req_trk_r)));
+                   (i_frel_vld & (park_on_r[i] == i_frel_trk)));
+    end
+
+    // Only snoops make run parks
+    for (int i = SNP_FIRST; i < N; i++) begin
+      unpark[i] |= park_r[i] & ~rel_hot[i] & park_run_r[i] &
+                   ((i_wake_snp_pop & (park_on_r[i] == snp_trk_r)) |
+                    (i_wake_req_pop & (park_on_r[i] == req_trk_r)));
     end
   end
   // ---------------------------------------------------------------------------
@@ -466,11 +471,13 @@ module rw_cfl
       park_run_nxt[i]  = 1'b0;
       wake_snp_nxt[i]  = 1'b0;
       if (i >= PARK_FIRST) begin
-        park_nxt[i]      = (park_r[i] & ~unpark[i] & ~rel_hot[i]) | park_hot[i];
-        park_on_nxt[i]   = park_hot[i] ? i_op_on_trk : park_on_r[i];
-        park_line_nxt[i] = park_hot[i] ? i_op_park_line : park_line_r[i];
-        park_run_nxt[i]  = park_hot[i] ? i_op_park_run : park_run_r[i];
-        wake_snp_nxt[i]  = (wake_snp_r[i] & ~rel_hot[i] & ~snp_take[i]) | unpark[i] | now_hot[i];
+        park_nxt[i]    = (park_r[i] & ~unpark[i] & ~rel_hot[i]) | park_hot[i];
+        park_on_nxt[i] = park_hot[i] ? i_op_on_trk : park_on_r[i];
+        if (i >= SNP_FIRST) begin
+          park_line_nxt[i] = park_hot[i] ? i_op_park_line : park_line_r[i];
+          park_run_nxt[i]  = park_hot[i] ? i_op_park_run : park_run_r[i];
+        end
+        wake_snp_nxt[i] = (wake_snp_r[i] & ~rel_hot[i] & ~snp_take[i]) | unpark[i] | now_hot[i];
       end
       wake_req_nxt[i] = (wake_req_r[i] & ~rel_hot[i] & ~req_take[i]) | pass_hot[i] | resend_hot[i];
       if (resend_hot[i] || pass_hot[i]) begin
