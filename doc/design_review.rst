@@ -32,9 +32,11 @@ The findings and their coverage are listed in the following table.
        The peer's home invalidates other sockets but never the requesting
        one, so the second local sharer keeps a stale copy.
      - Data corruption
-     - The home proxy sends a local SnpUnique naming the requester in
-       parallel with the link request and grants after both answers.
-     - dr1_two_sharers (passes)
+     - The home proxy sends a local SnpUnique in parallel with the link
+       request and grants after both answers. For an upgrade the snoop names
+       nobody and the link request is RdUnique, so the grant carries data
+       also when a peer snoop took the requester's copy.
+     - dr1_two_sharers, race_clu_invalidated (pass)
    * - DR-2
      - CompData for a RdUnique waits in the requester's link receive queue
        while a later snoop from the peer's home overtakes it through the
@@ -86,8 +88,9 @@ The findings and their coverage are listed in the following table.
        its socket waits on a snoop to it for another bridge's request.
      - Deadlock
      - Quiesce in system-wide steps, with fabric snoops stopped last.
-     - reload (known failure); s3_reload on six bridges (known failure,
-       the quiesce steps complete)
+     - reload (known failure); s3_reload on six bridges (known failure: a
+       link snoop broadcast at step 3 reaches a bridge that has stopped
+       fabric snoops)
    * - DR-9
      - On peer loss an inbound tracker that holds data from its local home
        never sends CompAck, so the home blocks the line.

@@ -164,11 +164,21 @@ counter is zero after reset, and a message (a data beat on the data channel)
 is sent only with a credit in hand. A sender sends at most one message (one
 beat) a channel each cycle.
 
-The bridge receive queues hold 16 messages on the request, snoop and
-response channels and 16 beats on the data channel. After reset ends the
-bridge grants these 16 credits on each channel one pulse a cycle, and then
-one credit each time an entry is freed. The bridge transmitters start with
-no credit and send only what the fabric model has granted.
+The bridge receive credits are given in the following table. After reset
+ends the bridge grants them one pulse a cycle on each channel, and then one
+credit each time an entry is freed. A SnpRsp with dirty set frees its entry
+when it arrives. The two beats of a data message free their entries when
+the engine takes the message. The bridge transmitters start with no credit
+and send only what the fabric model has granted.
+
+==========  =================
+Channel     Credits
+==========  =================
+Request     4 messages
+Snoop       4 messages
+Response    4 messages
+Data        8 beats
+==========  =================
 
 The two beats of a data message are sent beat 0 first and are never
 interleaved with the beats of another message on the same channel. The
@@ -462,10 +472,10 @@ The inbound latency of a data message (section 11) is counted from the cycle
 its header is valid at the link port.
 
 After peer loss the transmitter discards every message that it still holds
-or is given. It still reads the data of a discarded data message, so the
-slot that the message would have freed after its read is freed. The release
-on transmission of a discarded message is not applied, because the peer-lost
-event of its tracker completes the tracker instead (section 7.3).
+or is given, with valid low on both lanes. It handles each discarded message
+as if the link layer had taken it: the data of a data message is read, the
+slot that the message frees after its read is freed, and a release on
+transmission is applied.
 
 4.5 Link state
 --------------

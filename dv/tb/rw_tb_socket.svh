@@ -1,6 +1,6 @@
 // =============================================================================
 // rw_tb_socket.svh
-// Socket fabric with agents, home and bridge port
+// Socket fabric with agents, home and bridge ports
 // =============================================================================
 
 class rw_tb_socket;
@@ -446,9 +446,9 @@ class rw_tb_socket;
       if (out.fab_rx_crd[ch]) begin
         bridge_crd[port][ch]++;
         bridge_crd_total[port][ch]++;
-        if (bridge_crd_total[port][ch] - bridge_sent_total[port][ch] > longint'(FAB_REQ_Q)) begin
+        if (bridge_crd_total[port][ch] - bridge_sent_total[port][ch] > longint'(FAB_RX_CRD[ch])) begin
           ref_m.error($sformatf(
-                      "s%0d bridge granted more than %0d credits on channel %0d", sid, FAB_REQ_Q, ch
+                      "s%0d bridge granted more than %0d credits on channel %0d", sid, FAB_RX_CRD[ch], ch
                       ));
         end
       end

@@ -81,10 +81,11 @@ The following targets run outside CI.
 
 | Target | What it does |
 |---|---|
-| `make model` | Runs the message-level protocol model and the engine pipeline model with rumur, and rewrites the list of reached (state, event) pairs |
+| `make model` | Runs the message-level protocol model on the table image with rumur, and rewrites the list of reached (state, event) pairs |
+| `make model-pipe` | Runs the engine pipeline model with rumur |
 | `make synth` | Synthesizes the full set for ASAP7 and times it at 533 MHz at the slow corner |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the RTL and runs its test |
-| `make table` | Assembles `table/rw_table.hex` from `table/rw_table.src` |
+| `make table` | Assembles `table/rw_table.hex` and the model image `model/rw_table.m` from `table/rw_table.src` |
 | `make regress` | Runs every random, hammer, reset and reload test on many seeds (`REGRESS_SEEDS`, `REGRESS_SEEDS_FULL`) in both size sets, two-socket and three-socket, and counts passes and failures per test |
 
 ## Measured results
@@ -136,7 +137,13 @@ every build without failing it.
 - On three sockets the fabric snoop queues of three bridges can wait on each
   other: each holds snoops waiting for a snoop-to-peer entry, whose
   broadcasts wait behind the same kind of snoop in the next socket's other
-  bridge (`s3_rand_s1`). This is a hang.
+  bridge. This hang was seen with `s3_rand_cycle` before the link model's
+  header and data skew was merged. Since then that seed first fails on a
+  stale read.
+- On three sockets a table reload never reaches quiesce step 3 (`s3_reload`).
+  A link snoop, admitted in every step, is broadcast on its fabric and
+  reaches the socket's other bridge, which has stopped fabric snoops, so the
+  broadcast is never answered and ALL_IDLE is never reported.
 - An O grant from the home for a peer RdShared on a line that the filter
   shows shared is passed on as S, so the dirty data is lost
   (`s3_owned_grant_shared`, and `s3_rand_hot`).
@@ -151,8 +158,8 @@ every build without failing it.
 - Setup slack at 533 MHz is -701 ps before placement, after one attempt
   (-1,128 ps at first). The worst paths run from a fabric queue head through
   the engine's select stage into the CAM compare and the filter address.
-- `make model` fails: the message model runs past five minutes and its
-  deadlock check is not decided.
+- The engine pipeline model (`make model-pipe`) does not yet have the run
+  parks and the waits behind an idle holder of the current lookup rules.
 - Unit tests `cfl.cam_same_cycle`, `cfl.wake_parked` and `pe.frel_interlock`
   expect behavior that the specification has since changed.
 - Mutants: the survivors and the rows not yet run are listed in
