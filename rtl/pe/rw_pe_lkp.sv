@@ -211,13 +211,13 @@ module rw_pe_lkp
 
   // A woken snoop's own entry is written by nobody while it is parked, so
   // the captured copy stays current while the port reads the holder
-  assign own_ok  = !need_trk || cur_trk_r || (wake_snp && ent_cap_r);
+  assign own_ok = !need_trk || cur_trk_r || (wake_snp && ent_cap_r);
   // The way owner is never the snoop itself, so its check needs no compare
   // with the event's own tracker and stays short after the filter read
   assign hent_ok = snp_pend ? (cur_hent_r && (hent_trk_r == way_owner)) :
                    (!(snoop && cam_vld && (i_cmp_holder != lkp_r.trk)) ||
                     (cur_hent_r && (hent_trk_r == i_cmp_holder)));
-  assign fresh   = own_ok && (!need_cmp || cur_cmp_r) && (!need_sf || cur_sf_r) && hent_ok;
+  assign fresh = own_ok && (!need_cmp || cur_cmp_r) && (!need_sf || cur_sf_r) && hent_ok;
 
   // The stage just after commit is compared as well, because this event's
   // reads may have been issued in the cycle that stage wrote. Only the CAM
@@ -245,16 +245,20 @@ module rw_pe_lkp
   // it longer would make every following event repeat its reads.
   logic port_next;
 
-  // A wake or resend taken by select while an older event frees its tracker
-  // is held by the interlock and then finds the tracker gone. It retires
-  // without a transition, as the released tracker has lost its wake.
+  // A wake, resend, timeout or peer-lost event taken by select while an
+  // older event or a fast release frees its tracker finds the tracker gone
+  // once the interlock lets it go. It retires without a transition, as a
+  // released tracker has lost its pending events.
+  logic internal;
   logic drop;
 
-  assign drop      = vld_r && !hold && (wake_snp || wake_req) && !i_trk_vld[lkp_r.trk];
+  assign internal  = lkp_r.src inside {SRC_WAKE_SNP, SRC_WAKE_REQ, SRC_OTRK_TO, SRC_ITRK_TO,
+                                       SRC_OTRK_PL, SRC_ITRK_PL};
+  assign drop = vld_r && !hold && internal && !i_trk_vld[lkp_r.trk];
   assign port_next = !port_r || (snoop && need_cmp && !cur_cmp_r);
-  assign o_adv     = vld_r && !hold && !drop;
-  assign o_ready   = !vld_r || !hold;
-  assign load      = i_take;
+  assign o_adv = vld_r && !hold && !drop;
+  assign o_ready = !vld_r || !hold;
+  assign load = i_take;
 
   // ---------------------------------------------------------------------------
   // Table index
@@ -477,8 +481,7 @@ module rw_pe_lkp
     o_adv |-> fresh && !(|older_hit) && !rel_hit && !i_tbl_re);
 
   a_drop_wake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    drop |-> !lkp_r.is_new && (lkp_r.src inside {SRC_WAKE_SNP, SRC_WAKE_REQ}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !lkp_r.is_new && internal);
 
   a_port_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_r |-> vld_r);
