@@ -676,8 +676,8 @@ Inbound response, link to fabric     Capture 1, engine 5, data read 1,
 The requirements allow 150,000 cells at full size, macros excluded. The
 units are given 140,000 of them, and the remaining 10,000 are kept for the
 top-level glue and for growth. ``make synth`` reports every unit against
-its budget and fails when one is missing. The budgets are given in the
-following table.
+its budget and fails when a unit is missing or over its budget. The budgets
+are given in the following table.
 
 ==========  =======  ========================================================
 Unit        Budget   Main content
