@@ -586,8 +586,10 @@ A data beat is captured in the staging register and written into its slot
 through the fabric write port of rw_dbuf in the next cycle. The port takes
 one beat a cycle and must never refuse one, because the staging register is
 the only beat storage. The event of a message is queued once its beat 1 has
-been written, in a head-register queue of FAB_DAT_Q / 2 entries, so a slot
-is always written before select sees its event. Both credits of a message
+left the staging register, in a head-register queue of FAB_DAT_Q / 2
+entries. The data buffer may hold a beat in its own write staging, and it
+grants a read of a slot only after both beats are written, so an event that
+reaches select first never reads stale data. Both credits of a message
 are returned when select takes its event. The loop of a beat 1 is 4 cycles
 (staging, write and event queue, pop, credit) plus one for the second
 credit pulse, and that of beat 0 one cycle more. With one cycle of fabric
@@ -646,10 +648,15 @@ Fabric output, per channel   6       6        57 to  Flops
 Fabric data output           7       7        71     Flops
 Link VC output, per VC       6       6        104 to Flops, head register
                                               122
-Link request receive         128     32       80     Register file
-Link data-header receive     192     64       80     Register file
-Link snoop receive           128     64       80     Register file
-Link response receive        264     68       80     Register file
+Link request receive         128     32       80     Register file, two
+                                                     macros wide (flops
+                                                     reduced)
+Link data-header receive     192     64       80     Register file, two
+                                                     macros wide
+Link snoop receive           128     64       80     Register file, two
+                                                     macros wide
+Link response receive        264     68       80     Register file, two
+                                                     macros wide
 ===========================  ======  =======  =====  =======================
 
 10. Budgets
@@ -682,15 +689,16 @@ are given in the following table.
 ==========  =======  ========================================================
 Unit        Budget   Main content
 ==========  =======  ========================================================
-rw_cfl      36,000   Address CAM over every tracker, wake and age bits
+rw_cfl      44,000   Address CAM over every tracker (272 x 40 address flops
+                     with their hold multiplexers alone take 21,760), wake
+                     and age bits
 rw_fab_if   17,000   Fabric queues of section 9, staging and credits
-rw_lnk_if   16,500   Flit packing and unpacking, link snoop and response
-                     queues
-rw_pe       15,000   Five stage registers, message builders
 rw_vca      14,500   Four VC queues, credits and arbitration
-rw_dbuf     14,000   Write ports, slot allocation, line valid bits
-rw_itrk     9,000    State, valid and flag arrays of inbound trackers
-rw_otrk     8,000    State, valid and flag arrays of outbound trackers
+rw_lnk_if   14,000   Flit packing and unpacking
+rw_pe       13,500   Five stage registers, message builders
+rw_dbuf     12,000   Write ports, slot allocation, line valid bits
+rw_itrk     8,000    State, valid and flag arrays of inbound trackers
+rw_otrk     7,000    State, valid and flag arrays of outbound trackers
 rw_sf       8,000    Write buffer, lookup compare, sweep
 rw_csr      2,000    Registers, error log, table window
 Total       140,000

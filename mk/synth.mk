@@ -6,8 +6,8 @@
 SYN_BUILD    := $(BUILD)/syn
 SYN_CORES    ?= 2
 SYN_BUDGET   := 150000
-SYN_UNITS    := rw_cfl=36000 rw_fab_if=17000 rw_lnk_if=16500 rw_pe=15000 \
-                rw_vca=14500 rw_dbuf=14000 rw_itrk=9000 rw_otrk=8000 \
+SYN_UNITS    := rw_cfl=44000 rw_fab_if=17000 rw_vca=14500 rw_lnk_if=14000 \
+                rw_pe=13500 rw_dbuf=12000 rw_itrk=8000 rw_otrk=7000 \
                 rw_sf=8000 rw_csr=2000
 SYN_FILELIST ?= rtl/rw_ccb.f
 STA          ?= sta
