@@ -626,7 +626,11 @@ and is sent as two zero beats, once no read beat is outstanding.
 
 The link VC queues of rw_vca follow the same rule. Each VC queue holds
 ``OUT_Q`` entries with its head in a register, and the head is offered to
-the flit packer when the VC has a link credit.
+the flit packer when the VC has a link credit. A snoop header, a BackInv
+above all, is offered only after every data header pushed before it has
+been taken, so a BackInv never overtakes the CompData of its line. Data
+headers are numbered modulo 32 as they are pushed, and a snoop records the
+number that the data pops must reach.
 
 9.4 Queue sizes
 ---------------

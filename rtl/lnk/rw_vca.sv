@@ -35,6 +35,9 @@ module rw_vca
   localparam int VC_CAP[N_VC] = '{LNK_REQ_Q, LNK_SNP_Q, LNK_RSP_Q, LNK_DAT_Q};
   localparam int CRD_W = $clog2(LNK_Q_MAX + 1);
 
+  // Data headers are numbered as they are pushed, modulo 2 ** SEQ_W
+  localparam int SEQ_W = 5;
+
   // Queue entry, the part of an engine message that reaches the link
   typedef struct packed {
     rw_op_e             op;
@@ -54,6 +57,7 @@ module rw_vca
     logic               park_vld;
     rw_node_t           park_node;
     rw_fid_t            park_id;
+    logic [SEQ_W-1:0]   dat_mark;
   } vq_ent_t;
 
   localparam int ENT_W = $bits(vq_ent_t);
@@ -62,11 +66,12 @@ module rw_vca
   // VC queues
   // ---------------------------------------------------------------------------
 
-  logic    [N_VC-1:0]            q_vld;
-  vq_ent_t [N_VC-1:0]            q_in;
-  vq_ent_t [N_VC-1:0]            q_head;
-  logic    [N_VC-1:0][CNT_W-1:0] q_count;
-  logic    [N_VC-1:0]            q_pop;
+  logic    [ N_VC-1:0]            q_vld;
+  vq_ent_t [ N_VC-1:0]            q_in;
+  vq_ent_t [ N_VC-1:0]            q_head;
+  logic    [SEQ_W-1:0]            dat_mark;
+  logic    [ N_VC-1:0][CNT_W-1:0] q_count;
+  logic    [ N_VC-1:0]            q_pop;
 
   // Fields that the message builder never sets on a VC are not stored there,
   // so synthesis drops their flops. The assertions below hold the builder to it.
@@ -100,6 +105,9 @@ module rw_vca
       q_in[vc].park_vld  = i_oq_msg[vc].park_vld;
       q_in[vc].park_node = i_oq_msg[vc].park_node;
       q_in[vc].park_id   = i_oq_msg[vc].park_id;
+      if (vc == VC_SNP) begin
+        q_in[vc].dat_mark = dat_mark;
+      end
     end
 
     rw_head_fifo #(
@@ -156,6 +164,36 @@ module rw_vca
   end
 
   // ---------------------------------------------------------------------------
+  // Snoop behind data
+  // ---------------------------------------------------------------------------
+
+  // A snoop (a BackInv above all) must not overtake a data message pushed
+  // before it, or the peer would see the BackInv before the CompData of its
+  // line. A snoop records the number that the data VC pops must reach and
+  // waits at the head until they do. A mark that has aliased into the window
+  // of queued data only delays the snoop.
+  logic [SEQ_W-1:0] dat_push_seq_r;
+  logic [SEQ_W-1:0] dat_pop_seq_r;
+  logic [SEQ_W-1:0] dat_live;
+  logic [SEQ_W-1:0] snp_ahead;
+  logic             snp_clear;
+
+  assign dat_mark  = dat_push_seq_r + SEQ_W'(i_oq_vld[VC_DAT]);
+  assign dat_live  = dat_push_seq_r - dat_pop_seq_r;
+  assign snp_ahead = q_head[VC_SNP].dat_mark - dat_pop_seq_r;
+  assign snp_clear = (snp_ahead == '0) || (snp_ahead > dat_live);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dat_push_seq_r <= '0;
+      dat_pop_seq_r  <= '0;
+    end else begin
+      dat_push_seq_r <= dat_push_seq_r + SEQ_W'(i_oq_vld[VC_DAT]);
+      dat_pop_seq_r  <= dat_pop_seq_r + SEQ_W'(q_pop[VC_DAT]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Credits
   // ---------------------------------------------------------------------------
 
@@ -190,7 +228,10 @@ module rw_vca
   logic [STARVE_W-1:0] starve_r;
   logic                taken;
 
-  assign ready   = q_vld & crd_ok;
+  always_comb begin
+    ready         = q_vld & crd_ok;
+    ready[VC_SNP] = ready[VC_SNP] && snp_clear;
+  end
   assign starved = (int'(starve_r) >= STARVE_LIMIT);
 
   always_comb begin
@@ -254,6 +295,15 @@ module rw_vca
                     && (HAS_SLOT[vc] || !i_oq_msg[vc].dat_vld && !i_oq_msg[vc].free_after)
     );
   end
+
+  a_snoop_after_data :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    q_pop[VC_SNP] && !i_peer_lost |-> snp_clear
+  );
+
+  a_dat_live_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(dat_live) <= OUT_Q);
 
   a_three_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_peer_lost |-> (offer != '1));
