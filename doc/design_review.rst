@@ -44,7 +44,7 @@ The findings and their coverage are listed in the following table.
      - Data corruption
      - The link receiver sets a response-arrived flag at unpack. A snoop that
        finds it set is parked on the tracker and woken on its release.
-     - dr2_dat_credits (passes); random seeds rand_* (listed known failures)
+     - dr2_dat_credits, rand_s1 to rand_s3 (pass)
    * - DR-3
      - With three sockets, a unique request on a line the requester's socket
        owns (O) is answered OwnedLocal while a third socket still holds it
@@ -52,8 +52,7 @@ The findings and their coverage are listed in the following table.
      - Data corruption
      - OwnedLocal only for an exclusive line or a RdShared on an owned line.
        A unique request on an owned line goes to the home as CleanUnique.
-     - s3_dr3_owned_unique (passes); random seed s3_rand_hot (listed known
-       failure)
+     - s3_dr3_owned_unique, s3_owned_grant_shared, s3_rand_hot (pass)
    * - DR-4
      - A local forwarding snoop finds the way of a back-invalidation victim
        that the peer holds dirty already reused and answers Invalid.
@@ -68,7 +67,7 @@ The findings and their coverage are listed in the following table.
        other's queue.
      - Deadlock
      - Escalation blocks new requests from its own side only.
-     - hammer (known failure: stale read, no bound checked yet)
+     - hammer (passes within the protocol bound)
    * - DR-6
      - A pending upgrade's way is evicted for another line in a full set.
        The upgrade's completion then overwrites the new line's entry.
@@ -82,22 +81,24 @@ The findings and their coverage are listed in the following table.
      - Data corruption
      - A timed-out tracker keeps its ID and slot until the late response
        arrives or the peer is lost.
-     - timeout_poison (passes)
+     - timeout_poison, mut_timeout_once (pass)
    * - DR-8
      - During a table reload one bridge stops taking snoops while a home in
        its socket waits on a snoop to it for another bridge's request.
      - Deadlock
      - Quiesce in system-wide steps, with fabric snoops stopped last.
-     - reload (known failure); s3_reload on six bridges (known failure: a
-       link snoop broadcast at step 3 reaches a bridge that has stopped
-       fabric snoops)
+     - reload (known failure: its end check sees the changed row logged
+       again); s3_reload on six bridges (known failure: a link snoop
+       broadcast at step 3 reaches a bridge that has stopped fabric snoops)
    * - DR-9
      - On peer loss an inbound tracker that holds data from its local home
        never sends CompAck, so the home blocks the line.
      - Hang
      - Every active tracker receives a peer-lost event and completes its
        local side.
-     - reset_alone_s0, reset_alone_s1 (known failures before the reset)
+     - err_peer_loss (passes in the reduced set), s3_err_peer_loss
+       (passes); err_peer_loss_wb, reset_alone_s0, reset_alone_s1 and the
+       full-set err_peer_loss (known failures)
    * - DR-10
      - A row that is not valid drops its event, and the requester or home
        waits forever.
@@ -118,14 +119,14 @@ The findings and their coverage are listed in the following table.
      - Target missed beyond filter capacity
      - None beyond fast release. The figure is measured and listed as a
        limitation.
-     - stream, stream_beyond (stream is a known failure against 90%)
+     - stream (94.9%, passes), stream_beyond (13.3%, measured only)
    * - DR-13
      - A flit with several headers of one VC needs several writes a cycle
        into a one-write receive queue, and the macro adds latency.
      - Cannot be built
      - At most one header per VC per flit, and an empty receive queue passes
        its header straight on.
-     - hdr_full_rate, latency (known failures)
+     - hdr_full_rate, latency (pass)
    * - DR-14
      - Separate key fields for state, message, filter state and conflict
        need 12 bits.
@@ -176,4 +177,115 @@ The findings and their coverage are listed in the following table.
      - Hang under reload
      - Three steps: fabric requests stop first, link requests only after
        every outbound tracker is idle, fabric snoops last.
-     - reload (known failure)
+     - reload, s3_reload (known failures, see DR-8)
+
+3. Review of the Queue and Data-Path Changes
+============================================
+
+The queue sizing, the beat-wise data buffer and the link order in which data
+leads its header changed the architecture, so they were reviewed in the same
+way before they were built. The reviewer read the requirements and the
+changed sections of the microarchitecture and interface specifications, and
+no code. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-16
+     - Two bridges each owe the other 18 WrGo. With six-entry output queues
+       the two WrGo without a credit close admission for every class in both
+       engines, and no credit ever returns.
+     - Deadlock
+     - The link response receive queue holds every answer the peer can owe
+       (264 full, 68 reduced) and the data-header queue 192 and 64, both in
+       register files.
+     - No directed case. hdr_full_rate and the random seeds pass with the
+       new sizes.
+   * - DR-17
+     - A data-lane stall holds a CompData header back while a later BackInv
+       of the same line goes out on the header lane. The BackInv is answered
+       SnpRsp I, and the socket ends holding E with no filter entry.
+     - Data corruption
+     - rw_vca holds a snoop header until every data header pushed before it
+       has been taken. Interface section 4.4 states the order.
+     - Assertion a_snoop_after_data in every top-level test. No directed
+       case.
+   * - DR-18
+     - Each streamed line costs two transitions and a fast release, which was
+       read as a cap of 67% of the data lane.
+     - Target missed
+     - None needed. A release rides in the trace record of a commit and
+       takes no engine cycle of its own.
+     - stream (94.9% of the data lane, passes)
+   * - DR-19
+     - A fast release lands while a waiter keyed on the released tracker is
+       between lookup and execute, and the waiter later waits on a freed
+       holder.
+     - Hang
+     - None needed. A release waits while any stage from lookup to commit
+       names its tracker.
+     - pe.frel_interlock, pe.frel_own (pass)
+   * - DR-20
+     - rw_fab_if expects beat 1 two cycles after the grant, but the data
+       buffer can delay it behind a link write. A staged ingress beat can be
+       written after select sees its event.
+     - Data corruption
+     - The read ports report each beat with its number and readers take
+       beats as reported. Receive credits return when the engine takes the
+       event, so the staging does not enter the credit loop.
+     - Assertions a_beat_expected, a_beat_alone and the staged-beat checks
+       of rw_dbuf in every top-level test
+   * - DR-21
+     - The interface still granted 16 credits per fabric channel against
+       receive queues four messages deep.
+     - Data corruption
+     - Interface section 3.1 grants 4, 4, 4 and 8 credits, and a dirty
+       SnpRsp returns its credit on arrival.
+     - err_reset_alone_s0 and err_reset_alone_s1 check every credit after
+       reset (pass)
+   * - DR-22
+     - The parked CompAck of a fast release finds the fabric response queue
+       full.
+     - Overflow or hang
+     - None needed. The CompAck never enters the queue. It loads the output
+       register on its turn when a credit is in hand, and the release waits
+       for it.
+     - Assertions a_alt_taken and a_park_stable
+   * - DR-23
+     - A data-header queue in a register file without a bypass adds two
+       cycles to the inbound latency of 8.
+     - Target missed
+     - The queue keeps an empty bypass, and the inbound latency is measured
+       from the header.
+     - latency (8 cycles, passes)
+   * - DR-24
+     - Queue entries of 80 bits are placed in 64-bit register-file macros.
+     - Cannot be built
+     - Two macros side by side per link queue, counted in the memory table.
+     - make synth
+   * - DR-25
+     - The conflict unit needs at least 43,200 cells against its budget of
+       38,000.
+     - Target missed
+     - The budget of rw_cfl is 44,000, taken from other units. The unit
+       itself has not been restructured yet.
+     - make synth (rw_cfl over budget, listed in the README)
+   * - DR-26
+     - After peer loss a discarded link data message never loads its second
+       beat, so its slot is never freed.
+     - Resource leak
+     - After peer loss both transmit lanes run as if every flit were taken,
+       so discarded messages free their slots and apply their releases.
+     - err_peer_loss (passes in the reduced set)
+   * - DR-27
+     - Interface section 4.4 said a header and its second data flit may be
+       taken together, which its own rule forbids.
+     - Unspecified
+     - Reworded to delivery in the same cycle.
+     - None (wording)

@@ -836,35 +836,48 @@ flit, and fabric messages on different channels, have no order.
 ==============
 
 The trace port reports one record for every transition the engine retires,
-one cycle after its commit. Fast releases are not transitions and have no
-record. ``seq`` counts records from 0 after reset and increments by exactly
-one a record. No record is reported while reset is asserted. The record
-(``rw_trc_t``) has the fields in the following table, widths given for the
-full set.
+one cycle after its commit. A fast release is reported in the record of the
+commit of its cycle (``rel_vld``), or in a record of its own with ``frel``
+set when nothing commits in that cycle. ``seq`` counts records from 0 after
+reset and increments by exactly one a record. No record is reported while
+reset is asserted. The record (``rw_trc_t``) has the fields in the following
+table, widths given for the full set.
 
-============  =====  =========================================================
-Field         Bits   Meaning
-============  =====  =========================================================
-seq           32     Retire sequence number
-trk           9      Tracker of the transition
-holder        9      Line holder found in the CAM
-holder_vld    1      ``holder`` is valid
-tidx          10     Table index ``{state, code}``
-tent          64     Table entry used
-addr          40     Line address
-sf_wr         1      Filter way written
-sf_set        12     Filter set
-sf_way        3      Filter way
-sf_old        39     Way before the write (``rw_sfway_t``)
-sf_new        39     Way after the write
-trk_alloc     1      Tracker allocated
-trk_free      1      Tracker freed
-slot_alloc    1      Slot allocated
-slot          8      Slot allocated
-slot_free     1      Slot freed
-slot_freed    8      Slot freed
-bad_row       1      Row was not valid
-============  =====  =========================================================
+==============  =====  =======================================================
+Field           Bits   Meaning
+==============  =====  =======================================================
+seq             32     Retire sequence number
+trk             9      Tracker of the transition
+holder          9      Line holder found in the CAM
+holder_vld      1      ``holder`` is valid
+tidx            10     Table index ``{state, code}``
+tent            64     Table entry used
+addr            40     Line address
+sf_wr           1      Filter way written
+sf_set          12     Filter set
+sf_way          3      Filter way
+sf_old_vld      1      ``sf_old`` holds the way before the write
+sf_old          39     Way before the write (``rw_sfway_t``)
+sf_new          39     Way after the write
+trk_alloc       1      Tracker allocated
+trk_free        1      Tracker freed
+slot_alloc      1      Slot allocated
+slot            8      Slot allocated
+slot_free       1      Slot freed
+slot_freed      8      Slot freed
+vslot_alloc     1      Victim slot allocated
+vslot           8      Victim slot allocated
+vslot_free      1      Victim slot freed
+vslot_freed     8      Victim slot freed
+frel            1      Record of a fast release alone, no transition
+bad_row         1      Row was not valid
+rel_vld         1      A fast release is applied in this record's cycle
+rel_trk         9      Tracker released
+rel_slot_free   1      The release frees ``rel_slot``
+rel_slot        8      Slot freed by the release
+rel_vslot_free  1      The release frees ``rel_vslot``
+rel_vslot       8      Victim slot freed by the release
+==============  =====  =======================================================
 
 11. Performance
 ===============

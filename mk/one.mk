@@ -4,7 +4,8 @@
 # =============================================================================
 
 # A crash, an assertion or the cycle watchdog is a failure; a wall-clock
-# time-out prints no summary, so it is never counted as a result.
+# time-out prints no summary, so it is never counted as a result. The
+# simulator seed follows the test's own, as in the full suite.
 .PHONY: test-top-one
 
 # A test listed for the three-socket sets runs on the reduced three-socket build
@@ -14,7 +15,8 @@ test-top-one: $(BUILD)/tb/$(ONE_SET)/Vrw_tb_top
 	@args=$$(awk -v t="$(T)" '$$1 == t { $$1 = ""; $$2 = ""; print }' dv/tb/rw_tb_tests.txt); \
 	[ -n "$$args" ] || { echo "test-top-one: no test $(T)"; exit 2; }; \
 	log=$(BUILD)/tb/$(ONE_SET)/one_$(T).log; \
-	timeout 600 $(BUILD)/tb/$(ONE_SET)/Vrw_tb_top $$args > $$log 2>&1; rc=$$?; \
+	seed=$$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<< "$$args"); \
+	timeout 600 $(BUILD)/tb/$(ONE_SET)/Vrw_tb_top $$args +verilator+seed+$${seed:-1} > $$log 2>&1; rc=$$?; \
 	if [ $$rc -eq 124 ]; then echo "test-top-one: $(T) timed out"; exit 3; fi; \
 	if [ $$rc -eq 0 ] && grep -q '^TEST PASS' $$log; then \
 	  echo "PASS $(T)"; echo "1 passed, 0 failed"; \
