@@ -52,6 +52,9 @@ def evaluate(expr, env):
             raise KeyError(name)
         expr = re.sub(r"\b%s\b" % name, str(env[name]), expr)
     expr = expr.replace("/", "//")
+    conditional = re.fullmatch(r"\s*(.+?)\s*\?\s*(.+?)\s*:\s*(.+?)\s*", expr)
+    if conditional:
+        expr = "((%s) if (%s) else (%s))" % (conditional.group(2), conditional.group(1), conditional.group(3))
     return int(eval(expr, {"__builtins__": {}, "clog2": lambda n: max(0, (n - 1).bit_length())}))
 
 
