@@ -12,7 +12,7 @@ SEED       ?= 1
 
 export BUILD VERILATOR SLANG YOSYS SEED
 
-.PHONY: all lint elab test model synth pnr mutants regress clean
+.PHONY: all lint elab test model synth pnr mutants regress eqy clean
 
 all: lint elab test
 
@@ -26,6 +26,7 @@ include model/model.mk
 include mk/one.mk
 include mk/regress.mk
 include mk/synth.mk
+include mk/eqy.mk
 include mk/mutants.mk
 
 test: test-table test-regs test-unit test-top

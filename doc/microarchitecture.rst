@@ -698,3 +698,55 @@ Total       140,000
 
 The measured latencies, throughput and area are listed in the README with
 the make target that measured them.
+
+10.3 Trace port equivalence
+---------------------------
+
+The verification build (``rtl/rw_ccb_trace.f``) defines ``RW_TRACE``, which
+adds the trace ports (``o_trc_vld``, ``o_trc``) and the rw_trc record register
+to rw_ccb. Only ``rw_ccb.sv`` reads the define. rw_pe builds the trace record
+in both builds, and in the shipped build its trace outputs are left open.
+
+``make eqy`` runs eqy on ``syn/rw_eqy.eqy`` at the reduced size. The shipped
+build is the gold side and the verification build the gate side. Both are
+read with read_slang and ``SYNTHESIS`` defined, so the assertions are not
+compared. The gate side loses the two trace ports and rw_trc before
+flattening. The RAM macros of ``rtl/ram_models.f`` are black boxes on both
+sides, and every box pin is turned into a port, so each box is a cut whose
+inputs are proved and whose outputs are shared. Signals are matched by name,
+and the matched signals are grouped into one partition per engine stage and
+one for the top level. Each partition is proved by temporal induction
+(``sat``, depth 5), with abc pdr as the fallback. The target fails when a
+partition is not proved, whether it fails, stays undecided or times out, and
+when a port of either side has no match.
+
+The scope of the proof is given in the following table.
+
+==========  ==========  ==========================================================
+Scope       Result      Content
+==========  ==========  ==========================================================
+rw_ccb      Proved      Glue logic and every shipped output, with the pins of
+                        every unit and macro as cut points
+rw_pe       Proved      Every stage and the table RAM wrapper, every named
+                        register matched
+Others      Not proved  rw_fab_if, rw_lnk_if, rw_vca, rw_otrk, rw_itrk, rw_cfl,
+                        rw_sf, rw_dbuf and rw_csr, black boxes on both sides
+Full set    Not run     Only the reduced size set is read
+==========  ==========  ==========================================================
+
+The nine units left out compile the same source in both builds, and none of
+them reads ``RW_TRACE``. Their equivalence rests on that and not on a proof.
+The whole design was also tried flat. Without grouping, eqy makes one
+partition per matched bit (22,770 for rw_pe and the top alone), which is far
+outside the run time. With one group per unit, the groups merge through the
+port aliases into a single partition, and the eqy partitioner crashed while
+writing it.
+
+The measured run is given in the following table (two jobs, shared host).
+
+==============================  ========================
+Figure                          Measured
+==============================  ========================
+Partitions proved               8 of 8
+Wall clock time, make eqy       129 s
+==============================  ========================

@@ -1,0 +1,63 @@
+# =============================================================================
+# rw_eqy.eqy
+# Trace build against shipped build, reduced size
+# =============================================================================
+
+# Only rw_ccb.sv reads RW_TRACE, so the units other than rw_pe are black boxes
+# on both sides. rw_pe is kept whole because it builds the trace record.
+
+[gold]
+read_slang --keep-hierarchy -D RW_REDUCED -D SYNTHESIS --top rw_ccb -f rtl/rw_ccb.f -f rtl/ram_models.f
+hierarchy -check -top rw_ccb
+blackbox fakeram7_* fakeregfile_*
+blackbox rw_fab_if$* rw_lnk_if$* rw_vca$* rw_otrk$* rw_itrk$* rw_cfl$* rw_sf$* rw_dbuf$* rw_csr$*
+hierarchy -top rw_ccb
+proc
+flatten
+chformal -remove
+
+# Box pins become ports so each box is a cut on both sides
+expose -evert rw_ccb/c:*
+hierarchy -top rw_ccb -purge_lib
+
+[gate]
+read_slang --keep-hierarchy -D RW_REDUCED -D SYNTHESIS --top rw_ccb -f rtl/rw_ccb_trace.f -f rtl/ram_models.f
+hierarchy -check -top rw_ccb
+blackbox fakeram7_* fakeregfile_*
+blackbox rw_fab_if$* rw_lnk_if$* rw_vca$* rw_otrk$* rw_itrk$* rw_cfl$* rw_sf$* rw_dbuf$* rw_csr$*
+
+# Trace outputs have no shipped counterpart. rw_trc drives nothing else, so it
+# goes with them.
+delete -port rw_ccb/o_trc_vld rw_ccb/o_trc
+delete rw_ccb/u_trc
+
+hierarchy -top rw_ccb
+proc
+flatten
+chformal -remove
+
+# Box pins become ports so each box is a cut on both sides
+expose -evert rw_ccb/c:*
+hierarchy -top rw_ccb -purge_lib
+
+# One partition per engine stage rather than one per bit
+[collect *]
+group /[^.]*/
+group /u_(fab_if|lnk_if|vca|otrk|itrk|cfl|sf|dbuf|csr)\..*/
+group /u_pe\.[^.]*/
+group /u_pe\.u_sel\..*/
+group /u_pe\.u_lkp\..*/
+group /u_pe\.u_exe\..*/
+group /u_pe\.u_cmt\..*/
+group /u_pe\.u_rel\..*/
+group /u_pe\.u_tbl\..*/
+
+[strategy sat]
+use sat
+depth 5
+timeout 600
+
+[strategy pdr]
+use sby
+engine abc pdr
+timeout 300

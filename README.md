@@ -84,6 +84,7 @@ The following targets run outside CI.
 | `make model` | Runs the message-level protocol model on the table image with rumur, and rewrites the list of reached (state, event) pairs |
 | `make model-pipe` | Runs the engine pipeline model with rumur |
 | `make synth` | Synthesizes the full set for ASAP7 and times it at 533 MHz at the slow corner |
+| `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture section 10.3) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the RTL and runs its test |
 | `make table` | Assembles `table/rw_table.hex` and the model image `model/rw_table.m` from `table/rw_table.src` |
 | `make regress` | Runs every random, hammer, reset and reload test on many seeds (`REGRESS_SEEDS`, `REGRESS_SEEDS_FULL`) in both size sets, two-socket and three-socket, and counts passes and failures per test |
@@ -164,5 +165,6 @@ every build without failing it.
   expect behavior that the specification has since changed.
 - Mutants: the survivors and the rows not yet run are listed in
   `dv/mutants/results.md`.
-- Not built yet: formal proofs, the eqy equivalence of the trace-stripped build,
-  coverage collection, and `make pnr`.
+- `make eqy` proves rw_pe and the top only. The other nine units are black
+  boxes, because the flat design does not partition within the run time.
+- Not built yet: formal proofs, coverage collection, and `make pnr`.
