@@ -715,10 +715,14 @@ flattening. The RAM macros of ``rtl/ram_models.f`` are black boxes on both
 sides, and every box pin is turned into a port, so each box is a cut whose
 inputs are proved and whose outputs are shared. Signals are matched by name,
 and the matched signals are grouped into one partition per engine stage and
-one for the top level. Each partition is proved by temporal induction
-(``sat``, depth 5), with abc pdr as the fallback. The target fails when a
-partition is not proved, whether it fails, stays undecided or times out, and
-when a port of either side has no match.
+one for the top level. Each partition is proved unbounded by abc pdr
+through sby. The target fails when a partition is not proved, whether it
+fails, stays undecided or times out, and when a port of either side has no
+match.
+
+The eqy ``sat`` strategy is not used. With ``o_irq`` gated by ``i_lnk_up``
+in the trace build only, it reported the top partition proved, while pdr
+found the counterexample in 20 s.
 
 The scope of the proof is given in the following table.
 
@@ -748,5 +752,5 @@ The measured run is given in the following table (two jobs, shared host).
 Figure                          Measured
 ==============================  ========================
 Partitions proved               8 of 8
-Wall clock time, make eqy       129 s
+Wall clock time, make eqy       159 s
 ==============================  ========================

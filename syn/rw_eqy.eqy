@@ -52,12 +52,8 @@ group /u_pe\.u_cmt\..*/
 group /u_pe\.u_rel\..*/
 group /u_pe\.u_tbl\..*/
 
-[strategy sat]
-use sat
-depth 5
-timeout 600
-
+# The sat strategy passed a planted output fault here, so only pdr is used
 [strategy pdr]
 use sby
 engine abc pdr
-timeout 300
+timeout 900
