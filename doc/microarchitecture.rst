@@ -722,7 +722,7 @@ match.
 
 The eqy ``sat`` strategy is not used. With ``o_irq`` gated by ``i_lnk_up``
 in the trace build only, it reported the top partition proved, while pdr
-found the counterexample in 20 s.
+found the counterexample in 20 s and ``make eqy`` failed.
 
 The scope of the proof is given in the following table.
 
