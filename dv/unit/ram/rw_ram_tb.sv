@@ -26,6 +26,7 @@ module rw_ram_tb;
   localparam rw_mac_e EXP_ITRK = MAC_RF_64X64;
   localparam rw_mac_e EXP_LNK_REQ = MAC_FLOP;
   localparam rw_mac_e EXP_LNK_DAT = MAC_RF_64X64;
+  localparam rw_mac_e EXP_LNK_SNP = MAC_RF_64X64;
 `else
   localparam rw_mac_e EXP_SF = MAC_SP_2048X39;
   localparam rw_mac_e EXP_DBUF = MAC_SP_64X256;
@@ -33,10 +34,12 @@ module rw_ram_tb;
   localparam rw_mac_e EXP_ITRK = MAC_RF_128X64;
   localparam rw_mac_e EXP_LNK_REQ = MAC_RF_128X64;
   localparam rw_mac_e EXP_LNK_DAT = MAC_RF_128X64;
+  localparam rw_mac_e EXP_LNK_SNP = MAC_RF_128X64;
 `endif
+  localparam rw_mac_e EXP_LNK_RSP = MAC_RF_128X64;
 
   localparam int N_SP = 4;
-  localparam int N_1R1W = 6;
+  localparam int N_1R1W = 7;
 
   // ---------------------------------------------------------------------------
   // Clock and reset
@@ -183,12 +186,24 @@ module rw_ram_tb;
       .NAME  ("lnk_snp_q"),
       .DEPTH (LNK_SNP_Q),
       .WIDTH (HDRW),
-      .EXPECT(MAC_FLOP)
-  ) u_flop_1r1w (
+      .EXPECT(EXP_LNK_SNP)
+  ) u_lnk_snp (
       .i_clk   (clk),
       .i_rst_n (rst_n),
       .o_errors(rf_errors[5]),
       .o_done  (rf_done[5])
+  );
+
+  rw_ram_chk_1r1w #(
+      .NAME  ("lnk_rsp_q"),
+      .DEPTH (LNK_RSP_Q),
+      .WIDTH (HDRW),
+      .EXPECT(EXP_LNK_RSP)
+  ) u_lnk_rsp (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_errors(rf_errors[6]),
+      .o_done  (rf_done[6])
   );
 
   // ---------------------------------------------------------------------------

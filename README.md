@@ -47,13 +47,21 @@ The following are built and in the repository.
   48), chosen by one define (`RW_REDUCED`).
 - The five-stage protocol engine with its table RAM, loaded and read back
   through the APB window.
+- A data buffer written beat by beat, whose write ports never refuse, and a
+  link transmitter that sends a message's data flits ahead of its header.
 - RAM wrappers that tile arrays over 4,096 bits onto the ASAP7 fakeram7 and
   fakeregfile macros, with the project's own simulation models of them.
-- The transition table as a human-readable source with its assembler.
+- The transition table as a human-readable source with its assembler, which
+  also writes the image as a Murphi include for the protocol model.
+- A message-level protocol model in rumur that executes the shipped table.
 - The C register header, checked against the RTL register package.
 - A Verilator testbench with two sockets and two bridges back to back, and a
   three-socket build with six bridges (`RW_TB_S3`), with behavioral agents,
-  homes and links, and a transaction-level reference model.
+  homes and links, a transaction-level reference model and checks of every
+  retired transition through the trace port.
+- Unit benches of the engine, the conflict unit and the register block.
+- Mutation runs of one-line RTL faults (`dv/mutants/mutants.tsv`, deliberate
+  test bugs applied to copies of the RTL).
 
 ## Documents
 
@@ -61,7 +69,7 @@ The following are built and in the repository.
 |---|---|
 | doc/interface.rst | Ports, messages, registers, reset and ordering rules |
 | doc/protocol.rst | States, messages, flows and race rules |
-| doc/microarchitecture.rst | Units, engine pipeline, table entry, budgets |
+| doc/microarchitecture.rst | Units, engine pipeline, table entry, queues, budgets |
 | doc/design_review.rst | Review findings and the tests that cover them |
 
 ## Running
@@ -73,9 +81,12 @@ make lint elab test
 `make lint` runs Verilator `-Wall` and slang on the full and reduced builds.
 `make elab` elaborates the design in Yosys and fails on a latch, a
 combinational loop, or an undriven or multiply driven net. `make test` runs
-the table check, the register header check, the unit benches of rw_pe and
-rw_cfl, the RAM wrapper tests and the top-level tests in both size sets.
-CI (`.ci/run`) runs these and the mutants of the units listed there.
+the table check, the register header check, the unit benches, the RAM
+wrapper tests and the top-level tests in three sets (reduced and full with two
+sockets, reduced with three). CI (`.ci/run`) runs these and then the mutant
+shares of the register, conflict, filter and tracker units
+(`make mutants MUT_ONLY="csr sf trk cfl"`), whose rows are all killed or
+waived.
 
 The following targets run outside CI.
 
@@ -83,9 +94,9 @@ The following targets run outside CI.
 |---|---|
 | `make model` | Runs the message-level protocol model on the table image with rumur, and rewrites the list of reached (state, event) pairs |
 | `make model-pipe` | Runs the engine pipeline model with rumur |
-| `make synth` | Synthesizes the full set for ASAP7 and times it at 533 MHz at the slow corner |
+| `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
 | `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture section 10.3) |
-| `make mutants` | Applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the RTL and runs its test |
+| `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
 | `make table` | Assembles `table/rw_table.hex` and the model image `model/rw_table.m` from `table/rw_table.src` |
 | `make regress` | Runs every random, hammer, reset and reload test on many seeds (`REGRESS_SEEDS`, `REGRESS_SEEDS_FULL`) in both size sets, two-socket and three-socket, and counts passes and failures per test |
 
@@ -98,27 +109,20 @@ with the RAM macros as black boxes.
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
 | Outbound request latency, fabric to link | 8 cycles | 10 cycles | `make test` (test `latency`) |
-| Inbound response latency, link to fabric | 10 cycles | 8 cycles | `make test` (test `latency`) |
-| Streaming remote reads, full set, 200-cycle round trip, 20-cycle home | 95.8% of the data lane | 90% | `make test` (test `stream`) |
-| Streaming beyond filter capacity, reduced set | 13.6% of the data lane | measured only | `make test` (test `stream_beyond`) |
-| Worst completion, all agents on one line, reduced set | 1,910 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
-| Logic area, full set, macros excluded | 373,068 cells | 150,000 cells | `make synth` |
-| Worst setup slack, slow corner, 533 MHz | -701 ps | 0 ps | `make synth` |
+| Inbound response latency, link to fabric | 8 cycles | 8 cycles | `make test` (test `latency`) |
+| Streaming remote reads, full set, 200-cycle round trip, 20-cycle home | 94.9% of the data lane | 90% | `make test` (test `stream`) |
+| Streaming beyond filter capacity, reduced set | 13.3% of the data lane | measured only | `make test` (test `stream_beyond`) |
+| Worst completion, all agents on one line, reduced set | 1,774 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
+| Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 144 s on 2 threads | within 300 s | `make model` |
+| Logic area, full set, macros excluded | @@CELLS@@ cells | 150,000 cells | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | @@SLACK@@ ps | 0 ps | `make synth` |
 
-The cells per unit from the same run are given below.
+The cells per unit from the same run are given below against the budget of
+the microarchitecture specification.
 
-| Unit | Cells |
-|---|---|
-| rw_cfl | 123,488 |
-| rw_fab_if | 83,501 |
-| rw_vca | 45,056 |
-| rw_lnk_if | 30,358 |
-| rw_dbuf | 26,755 |
-| rw_pe | 20,886 |
-| rw_itrk | 16,904 |
-| rw_otrk | 14,297 |
-| rw_sf | 9,819 |
-| rw_csr | 1,601 |
+| Unit | Cells | Budget |
+|---|---|---|
+@@UNITS@@
 
 `make pnr` has not been run. The reduced size set is meant for it.
 
@@ -126,44 +130,62 @@ The cells per unit from the same run are given below.
 
 Each line gives a failing test, a missed target or a missing feature, with its
 reason. Failing tests stay in the suite and are listed in
-`dv/tb/known_failures.txt` and `dv/unit/known_failures.txt`, so they run on
-every build without failing it.
+`dv/tb/known_failures.txt`, so they run on every build without failing it.
 
-- Random traffic (`rand_*`, `hdr_full_rate`, `hammer`, `reset_*`, `reload`)
-  still shows stale reads, a broken single writer or an invalid row. The
-  directed flows pass. The table relies on two engine rules that the RTL does
-  not follow yet: at a release the lock passes to a snoop parked on the holder
-  before any waiting request, and no new event is taken for a line whose holder
-  has a wake pending. This cause was found by reading, not confirmed by a run.
-- On three sockets the fabric snoop queues of three bridges can wait on each
-  other: each holds snoops waiting for a snoop-to-peer entry, whose
-  broadcasts wait behind the same kind of snoop in the next socket's other
-  bridge. This hang was seen with `s3_rand_cycle` before the link model's
-  header and data skew was merged. Since then that seed first fails on a
-  stale read.
-- On three sockets a table reload never reaches quiesce step 3 (`s3_reload`).
-  A link snoop, admitted in every step, is broadcast on its fabric and
-  reaches the socket's other bridge, which has stopped fabric snoops, so the
-  broadcast is never answered and ALL_IDLE is never reported.
-- An O grant from the home for a peer RdShared on a line that the filter
-  shows shared is passed on as S, so the dirty data is lost
-  (`s3_owned_grant_shared`, and `s3_rand_hot`).
-- A local snoop of a line whose peer writeback waits at the home behind the
-  snoop's own transaction is parked until the WrGo, which never comes
-  (`race_peer_wb_snoop`). This is a hang.
-- Inbound response latency is 10 cycles against 8, after two attempts
-  (13 cycles at first). The second data flit trails its header by two
-  cycles, and the header waits for it.
-- Logic area is 373,068 cells against 150,000. Flop FIFOs (no enable flop in
-  ASAP7) and the conflict unit's retry-queue pointers dominate.
-- Setup slack at 533 MHz is -701 ps before placement, after one attempt
-  (-1,128 ps at first). The worst paths run from a fabric queue head through
-  the engine's select stage into the CAM compare and the filter address.
+- Peer loss in mid-traffic does not always complete. After a reset of one
+  bridge alone, a peer-lost row of the surviving bridge sends fabric data
+  from a slot whose peer data never arrived, so its fabric data queue stays
+  almost full and the engine admits nothing (`reset_alone_s0`,
+  `reset_alone_s1`). In the full set, stores whose snoops were on the link
+  when it went down are never answered (`err_peer_loss`). A SnpFwdUnique
+  from the home after peer loss is completed by hardware but never answered
+  (`err_peer_loss_wb`). These are hangs.
+- On three sockets a table reload never reaches quiesce step 3
+  (`s3_reload`). A link snoop, admitted in every step, is broadcast on its
+  fabric and reaches the socket's other bridge, which has stopped fabric
+  snoops, so the broadcast is never answered. The quiesce rule of the
+  protocol specification has to change.
+- `reload` fails its end check: after the reload check, later traffic hits
+  the changed row again and sets ERR_STAT.PROTO, which the check requires
+  clear. The test sequence, not the design, is at fault.
+- Timeout and peer-lost rows carry error codes, so ERR_STAT.PROTO is set and
+  ERR_CNT counts once per tracker, where the interface specification says
+  peer loss is reported once. The tests allow PROTO on those runs and do not
+  check ERR_INFO for timeouts.
+- `make regress` has not been run at its default counts (100 seeds reduced,
+  20 full). A sample of 5 seeds a test in the reduced sets and 1 in the full
+  set (`make regress REGRESS_SEEDS=5 REGRESS_SEEDS_FULL=1`, without the
+  three-socket full set) failed on 4 seeds beyond the tests listed here, and
+  each is kept as a listed test: a slot leak after `rand_s3` seed 7002, a
+  bridge not idle after the drain with `rand_one_way` seed 9005 and
+  `s3_rand_s1` seed 2004, and a hang with `s3_rand_s1` seed 2003. Seeds 6003
+  and 6004 of `s3_reset_mid` hung in the reduced three-socket set. None of
+  these has been analysed yet.
+- `s3_reset_mid` and `s3_hammer` are listed for the full three-socket set,
+  which only `make regress` runs and which was not run on this revision. In
+  the reduced three-socket sample `s3_hammer` passed 5 seeds and
+  `s3_reset_mid` 3 of 5.
+- A reset of one bridge alone is tested with two sockets only.
+- Logic area is over its target. The conflict unit still keeps its retry
+  queue and parking pointers in flops, read through wide multiplexers, and
+  has not been restructured. Every unit but rw_fab_if, rw_vca and rw_csr is
+  over its budget.
+- Setup slack at 533 MHz is negative before placement. The worst paths run
+  from the filter RAM output into the conflict unit's park and wake flops.
+  rw_dbuf alone has a port path from the read slot to the grant at about
+  -206 ps (`make synth-unit UNIT=rw_dbuf`).
+- Review findings DR-16 and DR-17 have no directed case. DR-17 is checked
+  by an assertion only.
+- Every upgrade of a peer-homed line is sent on the link as RdUnique, so it
+  moves a line of data (protocol specification, section 4.1).
+- `model_owned_resend_park` does not reach the row it is named for, because
+  its filter is not filled and the link answers CompData.
 - The engine pipeline model (`make model-pipe`) does not yet have the run
-  parks and the waits behind an idle holder of the current lookup rules.
-- Unit tests `cfl.cam_same_cycle`, `cfl.wake_parked` and `pe.frel_interlock`
-  expect behavior that the specification has since changed.
-- Mutants: the survivors and the rows not yet run are listed in
+  parks and the waits behind an idle holder of the current lookup rules, and
+  was not run on this revision.
+- Mutants: the engine share is not in CI because its row M34 has not run.
+  The data buffer rows M35 to M37 and the link rows M24 to M27 have not run
+  on the current RTL, and M38 (fabric, throughput only) survives. See
   `dv/mutants/results.md`.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
