@@ -114,15 +114,25 @@ with the RAM macros as black boxes.
 | Streaming beyond filter capacity, reduced set | 13.3% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,774 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 144 s on 2 threads | within 300 s | `make model` |
-| Logic area, full set, macros excluded | @@CELLS@@ cells | 150,000 cells | `make synth` |
-| Worst setup slack, slow corner, 533 MHz | @@SLACK@@ ps | 0 ps | `make synth` |
+| Logic area, full set, macros excluded | 266,127 cells | 150,000 cells | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | -827 ps | 0 ps | `make synth` |
 
 The cells per unit from the same run are given below against the budget of
 the microarchitecture specification.
 
 | Unit | Cells | Budget |
 |---|---|---|
-@@UNITS@@
+| rw_cfl | 126,758 | 44,000 |
+| rw_dbuf | 25,955 | 12,000 |
+| rw_pe | 21,510 | 13,500 |
+| rw_lnk_if | 17,076 | 14,000 |
+| rw_fab_if | 16,450 | 17,000 |
+| rw_itrk | 16,373 | 8,000 |
+| rw_otrk | 15,118 | 7,000 |
+| rw_vca | 14,793 | 14,500 |
+| rw_sf | 10,090 | 8,000 |
+| rw_csr | 1,601 | 2,000 |
+| glue logic at the top | 403 | none |
 
 `make pnr` has not been run. The reduced size set is meant for it.
 
@@ -166,11 +176,12 @@ reason. Failing tests stay in the suite and are listed in
   the reduced three-socket sample `s3_hammer` passed 5 seeds and
   `s3_reset_mid` 3 of 5.
 - A reset of one bridge alone is tested with two sockets only.
-- Logic area is over its target. The conflict unit still keeps its retry
-  queue and parking pointers in flops, read through wide multiplexers, and
-  has not been restructured. Every unit but rw_fab_if, rw_vca and rw_csr is
+- Logic area is 266,127 cells against 150,000 (`make synth`). The conflict
+  unit still keeps its retry queue and parking pointers in flops, read
+  through wide multiplexers, and has not been restructured. Every unit but rw_fab_if, rw_vca and rw_csr is
   over its budget.
-- Setup slack at 533 MHz is negative before placement. The worst paths run
+- Setup slack at 533 MHz is -827 ps before placement (`make synth`), after
+  one timing round (-1,128 ps at first, -701 ps after it). The worst paths run
   from the filter RAM output into the conflict unit's park and wake flops.
   rw_dbuf alone has a port path from the read slot to the grant at about
   -206 ps (`make synth-unit UNIT=rw_dbuf`).

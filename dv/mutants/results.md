@@ -97,3 +97,9 @@ tests pass. CI runs the register, conflict, filter and tracker shares
 (`make mutants MUT_ONLY="csr sf trk cfl"`). The engine share is left out
 until M34 has run, and the fabric, link and data buffer shares until their
 rows have run on the current RTL.
+
+## 6. Rows followed after the engine changes
+
+The engine changes to rw_cfl and rw_pe moved the lines of M02, M04 to M08
+and M34. `scripts/rw_mutdraw.py` followed them to their new lines, and
+`make mutants MUT_ONLY="M07 M08"` on that RTL killed both.
