@@ -538,7 +538,7 @@ per agent cannot.
 =====================================  ==========================  =========
 Table and start                        Result                      Run
 =====================================  ==========================  =========
-Current                                No error, 1,185,520 states  144 s
+Current                                No error, 1,185,520 states  99 s
 Current, wake removed from H_RU_S      Deadlock after 574,435      59 s
 EV_H_L_OWNED                           states
 One agent of socket 1 starting with    Deadlock after 71,940       9 s
@@ -558,10 +558,10 @@ home behind it. The snoop was parked on the WriteBack's tracker in A_WB
 The current table forwards that snoop to the peer. The case then passes in
 both size sets, and the fourth run finds no error before it is stopped. The last run reaches upgrades from S.
 
-All runs used two threads, on a machine shared with other jobs (a load of
-about 17 on 8 cores). For the first run, generating and compiling the
-verifier took 53 s more, and ``make model`` took 197 s in all against its
-300 s limit. A run past the limit fails as undecided. The reached pairs in
+All runs used two threads, the earlier ones on a machine shared with other
+jobs (a load of about 17 on 8 cores). For the first run, which models link
+data variant 2 (E sent as S and M as O, with the filter written from the
+state sent), ``make model`` took 152 s in all against its 300 s limit. A run past the limit fails as undecided. The reached pairs in
 ``model/reached_pairs.txt`` (110) come from that run. The state count of a
 deadlock run depends on the thread schedule.
 

@@ -335,6 +335,13 @@ begin
   end;
 end;
 
+function shared_form(c : cst_t) : cst_t;
+begin
+  if c = CE then return CS; end;
+  if c = CM then return CO; end;
+  return c;
+end;
+
 function cmax(a : cst_t; b : cst_t) : cst_t;
 begin
   if a = CM | b = CM then return CM;
@@ -1250,6 +1257,7 @@ begin
     case OQ_LNK_DAT:
       assert dpeer != NO_TRK "link data without a destination";
       c := msg_cst(k, e, p, AS, w);
+      if k.vnt = 2 then c := shared_form(c); end;
       v := slot_read(p, AS, w, false);
       dn_send(p, V_DAT, op, l, w, dpeer, c, v);
   else
@@ -1336,7 +1344,13 @@ begin
       case SF_SET_S: sf_set(p, t, FS, r.sf_pin);
       case SF_SET_O: sf_set(p, t, FO, r.sf_pin);
       case SF_SET_E: sf_set(p, t, FE, r.sf_pin);
-      case SF_SET_EV: sf_set(p, t, fst_of(e.cst), r.sf_pin);
+      case SF_SET_EV:
+        if (r.m[0].dst = OQ_LNK_DAT & r.m[0].vnt = 2) |
+           (r.m[1].dst = OQ_LNK_DAT & r.m[1].vnt = 2) then
+          sf_set(p, t, fst_of(shared_form(e.cst)), r.sf_pin);
+        else
+          sf_set(p, t, fst_of(e.cst), r.sf_pin);
+        end;
       case SF_VICDONE:
         assert sf[p].pend & sf[p].owner = t "victim finished without a pending way";
         sf_write(p, tk[en(p, AS, t)].line, FI, true);

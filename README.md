@@ -113,7 +113,7 @@ with the RAM macros as black boxes.
 | Streaming remote reads, full set, 200-cycle round trip, 20-cycle home | 94.9% of the data lane | 90% | `make test` (test `stream`) |
 | Streaming beyond filter capacity, reduced set | 13.3% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,774 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
-| Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 144 s on 2 threads | within 300 s | `make model` |
+| Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build) | within 300 s | `make model` |
 | Logic area, full set, macros excluded | 266,127 cells | 150,000 cells | `make synth` |
 | Worst setup slack, slow corner, 533 MHz | -827 ps | 0 ps | `make synth` |
 
