@@ -18,10 +18,8 @@ module rw_head_fifo #(
 );
 
   localparam int ARR = DEPTH - 1;
-  localparam int PTR_W = (ARR > 1) ? $clog2(ARR) : 1;
   localparam int ARR_CNT_W = $clog2(ARR + 1);
   localparam int CNT_W = $clog2(DEPTH + 1);
-  localparam logic [PTR_W-1:0] LAST = PTR_W'(ARR - 1);
 
   // ---------------------------------------------------------------------------
   // Head register
@@ -29,7 +27,7 @@ module rw_head_fifo #(
 
   logic                 head_vld_r;
   logic [    WIDTH-1:0] head_r;
-  logic [ARR_CNT_W-1:0] arr_count_r;
+  logic [ARR_CNT_W-1:0] arr_count;
   logic                 arr_vld;
   logic                 head_load;
   logic                 arr_pop;
@@ -38,7 +36,6 @@ module rw_head_fifo #(
 
   // The head is refilled from the array, or from the input when the array is
   // empty, whenever it is empty or popped
-  assign arr_vld   = (arr_count_r != '0);
   assign head_load = !head_vld_r || i_pop;
   assign arr_pop   = head_load && arr_vld;
   assign arr_push  = i_push && !(head_load && !arr_vld);
@@ -61,47 +58,23 @@ module rw_head_fifo #(
   // Array
   // ---------------------------------------------------------------------------
 
-  logic [    PTR_W-1:0] wr_ptr_r;
-  logic [    PTR_W-1:0] rd_ptr_r;
-  logic [ARR_CNT_W-1:0] arr_count_nxt;
-  logic [    WIDTH-1:0] mem_r         [ARR];
+  rw_port_fifo #(
+    .DEPTH(ARR),
+    .WIDTH(WIDTH)
+  ) u_array (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (arr_push),
+    .i_data (i_data),
+    .i_pop  (arr_pop),
+    .o_vld  (arr_vld),
+    .o_data (arr_head),
+    .o_count(arr_count)
+  );
 
-  always_comb begin
-    case ({
-      arr_push, arr_pop
-    })
-      2'b10:   arr_count_nxt = arr_count_r + 1'b1;
-      2'b01:   arr_count_nxt = arr_count_r - 1'b1;
-      default: arr_count_nxt = arr_count_r;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_ptr_r    <= '0;
-      rd_ptr_r    <= '0;
-      arr_count_r <= '0;
-    end else begin
-      if (arr_push) begin
-        wr_ptr_r <= (wr_ptr_r == LAST) ? '0 : wr_ptr_r + 1'b1;
-      end
-      if (arr_pop) begin
-        rd_ptr_r <= (rd_ptr_r == LAST) ? '0 : rd_ptr_r + 1'b1;
-      end
-      arr_count_r <= arr_count_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (arr_push) begin
-      mem_r[wr_ptr_r] <= i_data;
-    end
-  end
-
-  assign arr_head = mem_r[rd_ptr_r];
-  assign o_vld    = head_vld_r;
-  assign o_data   = head_r;
-  assign o_count  = CNT_W'(arr_count_r) + CNT_W'(head_vld_r);
+  assign o_vld   = head_vld_r;
+  assign o_data  = head_r;
+  assign o_count = CNT_W'(arr_count) + CNT_W'(head_vld_r);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -109,7 +82,7 @@ module rw_head_fifo #(
 
 `ifndef SYNTHESIS
   initial begin
-    a_depth : assert (DEPTH >= 2);
+    a_depth : assert (DEPTH >= 3);
   end
 
   a_no_overflow :
@@ -122,7 +95,7 @@ module rw_head_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_vld);
 
   a_array_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(arr_count_r) <= ARR);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(arr_count) <= ARR);
 
   a_head_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arr_vld |-> head_vld_r);
