@@ -28,6 +28,7 @@ include mk/regress.mk
 include mk/synth.mk
 include mk/eqy.mk
 include mk/mutants.mk
+include mk/formal.mk
 
 test: test-table test-regs test-unit test-top
 

@@ -3,7 +3,4 @@
 // Slot checks on the data buffer allocator
 // =============================================================================
 
-bind rw_dbuf_alloc rw_dbuf_alloc_prop #(
-  .BANKS (BANKS),
-  .N_FREE(N_FREE)
-) u_alloc_prop (.*);
+bind rw_dbuf_alloc rw_dbuf_alloc_prop #(.N_FREE(N_FREE)) u_alloc_prop (.*);

@@ -7,33 +7,34 @@ module rw_dbuf_alloc_prop
   import rw_cfg_pkg::*;
   import rw_pkg::*;
 #(
-  parameter int BANKS  = 3,
   parameter int N_FREE = 4
 ) (
-  input logic                        i_clk,
-  input logic                        i_rst_n,
-  input logic     [             3:0] o_avail1,
-  input logic     [             3:0] o_avail2,
-  input rw_slot_t [             1:0] o_free_id,
-  input logic                        i_alloc_vld,
-  input rw_kind_e                    i_alloc_cls,
-  input logic                        i_alloc_two,
-  input logic     [      N_FREE-1:0] i_free_vld,
-  input rw_slot_t [      N_FREE-1:0] i_free_id,
-  input logic     [      N_SLOT-1:0] o_alloc_map,
-  input logic     [SLOT_IDX_W:0]     o_used
+  input logic                                  i_clk,
+  input logic                                  i_rst_n,
+  input logic     [         3:0]               o_avail1,
+  input logic     [         3:0]               o_avail2,
+  input rw_slot_t [         1:0]               o_free_id,
+  input logic                                  i_alloc_vld,
+  input rw_kind_e                              i_alloc_cls,
+  input logic                                  i_alloc_two,
+  input logic     [  N_FREE-1:0]               i_free_vld,
+  input rw_slot_t [  N_FREE-1:0]               i_free_id,
+  input logic     [  N_SLOT-1:0]               o_alloc_map,
 `ifdef FORMAL
-  ,
-  input logic     [      N_SLOT-1:0] free_map_r,
-  input logic     [             1:0] pre_vld_r,
-  input rw_slot_t [             1:0] pre_id_r,
-  input logic     [      N_SLOT-1:0] freed_map,
-  input logic     [      N_FREE-1:0] free_vld_r,
-  input rw_slot_t [      N_FREE-1:0] free_id_r,
-  input rw_kind_e [      N_FREE-1:0] free_cls_r,
-  input rw_kind_e [      N_SLOT-1:0] cls_r,
-  input logic     [3:0][SLOT_IDX_W:0] cls_used_r,
-  input logic     [SLOT_IDX_W:0]     used_r
+  input logic     [SLOT_IDX_W:0]               o_used,
+  // Design state for the induction invariants
+  input logic     [  N_SLOT-1:0]               free_map_r,
+  input logic     [         1:0]               pre_vld_r,
+  input rw_slot_t [         1:0]               pre_id_r,
+  input logic     [  N_SLOT-1:0]               freed_map,
+  input logic     [  N_FREE-1:0]               free_vld_r,
+  input rw_slot_t [  N_FREE-1:0]               free_id_r,
+  input rw_kind_e [  N_FREE-1:0]               free_cls_r,
+  input rw_kind_e [  N_SLOT-1:0]               cls_r,
+  input logic     [         3:0][SLOT_IDX_W:0] cls_used_r,
+  input logic     [SLOT_IDX_W:0]               used_r
+`else
+  input logic     [SLOT_IDX_W:0]               o_used
 `endif
 );
 
@@ -121,8 +122,8 @@ module rw_dbuf_alloc_prop
       claim[c] = cls_busy[c];
       for (int d = 0; d < N_CLS; d++) begin
         if (d != c) begin
-          claim[c] = claim[c] + ((int'(cls_busy[d]) > class_min(d)) ?
-                                 cls_busy[d] : cnt_t'(class_min(d)));
+          claim[c] = claim[c] +
+              ((int'(cls_busy[d]) > class_min(d)) ? cls_busy[d] : cnt_t'(class_min(d)));
         end
       end
     end

@@ -59,6 +59,10 @@ module rw_port_credit_prop #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((int'(quiet_r) < RETURN_BOUND) || (int'(balance_r) == DEPTH)));
 
+  // No credit leaves while reset is asserted, the first cycle included
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) (i_rst_n || !o_crd));
+
 `ifdef FORMAL
   rw_fv_reset u_reset (
     .i_clk  (i_clk),

@@ -1,0 +1,232 @@
+// =============================================================================
+// rw_trk_bank_prop.sv
+// Tracker ownership, offer and peer-lost sweep checks
+// =============================================================================
+
+module rw_trk_bank_prop
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+#(
+  parameter int BASE = 0,
+  parameter int CNT0 = 128,
+  parameter int CNT1 = 0,
+  parameter int CNT2 = 0
+) (
+  input logic                                                i_clk,
+  input logic                                                i_rst_n,
+  input logic    [                       CNT0+CNT1+CNT2-1:0] o_vld,
+  input logic    [((CNT2 > 0) ? 3 : (CNT1 > 0) ? 2 : 1)-1:0] o_avail,
+  input rw_trk_t [((CNT2 > 0) ? 3 : (CNT1 > 0) ? 2 : 1)-1:0] o_free_id,
+  input logic    [((CNT2 > 0) ? 3 : (CNT1 > 0) ? 2 : 1)-1:0] i_alloc,
+  input logic                                                i_wr_vld,
+  input rw_trk_t                                             i_wr_trk,
+  input logic                                                i_st_vld,
+  input rw_trk_t                                             i_st_trk,
+  input logic                                                i_free_vld,
+  input rw_trk_t                                             i_free_trk,
+  input logic                                                i_ret_vld,
+  input rw_trk_t                                             i_ret_trk,
+  input logic                                                i_frel_vld,
+  input rw_trk_t                                             i_frel_trk,
+  input logic                                                o_to_vld,
+  input rw_trk_t                                             o_to_trk,
+  input logic                                                i_to_pop,
+  input logic                                                i_peer_lost,
+  input logic                                                o_pl_vld,
+  input rw_trk_t                                             o_pl_trk,
+  input logic                                                i_pl_pop
+);
+
+  localparam int N = CNT0 + CNT1 + CNT2;
+  localparam int KINDS = (CNT2 > 0) ? 3 : (CNT1 > 0) ? 2 : 1;
+  localparam int OFS_W = TRK_IDX_W + 1;
+
+  function automatic int kind_first(int kind);
+    kind_first = (kind > 0 ? CNT0 : 0) + (kind > 1 ? CNT1 : 0);
+  endfunction
+
+  function automatic int kind_cnt(int kind);
+    kind_cnt = (kind == 0) ? CNT0 : (kind == 1) ? CNT1 : CNT2;
+  endfunction
+
+  function automatic logic [N-1:0] hot(logic vld, rw_trk_t trk);
+    logic [OFS_W-1:0] ofs;
+    ofs = {1'b0, trk} - OFS_W'(BASE);
+    hot = '0;
+    for (int i = 0; i < N; i++) begin
+      hot[i] = vld && (ofs == OFS_W'(i));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tracker owners
+  // ---------------------------------------------------------------------------
+
+  logic [N-1:0] held_r;
+  logic [N-1:0] taken;
+  logic [N-1:0] freed;
+
+  always_comb begin
+    taken = '0;
+    for (int k = 0; k < KINDS; k++) begin
+      taken |= hot(i_alloc[k], o_free_id[k]);
+    end
+  end
+
+  assign freed = hot(
+      i_free_vld, i_free_trk
+  ) | hot(
+      i_ret_vld, i_ret_trk
+  ) | hot(
+      i_frel_vld, i_frel_trk
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= (held_r & ~freed) | taken;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Peer-lost sweep
+  // ---------------------------------------------------------------------------
+
+  // Every tracker held when the peer is lost is owed one offer, unless it is
+  // freed first
+  logic         lost_r;
+  logic [N-1:0] owed_r;
+  logic [N-1:0] popped;
+  logic [  1:0] pl_wait_r;
+
+  assign popped = hot(i_pl_pop, o_pl_trk);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_r    <= 1'b0;
+      owed_r    <= '0;
+      pl_wait_r <= '0;
+    end else begin
+      lost_r <= i_peer_lost;
+      if (i_peer_lost && !lost_r) begin
+        owed_r <= (held_r & ~freed) | taken;
+      end else begin
+        owed_r <= owed_r & ~freed & ~popped;
+      end
+      if (!o_pl_vld && ((owed_r & ~freed) != '0)) begin
+        pl_wait_r <= pl_wait_r + 1'b1;
+      end else begin
+        pl_wait_r <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine rules
+  // ---------------------------------------------------------------------------
+
+  for (genvar k = 0; k < KINDS; k++) begin : g_alloc_rule
+    m_alloc_avail :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) (!i_alloc[k] || o_avail[k]));
+  end
+
+  // Commit writes, state writes and frees name held trackers, and no tracker
+  // is freed by two ports at once
+  m_wr_held :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) ((hot(
+      i_wr_vld, i_wr_trk
+  ) & ~held_r) == '0));
+
+  m_st_held :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) ((hot(
+      i_st_vld, i_st_trk
+  ) & ~held_r) == '0));
+
+  m_free_held :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) ((freed & ~held_r) == '0));
+
+  m_free_once :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) (((hot(
+      i_free_vld, i_free_trk
+  ) & hot(
+      i_ret_vld, i_ret_trk
+  )) == '0) && ((hot(
+      i_free_vld, i_free_trk
+  ) & hot(
+      i_frel_vld, i_frel_trk
+  )) == '0) && ((hot(
+      i_ret_vld, i_ret_trk
+  ) & hot(
+      i_frel_vld, i_frel_trk
+  )) == '0)));
+
+  m_to_pop :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) (!i_to_pop || o_to_vld));
+
+  m_pl_pop :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) (!i_pl_pop || o_pl_vld));
+
+  // Peer loss is sticky until reset
+  m_lost_sticky :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) (!lost_r || i_peer_lost));
+
+  // ---------------------------------------------------------------------------
+  // Ownership
+  // ---------------------------------------------------------------------------
+
+  a_vld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_vld == held_r));
+
+  // The offer of each kind is a free tracker of that kind, and there is one
+  // whenever any tracker of the kind is free
+  for (genvar k = 0; k < KINDS; k++) begin : g_offer
+    a_offer_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_avail[k] || ((hot(
+        1'b1, o_free_id[k]
+    ) & ~held_r) != '0)));
+
+    a_offer_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!o_avail[k] || ((int'(o_free_id[k]) >= BASE + kind_first(
+        k
+    )) && (int'(o_free_id[k]) < BASE + kind_first(
+        k
+    ) + kind_cnt(
+        k
+    )))));
+
+    a_offer_any :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_avail[k] == (held_r[kind_first(
+        k
+    )+:kind_cnt(
+        k
+    )] != '1)));
+  end
+
+  a_to_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_to_vld || ((hot(
+      1'b1, o_to_trk
+  ) & held_r) != '0)));
+
+  // ---------------------------------------------------------------------------
+  // Sweep
+  // ---------------------------------------------------------------------------
+
+  a_pl_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_pl_vld || ((hot(
+      1'b1, o_pl_trk
+  ) & owed_r & held_r) != '0)));
+
+  // An owed tracker is offered within one cycle
+  a_pl_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pl_wait_r <= 2'd1));
+
+`ifdef FORMAL
+  rw_fv_reset u_reset (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n)
+  );
+`endif
+
+endmodule

@@ -1,0 +1,28 @@
+[tasks]
+small
+
+[options]
+mode bmc
+depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL --top rw_vca rw_fv_cfg_pkg.sv rw_pkg.sv rw_port_fifo.sv rw_head_fifo.sv rw_vca.sv rw_vca_prop.sv rw_vca_bind.sv rw_fv_reset.sv
+prep
+delete -port rw_vca/o_pk_msg
+memory_map
+splitcells
+splitnets
+opt_clean -purge
+
+[files]
+formal/rw_fv_cfg_pkg.sv
+rtl/pkg/rw_pkg.sv
+rtl/fab/rw_port_fifo.sv
+rtl/fab/rw_head_fifo.sv
+rtl/lnk/rw_vca.sv
+formal/rw_vca_prop.sv
+formal/rw_vca_bind.sv
+formal/rw_fv_reset.sv

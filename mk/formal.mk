@@ -1,0 +1,46 @@
+# =============================================================================
+# formal.mk
+# SymbiYosys proofs and their calibration
+# =============================================================================
+
+FORMAL_PROOFS ?= fifo port_credit trk_bank dbuf_alloc vca
+FORMAL_JOBS   ?= 2
+FORMAL_BUILD  := $(BUILD)/formal
+FORMAL_KNOWN  := formal/known_failures.txt
+
+# The property modules and their binds also go into every testbench build,
+# so each proof property runs in simulation as well. The proof harness parts
+# are under FORMAL and drop out there.
+FORMAL_SIM    := $(sort $(wildcard formal/rw_*_prop.sv)) $(sort $(wildcard formal/rw_*_bind.sv))
+TB_SRCS       += $(FORMAL_SIM)
+TB_DEPS       += $(FORMAL_SIM)
+
+.PHONY: formal formal-cal
+
+# Every task must end in PASS. An undecided proof, a tool error or a time-out
+# is a failure, and one listed in the known failures is reported as such.
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@pass=0; fail=0; bad=0; \
+	known() { [ -f $(FORMAL_KNOWN) ] && grep -qx "$$1" <(sed 's/[[:space:]]*#.*//' $(FORMAL_KNOWN)); }; \
+	for proof in $(FORMAL_PROOFS); do \
+	  log=$(FORMAL_BUILD)/$$proof.log; \
+	  TMPDIR=/tmp sby -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/$$proof formal/$$proof.sby > $$log 2>&1; \
+	  for task in $$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' formal/$$proof.sby); do \
+	    status=$$(sed -n "s/.*_$$task\] DONE (\([A-Z]*\).*/\1/p" $$log); \
+	    secs=$$(sed -n "s/.*_$$task\] summary: Elapsed clock time .*(\([0-9]*\))/\1/p" $$log); \
+	    if [ "$$status" = PASS ]; then pass=$$((pass + 1)); echo "PASS $$proof/$$task ($${secs}s)"; \
+	    else fail=$$((fail + 1)); \
+	      if known "$$proof/$$task"; then echo "FAIL $$proof/$$task $${status:-NONE} (known)"; \
+	      else echo "FAIL $$proof/$$task $${status:-NONE}"; bad=$$((bad + 1)); fi; \
+	      grep "_$$task\].*failed assertion" $$log | sed 's/.*summary: *//' | head -n 3; \
+	    fi; \
+	  done; \
+	done; \
+	echo "formal: $$pass passed, $$fail failed"; \
+	[ $$bad -eq 0 ]
+
+# Each known bug of formal/rw_fv_bugs.tsv must make its proof fail
+formal-cal:
+	@mkdir -p $(FORMAL_BUILD)
+	TMPDIR=/tmp formal/rw_fv_cal.py $(FORMAL_BUILD)/cal
