@@ -71,6 +71,7 @@ The following are built and in the repository.
 | doc/protocol.rst | States, messages, flows and race rules |
 | doc/microarchitecture.rst | Units, engine pipeline, table entry, queues, budgets |
 | doc/design_review.rst | Review findings and the tests that cover them |
+| doc/verification.rst | Formal proofs, their sizes, depths and calibration |
 
 ## Running
 
