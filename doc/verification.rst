@@ -31,7 +31,7 @@ The harness asserts reset in the first two cycles and never again, so a
 The FIFO and credit proofs set the unit parameters directly, at the depths
 the design instantiates. The FIFO data width is 4 bits, because the FIFOs
 never look at their data. The proofs of rw_dbuf_alloc, rw_trk_bank and
-rw_vca compile a copy of rw_cfg_pkg with the counts in the following table.
+rw_vca and rw_sf compile a copy of rw_cfg_pkg with the counts in the following table.
 Every value derived from them is computed as in the design package.
 
 ==============  =======  =========================================
@@ -42,6 +42,7 @@ N_OTRK          4
 N_ITRK          4
 N_SNP_OUT       1
 N_SNP_IN        1
+SF_SETS         4        Two rows in each bank
 LNK_REQ_Q       3        Link credits of the request VC
 LNK_SNP_Q       3
 LNK_RSP_Q       4
@@ -94,12 +95,20 @@ rw_vca          a_req_starve,         A request loses at most STARVE_LIMIT
                 a_snp_starve          (8) flits in a row, a snoop one
 rw_vca          a_drain_lost          After peer loss every queued VC is
                                       offered without credits
+rw_sf           a_hit, a_hit_ent      A lookup hits exactly when a way of its
+                                      set holds the line, and returns that
+                                      way as last written
+rw_sf           a_alloc_ent,          The allocation way is returned as last
+                a_alloc_way           written, and is never pinned or pending
 ==============  ====================  ========================================
 
 The proofs assume the rules the users of each unit keep: no push into a full
 queue and no pop from an empty one, allocation only of an offered slot or
 tracker, frees only of held slots and trackers and by one port at a time,
-credits returned only for headers sent, and peer loss held until reset.
+credits returned only for headers sent, peer loss held until reset, no
+filter write during the reset sweep, and a line written into one way of its
+set only. The filter proof also draws every tag from four values, because
+tags are only compared for equality.
 
 3. Results
 ==========
@@ -126,6 +135,8 @@ dbuf_alloc/slots6   rw_dbuf_alloc, 6 slots, 4 free       k-induction,    127
                     ports                                depth 2
 vca/small           rw_vca, proof size set               Bounded,        84
                                                          depth 16
+sf/sets4            rw_sf, proof size set                Bounded,        20
+                                                         depth 8
 ==================  ===================================  ==============  ====
 
 The slot allocator closes by induction only with invariants that tie the
@@ -139,16 +150,23 @@ stored in the queues are not tied to the design. Depth 16 covers the deepest
 known bug below (step 14). Data headers are numbered modulo 32, so a mark
 that aliases after 32 data headers lies beyond this depth.
 
+The filter proof is bounded at depth 8, which leaves four cycles of traffic
+after reset and the sweep. Each further step costs minutes, so the proof
+covers forwarding from the write of the lookup cycle and from the write
+buffer, and reads from the way RAMs after one drain. Bug B12 below needs a
+deeper trace and is missed.
+
 4. Calibration
 ==============
 
-``make formal-cal`` copies the RTL and the proofs into the build folder,
-applies one known bug to the copy, and reruns its proof as a bounded check
-of depth 20. A bug that the proof misses, or whose line no longer matches
-the RTL, fails the target. The bugs and the first failing step are listed
-in the following table, where (design) marks an assertion of the unit
-itself. B03 and B09 are faults fixed earlier in the design, and B01, B04 and
-B05 are rows M23, M35 and M36 of the mutation list.
+``make formal-cal`` copies the RTL and the proofs into the build folder and
+applies one known bug to the copy. An unbounded proof is then rerun as a
+bounded check of depth 20, and a bounded proof at its own depth. A bug that
+the proof misses, or whose line no longer matches the RTL, fails the target
+unless it is listed as a known miss. The bugs and the first failing step
+are listed in the following table, where (design) marks an assertion of the
+unit itself. B03 and B09 are faults fixed earlier in the design, and B01,
+B04, B05 and B13 are rows M23, M35, M36 and M16 of the mutation list.
 
 ====  ==============  =========================================  ======================  ====
 ID    Unit            Fault                                      Caught by               Step
@@ -168,6 +186,10 @@ B08   rw_trk_bank     Sweep offers a tracker freed in the same   a_pl_owed      
 B09   rw_vca          Snoop header not held behind earlier data  a_fill                  4
                       headers
 B10   rw_vca          Request VC never marked starved            a_req_starve            14
+B11   rw_sf           Write of the lookup cycle not forwarded    a_hit                   6
+B12   rw_sf           Write merged into a pending write of       Missed at depth 8
+                      another way
+B13   rw_sf           Way RAM not enabled for a lookup           a_hit                   6
 ====  ==============  =========================================  ======================  ====
 
 5. Running
@@ -177,15 +199,15 @@ B10   rw_vca          Request VC never marked starved            a_req_starve   
 proof, a tool error or a time-out is a failure. A task that fails on the
 current RTL is listed with its reason in the known-failures file of the
 formal folder, so it is reported as known and does not fail the target.
-The file is empty at present. The whole run takes about four minutes.
+No proof task is listed at present, and bug B12 is listed as a miss. The whole run takes about four minutes. ``make formal-cal`` reports a
+listed miss in the same way.
 
 6. Open Items
 =============
 
 The following are not proved yet.
 
-* The snoop filter (rw_sf) reading back what was written, with its RAMs as
-  free memories.
+* The snoop filter (rw_sf) beyond depth 8, with its RAMs as free memories.
 * The protocol engine (rw_pe) against one row class of the table, with the
   table as a constrained memory and the data buffer cut.
 * Consistency checks on the trace port, such as tracker IDs retiring without

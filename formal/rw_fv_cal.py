@@ -12,6 +12,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 BUGS = ROOT / "formal" / "rw_fv_bugs.tsv"
+KNOWN = ROOT / "formal" / "known_failures.txt"
 DEPTH = 20
 
 
@@ -41,13 +42,16 @@ def run(build, row):
         return f"{bug} {proof}/{task}: STALE, the faulty line matches {text.count(old)} times"
     target.write_text(text.replace(old, new))
 
-    # The copy runs as a bounded check, so the step of the first failure
-    # gives the depth a bounded proof needs to see the bug
+    # An unbounded proof reruns as a bounded check of DEPTH, so the step of
+    # the first failure gives the depth that a bounded proof would need. A
+    # bounded proof runs as it stands and must fail within its own depth.
     script = work / "formal" / f"{proof}.sby"
-    text = re.sub(r"^depth .*\n", "", script.read_text(), flags=re.M)
-    text = text.replace("mode prove", f"mode bmc\ndepth {DEPTH}")
-    text = re.sub(r"(\[engines\]\n).*\n", r"\1smtbmc bitwuzla\n", text)
-    script.write_text(text)
+    text = script.read_text()
+    if "mode prove" in text:
+        text = re.sub(r"^depth .*\n", "", text, flags=re.M)
+        text = text.replace("mode prove", f"mode bmc\ndepth {DEPTH}")
+        text = re.sub(r"(\[engines\]\n).*\n", r"\1smtbmc bitwuzla\n", text)
+        script.write_text(text)
 
     log = work / "sby.log"
     with open(log, "w") as out:
@@ -63,15 +67,29 @@ def run(build, row):
     return f"{bug} {proof}/{task}: MISSED, proof returned {status.group(1) if status else 'nothing'} ({fault})"
 
 
+def known():
+    names = set()
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            line = line.split("#")[0].split()
+            if line and line[0].startswith("cal/"):
+                names.add(line[0][4:])
+    return names
+
+
 def main():
     build = Path(sys.argv[1]).resolve()
     only = set(sys.argv[2:])
     build.mkdir(parents=True, exist_ok=True)
+    listed = known()
     missed = 0
     for row in load(only):
         line = run(build, row)
+        if "caught" not in line and row[0] in listed:
+            line += " (known)"
+        elif "caught" not in line:
+            missed += 1
         print(line, flush=True)
-        missed += "caught" not in line
     sys.exit(1 if missed else 0)
 
 

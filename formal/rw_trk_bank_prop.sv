@@ -7,38 +7,38 @@ module rw_trk_bank_prop
   import rw_cfg_pkg::*;
   import rw_pkg::*;
 #(
-  parameter int BASE = 0,
-  parameter int CNT0 = 128,
-  parameter int CNT1 = 0,
-  parameter int CNT2 = 0
+  parameter  int BASE  = 0,
+  parameter  int CNT0  = 128,
+  parameter  int CNT1  = 0,
+  parameter  int CNT2  = 0,
+  localparam int N     = CNT0 + CNT1 + CNT2,
+  localparam int KINDS = (CNT2 > 0) ? 3 : (CNT1 > 0) ? 2 : 1
 ) (
-  input logic                                                i_clk,
-  input logic                                                i_rst_n,
-  input logic    [                       CNT0+CNT1+CNT2-1:0] o_vld,
-  input logic    [((CNT2 > 0) ? 3 : (CNT1 > 0) ? 2 : 1)-1:0] o_avail,
-  input rw_trk_t [((CNT2 > 0) ? 3 : (CNT1 > 0) ? 2 : 1)-1:0] o_free_id,
-  input logic    [((CNT2 > 0) ? 3 : (CNT1 > 0) ? 2 : 1)-1:0] i_alloc,
-  input logic                                                i_wr_vld,
-  input rw_trk_t                                             i_wr_trk,
-  input logic                                                i_st_vld,
-  input rw_trk_t                                             i_st_trk,
-  input logic                                                i_free_vld,
-  input rw_trk_t                                             i_free_trk,
-  input logic                                                i_ret_vld,
-  input rw_trk_t                                             i_ret_trk,
-  input logic                                                i_frel_vld,
-  input rw_trk_t                                             i_frel_trk,
-  input logic                                                o_to_vld,
-  input rw_trk_t                                             o_to_trk,
-  input logic                                                i_to_pop,
-  input logic                                                i_peer_lost,
-  input logic                                                o_pl_vld,
-  input rw_trk_t                                             o_pl_trk,
-  input logic                                                i_pl_pop
+  input logic                i_clk,
+  input logic                i_rst_n,
+  input logic    [    N-1:0] o_vld,
+  input logic    [KINDS-1:0] o_avail,
+  input rw_trk_t [KINDS-1:0] o_free_id,
+  input logic    [KINDS-1:0] i_alloc,
+  input logic                i_wr_vld,
+  input rw_trk_t             i_wr_trk,
+  input logic                i_st_vld,
+  input rw_trk_t             i_st_trk,
+  input logic                i_free_vld,
+  input rw_trk_t             i_free_trk,
+  input logic                i_ret_vld,
+  input rw_trk_t             i_ret_trk,
+  input logic                i_frel_vld,
+  input rw_trk_t             i_frel_trk,
+  input logic                o_to_vld,
+  input rw_trk_t             o_to_trk,
+  input logic                i_to_pop,
+  input logic                i_peer_lost,
+  input logic                o_pl_vld,
+  input rw_trk_t             o_pl_trk,
+  input logic                i_pl_pop
 );
 
-  localparam int N = CNT0 + CNT1 + CNT2;
-  localparam int KINDS = (CNT2 > 0) ? 3 : (CNT1 > 0) ? 2 : 1;
   localparam int OFS_W = TRK_IDX_W + 1;
 
   function automatic int kind_first(int kind);

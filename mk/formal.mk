@@ -3,7 +3,7 @@
 # SymbiYosys proofs and their calibration
 # =============================================================================
 
-FORMAL_PROOFS ?= fifo port_credit trk_bank dbuf_alloc vca
+FORMAL_PROOFS ?= fifo port_credit trk_bank dbuf_alloc vca sf
 FORMAL_JOBS   ?= 2
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_KNOWN  := formal/known_failures.txt
@@ -13,7 +13,8 @@ FORMAL_KNOWN  := formal/known_failures.txt
 # are under FORMAL and drop out there.
 FORMAL_SIM    := $(sort $(wildcard formal/rw_*_prop.sv)) $(sort $(wildcard formal/rw_*_bind.sv))
 TB_SRCS       += $(FORMAL_SIM)
-TB_DEPS       += $(FORMAL_SIM)
+
+$(foreach set,reduced full reduced_s3 full_s3,$(TB_BUILD)/$(set)/Vrw_tb_top): $(FORMAL_SIM)
 
 .PHONY: formal formal-cal
 
@@ -22,7 +23,7 @@ TB_DEPS       += $(FORMAL_SIM)
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@pass=0; fail=0; bad=0; \
-	known() { [ -f $(FORMAL_KNOWN) ] && grep -qx "$$1" <(sed 's/[[:space:]]*#.*//' $(FORMAL_KNOWN)); }; \
+	known() { [ -f $(FORMAL_KNOWN) ] && awk -v t="$$1" '$$1 == t { found = 1 } END { exit !found }' $(FORMAL_KNOWN); }; \
 	for proof in $(FORMAL_PROOFS); do \
 	  log=$(FORMAL_BUILD)/$$proof.log; \
 	  TMPDIR=/tmp sby -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/$$proof formal/$$proof.sby > $$log 2>&1; \

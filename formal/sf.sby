@@ -1,0 +1,25 @@
+[tasks]
+sets4
+
+[options]
+mode bmc
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --top rw_sf rw_fv_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv rw_ram_sp_macro.sv rw_ram_sp.sv rw_sf_wbuf.sv rw_sf.sv rw_sf_prop.sv rw_sf_bind.sv rw_fv_reset.sv
+prep
+
+[files]
+formal/rw_fv_cfg_pkg.sv
+rtl/pkg/rw_pkg.sv
+rtl/ram/rw_ram_pkg.sv
+rtl/ram/rw_ram_sp_macro.sv
+rtl/ram/rw_ram_sp.sv
+rtl/sf/rw_sf_wbuf.sv
+rtl/sf/rw_sf.sv
+formal/rw_sf_prop.sv
+formal/rw_sf_bind.sv
+formal/rw_fv_reset.sv
