@@ -1,6 +1,12 @@
+# =============================================================================
+# dbuf_alloc.sby
+# Data buffer slot allocator proof
+# =============================================================================
+
 [tasks]
 slots6
 
+# Unbounded, by 2-step induction with the invariants of the property module
 [options]
 mode prove
 depth 2

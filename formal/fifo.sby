@@ -1,3 +1,8 @@
+# =============================================================================
+# fifo.sby
+# Port and head FIFO proofs
+# =============================================================================
+
 [tasks]
 port3
 port6

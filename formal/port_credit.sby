@@ -1,3 +1,8 @@
+# =============================================================================
+# port_credit.sby
+# Port credit proofs
+# =============================================================================
+
 [tasks]
 depth4
 depth4_free2

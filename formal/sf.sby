@@ -1,6 +1,13 @@
+# =============================================================================
+# sf.sby
+# Snoop filter bounded proof
+# =============================================================================
+
 [tasks]
 sets4
 
+# Bounded at 8 cycles from reset, four of them past the reset sweep. Each
+# further step costs minutes.
 [options]
 mode bmc
 depth 8

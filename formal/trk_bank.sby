@@ -1,3 +1,8 @@
+# =============================================================================
+# trk_bank.sby
+# Tracker bank proofs
+# =============================================================================
+
 [tasks]
 otrk
 itrk

@@ -1,6 +1,13 @@
+# =============================================================================
+# vca.sby
+# VC arbiter bounded proof
+# =============================================================================
+
 [tasks]
 small
 
+# Bounded at 16 cycles from reset. The deepest calibration bug fails at
+# step 14.
 [options]
 mode bmc
 depth 16
