@@ -688,6 +688,10 @@ Three kinds of error are logged. A protocol error is reported by the engine
 for a transition whose row is not valid or carries a nonzero error code. A
 timeout is reported when the engine takes a tracker's timeout event. Peer
 loss is reported once, when it is detected. Each sets its ERR_STAT bit.
+The timeout and peer-lost transitions of the table carry no error code, so
+neither sets ERR_STAT.PROTO or counts again in ERR_CNT. A late answer to a
+tracker that has timed out is a protocol error (Rockwood-CCB Protocol
+Specification, section Timeouts).
 
 The first error after reset, or after LOG_VLD is cleared, is captured in
 ERR_INFO and ERR_ADDR and sets LOG_VLD. For a timeout only TYPE and TRK are
@@ -726,14 +730,21 @@ The other side is never held back.
 -------------
 
 Peer loss is detected when ``i_lnk_up`` falls after it has been seen high
-since reset. It is sticky until reset (STATUS.PEER_LOST). Every active
-tracker then receives a peer-lost event and completes its local side, so
-that no local home or requester is left waiting (CompAck sent, data
-dropped). New local requests for peer-homed lines are completed with
+since reset. It is sticky until reset (STATUS.PEER_LOST). Every tracker that
+is active at the loss, or becomes active later, then receives exactly one
+peer-lost event and completes its local side, so that no local home or
+requester is left waiting (CompAck sent, data dropped). A request that
+waits behind another transaction of its line receives its event once it
+has started. New local requests for peer-homed lines are completed with
 poisoned data or an error response. Local snoops that hit an owned or
 exclusive filter entry are answered with poisoned data, and other hits with
-a clean invalid response. The messages used in each case are given in the
-Rockwood-CCB Protocol Specification, section Errors and Peer Loss.
+a clean invalid response. Poisoned data sent on the fabric after the loss
+carries two zero beats, because the peer's data may never have reached the
+slot. The messages used in each case are given in the Rockwood-CCB Protocol
+Specification, section Errors and Modes.
+
+Once every transaction of the local socket has completed, STATUS.ALL_IDLE
+is set. Link flits received after the loss are discarded.
 
 8. Reset
 ========
@@ -752,9 +763,11 @@ swept invalid before the engine admits its first event. An APB access may
 start in the first cycle after reset.
 
 A reset of one instance alone is seen by its partner as peer loss, because
-the link layer reports the link down at both ends. The partner stays in
-peer-lost mode until its own reset, so both ends of a link are reset to
-resume traffic.
+the link layer reports the link down at both ends. The partner completes
+the transactions of its own socket (section 7.3) and stays in peer-lost
+mode until its own reset, so both ends of a link are reset to resume
+traffic. Software should wait for the partner's STATUS.ALL_IDLE before it
+resets the partner.
 
 9. Conflicts and Order
 ======================

@@ -320,20 +320,31 @@ slot. The late answer then frees both. A late grant stays recorded in the
 peer's filter and at the peer's home, so the next transaction on the line
 at the peer still snoops this socket across the link. A tracker that still
 waits on its local fabric, or a writeback whose writer is already complete,
-logs the expiry and keeps waiting. Agent-side
-trackers wait on the local fabric or on the peer's own local fabric and
-only log.
+logs the expiry and keeps waiting. Agent-side trackers wait on the local
+fabric or on the peer's own local fabric and only log.
+
+Timeout rows carry no error code, as the timeout is logged when the engine
+takes the event. A late CompData, Comp, OwnedLocal or ErrRsp in H_DONE is
+logged as a protocol error with code ERR_LATE (5), because the peer has
+recorded a grant that the requester never received.
 
 7.2 Peer loss
 -------------
 
 Every tracker that is, or later becomes, non-idle receives one peer-lost
-event. Home-side trackers complete their requester with a poisoned ErrRsp,
-after any local answer still outstanding, and drop link data. Agent-side
-reads and upgrades finish at the local home, and their link messages are
-discarded by the transmitter, which still completes their fast release. A
-peer writeback sends the home poisoned WrData. A forwarded snoop answers
-the home with poisoned data. A pending victim is finished as clean.
+event. A tracker in state 0 receives it only after it has left state 0,
+because a request woken behind a holder after the loss still starts its
+transaction. Home-side trackers complete their requester with a poisoned
+ErrRsp, after any local answer still outstanding, and drop link data.
+Agent-side reads and upgrades finish at the local home, and their link
+messages are discarded by the transmitter, which still completes their
+fast release. A peer writeback sends the home poisoned WrData. A forwarded
+snoop answers the home with poisoned data. A pending victim is finished as
+clean.
+
+Poisoned data is sent as two zero beats and never read from the tracker's
+slot, since the peer's data may never have arrived there. Peer-lost rows
+carry no error code. Peer loss is logged once, when it is detected.
 
 7.3 Quiesce and escalation
 --------------------------
@@ -412,7 +423,8 @@ No.  Convention
      entries.
 11   No event is raised for a combined SnpRsp with dirty set.
 12   Forwarding snoops are answered in plain form.
-13   Peer loss gives one event to every entry that is or becomes non-idle.
+13   Peer loss gives one event to every entry that is or becomes non-idle,
+     after the entry has left state 0.
 14   A request put back for lack of a way replays its own code. Row
      resends arrive as EV_H_RESEND or EV_A_RESEND.
 15   At a release the lock passes first to a snoop parked on the holder.
@@ -423,6 +435,8 @@ No.  Convention
      holder.
 20   WrData raises EV_H_F_WRDATA when dirty, EV_H_F_WRDATA_O when dirty in
      state O and EV_H_F_WRDATA_C when clean.
+21   Fabric data built with state PSN names no slot and is sent as zero
+     beats.
 ===  ======================================================================
 
 10. Model Checking
