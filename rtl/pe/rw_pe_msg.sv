@@ -155,6 +155,12 @@ module rw_pe_msg
               o_msg[i].dbid = bridge_id(i_slot, i_trk);
             end
           endcase
+          // Poisoned fabric data is sent as blank beats. These rows run after
+          // peer loss, when the slot may never have been written, and a read
+          // of it would wait forever.
+          if (i_tmsg[i].st == MST_PSN) begin
+            o_msg[i].lslot = NO_SLOT;
+          end
         end
         OQ_LNK_REQ: begin
           o_msg[i].src_trk = own_ltrk;
