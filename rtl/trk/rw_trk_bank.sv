@@ -322,6 +322,7 @@ module rw_trk_bank
   // ---------------------------------------------------------------------------
 
   logic         pl_start;
+  logic [N-1:0] busy;
   logic [N-1:0] pl_due;
   logic         pl_drop;
   logic         pl_load;
@@ -329,8 +330,17 @@ module rw_trk_bank
   idx_t         pl_cand_idx;
   logic [N-1:0] pl_take;
 
+  // An entry in state 0 is offered only once it leaves that state, because
+  // a waiting request woken after the loss still starts its transaction and
+  // needs its event then. Entries allocated after the loss are pended too.
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      busy[i] = state_r[i] != ST_IDLE;
+    end
+  end
+
   assign pl_start = i_peer_lost & ~pl_prev_r;
-  assign pl_due   = pl_pend_r & ~free_hot;
+  assign pl_due   = pl_pend_r & busy & ~free_hot;
 
   rw_prio_enc #(
     .W(N)
@@ -391,7 +401,7 @@ module rw_trk_bank
     if (pl_start) begin
       pl_pend_nxt = vld_nxt & ~pl_take;
     end else begin
-      pl_pend_nxt = pl_pend_r & ~free_hot & ~pl_take;
+      pl_pend_nxt = (pl_pend_r & ~free_hot & ~pl_take) | (alloc_hot & {N{i_peer_lost}});
     end
   end
 
