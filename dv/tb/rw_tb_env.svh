@@ -77,6 +77,12 @@ class rw_tb_env;
   int step_uid[int];
   longint drain_since;
 
+  // The models must stay quiet this long before the run finishes, because a
+  // message just delivered by a link is still inside its bridge. A remote
+  // writeback already complete at its writer is such a message.
+  localparam int DRAIN_SETTLE = 64;
+  int quiet_cycles;
+
   // Fabric snoops that entered a bridge while their line was a pending
   // back-invalidation victim in its filter
   int victim_snoops[BRIDGES];
@@ -142,6 +148,7 @@ class rw_tb_env;
     failed_stall = 1'b0;
     hold_finish  = 1'b0;
     drain_since  = 0;
+    quiet_cycles = 0;
     step_uid.delete();
     for (int s = 0; s < SOCKETS; s++) begin
       cut[s] = 1'b0;
@@ -586,11 +593,13 @@ class rw_tb_env;
           default:   stim_random();
         endcase
         if (stim_done()) begin
-          phase = PH_DRAIN;
+          phase        = PH_DRAIN;
+          quiet_cycles = 0;
         end
       end
       PH_DRAIN: begin
-        if (quiet() && !hold_finish) begin
+        quiet_cycles = (quiet() && !hold_finish) ? quiet_cycles + 1 : 0;
+        if (quiet_cycles >= DRAIN_SETTLE) begin
           phase    = PH_DONE;
           finished = 1'b1;
         end
