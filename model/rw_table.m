@@ -48,11 +48,9 @@ const
   SO_SNPP : 15;
 
   -- Error codes
-  ERR_TIMEOUT  : 1;
-  ERR_PEERLOST : 2;
-  ERR_LINK     : 3;
-  ERR_FABRIC   : 4;
-  ERR_LATE     : 5;
+  ERR_LINK   : 3;
+  ERR_FABRIC : 4;
+  ERR_LATE   : 5;
 
   -- Event codes
   EV_H_F_RDS        : 0;
@@ -235,7 +233,7 @@ begin
     case    6: return 143873295517778448;  -- H_IDLE EV_H_L_SNPS
     case    7: return 143873845273592336;  -- H_IDLE EV_H_L_SNPU
     case    8: return 143873845273592336;  -- H_IDLE EV_H_L_BINV
-    case   18: return  72057594037927937;  -- H_IDLE EV_H_TIMEOUT
+    case   18: return  72057594037927936;  -- H_IDLE EV_H_TIMEOUT
     case   19: return  72057594037927936;  -- H_IDLE EV_H_PEERLOST
     case   24: return  77986710490939920;  -- A_IDLE EV_A_L_RDS+I
     case   25: return  81645885188440592;  -- A_IDLE EV_A_L_RDS+S
@@ -267,7 +265,7 @@ begin
     case   51: return 139159139414147600;  -- A_IDLE EV_A_F_SNPU+S
     case   52: return 139159139414278672;  -- A_IDLE EV_A_F_SNPU+O
     case   53: return 139159139414409744;  -- A_IDLE EV_A_F_SNPU+E
-    case   60: return  72057594037927937;  -- A_IDLE EV_A_TIMEOUT
+    case   60: return  72057594037927936;  -- A_IDLE EV_A_TIMEOUT
     case   61: return  72057594037927936;  -- A_IDLE EV_A_PEERLOST
     case   64: return  72057594037936144;  -- H_RD EV_H_F_RDS
     case   65: return  72057594037936144;  -- H_RD EV_H_F_RDU
@@ -280,8 +278,8 @@ begin
     case   72: return 143873845273592336;  -- H_RD EV_H_L_BINV
     case   73: return 119991902962451584;  -- H_RD EV_H_L_COMPDATA
     case   76: return 115162933792604160;  -- H_RD EV_H_L_OWNED
-    case   82: return 139113990717440001;  -- H_RD EV_H_TIMEOUT
-    case   83: return  72122946260321282;  -- H_RD EV_H_PEERLOST
+    case   82: return 139113990717440000;  -- H_RD EV_H_TIMEOUT
+    case   83: return  72122946260321280;  -- H_RD EV_H_PEERLOST
     case   84: return  76931196507914240;  -- H_RD EV_H_RESEND
     case   85: return  72122946260321283;  -- H_RD EV_H_L_ERR
     case   88: return  72057594037936144;  -- A_RD EV_A_L_RDS+I
@@ -316,7 +314,7 @@ begin
     case  117: return 143944214018490896;  -- A_RD EV_A_F_SNPU+E
     case  118: return  72211529527460096;  -- A_RD EV_A_F_COMPDATA
     case  119: return  72191738318030080;  -- A_RD EV_A_F_COMP
-    case  124: return  76842668642009089;  -- A_RD EV_A_TIMEOUT
+    case  124: return  76842668642009088;  -- A_RD EV_A_TIMEOUT
     case  125: return  76842668642009088;  -- A_RD EV_A_PEERLOST
     case  127: return  72193315004761092;  -- A_RD EV_A_F_ERR
     case  128: return  72057594037936144;  -- H_RU EV_H_F_RDS
@@ -333,8 +331,8 @@ begin
     case  140: return  95982967058333712;  -- H_RU EV_H_L_OWNED
     case  142: return 100768041662414880;  -- H_RU EV_H_F_SNPRSP
     case  143: return 105553116266496032;  -- H_RU EV_H_F_SNPRSPDATA
-    case  146: return  81627743246090241;  -- H_RU EV_H_TIMEOUT
-    case  147: return 139048638495064066;  -- H_RU EV_H_PEERLOST
+    case  146: return  81627743246090240;  -- H_RU EV_H_TIMEOUT
+    case  147: return 139048638495064064;  -- H_RU EV_H_PEERLOST
     case  149: return 139048638495064067;  -- H_RU EV_H_L_ERR
     case  152: return  72057594037936144;  -- A_RDS EV_A_L_RDS+I
     case  153: return  72057594037936144;  -- A_RDS EV_A_L_RDS+S
@@ -367,7 +365,7 @@ begin
     case  180: return 143944214018359824;  -- A_RDS EV_A_F_SNPU+O
     case  181: return 143944214018490896;  -- A_RDS EV_A_F_SNPU+E
     case  182: return  72211563887199488;  -- A_RDS EV_A_F_COMPDATA
-    case  188: return  81627743246090241;  -- A_RDS EV_A_TIMEOUT
+    case  188: return  81627743246090240;  -- A_RDS EV_A_TIMEOUT
     case  189: return  81627743246090240;  -- A_RDS EV_A_PEERLOST
     case  191: return  72193315004761092;  -- A_RDS EV_A_F_ERR
     case  192: return  72057594037936144;  -- H_RU_LD EV_H_F_RDS
@@ -380,7 +378,7 @@ begin
     case  199: return  72057594037932560;  -- H_RU_LD EV_H_L_SNPU
     case  200: return  72057594037932560;  -- H_RU_LD EV_H_L_BINV
     case  206: return 119992315279312000;  -- H_RU_LD EV_H_F_SNPRSP
-    case  210: return  86412817850171393;  -- H_RU_LD EV_H_TIMEOUT
+    case  210: return  86412817850171392;  -- H_RU_LD EV_H_TIMEOUT
     case  211: return  86412817850171392;  -- H_RU_LD EV_H_PEERLOST
     case  216: return  72057594037936144;  -- A_RD_VX EV_A_L_RDS+I
     case  217: return  72057594037936144;  -- A_RD_VX EV_A_L_RDS+S
@@ -414,7 +412,7 @@ begin
     case  245: return  72120352100073472;  -- A_RD_VX EV_A_F_SNPU+E
     case  246: return  91197892454252560;  -- A_RD_VX EV_A_F_COMPDATA
     case  248: return  76927451297351168;  -- A_RD_VX EV_A_F_WRGO
-    case  252: return  86412817850171393;  -- A_RD_VX EV_A_TIMEOUT
+    case  252: return  86412817850171392;  -- A_RD_VX EV_A_TIMEOUT
     case  253: return  86412817850171392;  -- A_RD_VX EV_A_PEERLOST
     case  254: return  76842668642928128;  -- A_RD_VX EV_A_RESEND
     case  256: return  72057594037936144;  -- H_RU_LC EV_H_F_RDS
@@ -428,7 +426,7 @@ begin
     case  264: return  72057594037932560;  -- H_RU_LC EV_H_L_BINV
     case  270: return 119970325046756480;  -- H_RU_LC EV_H_F_SNPRSP
     case  271: return 119992246559835264;  -- H_RU_LC EV_H_F_SNPRSPDATA
-    case  274: return  91197892454252545;  -- H_RU_LC EV_H_TIMEOUT
+    case  274: return  91197892454252544;  -- H_RU_LC EV_H_TIMEOUT
     case  275: return  91197892454252544;  -- H_RU_LC EV_H_PEERLOST
     case  280: return  72057594037936144;  -- A_DV_X EV_A_L_RDS+I
     case  281: return  72057594037936144;  -- A_DV_X EV_A_L_RDS+S
@@ -459,7 +457,7 @@ begin
     case  308: return  72120352100073472;  -- A_DV_X EV_A_F_SNPU+O
     case  309: return  72120352100073472;  -- A_DV_X EV_A_F_SNPU+E
     case  312: return 124778197338162752;  -- A_DV_X EV_A_F_WRGO
-    case  316: return  91197892454252545;  -- A_DV_X EV_A_TIMEOUT
+    case  316: return  91197892454252544;  -- A_DV_X EV_A_TIMEOUT
     case  317: return  91197892454252544;  -- A_DV_X EV_A_PEERLOST
     case  318: return  72211941844189472;  -- A_DV_X EV_A_RESEND
     case  320: return  72057594037936144;  -- H_RU_LO EV_H_F_RDS
@@ -473,8 +471,8 @@ begin
     case  328: return  72057594037932560;  -- H_RU_LO EV_H_L_BINV
     case  334: return 100768041662414944;  -- H_RU_LO EV_H_F_SNPRSP
     case  335: return 119992246559835264;  -- H_RU_LO EV_H_F_SNPRSPDATA
-    case  338: return  95982967058333697;  -- H_RU_LO EV_H_TIMEOUT
-    case  339: return 139048638495064066;  -- H_RU_LO EV_H_PEERLOST
+    case  338: return  95982967058333696;  -- H_RU_LO EV_H_TIMEOUT
+    case  339: return 139048638495064064;  -- H_RU_LO EV_H_PEERLOST
     case  344: return  72057594037936144;  -- A_RD_V EV_A_L_RDS+I
     case  345: return  72057594037936144;  -- A_RD_V EV_A_L_RDS+S
     case  346: return  72057594037936144;  -- A_RD_V EV_A_L_RDS+O
@@ -508,8 +506,8 @@ begin
     case  374: return 110338190870577168;  -- A_RD_V EV_A_F_COMPDATA
     case  378: return  76842668642926592;  -- A_RD_V EV_A_L_SNPRSP
     case  379: return 100768041662414944;  -- A_RD_V EV_A_L_SNPRSPDATA
-    case  380: return  95982967058333697;  -- A_RD_V EV_A_TIMEOUT
-    case  381: return  76842668642926594;  -- A_RD_V EV_A_PEERLOST
+    case  380: return  95982967058333696;  -- A_RD_V EV_A_TIMEOUT
+    case  381: return  76842668642926592;  -- A_RD_V EV_A_PEERLOST
     case  384: return  72057594037936144;  -- H_RU_S EV_H_F_RDS
     case  385: return  72057594037936144;  -- H_RU_S EV_H_F_RDU
     case  386: return  72057594037936144;  -- H_RU_S EV_H_F_CLU
@@ -522,8 +520,8 @@ begin
     case  393: return 119991902962451584;  -- H_RU_S EV_H_L_COMPDATA
     case  394: return 119969912729896064;  -- H_RU_S EV_H_L_COMP
     case  396: return 100768041662414944;  -- H_RU_S EV_H_L_OWNED
-    case  402: return 139113990717440001;  -- H_RU_S EV_H_TIMEOUT
-    case  403: return  72122946260321282;  -- H_RU_S EV_H_PEERLOST
+    case  402: return 139113990717440000;  -- H_RU_S EV_H_TIMEOUT
+    case  403: return  72122946260321280;  -- H_RU_S EV_H_PEERLOST
     case  404: return 100857119284133888;  -- H_RU_S EV_H_RESEND
     case  405: return  72122946260321283;  -- H_RU_S EV_H_L_ERR
     case  408: return  72057594037936144;  -- A_RD_VR EV_A_L_RDS+I
@@ -557,7 +555,7 @@ begin
     case  436: return  86497050748798976;  -- A_RD_VR EV_A_F_SNPU+O
     case  437: return  86497050748798976;  -- A_RD_VR EV_A_F_SNPU+E
     case  438: return 115123265474658320;  -- A_RD_VR EV_A_F_COMPDATA
-    case  444: return 100768041662414849;  -- A_RD_VR EV_A_TIMEOUT
+    case  444: return 100768041662414848;  -- A_RD_VR EV_A_TIMEOUT
     case  445: return 100768041662414848;  -- A_RD_VR EV_A_PEERLOST
     case  446: return 105573268253048832;  -- A_RD_VR EV_A_RESEND
     case  448: return  72057594037936144;  -- H_RU_D EV_H_F_RDS
@@ -571,8 +569,8 @@ begin
     case  456: return 110378391764486160;  -- H_RU_D EV_H_L_BINV
     case  458: return 119992246559835264;  -- H_RU_D EV_H_L_COMP
     case  460: return 119992246559835264;  -- H_RU_D EV_H_L_OWNED
-    case  466: return 139113990717440001;  -- H_RU_D EV_H_TIMEOUT
-    case  467: return  72122946260321282;  -- H_RU_D EV_H_PEERLOST
+    case  466: return 139113990717440000;  -- H_RU_D EV_H_TIMEOUT
+    case  467: return  72122946260321280;  -- H_RU_D EV_H_PEERLOST
     case  469: return  72122946260321283;  -- H_RU_D EV_H_L_ERR
     case  472: return  72057594037936144;  -- A_RD_VG EV_A_L_RDS+I
     case  473: return  72057594037936144;  -- A_RD_VG EV_A_L_RDS+S
@@ -606,7 +604,7 @@ begin
     case  501: return  86497050748798976;  -- A_RD_VG EV_A_F_SNPU+E
     case  502: return 119908340078739472;  -- A_RD_VG EV_A_F_COMPDATA
     case  504: return  76927726175258112;  -- A_RD_VG EV_A_F_WRGO
-    case  508: return 105553116266496001;  -- A_RD_VG EV_A_TIMEOUT
+    case  508: return 105553116266496000;  -- A_RD_VG EV_A_TIMEOUT
     case  509: return 105553116266496000;  -- A_RD_VG EV_A_PEERLOST
     case  512: return  72057594037936144;  -- H_RU_DX EV_H_F_RDS
     case  513: return  72057594037936144;  -- H_RU_DX EV_H_F_RDU
@@ -615,8 +613,8 @@ begin
     case  516: return  72057594037936144;  -- H_RU_DX EV_H_F_WB_O
     case  517: return 110399832241225728;  -- H_RU_DX EV_H_F_EVICT
     case  526: return 100922608945463296;  -- H_RU_DX EV_H_F_SNPRSP
-    case  530: return 110338190870577153;  -- H_RU_DX EV_H_TIMEOUT
-    case  531: return 139048638495064066;  -- H_RU_DX EV_H_PEERLOST
+    case  530: return 110338190870577152;  -- H_RU_DX EV_H_TIMEOUT
+    case  531: return 139048638495064064;  -- H_RU_DX EV_H_PEERLOST
     case  536: return  72057594037936144;  -- A_DV EV_A_L_RDS+I
     case  537: return  72057594037936144;  -- A_DV EV_A_L_RDS+S
     case  538: return  72057594037936144;  -- A_DV EV_A_L_RDS+O
@@ -647,8 +645,8 @@ begin
     case  565: return  72057594037932560;  -- A_DV EV_A_F_SNPU+E
     case  570: return  72211941844189472;  -- A_DV EV_A_L_SNPRSP
     case  571: return 115123265474658400;  -- A_DV EV_A_L_SNPRSPDATA
-    case  572: return 110338190870577153;  -- A_DV EV_A_TIMEOUT
-    case  573: return  72211941844189474;  -- A_DV EV_A_PEERLOST
+    case  572: return 110338190870577152;  -- A_DV EV_A_TIMEOUT
+    case  573: return  72211941844189472;  -- A_DV EV_A_PEERLOST
     case  576: return  72057594037936144;  -- H_OL EV_H_F_RDS
     case  577: return  72057594037936144;  -- H_OL EV_H_F_RDU
     case  578: return  72057594037936144;  -- H_OL EV_H_F_CLU
@@ -660,8 +658,8 @@ begin
     case  584: return  72057594037932560;  -- H_OL EV_H_L_BINV
     case  590: return  76842668642009184;  -- H_OL EV_H_F_SNPRSP
     case  591: return 119992177840358528;  -- H_OL EV_H_F_SNPRSPDATA
-    case  594: return 115123265474658305;  -- H_OL EV_H_TIMEOUT
-    case  595: return 139048638495064066;  -- H_OL EV_H_PEERLOST
+    case  594: return 115123265474658304;  -- H_OL EV_H_TIMEOUT
+    case  595: return 139048638495064064;  -- H_OL EV_H_PEERLOST
     case  600: return  72057594037936144;  -- A_DV_R EV_A_L_RDS+I
     case  601: return  72057594037936144;  -- A_DV_R EV_A_L_RDS+S
     case  602: return  72057594037936144;  -- A_DV_R EV_A_L_RDS+O
@@ -690,7 +688,7 @@ begin
     case  627: return  91282125352880128;  -- A_DV_R EV_A_F_SNPU+S
     case  628: return  91282125352880128;  -- A_DV_R EV_A_F_SNPU+O
     case  629: return  91282125352880128;  -- A_DV_R EV_A_F_SNPU+E
-    case  636: return 115123265474658305;  -- A_DV_R EV_A_TIMEOUT
+    case  636: return 115123265474658304;  -- A_DV_R EV_A_TIMEOUT
     case  637: return 115123265474658304;  -- A_DV_R EV_A_PEERLOST
     case  638: return 119928492065292288;  -- A_DV_R EV_A_RESEND
     case  640: return  72057594037936144;  -- H_ACK EV_H_F_RDS
@@ -703,7 +701,7 @@ begin
     case  647: return  72057594037932560;  -- H_ACK EV_H_L_SNPU
     case  648: return  72057594037932560;  -- H_ACK EV_H_L_BINV
     case  656: return  72057594037944320;  -- H_ACK EV_H_F_COMPACK
-    case  658: return 119908340078739457;  -- H_ACK EV_H_TIMEOUT
+    case  658: return 119908340078739456;  -- H_ACK EV_H_TIMEOUT
     case  659: return 119908340078739456;  -- H_ACK EV_H_PEERLOST
     case  664: return  72057594037936144;  -- A_DV_G EV_A_L_RDS+I
     case  665: return  72057594037936144;  -- A_DV_G EV_A_L_RDS+S
@@ -734,7 +732,7 @@ begin
     case  692: return  91282125352880128;  -- A_DV_G EV_A_F_SNPU+O
     case  693: return  91282125352880128;  -- A_DV_G EV_A_F_SNPU+E
     case  696: return 124778472216069696;  -- A_DV_G EV_A_F_WRGO
-    case  700: return 119908340078739457;  -- A_DV_G EV_A_TIMEOUT
+    case  700: return 119908340078739456;  -- A_DV_G EV_A_TIMEOUT
     case  701: return 119908340078739456;  -- A_DV_G EV_A_PEERLOST
     case  704: return  72057594037936144;  -- H_WB EV_H_F_RDS
     case  705: return  72057594037936144;  -- H_WB EV_H_F_RDU
@@ -747,8 +745,8 @@ begin
     case  712: return  72057594037932560;  -- H_WB EV_H_L_BINV
     case  718: return  72057594037945344;  -- H_WB EV_H_F_SNPRSP
     case  721: return 134263563890983008;  -- H_WB EV_H_F_WRDATA
-    case  722: return 124693414682820609;  -- H_WB EV_H_TIMEOUT
-    case  723: return 139048638495064066;  -- H_WB EV_H_PEERLOST
+    case  722: return 124693414682820608;  -- H_WB EV_H_TIMEOUT
+    case  723: return 139048638495064064;  -- H_WB EV_H_PEERLOST
     case  726: return 129518690180792320;  -- H_WB EV_H_F_WRDATA_O
     case  727: return  72057594037945344;  -- H_WB EV_H_F_WRDATA_C
     case  728: return  72057594037936144;  -- A_DV2 EV_A_L_RDS+I
@@ -773,7 +771,7 @@ begin
     case  747: return  72057594037936144;  -- A_DV2 EV_A_L_EVICT+E
     case  748: return  72057594037936144;  -- A_DV2 EV_A_L_RDS_NH
     case  749: return  72057594037936144;  -- A_DV2 EV_A_L_RDU_NH
-    case  764: return 124693414682820609;  -- A_DV2 EV_A_TIMEOUT
+    case  764: return 124693414682820608;  -- A_DV2 EV_A_TIMEOUT
     case  765: return 124693414682820608;  -- A_DV2 EV_A_PEERLOST
     case  766: return  72211941844189440;  -- A_DV2 EV_A_RESEND
     case  768: return  72057594037936144;  -- H_WBO EV_H_F_RDS
@@ -786,8 +784,8 @@ begin
     case  775: return  72057594037932560;  -- H_WBO EV_H_L_SNPU
     case  776: return  72057594037932560;  -- H_WBO EV_H_L_BINV
     case  782: return 134263563890983008;  -- H_WBO EV_H_F_SNPRSP
-    case  786: return 129478489286901761;  -- H_WBO EV_H_TIMEOUT
-    case  787: return 124693414682820610;  -- H_WBO EV_H_PEERLOST
+    case  786: return 129478489286901760;  -- H_WBO EV_H_TIMEOUT
+    case  787: return 124693414682820608;  -- H_WBO EV_H_PEERLOST
     case  792: return  72057594037936144;  -- A_WB EV_A_L_RDS+I
     case  793: return  72057594037936144;  -- A_WB EV_A_L_RDS+S
     case  794: return  72057594037936144;  -- A_WB EV_A_L_RDS+O
@@ -819,8 +817,8 @@ begin
     case  820: return 143944214018359824;  -- A_WB EV_A_F_SNPU+O
     case  821: return 143944214018490896;  -- A_WB EV_A_F_SNPU+E
     case  824: return 134396072221999120;  -- A_WB EV_A_F_WRGO
-    case  828: return 129478489286901761;  -- A_WB EV_A_TIMEOUT
-    case  829: return 134263563890982914;  -- A_WB EV_A_PEERLOST
+    case  828: return 129478489286901760;  -- A_WB EV_A_TIMEOUT
+    case  829: return 134263563890982912;  -- A_WB EV_A_PEERLOST
     case  831: return  72193315004761092;  -- A_WB EV_A_F_ERR
     case  832: return  72057594037936144;  -- H_WBL EV_H_F_RDS
     case  833: return  72057594037936144;  -- H_WBL EV_H_F_RDU
@@ -833,8 +831,8 @@ begin
     case  840: return 139203205778130944;  -- H_WBL EV_H_L_BINV
     case  843: return 120063714815639808;  -- H_WBL EV_H_L_WRGO
     case  845: return  72057594037945344;  -- H_WBL EV_H_L_STALE
-    case  850: return 134263563890982913;  -- H_WBL EV_H_TIMEOUT
-    case  851: return  72057594037945346;  -- H_WBL EV_H_PEERLOST
+    case  850: return 134263563890982912;  -- H_WBL EV_H_TIMEOUT
+    case  851: return  72057594037945344;  -- H_WBL EV_H_PEERLOST
     case  852: return 134353723844460544;  -- H_WBL EV_H_RESEND
     case  853: return  72057594037945347;  -- H_WBL EV_H_L_ERR
     case  856: return  72057594037936144;  -- A_WBD EV_A_L_RDS+I
@@ -869,8 +867,8 @@ begin
     case  885: return  72057594037932560;  -- A_WBD EV_A_F_SNPU+E
     case  888: return  72142754649752576;  -- A_WBD EV_A_F_WRGO
     case  889: return  72142273613415424;  -- A_WBD EV_A_L_WRDATA
-    case  892: return 134263563890982913;  -- A_WBD EV_A_TIMEOUT
-    case  893: return  72142754649752578;  -- A_WBD EV_A_PEERLOST
+    case  892: return 134263563890982912;  -- A_WBD EV_A_TIMEOUT
+    case  893: return  72142754649752576;  -- A_WBD EV_A_PEERLOST
     case  896: return  72057594037936144;  -- H_DONE EV_H_F_RDS
     case  897: return  72057594037936144;  -- H_DONE EV_H_F_RDU
     case  898: return  72057594037936144;  -- H_DONE EV_H_F_CLU
@@ -888,8 +886,8 @@ begin
     case  910: return  72122946260321280;  -- H_DONE EV_H_F_SNPRSP
     case  911: return  72122946260321280;  -- H_DONE EV_H_F_SNPRSPDATA
     case  913: return  72057594037945344;  -- H_DONE EV_H_F_WRDATA
-    case  914: return 139048638495064065;  -- H_DONE EV_H_TIMEOUT
-    case  915: return  72057594037945346;  -- H_DONE EV_H_PEERLOST
+    case  914: return 139048638495064064;  -- H_DONE EV_H_TIMEOUT
+    case  915: return  72057594037945344;  -- H_DONE EV_H_PEERLOST
     case  916: return 139138798448541696;  -- H_DONE EV_H_RESEND
     case  917: return  72057594037945349;  -- H_DONE EV_H_L_ERR
     case  918: return  72057594037945344;  -- H_DONE EV_H_F_WRDATA_O
@@ -918,8 +916,8 @@ begin
     case  941: return  72057594037936144;  -- SO_SNP EV_A_L_RDU_NH
     case  954: return  72120283381384192;  -- SO_SNP EV_A_L_SNPRSP
     case  955: return  72141706678256640;  -- SO_SNP EV_A_L_SNPRSPDATA
-    case  956: return 139048638495064065;  -- SO_SNP EV_A_TIMEOUT
-    case  957: return  72142187714069506;  -- SO_SNP EV_A_PEERLOST
+    case  956: return 139048638495064064;  -- SO_SNP EV_A_TIMEOUT
+    case  957: return  72142187714069504;  -- SO_SNP EV_A_PEERLOST
     case  960: return  72057594037936144;  -- SI_SNP EV_H_F_RDS
     case  961: return  72057594037936144;  -- SI_SNP EV_H_F_RDU
     case  962: return  72057594037936144;  -- SI_SNP EV_H_F_CLU
@@ -928,7 +926,7 @@ begin
     case  965: return 143895354469793792;  -- SI_SNP EV_H_F_EVICT
     case  974: return  72190634944906240;  -- SI_SNP EV_H_F_SNPRSP
     case  975: return  72212075421646848;  -- SI_SNP EV_H_F_SNPRSPDATA
-    case  978: return 143833713099145217;  -- SI_SNP EV_H_TIMEOUT
+    case  978: return 143833713099145216;  -- SI_SNP EV_H_TIMEOUT
     case  979: return 143833713099145216;  -- SI_SNP EV_H_PEERLOST
     case  984: return  72057594037936144;  -- SO_SNPP EV_A_L_RDS+I
     case  985: return  72057594037936144;  -- SO_SNPP EV_A_L_RDS+S
@@ -954,8 +952,8 @@ begin
     case 1005: return  72057594037936144;  -- SO_SNPP EV_A_L_RDU_NH
     case 1018: return  72120283381449728;  -- SO_SNPP EV_A_L_SNPRSP
     case 1019: return  72141706678322176;  -- SO_SNPP EV_A_L_SNPRSPDATA
-    case 1020: return 143833713099145217;  -- SO_SNPP EV_A_TIMEOUT
-    case 1021: return  72142187714135042;  -- SO_SNPP EV_A_PEERLOST
+    case 1020: return 143833713099145216;  -- SO_SNPP EV_A_TIMEOUT
+    case 1021: return  72142187714135040;  -- SO_SNPP EV_A_PEERLOST
   else
     return 0;
   end;
