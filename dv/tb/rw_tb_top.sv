@@ -1074,7 +1074,7 @@ module rw_tb_top;
     if (word[STATUS_PEER_LOST_LSB]) begin
       env.ref_m.error($sformatf("s%0d reports peer loss after its own reset (STATUS %h)", k, word));
     end
-    error_check(p, 3'b100, 3'b011, 1'b0, '0);
+    error_check(p, 3'b100, 3'b000, 1'b1, 18'h00003);
     $display("s%0d peer loss: %0d flits discarded by the link", p, env.link[0].discarded);
 
     // Reset of bridge p alone, after which the link is up at both ends
