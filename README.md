@@ -142,14 +142,6 @@ Each line gives a failing test, a missed target or a missing feature, with its
 reason. Failing tests stay in the suite and are listed in
 `dv/tb/known_failures.txt`, so they run on every build without failing it.
 
-- Peer loss in mid-traffic does not always complete. After a reset of one
-  bridge alone, a peer-lost row of the surviving bridge sends fabric data
-  from a slot whose peer data never arrived, so its fabric data queue stays
-  almost full and the engine admits nothing (`reset_alone_s0`,
-  `reset_alone_s1`). In the full set, stores whose snoops were on the link
-  when it went down are never answered (`err_peer_loss`). A SnpFwdUnique
-  from the home after peer loss is completed by hardware but never answered
-  (`err_peer_loss_wb`). These are hangs.
 - On three sockets a table reload never reaches quiesce step 3
   (`s3_reload`). A link snoop, admitted in every step, is broadcast on its
   fabric and reaches the socket's other bridge, which has stopped fabric
@@ -158,10 +150,6 @@ reason. Failing tests stay in the suite and are listed in
 - `reload` fails its end check: after the reload check, later traffic hits
   the changed row again and sets ERR_STAT.PROTO, which the check requires
   clear. The test sequence, not the design, is at fault.
-- Timeout and peer-lost rows carry error codes, so ERR_STAT.PROTO is set and
-  ERR_CNT counts once per tracker, where the interface specification says
-  peer loss is reported once. The tests allow PROTO on those runs and do not
-  check ERR_INFO for timeouts.
 - `make regress` has not been run at its default counts (100 seeds reduced,
   20 full). A sample of 5 seeds a test in the reduced sets and 1 in the full
   set (`make regress REGRESS_SEEDS=5 REGRESS_SEEDS_FULL=1`, without the
