@@ -535,9 +535,35 @@ module rw_tb_top;
     all_bridges(JOB_BOOT, int'(read_back));
   endtask
 
-  // After traffic has drained every tracker and slot must be back. The
-  // models cannot see a late link answer inside a bridge, such as the Stale
-  // of a writeback sent late, so idle is awaited for two link round trips.
+  // A bridge can still hold a link message when the models go quiet, such
+  // as a writeback sent late, and its answer needs the peer's home. The
+  // models therefore run on until every bridge reports idle in one pass,
+  // each bridge waiting up to two link round trips.
+  task automatic drain_settle();
+    logic [31:0] word;
+    bit          settled;
+    bit          idle;
+    bit          stuck;
+    env_on  = 1'b1;
+    settled = 1'b0;
+    stuck   = 1'b0;
+    for (int pass = 0; pass < 4 && !settled && !stuck; pass++) begin
+      settled = 1'b1;
+      for (int b = 0; b < BRIDGES; b++) begin
+        apb_read(b, REG_STATUS, word);
+        apb_idle(b);
+        if (!word[STATUS_ALL_IDLE_LSB]) begin
+          settled = 1'b0;
+          wait_status(b, STATUS_ALL_IDLE_LSB, 4 * env.link_delay + 200,
+                      "idle after the traffic drained", idle);
+          stuck |= !idle;
+        end
+      end
+    end
+    env_on = 1'b0;
+  endtask
+
+  // After traffic has drained every tracker and slot must be back
   task automatic drain_check(input int s);
     logic [31:0] word;
     bit          idle;
@@ -1324,6 +1350,7 @@ module rw_tb_top;
         end
       end
       if (env.ref_m.errors == 0 && env.finished && no_boot == 0) begin
+        drain_settle();
         for (int b = 0; b < BRIDGES; b++) begin
           drain_check(b);
         end
