@@ -287,7 +287,8 @@ Every agent, home and bridge is one node with a 6-bit ID. The bridge's node
 ID is CTRL.NODE_ID, and it is placed in ``src`` of every message the bridge
 sends. Requests are routed to the line's home by address. Snoops from the
 bridge are broadcast to every local caching agent except the one named by
-``req_vld``/``req_node``. Responses and data are routed by ``tgt``.
+``req_vld``/``req_node`` and except the other bridges of the socket.
+Responses and data are routed by ``tgt``.
 
 Transaction IDs are opaque 20-bit values that the receiver echoes. The
 bridge's own ID is ``{slot, tracker}`` (``rw_pkg::bridge_id``), with the

@@ -307,6 +307,13 @@ following rules of its homes and agents.
 * An agent whose WriteBack is outstanding answers snoops from its data until
   it receives WrGo, and then sends WrData with its remaining state.
 * An owner answers a plain SnpShared with its dirty data and keeps S.
+* A snoop sent by a bridge never reaches the other bridges of its socket.
+  They hold no line homed outside the socket, and each of them admits a
+  fabric snoop only with a free snoop-to-peer entry. On three or more
+  sockets, home snoops forwarded around a ring of links can fill those
+  entries at one bridge of every socket, and each forwarded snoop is then
+  broadcast by the far bridge. A broadcast that waited for the full bridge
+  of its socket would close the ring (case ``s3_snoop_ring``).
 
 7. Errors and Modes
 ===================
