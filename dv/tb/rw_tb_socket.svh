@@ -204,8 +204,9 @@ class rw_tb_socket;
   // Snoop broadcast and combined response
   // ---------------------------------------------------------------------------
 
-  // A bridge snoop reaches every caching agent of the socket, the other
-  // bridge included, and the fabric answers it once
+  // A bridge snoop reaches every caching agent of the socket but not the
+  // other bridge, which holds no line homed outside the socket, and the
+  // fabric answers it once
   function void broadcast(int port, tb_msg_t snp);
     comb_t   entry;
     rw_fid_t tag;
@@ -237,18 +238,6 @@ class rw_tb_socket;
         copy         = snp;
         copy.src     = COMBINER_NODE;
         copy.tgt     = rw_node_t'(agent);
-        copy.id      = tag;
-        copy.req_vld = 1'b0;
-        send(copy);
-        entry.pending++;
-      end
-    end
-    for (int other = 0; other < ports; other++) begin
-      if (other != port && !(snp.req_vld && snp.req_node == node[other])) begin
-        tb_msg_t copy;
-        copy         = snp;
-        copy.src     = COMBINER_NODE;
-        copy.tgt     = node[other];
         copy.id      = tag;
         copy.req_vld = 1'b0;
         send(copy);
