@@ -659,24 +659,38 @@ back if it wishes, and then sets CTRL.EN and CTRL.TBL_VLD. The engine admits
 nothing until the filter sweep after reset has ended (STATUS.SF_INIT_BUSY
 clear).
 
-A table is reloaded under traffic in three quiesce steps. Every bridge of
-the system is taken to a step, and every bridge must report it, before any
-bridge is taken to the next step. The steps are given in the following
-table. Link snoops are admitted in every step.
+A table is reloaded under traffic in three quiesce steps, which stop new
+events at the engine's admission. The steps are given in the following
+table.
 
 ====  ================================================  =====================
 Step  New events stopped                                Reported by
 ====  ================================================  =====================
 1     Fabric requests                                   STATUS.OTRK_IDLE
 2     Fabric requests and link requests                 STATUS.ITRK_REQ_IDLE
-3     Fabric requests, link requests and fabric snoops  STATUS.ALL_IDLE
+3     Every request and snoop, fabric and link          STATUS.ALL_IDLE
 ====  ================================================  =====================
 
-With every bridge at step 3 and reporting ALL_IDLE, software loads and
-checks the table of each bridge, and then writes QSC.STEP = 0 to every
-bridge, in any order. Every bridge must be loaded before any is released,
-because a released bridge can send snoops on the link, which the others
-admit at step 3 and which close their window.
+Steps 1 and 2 are system-wide. Every bridge of the system is taken to the
+step, and every bridge must report it, before any bridge is taken to the
+next. Snoops keep running at step 2, because a home in any socket can be
+waiting on one.
+
+Step 3 is then taken by one bridge at a time. Software writes QSC.STEP = 3,
+waits for STATUS.ALL_IDLE, loads and checks the table, and writes
+QSC.STEP = 2 before the next bridge is taken to step 3. A bridge at step 3
+drains, because every bridge it can wait on is at step 2. Its peer admits
+the snoops it forwarded, and the other bridges of its socket answer the
+broadcast of each link snoop it holds. Two bridges at step 3 together
+can each hold a snoop that the other must admit, so neither would drain.
+Snoops that reach a bridge at step 3 wait in its receive queues, so its
+window stays open for the whole load. Such a snoop ages in the bridge that
+sent it, so one bridge's step 3 must end well within the timeout
+(TO_LIMIT.TO ticks of TO_EPOCH.CYCLES cycles).
+
+When every bridge has been loaded, software writes QSC.STEP = 0 to every
+bridge, in any order. No bridge is released earlier, because its new
+requests would wait at peers held at step 2 and could time out there.
 
 7. Errors
 =========

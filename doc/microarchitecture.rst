@@ -145,8 +145,8 @@ An event is admitted only when the following hold.
   and two for an inbound request (its own data and a dirty victim).
 * The engine is enabled. A low enable blocks everything except fast release.
 * The quiesce step does not block the source. Step 1 blocks fabric requests,
-  step 2 adds link requests and step 3 adds fabric snoops. Link snoops,
-  responses, wakes, resends and internal events are never blocked.
+  step 2 adds link requests and step 3 adds fabric and link snoops.
+  Responses, wakes, resends and internal events are never blocked.
 * The escalation of the home side blocks new fabric requests, and that of
   the agent side new link requests.
 

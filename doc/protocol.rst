@@ -338,10 +338,13 @@ the home with poisoned data. A pending victim is finished as clean.
 7.3 Quiesce and escalation
 --------------------------
 
-Quiesce has three system-wide steps. Step 1 stops new fabric requests,
-step 2 also stops new link requests, and step 3 also stops new fabric
-snoops. Each step completes on every bridge before the next starts. Link
-snoops are admitted throughout, because a peer home can be waiting on one.
+Quiesce has three steps. Step 1 stops new fabric requests and step 2 also
+stops new link requests. Both are system-wide, and each completes on every
+bridge before the next starts. Snoops run on at step 2, because a home in
+any socket can be waiting on one. Step 3 stops every new event and is taken
+by one bridge at a time, so the bridges that one at step 3 waits on (its
+peer for its forwarded snoops, the other bridges of its socket for the
+broadcast of a link snoop) all still admit snoops.
 Escalation stops new requests only from the escalated request's own side.
 
 8. Forward Progress
