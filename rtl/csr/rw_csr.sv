@@ -641,6 +641,13 @@ module rw_csr
   a_tbl_write_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_we |-> tbl_win);
 
+  // Nothing is admitted at step 3, so an idle engine stays idle until QSC or
+  // CTRL is written and a load never meets a running transition
+  a_step3_stays_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_en && (qsc_step_r == STEP_DRAIN_ALL) && all_idle_r && idle_valid &&
+      !(wr && (acc_sel_r inside {SEL_QSC, SEL_CTRL})) |=> all_idle_r);
+
   a_tbl_read_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_re |=> apb_r == APB_TBL);
 

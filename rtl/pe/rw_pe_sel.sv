@@ -118,8 +118,8 @@ module rw_pe_sel
                         i_slot_avail2[KIND_ITRK];
     elig[SRC_FAB_SNP] = i_src_vld[SRC_FAB_SNP] && room_all && (i_qsc_step < 2'd3) &&
                         i_trk_avail[KIND_SNP_OUT] && i_slot_avail1[KIND_SNP_OUT];
-    elig[SRC_LNK_SNP] = i_src_vld[SRC_LNK_SNP] && room_all && i_trk_avail[KIND_SNP_IN] &&
-                        i_slot_avail1[KIND_SNP_IN];
+    elig[SRC_LNK_SNP] = i_src_vld[SRC_LNK_SNP] && room_all && (i_qsc_step < 2'd3) &&
+                        i_trk_avail[KIND_SNP_IN] && i_slot_avail1[KIND_SNP_IN];
 
     elig[SRC_WAKE_SNP] = i_src_vld[SRC_WAKE_SNP] && room_all;
     elig[SRC_WAKE_REQ] = i_src_vld[SRC_WAKE_REQ] && room_all;
