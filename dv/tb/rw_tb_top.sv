@@ -557,7 +557,7 @@ module rw_tb_top;
     end
     apb_read(s, REG_ERR_STAT, word);
     if (word != 0) begin
-      env.ref_m.error($sformatf("s%0d error status %h after the test", s, word));
+      end_error_check(s, word);
     end
     if (env.trace_on && env.trc[s].trk_in_use() != 0) begin
       env.ref_m.error($sformatf(
@@ -867,6 +867,57 @@ module rw_tb_top;
     end
   endtask
 
+  // Step 3, load and check of one bridge, which then returns to step 2
+  task automatic reload_one(input int b, output bit done);
+    logic [31:0] word;
+    $display("[%0d] s%0d quiesce step 3", cyc, b);
+    bridge_job(JOB_QUIESCE, b, 3);
+    done = job_ok[b];
+    if (!done) begin
+      return;
+    end
+
+    apb_read(b, REG_STATUS, word);
+    apb_idle(b);
+    if (!word[STATUS_TBL_WIN_LSB]) begin
+      env.ref_m.error($sformatf("s%0d table window closed at quiesce step 3 (STATUS %h)", b, word));
+    end
+    bridge_job(JOB_LOAD, b, 0);
+
+    // Nothing may have run during the load
+    apb_read(b, REG_STATUS, word);
+    if (!word[STATUS_TBL_WIN_LSB] || !word[STATUS_ALL_IDLE_LSB]) begin
+      env.ref_m.error($sformatf("s%0d not idle at the end of its load (STATUS %h)", b, word));
+    end
+    apb_write(b, REG_QSC, 32'd2);
+    env.trc[b].quiesce(2);
+    apb_idle(b);
+  endtask
+
+  // With the error change loaded every later transition on the changed row
+  // logs it again, so a protocol error of that row alone is expected at the
+  // end of the test
+  bit reload_logs = 1'b0;
+
+  task automatic end_error_check(input int s, input logic [31:0] stat);
+    logic [31:0] info;
+    logic [31:0] expected;
+    expected                       = '0;
+    expected[ERR_STAT_PROTO_LSB]   = 1'b1;
+    expected[ERR_STAT_LOG_VLD_LSB] = 1'b1;
+    apb_read(s, REG_ERR_INFO, info);
+    if (!reload_logs) begin
+      env.ref_m.error($sformatf("s%0d error status %h after the test", s, stat));
+    end else if (stat != expected || info[17:0] != {RELOAD_ERR_INDEX, RELOAD_ERR_CODE, 4'd1}) begin
+      env.ref_m.error($sformatf(
+                      "s%0d ERR_STAT %h ERR_INFO %h after the test, expected the changed row only",
+                      s,
+                      stat,
+                      info
+                      ));
+    end
+  endtask
+
   // A line of the stream region homed in the given socket, one per bridge
   function automatic rw_addr_t reload_line(int b, int home);
     rw_addr_t addr;
@@ -902,24 +953,20 @@ module rw_tb_top;
       end
     end
 
-    // Every bridge reaches a step before any is taken to the next
-    for (int step = 1; step <= 3; step++) begin
+    // Every bridge reaches steps 1 and 2 before any is taken further, and
+    // step 3 is taken by one bridge at a time
+    for (int step = 1; step <= 2; step++) begin
       quiesce_step(step, seen);
       if (!seen) begin
         return;
       end
     end
-
     for (int b = 0; b < BRIDGES; b++) begin
-      apb_read(b, REG_STATUS, word);
-      apb_idle(b);
-      if (!word[STATUS_TBL_WIN_LSB]) begin
-        env.ref_m.error($sformatf("s%0d table window closed at quiesce step 3 (STATUS %h)", b, word
-                        ));
+      reload_one(b, seen);
+      if (!seen) begin
+        return;
       end
     end
-    $display("[%0d] loading the changed table", cyc);
-    all_bridges(JOB_LOAD, 0);
     for (int b = 0; b < BRIDGES; b++) begin
       apb_write(b, REG_QSC, '0);
       env.trc[b].quiesce(0);
@@ -963,6 +1010,7 @@ module rw_tb_top;
         error_check(b, 3'b001, 3'b000, 1'b1, {RELOAD_ERR_INDEX, RELOAD_ERR_CODE, 4'd1});
       end
     end
+    reload_logs = !shared_change;
   endtask
 
   task automatic reload_test();

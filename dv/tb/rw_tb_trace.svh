@@ -315,6 +315,8 @@ class rw_tb_trace;
       what = "link request";
     end else if (qsc_step >= 3 && code >= EV_A_F_SNPS && code < EV_A_F_COMPDATA) begin
       what = "fabric snoop";
+    end else if (qsc_step >= 3 && code inside {EV_H_L_SNPS, EV_H_L_SNPU, EV_H_L_BINV}) begin
+      what = "link snoop";
     end
     if (what != "") begin
       ref_m.error($sformatf(
