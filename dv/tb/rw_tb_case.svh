@@ -64,6 +64,7 @@ class rw_tb_case;
   init_t inits[$];
   step_t steps[$];
   hold_t holds[$];
+  hold_t stalls[$];
   delay_t delays[$];
   deadline_t deadlines[$];
   state_t states[$];
@@ -75,6 +76,8 @@ class rw_tb_case;
   bit expect_way_retry[BRIDGES];
   bit expect_snoop_full[BRIDGES][4];
   longint link_down_at;
+  bit expect_snoop_held[BRIDGES];
+  longint expect_owed;
   rw_addr_t unchecked[$];
   bit poison[SOCKETS];
   int link_delay;
@@ -85,6 +88,7 @@ class rw_tb_case;
     link_delay   = -1;
     expect_done  = -1;
     link_down_at = -1;
+    expect_owed  = 0;
     for (int sock = 0; sock < SOCKETS; sock++) begin
       poison[sock]              = 1'b0;
       poison_expected[sock]     = 1'b0;
@@ -93,6 +97,7 @@ class rw_tb_case;
     for (int bridge = 0; bridge < BRIDGES; bridge++) begin
       expect_timeout[bridge]   = 1'b0;
       expect_way_retry[bridge] = 1'b0;
+      expect_snoop_held[bridge] = 1'b0;
       for (int kind = 0; kind < 4; kind++) begin
         expect_snoop_full[bridge][kind] = 1'b0;
       end
@@ -388,6 +393,23 @@ class rw_tb_case;
             entry
         );
       end
+      "stall": begin
+        hold_t entry;
+        if (words.size() != 5 || words[1] != "lnk_dat") begin
+          return 1'b0;
+        end
+        entry.lnk   = 1'b1;
+        entry.index = int'(VC_DAT);
+        return field(
+            words[2], "s", SOCKETS, entry.sock
+        ) && number(
+            words[3], entry.from
+        ) && number(
+            words[4], entry.to
+        ) && push_stall(
+            entry
+        );
+      end
       "homedelay": begin
         delay_t entry;
         longint value;
@@ -522,6 +544,20 @@ class rw_tb_case;
         endcase
         return 1'b1;
       end
+      "expect_snoop_held": begin
+        int sock;
+        if (words.size() != 2 || !field(words[1], "s", BRIDGES, sock)) begin
+          return 1'b0;
+        end
+        expect_snoop_held[sock] = 1'b1;
+        return 1'b1;
+      end
+      "expect_owed": begin
+        if (words.size() != 2) begin
+          return 1'b0;
+        end
+        return number(words[1], expect_owed);
+      end
       "linkdown": begin
         if (words.size() != 2) begin
           return 1'b0;
@@ -560,6 +596,11 @@ class rw_tb_case;
 
   function bit push_hold(hold_t entry);
     holds.push_back(entry);
+    return 1'b1;
+  endfunction
+
+  function bit push_stall(hold_t entry);
+    stalls.push_back(entry);
     return 1'b1;
   endfunction
 
@@ -631,6 +672,13 @@ class rw_tb_case;
           ref_m.error($sformatf("s%0d: no request was put back for lack of a filter way", sock));
         end
       end
+      if (expect_snoop_held[sock]) begin
+        $display("s%0d cycles of a BackInv held behind earlier data headers: %0d", sock,
+                 trc[sock].snoop_held);
+        if (trc[sock].snoop_held == 0) begin
+          ref_m.error($sformatf("s%0d: no BackInv waited behind an earlier data header", sock));
+        end
+      end
       for (int kind = 0; kind < 2; kind++) begin
         if (expect_snoop_full[sock][kind]) begin
           $display("s%0d snoops taken with every tracker of kind %0d busy: %0d", sock, kind,
@@ -643,6 +691,15 @@ class rw_tb_case;
         end
       end
     end
+  endfunction
+
+  function bit stalled(int sock, longint t);
+    foreach (stalls[entry]) begin
+      if (stalls[entry].sock == sock && t >= stalls[entry].from && t < stalls[entry].to) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function bit held(bit lnk, int index, int sock, longint t);

@@ -526,6 +526,7 @@ class rw_tb_env;
         link[b/2].held[b%2][vc] = (phase == PH_RUN) &&
             cs.held(1'b1, vc, bridge_sock(b), ref_m.now - t0);
       end
+      link[b/2].dat_stall[b%2] = (phase == PH_RUN) && cs.stalled(bridge_sock(b), ref_m.now - t0);
     end
   endfunction
 
@@ -717,6 +718,22 @@ class rw_tb_env;
     end
     if (test != "case") begin
       return;
+    end
+
+    // WrGo owed by both ends of one link at once
+    if (cs.expect_owed > 0) begin
+      longint owed;
+      owed = 0;
+      for (int k = 0; k < LINKS; k++) begin
+        if (link[k].owed_both_max > owed) begin
+          owed = link[k].owed_both_max;
+        end
+      end
+      $display("WriteBacks owed WrGo by both ends of a link at once: %0d", owed);
+      if (owed < cs.expect_owed) begin
+        ref_m.error($sformatf("at most %0d WrGo owed both ways at once, expected %0d", owed,
+                              cs.expect_owed));
+      end
     end
 
     // The first timeline step that matches a deadline is the one checked

@@ -22,8 +22,16 @@ class rw_tb_link;
   int starve_pct;
   int starve_len;
 
-  // Credit holds per receiving socket and VC, set by the environment
+  // Credit holds per receiving socket and VC, and data lanes stalled per
+  // transmitting socket, set by the environment
   bit held[N_SOCK][N_VC];
+  bit dat_stall[N_SOCK];
+
+  // WriteBacks received and WrGo or Stale sent back by each side, and the
+  // largest number that both sides owed at once
+  longint wb_in[N_SOCK];
+  longint go_out[N_SOCK];
+  longint owed_both_max;
 
   // A link that is down takes every flit and delivers none
   bit down;
@@ -79,6 +87,7 @@ class rw_tb_link;
     starve_len       = 0;
     down             = 1'b0;
     discarded        = 0;
+    owed_both_max    = 0;
     for (int sock = 0; sock < N_SOCK; sock++) begin
       hdr_rdy[sock]        = 1'b1;
       dat_rdy[sock]        = 1'b1;
@@ -86,6 +95,9 @@ class rw_tb_link;
       full_flits[sock]     = 0;
       dat_ahead_max[sock]  = 0;
       hdr_stall_left[sock] = 0;
+      dat_stall[sock]      = 1'b0;
+      wb_in[sock]          = 0;
+      go_out[sock]         = 0;
       clear_order(sock);
       for (int vc = 0; vc < N_VC; vc++) begin
         held[sock][vc]        = 1'b0;
@@ -159,6 +171,9 @@ class rw_tb_link;
               "s%0d link: %s sent on VC %0d without a credit", sock, flit.hdr[slot].op.name(), vc));
         end else begin
           crd_avail[sock][vc]--;
+        end
+        if (flit.hdr[slot].op == OP_WR_GO || flit.hdr[slot].op == OP_STALE) begin
+          go_out[sock]++;
         end
         if (flit.hdr[slot].op == OP_BACK_INV) begin
           victim_slot[sock].push_back(int'(flit.hdr[slot].slot));
@@ -319,6 +334,9 @@ class rw_tb_link;
       end
       if (entry.hdr_vld) begin
         for (int slot = 0; slot < LHDR_SLOTS; slot++) begin
+          if (flit.hdr[slot].vld && flit.hdr[slot].op == OP_WRITE_BACK) begin
+            wb_in[sock]++;
+          end
           if (flit.hdr[slot].vld && flit.hdr[slot].vc != VC_REQ && !rsp_in_at[sock].exists(
                   flit.hdr[slot].addr
               )) begin
@@ -361,7 +379,7 @@ class rw_tb_link;
     for (int sock = 0; sock < N_SOCK; sock++) begin
       deliver(sock, in[sock]);
       hdr_rdy[sock] = !chance(backpressure_pct);
-      dat_rdy[sock] = !chance(backpressure_pct);
+      dat_rdy[sock] = !chance(backpressure_pct) && !dat_stall[sock];
       // With backpressure on, the header lane is also held alone for windows
       // long enough for the data lane to reach its largest lead
       if (hdr_stall_left[sock] > 0) begin
@@ -372,6 +390,19 @@ class rw_tb_link;
       end
       in[sock].lnk_tx_hdr_rdy = hdr_rdy[sock];
       in[sock].lnk_tx_dat_rdy = dat_rdy[sock];
+    end
+    owe_update();
+  endfunction
+
+  function void owe_update();
+    longint owed0;
+    longint owed1;
+    owed0 = wb_in[0] - go_out[0];
+    owed1 = wb_in[1] - go_out[1];
+    if (owed0 < owed1 && owed0 > owed_both_max) begin
+      owed_both_max = owed0;
+    end else if (owed1 <= owed0 && owed1 > owed_both_max) begin
+      owed_both_max = owed1;
     end
   endfunction
 

@@ -1447,6 +1447,19 @@ module rw_tb_top;
       dat_last_r <= dat;
     end
 
+    // A BackInv held at the head of the link snoop queue only for the data
+    // headers pushed before it (review finding DR-17), counted for the cases
+    logic snoop_held;
+    assign snoop_held = g_sock[s].u_ccb.u_vca.q_vld[VC_SNP] &&
+        g_sock[s].u_ccb.u_vca.crd_ok[VC_SNP] && !g_sock[s].u_ccb.u_vca.snp_clear &&
+        (g_sock[s].u_ccb.u_vca.q_head[VC_SNP].op == OP_BACK_INV);
+
+    always @(posedge clk) begin
+      if (rst_n[s] && snoop_held) begin
+        env.trc[s].note_snoop_held();
+      end
+    end
+
     a_reset_quiet :
     assert property (@(posedge clk) !rst_n[s] |-> !crd_any)
     else $error("s%0d credit returned during reset", s);

@@ -33,6 +33,10 @@ class rw_tb_trace;
   int peak[4];
   int snoops_full[4];
 
+  // Cycles in which a BackInv waited at the head of the link snoop queue
+  // for data headers pushed before it, with a credit in hand
+  int snoop_held;
+
   // Quiesce step written and when. STATUS idle bits ignore the first
   // QSC_GRACE cycles after a write, and events admitted before it may still
   // retire in them.
@@ -76,6 +80,7 @@ class rw_tb_trace;
     timeouts      = 0;
     late_answers  = 0;
     way_retries   = 0;
+    snoop_held    = 0;
     qsc_step      = 0;
     qsc_at        = 0;
     probe_vld     = 1'b0;
@@ -293,6 +298,10 @@ class rw_tb_trace;
         end
       end
     end
+  endfunction
+
+  function void note_snoop_held();
+    snoop_held++;
   endfunction
 
   function void quiesce(int step);
