@@ -215,8 +215,10 @@ class rw_tb_case;
     return 1'b1;
   endfunction
 
-  // Lines x0 to x127 and then y0 to y255 follow each other. Lines c0 to c15
-  // share the filter set of x1 and are homed in socket 1 like it.
+  // Lines x0 to x127 and then y0 to y255 follow each other. Lines c0 to c31
+  // share the filter set of x1. On two sockets they are homed in socket 1
+  // like it, and on three sockets c2, c5 and every third one after them
+  // share its home, socket 2.
   static function bit line_addr(string word, output rw_addr_t addr);
     int index;
     addr = '0;
@@ -228,7 +230,7 @@ class rw_tb_case;
       addr = xline(128 + index);
       return 1'b1;
     end
-    if (field(word, "c", 16, index)) begin
+    if (field(word, "c", 32, index)) begin
       addr = xline(1) + rw_addr_t'(SF_SETS) * (rw_addr_t'(index) + 40'd1);
       return 1'b1;
     end
