@@ -74,22 +74,25 @@ The findings and their coverage are listed in the following table.
      - Data corruption
      - A way that an active transaction will write is pinned and never
        chosen as a victim. A request whose set has no unpinned way retries.
-     - sf_evict_upgrade (passes)
+     - sf_evict_upgrade, s3_sf_evict_upgrade (pass)
    * - DR-7
      - A timed-out tracker frees its slot, which a writeback reuses. The late
        data lands in it.
      - Data corruption
      - A timed-out tracker keeps its ID and slot until the late response
        arrives or the peer is lost.
-     - timeout_poison, mut_timeout_once (pass)
+     - timeout_poison, mut_timeout_once, s3_timeout_poison (pass)
    * - DR-8
      - During a table reload one bridge stops taking snoops while a home in
        its socket waits on a snoop to it for another bridge's request.
      - Deadlock
-     - Quiesce in system-wide steps, with fabric snoops stopped last.
-     - reload (known failure: its end check sees the changed row logged
-       again); s3_reload on six bridges (known failure: a link snoop
-       broadcast at step 3 reaches a bridge that has stopped fabric snoops)
+     - Quiesce in system-wide steps 1 and 2, with snoops running. Step 3
+       stops every new event and is taken by one bridge at a time, because
+       with three sockets the broadcast of a link snoop reaches the other
+       bridge of its socket.
+     - reload (passes); s3_reload on six bridges (quiesce and reload pass,
+       known failure: traffic after the release deadlocks on snoop entries
+       in a cycle through all three sockets)
    * - DR-9
      - On peer loss an inbound tracker that holds data from its local home
        never sends CompAck, so the home blocks the line.
@@ -177,7 +180,7 @@ The findings and their coverage are listed in the following table.
      - Hang under reload
      - Three steps: fabric requests stop first, link requests only after
        every outbound tracker is idle, fabric snoops last.
-     - reload, s3_reload (known failures, see DR-8)
+     - reload (passes), s3_reload (see DR-8)
 
 3. Review of the Queue and Data-Path Changes
 ============================================
@@ -205,8 +208,8 @@ no code. The findings are listed in the following table.
      - The link response receive queue holds every answer the peer can owe
        (264 full, 68 reduced) and the data-header queue 192 and 64, both in
        register files.
-     - No directed case. hdr_full_rate and the random seeds pass with the
-       new sizes.
+     - dr16_wrgo_both_ways (24 WrGo owed both ways at once, passes),
+       hdr_full_rate
    * - DR-17
      - A data-lane stall holds a CompData header back while a later BackInv
        of the same line goes out on the header lane. The BackInv is answered
@@ -214,8 +217,9 @@ no code. The findings are listed in the following table.
      - Data corruption
      - rw_vca holds a snoop header until every data header pushed before it
        has been taken. Interface section 4.4 states the order.
-     - Assertion a_snoop_after_data in every top-level test. No directed
-       case.
+     - dr17_binv_behind_data (BackInv held in rw_vca behind a data
+       header, counted by the testbench, passes), and assertion
+       a_snoop_after_data in every top-level test
    * - DR-18
      - Each streamed line costs two transitions and a fast release, which was
        read as a cap of 67% of the data lane.
