@@ -1255,7 +1255,7 @@ module rw_pe_tb
     expect_no_error();
   endtask
 
-  // Quiesce steps close fabric requests, link requests, fabric snoops
+  // Quiesce steps close fabric requests, link requests, then all snoops
   task automatic test_admit_quiesce();
     qsc_step = 2'd1;
     push(SRC_FAB_REQ, new_evt(EV_H_F_RDS, line_at(800, 1)));
@@ -1277,7 +1277,7 @@ module rw_pe_tb
     push(SRC_FAB_SNP, new_evt(rw_ecode_e'(EV_A_F_SNPS), line_at(806, 1)));
     push(SRC_LNK_SNP, new_evt(EV_H_L_SNPS, line_at(807, 1)));
     expect_held(SRC_FAB_SNP, "quiesce step 3");
-    if (count_pops(SRC_LNK_SNP) != 2) fail("link snoop in step 3", "taken", "not taken");
+    if (count_pops(SRC_LNK_SNP) != 1) fail("link snoop in step 3", "not taken", "taken");
 
     qsc_step = 2'd0;
     run(SETTLE);
@@ -1287,7 +1287,9 @@ module rw_pe_tb
             SRC_LNK_REQ
         ) != 2 || count_pops(
             SRC_FAB_SNP
-        ) != 3) begin
+        ) != 3 || count_pops(
+            SRC_LNK_SNP
+        ) != 2) begin
       fail("sources after quiesce", "all taken", "some left");
     end
 
