@@ -77,6 +77,12 @@ class rw_tb_env;
   int step_uid[int];
   longint drain_since;
 
+  // The models must stay quiet this long before the run finishes, because a
+  // message just delivered by a link is still inside its bridge. A remote
+  // writeback already complete at its writer is such a message.
+  localparam int DRAIN_SETTLE = 64;
+  int quiet_cycles;
+
   // Fabric snoops that entered a bridge while their line was a pending
   // back-invalidation victim in its filter
   int victim_snoops[BRIDGES];
@@ -142,6 +148,7 @@ class rw_tb_env;
     failed_stall = 1'b0;
     hold_finish  = 1'b0;
     drain_since  = 0;
+    quiet_cycles = 0;
     step_uid.delete();
     for (int s = 0; s < SOCKETS; s++) begin
       cut[s] = 1'b0;
@@ -526,6 +533,7 @@ class rw_tb_env;
         link[b/2].held[b%2][vc] = (phase == PH_RUN) &&
             cs.held(1'b1, vc, bridge_sock(b), ref_m.now - t0);
       end
+      link[b/2].dat_stall[b%2] = (phase == PH_RUN) && cs.stalled(bridge_sock(b), ref_m.now - t0);
     end
   endfunction
 
@@ -586,11 +594,13 @@ class rw_tb_env;
           default:   stim_random();
         endcase
         if (stim_done()) begin
-          phase = PH_DRAIN;
+          phase        = PH_DRAIN;
+          quiet_cycles = 0;
         end
       end
       PH_DRAIN: begin
-        if (quiet() && !hold_finish) begin
+        quiet_cycles = (quiet() && !hold_finish) ? quiet_cycles + 1 : 0;
+        if (quiet_cycles >= DRAIN_SETTLE) begin
           phase    = PH_DONE;
           finished = 1'b1;
         end
@@ -717,6 +727,22 @@ class rw_tb_env;
     end
     if (test != "case") begin
       return;
+    end
+
+    // WrGo owed by both ends of one link at once
+    if (cs.expect_owed > 0) begin
+      longint owed;
+      owed = 0;
+      for (int k = 0; k < LINKS; k++) begin
+        if (link[k].owed_both_max > owed) begin
+          owed = link[k].owed_both_max;
+        end
+      end
+      $display("WriteBacks owed WrGo by both ends of a link at once: %0d", owed);
+      if (owed < cs.expect_owed) begin
+        ref_m.error($sformatf("at most %0d WrGo owed both ways at once, expected %0d", owed,
+                              cs.expect_owed));
+      end
     end
 
     // The first timeline step that matches a deadline is the one checked
