@@ -81,9 +81,10 @@ rw_trk_bank     a_offer_any           A kind offers a tracker whenever one of
                                       skipped
 rw_trk_bank     a_to_held             A timeout names a valid tracker
 rw_trk_bank     a_pl_owed             The peer-lost sweep offers only
-                                      trackers valid at the loss, each once
-rw_trk_bank     a_pl_progress         A tracker owed to the sweep is offered
-                                      within one cycle
+                                      trackers valid at the loss or
+                                      allocated after it, each once
+rw_trk_bank     a_pl_progress         An owed tracker that has left the idle
+                                      state is offered within one cycle
 rw_vca          a_offer_ready         A header is offered only with a credit,
                                       and a snoop only after the data headers
                                       pushed before it
@@ -181,7 +182,7 @@ B05   rw_dbuf_alloc   Second prefetch refilled while still held  a_avail2_safe (
 B06   rw_trk_bank     Freed tracker stays valid                  a_offer_free (design)   5
 B07   rw_trk_bank     Next offer may repeat the tracker just     a_offer_any (design)    4
                       allocated
-B08   rw_trk_bank     Sweep offers a tracker freed in the same   a_pl_owed               5
+B08   rw_trk_bank     Sweep offers a tracker freed in the same   a_pl_owed               6
                       cycle
 B09   rw_vca          Snoop header not held behind earlier data  a_fill                  4
                       headers

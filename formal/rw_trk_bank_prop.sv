@@ -14,29 +14,30 @@ module rw_trk_bank_prop
   localparam int N     = CNT0 + CNT1 + CNT2,
   localparam int KINDS = (CNT2 > 0) ? 3 : (CNT1 > 0) ? 2 : 1
 ) (
-  input logic                i_clk,
-  input logic                i_rst_n,
-  input logic    [    N-1:0] o_vld,
-  input logic    [KINDS-1:0] o_avail,
-  input rw_trk_t [KINDS-1:0] o_free_id,
-  input logic    [KINDS-1:0] i_alloc,
-  input logic                i_wr_vld,
-  input rw_trk_t             i_wr_trk,
-  input logic                i_st_vld,
-  input rw_trk_t             i_st_trk,
-  input logic                i_free_vld,
-  input rw_trk_t             i_free_trk,
-  input logic                i_ret_vld,
-  input rw_trk_t             i_ret_trk,
-  input logic                i_frel_vld,
-  input rw_trk_t             i_frel_trk,
-  input logic                o_to_vld,
-  input rw_trk_t             o_to_trk,
-  input logic                i_to_pop,
-  input logic                i_peer_lost,
-  input logic                o_pl_vld,
-  input rw_trk_t             o_pl_trk,
-  input logic                i_pl_pop
+  input logic                  i_clk,
+  input logic                  i_rst_n,
+  input logic      [    N-1:0] o_vld,
+  input rw_state_t [    N-1:0] o_state,
+  input logic      [KINDS-1:0] o_avail,
+  input rw_trk_t   [KINDS-1:0] o_free_id,
+  input logic      [KINDS-1:0] i_alloc,
+  input logic                  i_wr_vld,
+  input rw_trk_t               i_wr_trk,
+  input logic                  i_st_vld,
+  input rw_trk_t               i_st_trk,
+  input logic                  i_free_vld,
+  input rw_trk_t               i_free_trk,
+  input logic                  i_ret_vld,
+  input rw_trk_t               i_ret_trk,
+  input logic                  i_frel_vld,
+  input rw_trk_t               i_frel_trk,
+  input logic                  o_to_vld,
+  input rw_trk_t               o_to_trk,
+  input logic                  i_to_pop,
+  input logic                  i_peer_lost,
+  input logic                  o_pl_vld,
+  input rw_trk_t               o_pl_trk,
+  input logic                  i_pl_pop
 );
 
   localparam int OFS_W = TRK_IDX_W + 1;
@@ -93,12 +94,20 @@ module rw_trk_bank_prop
   // Peer-lost sweep
   // ---------------------------------------------------------------------------
 
-  // Every tracker held when the peer is lost is owed one offer, unless it is
-  // freed first
+  // Every tracker held when the peer is lost, or allocated later, is owed
+  // one offer unless it is freed first. An owed tracker in the idle state is
+  // due only once it has started.
   logic         lost_r;
   logic [N-1:0] owed_r;
+  logic [N-1:0] started;
   logic [N-1:0] popped;
   logic [  1:0] pl_wait_r;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      started[i] = o_state[i] != ST_IDLE;
+    end
+  end
 
   assign popped = hot(i_pl_pop, o_pl_trk);
 
@@ -112,9 +121,9 @@ module rw_trk_bank_prop
       if (i_peer_lost && !lost_r) begin
         owed_r <= (held_r & ~freed) | taken;
       end else begin
-        owed_r <= owed_r & ~freed & ~popped;
+        owed_r <= (owed_r & ~freed & ~popped) | (i_peer_lost ? taken : '0);
       end
-      if (!o_pl_vld && ((owed_r & ~freed) != '0)) begin
+      if (!o_pl_vld && ((owed_r & started & ~freed) != '0)) begin
         pl_wait_r <= pl_wait_r + 1'b1;
       end else begin
         pl_wait_r <= '0;
@@ -218,7 +227,7 @@ module rw_trk_bank_prop
       1'b1, o_pl_trk
   ) & owed_r & held_r) != '0)));
 
-  // An owed tracker is offered within one cycle
+  // A started tracker that is owed is offered within one cycle
   a_pl_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pl_wait_r <= 2'd1));
 
