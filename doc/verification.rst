@@ -10,9 +10,9 @@ into it. The property module keeps a small reference model of what the unit
 promises (a shift queue, an owner map, a credit balance) and checks the
 unit's ports against it. The same property modules and binds are compiled
 into every testbench build, so each property also runs in simulation at the
-full and reduced sizes. Only the reset harness and the induction invariants
-of the slot allocator are left out there, because they sit under the
-``FORMAL`` define.
+full and reduced sizes. Only the reset harness, the induction invariants of
+the slot allocator and the tag restriction of the filter proof are left out
+there, because they sit under the ``FORMAL`` define.
 
 Every property is a clocked ``assert property`` of one Boolean expression,
 disabled while ``i_rst_n`` is low, because the proof flow accepts no
@@ -28,11 +28,11 @@ The harness asserts reset in the first two cycles and never again, so a
 1.1 Proof sizes
 ---------------
 
-The FIFO and credit proofs set the unit parameters directly, at the depths
+The FIFO and credit proofs set the unit parameters directly, at depths that
 the design instantiates. The FIFO data width is 4 bits, because the FIFOs
-never look at their data. The proofs of rw_dbuf_alloc, rw_trk_bank and
-rw_vca and rw_sf compile a copy of rw_cfg_pkg with the counts in the following table.
-Every value derived from them is computed as in the design package.
+never look at their data. The proofs of rw_dbuf_alloc, rw_trk_bank, rw_vca
+and rw_sf compile a copy of rw_cfg_pkg with the counts in the following
+table. Every value derived from them is computed as in the design package.
 
 ==============  =======  =========================================
 Parameter       Proof    Note
