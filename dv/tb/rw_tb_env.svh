@@ -552,13 +552,20 @@ class rw_tb_env;
     fabric.count_credits(fabric.port_of(bridge_node(b)), out);
   endfunction
 
+  // Time on the case timeline, which starts once the warm-up is done
+  function bit timeline_at(longint at);
+    return phase >= PH_RUN && ref_m.now - t0 >= at;
+  endfunction
+
+  // A socket model pauses only while every bridge of its socket is in reset,
+  // so on three sockets the other bridge's link keeps working
   function bit sock_off(int s);
     for (int b = 0; b < BRIDGES; b++) begin
-      if (bridge_sock(b) == s && off[b]) begin
-        return 1'b1;
+      if (bridge_sock(b) == s && !off[b]) begin
+        return 1'b0;
       end
     end
-    return 1'b0;
+    return 1'b1;
   endfunction
 
   function void step(longint now, tb_bout_t out[BRIDGES], ref tb_bin_t in[BRIDGES]);

@@ -141,6 +141,22 @@ class rw_tb_socket;
     return quiet;
   endfunction
 
+  // The port of a bridge in reset starts again with no credit on either side.
+  // Messages queued toward the bridge wait for its new credits.
+  function void reset_port(int port);
+    for (int ch = 0; ch < N_CH; ch++) begin
+      bridge_crd[port][ch]        = 0;
+      bridge_crd_total[port][ch]  = 0;
+      bridge_sent_total[port][ch] = 0;
+      tb_crd_avail[port][ch]      = 0;
+      tb_crd_pend[port][ch]       = TB_RX_DEPTH;
+      starve_left[port][ch]       = 0;
+      tb_free_at[port][ch].delete();
+    end
+    beat1_next[port] = 1'b0;
+    beat0_vld[port]  = 1'b0;
+  endfunction
+
   // A socket model built again while its bridge runs on takes over the
   // credits held on both sides of the bridge ports
   function void adopt_credits(rw_tb_socket old);

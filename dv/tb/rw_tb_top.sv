@@ -1160,6 +1160,139 @@ module rw_tb_top;
     env_on = 1'b0;
   endtask
 
+  // Three sockets: bridge k is reset alone in mid-traffic while the links of
+  // both its sockets to the third socket keep working. The case keeps the
+  // lost link idle and sends no broadcast to a bridge around its reset,
+  // because a fabric snoop taken before the reset is never answered. The
+  // partner is reset alone later, after which the link is up again and the
+  // case crosses it. Both times are on the case timeline.
+  function automatic void reset_port(int b);
+    rw_tb_socket fabric;
+    fabric = env.sock[bridge_sock(b)];
+    fabric.reset_port(fabric.port_of(bridge_node(b)));
+  endfunction
+
+  function automatic void renew_trace(int b);
+    env.trc[b]           = new(env.ref_m, b);
+    env.trc[b].print     = env.trace_print;
+    env.trc[b].probe_vld = 1'b1;
+    env.trc[b].probe     = PROBE_BASE;
+  endfunction
+
+  task automatic reset_alone_s3_test(input int k);
+    int                        p;
+    int                        lost;
+    int                        port;
+    int                        reset2_at;
+    bit                        seen;
+    logic               [31:0] word;
+    rw_tb_socket               fabric;
+    rw_tb_link::entry_t        first;
+
+    p    = k ^ 1;
+    lost = k / 2;
+    if (!$value$plusargs("reset2_at=%d", reset2_at)) reset2_at = reset_at + 2000;
+    @(posedge clk);
+    env.start(cyc);
+    env_on          = 1'b1;
+    env.hold_finish = 1'b1;
+    while (!env.timeline_at(longint'(reset_at))) begin
+      @(posedge clk);
+    end
+
+    // Reset of bridge k, seen by its partner as peer loss
+    $display("[%0d] reset of bridge %0d alone", cyc, k);
+    env.link[lost].go_down();
+    reset_port(k);
+    rst_want[k]  = 1'b1;
+    probe_bridge = k;
+    psel[k]      = held_apb;
+    penable[k]   = held_apb;
+    pwrite[k]    = 1'b0;
+    paddr[k]     = REG_ID;
+    repeat (RESET_CYCLES) @(posedge clk);
+    reset_port(k);
+    renew_trace(k);
+    rst_want[k] = 1'b0;
+    if (held_apb) begin
+      held_cycle_apb(k);
+    end else begin
+      first_cycle_apb(k);
+    end
+    probe_bridge = -1;
+    reset_values(k);
+    apb_write(k, REG_CTRL, ctrl_word(k, 1'b1, 1'b1));
+    apb_idle(k);
+    wait_status(k, STATUS_EN_LSB, 2000, "engine enable without a reload", seen);
+    if (seen) begin
+      $display("[%0d] s%0d running again on the table loaded before its reset", cyc, k);
+    end
+
+    // Partner in peer-lost mode with nothing left open, and bridge k back
+    // with its initial credits on the quiet port
+    while (!env.timeline_at(longint'(reset2_at))) begin
+      @(posedge clk);
+    end
+    probe_check(k);
+    apb_read(p, REG_STATUS, word);
+    apb_idle(p);
+    $display("s%0d STATUS %h after peer loss", p, word);
+    if (!word[STATUS_PEER_LOST_LSB] || !word[STATUS_ALL_IDLE_LSB]) begin
+      env.ref_m.error($sformatf("s%0d STATUS %h, expected peer lost and all idle", p, word));
+    end
+    apb_read(k, REG_STATUS, word);
+    apb_idle(k);
+    if (word[STATUS_PEER_LOST_LSB]) begin
+      env.ref_m.error($sformatf("s%0d reports peer loss after its own reset (STATUS %h)", k, word));
+    end
+    error_check(p, 3'b100, 3'b011, 1'b0, '0);
+    fabric = env.sock[bridge_sock(k)];
+    port   = fabric.port_of(bridge_node(k));
+    for (int ch = 0; ch < N_CH; ch++) begin
+      longint held;
+      held = fabric.bridge_crd_total[port][ch] - fabric.bridge_sent_total[port][ch];
+      if (held != longint'(FAB_RX_CRD[ch])) begin
+        env.ref_m.error($sformatf(
+                        "s%0d holds %0d credits on channel %0d after its reset, expected %0d",
+                        k,
+                        held,
+                        ch,
+                        FAB_RX_CRD[ch]
+                        ));
+      end
+    end
+
+    // Reset of the partner alone. The link is up again from its first cycle,
+    // which carries a flit in each direction.
+    $display("[%0d] reset of bridge %0d alone", cyc, p);
+    reset_port(p);
+    rst_want[p]  = 1'b1;
+    probe_bridge = p;
+    psel[p]      = 1'b0;
+    penable[p]   = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    reset_port(p);
+    renew_trace(p);
+    env.link[lost] = new(env.ref_m);
+    env.apply_knobs();
+    first         = '{default: '0};
+    first.due     = cyc + 1;
+    first.hdr_vld = 1'b1;
+    env.link[lost].pipe[0].push_back(first);
+    env.link[lost].pipe[1].push_back(first);
+    rst_want[p] = 1'b0;
+    first_cycle_apb(p);
+    probe_bridge = -1;
+    reset_values(p);
+    boot(p, 1'b0);
+    limits(p);
+    env.hold_finish = 1'b0;
+    wait_finished("traffic after both resets");
+    probe_check(p);
+    env.check_case_deadline();
+    env_on = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1309,7 +1442,7 @@ module rw_tb_top;
 `endif
     $display("TEST %s seed %0d size %s sockets %0d trace %0d", test, seed,
              REDUCED ? "reduced" : "full", SOCKETS, env.trace_on);
-    if (SOCKETS != N_SOCK && test inside {"reset_alone", "stream", "latency"}) begin
+    if (SOCKETS != N_SOCK && test inside {"stream", "latency"}) begin
       env.ref_m.error($sformatf("test %s runs on two sockets only", test));
     end
 
@@ -1348,7 +1481,11 @@ module rw_tb_top;
         reset_test();
       end else if (test == "reset_alone") begin
         if (!$value$plusargs("reset_sock=%d", value)) value = 1;
-        reset_alone_test(value);
+        if (SOCKETS == N_SOCK) begin
+          reset_alone_test(value);
+        end else begin
+          reset_alone_s3_test(value);
+        end
       end else if (test == "reload") begin
         reload_test();
       end else if (test != "table_rd") begin
