@@ -95,8 +95,8 @@ class rw_tb_case;
       expect_victim_snoop[sock] = 1'b0;
     end
     for (int bridge = 0; bridge < BRIDGES; bridge++) begin
-      expect_timeout[bridge]   = 1'b0;
-      expect_way_retry[bridge] = 1'b0;
+      expect_timeout[bridge]    = 1'b0;
+      expect_way_retry[bridge]  = 1'b0;
       expect_snoop_held[bridge] = 1'b0;
       for (int kind = 0; kind < 4; kind++) begin
         expect_snoop_full[bridge][kind] = 1'b0;

@@ -738,8 +738,8 @@ class rw_tb_env;
       end
       $display("WriteBacks owed WrGo by both ends of a link at once: %0d", owed);
       if (owed < cs.expect_owed) begin
-        ref_m.error($sformatf("at most %0d WrGo owed both ways at once, expected %0d", owed,
-                              cs.expect_owed));
+        ref_m.error($sformatf(
+                    "at most %0d WrGo owed both ways at once, expected %0d", owed, cs.expect_owed));
       end
     end
 
