@@ -341,10 +341,10 @@ the home with poisoned data. A pending victim is finished as clean.
 Quiesce has three steps. Step 1 stops new fabric requests and step 2 also
 stops new link requests. Both are system-wide, and each completes on every
 bridge before the next starts. Snoops run on at step 2, because a home in
-any socket can be waiting on one. Step 3 stops every new event and is taken
-by one bridge at a time, so the bridges that one at step 3 waits on (its
-peer for its forwarded snoops, the other bridges of its socket for the
-broadcast of a link snoop) all still admit snoops.
+any socket can be waiting on one. Step 3 also stops new fabric and link
+snoops and is taken by one bridge at a time, so the bridges that one at
+step 3 waits on (its peer for its forwarded snoops, the other bridges of
+its socket for the broadcast of a link snoop) all still admit snoops.
 Escalation stops new requests only from the escalated request's own side.
 
 8. Forward Progress
