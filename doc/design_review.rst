@@ -90,9 +90,9 @@ The findings and their coverage are listed in the following table.
        stops every new event and is taken by one bridge at a time, because
        with three sockets the broadcast of a link snoop reaches the other
        bridge of its socket.
-     - reload (passes); s3_reload on six bridges (quiesce and reload pass,
-       known failure: traffic after the release deadlocks on snoop entries
-       in a cycle through all three sockets)
+     - reload, s3_reload_101 on six bridges (pass); s3_reload (quiesce and
+       reload pass, known failure: traffic after the release deadlocks on
+       snoop entries in a cycle through all three sockets)
    * - DR-9
      - On peer loss an inbound tracker that holds data from its local home
        never sends CompAck, so the home blocks the line.
