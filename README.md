@@ -150,14 +150,17 @@ reason. Failing tests stay in the suite and are listed in
   when it went down are never answered (`err_peer_loss`). A SnpFwdUnique
   from the home after peer loss is completed by hardware but never answered
   (`err_peer_loss_wb`). These are hangs.
-- On three sockets a table reload never reaches quiesce step 3
-  (`s3_reload`). A link snoop, admitted in every step, is broadcast on its
-  fabric and reaches the socket's other bridge, which has stopped fabric
-  snoops, so the broadcast is never answered. The quiesce rule of the
-  protocol specification has to change.
-- `reload` fails its end check: after the reload check, later traffic hits
-  the changed row again and sets ERR_STAT.PROTO, which the check requires
-  clear. The test sequence, not the design, is at fault.
+- On three sockets, snoops can deadlock in a cycle through all three
+  sockets. Every snoop-to-peer entry of a bridge waits on a link snoop whose
+  broadcast in the far socket waits on that socket's other bridge, whose
+  fabric snoop queue is full of snoops that wait for its own entries
+  (`s3_snoop_cycle`, `s3_reload` after the reload has passed, and
+  `s3_rand_s1` seeds 2003 and 2004). All of these pass when a bridge's
+  broadcast leaves out the other bridge of its socket, which never holds a
+  line homed elsewhere. The fix, in the fabric rules or in the engine, has
+  not been chosen.
+- A timeout can retire a few cycles after its tracker's own transition,
+  which restarted the tracker's age (`s3_timeout_race`).
 - Timeout and peer-lost rows carry error codes, so ERR_STAT.PROTO is set and
   ERR_CNT counts once per tracker, where the interface specification says
   peer loss is reported once. The tests allow PROTO on those runs and do not
@@ -169,13 +172,16 @@ reason. Failing tests stay in the suite and are listed in
   each is kept as a listed test: a slot leak after `rand_s3` seed 7002, a
   bridge not idle after the drain with `rand_one_way` seed 9005 and
   `s3_rand_s1` seed 2004, and a hang with `s3_rand_s1` seed 2003. Seeds 6003
-  and 6004 of `s3_reset_mid` hung in the reduced three-socket set. None of
-  these has been analysed yet.
+  and 6004 of `s3_reset_mid` hung in the reduced three-socket set. The two
+  `s3_rand_s1` seeds are the three-socket snoop deadlock above, and the
+  others have not been analysed yet.
 - `s3_reset_mid` and `s3_hammer` are listed for the full three-socket set,
   which only `make regress` runs and which was not run on this revision. In
   the reduced three-socket sample `s3_hammer` passed 5 seeds and
   `s3_reset_mid` 3 of 5.
-- A reset of one bridge alone is tested with two sockets only.
+- On three sockets a reset of one bridge alone is tested with its link
+  idle (`s3_reset_alone`), because the socket models cannot finish a
+  transaction that the bridge held at its reset.
 - Logic area is 266,127 cells against 150,000 (`make synth`). The conflict
   unit still keeps its retry queue and parking pointers in flops, read
   through wide multiplexers, and has not been restructured. Every unit but rw_fab_if, rw_vca and rw_csr is
@@ -185,12 +191,10 @@ reason. Failing tests stay in the suite and are listed in
   from the filter RAM output into the conflict unit's park and wake flops.
   rw_dbuf alone has a port path from the read slot to the grant at about
   -206 ps (`make synth-unit UNIT=rw_dbuf`).
-- Review findings DR-16 and DR-17 have no directed case. DR-17 is checked
-  by an assertion only.
 - Every upgrade of a peer-homed line is sent on the link as RdUnique, so it
   moves a line of data (protocol specification, section 4.1).
-- `model_owned_resend_park` does not reach the row it is named for, because
-  its filter is not filled and the link answers CompData.
+- `model_owned_resend_park` reaches its OwnedLocal row, but its peer snoop
+  arrives after the OwnedLocal has been taken, so the snoop is not parked.
 - The engine pipeline model (`make model-pipe`) does not yet have the run
   parks and the waits behind an idle holder of the current lookup rules, and
   was not run on this revision.
