@@ -251,8 +251,8 @@ no code. The findings are listed in the following table.
      - Data corruption
      - Interface section 3.1 grants 4, 4, 4 and 8 credits, and a dirty
        SnpRsp returns its credit on arrival.
-     - err_reset_alone_s0, err_reset_alone_s1 and s3_reset_alone check
-       every credit after reset (pass)
+     - err_reset_alone_s0, err_reset_alone_s1, s3_reset_alone and
+       s3_reset_alone_far check every credit after reset (pass)
    * - DR-22
      - The parked CompAck of a fast release finds the fabric response queue
        full.
