@@ -142,29 +142,8 @@ Each line gives a failing test, a missed target or a missing feature, with its
 reason. Failing tests stay in the suite and are listed in
 `dv/tb/known_failures.txt`, so they run on every build without failing it.
 
-- Peer loss in mid-traffic does not always complete. After a reset of one
-  bridge alone, a peer-lost row of the surviving bridge sends fabric data
-  from a slot whose peer data never arrived, so its fabric data queue stays
-  almost full and the engine admits nothing (`reset_alone_s0`,
-  `reset_alone_s1`). In the full set, stores whose snoops were on the link
-  when it went down are never answered (`err_peer_loss`). A SnpFwdUnique
-  from the home after peer loss is completed by hardware but never answered
-  (`err_peer_loss_wb`). These are hangs.
-- On three sockets, snoops can deadlock in a cycle through all three
-  sockets. Every snoop-to-peer entry of a bridge waits on a link snoop whose
-  broadcast in the far socket waits on that socket's other bridge, whose
-  fabric snoop queue is full of snoops that wait for its own entries
-  (`s3_snoop_cycle`, `s3_reload` after the reload has passed, and
-  `s3_rand_s1` seeds 2003 and 2004). All of these pass when a bridge's
-  broadcast leaves out the other bridge of its socket, which never holds a
-  line homed elsewhere. The fix, in the fabric rules or in the engine, has
-  not been chosen.
 - A timeout can retire a few cycles after its tracker's own transition,
   which restarted the tracker's age (`s3_timeout_race`).
-- Timeout and peer-lost rows carry error codes, so ERR_STAT.PROTO is set and
-  ERR_CNT counts once per tracker, where the interface specification says
-  peer loss is reported once. The tests allow PROTO on those runs and do not
-  check ERR_INFO for timeouts.
 - `make regress` has not been run at its default counts (100 seeds reduced,
   20 full). A sample of 5 seeds a test in the reduced sets and 1 in the full
   set (`make regress REGRESS_SEEDS=5 REGRESS_SEEDS_FULL=1`, without the
@@ -172,9 +151,8 @@ reason. Failing tests stay in the suite and are listed in
   each is kept as a listed test: a slot leak after `rand_s3` seed 7002, a
   bridge not idle after the drain with `rand_one_way` seed 9005 and
   `s3_rand_s1` seed 2004, and a hang with `s3_rand_s1` seed 2003. Seeds 6003
-  and 6004 of `s3_reset_mid` hung in the reduced three-socket set. The two
-  `s3_rand_s1` seeds are the three-socket snoop deadlock above, and the
-  others have not been analysed yet.
+  and 6004 of `s3_reset_mid` hung in the reduced three-socket set. None of
+  these has been analysed yet.
 - `s3_reset_mid` and `s3_hammer` are listed for the full three-socket set,
   which only `make regress` runs and which was not run on this revision. In
   the reduced three-socket sample `s3_hammer` passed 5 seeds and
