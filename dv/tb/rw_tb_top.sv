@@ -1271,7 +1271,7 @@ module rw_tb_top;
     if (word[STATUS_PEER_LOST_LSB]) begin
       env.ref_m.error($sformatf("s%0d reports peer loss after its own reset (STATUS %h)", k, word));
     end
-    error_check(p, 3'b100, 3'b011, 1'b0, '0);
+    error_check(p, 3'b100, 3'b000, 1'b1, 18'h00003);
     fabric = env.sock[bridge_sock(k)];
     port   = fabric.port_of(bridge_node(k));
     for (int ch = 0; ch < N_CH; ch++) begin
