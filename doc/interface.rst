@@ -680,12 +680,12 @@ waiting on one.
 Step 3 is then taken by one bridge at a time. Software writes QSC.STEP = 3,
 waits for STATUS.ALL_IDLE, loads and checks the table, and writes
 QSC.STEP = 2 before the next bridge is taken to step 3. A bridge at step 3
-drains, because every bridge it can wait on is at step 2. Its peer admits
-the snoops it forwarded, and the other bridges of its socket answer the
-broadcast of each link snoop it holds. Two bridges at step 3 together
-can each hold a snoop that the other must admit, so neither would drain.
-Snoops that reach a bridge at step 3 wait in its receive queues, so its
-window stays open for the whole load. Such a snoop ages in the bridge that
+drains, because the only bridge it can wait on is its peer, which is at
+step 2 and admits the snoops that it forwarded. The broadcast of a link
+snoop reaches the agents of its socket only (section 3.3). The two bridges
+of one link at step 3 together would each hold a snoop that the other must
+admit, so neither would drain. Snoops that reach a bridge at step 3 wait
+in its receive queues, so its window stays open for the whole load. Such a snoop ages in the bridge that
 sent it, so one bridge's step 3 must end well within the timeout
 (TO_LIMIT.TO ticks of TO_EPOCH.CYCLES cycles).
 

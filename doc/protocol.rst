@@ -360,9 +360,8 @@ Quiesce has three steps. Step 1 stops new fabric requests and step 2 also
 stops new link requests. Both are system-wide, and each completes on every
 bridge before the next starts. Snoops run on at step 2, because a home in
 any socket can be waiting on one. Step 3 also stops new fabric and link
-snoops and is taken by one bridge at a time, so the bridges that one at
-step 3 waits on (its peer for its forwarded snoops, the other bridges of
-its socket for the broadcast of a link snoop) all still admit snoops.
+snoops and is taken by one bridge at a time, so the peer of a bridge at
+step 3 still admits the snoops that the bridge forwarded.
 Escalation stops new requests only from the escalated request's own side.
 
 8. Forward Progress
