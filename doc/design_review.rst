@@ -87,12 +87,11 @@ The findings and their coverage are listed in the following table.
        its socket waits on a snoop to it for another bridge's request.
      - Deadlock
      - Quiesce in system-wide steps 1 and 2, with snoops running. Step 3
-       stops every new event and is taken by one bridge at a time, because
-       with three sockets the broadcast of a link snoop reaches the other
-       bridge of its socket.
-     - reload, s3_reload_101 on six bridges (pass); s3_reload (quiesce and
-       reload pass, known failure: traffic after the release deadlocks on
-       snoop entries in a cycle through all three sockets)
+       also stops link snoops, so the window stays open, and is taken by
+       one bridge at a time, so the peer of the bridge at step 3 admits its
+       forwarded snoops. A bridge broadcast leaves out the other bridges of
+       its socket.
+     - reload, and s3_reload and s3_reload_101 on six bridges (pass)
    * - DR-9
      - On peer loss an inbound tracker that holds data from its local home
        never sends CompAck, so the home blocks the line.

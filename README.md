@@ -142,8 +142,6 @@ Each line gives a failing test, a missed target or a missing feature, with its
 reason. Failing tests stay in the suite and are listed in
 `dv/tb/known_failures.txt`, so they run on every build without failing it.
 
-- A timeout can retire a few cycles after its tracker's own transition,
-  which restarted the tracker's age (`s3_timeout_race`).
 - `make regress` has not been run at its default counts (100 seeds reduced,
   20 full). A sample of 5 seeds a test in the reduced sets and 1 in the full
   set (`make regress REGRESS_SEEDS=5 REGRESS_SEEDS_FULL=1`, without the
