@@ -684,10 +684,10 @@ drains, because the only bridge it can wait on is its peer, which is at
 step 2 and admits the snoops that it forwarded. The broadcast of a link
 snoop reaches the agents of its socket only (section 3.3). The two bridges
 of one link at step 3 together would each hold a snoop that the other must
-admit, so neither would drain. Snoops that reach a bridge at step 3 wait
-in its receive queues, so its window stays open for the whole load. Such a snoop ages in the bridge that
-sent it, so one bridge's step 3 must end well within the timeout
-(TO_LIMIT.TO ticks of TO_EPOCH.CYCLES cycles).
+admit, so neither would drain. Snoops that reach a bridge at step 3 wait in
+its receive queues, so its window stays open for the whole load. Such a
+snoop ages in the bridge that sent it, so one bridge's step 3 must end well
+within the timeout (TO_LIMIT.TO ticks of TO_EPOCH.CYCLES cycles).
 
 When every bridge has been loaded, software writes QSC.STEP = 0 to every
 bridge, in any order. No bridge is released earlier, because its new
