@@ -98,6 +98,8 @@ The following targets run outside CI.
 | `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
 | `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture section 10.3) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
+| `make formal` | Runs the SymbiYosys proofs of the FIFOs, credits, slot allocator, tracker banks, VC arbiter and filter (formal verification document, section 3) |
+| `make formal-cal` | Applies each known bug of `formal/rw_fv_bugs.tsv` to a copy of the RTL and checks that its proof fails |
 | `make table` | Assembles `table/rw_table.hex` and the model image `model/rw_table.m` from `table/rw_table.src` |
 | `make regress` | Runs every random, hammer, reset and reload test on many seeds (`REGRESS_SEEDS`, `REGRESS_SEEDS_FULL`) in both size sets, two-socket and three-socket, and counts passes and failures per test |
 
