@@ -162,8 +162,9 @@ A younger event is held in lookup while an older event in table read,
 execute or commit has the same tracker, the same filter set or the same
 line. The CAM, tracker and filter reads return the state before the clock
 edge, so lookup also compares against the event that committed in the
-previous cycle. A held event repeats its reads in the following cycle, so a
-hold costs at least two cycles. There are no bypasses.
+previous cycle. A compare result that the conflict unit marks stale
+(section 7.2) is not current either. A held event repeats its reads in the
+following cycle, so a hold costs at least two cycles. There are no bypasses.
 
 The following cases are decided by hardware before the table is read, in
 this order.
@@ -171,7 +172,7 @@ this order.
 * A new request whose line holder is in state 0 or has a pending wake is
   entered in the holder's retry queue, because the table reads state 0 as a
   free line. A pending wake is a lock handoff or a parked wake that select
-  has not yet taken (section 7.1).
+  has not yet taken (section 7.4).
 * A new snoop, or a woken snoop, whose line holder has a pending wake is
   parked on the holder until select takes that wake (rule R1). It is then
   woken again and keyed on the state that the holder's event has written.
@@ -343,11 +344,12 @@ first link message when there is no data, so the release needs no tracker
 read.
 
 One release is applied a cycle, alternating between CompAcks and link
-releases. A release fires only when no event from lookup to commit names
-its tracker, as its own tracker or as the holder it was keyed on. While a
-release waits, select takes no event, because the line of the released
-tracker is not known without a tracker read. Every release is traced. It
-rides in the record of the commit of its cycle (``rel_vld`` and
+releases. A release fires only when no event from lookup to commit names its
+tracker, as its own tracker or as the holder it was keyed on, and when the
+commit of its cycle makes no list operation in the conflict unit (section
+7.2). While a release waits, select takes no event, because the line of the
+released tracker is not known without a tracker read. Every release is
+traced. It rides in the record of the commit of its cycle (``rel_vld`` and
 ``rel_trk``) and is applied after that commit, or makes a record of its own
 with ``frel`` set when nothing commits.
 
@@ -362,26 +364,20 @@ holder.
 7.1 CAM and lock
 ----------------
 
-rw_cfl holds the line address, a valid bit and a holder bit of every
-tracker entry in flops. A compare issued in select returns in lookup the
-holder of the line, from the state before the clock edge, and whether that
-holder has a pending wake. The holder encode is split across the edge:
-select registers a hit flag, a wake flag and a 4-bit index for every group
-of 16 entries, and lookup finishes the encode. A tracker is entered once. A
-request that waits is entered as a non-holder. Only request trackers can
-wait, and only inbound request and snoop entries can park.
+rw_cfl holds the line address and a holder bit of every tracker entry in
+flops. A compare issued in select returns in lookup the holder of the line,
+from the state before the clock edge, whether that holder has a pending wake
+(section 7.4), and whether the result is stale (section 7.2). The holder
+encode is split across the edge. Select registers a hit flag, a wake flag, a
+stale flag and a 4-bit index for every group of 16 entries, and lookup
+finishes the encode.
 
-A park records its target and its kind. A line park is on the holder of the
-entry's own line, and only snoops make it. A victim park is on the owner of
-a pending way. A run park is a line park that also ends when select takes
-the target's pending wake.
-
-At release the lock passes in the same cycle. The snoop with the lowest ID
-that is line parked on the holder takes it. When there is none, the oldest
-waiter takes it. The new holder inherits the rest of the retry queue and is
-woken, so a snoop parked on a holder always runs as holder before any
-waiting request (rule R1). A woken snoop that finds its line free and is
-kept by its row is entered again as holder.
+An entry is entered at commit with its line address, as holder or as
+non-holder. A request that waits is entered as a non-holder, so that it has
+its line address when the lock reaches it. A tracker is entered once. A
+woken snoop that finds its line free and is kept by its row is entered
+again as holder. Only request trackers can wait. Only inbound request and
+snoop entries can park.
 
 A release must name an entry that is entered or parked, and a waiting entry
 cannot be released before it holds the lock. Releasing a parked entry
@@ -389,22 +385,127 @@ removes it without a wake. A release is never combined with an insert,
 wait, park or resend in one operation, and a fast release never names the
 subject of the same cycle's operation or its holder.
 
-7.2 Wakes
+7.2 Retry queues
+----------------
+
+The waiters of a line form a linked list behind its holder, oldest first.
+The pointers are held in two register files behind ``rw_ram_1r1w``, and a
+queued bit of every tracker is held in flops. The storage is given in the
+following table, at full size.
+
+======  =====  ======================  =====================================
+Array   Words  Storage                 Content
+======  =====  ======================  =====================================
+Next    272    3 x fakeregfile_128x64  For a holder its oldest waiter, for a
+                                       waiter the waiter behind it
+Tail    272    3 x fakeregfile_128x64  For a holder its newest waiter
+Queued  272    Flops                   The holder has a waiter
+======  =====  ======================  =====================================
+
+Both files are declared 16 bits wide. At their 9-bit width they would fall
+under the flop limit of section 8 and cost about 5,000 flops each. At the
+reduced size they are flops.
+
+A list operation reads both files at one address in its commit cycle and
+writes them in the following cycle. Only the operations in the following
+table use the files. A release of a holder without waiters, and a wait on a
+holder without waiters, read nothing.
+
+=====================  =============================  ========================
+Operation              Commit cycle                   Following cycle
+=====================  =============================  ========================
+Wait of W on holder H  Read at H. queued[H] is set.   next[H] when H had no
+                                                      waiter, or next of the
+                                                      old tail, and tail[H]
+                                                      are written with W.
+Release of holder H    Read at H. H stays in the CAM  The oldest waiter W
+with waiters           as holder for one more cycle.  becomes holder and its
+                                                      lock handoff is raised.
+                                                      tail[W] takes tail[H],
+                                                      queued[W] is set unless
+                                                      W was the tail. H is
+                                                      removed.
+Release of holder H    Read at H. The snoop S         next[S] and tail[S]
+with waiters and a     becomes holder, queued[S] is   take those of H.
+line-parked snoop S    set and H is removed.
+=====================  =============================  ========================
+
+One list operation is made in a cycle. The commit operation always gets the
+files, and a fast release that needs them waits (section 6). A read of a
+word that is written in the same cycle returns the written word through a
+bypass. The files are not reset, because every read of them is qualified by
+a queued bit.
+
+While a lock handoff to a waiter is on its way, the CAM still reports H as
+the holder of the line, and every compare that matches H in that cycle is
+marked stale. Lookup treats a stale result as not current and repeats its
+reads (section 3.4). No event is therefore keyed on the released holder,
+and no event finds the line free while a waiter is about to take it.
+
+7.3 Parking
+-----------
+
+A park records its target and its kind in flops. A snoop entry keeps a
+9-bit target and the line and run bits. An inbound request parks only on
+the owner of a pending way, which is always an inbound request tracker, so
+it keeps a 7-bit target. Outbound trackers never park. The kinds of park are
+as follows.
+
+* A line park is on the holder of the entry's own line, and only snoops
+  make it.
+* A victim park is on the owner of a pending way.
+* A run park is a line park that also ends when select takes the target's
+  pending wake.
+
+Every entry parked on a tracker is woken when the tracker is released, by
+commit or by fast release, and when a commit operation wakes parked entries
+without a release. Every park record compares its target with the commit
+operation and with the fast release of the cycle. A run park also compares
+its target with the wakes that select took in the previous cycle.
+
+At a release the lock passes in the same cycle to the snoop with the lowest
+ID that is line parked on the holder. When there is none, the oldest waiter
+takes it as given in section 7.2. The new holder inherits the rest of the
+retry queue and is woken, so a snoop parked on a holder always runs as
+holder before any waiting request (rule R1).
+
+A run park whose target has no pending wake when the park is committed is
+woken at once, because the target's event has already passed select and the
+interlock orders the two.
+
+7.4 Wakes
 ---------
 
-Wakes are one pending bit per tracker, so they never overflow. Parked
-entries, requests included, are offered on the parked wake port, and lock
-handoffs to waiters and resends on the request wake port. Offers are
-registered and held until taken, lowest ID first. A wake is offered two
-cycles after its operation at the earliest. A released tracker loses its
-pending wake.
+Wakes are pending bits, so they never overflow. A parked wake bit is kept
+for every inbound request and snoop entry, and a request wake bit with a
+resend mark for every tracker. Parked entries, requests included, are
+offered on the parked wake port, and lock handoffs and resends on the
+request wake port. Each port has one offer register, which holds its offer
+until select takes it or the offered tracker is released. The register
+then loads the pending entry with the lowest ID in the same clock edge. The
+pending bit of an offered entry is cleared at the end of its first offered
+cycle, and the picker skips the entry that the register holds.
 
-A lock handoff or a parked wake stays pending from its operation until
-select takes its offer. Resends do not count. A run park whose target has
-no pending wake when the park is committed is woken at once, because the
-target's event has already passed select and the interlock orders the two.
+A take from select only switches the offer register. The end of the run
+parks on the woken tracker is applied one cycle later from a registered copy
+of the take, so that the take, which settles late in select, drives no
+compare. The earliest offer after each cause is given in the following
+table, counted in cycles from the commit or the take.
 
-7.3 Ages, timeouts and escalation
+=================================  =====================
+Cause                              Earliest offer
+=================================  =====================
+Parked wake, resend                2
+Lock handoff to a waiter           3
+Lock handoff to a parked snoop     2
+End of a run park at a take        3
+=================================  =====================
+
+A lock handoff or a parked wake is pending from its operation until select
+takes its offer. Resends do not count. A released tracker loses its pending
+wake.
+
+7.5 Ages, timeouts and escalation
 ---------------------------------
 
 Every tracker has a 4-bit age that advances once per timeout epoch,
@@ -696,8 +797,8 @@ are given in the following table.
 Unit        Budget   Main content
 ==========  =======  ========================================================
 rw_cfl      44,000   Address CAM over every tracker (272 x 40 address flops
-                     with their hold multiplexers alone take 21,760), wake
-                     and age bits
+                     with their hold multiplexers alone take 21,760), holder,
+                     queued, wake and park bits
 rw_fab_if   17,000   Fabric queues of section 9, staging and credits
 rw_vca      14,500   Four VC queues, credits and arbitration
 rw_lnk_if   14,000   Flit packing and unpacking
