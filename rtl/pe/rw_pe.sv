@@ -123,6 +123,7 @@ module rw_pe
   input  logic     i_cmp_hit,
   input  rw_trk_t  i_cmp_holder,
   input  logic     i_cmp_woke,
+  input  logic     i_cmp_stale,
   output logic     o_cfl_vld,
   output rw_trk_t  o_cfl_trk,
   output rw_addr_t o_cfl_addr,
@@ -138,6 +139,7 @@ module rw_pe
   output logic     o_cfl_resend,
   output logic     o_cfl_frel_vld,
   output rw_trk_t  o_cfl_frel_trk,
+  input  logic     i_cfl_busy,
 
   // ---------------------------------------------------------------------------
   // Snoop filter
@@ -361,6 +363,7 @@ module rw_pe
     .i_cmp_hit     (i_cmp_hit),
     .i_cmp_holder  (i_cmp_holder),
     .i_cmp_woke    (i_cmp_woke),
+    .i_cmp_stale   (i_cmp_stale),
     .o_trk_rd_vld  (o_trk_rd_vld),
     .o_trk_rd_trk  (o_trk_rd_trk),
     .i_trk_rd_ent  (i_trk_rd_ent),
@@ -502,6 +505,7 @@ module rw_pe
     .o_park_id     (o_park_id),
     .i_park_rdy    (i_park_rdy),
     .i_stage       ({cmt_tag, exec_tag, tread_tag, lkp_tag}),
+    .i_cfl_busy    (i_cfl_busy),
     .o_trk_frel_vld(o_trk_frel_vld),
     .o_trk_frel_trk(o_trk_frel_trk),
     .o_cfl_frel_vld(o_cfl_frel_vld),

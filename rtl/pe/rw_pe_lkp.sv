@@ -24,6 +24,7 @@ module rw_pe_lkp
   input  logic        i_cmp_hit,
   input  rw_trk_t     i_cmp_holder,
   input  logic        i_cmp_woke,
+  input  logic        i_cmp_stale,
   output logic        o_trk_rd_vld,
   output rw_trk_t     o_trk_rd_trk,
   input  rw_trk_ent_t i_trk_rd_ent,
@@ -165,20 +166,25 @@ module rw_pe_lkp
   logic    snp_pend;
   rw_trk_t way_owner;
 
+  // A compare that met a holder in the middle of a lock handoff is not used
+  logic    cmp_cur;
+
+  assign cmp_cur    = cur_cmp_r && !i_cmp_stale;
+
   // A snoop of a back-invalidation victim takes the way's owner as its
   // holder, so the table answers it from the owner's state and victim slot
-  assign cam_vld    = need_cmp && cur_cmp_r && i_cmp_hit;
+  assign cam_vld    = need_cmp && cmp_cur && i_cmp_hit;
   assign snp_pend   = snoop && need_sf && cur_sf_r && i_sf_hit && i_sf_hit_ent.pend;
   assign way_owner  = rw_trk_t'(ITRK_BASE) + rw_trk_t'(i_sf_hit_ent.owner);
-  assign holder_vld = cam_vld || (need_cmp && cur_cmp_r && snp_pend);
+  assign holder_vld = cam_vld || (need_cmp && cmp_cur && snp_pend);
   assign holder     = snp_pend ? way_owner : i_cmp_holder;
   assign hent_need  = snoop && holder_vld && (holder != lkp_r.trk);
 
   // The way owner's entry is read only from the registered request, a cycle
   // later than a CAM holder's, to keep the filter read off the address
   assign own_have   = ent_cap_r || cur_trk_r;
-  assign want_hent  = cur_cmp_r ? (snoop && cam_vld && (i_cmp_holder != lkp_r.trk)) : want_hent_r;
-  assign want_trk   = cur_cmp_r ? i_cmp_holder : want_trk_r;
+  assign want_hent  = cmp_cur ? (snoop && cam_vld && (i_cmp_holder != lkp_r.trk)) : want_hent_r;
+  assign want_trk   = cmp_cur ? i_cmp_holder : want_trk_r;
   assign rd_hent    = port_r && want_hent && (!need_trk || own_have);
 
   always_comb begin
@@ -217,7 +223,7 @@ module rw_pe_lkp
   assign hent_ok = snp_pend ? (cur_hent_r && (hent_trk_r == way_owner)) :
                    (!(snoop && cam_vld && (i_cmp_holder != lkp_r.trk)) ||
                     (cur_hent_r && (hent_trk_r == i_cmp_holder)));
-  assign fresh = own_ok && (!need_cmp || cur_cmp_r) && (!need_sf || cur_sf_r) && hent_ok;
+  assign fresh = own_ok && (!need_cmp || cmp_cur) && (!need_sf || cur_sf_r) && hent_ok;
 
   // The stage just after commit is compared as well, because this event's
   // reads may have been issued in the cycle that stage wrote. Only the CAM
@@ -255,7 +261,7 @@ module rw_pe_lkp
   assign internal  = lkp_r.src inside {SRC_WAKE_SNP, SRC_WAKE_REQ, SRC_OTRK_TO, SRC_ITRK_TO,
                                        SRC_OTRK_PL, SRC_ITRK_PL};
   assign drop = vld_r && !hold && internal && !i_trk_vld[lkp_r.trk];
-  assign port_next = !port_r || (snoop && need_cmp && !cur_cmp_r);
+  assign port_next = !port_r || (snoop && need_cmp && !cmp_cur);
   assign o_adv = vld_r && !hold && !drop;
   assign o_ready = !vld_r || !hold;
   assign load = i_take;
@@ -440,7 +446,7 @@ module rw_pe_lkp
       if (cur_trk_r) begin
         ent_cap_r <= 1'b1;
       end
-      if (cur_cmp_r) begin
+      if (cmp_cur) begin
         want_hent_r <= hent_need;
       end
     end else begin
@@ -456,7 +462,7 @@ module rw_pe_lkp
     if (hold && cur_trk_r) begin
       ent_r <= i_trk_rd_ent;
     end
-    if (hold && cur_cmp_r) begin
+    if (hold && cmp_cur) begin
       want_trk_r <= holder;
     end
     if (rd_hent) begin

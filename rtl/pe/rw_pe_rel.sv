@@ -31,8 +31,9 @@ module rw_pe_rel
   output rw_fid_t  o_park_id,
   input  logic     i_park_rdy,
 
-  // Lookup to commit
+  // Lookup to commit, and the list jobs of the conflict unit
   input rw_pe_tag_t [3:0] i_stage,
+  input logic             i_cfl_busy,
 
   // Release
   output logic    o_trk_frel_vld,
@@ -70,13 +71,19 @@ module rw_pe_rel
   assign ack_cand = i_ack_vld && i_ack_trk_vld && (i_ack_code == EV_H_F_COMPACK) &&
                     (i_trk_frel[i_ack_trk] == FREL_ON_ACK);
   assign ack_busy = named(i_stage, i_ack_trk);
-  assign ack_go = ack_cand && !ack_busy;
+  assign ack_go = ack_cand && !ack_busy && !i_cfl_busy;
 
   assign tx_busy = named(i_stage, i_lrel.trk);
-  assign tx_go = i_lrel_vld && !tx_busy && (!i_lrel.park_vld || i_park_rdy);
+  assign tx_go = i_lrel_vld && !tx_busy && !i_cfl_busy && (!i_lrel.park_vld || i_park_rdy);
+
+  // A release waits while the conflict unit has list jobs queued, because
+  // it may need the list port itself
+  logic cfl_wait;
+
+  assign cfl_wait = (ack_cand || i_lrel_vld) && i_cfl_busy;
 
   // Alternate when both can go
-  assign pick_tx = tx_go && (!ack_go || tx_first_r);
+  assign pick_tx  = tx_go && (!ack_go || tx_first_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -110,7 +117,7 @@ module rw_pe_rel
   assign o_cfl_frel_trk = fire_trk;
 
   // Select stops while a release waits on the pipeline
-  assign o_block        = (ack_cand && ack_busy) || (i_lrel_vld && tx_busy);
+  assign o_block        = (ack_cand && ack_busy) || (i_lrel_vld && tx_busy) || cfl_wait;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
