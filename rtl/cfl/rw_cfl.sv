@@ -1,6 +1,6 @@
 // =============================================================================
 // rw_cfl.sv
-// Address CAM, line lock, retry queue and parking
+// Address CAM, line lock, retry lists and parking
 // =============================================================================
 
 module rw_cfl
@@ -16,6 +16,7 @@ module rw_cfl
   output logic     o_cmp_hit,
   output rw_trk_t  o_cmp_holder,
   output logic     o_cmp_woke,
+  output logic     o_cmp_stale,
 
   // Commit operation on one subject tracker
   input logic     i_op_vld,
@@ -33,8 +34,9 @@ module rw_cfl
   input logic     i_op_resend,
 
   // Fast release
-  input logic    i_frel_vld,
-  input rw_trk_t i_frel_trk,
+  input  logic    i_frel_vld,
+  input  rw_trk_t i_frel_trk,
+  output logic    o_list_busy,
 
   // Wake events
   output logic    o_wake_snp_vld,
@@ -52,15 +54,19 @@ module rw_cfl
 
   localparam int N = N_TRK;
 
-  // Only request trackers wait in a retry queue and only agent-side and
-  // snoop trackers park. The parking flops of outbound entries are constant
-  // and are removed by synthesis.
+  // Only request trackers wait. Inbound requests and snoop entries park.
   localparam int WAIT_END = SNP_OUT_BASE;
   localparam int PARK_FIRST = ITRK_BASE;
+  localparam int N_PARK = N - PARK_FIRST;
 
-  // Only snoop entries take the lock from the holder they are parked on
+  // Snoop entries keep a full park target, inbound requests park only on an
+  // inbound request tracker, the owner of a pending way
   localparam int SNP_FIRST = SNP_OUT_BASE;
   localparam int N_SNP = N - SNP_FIRST;
+  localparam int N_IN = N_ITRK;
+  localparam int IN_W = $clog2(N_IN);
+
+  typedef logic [IN_W-1:0] in_idx_t;
 
   function automatic logic [N-1:0] hot(logic vld, rw_trk_t trk);
     hot = '0;
@@ -69,60 +75,126 @@ module rw_cfl
     end
   endfunction
 
+  function automatic logic is_in(rw_trk_t trk);
+    is_in = (int'(trk) >= ITRK_BASE) && (int'(trk) < SNP_OUT_BASE);
+  endfunction
+
+  function automatic in_idx_t in_idx(rw_trk_t trk);
+    in_idx = in_idx_t'(trk - rw_trk_t'(ITRK_BASE));
+  endfunction
+
+  // List jobs. A wait appends other to the list of head, a pass hands the
+  // lock of head to its oldest waiter, a copy gives the list of head to the
+  // parked snoop other.
+  typedef enum logic [1:0] {
+    JOB_WAIT = 2'd0,
+    JOB_PASS = 2'd1,
+    JOB_COPY = 2'd2
+  } job_kind_e;
+
+  typedef struct packed {
+    job_kind_e kind;
+    rw_trk_t   head;
+    rw_trk_t   other;
+    logic      queued;
+  } job_t;
+
+  localparam int JOB_Q = 2;
+
+  // The lists are declared wider than a tracker ID so that at full size the
+  // wrapper places them in register-file macros. At 9 bits they would fall
+  // just under its flop limit and cost about 5,000 flops each.
+  localparam int LIST_W = REDUCED ? TRK_IDX_W : 16;
+
+  typedef logic [LIST_W-1:0] list_word_t;
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
 
-  rw_addr_t [N-1:0] addr_r;
-  rw_addr_t [N-1:0] addr_nxt;
-  logic     [N-1:0] vld_r;
-  logic     [N-1:0] vld_nxt;
-  logic     [N-1:0] hold_r;
-  logic     [N-1:0] hold_nxt;
+  // CAM and lock. A released holder whose lock goes to a waiter keeps its
+  // hold bit until the handoff is done and is marked as handing meanwhile.
+  rw_addr_t [     N-1:0] addr_r;
+  rw_addr_t [     N-1:0] addr_nxt;
+  logic     [     N-1:0] hold_r;
+  logic     [     N-1:0] hold_nxt;
+  logic     [     N-1:0] hand_r;
+  logic     [     N-1:0] hand_nxt;
+  logic     [     N-1:0] queued_r;
+  logic     [     N-1:0] queued_nxt;
 
-  // Retry queue: a holder points at its first waiter (next) and its last
-  // (tail), every waiter at the one behind it
-  rw_trk_t  [N-1:0] next_r;
-  rw_trk_t  [N-1:0] next_nxt;
-  rw_trk_t  [N-1:0] tail_r;
-  rw_trk_t  [N-1:0] tail_nxt;
-  logic     [N-1:0] queued_r;
-  logic     [N-1:0] queued_nxt;
-
-  // Parking. A line park is on the holder of the entry's own line, a run
-  // park lasts only until the target's pending wake is taken.
-  logic     [N-1:0] park_r;
-  logic     [N-1:0] park_nxt;
-  rw_trk_t  [N-1:0] park_on_r;
-  rw_trk_t  [N-1:0] park_on_nxt;
-  logic     [N-1:0] park_line_r;
-  logic     [N-1:0] park_line_nxt;
-  logic     [N-1:0] park_run_r;
-  logic     [N-1:0] park_run_nxt;
+  // Park records
+  logic     [ N_SNP-1:0] spark_r;
+  logic     [ N_SNP-1:0] spark_nxt;
+  rw_trk_t  [ N_SNP-1:0] spark_on_r;
+  rw_trk_t  [ N_SNP-1:0] spark_on_nxt;
+  logic     [ N_SNP-1:0] spark_line_r;
+  logic     [ N_SNP-1:0] spark_line_nxt;
+  logic     [ N_SNP-1:0] spark_run_r;
+  logic     [ N_SNP-1:0] spark_run_nxt;
+  logic     [  N_IN-1:0] ipark_r;
+  logic     [  N_IN-1:0] ipark_nxt;
+  in_idx_t  [  N_IN-1:0] ipark_on_r;
+  in_idx_t  [  N_IN-1:0] ipark_on_nxt;
 
   // Pending wakes
-  logic     [N-1:0] wake_snp_r;
-  logic     [N-1:0] wake_snp_nxt;
-  logic     [N-1:0] wake_req_r;
-  logic     [N-1:0] wake_req_nxt;
-  logic     [N-1:0] resend_r;
-  logic     [N-1:0] resend_nxt;
+  logic     [N_PARK-1:0] pend_snp_r;
+  logic     [N_PARK-1:0] pend_snp_nxt;
+  logic     [     N-1:0] pend_req_r;
+  logic     [     N-1:0] pend_req_nxt;
+  logic     [     N-1:0] resend_r;
+  logic     [     N-1:0] resend_nxt;
 
-  // Lock handoff or parked wake not yet taken by select
-  logic     [N-1:0] woke_r;
-  logic     [N-1:0] woke_nxt;
+  // Offers and the takes of the previous cycle
+  logic                  snp_vld_r;
+  logic                  snp_vld_nxt;
+  rw_trk_t               snp_trk_r;
+  rw_trk_t               snp_trk_nxt;
+  logic                  req_vld_r;
+  logic                  req_vld_nxt;
+  rw_trk_t               req_trk_r;
+  rw_trk_t               req_trk_nxt;
+  logic                  req_resend_r;
+  logic                  req_resend_nxt;
+  logic                  take_snp_r;
+  rw_trk_t               take_snp_trk_r;
+  logic                  take_req_r;
+  rw_trk_t               take_req_trk_r;
 
-  // Offers and compare result
-  logic             snp_vld_r;
-  logic             snp_vld_nxt;
-  rw_trk_t          snp_trk_r;
-  rw_trk_t          snp_trk_nxt;
-  logic             req_vld_r;
-  logic             req_vld_nxt;
-  rw_trk_t          req_trk_r;
-  rw_trk_t          req_trk_nxt;
-  logic             req_resend_r;
-  logic             req_resend_nxt;
+  // List jobs, read stage and write registers
+  job_t     [ JOB_Q-1:0] job_q_r;
+  job_t     [ JOB_Q-1:0] job_q_nxt;
+  logic     [       1:0] job_cnt_r;
+  logic     [       1:0] job_cnt_nxt;
+  logic                  ex_vld_r;
+  job_t                  ex_r;
+  logic                  next_wr_r;
+  rw_trk_t               next_wr_addr_r;
+  rw_trk_t               next_wr_data_r;
+  logic                  tail_wr_r;
+  rw_trk_t               tail_wr_addr_r;
+  rw_trk_t               tail_wr_data_r;
+  logic                  next_fwd_r;
+  rw_trk_t               next_fwd_data_r;
+  logic                  tail_fwd_r;
+  rw_trk_t               tail_fwd_data_r;
+
+  // ---------------------------------------------------------------------------
+  // Wake state per entry
+  // ---------------------------------------------------------------------------
+
+  logic     [     N-1:0] snp_off_hot;
+  logic     [     N-1:0] req_off_hot;
+  logic     [     N-1:0] pend_snp_all;
+  logic     [     N-1:0] woke;
+
+  assign snp_off_hot  = hot(snp_vld_r, snp_trk_r);
+  assign req_off_hot  = hot(req_vld_r, req_trk_r);
+  assign pend_snp_all = {pend_snp_r, PARK_FIRST'(0)};
+
+  // A lock handoff or parked wake that select has not taken. An offered
+  // entry keeps its resend mark, so the mark also covers the offer.
+  assign woke         = pend_snp_all | snp_off_hot | ((pend_req_r | req_off_hot) & ~resend_r);
 
   // ---------------------------------------------------------------------------
   // Compare
@@ -130,8 +202,8 @@ module rw_cfl
 
   // The holder encode is split over the edge. Select registers a hit and a
   // local index for every group of GROUP entries, and lookup finishes the
-  // encode from those flops, so the late compare address only passes the
-  // compare and the first levels of the OR tree.
+  // encode from those flops, so the compare address only passes the compare
+  // and the first levels of the OR tree.
   localparam int GROUP = 16;
   localparam int GROUP_W = $clog2(GROUP);
   localparam int N_GROUP = (N + GROUP - 1) / GROUP;
@@ -142,21 +214,24 @@ module rw_cfl
   logic   [      N-1:0] cmp_match;
   logic   [N_GROUP-1:0] grp_hit;
   logic   [N_GROUP-1:0] grp_woke;
+  logic   [N_GROUP-1:0] grp_stale;
   local_t [N_GROUP-1:0] grp_idx;
 
   always_comb begin
     cmp_match = '0;
     for (int i = 0; i < N; i++) begin
-      cmp_match[i] = vld_r[i] & hold_r[i] & (addr_r[i] == i_cmp_addr);
+      cmp_match[i] = hold_r[i] & (addr_r[i] == i_cmp_addr);
     end
     for (int g = 0; g < N_GROUP; g++) begin
-      grp_hit[g]  = 1'b0;
-      grp_woke[g] = 1'b0;
-      grp_idx[g]  = '0;
+      grp_hit[g]   = 1'b0;
+      grp_woke[g]  = 1'b0;
+      grp_stale[g] = 1'b0;
+      grp_idx[g]   = '0;
       for (int j = 0; j < GROUP; j++) begin
         if (g * GROUP + j < N) begin
           grp_hit[g] |= cmp_match[g*GROUP+j];
-          grp_woke[g] |= cmp_match[g*GROUP+j] & woke_r[g*GROUP+j];
+          grp_woke[g] |= cmp_match[g*GROUP+j] & woke[g*GROUP+j];
+          grp_stale[g] |= cmp_match[g*GROUP+j] & hand_r[g*GROUP+j];
           grp_idx[g] |= cmp_match[g*GROUP+j] ? local_t'(j) : '0;
         end
       end
@@ -166,20 +241,23 @@ module rw_cfl
   logic                 cmp_vld_r;
   logic   [N_GROUP-1:0] grp_hit_r;
   logic   [N_GROUP-1:0] grp_woke_r;
+  logic   [N_GROUP-1:0] grp_stale_r;
   local_t [N_GROUP-1:0] grp_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmp_vld_r  <= 1'b0;
-      grp_hit_r  <= '0;
-      grp_woke_r <= '0;
-      grp_idx_r  <= '0;
+      cmp_vld_r   <= 1'b0;
+      grp_hit_r   <= '0;
+      grp_woke_r  <= '0;
+      grp_stale_r <= '0;
+      grp_idx_r   <= '0;
     end else begin
       cmp_vld_r <= i_cmp_vld;
       if (i_cmp_vld) begin
-        grp_hit_r  <= grp_hit;
-        grp_woke_r <= grp_woke;
-        grp_idx_r  <= grp_idx;
+        grp_hit_r   <= grp_hit;
+        grp_woke_r  <= grp_woke;
+        grp_stale_r <= grp_stale;
+        grp_idx_r   <= grp_idx;
       end
     end
   end
@@ -203,6 +281,7 @@ module rw_cfl
   assign o_cmp_hit    = cmp_vld_r & hit_any;
   assign o_cmp_holder = rw_trk_t'({hit_group, hit_local});
   assign o_cmp_woke   = cmp_vld_r & (|grp_woke_r);
+  assign o_cmp_stale  = cmp_vld_r & (|grp_stale_r);
 
   // ---------------------------------------------------------------------------
   // Operation decode
@@ -213,7 +292,7 @@ module rw_cfl
   logic op_wait;
   logic op_park;
   logic op_rel;
-  logic op_wkp;
+  logic op_wake;
   logic op_resend;
 
   // A waiter is entered as a non-holder so that it already has the line
@@ -223,19 +302,26 @@ module rw_cfl
   assign op_wait   = i_op_vld & i_op_wait;
   assign op_park   = i_op_vld & i_op_park;
   assign op_rel    = i_op_vld & i_op_rel;
-  assign op_wkp    = i_op_vld & i_op_wkp;
+  assign op_wake   = i_op_vld & (i_op_rel | i_op_wkp);
   assign op_resend = i_op_vld & i_op_resend;
 
-  // Wakes taken by select this cycle
-  logic [N-1:0] popped_hot;
+  logic op_holds;
+  logic op_queued;
+  logic on_queued;
+  logic fr_holds;
+  logic fr_queued;
 
-  assign popped_hot = hot(i_wake_snp_pop, snp_trk_r) | hot(i_wake_req_pop, req_trk_r);
+  assign op_holds  = hold_r[i_op_trk];
+  assign op_queued = queued_r[i_op_trk];
+  assign on_queued = queued_r[i_op_on_trk];
+  assign fr_holds  = hold_r[i_frel_trk];
+  assign fr_queued = queued_r[i_frel_trk];
 
   // A run park on a target whose wake is already taken wakes at once, as
   // the target's woken event has passed select and the interlock orders it
   logic run_now;
 
-  assign run_now = op_park & i_op_park_run & ~(woke_r[i_op_on_trk] & ~popped_hot[i_op_on_trk]);
+  assign run_now = op_park & i_op_park_run & ~woke[i_op_on_trk];
 
   logic [N-1:0] ins_hot;
   logic [N-1:0] rel_hot;
@@ -252,168 +338,316 @@ module rw_cfl
   assign on_hot     = hot(op_wait, i_op_on_trk);
 
   // ---------------------------------------------------------------------------
-  // Queue reads
+  // Snoop parks and lock pass to a parked snoop
   // ---------------------------------------------------------------------------
 
-  // One op can release or wait but not both, so the op side shares one read
-  // of the queue pointers between its subject and its target.
-  rw_trk_t op_q_trk;
-  logic    op_q_holder;
-  logic    op_q_queued;
-  rw_trk_t op_q_next;
-  rw_trk_t op_q_tail;
-  logic    fr_q_holder;
-  logic    fr_q_queued;
-  rw_trk_t fr_q_next;
-  rw_trk_t fr_q_tail;
-
-  assign op_q_trk    = op_rel ? i_op_trk : i_op_on_trk;
-  assign op_q_holder = hold_r[op_q_trk];
-  assign op_q_queued = queued_r[op_q_trk];
-  assign op_q_next   = next_r[op_q_trk];
-  assign op_q_tail   = tail_r[op_q_trk];
-  assign fr_q_holder = hold_r[i_frel_trk];
-  assign fr_q_queued = queued_r[i_frel_trk];
-  assign fr_q_next   = next_r[i_frel_trk];
-  assign fr_q_tail   = tail_r[i_frel_trk];
-
-  // ---------------------------------------------------------------------------
-  // Lock handoff and append
-  // ---------------------------------------------------------------------------
-
-  // A snoop parked on the released holder for the same line takes the lock
-  // and the whole retry queue, lowest ID first. Any other snoop parked there
-  // is woken and finds the new holder.
+  // A snoop parked on the released holder for its line takes the lock and
+  // the retry list, lowest ID first. Any other snoop parked there is woken
+  // and finds the new holder.
+  logic [N_SNP-1:0] snp_op_on;
+  logic [N_SNP-1:0] snp_fr_on;
+  logic [N_SNP-1:0] snp_run_end;
+  logic [N_SNP-1:0] snp_unpark;
   logic [N_SNP-1:0] op_snp_cand;
   logic [N_SNP-1:0] fr_snp_cand;
-  logic [N_SNP-1:0] op_snp_pick;
-  logic [N_SNP-1:0] fr_snp_pick;
-  logic             op_snp_pass;
-  logic             fr_snp_pass;
-  logic [    N-1:0] op_snp_hot;
-  logic [    N-1:0] fr_snp_hot;
 
   always_comb begin
-    for (int j = 0; j < N_SNP; j++) begin
-      op_snp_cand[j] = park_r[SNP_FIRST+j] & park_line_r[SNP_FIRST+j] &
-                       ~rel_hot[SNP_FIRST+j] & (park_on_r[SNP_FIRST+j] == i_op_trk);
-      fr_snp_cand[j] = park_r[SNP_FIRST+j] & park_line_r[SNP_FIRST+j] &
-                       ~rel_hot[SNP_FIRST+j] & (park_on_r[SNP_FIRST+j] == i_frel_trk);
+    for (int s = 0; s < N_SNP; s++) begin
+      snp_op_on[s] = spark_r[s] & ~rel_hot[SNP_FIRST+s] & (spark_on_r[s] == i_op_trk);
+      snp_fr_on[s] = spark_r[s] & ~rel_hot[SNP_FIRST+s] & (spark_on_r[s] == i_frel_trk);
+      snp_run_end[s] = spark_r[s] & ~rel_hot[SNP_FIRST+s] & spark_run_r[s] &
+                       ((take_snp_r & (spark_on_r[s] == take_snp_trk_r)) |
+                        (take_req_r & (spark_on_r[s] == take_req_trk_r)));
+      snp_unpark[s] = (op_wake & snp_op_on[s]) | (i_frel_vld & snp_fr_on[s]) | snp_run_end[s];
+      op_snp_cand[s] = snp_op_on[s] & spark_line_r[s];
+      fr_snp_cand[s] = snp_fr_on[s] & spark_line_r[s];
     end
   end
 
-  assign op_snp_pick = op_snp_cand & (~op_snp_cand + 1'b1);
-  assign fr_snp_pick = fr_snp_cand & (~fr_snp_cand + 1'b1);
-  assign op_snp_pass = op_rel & op_q_holder & (|op_snp_cand);
-  assign fr_snp_pass = i_frel_vld & fr_q_holder & (|fr_snp_cand);
-  assign op_snp_hot  = op_snp_pass ? {op_snp_pick, SNP_FIRST'(0)} : '0;
-  assign fr_snp_hot  = fr_snp_pass ? {fr_snp_pick, SNP_FIRST'(0)} : '0;
+  localparam int SNP_IDX_W = $clog2(N_SNP);
 
-  logic         op_pass;
-  logic         fr_pass;
-  logic [N-1:0] op_pass_hot;
-  logic [N-1:0] fr_pass_hot;
-  logic [N-1:0] link_hot;
+  logic                    op_snp_vld;
+  logic                    fr_snp_vld;
+  logic    [SNP_IDX_W-1:0] op_snp_idx;
+  logic    [SNP_IDX_W-1:0] fr_snp_idx;
+  logic                    op_snp_pass;
+  logic                    fr_snp_pass;
+  rw_trk_t                 op_snp_trk;
+  rw_trk_t                 fr_snp_trk;
+  logic    [        N-1:0] op_snp_hot;
+  logic    [        N-1:0] fr_snp_hot;
+  logic    [        N-1:0] snp_pass_hot;
 
-  // Otherwise the first waiter takes the lock and the rest of the queue,
-  // whose tail does not move
-  logic         op_pass_more;
-  logic         fr_pass_more;
+  rw_prio_enc #(
+    .W(N_SNP)
+  ) u_op_snp (
+    .i_vec(op_snp_cand),
+    .o_vld(op_snp_vld),
+    .o_idx(op_snp_idx)
+  );
 
-  assign op_pass      = op_rel & op_q_holder & op_q_queued & ~op_snp_pass;
-  assign fr_pass      = i_frel_vld & fr_q_holder & fr_q_queued & ~fr_snp_pass;
-  assign op_pass_hot  = hot(op_pass, op_q_next);
-  assign fr_pass_hot  = hot(fr_pass, fr_q_next);
-  assign op_pass_more = op_q_next != op_q_tail;
-  assign fr_pass_more = fr_q_next != fr_q_tail;
+  rw_prio_enc #(
+    .W(N_SNP)
+  ) u_fr_snp (
+    .i_vec(fr_snp_cand),
+    .o_vld(fr_snp_vld),
+    .o_idx(fr_snp_idx)
+  );
 
-  // A new waiter is linked behind the tail, or behind the holder itself
-  // when the queue is empty
-  assign link_hot     = hot(op_wait, op_q_queued ? op_q_tail : i_op_on_trk);
+  assign op_snp_trk   = rw_trk_t'(op_snp_idx) + rw_trk_t'(SNP_FIRST);
+  assign fr_snp_trk   = rw_trk_t'(fr_snp_idx) + rw_trk_t'(SNP_FIRST);
+  assign op_snp_pass  = op_rel & op_holds & op_snp_vld;
+  assign fr_snp_pass  = i_frel_vld & fr_holds & fr_snp_vld;
+  assign op_snp_hot   = hot(op_snp_pass, op_snp_trk);
+  assign fr_snp_hot   = hot(fr_snp_pass, fr_snp_trk);
+  assign snp_pass_hot = op_snp_hot | fr_snp_hot;
 
   // ---------------------------------------------------------------------------
-  // Wake of parked entries
+  // Victim parks of inbound requests
   // ---------------------------------------------------------------------------
 
-  logic         op_wake;
+  logic               op_in;
+  logic               fr_in;
+  in_idx_t            op_in_idx;
+  in_idx_t            fr_in_idx;
+  logic    [N_IN-1:0] in_unpark;
+
+  assign op_in     = op_wake & is_in(i_op_trk);
+  assign fr_in     = i_frel_vld & is_in(i_frel_trk);
+  assign op_in_idx = in_idx(i_op_trk);
+  assign fr_in_idx = in_idx(i_frel_trk);
+
+  always_comb begin
+    for (int j = 0; j < N_IN; j++) begin
+      in_unpark[j] = ipark_r[j] & ~rel_hot[ITRK_BASE+j] &
+                     ((op_in & (ipark_on_r[j] == op_in_idx)) |
+                      (fr_in & (ipark_on_r[j] == fr_in_idx)));
+    end
+  end
+
   logic [N-1:0] unpark;
 
-  assign op_wake = op_rel | op_wkp;
+  assign unpark = {snp_unpark, SNP_FIRST'(0)} | (N'(in_unpark) << ITRK_BASE);
+
+  // ---------------------------------------------------------------------------
+  // List jobs
+  // ---------------------------------------------------------------------------
+
+  // A release of a holder with waiters and a wait are list jobs. A release
+  // whose lock goes to a waiter leaves the holder in the CAM, marked as
+  // handing, until the job has read the list.
+  logic op_job;
+  logic fr_job;
+  job_t op_job_ent;
+  job_t fr_job_ent;
+  logic op_defer;
+  logic fr_defer;
+
+  assign op_job   = op_wait | (op_rel & op_holds & op_queued);
+  assign fr_job   = i_frel_vld & fr_holds & fr_queued;
+  assign op_defer = op_rel & op_holds & op_queued & ~op_snp_pass;
+  assign fr_defer = fr_job & ~fr_snp_pass;
 
   always_comb begin
-    unpark = '0;
-    for (int i = PARK_FIRST; i < N; i++) begin
-      unpark[i] = park_r[i] & ~rel_hot[i] &
-                  ((op_wake & (park_on_r[i] == i_op_trk)) |
-                   (i_frel_vld & (park_on_r[i] == i_frel_trk)));
+    op_job_ent = '{kind: JOB_WAIT, head: i_op_on_trk, other: i_op_trk, queued: on_queued};
+    if (!op_wait) begin
+      op_job_ent = '{
+          kind: op_snp_pass ? JOB_COPY : JOB_PASS,
+          head: i_op_trk,
+          other: op_snp_trk,
+          queued: 1'b1
+      };
     end
-
-    // Only snoops make run parks
-    for (int i = SNP_FIRST; i < N; i++) begin
-      unpark[i] |= park_r[i] & ~rel_hot[i] & park_run_r[i] &
-                   ((i_wake_snp_pop & (park_on_r[i] == snp_trk_r)) |
-                    (i_wake_req_pop & (park_on_r[i] == req_trk_r)));
-    end
+    fr_job_ent = '{
+        kind: fr_snp_pass ? JOB_COPY : JOB_PASS,
+        head: i_frel_trk,
+        other: fr_snp_trk,
+        queued: 1'b1
+    };
   end
+
+  // The head job reads both lists at its holder in the cycle after it is
+  // queued, from the queue register
+  logic       job_rd;
+  logic [1:0] job_left;
+
+  assign job_rd   = job_cnt_r != 2'd0;
+  assign job_left = job_cnt_r - {1'b0, job_rd};
+
+  always_comb begin
+    job_q_nxt = job_q_r;
+    if (job_rd) begin
+      job_q_nxt[0] = job_q_r[1];
+    end
+    if (op_job && fr_job) begin
+      job_q_nxt[job_left[0]]      = op_job_ent;
+      job_q_nxt[job_left[0]+1'b1] = fr_job_ent;
+    end else if (op_job) begin
+      job_q_nxt[job_left[0]] = op_job_ent;
+    end else if (fr_job) begin
+      job_q_nxt[job_left[0]] = fr_job_ent;
+    end
+    job_cnt_nxt = job_left + {1'b0, op_job} + {1'b0, fr_job};
+  end
+
+  // A fast release waits while a job is queued, so the queue never holds
+  // more than a commit job and a release job
+  assign o_list_busy = job_cnt_r != 2'd0;
+
+  // The pad bits are written as zero and never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  list_word_t next_rd_word;
+  list_word_t tail_rd_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rw_ram_1r1w #(
+    .DEPTH(N),
+    .WIDTH(LIST_W)
+  ) u_next (
+    .i_clk  (i_clk),
+    .i_re   (job_rd),
+    .i_raddr(job_q_r[0].head),
+    .o_rdata(next_rd_word),
+    .i_we   (next_wr_r),
+    .i_waddr(next_wr_addr_r),
+    .i_wdata(list_word_t'(next_wr_data_r))
+  );
+
+  rw_ram_1r1w #(
+    .DEPTH(N),
+    .WIDTH(LIST_W)
+  ) u_tail (
+    .i_clk  (i_clk),
+    .i_re   (job_rd),
+    .i_raddr(job_q_r[0].head),
+    .o_rdata(tail_rd_word),
+    .i_we   (tail_wr_r),
+    .i_waddr(tail_wr_addr_r),
+    .i_wdata(list_word_t'(tail_wr_data_r))
+  );
+
+  rw_trk_t ex_next;
+  rw_trk_t ex_tail;
+
+  assign ex_next = next_fwd_r ? next_fwd_data_r : rw_trk_t'(next_rd_word);
+  assign ex_tail = tail_fwd_r ? tail_fwd_data_r : rw_trk_t'(tail_rd_word);
+
+  // Job effects
+  logic            ex_pass;
+  logic            pass_more;
+  logic    [N-1:0] pass_hot;
+  logic    [N-1:0] handed_hot;
+  logic            next_wr_nxt;
+  rw_trk_t         next_wr_addr_nxt;
+  rw_trk_t         next_wr_data_nxt;
+  logic            tail_wr_nxt;
+  rw_trk_t         tail_wr_addr_nxt;
+  rw_trk_t         tail_wr_data_nxt;
+
+  assign ex_pass    = ex_vld_r & (ex_r.kind == JOB_PASS);
+  assign pass_more  = ex_next != ex_tail;
+  assign pass_hot   = hot(ex_pass, ex_next);
+  assign handed_hot = hot(ex_pass, ex_r.head);
+
+  always_comb begin
+    next_wr_nxt      = 1'b0;
+    next_wr_addr_nxt = ex_r.head;
+    next_wr_data_nxt = ex_r.other;
+    tail_wr_nxt      = ex_vld_r;
+    tail_wr_addr_nxt = ex_r.head;
+    tail_wr_data_nxt = ex_r.other;
+    case (ex_r.kind)
+      JOB_WAIT: begin
+        next_wr_nxt      = ex_vld_r;
+        next_wr_addr_nxt = ex_r.queued ? ex_tail : ex_r.head;
+      end
+      JOB_PASS: begin
+        tail_wr_addr_nxt = ex_next;
+        tail_wr_data_nxt = ex_tail;
+      end
+      default: begin
+        next_wr_nxt      = ex_vld_r;
+        next_wr_addr_nxt = ex_r.other;
+        next_wr_data_nxt = ex_next;
+        tail_wr_addr_nxt = ex_r.other;
+        tail_wr_data_nxt = ex_tail;
+      end
+    endcase
+  end
+
+  // A read takes the word that the job ahead of it writes in the next cycle,
+  // or else the word being written in the same cycle
+  logic    next_new;
+  logic    tail_new;
+  logic    next_fwd_nxt;
+  logic    tail_fwd_nxt;
+  rw_trk_t next_fwd_data_nxt;
+  rw_trk_t tail_fwd_data_nxt;
+
+  assign next_new = next_wr_nxt & (next_wr_addr_nxt == job_q_r[0].head);
+  assign tail_new = tail_wr_nxt & (tail_wr_addr_nxt == job_q_r[0].head);
+  assign next_fwd_nxt = job_rd & (next_new | (next_wr_r & (next_wr_addr_r == job_q_r[0].head)));
+  assign tail_fwd_nxt = job_rd & (tail_new | (tail_wr_r & (tail_wr_addr_r == job_q_r[0].head)));
+  assign next_fwd_data_nxt = next_new ? next_wr_data_nxt : next_wr_data_r;
+  assign tail_fwd_data_nxt = tail_new ? tail_wr_data_nxt : tail_wr_data_r;
+
   // ---------------------------------------------------------------------------
   // Wake offers
   // ---------------------------------------------------------------------------
 
-  logic            snp_drop;
-  logic            snp_load;
-  logic            snp_cand_vld;
-  rw_trk_t         snp_cand_trk;
-  logic    [N-1:0] snp_take;
-  logic            req_drop;
-  logic            req_load;
-  logic            req_cand_vld;
-  rw_trk_t         req_cand_trk;
-  logic    [N-1:0] req_take;
+  logic snp_drop;
+  logic snp_load;
+  localparam int PARK_IDX_W = $clog2(N_PARK);
 
-  // A released tracker loses its pending wake, and an offer of it is
-  // withdrawn, so a later owner of the ID is never woken by mistake.
+  logic                     snp_cand_vld;
+  logic    [    N_PARK-1:0] snp_cand_vec;
+  logic    [PARK_IDX_W-1:0] snp_cand_idx;
+  logic                     req_drop;
+  logic                     req_load;
+  logic                     req_cand_vld;
+  rw_trk_t                  req_cand_trk;
+
+  // A released tracker loses its pending wake and its offer, so a later
+  // owner of the ID is never woken by mistake. The picker skips the entry
+  // on offer, whose pending bit is cleared one cycle after it is loaded.
+  assign snp_cand_vec = pend_snp_r & ~rel_hot[N-1:PARK_FIRST] & ~snp_off_hot[N-1:PARK_FIRST];
+
   rw_prio_enc #(
-    .W(N)
+    .W(N_PARK)
   ) u_snp_pick (
-    .i_vec(wake_snp_r & ~rel_hot),
+    .i_vec(snp_cand_vec),
     .o_vld(snp_cand_vld),
-    .o_idx(snp_cand_trk)
+    .o_idx(snp_cand_idx)
   );
 
   rw_prio_enc #(
     .W(N)
   ) u_req_pick (
-    .i_vec(wake_req_r & ~rel_hot),
+    .i_vec(pend_req_r & ~rel_hot & ~req_off_hot),
     .o_vld(req_cand_vld),
     .o_idx(req_cand_trk)
   );
 
+  // Only the offer registers see the takes of this cycle
   assign snp_drop = snp_vld_r & rel_hot[snp_trk_r];
   assign snp_load = ~snp_vld_r | i_wake_snp_pop | snp_drop;
   assign req_drop = req_vld_r & rel_hot[req_trk_r];
   assign req_load = ~req_vld_r | i_wake_req_pop | req_drop;
 
   always_comb begin
-    snp_vld_nxt = snp_vld_r;
-    snp_trk_nxt = snp_trk_r;
-    snp_take    = '0;
-    if (snp_load) begin
-      snp_vld_nxt = snp_cand_vld;
-      snp_trk_nxt = snp_cand_trk;
-      snp_take    = hot(snp_cand_vld, snp_cand_trk);
-    end
-  end
-
-  always_comb begin
+    snp_vld_nxt    = snp_vld_r;
+    snp_trk_nxt    = snp_trk_r;
     req_vld_nxt    = req_vld_r;
     req_trk_nxt    = req_trk_r;
     req_resend_nxt = req_resend_r;
-    req_take       = '0;
+    if (snp_load) begin
+      snp_vld_nxt = snp_cand_vld;
+      snp_trk_nxt = rw_trk_t'(snp_cand_idx) + rw_trk_t'(PARK_FIRST);
+    end
     if (req_load) begin
       req_vld_nxt    = req_cand_vld;
       req_trk_nxt    = req_cand_trk;
       req_resend_nxt = resend_r[req_cand_trk];
-      req_take       = hot(req_cand_vld, req_cand_trk);
     end
   end
 
@@ -421,72 +655,60 @@ module rw_cfl
   // Entry update
   // ---------------------------------------------------------------------------
 
-  logic [N-1:0] pass_hot;
-  logic [N-1:0] snp_pass_hot;
+  logic [N-1:0] rel_now;
+  logic [N-1:0] defer_hot;
 
-  assign pass_hot     = op_pass_hot | fr_pass_hot;
-  assign snp_pass_hot = op_snp_hot | fr_snp_hot;
+  assign defer_hot = hot(op_defer, i_op_trk) | hot(fr_defer, i_frel_trk);
+  assign rel_now   = rel_hot & ~defer_hot;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
       addr_nxt[i] = ins_hot[i] ? i_op_addr : addr_r[i];
-      vld_nxt[i]  = (vld_r[i] & ~rel_hot[i]) | ins_hot[i];
 
       if (ins_hot[i]) begin
         hold_nxt[i] = op_holder;
       end else begin
-        hold_nxt[i] = (hold_r[i] & ~rel_hot[i]) | pass_hot[i] | snp_pass_hot[i];
+        hold_nxt[i] = (hold_r[i] & ~rel_now[i] & ~handed_hot[i]) | snp_pass_hot[i] | pass_hot[i];
       end
+      hand_nxt[i]   = (hand_r[i] & ~handed_hot[i]) | defer_hot[i];
 
-      next_nxt[i]   = next_r[i];
-      tail_nxt[i]   = tail_r[i];
       queued_nxt[i] = queued_r[i];
-      if (rel_hot[i] || (ins_hot[i] && !vld_r[i])) begin
+      if (rel_hot[i]) begin
         queued_nxt[i] = 1'b0;
-      end else if (op_pass_hot[i]) begin
-        tail_nxt[i]   = op_q_tail;
-        queued_nxt[i] = op_pass_more;
-      end else if (fr_pass_hot[i]) begin
-        tail_nxt[i]   = fr_q_tail;
-        queued_nxt[i] = fr_pass_more;
       end else if (op_snp_hot[i]) begin
-        next_nxt[i]   = op_q_next;
-        tail_nxt[i]   = op_q_tail;
-        queued_nxt[i] = op_q_queued;
+        queued_nxt[i] = op_queued;
       end else if (fr_snp_hot[i]) begin
-        next_nxt[i]   = fr_q_next;
-        tail_nxt[i]   = fr_q_tail;
-        queued_nxt[i] = fr_q_queued;
+        queued_nxt[i] = fr_queued;
+      end else if (pass_hot[i]) begin
+        queued_nxt[i] = pass_more;
       end else if (on_hot[i]) begin
-        tail_nxt[i]   = i_op_trk;
         queued_nxt[i] = 1'b1;
       end
-      if (link_hot[i]) begin
-        next_nxt[i] = i_op_trk;
-      end
 
-      park_nxt[i]      = 1'b0;
-      park_on_nxt[i]   = '0;
-      park_line_nxt[i] = 1'b0;
-      park_run_nxt[i]  = 1'b0;
-      wake_snp_nxt[i]  = 1'b0;
-      if (i >= PARK_FIRST) begin
-        park_nxt[i]    = (park_r[i] & ~unpark[i] & ~rel_hot[i]) | park_hot[i];
-        park_on_nxt[i] = park_hot[i] ? i_op_on_trk : park_on_r[i];
-        if (i >= SNP_FIRST) begin
-          park_line_nxt[i] = park_hot[i] ? i_op_park_line : park_line_r[i];
-          park_run_nxt[i]  = park_hot[i] ? i_op_park_run : park_run_r[i];
-        end
-        wake_snp_nxt[i] = (wake_snp_r[i] & ~rel_hot[i] & ~snp_take[i]) | unpark[i] | now_hot[i];
-      end
-      wake_req_nxt[i] = (wake_req_r[i] & ~rel_hot[i] & ~req_take[i]) | pass_hot[i] | resend_hot[i];
+      pend_req_nxt[i] = (pend_req_r[i] & ~rel_hot[i] & ~req_off_hot[i]) | pass_hot[i] |
+                        resend_hot[i];
       if (resend_hot[i] || pass_hot[i]) begin
         resend_nxt[i] = resend_hot[i];
       end else begin
         resend_nxt[i] = resend_r[i];
       end
-      woke_nxt[i] = (woke_r[i] & ~rel_hot[i] & ~popped_hot[i]) | unpark[i] | now_hot[i] |
-                    pass_hot[i];
+    end
+
+    for (int k = 0; k < N_PARK; k++) begin
+      pend_snp_nxt[k] = (pend_snp_r[k] & ~rel_hot[PARK_FIRST+k] & ~snp_off_hot[PARK_FIRST+k]) |
+                        unpark[PARK_FIRST+k] | now_hot[PARK_FIRST+k];
+    end
+
+    for (int s = 0; s < N_SNP; s++) begin
+      spark_nxt[s] = (spark_r[s] & ~snp_unpark[s] & ~rel_hot[SNP_FIRST+s]) | park_hot[SNP_FIRST+s];
+      spark_on_nxt[s] = park_hot[SNP_FIRST+s] ? i_op_on_trk : spark_on_r[s];
+      spark_line_nxt[s] = park_hot[SNP_FIRST+s] ? i_op_park_line : spark_line_r[s];
+      spark_run_nxt[s] = park_hot[SNP_FIRST+s] ? i_op_park_run : spark_run_r[s];
+    end
+
+    for (int j = 0; j < N_IN; j++) begin
+      ipark_nxt[j] = (ipark_r[j] & ~in_unpark[j] & ~rel_hot[ITRK_BASE+j]) | park_hot[ITRK_BASE+j];
+      ipark_on_nxt[j] = park_hot[ITRK_BASE+j] ? in_idx(i_op_on_trk) : ipark_on_r[j];
     end
   end
 
@@ -494,46 +716,71 @@ module rw_cfl
   // Flops
   // ---------------------------------------------------------------------------
 
-  // Address, queue pointers and park kinds are only read behind a valid,
-  // holder, queued or parked bit, so they are not reset.
+  // Addresses, park targets and list jobs are only read behind a hold, park
+  // or job valid bit, so they are not reset
   always_ff @(posedge i_clk) begin
-    addr_r      <= addr_nxt;
-    next_r      <= next_nxt;
-    tail_r      <= tail_nxt;
-    park_on_r   <= park_on_nxt;
-    park_line_r <= park_line_nxt;
-    park_run_r  <= park_run_nxt;
+    addr_r          <= addr_nxt;
+    spark_on_r      <= spark_on_nxt;
+    spark_line_r    <= spark_line_nxt;
+    spark_run_r     <= spark_run_nxt;
+    ipark_on_r      <= ipark_on_nxt;
+    job_q_r         <= job_q_nxt;
+    ex_r            <= job_q_r[0];
+    next_wr_addr_r  <= next_wr_addr_nxt;
+    next_wr_data_r  <= next_wr_data_nxt;
+    tail_wr_addr_r  <= tail_wr_addr_nxt;
+    tail_wr_data_r  <= tail_wr_data_nxt;
+    next_fwd_data_r <= next_fwd_data_nxt;
+    tail_fwd_data_r <= tail_fwd_data_nxt;
+    take_snp_trk_r  <= snp_trk_r;
+    take_req_trk_r  <= req_trk_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vld_r        <= '0;
       hold_r       <= '0;
+      hand_r       <= '0;
       queued_r     <= '0;
-      park_r       <= '0;
-      wake_snp_r   <= '0;
-      wake_req_r   <= '0;
+      spark_r      <= '0;
+      ipark_r      <= '0;
+      pend_snp_r   <= '0;
+      pend_req_r   <= '0;
       resend_r     <= '0;
-      woke_r       <= '0;
       snp_vld_r    <= 1'b0;
       snp_trk_r    <= '0;
       req_vld_r    <= 1'b0;
       req_trk_r    <= '0;
       req_resend_r <= 1'b0;
+      take_snp_r   <= 1'b0;
+      take_req_r   <= 1'b0;
+      job_cnt_r    <= '0;
+      ex_vld_r     <= 1'b0;
+      next_wr_r    <= 1'b0;
+      tail_wr_r    <= 1'b0;
+      next_fwd_r   <= 1'b0;
+      tail_fwd_r   <= 1'b0;
     end else begin
-      vld_r        <= vld_nxt;
       hold_r       <= hold_nxt;
+      hand_r       <= hand_nxt;
       queued_r     <= queued_nxt;
-      park_r       <= park_nxt;
-      wake_snp_r   <= wake_snp_nxt;
-      wake_req_r   <= wake_req_nxt;
+      spark_r      <= spark_nxt;
+      ipark_r      <= ipark_nxt;
+      pend_snp_r   <= pend_snp_nxt;
+      pend_req_r   <= pend_req_nxt;
       resend_r     <= resend_nxt;
-      woke_r       <= woke_nxt;
       snp_vld_r    <= snp_vld_nxt;
       snp_trk_r    <= snp_trk_nxt;
       req_vld_r    <= req_vld_nxt;
       req_trk_r    <= req_trk_nxt;
       req_resend_r <= req_resend_nxt;
+      take_snp_r   <= i_wake_snp_pop;
+      take_req_r   <= i_wake_req_pop;
+      job_cnt_r    <= job_cnt_nxt;
+      ex_vld_r     <= job_rd;
+      next_wr_r    <= next_wr_nxt;
+      tail_wr_r    <= tail_wr_nxt;
+      next_fwd_r   <= next_fwd_nxt;
+      tail_fwd_r   <= tail_fwd_nxt;
     end
   end
 
@@ -547,21 +794,28 @@ module rw_cfl
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // Waiter shadow, kept for the checks only
+`ifndef SYNTHESIS
+  // Entered and waiting shadows, kept for the checks only
+  logic [N-1:0] vld_r;
   logic [N-1:0] waiting_r;
   logic [N-1:0] ins_clash;
+  logic [N-1:0] parked;
+
+  assign parked = {spark_r, SNP_FIRST'(0)} | (N'(ipark_r) << ITRK_BASE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      vld_r     <= '0;
       waiting_r <= '0;
     end else begin
+      vld_r     <= (vld_r & ~rel_hot) | ins_hot;
       waiting_r <= (waiting_r & ~pass_hot & ~rel_hot) | hot(op_wait, i_op_trk);
     end
   end
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      ins_clash[i] = vld_r[i] & hold_r[i] & ~rel_hot[i] & ~ins_hot[i] & (addr_r[i] == i_op_addr);
+      ins_clash[i] = hold_r[i] & ~rel_hot[i] & ~ins_hot[i] & (addr_r[i] == i_op_addr);
     end
   end
 
@@ -582,12 +836,12 @@ module rw_cfl
   a_ins_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !op_ins || !vld_r[i_op_trk] ||
-    (op_holder && (addr_r[i_op_trk] == i_op_addr) &&
-     (hold_r[i_op_trk] || (!park_r[i_op_trk] && !waiting_r[i_op_trk]))));
+    (op_holder && (addr_r[i_op_trk] == i_op_addr) && !hand_r[i_op_trk] &&
+     (hold_r[i_op_trk] || (!park_hot[i_op_trk] && !waiting_r[i_op_trk]))));
 
   a_target_holder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(op_wait || op_park) || (vld_r[i_op_on_trk] && hold_r[i_op_on_trk]));
+    !(op_wait || op_park) || (vld_r[i_op_on_trk] && hold_r[i_op_on_trk] && !hand_r[i_op_on_trk]));
 
   a_target_other :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -600,12 +854,20 @@ module rw_cfl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !op_park || (int'(i_op_trk) >= PARK_FIRST));
 
+  // An inbound request parks only on the owner of a pending way
+  a_park_in_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(op_park && is_in(
+      i_op_trk
+  )) || is_in(
+      i_op_on_trk
+  ));
+
   a_wait_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !op_wait || (!waiting_r[i_op_trk] && !hold_r[i_op_trk]));
 
   a_park_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !op_park || !park_r[i_op_trk]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !op_park || !parked[i_op_trk]);
 
   a_op_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -617,11 +879,11 @@ module rw_cfl
 
   a_rel_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !op_rel || vld_r[i_op_trk] || park_r[i_op_trk]);
+    !op_rel || (vld_r[i_op_trk] && !hand_r[i_op_trk]));
 
   a_frel_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_frel_vld || vld_r[i_frel_trk] || park_r[i_frel_trk]);
+    !i_frel_vld || (vld_r[i_frel_trk] && !hand_r[i_frel_trk]));
 
   a_rel_not_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (rel_hot & waiting_r) == '0);
@@ -632,12 +894,23 @@ module rw_cfl
     ((i_frel_trk != i_op_trk) &&
      (!(op_wait || op_park) || (i_frel_trk != i_op_on_trk))));
 
+  // A fast release waits for the list jobs ahead of it
+  a_frel_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_frel_vld || !o_list_busy);
+
+  a_job_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(job_left) + int'(op_job) + int'(fr_job)) <= JOB_Q);
+
+  // The oldest waiter takes the lock
+  a_pass_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !ex_pass || (waiting_r[ex_next] && hold_r[ex_r.head] && hand_r[ex_r.head]));
+
   a_wake_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (((pass_hot | resend_hot) & wake_req_r) == '0) &&
-    (!req_vld_r || !(pass_hot[req_trk_r] || resend_hot[req_trk_r])) &&
-    ((unpark & wake_snp_r) == '0) &&
-    (!snp_vld_r || !unpark[snp_trk_r]));
+    (((pass_hot | resend_hot) & (pend_req_r | req_off_hot)) == '0) &&
+    (((unpark | now_hot) & (pend_snp_all | snp_off_hot)) == '0));
 
   a_snp_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wake_snp_pop || o_wake_snp_vld);
@@ -662,17 +935,16 @@ module rw_cfl
   ))));
 
   a_holder_vld :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_r & ~vld_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_r & ~vld_r & ~hand_r) == '0);
 
-  // A parked snoop of the released holder's line goes before every waiter
-  a_snoop_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(op_pass && (|op_snp_cand)) && !(fr_pass && (|fr_snp_cand)));
+  a_queued_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (queued_r & ~hold_r) == '0);
+
+  a_hand_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hand_r & ~hold_r) == '0);
 
   a_snoop_pass_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((op_snp_hot & (op_snp_hot - 1'b1)) == '0) && ((fr_snp_hot & (fr_snp_hot - 1'b1)) == '0) &&
-    ((op_snp_hot & fr_snp_hot) == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (op_snp_hot & fr_snp_hot) == '0);
 
   // The lock never reaches an entry that already holds it
   a_pass_new_holder :
@@ -687,14 +959,6 @@ module rw_cfl
   a_park_run_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(op_park && i_op_park_run) || i_op_park_line);
-
-  // Every wake that a holder is given is pending until select takes it
-  a_woke_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (woke_r & ~(wake_snp_r | wake_req_r | hot(
-      snp_vld_r, snp_trk_r
-  ) | hot(
-      req_vld_r, req_trk_r
-  ))) == '0);
+`endif
 
 endmodule

@@ -191,6 +191,7 @@ module rw_ccb
   logic                   cmp_hit;
   rw_trk_t                cmp_holder;
   logic                   cmp_woke;
+  logic                   cmp_stale;
   logic                   cfl_vld;
   rw_trk_t                cfl_trk;
   rw_addr_t               cfl_addr;
@@ -206,6 +207,7 @@ module rw_ccb
   logic                   cfl_resend;
   logic                   cfl_frel_vld;
   rw_trk_t                cfl_frel_trk;
+  logic                   cfl_busy;
 
   // Snoop filter
   logic                   sf_rd_vld;
@@ -525,6 +527,7 @@ module rw_ccb
     .i_cmp_hit        (cmp_hit),
     .i_cmp_holder     (cmp_holder),
     .i_cmp_woke       (cmp_woke),
+    .i_cmp_stale      (cmp_stale),
     .o_cfl_vld        (cfl_vld),
     .o_cfl_trk        (cfl_trk),
     .o_cfl_addr       (cfl_addr),
@@ -540,6 +543,7 @@ module rw_ccb
     .o_cfl_resend     (cfl_resend),
     .o_cfl_frel_vld   (cfl_frel_vld),
     .o_cfl_frel_trk   (cfl_frel_trk),
+    .i_cfl_busy       (cfl_busy),
     .o_sf_rd_vld      (sf_rd_vld),
     .o_sf_rd_addr     (sf_rd_addr),
     .i_sf_rd_rdy      (sf_rd_rdy),
@@ -682,6 +686,7 @@ module rw_ccb
     .o_cmp_hit        (cmp_hit),
     .o_cmp_holder     (cmp_holder),
     .o_cmp_woke       (cmp_woke),
+    .o_cmp_stale      (cmp_stale),
     .i_op_vld         (cfl_vld),
     .i_op_trk         (cfl_trk),
     .i_op_addr        (cfl_addr),
@@ -697,6 +702,7 @@ module rw_ccb
     .i_op_resend      (cfl_resend),
     .i_frel_vld       (cfl_frel_vld),
     .i_frel_trk       (cfl_frel_trk),
+    .o_list_busy      (cfl_busy),
     .o_wake_snp_vld   (wake_snp_vld),
     .o_wake_snp_trk   (wake_snp_trk),
     .i_wake_snp_pop   (wake_snp_pop),
