@@ -17,8 +17,18 @@ module rw_cfl_tb
   localparam int DRAIN_CYCLES = 400;
   localparam int RESET_CYCLES = 3;
 
-  // A wake may sit one cycle behind its cause before it is offered
-  localparam int WAKE_SLACK = 1;
+  // Cycles a pending wake may go unoffered. A lock handoff to a waiter goes
+  // through the list read and may queue behind one more list job, and the
+  // end of a run park follows the take by one cycle.
+  localparam int SNP_WAKE_SLACK = 2;
+  localparam int REQ_WAKE_SLACK = 4;
+
+  // Edges after a release until the lock has reached the waiter, at most
+  localparam int HANDOFF_EDGES = 3;
+
+  // A tracker freed at commit reaches commit again five cycles later at the
+  // earliest, through select and the engine stages
+  localparam int REUSE_EDGES = 4;
   localparam int NO_TRK = -1;
 
   // ---------------------------------------------------------------------------
@@ -33,6 +43,7 @@ module rw_cfl_tb
   logic     cmp_hit;
   rw_trk_t  cmp_holder;
   logic     cmp_woke;
+  logic     cmp_stale;
 
   logic     op_vld;
   rw_trk_t  op_trk;
@@ -50,6 +61,7 @@ module rw_cfl_tb
 
   logic     frel_vld;
   rw_trk_t  frel_trk;
+  logic     list_busy;
 
   logic     wake_snp_vld;
   rw_trk_t  wake_snp_trk;
@@ -70,6 +82,7 @@ module rw_cfl_tb
     .o_cmp_hit        (cmp_hit),
     .o_cmp_holder     (cmp_holder),
     .o_cmp_woke       (cmp_woke),
+    .o_cmp_stale      (cmp_stale),
     .i_op_vld         (op_vld),
     .i_op_trk         (op_trk),
     .i_op_addr        (op_addr),
@@ -85,6 +98,7 @@ module rw_cfl_tb
     .i_op_resend      (op_resend),
     .i_frel_vld       (frel_vld),
     .i_frel_trk       (frel_trk),
+    .o_list_busy      (list_busy),
     .o_wake_snp_vld   (wake_snp_vld),
     .o_wake_snp_trk   (wake_snp_trk),
     .i_wake_snp_pop   (wake_snp_pop),
@@ -118,6 +132,11 @@ module rw_cfl_tb
 
   rw_addr_t lines           [N_LINES];
 
+  // Edge of the last release that handed a line to a waiter, and of the
+  // last release of each tracker
+  longint   handoff_edge    [N_LINES];
+  longint   rel_edge        [  N_TRK];
+
   string    test_name;
   int       seed;
   longint   cycle;
@@ -137,6 +156,13 @@ module rw_cfl_tb
   int       s_snp_trk;
   bit       s_req_pop;
   int       s_req_trk;
+
+  // Takes of the previous edge, and the edge each park was made
+  bit       d_snp_pop;
+  int       d_snp_trk;
+  bit       d_req_pop;
+  int       d_req_trk;
+  longint   park_edge       [  N_TRK];
 
   function automatic bit is_snp_kind(int t);
     return trk_kind(rw_trk_t'(t)) inside {KIND_SNP_OUT, KIND_SNP_IN};
@@ -162,6 +188,11 @@ module rw_cfl_tb
       if (act[t] && hold[t] && line[t] == a) return t;
     end
     return NO_TRK;
+  endfunction
+
+  function automatic bit in_handoff(rw_addr_t a, longint at);
+    int l = line_idx(a);
+    return l != NO_TRK && at > handoff_edge[l] && at <= handoff_edge[l] + longint'(HANDOFF_EDGES);
   endfunction
 
   function automatic bit pending(int t);
@@ -210,11 +241,15 @@ module rw_cfl_tb
       pend_req[t]  = 1'b0;
       pend_rsd[t]  = 1'b0;
       must_follow[t].delete();
+      rel_edge[t] = -longint'(REUSE_EDGES) - 1;
     end
     for (int l = 0; l < N_LINES; l++) begin
       queue[l].delete();
+      handoff_edge[l] = -longint'(HANDOFF_EDGES) - 1;
     end
     cmp_prev     = 1'b0;
+    d_snp_pop    = 1'b0;
+    d_req_pop    = 1'b0;
     snp_idle_run = 0;
     req_idle_run = 0;
   endfunction
@@ -258,12 +293,14 @@ module rw_cfl_tb
       hold[s] = 1'b1;
     end else if (hold[t] && l != NO_TRK && queue[l].size() != 0) begin
       int w = queue[l].pop_front();
-      hold[w] = 1'b1;
+      handoff_edge[l] = cycle;
+      hold[w]         = 1'b1;
       raise_wake(w, 1'b0);
       must_follow[w] = snoops;
     end
-    act[t]  = 1'b0;
-    hold[t] = 1'b0;
+    act[t]      = 1'b0;
+    hold[t]     = 1'b0;
+    rel_edge[t] = cycle;
   endfunction
 
   function automatic void model_wake_parked(int t);
@@ -275,21 +312,24 @@ module rw_cfl_tb
   // A run park ends when select takes the target's wake
   function automatic void model_taken(int t);
     for (int p = 0; p < N_TRK; p++) begin
-      if (parked_on[p] == t && park_run[p]) unpark(p);
+      if (parked_on[p] == t && park_run[p] && park_edge[p] != cycle) unpark(p);
     end
   endfunction
 
   // One clock edge, with the inputs as the design sampled them
+  // A take ends the run parks on its tracker one edge later. A run park
+  // committed in the cycle of the take sees the wake still pending and
+  // parks.
   function automatic void model_step();
+    bit target_woke = op_vld && woke(int'(op_on_trk));
+
     if (s_snp_pop) begin
       pend_snp[s_snp_trk] = 1'b0;
-      model_taken(s_snp_trk);
     end
     if (s_req_pop) begin
       pend_req[s_req_trk] = 1'b0;
       pend_rsd[s_req_trk] = 1'b0;
       must_follow[s_req_trk].delete();
-      model_taken(s_req_trk);
     end
 
     if (op_vld) begin
@@ -300,29 +340,46 @@ module rw_cfl_tb
         hold[t] = op_ins_holder;
       end
       if (op_wait) queue[line_idx(op_addr)].push_back(t);
-      if (op_park && op_park_run && !woke(int'(op_on_trk))) begin
+      if (op_park && op_park_run && !target_woke) begin
         raise_wake(t, 1'b1);
       end else if (op_park) begin
         parked_on[t] = int'(op_on_trk);
         park_line[t] = op_park_line;
         park_run[t]  = op_park_run;
+        park_edge[t] = cycle;
       end
       if (op_rel) model_release(t);
       if (op_wkp) model_wake_parked(t);
       if (op_resend) pend_rsd[t] = 1'b1;
     end
     if (frel_vld) model_release(int'(frel_trk));
+
+    if (d_snp_pop) model_taken(d_snp_trk);
+    if (d_req_pop) model_taken(d_req_trk);
+    d_snp_pop = s_snp_pop;
+    d_snp_trk = s_snp_trk;
+    d_req_pop = s_req_pop;
+    d_req_trk = s_req_trk;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Output checks, after every edge
   // ---------------------------------------------------------------------------
 
+  // While a lock goes to a waiter the design still shows the released
+  // holder and marks the result stale. A stale result is checked only for
+  // being allowed.
   function automatic void check_compare();
     int h;
     if (!cmp_prev) return;
     h = cmp_prev_holder;
-    if (cmp_hit !== (h != NO_TRK)) begin
+    if (cmp_stale === 1'b1) begin
+      if (!in_handoff(cmp_prev_addr, cycle - 1)) begin
+        fail($sformatf("o_cmp_stale for %010h", cmp_prev_addr), "0 (no handoff on the line)", "1");
+      end
+    end else if (cmp_stale !== 1'b0) begin
+      fail($sformatf("o_cmp_stale for %010h", cmp_prev_addr), "0 or 1", $sformatf("%b", cmp_stale));
+    end else if (cmp_hit !== (h != NO_TRK)) begin
       fail($sformatf("o_cmp_hit for %010h", cmp_prev_addr), $sformatf("%0d", h != NO_TRK),
            $sformatf("%b", cmp_hit));
     end else if (h != NO_TRK && int'(cmp_holder) != h) begin
@@ -381,11 +438,11 @@ module rw_cfl_tb
       req_idle_run = 0;
     end
 
-    if (snp_idle_run > WAKE_SLACK) begin
+    if (snp_idle_run > SNP_WAKE_SLACK) begin
       fail("o_wake_snp_vld", "1 (snoop wake pending)", "0");
       snp_idle_run = 0;
     end
-    if (req_idle_run > WAKE_SLACK) begin
+    if (req_idle_run > REQ_WAKE_SLACK) begin
       fail("o_wake_req_vld", "1 (request wake pending)", "0");
       req_idle_run = 0;
     end
@@ -419,6 +476,9 @@ module rw_cfl_tb
 
   task automatic tick();
     #3;
+    if (frel_vld && list_busy) begin
+      fail("stimulus", "no fast release while the list port is busy", "a fast release");
+    end
     s_snp_pop = wake_snp_pop && wake_snp_vld;
     s_snp_trk = int'(wake_snp_trk);
     s_req_pop = wake_req_pop && wake_req_vld;
@@ -480,6 +540,20 @@ module rw_cfl_tb
     op_trk  = rw_trk_t'(t);
     op_addr = line[t];
     op_rel  = 1'b1;
+  endtask
+
+  // The engine holds a fast release while list jobs are queued
+  task automatic wait_list_idle();
+    int n = 0;
+    while (list_busy && n < 8) begin
+      tick();
+      n++;
+    end
+  endtask
+
+  // The engine keys nothing on a new holder before its handoff is done
+  task automatic wait_handoff();
+    repeat (HANDOFF_EDGES) tick();
   endtask
 
   task automatic set_cmp(rw_addr_t a);
@@ -592,6 +666,7 @@ module rw_cfl_tb
     set_rel(a);
     set_cmp(lines[0]);
     tick();
+    wait_list_idle();
     frel_vld = 1'b1;
     frel_trk = rw_trk_t'(b);
     set_cmp(lines[1]);
@@ -684,12 +759,14 @@ module rw_cfl_tb
     tick();
 
     // The waiter holds the line with its wake pending
+    wait_handoff();
     expect_holder(lines[1], w);
     set_park(s0, lines[1], w, 1'b1, 1'b1);
     tick();
     repeat (3) tick();
     if (pend_snp[s0] || parked_on[s0] != w) fail("run park", "parked on the waiter", "woken");
     take_req_wake(w, 1'b0);
+    tick();
     if (!pend_snp[s0]) fail("run park after the waiter's wake", "snoop woken", "still parked");
 
     // Target already taken its wake: woken at once
@@ -730,6 +807,7 @@ module rw_cfl_tb
     tick();
 
     // Fast release of one holder and an append on the other line together
+    wait_list_idle();
     set_wait(w1, h1);
     frel_vld = 1'b1;
     frel_trk = rw_trk_t'(h0);
@@ -738,6 +816,7 @@ module rw_cfl_tb
     take_req_wake(w0, 1'b0);
 
     // Fast release and commit release on two lines together
+    wait_list_idle();
     frel_vld = 1'b1;
     frel_trk = rw_trk_t'(h1);
     set_rel(w0);
@@ -869,7 +948,7 @@ module rw_cfl_tb
       int k = int'(trk_kind(rw_trk_t'(t)));
       if (!kind_mask[k]) continue;
       if (pending(t) || parked_on[t] != NO_TRK || queued(t)) continue;
-      if (want_free && !act[t]) return t;
+      if (want_free && !act[t] && cycle - rel_edge[t] > longint'(REUSE_EDGES)) return t;
       if (!want_free && act[t]) return t;
     end
     return NO_TRK;
@@ -885,6 +964,7 @@ module rw_cfl_tb
     rw_addr_t a = lines[l];
 
     h = holder_of(a);
+
     if (choice < 30) begin
       t = pick_trk(1'b1, 4'b1111);
       if (t != NO_TRK) begin
@@ -893,7 +973,7 @@ module rw_cfl_tb
           op_resend = ($urandom_range(9) == 0);
         end else if (can_wait(t) && $urandom_range(1) == 0) begin
           set_wait(t, h);
-        end else if (can_park(t)) begin
+        end else if (can_park(t) && (is_snp_kind(t) || trk_kind(rw_trk_t'(h)) == KIND_ITRK)) begin
           bit for_line = is_snp_kind(t);
           set_park(t, a, h, for_line, for_line && woke(h) && $urandom_range(3) != 0);
         end else begin
@@ -930,11 +1010,18 @@ module rw_cfl_tb
       end
     end
 
+    // Nothing is keyed on a line whose lock is on its way to a waiter
+    if (op_vld && (in_handoff(op_addr, cycle) || in_handoff(op_addr, cycle + 1))) begin
+      idle_inputs();
+    end
+
     // Fast release of a holder on another line, not the target of the op
-    if ($urandom_range(3) == 0) begin
+    if ($urandom_range(3) == 0 && !list_busy) begin
       int f = pick_trk(1'b0, 4'b1111);
-      if (f != NO_TRK && hold[f] && !(op_vld && (int'(op_trk) == f || line[f] == op_addr ||
-                                      ((op_wait || op_park) && int'(op_on_trk) == f)))) begin
+      if (f != NO_TRK && hold[f] && !in_handoff(
+              line[f], cycle
+          ) && !(op_vld && (int'(op_trk) == f || line[f] == op_addr ||
+                            ((op_wait || op_park) && int'(op_on_trk) == f)))) begin
         frel_vld = 1'b1;
         frel_trk = rw_trk_t'(f);
       end
