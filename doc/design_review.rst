@@ -289,3 +289,77 @@ no code. The findings are listed in the following table.
      - Unspecified
      - Reworded to delivery in the same cycle.
      - None (wording)
+
+3. Conflict Unit Restructure
+============================
+
+The restructure of the conflict unit in section 7 of the microarchitecture
+specification was reviewed from the documents by a reviewer who had no part
+in it. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-28
+     - A lock handoff offer waits for select behind responses. With the wake
+       flag built from the pending bits only, a snoop of the line that
+       arrives meanwhile is keyed on the new holder in state 0 and answered
+       as if no transaction held the line.
+     - Data corruption
+     - A tracker counts as woken while its pending bit is set or either offer
+       register holds it, resend offers excepted (section 7.4). The unit
+       builds the flag that way.
+     - cfl.woke_offer, cfl.random (pass). woke_offer and random seed 1 fail
+       on a copy of the RTL whose flag leaves the offers out.
+   * - DR-29
+     - The list writes were addressed from the list read data in the cycle
+       it arrives, so a RAM write address did not start from a flop.
+     - Spec gap
+     - A job is read from its queue register, the holder change is made at
+       the end of the next cycle, and the files are written a cycle later
+       from write registers (section 7.2). The handoff decode itself still
+       starts from the read data.
+     - make synth-unit UNIT=rw_cfl at full size (register paths +679 ps),
+       cfl.lock_handoff (pass)
+   * - DR-30
+     - A wait that reads nothing and a fast release of a holder with waiters
+       write the tail file in the same cycle, and one write is lost.
+     - Hang
+     - Every wait is a list job. Jobs start one a cycle and write each file
+       once, and a fast release waits while any job is queued (sections 6
+       and 7.2).
+     - cfl.frel_port, cfl.random with assertions a_frel_not_busy and
+       a_job_room (pass)
+   * - DR-31
+     - Select takes a wake, timeout or peer-lost offer in the cycle its
+       tracker is freed, and the event later runs on the free tracker.
+     - Data corruption
+     - None needed in rw_cfl. The event reaches lookup after the free, and
+       lookup retires it without a transition because the tracker is no
+       longer valid (section 7.4). Clearing the release arm at every free
+       is left to the tracker units.
+     - Assertion a_drop_wake in every top-level test. No directed case of a
+       peer-lost offer taken at a free yet.
+   * - DR-32
+     - Recounted, rw_cfl needs 46,486 cells before its encoders against the
+       budget of 44,000, and the list files were missing from the memory
+       table.
+     - Target missed
+     - The list files are in the memory table of section 8 and the flop
+       figure of section 7.2 is corrected. The unit stays over its budget.
+     - make synth-unit UNIT=rw_cfl (77,994 cells, over)
+   * - DR-33
+     - A snoop keyed on the owner of a pending way and parked by its row as
+       a line park takes the owner's lock and retry queue at the owner's
+       release, although its CAM line is the victim line.
+     - Data corruption
+     - A snoop whose holder came from a pending way parks with the line bit
+       clear, also under t_park (section 7.3), as the engine already builds
+       it.
+     - dr4_victim_snoop, race_victim_snoop_parked (top level)

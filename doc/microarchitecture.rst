@@ -345,13 +345,13 @@ read.
 
 One release is applied a cycle, alternating between CompAcks and link
 releases. A release fires only when no event from lookup to commit names its
-tracker, as its own tracker or as the holder it was keyed on, and when the
-commit of its cycle makes no list operation in the conflict unit (section
-7.2). While a release waits, select takes no event, because the line of the
-released tracker is not known without a tracker read. Every release is
-traced. It rides in the record of the commit of its cycle (``rel_vld`` and
-``rel_trk``) and is applied after that commit, or makes a record of its own
-with ``frel`` set when nothing commits.
+tracker, as its own tracker or as the holder it was keyed on, and while the
+conflict unit has no list job queued (section 7.2). While a release waits,
+select takes no event, because the line of the released tracker is not known
+without a tracker read. Every release is traced. It rides in the record of
+the commit of its cycle (``rel_vld`` and ``rel_trk``) and is applied after
+that commit, or makes a record of its own with ``frel`` set when nothing
+commits.
 
 A release can go ahead of an event held in lookup whose compare has not yet
 returned. That event then sees the release in its previous-commit
@@ -402,45 +402,64 @@ Tail    272    3 x fakeregfile_128x64  For a holder its newest waiter
 Queued  272    Flops                   The holder has a waiter
 ======  =====  ======================  =====================================
 
-Both files are declared 16 bits wide. At their 9-bit width they would fall
-under the flop limit of section 8 and cost about 5,000 flops each. At the
-reduced size they are flops.
+Both files are declared 16 bits wide. At their 9-bit width each would hold
+2,448 bits, under the flop limit of section 8, and cost about 5,000 cells
+with its write multiplexers. At the reduced size they are flops.
 
-A list operation reads both files at one address in its commit cycle and
-writes them in the following cycle. Only the operations in the following
-table use the files. A release of a holder without waiters, and a wait on a
-holder without waiters, read nothing.
+The operations that use the files are list jobs, given in the following
+table. A release of a holder without waiters is not a job.
 
-=====================  =============================  ========================
-Operation              Commit cycle                   Following cycle
-=====================  =============================  ========================
-Wait of W on holder H  Read at H. queued[H] is set.   next[H] when H had no
-                                                      waiter, or next of the
-                                                      old tail, and tail[H]
-                                                      are written with W.
-Release of holder H    Read at H. H stays in the CAM  The oldest waiter W
-with waiters           as holder for one more cycle.  becomes holder and its
-                                                      lock handoff is raised.
-                                                      tail[W] takes tail[H],
-                                                      queued[W] is set unless
-                                                      W was the tail. H is
-                                                      removed.
-Release of holder H    Read at H. The snoop S         next[S] and tail[S]
-with waiters and a     becomes holder, queued[S] is   take those of H.
-line-parked snoop S    set and H is removed.
-=====================  =============================  ========================
+==================  ==============================  ========================
+Job                 Queued at commit                Effect of the job
+==================  ==============================  ========================
+Wait of W on        Every wait. queued[H] is set.   next[H] when H had no
+holder H                                            waiter, or next of the
+                                                    old tail, and tail[H]
+                                                    are written with W.
+Release of holder   Release of a holder with        The oldest waiter W
+H to a waiter       waiters and no line-parked      becomes holder and its
+                    snoop. H stays in the CAM as    lock handoff is raised.
+                    holder, marked as handing.      queued[W] is set unless
+                                                    W was the tail, and
+                                                    tail[W] takes tail[H].
+                                                    H is removed.
+Release of holder   Release of a holder with        next[S] and tail[S]
+H to a parked       waiters. The snoop S becomes    take those of H.
+snoop S             holder at commit, queued[S] is
+                    set and H is removed.
+==================  ==============================  ========================
 
-One list operation is made in a cycle. The commit operation always gets the
-files, and a fast release that needs them waits (section 6). A read of a
-word that is written in the same cycle returns the written word through a
-bypass. The files are not reset, because every read of them is qualified by
-a queued bit.
+Jobs wait in a two-entry queue and one job is started a cycle. The cycles
+of a job are given in the following table, for a job that finds the queue
+empty.
+
+=====  ====================================================================
+Cycle  Step
+=====  ====================================================================
+C      Commit or fast release queues the job.
+C+1    Both files are read at H, with the address taken from the queue
+       register.
+C+2    The read data arrives. The new holder, its queued bit and its lock
+       handoff are written to flops at the end of the cycle, and the list
+       writes are loaded into the write registers.
+C+3    The files are written from the write registers.
+=====  ====================================================================
+
+A job that waits behind another takes one cycle more. A read takes the word
+that the job ahead of it writes, from the write registers in the cycle of
+the write or from the job's write of the next cycle, so no job reads a word
+before the job ahead has written it. Each file is therefore written once a
+cycle at most. A fast release waits while the queue holds a job (section
+6). The commit of its cycle may still queue a job, so the queue holds at
+most one job of each. The files are not reset, because every read of them
+is qualified by a queued bit.
 
 While a lock handoff to a waiter is on its way, the CAM still reports H as
-the holder of the line, and every compare that matches H in that cycle is
-marked stale. Lookup treats a stale result as not current and repeats its
-reads (section 3.4). No event is therefore keyed on the released holder,
-and no event finds the line free while a waiter is about to take it.
+the holder of the line, and every compare that matches H is marked stale,
+from the cycle after the commit to cycle C+2. Lookup treats a stale result
+as not current and repeats its reads (section 3.4). No event is therefore
+keyed on the released holder, and no event finds the line free while a
+waiter is about to take it.
 
 7.3 Parking
 -----------
@@ -453,7 +472,9 @@ as follows.
 
 * A line park is on the holder of the entry's own line, and only snoops
   make it.
-* A victim park is on the owner of a pending way.
+* A victim park is on the owner of a pending way. A snoop whose holder came
+  from a pending way makes a victim park, with the line bit clear, also
+  when its row parks it. It therefore never takes the owner's lock.
 * A run park is a line park that also ends when select takes the target's
   pending wake.
 
@@ -486,24 +507,33 @@ then loads the pending entry with the lowest ID in the same clock edge. The
 pending bit of an offered entry is cleared at the end of its first offered
 cycle, and the picker skips the entry that the register holds.
 
+A lock handoff or a parked wake is pending from its operation until select
+takes its offer. A tracker counts as woken, for the compare flag of section
+7.1 and for the run park check of section 7.3, while its parked or request
+wake bit is set or either offer register holds it, except for a request
+offer or bit marked as a resend. An offer that waits many cycles for select
+therefore keeps its tracker woken. A released tracker loses its pending
+wake and its offer.
+
 A take from select only switches the offer register. The end of the run
 parks on the woken tracker is applied one cycle later from a registered copy
 of the take, so that the take, which settles late in select, drives no
-compare. The earliest offer after each cause is given in the following
-table, counted in cycles from the commit or the take.
+compare. A run park committed in the cycle of the take is therefore made,
+and ends one cycle later. When select takes an offer in the cycle its
+tracker is released, the event reaches lookup after the release, and lookup
+retires it without a transition because the tracker is no longer valid.
+
+The earliest offer after each cause is given in the following table,
+counted in cycles from the commit or the take.
 
 =================================  =====================
 Cause                              Earliest offer
 =================================  =====================
 Parked wake, resend                2
-Lock handoff to a waiter           3
+Lock handoff to a waiter           4
 Lock handoff to a parked snoop     2
 End of a run park at a take        3
 =================================  =====================
-
-A lock handoff or a parked wake is pending from its operation until select
-takes its offer. Resends do not count. A released tracker loses its pending
-wake.
 
 7.5 Ages, timeouts and escalation
 ---------------------------------
@@ -538,6 +568,8 @@ Link request queue        2 x fakeregfile_128x64  flops
 Link snoop queue          2 x fakeregfile_128x64  2 x fakeregfile_64x64
 Link response queue       6 x fakeregfile_128x64  2 x fakeregfile_128x64
 Link data-header queue    4 x fakeregfile_128x64  2 x fakeregfile_64x64
+Retry list next pointers  3 x fakeregfile_128x64  flops
+Retry list tail pointers  3 x fakeregfile_128x64  flops
 ========================  ======================  ======================
 
 The filter has two banks chosen by the parity of the set index, with every
