@@ -789,6 +789,39 @@ module rw_cfl_tb
     expect_holder(lines[1], NO_TRK);
   endtask
 
+  // A handoff offer that select leaves waiting keeps the new holder woken,
+  // for the compare and for a run park
+  task automatic test_woke_offer();
+    int h = trk_of(KIND_ITRK, 8);
+    int w = trk_of(KIND_ITRK, 9);
+    int s = trk_of(KIND_SNP_IN, 1);
+
+    set_ins(h, lines[3], 1'b1);
+    tick();
+    set_wait(w, h);
+    tick();
+    set_rel(h);
+    tick();
+    wait_handoff();
+
+    repeat (12) begin
+      set_cmp(lines[3]);
+      tick();
+    end
+    if (!wake_req_vld || int'(wake_req_trk) != w) begin
+      fail("handoff offer", $sformatf("tracker %0d", w), wake_req_vld ? $sformatf(
+           "tracker %0d", wake_req_trk) : "none");
+    end
+
+    set_park(s, lines[3], w, 1'b1, 1'b1);
+    tick();
+    repeat (4) tick();
+    if (parked_on[s] != w) fail("run park on a waiting handoff", "parked", "woken");
+    take_req_wake(w, 1'b0);
+    tick();
+    if (!pend_snp[s]) fail("run park after the handoff is taken", "snoop woken", "still parked");
+  endtask
+
   // Release on the second port, alongside an operation on another line
   task automatic test_frel_port();
     int h0 = trk_of(KIND_OTRK, 3);
@@ -1075,6 +1108,7 @@ module rw_cfl_tb
       "parked_first":   test_parked_first();
       "park_run":       test_park_run();
       "frel_port":      test_frel_port();
+      "woke_offer":     test_woke_offer();
       "resend":         test_resend();
       "wake_parked":    test_wake_parked();
       "wake_pops":      test_wake_pops();
