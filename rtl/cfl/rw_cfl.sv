@@ -102,8 +102,8 @@ module rw_cfl
   localparam int JOB_Q = 2;
 
   // The lists are declared wider than a tracker ID so that at full size the
-  // wrapper places them in register-file macros. At 9 bits they would fall
-  // just under its flop limit and cost about 5,000 flops each.
+  // wrapper places them in register-file macros. At 9 bits each would fall
+  // just under its flop limit, 2,448 flops and about 5,000 cells.
   localparam int LIST_W = REDUCED ? TRK_IDX_W : 16;
 
   typedef logic [LIST_W-1:0] list_word_t;
