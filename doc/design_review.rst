@@ -329,7 +329,7 @@ in it. The findings are listed in the following table.
        the end of the next cycle, and the files are written a cycle later
        from write registers (section 7.2). The handoff decode itself still
        starts from the read data.
-     - make synth-unit UNIT=rw_cfl at full size (register paths +679 ps),
+     - make synth-unit UNIT=rw_cfl at full size (register paths +695 ps),
        cfl.lock_handoff (pass)
    * - DR-30
      - A wait that reads nothing and a fast release of a holder with waiters
@@ -357,7 +357,7 @@ in it. The findings are listed in the following table.
      - Target missed
      - The list files are in the memory table of section 8 and the flop
        figure of section 7.2 is corrected. The unit stays over its budget.
-     - make synth-unit UNIT=rw_cfl (77,994 cells, over)
+     - make synth-unit UNIT=rw_cfl (78,060 cells, over)
    * - DR-33
      - A snoop keyed on the owner of a pending way and parked by its row as
        a line park takes the owner's lock and retry queue at the owner's
