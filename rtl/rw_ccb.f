@@ -14,6 +14,8 @@ rtl/pe/rw_pe_exe.sv
 rtl/pe/rw_pe_cmt.sv
 rtl/pe/rw_pe_rel.sv
 rtl/pe/rw_pe.sv
+rtl/cfl/rw_cfl_pkg.sv
+rtl/cfl/rw_cfl_list.sv
 rtl/cfl/rw_cfl.sv
 rtl/trk/rw_prio_enc.sv
 rtl/trk/rw_trk_bank.sv

@@ -6,6 +6,7 @@
 module rw_cfl
   import rw_cfg_pkg::*;
   import rw_pkg::*;
+  import rw_cfl_pkg::*;
 (
   input logic i_clk,
   input logic i_rst_n,
@@ -83,31 +84,6 @@ module rw_cfl
     in_idx = in_idx_t'(trk - rw_trk_t'(ITRK_BASE));
   endfunction
 
-  // List jobs. A wait appends other to the list of head, a pass hands the
-  // lock of head to its oldest waiter, a copy gives the list of head to the
-  // parked snoop other.
-  typedef enum logic [1:0] {
-    JOB_WAIT = 2'd0,
-    JOB_PASS = 2'd1,
-    JOB_COPY = 2'd2
-  } job_kind_e;
-
-  typedef struct packed {
-    job_kind_e kind;
-    rw_trk_t   head;
-    rw_trk_t   other;
-    logic      queued;
-  } job_t;
-
-  localparam int JOB_Q = 2;
-
-  // The lists are declared wider than a tracker ID so that at full size the
-  // wrapper places them in register-file macros. At 9 bits each would fall
-  // just under its flop limit, 2,448 flops and about 5,000 cells.
-  localparam int LIST_W = REDUCED ? TRK_IDX_W : 16;
-
-  typedef logic [LIST_W-1:0] list_word_t;
-
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -160,24 +136,6 @@ module rw_cfl
   rw_trk_t               take_snp_trk_r;
   logic                  take_req_r;
   rw_trk_t               take_req_trk_r;
-
-  // List jobs, read stage and write registers
-  job_t     [ JOB_Q-1:0] job_q_r;
-  job_t     [ JOB_Q-1:0] job_q_nxt;
-  logic     [       1:0] job_cnt_r;
-  logic     [       1:0] job_cnt_nxt;
-  logic                  ex_vld_r;
-  job_t                  ex_r;
-  logic                  next_wr_r;
-  rw_trk_t               next_wr_addr_r;
-  rw_trk_t               next_wr_data_r;
-  logic                  tail_wr_r;
-  rw_trk_t               tail_wr_addr_r;
-  rw_trk_t               tail_wr_data_r;
-  logic                  next_fwd_r;
-  rw_trk_t               next_fwd_data_r;
-  logic                  tail_fwd_r;
-  rw_trk_t               tail_fwd_data_r;
 
   // ---------------------------------------------------------------------------
   // Wake state per entry
@@ -436,12 +394,12 @@ module rw_cfl
   // A release of a holder with waiters and a wait are list jobs. A release
   // whose lock goes to a waiter leaves the holder in the CAM, marked as
   // handing, until the job has read the list.
-  logic op_job;
-  logic fr_job;
-  job_t op_job_ent;
-  job_t fr_job_ent;
-  logic op_defer;
-  logic fr_defer;
+  logic    op_job;
+  logic    fr_job;
+  rw_job_t op_job_ent;
+  rw_job_t fr_job_ent;
+  logic    op_defer;
+  logic    fr_defer;
 
   assign op_job   = op_wait | (op_rel & op_holds & op_queued);
   assign fr_job   = i_frel_vld & fr_holds & fr_queued;
@@ -466,130 +424,31 @@ module rw_cfl
     };
   end
 
-  // The head job reads both lists at its holder in the cycle after it is
-  // queued, from the queue register
-  logic       job_rd;
-  logic [1:0] job_left;
+  // Retry lists
+  logic    pass_vld;
+  rw_trk_t pass_trk;
+  rw_trk_t pass_head;
+  logic    pass_more;
 
-  assign job_rd   = job_cnt_r != 2'd0;
-  assign job_left = job_cnt_r - {1'b0, job_rd};
-
-  always_comb begin
-    job_q_nxt = job_q_r;
-    if (job_rd) begin
-      job_q_nxt[0] = job_q_r[1];
-    end
-    if (op_job && fr_job) begin
-      job_q_nxt[job_left[0]]      = op_job_ent;
-      job_q_nxt[job_left[0]+1'b1] = fr_job_ent;
-    end else if (op_job) begin
-      job_q_nxt[job_left[0]] = op_job_ent;
-    end else if (fr_job) begin
-      job_q_nxt[job_left[0]] = fr_job_ent;
-    end
-    job_cnt_nxt = job_left + {1'b0, op_job} + {1'b0, fr_job};
-  end
-
-  // A fast release waits while a job is queued, so the queue never holds
-  // more than a commit job and a release job
-  assign o_list_busy = job_cnt_r != 2'd0;
-
-  // The pad bits are written as zero and never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  list_word_t next_rd_word;
-  list_word_t tail_rd_word;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  rw_ram_1r1w #(
-    .DEPTH(N),
-    .WIDTH(LIST_W)
-  ) u_next (
-    .i_clk  (i_clk),
-    .i_re   (job_rd),
-    .i_raddr(job_q_r[0].head),
-    .o_rdata(next_rd_word),
-    .i_we   (next_wr_r),
-    .i_waddr(next_wr_addr_r),
-    .i_wdata(list_word_t'(next_wr_data_r))
+  rw_cfl_list u_list (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_op_vld   (op_job),
+    .i_op_job   (op_job_ent),
+    .i_frel_vld (fr_job),
+    .i_frel_job (fr_job_ent),
+    .o_busy     (o_list_busy),
+    .o_pass_vld (pass_vld),
+    .o_pass_trk (pass_trk),
+    .o_pass_head(pass_head),
+    .o_pass_more(pass_more)
   );
 
-  rw_ram_1r1w #(
-    .DEPTH(N),
-    .WIDTH(LIST_W)
-  ) u_tail (
-    .i_clk  (i_clk),
-    .i_re   (job_rd),
-    .i_raddr(job_q_r[0].head),
-    .o_rdata(tail_rd_word),
-    .i_we   (tail_wr_r),
-    .i_waddr(tail_wr_addr_r),
-    .i_wdata(list_word_t'(tail_wr_data_r))
-  );
+  logic [N-1:0] pass_hot;
+  logic [N-1:0] handed_hot;
 
-  rw_trk_t ex_next;
-  rw_trk_t ex_tail;
-
-  assign ex_next = next_fwd_r ? next_fwd_data_r : rw_trk_t'(next_rd_word);
-  assign ex_tail = tail_fwd_r ? tail_fwd_data_r : rw_trk_t'(tail_rd_word);
-
-  // Job effects
-  logic            ex_pass;
-  logic            pass_more;
-  logic    [N-1:0] pass_hot;
-  logic    [N-1:0] handed_hot;
-  logic            next_wr_nxt;
-  rw_trk_t         next_wr_addr_nxt;
-  rw_trk_t         next_wr_data_nxt;
-  logic            tail_wr_nxt;
-  rw_trk_t         tail_wr_addr_nxt;
-  rw_trk_t         tail_wr_data_nxt;
-
-  assign ex_pass    = ex_vld_r & (ex_r.kind == JOB_PASS);
-  assign pass_more  = ex_next != ex_tail;
-  assign pass_hot   = hot(ex_pass, ex_next);
-  assign handed_hot = hot(ex_pass, ex_r.head);
-
-  always_comb begin
-    next_wr_nxt      = 1'b0;
-    next_wr_addr_nxt = ex_r.head;
-    next_wr_data_nxt = ex_r.other;
-    tail_wr_nxt      = ex_vld_r;
-    tail_wr_addr_nxt = ex_r.head;
-    tail_wr_data_nxt = ex_r.other;
-    case (ex_r.kind)
-      JOB_WAIT: begin
-        next_wr_nxt      = ex_vld_r;
-        next_wr_addr_nxt = ex_r.queued ? ex_tail : ex_r.head;
-      end
-      JOB_PASS: begin
-        tail_wr_addr_nxt = ex_next;
-        tail_wr_data_nxt = ex_tail;
-      end
-      default: begin
-        next_wr_nxt      = ex_vld_r;
-        next_wr_addr_nxt = ex_r.other;
-        next_wr_data_nxt = ex_next;
-        tail_wr_addr_nxt = ex_r.other;
-        tail_wr_data_nxt = ex_tail;
-      end
-    endcase
-  end
-
-  // A read takes the word that the job ahead of it writes in the next cycle,
-  // or else the word being written in the same cycle
-  logic    next_new;
-  logic    tail_new;
-  logic    next_fwd_nxt;
-  logic    tail_fwd_nxt;
-  rw_trk_t next_fwd_data_nxt;
-  rw_trk_t tail_fwd_data_nxt;
-
-  assign next_new = next_wr_nxt & (next_wr_addr_nxt == job_q_r[0].head);
-  assign tail_new = tail_wr_nxt & (tail_wr_addr_nxt == job_q_r[0].head);
-  assign next_fwd_nxt = job_rd & (next_new | (next_wr_r & (next_wr_addr_r == job_q_r[0].head)));
-  assign tail_fwd_nxt = job_rd & (tail_new | (tail_wr_r & (tail_wr_addr_r == job_q_r[0].head)));
-  assign next_fwd_data_nxt = next_new ? next_wr_data_nxt : next_wr_data_r;
-  assign tail_fwd_data_nxt = tail_new ? tail_wr_data_nxt : tail_wr_data_r;
+  assign pass_hot   = hot(pass_vld, pass_trk);
+  assign handed_hot = hot(pass_vld, pass_head);
 
   // ---------------------------------------------------------------------------
   // Wake offers
@@ -719,21 +578,13 @@ module rw_cfl
   // Addresses, park targets and list jobs are only read behind a hold, park
   // or job valid bit, so they are not reset
   always_ff @(posedge i_clk) begin
-    addr_r          <= addr_nxt;
-    spark_on_r      <= spark_on_nxt;
-    spark_line_r    <= spark_line_nxt;
-    spark_run_r     <= spark_run_nxt;
-    ipark_on_r      <= ipark_on_nxt;
-    job_q_r         <= job_q_nxt;
-    ex_r            <= job_q_r[0];
-    next_wr_addr_r  <= next_wr_addr_nxt;
-    next_wr_data_r  <= next_wr_data_nxt;
-    tail_wr_addr_r  <= tail_wr_addr_nxt;
-    tail_wr_data_r  <= tail_wr_data_nxt;
-    next_fwd_data_r <= next_fwd_data_nxt;
-    tail_fwd_data_r <= tail_fwd_data_nxt;
-    take_snp_trk_r  <= snp_trk_r;
-    take_req_trk_r  <= req_trk_r;
+    addr_r         <= addr_nxt;
+    spark_on_r     <= spark_on_nxt;
+    spark_line_r   <= spark_line_nxt;
+    spark_run_r    <= spark_run_nxt;
+    ipark_on_r     <= ipark_on_nxt;
+    take_snp_trk_r <= snp_trk_r;
+    take_req_trk_r <= req_trk_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -753,12 +604,6 @@ module rw_cfl
       req_resend_r <= 1'b0;
       take_snp_r   <= 1'b0;
       take_req_r   <= 1'b0;
-      job_cnt_r    <= '0;
-      ex_vld_r     <= 1'b0;
-      next_wr_r    <= 1'b0;
-      tail_wr_r    <= 1'b0;
-      next_fwd_r   <= 1'b0;
-      tail_fwd_r   <= 1'b0;
     end else begin
       hold_r       <= hold_nxt;
       hand_r       <= hand_nxt;
@@ -775,12 +620,6 @@ module rw_cfl
       req_resend_r <= req_resend_nxt;
       take_snp_r   <= i_wake_snp_pop;
       take_req_r   <= i_wake_req_pop;
-      job_cnt_r    <= job_cnt_nxt;
-      ex_vld_r     <= job_rd;
-      next_wr_r    <= next_wr_nxt;
-      tail_wr_r    <= tail_wr_nxt;
-      next_fwd_r   <= next_fwd_nxt;
-      tail_fwd_r   <= tail_fwd_nxt;
     end
   end
 
@@ -898,14 +737,10 @@ module rw_cfl
   a_frel_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_frel_vld || !o_list_busy);
 
-  a_job_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(job_left) + int'(op_job) + int'(fr_job)) <= JOB_Q);
-
   // The oldest waiter takes the lock
   a_pass_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !ex_pass || (waiting_r[ex_next] && hold_r[ex_r.head] && hand_r[ex_r.head]));
+    !pass_vld || (waiting_r[pass_trk] && hold_r[pass_head] && hand_r[pass_head]));
 
   a_wake_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
