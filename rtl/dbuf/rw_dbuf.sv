@@ -292,31 +292,26 @@ module rw_dbuf
   // RAMs
   // ---------------------------------------------------------------------------
 
-  // The staged and the fresh fabric beat always have different beat numbers,
-  // so the fabric write data is chosen once per beat number
-  rw_beat_t [1:0] fab_wdata;
-
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      fab_wdata[b] = (st_vld_r && (st_beat_r == 1'(b))) ? st_data_r : i_fw_data;
-    end
-  end
-
   logic     [N_RAM-1:0] ram_en;
   logic     [N_RAM-1:0] ram_we;
   row_t     [N_RAM-1:0] ram_row;
   rw_beat_t [N_RAM-1:0] ram_wdata;
   rw_beat_t [N_RAM-1:0] ram_rdata;
 
+  // The staged beat is written with its own data on its RAM. A staged beat
+  // held back by a late read and then by a link write can meet the next
+  // line's fresh beat of the same number on another RAM in the same cycle.
   always_comb begin
     for (int r = 0; r < N_RAM; r++) begin
       ram_en[r]    = ram_lw[r] || ram_st[r] || ram_fw[r] || (ram_rd[r] != '0);
       ram_we[r]    = ram_lw[r] || ram_st[r] || ram_fw[r];
-      ram_wdata[r] = ram_lw[r] ? i_lw_data : fab_wdata[r%2];
+      ram_wdata[r] = i_fw_data;
       if (ram_lw[r]) begin
-        ram_row[r] = row_of(i_lw_slot);
+        ram_row[r]   = row_of(i_lw_slot);
+        ram_wdata[r] = i_lw_data;
       end else if (ram_st[r]) begin
-        ram_row[r] = row_of(st_slot_r);
+        ram_row[r]   = row_of(st_slot_r);
+        ram_wdata[r] = st_data_r;
       end else if (ram_fw[r]) begin
         ram_row[r] = row_of(i_fw_slot);
       end else if (ram_rd[r][RD_LNK]) begin
