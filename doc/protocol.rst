@@ -316,17 +316,19 @@ following rules of its homes and agents.
 
 An expired home-side tracker that waits only on the link completes its
 requester with a poisoned ErrRsp and moves to H_DONE, keeping its ID and
-slot. The late answer then frees both. A late grant stays recorded in the
-peer's filter and at the peer's home, so the next transaction on the line
-at the peer still snoops this socket across the link. A tracker that still
-waits on its local fabric, or a writeback whose writer is already complete,
-logs the expiry and keeps waiting. Agent-side trackers wait on the local
-fabric or on the peer's own local fabric and only log.
+slot. A late Comp, OwnedLocal or ErrRsp then frees both. A late CompData is
+written back from the slot (H_WBL), because the peer's home has recorded
+this socket as a holder and the data may be the line's only current copy.
+The peer answers the WriteBack with WrGo if its filter shows the line
+exclusive or owned, and with Stale otherwise. A tracker that still waits on
+its local fabric, or a writeback whose writer is already complete, logs the
+expiry and keeps waiting. Agent-side trackers wait on the local fabric or
+on the peer's own local fabric and only log.
 
 Timeout rows carry no error code, as the timeout is logged when the engine
 takes the event. A late CompData, Comp, OwnedLocal or ErrRsp in H_DONE is
 logged as a protocol error with code ERR_LATE (5), because the peer has
-recorded a grant that the requester never received.
+granted the line to a requester that never received it.
 
 7.2 Peer loss
 -------------
