@@ -363,7 +363,8 @@ class rw_tb_trace;
       if (code == EV_H_TIMEOUT && rec.tent.nxt == H_DONE && !rec.tent.t_hold) begin
         timed_out[trk] = 1'b1;
       end
-    end else if (timed_out.exists(trk) && rec.trk_free) begin
+    end else if (timed_out.exists(trk) && (rec.trk_free || late_answer_code(code))) begin
+      // A late grant is written back, so its late answer need not free
       if (late_answer_code(code)) begin
         late_answers++;
       end else begin
