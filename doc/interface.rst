@@ -720,6 +720,10 @@ after its last transition. A tracker reaching TO_LIMIT.TO raises a timeout
 event. The table completes the local side with poisoned data or an error
 response, but the tracker keeps its ID and slot until the late response
 arrives or the peer is lost, so that late data never lands in a reused slot.
+Late data is written back to the peer before the tracker is freed.
+
+A timeout event whose tracker makes a transition after the event was taken
+is dropped, because the transition restarted the age.
 
 A request tracker whose age reaches TO_LIMIT.ESC puts its side into
 escalation until it completes. An escalated outbound tracker stops new
