@@ -377,6 +377,8 @@ module rw_pe
     .i_trk_vld     (i_trk_vld),
     .i_trk_state   (i_trk_state),
     .i_trk_rsp_arr (i_trk_rsp_arr),
+    .i_trk_st_vld  (o_trk_st_vld),
+    .i_trk_st_trk  (o_trk_st_trk),
     .i_older       (older),
     .i_rel_last_vld(rel_last_vld),
     .i_rel_last_trk(rel_last_trk),

@@ -42,6 +42,8 @@ module rw_pe_lkp
   input logic      [N_TRK-1:0] i_trk_vld,
   input rw_state_t [N_TRK-1:0] i_trk_state,
   input logic      [N_TRK-1:0] i_trk_rsp_arr,
+  input logic                  i_trk_st_vld,
+  input rw_trk_t               i_trk_st_trk,
 
   // Older events and the last fast release
   input rw_pe_tag_t [3:0] i_older,
@@ -254,11 +256,41 @@ module rw_pe_lkp
 
   assign internal  = lkp_r.src inside {SRC_WAKE_SNP, SRC_WAKE_REQ, SRC_OTRK_TO, SRC_ITRK_TO,
                                        SRC_OTRK_PL, SRC_ITRK_PL};
-  assign drop = vld_r && !hold && internal && !i_trk_vld[lkp_r.trk];
+
+  // A timeout taken while an older event of its tracker was still in flight
+  // is dropped once that event has written the tracker's state, because the
+  // write restarted the age. The tracker is offered again if it expires.
+  // A state write is seen here one cycle after commit, which covers the
+  // cycle of the pop, and the interlock holds the timeout until the last
+  // older write has been seen.
+  logic    timeout;
+  logic    st_seen_vld_r;
+  rw_trk_t st_seen_trk_r;
+  logic    stale;
+  logic    stale_r;
+
+  assign timeout = (lkp_r.src == SRC_OTRK_TO) || (lkp_r.src == SRC_ITRK_TO);
+  assign stale   = stale_r || (timeout && st_seen_vld_r && (st_seen_trk_r == lkp_r.trk));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_seen_vld_r <= 1'b0;
+      stale_r       <= 1'b0;
+    end else begin
+      st_seen_vld_r <= i_trk_st_vld;
+      stale_r       <= !load && vld_r && stale;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    st_seen_trk_r <= i_trk_st_trk;
+  end
+
+  assign drop      = vld_r && !hold && internal && (!i_trk_vld[lkp_r.trk] || stale);
   assign port_next = !port_r || (snoop && need_cmp && !cur_cmp_r);
-  assign o_adv = vld_r && !hold && !drop;
-  assign o_ready = !vld_r || !hold;
-  assign load = i_take;
+  assign o_adv     = vld_r && !hold && !drop;
+  assign o_ready   = !vld_r || !hold;
+  assign load      = i_take;
 
   // ---------------------------------------------------------------------------
   // Table index
@@ -482,6 +514,9 @@ module rw_pe_lkp
 
   a_drop_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !lkp_r.is_new && internal);
+
+  a_stale_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale |-> timeout);
 
   a_port_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_r |-> vld_r);
