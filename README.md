@@ -150,12 +150,6 @@ reason. Failing tests stay in the suite and are listed in
 - `reload` fails its end check: after the reload check, later traffic hits
   the changed row again and sets ERR_STAT.PROTO, which the check requires
   clear. The test sequence, not the design, is at fault.
-- Late dirty data after a timeout is lost. A timed-out home-side tracker
-  drops a late CompData in H_DONE, although the peer's home has recorded
-  this socket as the owner, so a later reader at the home gets the older
-  memory value without poison (`err_timeout_rand`, line 20000a, cycle
-  5601). A timeout event taken while its tracker's answer is already in the
-  engine also retires after that answer, a few cycles after the transition.
 - `make regress` has not been run at its default counts (100 seeds reduced,
   20 full). A sample of 5 seeds a test in the reduced sets and 1 in the full
   set (`make regress REGRESS_SEEDS=5 REGRESS_SEEDS_FULL=1`, without the
