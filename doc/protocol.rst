@@ -307,6 +307,13 @@ following rules of its homes and agents.
 * An agent whose WriteBack is outstanding answers snoops from its data until
   it receives WrGo, and then sends WrData with its remaining state.
 * An owner answers a plain SnpShared with its dirty data and keeps S.
+* A snoop sent by a bridge never reaches the other bridges of its socket.
+  They hold no line homed outside the socket, and each of them admits a
+  fabric snoop only with a free snoop-to-peer entry. On three or more
+  sockets, home snoops forwarded around a ring of links can fill those
+  entries at one bridge of every socket, and each forwarded snoop is then
+  broadcast by the far bridge. A broadcast that waited for the full bridge
+  of its socket would close the ring (case ``s3_snoop_ring``).
 
 7. Errors and Modes
 ===================
@@ -351,10 +358,13 @@ carry no error code. Peer loss is logged once, when it is detected.
 7.3 Quiesce and escalation
 --------------------------
 
-Quiesce has three system-wide steps. Step 1 stops new fabric requests,
-step 2 also stops new link requests, and step 3 also stops new fabric
-snoops. Each step completes on every bridge before the next starts. Link
-snoops are admitted throughout, because a peer home can be waiting on one.
+Quiesce has three steps. Step 1 stops new fabric requests and step 2 also
+stops new link requests. Both are system-wide, and each completes on every
+bridge before the next starts. Snoops run on at step 2, because a home in
+any socket can be waiting on one. Step 3 stops every new event and is taken
+by one bridge at a time, so the bridges that one at step 3 waits on (its
+peer for its forwarded snoops, the other bridges of its socket for the
+broadcast of a link snoop) all still admit snoops.
 Escalation stops new requests only from the escalated request's own side.
 
 8. Forward Progress

@@ -33,6 +33,10 @@ class rw_tb_trace;
   int peak[4];
   int snoops_full[4];
 
+  // Cycles in which a BackInv waited at the head of the link snoop queue
+  // for data headers pushed before it, with a credit in hand
+  int snoop_held;
+
   // Quiesce step written and when. STATUS idle bits ignore the first
   // QSC_GRACE cycles after a write, and events admitted before it may still
   // retire in them.
@@ -76,6 +80,7 @@ class rw_tb_trace;
     timeouts      = 0;
     late_answers  = 0;
     way_retries   = 0;
+    snoop_held    = 0;
     qsc_step      = 0;
     qsc_at        = 0;
     probe_vld     = 1'b0;
@@ -295,6 +300,10 @@ class rw_tb_trace;
     end
   endfunction
 
+  function void note_snoop_held();
+    snoop_held++;
+  endfunction
+
   function void quiesce(int step);
     qsc_step = step;
     qsc_at   = ref_m.now;
@@ -315,6 +324,8 @@ class rw_tb_trace;
       what = "link request";
     end else if (qsc_step >= 3 && code >= EV_A_F_SNPS && code < EV_A_F_COMPDATA) begin
       what = "fabric snoop";
+    end else if (qsc_step >= 3 && code inside {EV_H_L_SNPS, EV_H_L_SNPU, EV_H_L_BINV}) begin
+      what = "link snoop";
     end
     if (what != "") begin
       ref_m.error($sformatf(
