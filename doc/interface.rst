@@ -738,7 +738,8 @@ arrives or the peer is lost, so that late data never lands in a reused slot.
 Late data is written back to the peer before the tracker is freed.
 
 A timeout event whose tracker makes a transition after the event was taken
-is dropped, because the transition restarted the age.
+is dropped, because the transition restarted the age. The timeout stays
+logged.
 
 A request tracker whose age reaches TO_LIMIT.ESC puts its side into
 escalation until it completes. An escalated outbound tracker stops new
