@@ -163,18 +163,16 @@ reason. Failing tests stay in the suite and are listed in
   peer loss is reported once. The tests allow PROTO on those runs and do not
   check ERR_INFO for timeouts.
 - `make regress` has not been run at its default counts (100 seeds reduced,
-  20 full). A sample of 5 seeds a test in the reduced sets and 1 in the full
-  set (`make regress REGRESS_SEEDS=5 REGRESS_SEEDS_FULL=1`, without the
-  three-socket full set) failed on 4 seeds beyond the tests listed here, and
-  each is kept as a listed test: a slot leak after `rand_s3` seed 7002, a
-  bridge not idle after the drain with `rand_one_way` seed 9005 and
-  `s3_rand_s1` seed 2004, and a hang with `s3_rand_s1` seed 2003. Seeds 6003
-  and 6004 of `s3_reset_mid` hung in the reduced three-socket set. None of
-  these has been analysed yet.
-- `s3_reset_mid` and `s3_hammer` are listed for the full three-socket set,
-  which only `make regress` runs and which was not run on this revision. In
-  the reduced three-socket sample `s3_hammer` passed 5 seeds and
-  `s3_reset_mid` 3 of 5.
+  20 full). The seeds that failed in a sample run are kept as listed tests
+  (`seed_*`) and now pass. They had two causes. The drain check judged a
+  bridge while it still held a writeback sent after the last operation
+  (case `drain_late_wb`). On three sockets, a bridge snoop broadcast to the
+  other bridge of its socket could wait behind full snoop-to-peer entries
+  around a ring of links (case `s3_snoop_ring`), which the interface
+  specification, section 3.3, now rules out.
+- `s3_reset_mid` and `s3_hammer` run in the full three-socket set only
+  under `make regress`. Outside it they passed seeds 24 and 6001 to 6005,
+  and 25 and 7001 to 7005, in that set.
 - A reset of one bridge alone is tested with two sockets only.
 - Logic area is 266,127 cells against 150,000 (`make synth`). The conflict
   unit still keeps its retry queue and parking pointers in flops, read
