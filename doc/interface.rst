@@ -660,24 +660,38 @@ back if it wishes, and then sets CTRL.EN and CTRL.TBL_VLD. The engine admits
 nothing until the filter sweep after reset has ended (STATUS.SF_INIT_BUSY
 clear).
 
-A table is reloaded under traffic in three quiesce steps. Every bridge of
-the system is taken to a step, and every bridge must report it, before any
-bridge is taken to the next step. The steps are given in the following
-table. Link snoops are admitted in every step.
+A table is reloaded under traffic in three quiesce steps, which stop new
+events at the engine's admission. The steps are given in the following
+table.
 
 ====  ================================================  =====================
 Step  New events stopped                                Reported by
 ====  ================================================  =====================
 1     Fabric requests                                   STATUS.OTRK_IDLE
 2     Fabric requests and link requests                 STATUS.ITRK_REQ_IDLE
-3     Fabric requests, link requests and fabric snoops  STATUS.ALL_IDLE
+3     Every request and snoop, fabric and link          STATUS.ALL_IDLE
 ====  ================================================  =====================
 
-With every bridge at step 3 and reporting ALL_IDLE, software loads and
-checks the table of each bridge, and then writes QSC.STEP = 0 to every
-bridge, in any order. Every bridge must be loaded before any is released,
-because a released bridge can send snoops on the link, which the others
-admit at step 3 and which close their window.
+Steps 1 and 2 are system-wide. Every bridge of the system is taken to the
+step, and every bridge must report it, before any bridge is taken to the
+next. Snoops keep running at step 2, because a home in any socket can be
+waiting on one.
+
+Step 3 is then taken by one bridge at a time. Software writes QSC.STEP = 3,
+waits for STATUS.ALL_IDLE, loads and checks the table, and writes
+QSC.STEP = 2 before the next bridge is taken to step 3. A bridge at step 3
+drains, because every bridge it can wait on is at step 2. Its peer admits
+the snoops it forwarded, and the other bridges of its socket answer the
+broadcast of each link snoop it holds. Two bridges at step 3 together
+can each hold a snoop that the other must admit, so neither would drain.
+Snoops that reach a bridge at step 3 wait in its receive queues, so its
+window stays open for the whole load. Such a snoop ages in the bridge that
+sent it, so one bridge's step 3 must end well within the timeout
+(TO_LIMIT.TO ticks of TO_EPOCH.CYCLES cycles).
+
+When every bridge has been loaded, software writes QSC.STEP = 0 to every
+bridge, in any order. No bridge is released earlier, because its new
+requests would wait at peers held at step 2 and could time out there.
 
 7. Errors
 =========
@@ -689,6 +703,10 @@ Three kinds of error are logged. A protocol error is reported by the engine
 for a transition whose row is not valid or carries a nonzero error code. A
 timeout is reported when the engine takes a tracker's timeout event. Peer
 loss is reported once, when it is detected. Each sets its ERR_STAT bit.
+The timeout and peer-lost transitions of the table carry no error code, so
+neither sets ERR_STAT.PROTO or counts again in ERR_CNT. A late answer to a
+tracker that has timed out is a protocol error (Rockwood-CCB Protocol
+Specification, section Timeouts).
 
 The first error after reset, or after LOG_VLD is cleared, is captured in
 ERR_INFO and ERR_ADDR and sets LOG_VLD. For a timeout only TYPE and TRK are
@@ -727,14 +745,21 @@ The other side is never held back.
 -------------
 
 Peer loss is detected when ``i_lnk_up`` falls after it has been seen high
-since reset. It is sticky until reset (STATUS.PEER_LOST). Every active
-tracker then receives a peer-lost event and completes its local side, so
-that no local home or requester is left waiting (CompAck sent, data
-dropped). New local requests for peer-homed lines are completed with
+since reset. It is sticky until reset (STATUS.PEER_LOST). Every tracker that
+is active at the loss, or becomes active later, then receives exactly one
+peer-lost event and completes its local side, so that no local home or
+requester is left waiting (CompAck sent, data dropped). A request that
+waits behind another transaction of its line receives its event once it
+has started. New local requests for peer-homed lines are completed with
 poisoned data or an error response. Local snoops that hit an owned or
 exclusive filter entry are answered with poisoned data, and other hits with
-a clean invalid response. The messages used in each case are given in the
-Rockwood-CCB Protocol Specification, section Errors and Peer Loss.
+a clean invalid response. Poisoned data sent on the fabric after the loss
+carries two zero beats, because the peer's data may never have reached the
+slot. The messages used in each case are given in the Rockwood-CCB Protocol
+Specification, section Errors and Modes.
+
+Once every transaction of the local socket has completed, STATUS.ALL_IDLE
+is set. Link flits received after the loss are discarded.
 
 8. Reset
 ========
@@ -753,9 +778,11 @@ swept invalid before the engine admits its first event. An APB access may
 start in the first cycle after reset.
 
 A reset of one instance alone is seen by its partner as peer loss, because
-the link layer reports the link down at both ends. The partner stays in
-peer-lost mode until its own reset, so both ends of a link are reset to
-resume traffic.
+the link layer reports the link down at both ends. The partner completes
+the transactions of its own socket (section 7.3) and stays in peer-lost
+mode until its own reset, so both ends of a link are reset to resume
+traffic. Software should wait for the partner's STATUS.ALL_IDLE before it
+resets the partner.
 
 9. Conflicts and Order
 ======================
