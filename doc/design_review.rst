@@ -87,12 +87,11 @@ The findings and their coverage are listed in the following table.
        its socket waits on a snoop to it for another bridge's request.
      - Deadlock
      - Quiesce in system-wide steps 1 and 2, with snoops running. Step 3
-       stops every new event and is taken by one bridge at a time, because
-       with three sockets the broadcast of a link snoop reaches the other
-       bridge of its socket.
-     - reload (passes); s3_reload on six bridges (quiesce and reload pass,
-       known failure: traffic after the release deadlocks on snoop entries
-       in a cycle through all three sockets)
+       also stops link snoops, so the window stays open, and is taken by
+       one bridge at a time, so the peer of the bridge at step 3 admits its
+       forwarded snoops. A bridge broadcast leaves out the other bridges of
+       its socket.
+     - reload, and s3_reload and s3_reload_101 on six bridges (pass)
    * - DR-9
      - On peer loss an inbound tracker that holds data from its local home
        never sends CompAck, so the home blocks the line.
@@ -251,8 +250,8 @@ no code. The findings are listed in the following table.
      - Data corruption
      - Interface section 3.1 grants 4, 4, 4 and 8 credits, and a dirty
        SnpRsp returns its credit on arrival.
-     - err_reset_alone_s0 and err_reset_alone_s1 check every credit after
-       reset (pass)
+     - err_reset_alone_s0, err_reset_alone_s1, s3_reset_alone and
+       s3_reset_alone_far check every credit after reset (pass)
    * - DR-22
      - The parked CompAck of a fast release finds the fabric response queue
        full.
