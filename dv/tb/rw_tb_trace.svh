@@ -37,12 +37,14 @@ class rw_tb_trace;
   // for data headers pushed before it, with a credit in hand
   int snoop_held;
 
-  // Quiesce step written and when. STATUS idle bits ignore the first
-  // QSC_GRACE cycles after a write, and events admitted before it may still
-  // retire in them.
-  localparam int QSC_GRACE = 8;
+  // Quiesce step written, and the stopped events that may still retire
+  // after the write. At most one event a stage of the engine, and one more
+  // in the cycle the step register takes the write, was admitted before the
+  // step took effect. Holds in lookup delay their commit by any number of
+  // cycles, so the allowance is a count.
+  localparam int QSC_IN_FLIGHT = 6;
+  int qsc_late;
   int qsc_step;
-  longint qsc_at;
 
   // Transitions on the probe lines, which no model uses
   bit probe_vld;
@@ -82,7 +84,7 @@ class rw_tb_trace;
     way_retries   = 0;
     snoop_held    = 0;
     qsc_step      = 0;
-    qsc_at        = 0;
+    qsc_late      = 0;
     probe_vld     = 1'b0;
     probe         = '0;
     probe_records = 0;
@@ -306,7 +308,7 @@ class rw_tb_trace;
 
   function void quiesce(int step);
     qsc_step = step;
-    qsc_at   = ref_m.now;
+    qsc_late = 0;
   endfunction
 
   // A new event of a source that the quiesce step stops is never admitted
@@ -315,7 +317,7 @@ class rw_tb_trace;
     string     what;
     code = rw_ecode_e'(rec.tidx[ECODE_W-1:0]);
     what = "";
-    if (!fresh || qsc_step == 0 || ref_m.now - qsc_at <= longint'(QSC_GRACE)) begin
+    if (!fresh || qsc_step == 0) begin
       return;
     end
     if (code <= EV_H_F_EVICT) begin
@@ -327,7 +329,9 @@ class rw_tb_trace;
     end else if (qsc_step >= 3 && code inside {EV_H_L_SNPS, EV_H_L_SNPU, EV_H_L_BINV}) begin
       what = "link snoop";
     end
-    if (what != "") begin
+    if (what != "" && qsc_late < QSC_IN_FLIGHT) begin
+      qsc_late++;
+    end else if (what != "") begin
       ref_m.error($sformatf(
                   "s%0d trace: new %s %s admitted at quiesce step %0d, line %h",
                   sid,
