@@ -11,22 +11,16 @@
 --   * output queues and their almost-full admission, slots and the data path
 --   * escalation, quiesce, timeouts, peer loss and invalid rows
 --   * message contents, the home-proxy side and the link snoop VC
+--   * link releases, so every fast release is on a local CompAck
 --   * a data response that overtakes its own back-invalidation response
---   * a starvation limit above 2 (the product uses 8), and with two request
---     trackers no request can starve at a release, so a waiter overtaking a
---     parked snoop through the starvation counter is not reached here
+--   * a starvation limit above 2 (the product uses 8)
 --   * liveness as a reachable drained state, which takes hours to prove at
 --     this size; deadlock is checked instead as a state whose only move is an
 --     idle clock (rumur's stuttering check), with the loss invariants below
 --
--- A request whose line has another holder waits on it, and the pending-way
--- and no-unpinned-way checks are made only for a request that holds or takes
--- the lock, so a woken request is always the holder of its line.
---
--- Reads of the CAM and of the tracker and filter RAMs are issued the cycle
--- before lookup. WRITE_FIRST set means that such a read sees the commit and
--- the fast release of the same cycle. Cleared, the model finds a stale read
--- in a few cycles, because the interlock ends as the older event commits.
+-- Every table row that the model does not name is reduced to its effect on
+-- the lock, the filter way and the tracker state. A new request that finds a
+-- holder always waits, whatever the holder's state.
 
 -- -----------------------------------------------------------------------------
 -- Sizes and options
@@ -38,7 +32,7 @@ const
   N_LINE       : 3;
   N_SET        : 2;
   STARVE_LIMIT : 2;
-  WRITE_FIRST  : true;
+  REPLAY       : 2;
 
 -- -----------------------------------------------------------------------------
 -- Types
@@ -53,6 +47,8 @@ type
   qpos_t  : 0..N_REQ-1;
   stage_t : 1..4;
   cnt_t   : 0..STARVE_LIMIT;
+  rep_t   : 0..REPLAY;
+  flags_t : array[trk_t] of boolean;
 
   tst_t : enum {
     T_IDLE,
@@ -69,26 +65,27 @@ type
 
   msg_t : enum { M_NONE, M_RSP, M_BIR, M_ACK, M_SRSP };
 
-  ev_t : enum { E_NREQ, E_NSNP, E_WREQ, E_WSNP, E_RSP, E_BIR, E_ACK, E_SRSP };
+  ev_t : enum { E_NREQ, E_NSNP, E_WREQ, E_WPRK, E_RSP, E_BIR, E_ACK, E_SRSP };
 
   cls_t : enum { C_RSP, C_SNP, C_REQ };
 
   fst_t : enum { F_I, F_V };
 
   trk_r : record
-    vld    : boolean;
-    st     : tst_t;
-    line   : line_t;
-    hold   : boolean;
-    arr    : boolean;
-    armed  : boolean;
-    on     : trko_t;
-    sent   : msg_t;
-    inq    : msg_t;
-    wk_snp : boolean;
-    wk_req : boolean;
-    resend : boolean;
-    first  : boolean;
+    vld     : boolean;
+    st      : tst_t;
+    line    : line_t;
+    hold    : boolean;
+    arr     : boolean;
+    armed   : boolean;
+    on      : trko_t;
+    on_line : boolean;
+    on_run  : boolean;
+    sent    : msg_t;
+    inq     : msg_t;
+    wk_park : boolean;
+    wk_req  : boolean;
+    resend  : boolean;
   end;
 
   way_r : record
@@ -109,13 +106,21 @@ type
     line : line_t;
   end;
 
+  offer_r : record
+    trk    : trko_t;
+    resend : boolean;
+  end;
+
   -- Values read in lookup travel with the event to commit
   stg_r : record
     vld   : boolean;
     ev    : ev_t;
     trk   : trk_t;
     line  : line_t;
+    rep   : rep_t;
+    redo  : boolean;
     r_hld : trko_t;
+    r_wk  : boolean;
     r_hst : tst_t;
     r_arr : boolean;
     r_own : tst_t;
@@ -127,14 +132,16 @@ type
 -- -----------------------------------------------------------------------------
 
 var
-  trk     : array[trk_t] of trk_r;
-  way     : array[set_t] of way_r;
-  rq      : array[line_t] of queue_r;
-  req_src : src_r;
-  snp_src : src_r;
-  rel     : trko_t;
-  pipe    : array[stage_t] of stg_r;
-  starve  : array[cls_t] of cnt_t;
+  trk       : array[trk_t] of trk_r;
+  way       : array[set_t] of way_r;
+  rq        : array[line_t] of queue_r;
+  req_src   : src_r;
+  snp_src   : src_r;
+  rel       : trko_t;
+  pipe      : array[stage_t] of stg_r;
+  starve    : array[cls_t] of cnt_t;
+  off_park  : offer_r;
+  off_req   : offer_r;
 
 -- -----------------------------------------------------------------------------
 -- Helpers
@@ -155,6 +162,17 @@ begin
   return t >= N_REQ;
 end;
 
+function is_wake(e : ev_t) : boolean;
+begin
+  return e = E_WREQ | e = E_WPRK;
+end;
+
+function is_new(e : ev_t) : boolean;
+begin
+  return e = E_NREQ | e = E_NSNP;
+end;
+
+-- CAM holder of the line
 function holder_of(l : line_t) : trko_t;
 begin
   for t : trk_t do
@@ -163,11 +181,18 @@ begin
   return N_TRK;
 end;
 
+-- A lock handoff or a parked wake not yet taken by select
+function woken(t : trk_t) : boolean;
+begin
+  return trk[t].wk_park | trk[t].wk_req
+         | off_park.trk = t | (off_req.trk = t & !off_req.resend);
+end;
+
 function ev_cls(e : ev_t) : cls_t;
 begin
   switch e
   case E_NREQ, E_WREQ : return C_REQ;
-  case E_NSNP, E_WSNP : return C_SNP;
+  case E_NSNP, E_WPRK : return C_SNP;
   else return C_RSP;
   endswitch;
 end;
@@ -188,15 +213,22 @@ begin
   return N_TRK;
 end;
 
-function rel_line_blocked(l : line_t) : boolean;
+-- A wake taken in the cycle its tracker was released is retired in lookup
+function dead(s : stg_r) : boolean;
 begin
-  return rel != N_TRK & trk[rel].line = l;
+  return s.vld & is_wake(s.ev) & !trk[s.trk].vld;
 end;
 
--- Held in lookup on the same tracker, the same filter set or the same line
+-- -----------------------------------------------------------------------------
+-- Interlocks
+-- -----------------------------------------------------------------------------
+
+-- Held in lookup by a replay, a compare against the previous commit, or an
+-- older event on the same tracker, filter set or line
 function lookup_held() : boolean;
 begin
-  if !pipe[1].vld then return false; endif;
+  if !pipe[1].vld | dead(pipe[1]) then return false; endif;
+  if pipe[1].rep > 0 | pipe[1].redo then return true; endif;
   for s : stage_t do
     if s > 1 & pipe[s].vld then
       if pipe[s].trk = pipe[1].trk then return true; endif;
@@ -207,55 +239,72 @@ begin
   return false;
 end;
 
--- Fast release waits for any event that names the tracker or holds its line
+-- Fast release waits for any event that names the tracker or the holder it
+-- was keyed on. A held lookup event repeats its compare, so its holder does
+-- not count.
 function rel_blocked(t : trk_t) : boolean;
 begin
   for s : stage_t do
-    if pipe[s].vld then
+    if pipe[s].vld & !dead(pipe[s]) then
       if pipe[s].trk = t then return true; endif;
-      if isundefined(pipe[s].r_hld) then
-        if holder_of(pipe[s].line) = t then return true; endif;
-      elsif pipe[s].r_hld = t then
-        return true;
-      endif;
+      if pipe[s].r_hld = t & !(s = 1 & lookup_held()) then return true; endif;
     endif;
   endfor;
   return false;
 end;
 
+-- Select takes nothing while a release waits
+function rel_waits() : boolean;
+begin
+  return rel != N_TRK & rel_blocked(rel);
+end;
+
+-- -----------------------------------------------------------------------------
+-- Tracker and conflict unit
+-- -----------------------------------------------------------------------------
+
 procedure clear_trk(t : trk_t);
 begin
-  trk[t].vld    := false;
-  trk[t].st     := T_IDLE;
-  trk[t].hold   := false;
-  trk[t].arr    := false;
-  trk[t].armed  := false;
-  trk[t].on     := N_TRK;
-  trk[t].sent   := M_NONE;
-  trk[t].inq    := M_NONE;
-  trk[t].wk_snp := false;
-  trk[t].wk_req := false;
-  trk[t].resend := false;
-  trk[t].first  := false;
+  trk[t].vld     := false;
+  trk[t].st      := T_IDLE;
+  trk[t].hold    := false;
+  trk[t].arr     := false;
+  trk[t].armed   := false;
+  trk[t].on      := N_TRK;
+  trk[t].on_line := false;
+  trk[t].on_run  := false;
+  trk[t].sent    := M_NONE;
+  trk[t].inq     := M_NONE;
+  trk[t].wk_park := false;
+  trk[t].wk_req  := false;
+  trk[t].resend  := false;
   undefine trk[t].line;
+
+  if off_park.trk = t then
+    off_park.trk    := N_TRK;
+    off_park.resend := false;
+  endif;
+  if off_req.trk = t then
+    off_req.trk    := N_TRK;
+    off_req.resend := false;
+  endif;
 end;
 
 procedure clear_stage(s : stage_t);
 begin
-  pipe[s].vld := false;
+  pipe[s].vld  := false;
+  pipe[s].rep  := 0;
+  pipe[s].redo := false;
   undefine pipe[s].ev;
   undefine pipe[s].trk;
   undefine pipe[s].line;
   undefine pipe[s].r_hld;
+  undefine pipe[s].r_wk;
   undefine pipe[s].r_hst;
   undefine pipe[s].r_arr;
   undefine pipe[s].r_own;
   undefine pipe[s].r_way;
 end;
-
--- -----------------------------------------------------------------------------
--- Conflict unit
--- -----------------------------------------------------------------------------
 
 procedure enqueue(l : line_t; t : trk_t);
 begin
@@ -264,14 +313,33 @@ begin
   rq[l].n := rq[l].n + 1;
 end;
 
+function dequeue(l : line_t) : trk_t;
+var
+  w : trk_t;
+begin
+  w := rq[l].e[0];
+  for i : qpos_t do
+    if i + 1 < rq[l].n then rq[l].e[i] := rq[l].e[i + 1]; endif;
+  endfor;
+  rq[l].n := rq[l].n - 1;
+  rq[l].e[rq[l].n] := N_TRK;
+  return w;
+end;
+
+procedure park(t : trk_t; on : trk_t; on_line : boolean; on_run : boolean);
+begin
+  trk[t].st      := T_PARK;
+  trk[t].on      := on;
+  trk[t].on_line := on_line;
+  trk[t].on_run  := on_run;
+end;
+
 procedure wake(p : trk_t);
 begin
-  trk[p].on := N_TRK;
-  if is_snp(p) then
-    trk[p].wk_snp := true;
-  else
-    trk[p].wk_req := true;
-  endif;
+  trk[p].on      := N_TRK;
+  trk[p].on_line := false;
+  trk[p].on_run  := false;
+  trk[p].wk_park := true;
 end;
 
 -- Wake entries parked on the tracker without releasing its line
@@ -282,49 +350,71 @@ begin
   endfor;
 end;
 
--- Parked entries first, then the lock passes to the oldest waiter
+-- Run parks on the tracker end when select takes its wake
+procedure end_run_parks(t : trk_t);
+begin
+  for p : trk_t do
+    if trk[p].vld & trk[p].on = t & trk[p].on_run then wake(p); endif;
+  endfor;
+end;
+
+-- The lowest line-parked snoop takes the lock before any waiter (rule R1)
 procedure release(t : trk_t);
 var
-  l      : line_t;
-  w      : trk_t;
-  snoops : boolean;
+  l    : line_t;
+  lock : boolean;
+  next : trko_t;
 begin
-  l := trk[t].line;
-  snoops := false;
-  for p : trk_t do
-    if trk[p].vld & trk[p].on = t then
-      wake(p);
-      if is_snp(p) then snoops := true; endif;
-    endif;
-  endfor;
-
-  if trk[t].hold & rq[l].n > 0 then
-    w := rq[l].e[0];
-    for i : qpos_t do
-      if i + 1 < rq[l].n then rq[l].e[i] := rq[l].e[i + 1]; endif;
+  l    := trk[t].line;
+  lock := trk[t].hold;
+  next := N_TRK;
+  if lock then
+    for p : trk_t do
+      if next = N_TRK & is_snp(p) & trk[p].vld & trk[p].on = t & trk[p].on_line then
+        next := p;
+      endif;
     endfor;
-    rq[l].n := rq[l].n - 1;
-    rq[l].e[rq[l].n] := N_TRK;
-    trk[w].hold   := true;
-    trk[w].wk_req := true;
-    trk[w].first  := snoops;
   endif;
 
+  wake_parked(t);
   clear_trk(t);
+
+  if next != N_TRK then
+    trk[next].hold := true;
+  elsif lock & rq[l].n > 0 then
+    next := dequeue(l);
+    trk[next].hold   := true;
+    trk[next].wk_req := true;
+  endif;
+end;
+
+-- A snoop that is not kept gives back the lock it was handed
+procedure free_snp(t : trk_t);
+begin
+  if trk[t].hold then
+    release(t);
+  else
+    clear_trk(t);
+  endif;
 end;
 
 -- -----------------------------------------------------------------------------
--- Lookup reads
+-- Reads
 -- -----------------------------------------------------------------------------
 
--- CAM and RAM part of the read, issued the cycle before lookup
+-- CAM compare and filter read, issued the cycle before lookup
 procedure read_ram(var s : stg_r);
 begin
   s.r_hld := holder_of(s.line);
+  if s.r_hld != N_TRK then
+    s.r_wk := woken(s.r_hld);
+  else
+    s.r_wk := false;
+  endif;
   s.r_way := way[set_of(s.line)];
 end;
 
--- Flop part of the read, taken in lookup
+-- Tracker flops, taken in lookup
 procedure read_flops(var s : stg_r);
 begin
   if s.r_hld != N_TRK then
@@ -334,7 +424,7 @@ begin
     undefine s.r_hst;
     undefine s.r_arr;
   endif;
-  if s.ev = E_NREQ | s.ev = E_NSNP then
+  if is_new(s.ev) then
     undefine s.r_own;
   else
     s.r_own := trk[s.trk].st;
@@ -353,15 +443,9 @@ begin
   if s.r_hld != N_TRK then
     assert s.r_hst = trk[s.r_hld].st "stale read: holder state";
   endif;
-  if s.ev != E_NREQ & s.ev != E_NSNP then
+  if !is_new(s.ev) then
     assert s.r_own = trk[s.trk].st "stale read: own state";
   endif;
-end;
-
-procedure park(t : trk_t; on : trk_t);
-begin
-  trk[t].st := T_PARK;
-  trk[t].on := on;
 end;
 
 procedure commit_req(s : stg_r);
@@ -376,21 +460,21 @@ begin
   w := s.r_way;
   h := s.r_hld;
 
-  if h != N_TRK & h != t then
-    -- Table row: wait on the holder
-    assert s.ev = E_NREQ "woken request is not the line holder";
+  -- Wait on the holder
+  if s.ev = E_NREQ & h != N_TRK then
     trk[t].st := T_WAIT;
     enqueue(l, t);
     return;
   endif;
+  assert h = N_TRK | h = t "woken request is not the line holder";
 
   trk[t].hold := true;
 
   if w.pend & tag_is(w, l) then
     -- Hardware: pending victim, park on its owner
-    park(t, w.owner);
+    park(t, w.owner, false, false);
   elsif tag_is(w, l) & w.st = F_V then
-    -- Table row: filter hit, pin the way and issue
+    -- Filter hit
     way[set_of(l)].pin := true;
     trk[t].st   := T_PEND;
     trk[t].sent := M_RSP;
@@ -410,7 +494,7 @@ begin
       trk[t].sent := M_BIR;
     endif;
   else
-    -- Hardware: no unpinned way, take the lock and resend
+    -- Hardware: no unpinned way, keep the lock idle and resend
     trk[t].st     := T_RSV;
     trk[t].resend := true;
   endif;
@@ -429,33 +513,38 @@ begin
   h := s.r_hld;
   if h = t then h := N_TRK; endif;
 
-  if h != N_TRK & s.r_arr then
+  if h != N_TRK & s.r_wk then
+    -- Hardware: holder has a wake pending, run park
+    park(t, h, true, true);
+    if !woken(h) then wake(t); endif;
+  elsif h != N_TRK & s.ev = E_NSNP & s.r_arr then
     -- Hardware: response already arrived for the holder
-    park(t, h);
+    park(t, h, true, false);
   elsif w.pend & tag_is(w, l) then
-    park(t, w.owner);
+    -- Owner of the pending way as holder, which the row parks on
+    park(t, w.owner, false, false);
   elsif h = N_TRK then
     if tag_is(w, l) & w.st = F_V then
       trk[t].hold := true;
       trk[t].st   := T_SNP;
       trk[t].sent := M_SRSP;
     else
-      clear_trk(t);
+      free_snp(t);
     endif;
   else
+    assert !woken(h) "snoop keyed on a holder with a wake pending";
     switch s.r_hst
     case T_PEND, T_PENDS :
       trk[h].st := T_PENDS;
-      clear_trk(t);
+      free_snp(t);
     case T_PENDV :
-      trk[h].st := T_PENDV;
-      clear_trk(t);
+      free_snp(t);
     case T_GOT, T_GOTS, T_SNP :
-      park(t, h);
-    case T_WAIT, T_RSV, T_PARK :
-      clear_trk(t);
+      park(t, h, true, false);
+    case T_RSV, T_PARK :
+      free_snp(t);
     else
-      error "snoop found an idle holder";
+      error "snoop keyed on an idle or waiting holder";
     endswitch;
   endif;
 end;
@@ -470,11 +559,12 @@ begin
   l := s.line;
 
   switch s.ev
-  case E_NREQ, E_WREQ :
-    commit_req(s);
-
-  case E_NSNP, E_WSNP :
-    commit_snp(s);
+  case E_NREQ, E_NSNP, E_WREQ, E_WPRK :
+    if is_snp(t) then
+      commit_snp(s);
+    else
+      commit_req(s);
+    endif;
 
   case E_RSP :
     assert tag_is(way[set_of(l)], l) & way[set_of(l)].pin "response without its pinned way";
@@ -525,22 +615,21 @@ function admissible(e : ev_t; t : trk_t) : boolean;
 begin
   switch e
   case E_NREQ :
-    return req_src.vld & t = free_req() & !rel_line_blocked(req_src.line);
+    return req_src.vld & t = free_req();
   case E_NSNP :
-    return snp_src.vld & is_snp(t) & !trk[t].vld
-           & !rel_line_blocked(snp_src.line);
+    return snp_src.vld & is_snp(t) & !trk[t].vld;
   case E_WREQ :
-    return (trk[t].wk_req | trk[t].resend) & !rel_line_blocked(trk[t].line);
-  case E_WSNP :
-    return trk[t].wk_snp & !rel_line_blocked(trk[t].line);
+    return off_req.trk = t;
+  case E_WPRK :
+    return off_park.trk = t;
   case E_RSP :
-    return trk[t].inq = M_RSP & !rel_line_blocked(trk[t].line);
+    return trk[t].inq = M_RSP;
   case E_BIR :
-    return trk[t].inq = M_BIR & !rel_line_blocked(trk[t].line);
+    return trk[t].inq = M_BIR;
   case E_ACK :
-    return trk[t].inq = M_ACK & !rel_line_blocked(trk[t].line);
+    return trk[t].inq = M_ACK;
   case E_SRSP :
-    return trk[t].inq = M_SRSP & !rel_line_blocked(trk[t].line);
+    return trk[t].inq = M_SRSP;
   endswitch;
 end;
 
@@ -550,22 +639,12 @@ function cls_ready(c : cls_t) : boolean;
 begin
   switch c
   case C_RSP :
-    return exists t : trk_t do
-      trk[t].inq != M_NONE & !rel_line_blocked(trk[t].line) endexists;
+    return exists t : trk_t do trk[t].inq != M_NONE endexists;
   case C_SNP :
-    if snp_src.vld & !rel_line_blocked(snp_src.line) then
-      if exists t : trk_t do is_snp(t) & !trk[t].vld endexists then
-        return true;
-      endif;
-    endif;
-    return exists t : trk_t do
-      trk[t].wk_snp & !rel_line_blocked(trk[t].line) endexists;
+    if off_park.trk != N_TRK then return true; endif;
+    return snp_src.vld & exists t : trk_t do is_snp(t) & !trk[t].vld endexists;
   case C_REQ :
-    if req_src.vld & free_req() != N_TRK & !rel_line_blocked(req_src.line) then
-      return true;
-    endif;
-    return exists t : trk_t do
-      (trk[t].wk_req | trk[t].resend) & !rel_line_blocked(trk[t].line) endexists;
+    return off_req.trk != N_TRK | (req_src.vld & free_req() != N_TRK);
   endswitch;
 end;
 
@@ -602,9 +681,11 @@ end;
 -- Take the event into a stage record and consume its source
 procedure take(e : ev_t; t : trk_t; var s : stg_r);
 begin
-  s.vld := true;
-  s.ev  := e;
-  s.trk := t;
+  s.vld  := true;
+  s.ev   := e;
+  s.trk  := t;
+  s.rep  := 0;
+  s.redo := false;
   switch e
   case E_NREQ :
     s.line := req_src.line;
@@ -622,18 +703,50 @@ begin
     undefine snp_src.line;
   case E_WREQ :
     s.line := trk[t].line;
-    assert !(trk[t].first & exists p : trk_t do trk[p].wk_snp endexists)
-      "waiter passed a snoop parked on the same release";
-    trk[t].first  := false;
-    trk[t].wk_req := false;
-    trk[t].resend := false;
-  case E_WSNP :
+    s.rep  := REPLAY;
+    if !off_req.resend then end_run_parks(t); endif;
+    off_req.trk    := N_TRK;
+    off_req.resend := false;
+  case E_WPRK :
     s.line := trk[t].line;
-    trk[t].wk_snp := false;
+    s.rep  := REPLAY;
+    end_run_parks(t);
+    off_park.trk    := N_TRK;
+    off_park.resend := false;
   else
     s.line := trk[t].line;
     trk[t].inq := M_NONE;
   endswitch;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Wake offers
+-- -----------------------------------------------------------------------------
+
+-- An empty offer register loads the lowest pending entry, from the pending
+-- bits of the start of the cycle
+procedure load_offers(park_bits : flags_t; req_bits : flags_t);
+begin
+  if off_park.trk = N_TRK then
+    for t : trk_t do
+      if off_park.trk = N_TRK & park_bits[t] & trk[t].wk_park then
+        off_park.trk    := t;
+        off_park.resend := false;
+        trk[t].wk_park  := false;
+      endif;
+    endfor;
+  endif;
+
+  if off_req.trk = N_TRK then
+    for t : trk_t do
+      if off_req.trk = N_TRK & req_bits[t] & (trk[t].wk_req | trk[t].resend) then
+        off_req.trk    := t;
+        off_req.resend := !trk[t].wk_req;
+        trk[t].wk_req  := false;
+        trk[t].resend  := false;
+      endif;
+    endfor;
+  endif;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -642,13 +755,16 @@ end;
 
 procedure clock(sel : boolean; e : ev_t; t : trk_t);
 var
-  held  : boolean;
-  early : stg_r;
-  fired : trko_t;
+  held      : boolean;
+  early     : stg_r;
+  fired     : trko_t;
+  cm        : stg_r;
+  park_bits : flags_t;
+  req_bits  : flags_t;
 begin
   held := lookup_held();
 
-  -- Reads issued this cycle for the next lookup, before this cycle's writes
+  -- Compare and filter read issued this cycle, before this cycle's writes
   early.vld := false;
   if held then
     early := pipe[1];
@@ -664,23 +780,26 @@ begin
     read_ram(early);
   endif;
 
-  -- Reads seen in lookup this cycle
-  if pipe[1].vld & WRITE_FIRST then
-    read_ram(pipe[1]);
-  endif;
-  if pipe[1].vld then
+  -- Tracker flops seen in lookup
+  if pipe[1].vld & !dead(pipe[1]) then
     read_flops(pipe[1]);
   endif;
 
   -- Fast release, decided on the stages of this cycle
   fired := N_TRK;
-  if rel != N_TRK then
-    if !rel_blocked(rel) then fired := rel; endif;
+  if rel != N_TRK & !rel_blocked(rel) then
+    fired := rel;
   endif;
 
-  -- Commit
-  if pipe[4].vld then
-    commit(pipe[4]);
+  for p : trk_t do
+    park_bits[p] := trk[p].wk_park;
+    req_bits[p]  := trk[p].wk_req | trk[p].resend;
+  endfor;
+
+  -- Commit, then the release of the same cycle
+  cm := pipe[4];
+  if cm.vld then
+    commit(cm);
   endif;
   if fired != N_TRK then
     assert trk[fired].st = T_GOT & trk[fired].armed "release of an unarmed tracker";
@@ -695,16 +814,35 @@ begin
     clear_stage(2);
   else
     pipe[2] := pipe[1];
+    if dead(pipe[2]) then clear_stage(2); endif;
     clear_stage(1);
     if sel then
       take(e, t, pipe[1]);
     endif;
   endif;
 
-  -- Without write-first RAMs the next lookup sees the early read
-  if pipe[1].vld & !WRITE_FIRST then
+  load_offers(park_bits, req_bits);
+
+  -- Lookup of the next cycle, with the compare against this cycle's writes
+  if pipe[1].vld then
     pipe[1].r_hld := early.r_hld;
+    pipe[1].r_wk  := early.r_wk;
     pipe[1].r_way := early.r_way;
+    if held & pipe[1].rep > 0 then
+      pipe[1].rep := pipe[1].rep - 1;
+    endif;
+    pipe[1].redo := false;
+    if cm.vld then
+      if cm.trk = pipe[1].trk | cm.line = pipe[1].line
+         | set_of(cm.line) = set_of(pipe[1].line) then
+        pipe[1].redo := true;
+      endif;
+    endif;
+    if fired != N_TRK then
+      if fired = pipe[1].trk | fired = pipe[1].r_hld then
+        pipe[1].redo := true;
+      endif;
+    endif;
   endif;
 end;
 
@@ -714,7 +852,7 @@ end;
 
 ruleset e : ev_t; t : trk_t do
   rule "select and clock"
-    admissible(e, t) & !lookup_held() & may_select(ev_cls(e))
+    admissible(e, t) & !lookup_held() & !rel_waits() & may_select(ev_cls(e))
   ==>
   begin
     count_losses(ev_cls(e), true);
@@ -725,10 +863,11 @@ end;
 -- Some event is selectable exactly when some class is ready, because the
 -- starved or highest-priority ready class may always select
 rule "clock without select"
-  lookup_held() | !(cls_ready(C_RSP) | cls_ready(C_SNP) | cls_ready(C_REQ))
+  lookup_held() | rel_waits()
+  | !(cls_ready(C_RSP) | cls_ready(C_SNP) | cls_ready(C_REQ))
 ==>
 begin
-  if !lookup_held() then count_losses(C_RSP, false); endif;
+  if !lookup_held() & !rel_waits() then count_losses(C_RSP, false); endif;
   clock(false, E_NREQ, 0);
 end;
 
@@ -778,6 +917,10 @@ end;
 
 startstate
 begin
+  off_park.trk    := N_TRK;
+  off_park.resend := false;
+  off_req.trk     := N_TRK;
+  off_req.resend  := false;
   for t : trk_t do clear_trk(t); endfor;
   for s : set_t do
     undefine way[s];
@@ -821,15 +964,19 @@ invariant "no waiter lost"
     (trk[t].vld & trk[t].st = T_WAIT)
     -> ((!trk[t].hold & exists i : qpos_t do i < rq[trk[t].line].n
                                             & rq[trk[t].line].e[i] = t endexists)
-        | (trk[t].hold & (trk[t].wk_req | in_pipe(t))))
+        | (trk[t].hold & (trk[t].wk_req | off_req.trk = t | in_pipe(t))))
   endforall;
 
 invariant "no parked entry lost"
   forall t : trk_t do
     (trk[t].vld & trk[t].st = T_PARK)
     -> ((trk[t].on != N_TRK & trk[trk[t].on].vld)
-        | trk[t].wk_req | trk[t].wk_snp | in_pipe(t))
+        | trk[t].wk_park | off_park.trk = t | in_pipe(t))
   endforall;
+
+invariant "offers name live trackers"
+  (off_park.trk != N_TRK -> trk[off_park.trk].vld)
+  & (off_req.trk != N_TRK -> trk[off_req.trk].vld);
 
 invariant "retry queues name waiting trackers"
   forall l : line_t do forall i : qpos_t do
@@ -838,7 +985,7 @@ invariant "retry queues name waiting trackers"
         & trk[rq[l].e[i]].st = T_WAIT & trk[rq[l].e[i]].line = l)
   endforall endforall;
 
-invariant "a pinned way is never a victim owner's line"
+invariant "a pending way names its owner"
   forall s : set_t do
     way[s].pend -> (way[s].owner != N_TRK & trk[way[s].owner].vld
                     & trk[way[s].owner].st = T_PENDV)
@@ -850,24 +997,27 @@ invariant "a pinned way is never a victim owner's line"
 
 cover "held in lookup" lookup_held();
 
-cover "fast release waits" rel != N_TRK & rel_blocked(rel);
+cover "fast release waits" rel_waits();
 
 cover "lock passed to a waiter"
-  exists t : trk_t do trk[t].st = T_WAIT & trk[t].hold & trk[t].wk_req endexists;
+  exists t : trk_t do trk[t].st = T_WAIT & trk[t].hold endexists;
 
-cover "snoop and waiter woken together"
-  exists t : trk_t do trk[t].first endexists;
-
-cover "snoop parked on a holder"
-  exists t : trk_t do is_snp(t) & trk[t].st = T_PARK & trk[t].on != N_TRK
-                      & trk[trk[t].on].hold & trk[trk[t].on].line = trk[t].line
+cover "lock passed to a parked snoop with waiters behind"
+  exists t : trk_t do
+    is_snp(t) & trk[t].st = T_PARK & trk[t].hold & rq[trk[t].line].n > 0
   endexists;
+
+cover "snoop line parked on a holder"
+  exists t : trk_t do is_snp(t) & trk[t].on != N_TRK & trk[t].on_line endexists;
+
+cover "snoop run parked on a woken holder"
+  exists t : trk_t do is_snp(t) & trk[t].on != N_TRK & trk[t].on_run endexists;
 
 cover "request parked on a victim owner"
   exists t : trk_t do !is_snp(t) & trk[t].st = T_PARK & trk[t].on != N_TRK endexists;
 
-cover "resend pending"
-  exists t : trk_t do trk[t].resend endexists;
+cover "resend offered"
+  off_req.trk != N_TRK & off_req.resend;
 
 cover "holder state written by a snoop"
   exists t : trk_t do trk[t].st = T_PENDS endexists;
