@@ -17,7 +17,7 @@ MODEL_TABLE  := model/rw_table.m
 # pipeline model clocks forever, so a state whose only move is an idle clock
 # is its deadlock.
 MODEL_OPTS_rw_msg  := --threads 2 --deadlock-detection stuck
-MODEL_OPTS_rw_pipe := --threads 2 --deadlock-detection stuttering
+MODEL_OPTS_rw_pipe := --threads 2 --deadlock-detection stuttering --pack-state off --set-capacity 536870912
 
 # The message model runs the table image, placed ahead of its own text
 MODEL_SRC_rw_msg  := $(MODEL_TABLE) model/rw_msg.m
