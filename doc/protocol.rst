@@ -591,13 +591,53 @@ deadlock run depends on the thread schedule.
 10.2 Pipeline model
 -------------------
 
-``model/rw_pipe.m`` checks the engine pipeline cycle by cycle, with its
-interlocks, fast release and wakes, and runs with ``make model-pipe``. Its
-header lists what it leaves out. It does not yet have the run parks and the
-waits behind an idle holder of microarchitecture section 3.4. The pipeline
-clocks forever, so its deadlock is rumur's stuttering check, a state whose
-only move is an idle clock. The run explores 6,776,668 states in 144 s on
-two threads.
+``model/rw_pipe.m`` checks the engine pipeline cycle by cycle and runs with
+``make model-pipe``. It has two request trackers, one snoop entry, three
+lines in two filter sets of one way each, and one-entry request, snoop and
+fast release sources. Every table row is reduced to its effect on the lock,
+the filter way and the tracker state. The pipeline rules it contains are
+listed in the following table, by their section of the microarchitecture
+specification.
+
+==============================================================  =======
+Rule                                                            Section
+==============================================================  =======
+Lookup hold on an older event's tracker, filter set or line     3.4
+Hold on the previous cycle's commit or fast release             3.4, 6
+Hold on a stale compare while a lock passes to a waiter         3.4, 7.2
+Extra lookup cycles of a wake or resend                         3.1
+Hardware cases of lookup, in their order, with run parks        3.4
+Class priority and starvation limit                             3.3
+Select stopped while a fast release waits                       6
+Fast release held by an event that names its tracker or holder  6
+Fast release held while a list job is queued                    6, 7.2
+List job queue of two entries, one job started a cycle          7.2
+Lock handoff to the lowest line-parked snoop before a waiter    7.3
+Run park ended one cycle after select takes the target's wake   7.4
+One offer register per wake port, lowest ID first               7.4
+Wake taken in the cycle of its tracker's release retired        7.4
+==============================================================  =======
+
+Every value read in lookup must be unchanged at commit. The invariants keep
+one holder per line, the lock with every active transaction, every waiter
+and parked entry reachable by a wake, and a pending way with its owner. A
+waiter must not run ahead of a snoop that was line parked on the holder it
+follows (rule R1), and a snoop must not be keyed on a holder with a wake
+pending. The pipeline clocks forever, so its deadlock is rumur's stuttering
+check, a state whose only move is an idle clock.
+
+The sizes above and a starvation limit of 2 instead of 8 keep the run within
+the 300 s limit. The verifier is built without state packing and with a 512
+MB initial state set, which costs memory to save run time. The model leaves
+out the output queues and their admission, slots, the data path, escalation,
+quiesce, timeouts, peer loss, invalid rows, the home-proxy side, link
+releases and a data response that overtakes its back-invalidation response.
+With two request trackers a commit and a fast release never queue list jobs
+in the same cycle, so the queue never holds two jobs. Liveness as a
+reachable drained state is not checked.
+
+The run explores 9,878,130 states in 197 s on two threads (209 s with the
+build), with the machine under a load of about 9, and finds no error.
 
 10.3 Counterexamples
 --------------------

@@ -3,24 +3,12 @@
 -- Engine pipeline, interlocks, fast release and wakes
 -- =============================================================================
 --
--- The model is cut down to two request trackers, one snoop entry, three lines
--- in two filter sets of one way each, and one-entry request, snoop and
--- release queues. It leaves out the following, which are covered by the unit
--- and top-level tests instead:
---
---   * output queues and their almost-full admission, slots and the data path
---   * escalation, quiesce, timeouts, peer loss and invalid rows
---   * message contents, the home-proxy side and the link snoop VC
---   * link releases, so every fast release is on a local CompAck
---   * a data response that overtakes its own back-invalidation response
---   * a starvation limit above 2 (the product uses 8)
---   * liveness as a reachable drained state, which takes hours to prove at
---     this size; deadlock is checked instead as a state whose only move is an
---     idle clock (rumur's stuttering check), with the loss invariants below
---
--- Every table row that the model does not name is reduced to its effect on
--- the lock, the filter way and the tracker state. A new request that finds a
--- holder always waits, whatever the holder's state.
+-- The model is cut down to two request trackers, one snoop entry and three
+-- lines in two filter sets of one way each. Output queues, slots, the data
+-- path, escalation, quiesce, timeouts, peer loss, the home-proxy side and
+-- link releases are left out. Table rows are reduced to their effect on the
+-- lock, the filter way and the tracker state, and a new request that finds
+-- a holder always waits.
 
 -- -----------------------------------------------------------------------------
 -- Sizes and options
@@ -33,6 +21,7 @@ const
   N_SET        : 2;
   STARVE_LIMIT : 2;
   REPLAY       : 2;
+  N_JOB        : 2;
 
 -- -----------------------------------------------------------------------------
 -- Types
@@ -49,6 +38,8 @@ type
   cnt_t   : 0..STARVE_LIMIT;
   rep_t   : 0..REPLAY;
   flags_t : array[trk_t] of boolean;
+  jpos_t  : 0..N_JOB;
+  jcnt_t  : 0..N_JOB+1;
 
   tst_t : enum {
     T_IDLE,
@@ -71,6 +62,8 @@ type
 
   fst_t : enum { F_I, F_V };
 
+  job_t : enum { J_WAIT, J_PASS, J_COPY };
+
   trk_r : record
     vld     : boolean;
     st      : tst_t;
@@ -86,6 +79,7 @@ type
     wk_park : boolean;
     wk_req  : boolean;
     resend  : boolean;
+    owed    : boolean;
   end;
 
   way_r : record
@@ -106,6 +100,15 @@ type
     line : line_t;
   end;
 
+  -- A pass hands the line of head to next
+  job_r : record
+    vld  : boolean;
+    kind : job_t;
+    line : line_t;
+    head : trk_t;
+    next : trk_t;
+  end;
+
   offer_r : record
     trk    : trko_t;
     resend : boolean;
@@ -120,6 +123,7 @@ type
     rep   : rep_t;
     redo  : boolean;
     r_hld : trko_t;
+    r_old : boolean;
     r_wk  : boolean;
     r_hst : tst_t;
     r_arr : boolean;
@@ -142,6 +146,10 @@ var
   starve    : array[cls_t] of cnt_t;
   off_park  : offer_r;
   off_req   : offer_r;
+  took      : trko_t;
+  jq        : array[jpos_t] of job_r;
+  jn        : jcnt_t;
+  jex       : job_r;
 
 -- -----------------------------------------------------------------------------
 -- Helpers
@@ -172,13 +180,29 @@ begin
   return e = E_NREQ | e = E_NSNP;
 end;
 
--- CAM holder of the line
+-- Released holder whose lock is still on its way to a waiter
+function handing(l : line_t) : trko_t;
+begin
+  if jex.vld & jex.kind = J_PASS & jex.line = l then return jex.head; endif;
+  for j : jpos_t do
+    if j < jn & jq[j].kind = J_PASS & jq[j].line = l then return jq[j].head; endif;
+  endfor;
+  return N_TRK;
+end;
+
+-- CAM holder of the line, which is the handing holder during a pass
 function holder_of(l : line_t) : trko_t;
 begin
   for t : trk_t do
     if trk[t].vld & trk[t].hold & trk[t].line = l then return t; endif;
   endfor;
-  return N_TRK;
+  return handing(l);
+end;
+
+function in_pass(t : trk_t) : boolean;
+begin
+  if jex.vld & jex.kind = J_PASS & jex.next = t then return true; endif;
+  return exists j : jpos_t do j < jn & jq[j].kind = J_PASS & jq[j].next = t endexists;
 end;
 
 -- A lock handoff or a parked wake not yet taken by select
@@ -223,12 +247,12 @@ end;
 -- Interlocks
 -- -----------------------------------------------------------------------------
 
--- Held in lookup by a replay, a compare against the previous commit, or an
--- older event on the same tracker, filter set or line
+-- Held in lookup by a replay, a compare against the previous commit, a
+-- stale compare, or an older event on the same tracker, filter set or line
 function lookup_held() : boolean;
 begin
   if !pipe[1].vld | dead(pipe[1]) then return false; endif;
-  if pipe[1].rep > 0 | pipe[1].redo then return true; endif;
+  if pipe[1].rep > 0 | pipe[1].redo | pipe[1].r_old then return true; endif;
   for s : stage_t do
     if s > 1 & pipe[s].vld then
       if pipe[s].trk = pipe[1].trk then return true; endif;
@@ -253,10 +277,11 @@ begin
   return false;
 end;
 
--- Select takes nothing while a release waits
+-- Fast release also waits for queued list jobs, and select takes nothing
+-- while a release waits
 function rel_waits() : boolean;
 begin
-  return rel != N_TRK & rel_blocked(rel);
+  return rel != N_TRK & (jn > 0 | rel_blocked(rel));
 end;
 
 -- -----------------------------------------------------------------------------
@@ -278,6 +303,7 @@ begin
   trk[t].wk_park := false;
   trk[t].wk_req  := false;
   trk[t].resend  := false;
+  trk[t].owed    := false;
   undefine trk[t].line;
 
   if off_park.trk = t then
@@ -299,6 +325,7 @@ begin
   undefine pipe[s].trk;
   undefine pipe[s].line;
   undefine pipe[s].r_hld;
+  undefine pipe[s].r_old;
   undefine pipe[s].r_wk;
   undefine pipe[s].r_hst;
   undefine pipe[s].r_arr;
@@ -324,6 +351,23 @@ begin
   rq[l].n := rq[l].n - 1;
   rq[l].e[rq[l].n] := N_TRK;
   return w;
+end;
+
+procedure push_job(kind : job_t; l : line_t; head : trk_t; next : trko_t);
+begin
+  assert jn < N_JOB + 1 "list job queue overflow";
+  jq[jn].vld  := true;
+  jq[jn].kind := kind;
+  jq[jn].line := l;
+  jq[jn].head := head;
+  if next != N_TRK then jq[jn].next := next; endif;
+  jn := jn + 1;
+end;
+
+procedure clear_job(var j : job_r);
+begin
+  undefine j;
+  j.vld := false;
 end;
 
 procedure park(t : trk_t; on : trk_t; on_line : boolean; on_run : boolean);
@@ -376,15 +420,22 @@ begin
     endfor;
   endif;
 
+  -- Line-parked snoops are owed their turn ahead of the line's waiters
+  for p : trk_t do
+    if lock & is_snp(p) & trk[p].vld & trk[p].on = t & trk[p].on_line then
+      trk[p].owed := true;
+    endif;
+  endfor;
   wake_parked(t);
   clear_trk(t);
 
+  -- The waiter takes the lock when its list job has read the list
   if next != N_TRK then
     trk[next].hold := true;
+    if rq[l].n > 0 then push_job(J_COPY, l, t, next); endif;
   elsif lock & rq[l].n > 0 then
     next := dequeue(l);
-    trk[next].hold   := true;
-    trk[next].wk_req := true;
+    push_job(J_PASS, l, t, next);
   endif;
 end;
 
@@ -406,7 +457,8 @@ end;
 procedure read_ram(var s : stg_r);
 begin
   s.r_hld := holder_of(s.line);
-  if s.r_hld != N_TRK then
+  s.r_old := s.r_hld != N_TRK & handing(s.line) = s.r_hld;
+  if s.r_hld != N_TRK & !s.r_old then
     s.r_wk := woken(s.r_hld);
   else
     s.r_wk := false;
@@ -464,9 +516,13 @@ begin
   if s.ev = E_NREQ & h != N_TRK then
     trk[t].st := T_WAIT;
     enqueue(l, t);
+    push_job(J_WAIT, l, h, N_TRK);
     return;
   endif;
   assert h = N_TRK | h = t "woken request is not the line holder";
+  assert !(s.ev = E_WREQ & s.r_own = T_WAIT
+           & exists p : trk_t do trk[p].owed & trk[p].line = l endexists)
+    "waiter ran ahead of a snoop parked on the same release";
 
   trk[t].hold := true;
 
@@ -512,6 +568,7 @@ begin
   w := s.r_way;
   h := s.r_hld;
   if h = t then h := N_TRK; endif;
+  if trk[t].hold then trk[t].owed := false; endif;
 
   if h != N_TRK & s.r_wk then
     -- Hardware: holder has a wake pending, run park
@@ -704,13 +761,13 @@ begin
   case E_WREQ :
     s.line := trk[t].line;
     s.rep  := REPLAY;
-    if !off_req.resend then end_run_parks(t); endif;
+    if !off_req.resend then took := t; endif;
     off_req.trk    := N_TRK;
     off_req.resend := false;
   case E_WPRK :
     s.line := trk[t].line;
     s.rep  := REPLAY;
-    end_run_parks(t);
+    took := t;
     off_park.trk    := N_TRK;
     off_park.resend := false;
   else
@@ -761,8 +818,14 @@ var
   cm        : stg_r;
   park_bits : flags_t;
   req_bits  : flags_t;
+  took_last : trko_t;
+  pop       : boolean;
+  done      : job_r;
 begin
-  held := lookup_held();
+  held      := lookup_held();
+  took_last := took;
+  took      := N_TRK;
+  pop       := jn > 0;
 
   -- Compare and filter read issued this cycle, before this cycle's writes
   early.vld := false;
@@ -787,7 +850,7 @@ begin
 
   -- Fast release, decided on the stages of this cycle
   fired := N_TRK;
-  if rel != N_TRK & !rel_blocked(rel) then
+  if rel != N_TRK & jn = 0 & !rel_blocked(rel) then
     fired := rel;
   endif;
 
@@ -805,6 +868,29 @@ begin
     assert trk[fired].st = T_GOT & trk[fired].armed "release of an unarmed tracker";
     release(fired);
     rel := N_TRK;
+  endif;
+
+  -- Run parks end one cycle after the take, from a registered copy
+  if took_last != N_TRK then
+    end_run_parks(took_last);
+  endif;
+
+  -- List jobs: the head job reads the list, the job read last cycle writes
+  done := jex;
+  clear_job(jex);
+  if pop then
+    jex := jq[0];
+    for j : jpos_t do
+      if j + 1 < jn then jq[j] := jq[j + 1]; endif;
+    endfor;
+    jn := jn - 1;
+    clear_job(jq[jn]);
+  endif;
+  assert jn <= N_JOB "list job queue overflow";
+  if done.vld & done.kind = J_PASS then
+    assert trk[done.next].vld & trk[done.next].st = T_WAIT "pass to a lost waiter";
+    trk[done.next].hold   := true;
+    trk[done.next].wk_req := true;
   endif;
 
   -- Advance
@@ -826,6 +912,7 @@ begin
   -- Lookup of the next cycle, with the compare against this cycle's writes
   if pipe[1].vld then
     pipe[1].r_hld := early.r_hld;
+    pipe[1].r_old := early.r_old;
     pipe[1].r_wk  := early.r_wk;
     pipe[1].r_way := early.r_way;
     if held & pipe[1].rep > 0 then
@@ -921,6 +1008,10 @@ begin
   off_park.resend := false;
   off_req.trk     := N_TRK;
   off_req.resend  := false;
+  took            := N_TRK;
+  for j : jpos_t do clear_job(jq[j]); endfor;
+  jn := 0;
+  clear_job(jex);
   for t : trk_t do clear_trk(t); endfor;
   for s : set_t do
     undefine way[s];
@@ -964,6 +1055,7 @@ invariant "no waiter lost"
     (trk[t].vld & trk[t].st = T_WAIT)
     -> ((!trk[t].hold & exists i : qpos_t do i < rq[trk[t].line].n
                                             & rq[trk[t].line].e[i] = t endexists)
+        | (!trk[t].hold & in_pass(t))
         | (trk[t].hold & (trk[t].wk_req | off_req.trk = t | in_pipe(t))))
   endforall;
 
@@ -1015,6 +1107,11 @@ cover "snoop run parked on a woken holder"
 
 cover "request parked on a victim owner"
   exists t : trk_t do !is_snp(t) & trk[t].st = T_PARK & trk[t].on != N_TRK endexists;
+
+cover "lock handoff to a waiter on its way"
+  jex.vld & jex.kind = J_PASS;
+
+cover "stale compare in lookup" pipe[1].vld & pipe[1].r_old;
 
 cover "resend offered"
   off_req.trk != N_TRK & off_req.resend;
