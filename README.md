@@ -174,9 +174,9 @@ reason. Failing tests stay in the suite and are listed in
   moves a line of data (protocol specification, section 4.1).
 - `model_owned_resend_park` reaches its OwnedLocal row, but its peer snoop
   arrives after the OwnedLocal has been taken, so the snoop is not parked.
-- The engine pipeline model (`make model-pipe`) does not yet have the run
-  parks and the waits behind an idle holder of the current lookup rules, and
-  was not run on this revision.
+- The engine pipeline model (`make model-pipe`) has two request trackers,
+  so it never queues two list jobs at once (protocol specification, section
+  10.2).
 - Mutants: the engine share is not in CI because its row M34 has not run.
   The data buffer rows M35 to M37 and the link rows M24 to M27 have not run
   on the current RTL, and M38 (fabric, throughput only) survives. See
