@@ -625,8 +625,9 @@ one holder per line, the lock with every active transaction, every waiter
 and parked entry reachable by a wake, and a pending way with its owner. A
 waiter must not run ahead of a snoop that was line parked on the holder it
 follows (rule R1), and a snoop must not be keyed on a holder with a wake
-pending. The pipeline clocks forever, so its deadlock is rumur's stuttering
-check, a state whose only move is an idle clock.
+pending or stay run parked on a target that has none. The pipeline clocks
+forever, so its deadlock is rumur's stuttering check, a state whose only
+move is an idle clock.
 
 The sizes above and a starvation limit of 2 instead of 8 keep the run within
 the 300 s limit. The verifier is built without state packing and with a 512
@@ -638,8 +639,8 @@ With two request trackers a commit and a fast release never queue list jobs
 in the same cycle, so the queue never holds two jobs. Liveness as a
 reachable drained state is not checked.
 
-The run explores 9,878,130 states in 197 s on two threads (209 s with the
-build), with the machine under a load of about 9, and finds no error.
+The run explores 9,878,130 states in 204 s on two threads (217 s with the
+build), with the machine under a load of about 6, and finds no error.
 
 10.3 Counterexamples
 --------------------

@@ -1066,6 +1066,13 @@ invariant "no parked entry lost"
         | trk[t].wk_park | off_park.trk = t | in_pipe(t))
   endforall;
 
+-- A snoop never waits for a holder's transaction to end (rule R1)
+invariant "a run park ends with its target's wake"
+  forall t : trk_t do
+    (trk[t].vld & trk[t].on != N_TRK & trk[t].on_run)
+    -> (woken(trk[t].on) | took = trk[t].on)
+  endforall;
+
 invariant "offers name live trackers"
   (off_park.trk != N_TRK -> trk[off_park.trk].vld)
   & (off_req.trk != N_TRK -> trk[off_req.trk].vld);
