@@ -71,7 +71,8 @@ run_one() {
   IFS='|' read -r set name args <<< "$1"
   seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<< "$args")
   log=$2/$set/$name.log
-  timeout "$3" "$2/$set/Vrw_tb_top" $args "+verilator+seed+${seed:-1}" > "$log" 2>&1
+  timeout "$3" "$2/$set/Vrw_tb_top" $args "+verilator+seed+${seed:-1}" \
+    ${TB_COVERAGE:+"+verilator+coverage+file+$2/$set/$name.dat"} > "$log" 2>&1
   echo "exit $?" >> "$log"
 }
 export -f run_one
