@@ -12,7 +12,7 @@ SEED       ?= 1
 
 export BUILD VERILATOR SLANG YOSYS SEED
 
-.PHONY: all lint elab test model synth pnr mutants regress eqy clean
+.PHONY: all lint elab test model synth pnr mutants regress eqy coverage clean
 
 all: lint elab test
 
@@ -28,6 +28,7 @@ include mk/regress.mk
 include mk/synth.mk
 include mk/eqy.mk
 include mk/mutants.mk
+include mk/coverage.mk
 
 test: test-table test-regs test-unit test-top
 

@@ -1,0 +1,209 @@
+// =============================================================================
+// rw_tb_cover.sv
+// Test plan cover points, bound into every bridge
+// =============================================================================
+
+module rw_tb_cover
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Retired transitions
+  input logic     i_trc_vld,
+  input rw_tidx_t i_trc_tidx,
+  input logic     i_trc_bad_row,
+
+  // Trackers and event sources
+  input logic      [N_TRK-1:0] i_trk_vld,
+  input rw_state_t [N_TRK-1:0] i_trk_state,
+  input logic                  i_otrk_avail,
+  input logic                  i_itrk_avail,
+  input logic                  i_fab_snp_pop,
+  input logic                  i_lnk_snp_pop,
+  input logic                  i_lnk_req_pop,
+  input logic                  i_esc_home,
+
+  // Table window and quiesce
+  input logic       i_tbl_we,
+  input logic [1:0] i_qsc_step,
+
+  // Engine and link decisions
+  input logic i_lkp_adv,
+  input logic i_park_arr,
+  input logic i_no_way,
+  input logic i_rel_block,
+  input logic i_snp_held
+);
+
+  // ---------------------------------------------------------------------------
+  // Tracker states
+  // ---------------------------------------------------------------------------
+
+  // Home proxy
+  localparam rw_state_t H_IDLE = 4'd0;
+  localparam rw_state_t H_RD = 4'd1;
+  localparam rw_state_t H_RU_S = 4'd6;
+  localparam rw_state_t H_RU_D = 4'd7;
+  localparam rw_state_t H_WB = 4'd11;
+  localparam rw_state_t H_WBL = 4'd13;
+  localparam rw_state_t H_DONE = 4'd14;
+
+  // Agent proxy
+  localparam rw_state_t A_IDLE = 4'd0;
+  localparam rw_state_t A_RD = 4'd1;
+  localparam rw_state_t A_RD_VX = 4'd3;
+  localparam rw_state_t A_RD_V = 4'd5;
+  localparam rw_state_t A_DV = 4'd8;
+  localparam rw_state_t A_DV2 = 4'd11;
+
+  // Back-invalidations the snoop-to-peer entries could hold at once
+  localparam int VICTIM_ENTRIES = N_SNP_OUT;
+
+  // ---------------------------------------------------------------------------
+  // Row of the retired transition
+  // ---------------------------------------------------------------------------
+
+  rw_state_t state;
+  rw_ecode_e code;
+  logic      snoop_in;
+  logic      snoop_local;
+  logic      victim_state;
+
+  assign state = i_trc_tidx[TIDX_W-1:ECODE_W];
+  assign code = rw_ecode_e'(i_trc_tidx[ECODE_W-1:0]);
+
+  assign snoop_in = (code == EV_H_L_SNPS) || (code == EV_H_L_SNPU) || (code == EV_H_L_BINV);
+  assign snoop_local  = (code >= EV_A_F_SNPS) && (code <= rw_ecode_e'(ECODE_W'(EV_A_F_SNPU) + ECODE_W'(FST_E)));
+  assign victim_state = (state >= A_RD_VX) && (state <= A_DV2);
+
+  // ---------------------------------------------------------------------------
+  // Victims in flight
+  // ---------------------------------------------------------------------------
+
+  int victims;
+
+  always_comb begin
+    victims = 0;
+    for (int t = ITRK_BASE; t < SNP_OUT_BASE; t++) begin
+      if (i_trk_vld[t] && (i_trk_state[t] >= A_RD_VX) && (i_trk_state[t] <= A_DV2)) begin
+        victims++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Corner cases
+  // ---------------------------------------------------------------------------
+
+  c_wb_cross_snoop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trc_vld && (state == H_WBL) && snoop_in);
+
+  c_evict_upgrade :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trc_vld && (state == H_RU_S) && (code == EV_H_L_BINV));
+
+  c_otrk_full_snoop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_otrk_avail && (i_fab_snp_pop || i_lnk_snp_pop));
+
+  c_itrk_full_snoop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_itrk_avail && (i_fab_snp_pop || i_lnk_snp_pop));
+
+  c_reload_quiesced :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_we && (i_qsc_step == 2'd3));
+
+  c_timeout_poison :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trc_vld && (code == EV_H_TIMEOUT) &&
+    ((state == H_RD) || (state == H_RU_S) || (state == H_RU_D)));
+
+  // ---------------------------------------------------------------------------
+  // Design review rows
+  // ---------------------------------------------------------------------------
+
+  c_dr1_upgrade :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trc_vld && (state == H_IDLE) && (code == EV_H_F_CLU));
+
+  c_dr2_snoop_behind_response :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_adv && i_park_arr);
+
+  c_dr3_unique_owned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trc_vld && (state == A_IDLE) && (code == rw_ecode_e'(ECODE_W'(EV_A_L_RDU) + ECODE_W'(FST_O))));
+
+  c_dr4_victim_snoop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_trc_vld && victim_state && snoop_local);
+
+  c_dr5_escalated_link_req :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_esc_home && i_lnk_req_pop);
+
+  c_dr6_no_way :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_adv && i_no_way);
+
+  c_dr7_late_answer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trc_vld && (state == H_DONE) && ((code == EV_H_L_COMPDATA) || (code == EV_H_L_COMP)));
+
+  c_dr8_quiesced_link_snoop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_qsc_step == 2'd3) && i_lnk_snp_pop);
+
+  c_dr9_peer_lost_active :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trc_vld && (code == EV_A_PEERLOST) && (state >= A_RD) && (state <= A_DV2));
+
+  c_dr10_bad_row :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_trc_vld && i_trc_bad_row);
+
+  c_dr11_victims_beyond_entries :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) victims > VICTIM_ENTRIES);
+
+  c_dr17_snoop_behind_data :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_held);
+
+  c_dr19_release_waits :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_block);
+
+  c_sr1_victim_dirty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trc_vld && ((state == A_RD_V) || (state == A_DV)) && (code == EV_A_L_SNPRSPDATA));
+
+  c_sr2_wb_owned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trc_vld && (state == H_WB) && (code == EV_H_F_WRDATA_O));
+
+  c_sr3_comp_grant :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trc_vld && (state == H_RU_S) && (code == EV_H_L_COMP));
+
+  c_sr4_resend :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_trc_vld && (code == EV_H_RESEND));
+
+endmodule
+
+bind rw_ccb rw_tb_cover u_cover (
+  .i_clk        (i_clk),
+  .i_rst_n      (i_rst_n),
+  .i_trc_vld    (eng_trc_vld),
+  .i_trc_tidx   (eng_trc.tidx),
+  .i_trc_bad_row(eng_trc.bad_row),
+  .i_trk_vld    (trk_vld),
+  .i_trk_state  (trk_state),
+  .i_otrk_avail (trk_avail[KIND_OTRK]),
+  .i_itrk_avail (trk_avail[KIND_ITRK]),
+  .i_fab_snp_pop(fab_snp_pop),
+  .i_lnk_snp_pop(lnk_snp_pop),
+  .i_lnk_req_pop(lnk_req_pop),
+  .i_esc_home   (otrk_esc),
+  .i_tbl_we     (tbl_we),
+  .i_qsc_step   (qsc_step),
+  .i_lkp_adv    (u_pe.u_lkp.o_adv),
+  .i_park_arr   (u_pe.u_lkp.park_arr),
+  .i_no_way     (u_pe.u_lkp.no_way),
+  .i_rel_block  (u_pe.u_rel.o_block),
+  .i_snp_held   (u_vca.q_vld[VC_SNP] && !u_vca.snp_clear)
+);

@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+# =============================================================================
+# rw_covsum.py
+# Line, branch and cover point figures from Verilator coverage
+# =============================================================================
+
+import argparse
+import collections
+import fnmatch
+import math
+import pathlib
+import re
+import sys
+
+
+def read_info(path):
+    """Lines and branch arms of an lcov file, each with its hit count."""
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(list)
+    source = None
+    for text in pathlib.Path(path).read_text().splitlines():
+        if text.startswith("SF:"):
+            source = text[3:]
+        elif text.startswith("DA:"):
+            number, count = text[3:].split(",")[:2]
+            lines[source][int(number)] = lines[source].get(int(number), 0) + int(count)
+        elif text.startswith("BRDA:"):
+            number, _, _, count = text[5:].split(",")
+            branches[source].append((int(number), 0 if count == "-" else int(count)))
+    return lines, branches
+
+
+def read_covers(path):
+    """Hits of every cover property, summed over the bridges."""
+    covers = collections.defaultdict(int)
+    for text in pathlib.Path(path).read_text(errors="replace").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", text)
+        if not match:
+            continue
+        keys = dict(field.split("\x02", 1) for field in match.group(1).split("\x01")[1:])
+        if keys.get("t") == "user":
+            covers[keys.get("o", "")] += int(match.group(2))
+    return covers
+
+
+def read_exclusions(path):
+    rules = []
+    for text in pathlib.Path(path).read_text().splitlines():
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if fields[0] == "file":
+            continue
+        if len(fields) != 3 or not fields[2].strip():
+            sys.exit(f"coverage: exclusion without a reason: {text}")
+        rules.append(fields)
+    return rules
+
+
+def first_excluded(path, rules, cache={}):
+    """Line from which a file is left out, 0 for the whole file, None for none."""
+    if path not in cache:
+        start = None
+        for pattern, mark, _ in rules:
+            if not fnmatch.fnmatch(path, pattern):
+                continue
+            if mark == "-":
+                start = 0
+                break
+            lines = pathlib.Path(path).read_text().splitlines()
+            found = [n for n, text in enumerate(lines, 1) if text.strip() == mark]
+            if found:
+                start = found[0] if start is None else min(start, found[0])
+        cache[path] = start
+    return cache[path]
+
+
+def unit_of(path):
+    parts = pathlib.PurePath(path).parts
+    return parts[1] if len(parts) > 2 and parts[0] == "rtl" else None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("info")
+    parser.add_argument("data")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--min", type=float, default=90.0)
+    args = parser.parse_args()
+
+    rules = read_exclusions(args.exclusions)
+    line_counts, branch_counts = read_info(args.info)
+    covers = read_covers(args.data)
+
+    lines = collections.defaultdict(lambda: [0, 0])
+    branches = collections.defaultdict(lambda: [0, 0])
+    for path in line_counts:
+        unit = unit_of(path)
+        if unit is None:
+            continue
+        start = first_excluded(path, rules)
+        end = math.inf if start is None else start
+        for number, count in line_counts[path].items():
+            if number < end:
+                lines[unit][0] += count > 0
+                lines[unit][1] += 1
+        for number, count in branch_counts[path]:
+            if number < end:
+                branches[unit][0] += count > 0
+                branches[unit][1] += 1
+
+    # -------------------------------------------------------------------------
+    # Figures
+    # -------------------------------------------------------------------------
+
+    def share(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    failed = []
+    rows = []
+    all_lines = [0, 0]
+    all_branches = [0, 0]
+    for unit in sorted(lines):
+        line_hit, line_all = lines[unit]
+        branch_hit, branch_all = branches[unit]
+        rows.append((unit, line_hit, line_all, branch_hit, branch_all))
+        all_lines = [all_lines[0] + line_hit, all_lines[1] + line_all]
+        all_branches = [all_branches[0] + branch_hit, all_branches[1] + branch_all]
+    rows.append(("all", *all_lines, *all_branches))
+
+    print(f"{'unit':<6} {'lines':>13} {'%':>7}   {'branches':>13} {'%':>7}")
+    for unit, line_hit, line_all, branch_hit, branch_all in rows:
+        line_share = share(line_hit, line_all)
+        branch_share = share(branch_hit, branch_all)
+        low = line_share < args.min or branch_share < args.min
+        if low:
+            failed.append(unit)
+        print(f"{unit:<6} {line_hit:>6}/{line_all:<6} {line_share:>6.1f}%   "
+              f"{branch_hit:>6}/{branch_all:<6} {branch_share:>6.1f}%"
+              f"{'   below ' + str(args.min) + '%' if low else ''}")
+
+    print()
+    print(f"{'cover point':<32} {'hits':>8}")
+    missed = []
+    for name in sorted(covers):
+        print(f"{name:<32} {covers[name]:>8}")
+        if covers[name] == 0:
+            missed.append(name)
+    if not covers:
+        print("coverage: no cover point found")
+        return 1
+
+    print()
+    print(f"coverage: units below {args.min}%: {' '.join(failed) or 'none'}, "
+          f"cover points not hit: {' '.join(missed) or 'none'}")
+    return 1 if failed or missed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
