@@ -346,8 +346,9 @@ class rw_tb_link;
       crd_avail[sock][vc] += give;
     end
 
+    // An idle header lane carries every bit set, which the bridge must ignore
     in.lnk_rx_hdr_vld = sent || (flit.crd != '0);
-    in.lnk_rx_hdr     = flit;
+    in.lnk_rx_hdr     = in.lnk_rx_hdr_vld ? flit : '1;
   endfunction
 
   // ---------------------------------------------------------------------------
