@@ -57,22 +57,19 @@ def read_exclusions(path):
     return rules
 
 
-def first_excluded(path, rules, cache={}):
+def first_excluded(path, rules):
     """Line from which a file is left out, 0 for the whole file, None for none."""
-    if path not in cache:
-        start = None
-        for pattern, mark, _ in rules:
-            if not fnmatch.fnmatch(path, pattern):
-                continue
-            if mark == "-":
-                start = 0
-                break
-            lines = pathlib.Path(path).read_text().splitlines()
-            found = [n for n, text in enumerate(lines, 1) if text.strip() == mark]
-            if found:
-                start = found[0] if start is None else min(start, found[0])
-        cache[path] = start
-    return cache[path]
+    start = None
+    for pattern, mark, _ in rules:
+        if not fnmatch.fnmatch(path, pattern):
+            continue
+        if mark == "-":
+            return 0
+        lines = pathlib.Path(path).read_text().splitlines()
+        found = [n for n, text in enumerate(lines, 1) if text.strip() == mark]
+        if found:
+            start = found[0] if start is None else min(start, found[0])
+    return start
 
 
 def unit_of(path):
@@ -109,10 +106,7 @@ def main():
                 branches[unit][0] += count > 0
                 branches[unit][1] += 1
 
-    # -------------------------------------------------------------------------
-    # Figures
-    # -------------------------------------------------------------------------
-
+    # Figures per unit and in all
     def share(hit, total):
         return 100.0 * hit / total if total else 100.0
 

@@ -20,6 +20,7 @@ module rw_tb_cover
   input rw_state_t [N_TRK-1:0] i_trk_state,
   input logic                  i_otrk_avail,
   input logic                  i_itrk_avail,
+  input logic                  i_itrk_slots,
   input logic                  i_fab_snp_pop,
   input logic                  i_lnk_snp_pop,
   input logic                  i_lnk_req_pop,
@@ -34,6 +35,7 @@ module rw_tb_cover
   input logic i_park_arr,
   input logic i_no_way,
   input logic i_rel_block,
+  input logic i_park_vld,
   input logic i_snp_held
 );
 
@@ -109,9 +111,11 @@ module rw_tb_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_otrk_avail && (i_fab_snp_pop || i_lnk_snp_pop));
 
+  // An inbound request holds two slots, so the slots run out before the
+  // inbound trackers do at either size
   c_itrk_full_snoop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_itrk_avail && (i_fab_snp_pop || i_lnk_snp_pop));
+    (!i_itrk_avail || !i_itrk_slots) && (i_fab_snp_pop || i_lnk_snp_pop));
 
   c_reload_quiesced :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_we && (i_qsc_step == 2'd3));
@@ -176,9 +180,8 @@ module rw_tb_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_trc_vld && (state == H_WB) && (code == EV_H_F_WRDATA_O));
 
-  c_sr3_comp_grant :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_trc_vld && (state == H_RU_S) && (code == EV_H_L_COMP));
+  c_sr3_parked_ack :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_park_vld);
 
   c_sr4_resend :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_trc_vld && (code == EV_H_RESEND));
@@ -195,6 +198,7 @@ bind rw_ccb rw_tb_cover u_cover (
   .i_trk_state  (trk_state),
   .i_otrk_avail (trk_avail[KIND_OTRK]),
   .i_itrk_avail (trk_avail[KIND_ITRK]),
+  .i_itrk_slots (slot_avail2[KIND_ITRK]),
   .i_fab_snp_pop(fab_snp_pop),
   .i_lnk_snp_pop(lnk_snp_pop),
   .i_lnk_req_pop(lnk_req_pop),
@@ -205,5 +209,6 @@ bind rw_ccb rw_tb_cover u_cover (
   .i_park_arr   (u_pe.u_lkp.park_arr),
   .i_no_way     (u_pe.u_lkp.no_way),
   .i_rel_block  (u_pe.u_rel.o_block),
+  .i_park_vld   (park_vld),
   .i_snp_held   (u_vca.q_vld[VC_SNP] && !u_vca.snp_clear)
 );
