@@ -29,5 +29,5 @@ coverage: cov-build
 	verilator_coverage --write $(COV_BUILD)/coverage.dat \
 	  $(foreach set,$(COV_SETS),$(COV_BUILD)/$(set)/*.dat) && \
 	verilator_coverage --write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/coverage.dat && \
-	scripts/rw_covsum.py $(COV_BUILD)/coverage.dat --exclusions $(COV_EXCL) --min $(COV_MIN) && \
+	scripts/rw_covsum.py $(COV_BUILD)/coverage.info $(COV_BUILD)/coverage.dat --exclusions $(COV_EXCL) --min $(COV_MIN) && \
 	[ $$tests -eq 0 ]
