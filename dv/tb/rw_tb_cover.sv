@@ -22,6 +22,7 @@ module rw_tb_cover
   input logic                  i_itrk_avail,
   input logic                  i_itrk_slots,
   input logic                  i_fab_snp_pop,
+  input logic                  i_lnk_snp_vld,
   input logic                  i_lnk_snp_pop,
   input logic                  i_lnk_req_pop,
   input logic                  i_esc_home,
@@ -153,8 +154,11 @@ module rw_tb_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_trc_vld && (state == H_DONE) && ((code == EV_H_L_COMPDATA) || (code == EV_H_L_COMP)));
 
-  c_dr8_quiesced_link_snoop :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_qsc_step == 2'd3) && i_lnk_snp_pop);
+  c_dr8_step2_link_snoop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_qsc_step == 2'd2) && i_lnk_snp_pop);
+
+  c_dr8_step3_snoop_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_qsc_step == 2'd3) && i_lnk_snp_vld);
 
   c_dr9_peer_lost_active :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -200,6 +204,7 @@ bind rw_ccb rw_tb_cover u_cover (
   .i_itrk_avail (trk_avail[KIND_ITRK]),
   .i_itrk_slots (slot_avail2[KIND_ITRK]),
   .i_fab_snp_pop(fab_snp_pop),
+  .i_lnk_snp_vld(lnk_snp_vld),
   .i_lnk_snp_pop(lnk_snp_pop),
   .i_lnk_req_pop(lnk_req_pop),
   .i_esc_home   (otrk_esc),
