@@ -64,6 +64,9 @@ module rw_tb_cover
   // Back-invalidations the snoop-to-peer entries could hold at once
   localparam int VICTIM_ENTRIES = N_SNP_OUT;
 
+  // Last code of the local snoops, SnpUnique on an exclusive filter entry
+  localparam rw_ecode_e SNPU_LAST = rw_ecode_e'(ECODE_W'(EV_A_F_SNPU) + ECODE_W'(FST_E));
+
   // ---------------------------------------------------------------------------
   // Row of the retired transition
   // ---------------------------------------------------------------------------
@@ -74,11 +77,11 @@ module rw_tb_cover
   logic      snoop_local;
   logic      victim_state;
 
-  assign state = i_trc_tidx[TIDX_W-1:ECODE_W];
-  assign code = rw_ecode_e'(i_trc_tidx[ECODE_W-1:0]);
+  assign state        = i_trc_tidx[TIDX_W-1:ECODE_W];
+  assign code         = rw_ecode_e'(i_trc_tidx[ECODE_W-1:0]);
 
-  assign snoop_in = (code == EV_H_L_SNPS) || (code == EV_H_L_SNPU) || (code == EV_H_L_BINV);
-  assign snoop_local  = (code >= EV_A_F_SNPS) && (code <= rw_ecode_e'(ECODE_W'(EV_A_F_SNPU) + ECODE_W'(FST_E)));
+  assign snoop_in     = (code == EV_H_L_SNPS) || (code == EV_H_L_SNPU) || (code == EV_H_L_BINV);
+  assign snoop_local  = (code >= EV_A_F_SNPS) && (code <= SNPU_LAST);
   assign victim_state = (state >= A_RD_VX) && (state <= A_DV2);
 
   // ---------------------------------------------------------------------------
