@@ -9,11 +9,10 @@ kill are listed with their reason in `waivers.tsv` (at most two).
 
 ## 1. Runs
 
-Every run below used `scripts/rw_mutrun.sh` on one to three jobs, on a
-machine shared with other builds (load 14 to 18 on 8 cores), so their
-times are no guide to CI. The runs are listed in the following table, each
-with the main revision whose RTL it ran on. The RTL of rw_csr, rw_sf and
-rw_trk is the same at 6083c15 and 86beaf5.
+Every run below used `scripts/rw_mutrun.sh` on a machine shared with other
+builds (load 6 to 20 on 8 cores). The runs are listed in the following
+table, each with the main revision whose RTL it ran on. The RTL of rw_csr,
+rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 
 | Run | RTL of main | Rows | Result | Time |
 |---|---|---|---|---|
@@ -23,11 +22,19 @@ rw_trk is the same at 6083c15 and 86beaf5.
 | D1 | 86beaf5 | csr share and M31 | 4 killed | 612 s on 1 job |
 | D2 | 86beaf5 | trk and sf shares | 5 killed, M33 survived (waived) | 1,040 s on 2 jobs |
 | D3 | 86beaf5 | M07, M08, M10 | 3 killed | 414 s on 1 job |
+| E1 | 019a7fa | pe, dbuf and lnk shares, M20, M23, M39, new rows against the directed suite | 14 killed, M25 and M26 survived | 3,810 s on 2 jobs |
+| E2 | 019a7fa | M25, M26 and M38 against the tests of section 3 | M26 and M38 killed, M25 survived (waived) | 640 s on 2 jobs |
+| E3 | 019a7fa | M33 against `reset_mid` | survived (waived) | 161 s on 2 jobs |
+| F | 019a7fa | every row, as CI runs it | 28 killed, M25 and M33 survived (waived) | 2,761 s on 2 jobs |
+| G | e615fd5 | pe, csr and trk shares after the merge | 12 killed | 1,350 s on 2 jobs |
 
-In run C, M05 and M06 were stopped once a test of the directed suite had
-killed them, and the rest of the suite was not run on them. M34 to M37
-were started on 86beaf5 and stopped before their baseline had built, to
-leave the jobs to runs D1 to D3, so they have not run.
+In run E1 every test of the directed suite ran on each row. The first test
+that killed a row is now named as its test, and in every case it was
+`flow_rds` or `flow_wb`. Runs E2 and F used the testbench whose idle link
+header lane has every bit set (section 3). Main was merged while run F was
+going, so M39, the last row it started, ran on the RTL of e615fd5. Run G
+reran the shares whose units the merge changed (rw_csr, rw_pe and
+rw_trk_bank), after M05 was followed to its new line.
 
 ## 2. Results by row
 
@@ -35,38 +42,51 @@ The last result of every live row is given in the following table.
 
 | Row | Unit | Class | Killed by | Run | Result |
 |---|---|---|---|---|---|
-| M01 | pe | control | `flow_rds` (rw_cfl assertion a_target_other) | C | killed |
-| M02 | pe | control | `mut_victim_clean` (rw_cfl assertion a_wait_once) | C | killed |
-| M04 | pe | data | `pe.frel_own` | B, C | killed |
-| M05 | pe | data | `flow_clu` (stale read) | C | killed |
-| M06 | pe | data | `sf_evict_upgrade` (line missing from the filter) | C | killed |
-| M07 | cfl | control | `cfl.wake_pops` | A, D3 | killed |
-| M08 | cfl | control | `cfl.cam_hit` | A, D3 | killed |
-| M10 | cfl | data | `cfl.cam_hit` | A, D3 | killed |
-| M11 | trk | control | `flow_rds` (rw_trk_bank assertion) | A, D2 | killed |
-| M12 | trk | control | `mut_timeout_once` (no requester completed with an error) | A, D2 | killed |
-| M13 | trk | data | `mut_timeout_once` (second timeout 5 cycles after the first) | A, D2 | killed |
-| M16 | sf | data | `flow_rds` (filter read returns a stale way) | A, D2 | killed |
-| M20, M23, M38, M39 | fab | | | | not run in these runs |
-| M24 to M27 | lnk | | | | not run in these runs |
-| M28 | csr | control | `csr.window` | A, D1 | killed |
-| M29 | csr | data | `csr.reset_access` | A, D1 | killed |
-| M30 | csr | data | `csr.window` (read data of a refused write) | A, D1 | killed |
-| M31 | cfl | data | `cfl.cam_hit` | A, D1 | killed |
-| M32 | sf | control | `trk_full_snoops` (rw_sf_wbuf assertion a_fwd_one) | A, D2 | killed |
-| M33 | sf | data | none, directed suite passes | A, D2 | survived, waived |
-| M34 | pe | control | | | not run |
-| M35 to M37 | dbuf | | | | not run |
+| M01 | pe | control | `flow_rds` (rw_cfl assertion a_target_other) | E1, F, G | killed |
+| M02 | pe | control | `mut_victim_clean` (rw_cfl assertion a_wait_once) | E1, F, G | killed |
+| M04 | pe | data | `pe.frel_own` | E1, F, G | killed |
+| M05 | pe | data | `flow_clu` (stale read) | E1, F, G | killed |
+| M06 | pe | data | `sf_evict_upgrade` (line missing from the filter) | E1, F, G | killed |
+| M07 | cfl | control | `cfl.wake_pops` | D3, F | killed |
+| M08 | cfl | control | `cfl.cam_hit` | D3, F | killed |
+| M10 | cfl | data | `cfl.cam_hit` | D3, F | killed |
+| M11 | trk | control | `flow_rds` (rw_trk_bank assertion) | D2, F, G | killed |
+| M12 | trk | control | `mut_timeout_once` (no requester completed with an error) | D2, F, G | killed |
+| M13 | trk | data | `mut_timeout_once` (second timeout 5 cycles after the first) | D2, F, G | killed |
+| M16 | sf | data | `flow_rds` (filter read returns a stale way) | D2, F | killed |
+| M20 | fab | control | `flow_rds` (rw_fab_tx_chan assertion a_crd_no_wrap) | E1, F | killed |
+| M23 | fab | data | `flow_rds` (invalid row reached) | E1, F | killed |
+| M24 | lnk | control | `flow_wb` (invalid row reached) | E1, F | killed |
+| M25 | lnk | control | none, `mut_link_err_rsp` and the directed suite pass | E1, E2, F | survived, waived |
+| M26 | lnk | data | `flow_rds` (idle header lane pushed into the VC queues) | E2, F | killed |
+| M27 | lnk | data | `flow_rds` (rw_dbuf assertion a_lw_alloc) | E1, F | killed |
+| M28 | csr | control | `csr.window` | D1, F, G | killed |
+| M29 | csr | data | `csr.reset_access` | D1, F, G | killed |
+| M30 | csr | data | `csr.window` (read data of a refused write) | D1, F, G | killed |
+| M31 | cfl | data | `cfl.cam_hit` | D1, F | killed |
+| M32 | sf | control | `trk_full_snoops` (rw_sf_wbuf assertion a_fwd_one) | D2, F | killed |
+| M33 | sf | data | none, the directed suite and `reset_mid` pass | D2, E3, F | survived, waived |
+| M34 | pe | control | `flow_rds` (rw_pe_exe assertion a_alloc_way) | E1, F, G | killed |
+| M35 | dbuf | control | `flow_rds` (watchdog, no operation completes) | E1, F | killed |
+| M36 | dbuf | control | `flow_rds` (rw_dbuf_alloc assertion a_avail2) | E1, F | killed |
+| M37 | dbuf | data | `flow_rds` (rw_dbuf_alloc assertion a_pre_order) | E1, F | killed |
+| M38 | fab | data | `stream` on the full set (47.6% of the data lane, target 90%) | E2, F | killed |
+| M39 | fab | control | `flow_rds` (two slots of bridge 0 left in use) | E1, F | killed |
 
-M33 is waived. Its result flag is set only in the first cycle after reset,
-when the engine has no lookup in flight and ignores it, and its one lasting
-effect is the start of the victim pointer after a reset that follows
-traffic, which the specification leaves open.
+Two rows are waived. M33 sets the filter's result flag in the first cycle
+after reset, when the engine has no lookup in flight and ignores it, and its
+one lasting effect is the start of the victim pointer after a reset that
+follows traffic, which the specification leaves open. M25 changes the event
+code that the link receiver gives a response or data header whose opcode
+does not fit the kind of tracker it names. Every message that a table row
+sends to the peer is decoded ahead of that code, and the ErrRsp rows answer
+a home-side tracker, whose own opcode decode takes precedence, so only a
+faulty peer can reach the change.
 
 ## 3. Tests added for survivors
 
-The survivors of earlier runs were killed by the following tests, each
-checking a rule of the specification.
+The survivors of earlier runs were killed by the following tests and
+testbench changes, each checking a rule of the specification.
 
 | Test | Rule | Kills |
 |---|---|---|
@@ -75,6 +95,15 @@ checking a rule of the specification.
 | `pe.frel_own` | A release fires only when no event from lookup to commit names its tracker (Microarchitecture, Fast Release) | M04 |
 | `mut_victim_clean` | SF_VICDONE wakes the entries parked on the tracker (Microarchitecture, Filter operations) | M02 |
 | `mut_timeout_once` | An expired home-side tracker completes its requester with an error and the late answer frees it (Protocol, Timeouts) | M12, M13 |
+| Idle header lane with every bit set, in every top-level test | A header flit is taken only while its valid is high (Interface specification, section 2.2) | M26 |
+| `stream` on the full set | Streaming remote reads reach 90% of the data lane with a 200-cycle link round trip (Interface specification, section 11) | M38 |
+| `mut_link_err_rsp` | A request on an invalid row is completed with its class's error response and poisoned data (Interface specification, section 7.1) | none, written for M25 |
+
+M38 sets the fabric data queue almost full one entry early. No directed
+test sees it, because it costs only throughput. The stream test names the
+full set (`ONE_SET=full`), since only the full set has the trackers and
+slots for the 200-cycle round trip and checks the figure, and it builds that
+copy at `-O1` so that the stream ends within the test's time limit.
 
 ## 4. Rows that left the table
 
@@ -89,17 +118,18 @@ The following rows left the table because their line is gone. They stay in
 
 M34 (pe) and M35 to M37 (dbuf) were drawn in their place with
 `scripts/rw_mutdraw.py`, and M38 and M39 (fab) with the fabric rewrite.
+The table holds 30 live rows, 15 in control logic.
 
 ## 5. CI
 
 A unit's share joins CI once all its rows are killed or waived and its own
-tests pass. CI runs the register, conflict, filter and tracker shares
-(`make mutants MUT_ONLY="csr sf trk cfl"`). The engine share is left out
-until M34 has run, and the fabric, link and data buffer shares until their
-rows have run on the current RTL.
+tests pass. Every share now qualifies, so CI runs the whole table
+(`make mutants MUT_JOBS=4 MUT_TB_JOBS=2`).
 
-## 6. Rows followed after the engine changes
-
-The engine changes to rw_cfl and rw_pe moved the lines of M02, M04 to M08
-and M34. `scripts/rw_mutdraw.py` followed them to their new lines, and
-`make mutants MUT_ONLY="M07 M08"` on that RTL killed both.
+Run F is the only timing of the whole table, and it was taken on two jobs
+while other builds held the machine at a load of 15 to 18, so it took
+2,761 s. Each row builds the reduced testbench at `-O0`, which took about
+four minutes on one thread here, and M38 also builds the full set at
+`-O1`. The stanza has not been timed at four jobs on an otherwise idle
+machine. Scaled from run F, it would take about ten minutes there, over the
+eight minutes aimed at.
