@@ -83,10 +83,8 @@ make lint elab test
 combinational loop, or an undriven or multiply driven net. `make test` runs
 the table check, the register header check, the unit benches, the RAM
 wrapper tests and the top-level tests in three sets (reduced and full with two
-sockets, reduced with three). CI (`.ci/run`) runs these and then the mutant
-shares of the register, conflict, filter and tracker units
-(`make mutants MUT_ONLY="csr sf trk cfl"`), whose rows are all killed or
-waived.
+sockets, reduced with three). CI (`.ci/run`) runs these and then every row
+of the mutant table (`make mutants`), each of which is killed or waived.
 
 The following targets run outside CI.
 
@@ -97,6 +95,7 @@ The following targets run outside CI.
 | `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
 | `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture section 10.3) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
+| `make coverage` | Runs the tests of the reduced two- and three-socket sets on a build with line and cover point coverage, and prints line, branch and cover point figures per unit against 90% (exclusions in `mk/coverage_exclusions.tsv`) |
 | `make table` | Assembles `table/rw_table.hex` and the model image `model/rw_table.m` from `table/rw_table.src` |
 | `make regress` | Runs every random, hammer, reset and reload test on many seeds (`REGRESS_SEEDS`, `REGRESS_SEEDS_FULL`) in both size sets, two-socket and three-socket, and counts passes and failures per test |
 
@@ -114,6 +113,8 @@ with the RAM macros as black boxes.
 | Streaming beyond filter capacity, reduced set | 13.3% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,774 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build) | within 300 s | `make model` |
+| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.0% of lines, 96.0% of branches | 90% | `make coverage` |
+| Test plan cover points hit, same run | 23 of 25 | every point | `make coverage` |
 | Logic area, full set, macros excluded | 266,127 cells | 150,000 cells | `make synth` |
 | Worst setup slack, slow corner, 533 MHz | -827 ps | 0 ps | `make synth` |
 
@@ -182,10 +183,15 @@ reason. Failing tests stay in the suite and are listed in
 - The engine pipeline model (`make model-pipe`) does not yet have the run
   parks and the waits behind an idle holder of the current lookup rules, and
   was not run on this revision.
-- Mutants: the engine share is not in CI because its row M34 has not run.
-  The data buffer rows M35 to M37 and the link rows M24 to M27 have not run
-  on the current RTL, and M38 (fabric, throughput only) survives. See
-  `dv/mutants/results.md`.
+- Mutants: M25 and M33 survive and are waived, which is the limit of two.
+  The CI mutant stanza has been timed only on a shared machine (2,761 s on
+  two jobs). Scaled to four jobs on an idle machine it would take about ten
+  minutes, over its aim of eight. See `dv/mutants/results.md`.
+- `make coverage` fails on its cover points. The two of review finding DR-8,
+  a link snoop taken at quiesce step 2 and one held at step 3, are hit by
+  no test of the reduced sets. The line and branch figures pass, lowest in
+  the link branches (90.0%). The target took 37 minutes on one job on a
+  shared machine, most of it the two coverage builds, and is not in CI.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
-- Not built yet: formal proofs, coverage collection, and `make pnr`.
+- Not built yet: formal proofs and `make pnr`.
