@@ -71,6 +71,7 @@ The following are built and in the repository.
 | doc/protocol.rst | States, messages, flows and race rules |
 | doc/microarchitecture.rst | Units, engine pipeline, table entry, queues, budgets |
 | doc/design_review.rst | Review findings and the tests that cover them |
+| doc/verification.rst | Formal proofs, their sizes, depths and calibration |
 
 ## Running
 
@@ -95,6 +96,8 @@ The following targets run outside CI.
 | `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
 | `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture section 10.3) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
+| `make formal` | Runs the SymbiYosys proofs of the FIFOs, credits, slot allocator, tracker banks, VC arbiter and filter (formal verification document, section 3) |
+| `make formal-cal` | Applies each known bug of `formal/rw_fv_bugs.tsv` to a copy of the RTL and checks that its proof fails |
 | `make coverage` | Runs the tests of the reduced two- and three-socket sets on a build with line and cover point coverage, and prints line, branch and cover point figures per unit against 90% (exclusions in `mk/coverage_exclusions.tsv`) |
 | `make table` | Assembles `table/rw_table.hex` and the model image `model/rw_table.m` from `table/rw_table.src` |
 | `make regress` | Runs every random, hammer, reset and reload test on many seeds (`REGRESS_SEEDS`, `REGRESS_SEEDS_FULL`) in both size sets, two-socket and three-socket, and counts passes and failures per test |
@@ -143,14 +146,6 @@ Each line gives a failing test, a missed target or a missing feature, with its
 reason. Failing tests stay in the suite and are listed in
 `dv/tb/known_failures.txt`, so they run on every build without failing it.
 
-- On three sockets a table reload never reaches quiesce step 3
-  (`s3_reload`). A link snoop, admitted in every step, is broadcast on its
-  fabric and reaches the socket's other bridge, which has stopped fabric
-  snoops, so the broadcast is never answered. The quiesce rule of the
-  protocol specification has to change.
-- `reload` fails its end check: after the reload check, later traffic hits
-  the changed row again and sets ERR_STAT.PROTO, which the check requires
-  clear. The test sequence, not the design, is at fault.
 - `make regress` has not been run at its default counts (100 seeds reduced,
   20 full). A sample of 5 seeds a test in the reduced sets and 1 in the full
   set (`make regress REGRESS_SEEDS=5 REGRESS_SEEDS_FULL=1`, without the
@@ -158,13 +153,15 @@ reason. Failing tests stay in the suite and are listed in
   each is kept as a listed test: a slot leak after `rand_s3` seed 7002, a
   bridge not idle after the drain with `rand_one_way` seed 9005 and
   `s3_rand_s1` seed 2004, and a hang with `s3_rand_s1` seed 2003. Seeds 6003
-  and 6004 of `s3_reset_mid` hung in the reduced three-socket set. None of
-  these has been analysed yet.
+  and 6004 of `s3_reset_mid` hung in the reduced three-socket set. All six
+  pass on this revision, and the causes of the first four are the cases
+  `drain_late_wb` and `s3_snoop_ring`.
 - `s3_reset_mid` and `s3_hammer` are listed for the full three-socket set,
-  which only `make regress` runs and which was not run on this revision. In
-  the reduced three-socket sample `s3_hammer` passed 5 seeds and
-  `s3_reset_mid` 3 of 5.
-- A reset of one bridge alone is tested with two sockets only.
+  which only `make regress` runs. Both pass on their listed seeds on this
+  revision.
+- On three sockets a reset of one bridge alone is tested with its link
+  idle (`s3_reset_alone`), because the socket models cannot finish a
+  transaction that the bridge held at its reset.
 - Logic area is 266,127 cells against 150,000 (`make synth`). The conflict
   unit still keeps its retry queue and parking pointers in flops, read
   through wide multiplexers, and has not been restructured. Every unit but rw_fab_if, rw_vca and rw_csr is
@@ -174,12 +171,10 @@ reason. Failing tests stay in the suite and are listed in
   from the filter RAM output into the conflict unit's park and wake flops.
   rw_dbuf alone has a port path from the read slot to the grant at about
   -206 ps (`make synth-unit UNIT=rw_dbuf`).
-- Review findings DR-16 and DR-17 have no directed case. DR-17 is checked
-  by an assertion only.
 - Every upgrade of a peer-homed line is sent on the link as RdUnique, so it
   moves a line of data (protocol specification, section 4.1).
-- `model_owned_resend_park` does not reach the row it is named for, because
-  its filter is not filled and the link answers CompData.
+- `model_owned_resend_park` reaches its OwnedLocal row, but its peer snoop
+  arrives after the OwnedLocal has been taken, so the snoop is not parked.
 - The engine pipeline model (`make model-pipe`) does not yet have the run
   parks and the waits behind an idle holder of the current lookup rules, and
   was not run on this revision.
