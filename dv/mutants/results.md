@@ -27,6 +27,7 @@ rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 | E3 | 019a7fa | M33 against `reset_mid` | survived (waived) | 161 s on 2 jobs |
 | F | 019a7fa | every row, as CI runs it | 28 killed, M25 and M33 survived (waived) | 2,761 s on 2 jobs |
 | G | e615fd5 | pe, csr and trk shares after the merge | 12 killed | 1,350 s on 2 jobs |
+| H | 9107bae | cfl share with the new rows M40 and M41 | 4 killed | 312 s on 2 jobs |
 
 In run E1 every test of the directed suite ran on each row. The first test
 that killed a row is now named as its test, and in every case it was
@@ -34,7 +35,13 @@ that killed a row is now named as its test, and in every case it was
 header lane has every bit set (section 3). Main was merged while run F was
 going, so M39, the last row it started, ran on the RTL of e615fd5. Run G
 reran the shares whose units the merge changed (rw_csr, rw_pe and
-rw_trk_bank), after M05 was followed to its new line.
+rw_trk_bank), after M05 was followed to its new line. The merge of 9107bae
+restructured rw_cfl, so M07 and M08 left the table and M40 and M41 were
+drawn in their place and run with the rest of the conflict share (run H).
+That merge also changed rw_dbuf, rw_pe_lkp, rw_pe_rel and the top, and the
+data buffer and engine shares have not been rerun on it. In run H the new
+rows ran the whole conflict bench, and the first run that failed is named
+as each row's test.
 
 ## 2. Results by row
 
@@ -47,9 +54,7 @@ The last result of every live row is given in the following table.
 | M04 | pe | data | `pe.frel_own` | E1, F, G | killed |
 | M05 | pe | data | `flow_clu` (stale read) | E1, F, G | killed |
 | M06 | pe | data | `sf_evict_upgrade` (line missing from the filter) | E1, F, G | killed |
-| M07 | cfl | control | `cfl.wake_pops` | D3, F | killed |
-| M08 | cfl | control | `cfl.cam_hit` | D3, F | killed |
-| M10 | cfl | data | `cfl.cam_hit` | D3, F | killed |
+| M10 | cfl | data | `cfl.cam_hit` | D3, F, H | killed |
 | M11 | trk | control | `flow_rds` (rw_trk_bank assertion) | D2, F, G | killed |
 | M12 | trk | control | `mut_timeout_once` (no requester completed with an error) | D2, F, G | killed |
 | M13 | trk | data | `mut_timeout_once` (second timeout 5 cycles after the first) | D2, F, G | killed |
@@ -63,7 +68,7 @@ The last result of every live row is given in the following table.
 | M28 | csr | control | `csr.window` | D1, F, G | killed |
 | M29 | csr | data | `csr.reset_access` | D1, F, G | killed |
 | M30 | csr | data | `csr.window` (read data of a refused write) | D1, F, G | killed |
-| M31 | cfl | data | `cfl.cam_hit` | D1, F | killed |
+| M31 | cfl | data | `cfl.cam_hit` | D1, F, H | killed |
 | M32 | sf | control | `trk_full_snoops` (rw_sf_wbuf assertion a_fwd_one) | D2, F | killed |
 | M33 | sf | data | none, the directed suite and `reset_mid` pass | D2, E3, F | survived, waived |
 | M34 | pe | control | `flow_rds` (rw_pe_exe assertion a_alloc_way) | E1, F, G | killed |
@@ -72,6 +77,8 @@ The last result of every live row is given in the following table.
 | M37 | dbuf | data | `flow_rds` (rw_dbuf_alloc assertion a_pre_order) | E1, F | killed |
 | M38 | fab | data | `stream` on the full set (47.6% of the data lane, target 90%) | E2, F | killed |
 | M39 | fab | control | `flow_rds` (two slots of bridge 0 left in use) | E1, F | killed |
+| M40 | cfl | control | `cfl.lock_handoff` | H | killed |
+| M41 | cfl | control | `cfl.resend` (a resent request woken without its resend flag) | H | killed |
 
 Two rows are waived. M33 sets the filter's result flag in the first cycle
 after reset, when the engine has no lookup in flight and ignores it, and its
@@ -115,9 +122,11 @@ The following rows left the table because their line is gone. They stay in
 | M03 | pe | The message unit was rewritten and its text is found three times nearby |
 | M17, M18, M19 | dbuf | rw_dbuf_rd.sv, rw_dbuf.sv and rw_dbuf_wq.sv were rewritten |
 | M21, M22 | fab | rw_line_reader.sv was removed and the line of rw_fab_if.sv is gone |
+| M07, M08 | cfl | rw_cfl.sv was restructured |
 
 M34 (pe) and M35 to M37 (dbuf) were drawn in their place with
-`scripts/rw_mutdraw.py`, and M38 and M39 (fab) with the fabric rewrite.
+`scripts/rw_mutdraw.py`, M38 and M39 (fab) with the fabric rewrite, and
+M40 and M41 (cfl) with the conflict unit restructure.
 The table holds 30 live rows, 15 in control logic.
 
 ## 5. CI
