@@ -390,7 +390,8 @@ subject of the same cycle's operation or its holder.
 
 The waiters of a line form a linked list behind its holder, oldest first.
 The pointers are held in two register files behind ``rw_ram_1r1w``, and a
-queued bit of every tracker is held in flops. The storage is given in the
+queued bit of every tracker is held in flops. The lists, their job queue and
+their bypass form a submodule (``rw_cfl_list``). The storage is given in the
 following table, at full size.
 
 ======  =====  ======================  =====================================
