@@ -171,37 +171,37 @@ module rw_tb_top;
   function automatic void probe_inputs(int b);
     rw_lhdr_t hdr;
     rw_addr_t side;
-    side = (b % 2 == 0) ? 40'd0 : 40'd1;
-    drive[b].fab_rx_req_vld = 1'b1;
-    drive[b].fab_rx_req = '0;
-    drive[b].fab_rx_req.op = OP_RD_SHARED;
-    drive[b].fab_rx_req.addr = PROBE_BASE + (40'd1 - side);
-    drive[b].fab_rx_req.id = 20'd1;
-    drive[b].fab_rx_snp_vld = 1'b1;
-    drive[b].fab_rx_snp = '0;
-    drive[b].fab_rx_snp.op = OP_SNP_UNIQUE;
-    drive[b].fab_rx_snp.addr = PROBE_BASE + side;
-    drive[b].fab_rx_snp.src = HOME_NODE;
-    drive[b].fab_rx_snp.id = 20'd2;
-    drive[b].fab_rx_rsp_vld = 1'b1;
-    drive[b].fab_rx_rsp = '0;
-    drive[b].fab_rx_rsp.op = OP_COMP_ACK;
-    drive[b].fab_rx_rsp.tgt = BRIDGE_NODE;
-    drive[b].fab_rx_dat_vld = 1'b1;
-    drive[b].fab_rx_dat = '0;
-    drive[b].fab_rx_dat.op = OP_WR_DATA;
-    drive[b].fab_rx_dat.tgt = BRIDGE_NODE;
-    hdr = '0;
-    hdr.vld = 1'b1;
-    hdr.vc = VC_REQ;
-    hdr.op = OP_RD_SHARED;
-    hdr.addr = PROBE_BASE + side;
-    drive[b].lnk_rx_hdr_vld = 1'b1;
-    drive[b].lnk_rx_hdr = '0;
-    drive[b].lnk_rx_hdr.crd = '1;
+    side                       = (b % 2 == 0) ? 40'd0 : 40'd1;
+    drive[b].fab_rx_req_vld    = 1'b1;
+    drive[b].fab_rx_req        = '0;
+    drive[b].fab_rx_req.op     = OP_RD_SHARED;
+    drive[b].fab_rx_req.addr   = PROBE_BASE + (40'd1 - side);
+    drive[b].fab_rx_req.id     = 20'd1;
+    drive[b].fab_rx_snp_vld    = 1'b1;
+    drive[b].fab_rx_snp        = '0;
+    drive[b].fab_rx_snp.op     = OP_SNP_UNIQUE;
+    drive[b].fab_rx_snp.addr   = PROBE_BASE + side;
+    drive[b].fab_rx_snp.src    = HOME_NODE;
+    drive[b].fab_rx_snp.id     = 20'd2;
+    drive[b].fab_rx_rsp_vld    = 1'b1;
+    drive[b].fab_rx_rsp        = '0;
+    drive[b].fab_rx_rsp.op     = OP_COMP_ACK;
+    drive[b].fab_rx_rsp.tgt    = BRIDGE_NODE;
+    drive[b].fab_rx_dat_vld    = 1'b1;
+    drive[b].fab_rx_dat        = '0;
+    drive[b].fab_rx_dat.op     = OP_WR_DATA;
+    drive[b].fab_rx_dat.tgt    = BRIDGE_NODE;
+    hdr                        = '0;
+    hdr.vld                    = 1'b1;
+    hdr.vc                     = VC_REQ;
+    hdr.op                     = OP_RD_SHARED;
+    hdr.addr                   = PROBE_BASE + side;
+    drive[b].lnk_rx_hdr_vld    = 1'b1;
+    drive[b].lnk_rx_hdr        = '0;
+    drive[b].lnk_rx_hdr.crd    = '1;
     drive[b].lnk_rx_hdr.hdr[0] = hdr;
-    drive[b].lnk_rx_dat_vld = 1'b1;
-    drive[b].lnk_rx_dtag = '0;
+    drive[b].lnk_rx_dat_vld    = 1'b1;
+    drive[b].lnk_rx_dtag       = '0;
   endfunction
 
   function automatic void idle_inputs();
@@ -623,7 +623,7 @@ module rw_tb_top;
   // set, no bit outside must and may is set, the interrupt follows its
   // enables, and the log is cleared for the drain check
   task automatic error_check(input int s, input logic [2:0] must, input logic [2:0] may,
-                             input bit info_vld, input logic [17:0] info);
+                             input bit info_vld, input logic [17:0] info, input bit relog = 1'b0);
     logic [31:0] stat;
     logic [31:0] enable;
     logic [31:0] word;
@@ -655,7 +655,22 @@ module rw_tb_top;
     apb_write(s, REG_ERR_STAT, 32'h0000_0107);
     apb_read(s, REG_ERR_STAT, stat);
     apb_idle(s);
-    if (stat != 0 || irq[s] !== 1'b0) begin
+
+    // Under running traffic a row with an error code can log again between
+    // the clear and the read, and must then be captured as before
+    if (relog && stat == 32'h0000_0101) begin
+      apb_read(s, REG_ERR_INFO, word);
+      apb_idle(s);
+      if (word[17:0] != info || irq[s] !== enable[0]) begin
+        env.ref_m.error($sformatf(
+                        "s%0d ERR_INFO %h, interrupt %0b logged again after clearing, expected %h",
+                        s,
+                        word,
+                        irq[s],
+                        info
+                        ));
+      end
+    end else if (stat != 0 || irq[s] !== 1'b0) begin
       env.ref_m.error($sformatf("s%0d ERR_STAT %h, interrupt %0b after clearing", s, stat, irq[s]));
     end
   endtask
@@ -765,7 +780,7 @@ module rw_tb_top;
   // Register values after a reset, from the register map of the interface
   // specification. The table RAM keeps the entries loaded before the reset.
   task automatic reset_values(input int s);
-    logic [11:0] addr [12] = '{
+    logic [11:0] addr[12] = '{
         REG_ID,
         REG_VERSION,
         REG_CTRL,
@@ -798,13 +813,10 @@ module rw_tb_top;
     foreach (addr[index]) begin
       apb_read(s, addr[index], word);
       if (word != value[index]) begin
-        env.ref_m.error($sformatf(
-                        "s%0d register %h reads %h after reset, expected %h",
-                        s,
-                        addr[index],
-                        word,
-                        value[index]
-                        ));
+        env.ref_m.error(
+            $sformatf(
+            "s%0d register %h reads %h after reset, expected %h", s, addr[index], word, value[index]
+            ));
       end
     end
     apb_read(s, REG_ERR_ADDR_LO, word);
@@ -814,8 +826,8 @@ module rw_tb_top;
     end
     apb_read(s, REG_STATUS, word);
     if (word[STATUS_EN_LSB] || word[STATUS_PEER_LOST_LSB]) begin
-      env.ref_m.error($sformatf("s%0d STATUS %h after reset, expected engine off, no peer loss", s,
-                                word));
+      env.ref_m.error($sformatf(
+                      "s%0d STATUS %h after reset, expected engine off, no peer loss", s, word));
     end
     for (int index = 0; index < TBL_DEPTH; index += 97) begin
       apb_write(s, REG_TBL_ADDR, 32'(index));
@@ -826,7 +838,9 @@ module rw_tb_top;
                         "s%0d table entry %0d reads %h after reset, loaded %h",
                         s,
                         index,
-                        {high, word},
+                        {
+                          high, word
+                        },
                         table_image[index]
                         ));
       end
@@ -1033,7 +1047,7 @@ module rw_tb_top;
       if (shared_change) begin
         error_check(b, 3'b000, 3'b000, 1'b0, '0);
       end else begin
-        error_check(b, 3'b001, 3'b000, 1'b1, {RELOAD_ERR_INDEX, RELOAD_ERR_CODE, 4'd1});
+        error_check(b, 3'b001, 3'b000, 1'b1, {RELOAD_ERR_INDEX, RELOAD_ERR_CODE, 4'd1}, 1'b1);
       end
     end
     reload_logs = !shared_change;
@@ -1153,12 +1167,12 @@ module rw_tb_top;
 
     // Reset of bridge p alone, after which the link is up at both ends
     $display("[%0d] reset of bridge %0d alone", cyc, p);
-    env_on      = 1'b0;
-    rst_want[p] = 1'b1;
-    link_cut    = 1'b0;
+    env_on       = 1'b0;
+    rst_want[p]  = 1'b1;
+    link_cut     = 1'b0;
     probe_bridge = p;
-    psel[p]     = 1'b0;
-    penable[p]  = 1'b0;
+    psel[p]      = 1'b0;
+    penable[p]   = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     old = env.sock[k];
     env.build();
@@ -1222,7 +1236,9 @@ module rw_tb_top;
     env.start(cyc);
     env_on          = 1'b1;
     env.hold_finish = 1'b1;
-    while (!env.timeline_at(longint'(reset_at))) begin
+    while (!env.timeline_at(
+        longint'(reset_at)
+    )) begin
       @(posedge clk);
     end
 
@@ -1256,7 +1272,9 @@ module rw_tb_top;
 
     // Partner in peer-lost mode with nothing left open, and bridge k back
     // with its initial credits on the quiet port
-    while (!env.timeline_at(longint'(reset2_at))) begin
+    while (!env.timeline_at(
+        longint'(reset2_at)
+    )) begin
       @(posedge clk);
     end
     probe_check(k);
