@@ -293,7 +293,7 @@ no code. The findings are listed in the following table.
      - Reworded to delivery in the same cycle.
      - None (wording)
 
-3. Conflict Unit Restructure
+4. Conflict Unit Restructure
 ============================
 
 The restructure of the conflict unit in section 7 of the microarchitecture

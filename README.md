@@ -60,6 +60,12 @@ The following are built and in the repository.
   homes and links, a transaction-level reference model and checks of every
   retired transition through the trace port.
 - Unit benches of the engine, the conflict unit and the register block.
+- SymbiYosys proofs of the port FIFOs, credits, slot allocator, tracker
+  banks, VC arbiter and filter at small sizes, with the same properties
+  bound into every testbench build, and a calibration run that puts known
+  bugs back into copies of the RTL.
+- A cycle-by-cycle rumur model of the engine pipeline with its holds,
+  wakes, parks and retry lists.
 - Mutation runs of one-line RTL faults (`dv/mutants/mutants.tsv`, deliberate
   test bugs applied to copies of the RTL).
 
@@ -84,8 +90,9 @@ make lint elab test
 combinational loop, or an undriven or multiply driven net. `make test` runs
 the table check, the register header check, the unit benches, the RAM
 wrapper tests and the top-level tests in three sets (reduced and full with two
-sockets, reduced with three). CI (`.ci/run`) runs these and then every row
-of the mutant table (`make mutants`), each of which is killed or waived.
+sockets, reduced with three). CI (`.ci/run`) runs these, then the proofs
+(`make formal`) and every row of the mutant table (`make mutants`), each of
+which is killed or waived.
 
 The following targets run outside CI.
 
@@ -96,7 +103,7 @@ The following targets run outside CI.
 | `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
 | `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture section 10.3) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
-| `make formal` | Runs the SymbiYosys proofs of the FIFOs, credits, slot allocator, tracker banks, VC arbiter and filter (formal verification document, section 3) |
+| `make formal` | Runs the SymbiYosys proofs of the FIFOs, credits, slot allocator, tracker banks, VC arbiter and filter (formal verification document, section 3); CI runs it too |
 | `make formal-cal` | Applies each known bug of `formal/rw_fv_bugs.tsv` to a copy of the RTL and checks that its proof fails |
 | `make coverage` | Runs the tests of the reduced two- and three-socket sets on a build with line and cover point coverage, and prints line, branch and cover point figures per unit against 90% (exclusions in `mk/coverage_exclusions.tsv`) |
 | `make table` | Assembles `table/rw_table.hex` and the model image `model/rw_table.m` from `table/rw_table.src` |
@@ -116,25 +123,28 @@ with the RAM macros as black boxes.
 | Streaming beyond filter capacity, reduced set | 13.3% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,774 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build) | within 300 s | `make model` |
-| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.0% of lines, 96.0% of branches | 90% | `make coverage` |
+| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded, revision before the conflict unit restructure | 99.0% of lines, 96.0% of branches | 90% | `make coverage` |
 | Test plan cover points hit, same run | 23 of 25 | every point | `make coverage` |
-| Logic area, full set, macros excluded | 266,127 cells | 150,000 cells | `make synth` |
-| Worst setup slack, slow corner, 533 MHz | -827 ps | 0 ps | `make synth` |
+| Engine pipeline model, 2 request trackers, 1 snoop entry, 3 lines | 9,878,130 states, no error, 204 s on 2 threads | within 300 s | `make model-pipe` |
+| Proofs at small sizes (formal verification document) | 12 of 12 tasks pass, 12 of 13 known bugs caught | every task | `make formal`, `make formal-cal` |
+| Seed sweep, every random, hammer, reset and reload line | REGRESS_FIGURE | every seed passes | `make regress` |
+| Logic area, full set, macros excluded | 219,840 cells | 150,000 cells | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | -772 ps | 0 ps | `make synth` |
 
 The cells per unit from the same run are given below against the budget of
 the microarchitecture specification.
 
 | Unit | Cells | Budget |
 |---|---|---|
-| rw_cfl | 126,758 | 44,000 |
-| rw_dbuf | 25,955 | 12,000 |
-| rw_pe | 21,510 | 13,500 |
-| rw_lnk_if | 17,076 | 14,000 |
-| rw_fab_if | 16,450 | 17,000 |
-| rw_itrk | 16,373 | 8,000 |
-| rw_otrk | 15,118 | 7,000 |
-| rw_vca | 14,793 | 14,500 |
-| rw_sf | 10,090 | 8,000 |
+| rw_cfl | 78,050 | 44,000 |
+| rw_dbuf | 28,017 | 12,000 |
+| rw_pe | 21,659 | 13,500 |
+| rw_itrk | 16,721 | 8,000 |
+| rw_fab_if | 16,456 | 17,000 |
+| rw_lnk_if | 16,377 | 14,000 |
+| rw_otrk | 15,888 | 7,000 |
+| rw_vca | 14,797 | 14,500 |
+| rw_sf | 9,871 | 8,000 |
 | rw_csr | 1,601 | 2,000 |
 | glue logic at the top | 403 | none |
 
@@ -146,31 +156,33 @@ Each line gives a failing test, a missed target or a missing feature, with its
 reason. Failing tests stay in the suite and are listed in
 `dv/tb/known_failures.txt`, so they run on every build without failing it.
 
-- `make regress` has not been run at its default counts (100 seeds reduced,
-  20 full). A sample of 5 seeds a test in the reduced sets and 1 in the full
-  set (`make regress REGRESS_SEEDS=5 REGRESS_SEEDS_FULL=1`, without the
-  three-socket full set) failed on 4 seeds beyond the tests listed here, and
-  each is kept as a listed test: a slot leak after `rand_s3` seed 7002, a
-  bridge not idle after the drain with `rand_one_way` seed 9005 and
-  `s3_rand_s1` seed 2004, and a hang with `s3_rand_s1` seed 2003. Seeds 6003
-  and 6004 of `s3_reset_mid` hung in the reduced three-socket set. All six
-  pass on this revision, and the causes of the first four are the cases
-  `drain_late_wb` and `s3_snoop_ring`.
-- `s3_reset_mid` and `s3_hammer` are listed for the full three-socket set,
-  which only `make regress` runs. Both pass on their listed seeds on this
-  revision.
+- REGRESS_ISSUE
 - On three sockets a reset of one bridge alone is tested with its link
   idle (`s3_reset_alone`), because the socket models cannot finish a
   transaction that the bridge held at its reset.
-- Logic area is 266,127 cells against 150,000 (`make synth`). The conflict
-  unit still keeps its retry queue and parking pointers in flops, read
-  through wide multiplexers, and has not been restructured. Every unit but rw_fab_if, rw_vca and rw_csr is
-  over its budget.
-- Setup slack at 533 MHz is -827 ps before placement (`make synth`), after
-  one timing round (-1,128 ps at first, -701 ps after it). The worst paths run
-  from the filter RAM output into the conflict unit's park and wake flops.
-  rw_dbuf alone has a port path from the read slot to the grant at about
-  -206 ps (`make synth-unit UNIT=rw_dbuf`).
+- Logic area is 219,840 cells against 150,000 (`make synth`), a target
+  missed after two restructures (the queues and data path, then the
+  conflict unit's retry lists, which took rw_cfl from 126,758 to 78,050
+  cells). The 272-entry address CAM alone is about 52,000 cells, because
+  every address bit pays a hold multiplexer (ASAP7 has no enable flop), so
+  rw_cfl cannot meet its budget of 44,000 without clock-gated entries, which
+  need a layout run to prove. The tracker units keep per-entry state and
+  ages in flops, and the data buffer keeps beat valid bits and a class array
+  in flops. Every unit but rw_fab_if and rw_csr is over its budget.
+- Setup slack at 533 MHz is -772 ps before placement (`make synth`), a
+  target missed after two timing rounds (-1,128 ps at first, then -827 ps).
+  The conflict unit alone now meets the clock (+231 ps,
+  `make synth-unit UNIT=rw_cfl`). The worst paths run from the filter's
+  result-bank flop through the way select and the engine's lookup hold into
+  the filter RAM address, the CAM compare group flops and the tracker
+  sweep flops. Port paths have +182 ps.
+- A timeout answer that arrives late with dirty data is written back to
+  the peer's home as modified even when the late grant was clean, which
+  rewrites memory with the same value.
+- A fabric must deliver a snoop from a bridge to the caching agents of its
+  socket only, never to the socket's other bridges (interface
+  specification, section 3.3). A fabric that breaks this rule can deadlock
+  a three-socket system, and the bridge cannot detect it.
 - Every upgrade of a peer-homed line is sent on the link as RdUnique, so it
   moves a line of data (protocol specification, section 4.1).
 - `model_owned_resend_park` reaches its OwnedLocal row, but its peer snoop
@@ -189,4 +201,16 @@ reason. Failing tests stay in the suite and are listed in
   shared machine, most of it the two coverage builds, and is not in CI.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
-- Not built yet: formal proofs and `make pnr`.
+- The proofs cover the FIFOs, credits, slot allocator, tracker banks, VC
+  arbiter and filter. rw_vca and rw_sf are bounded (depths 16 and 8), and
+  the known filter bug B12 needs a deeper trace than the filter proof
+  (`formal/known_failures.txt`). The end-to-end checks of the engine
+  against the table by row class, the trace-port consistency checks and
+  liveness under fairness are not built. Proof harness invariants of the
+  slot allocator and the filter's tag limit compile under `FORMAL` only.
+- `make coverage` was last run before the conflict unit restructure and is
+  not in CI.
+- In one coverage build `s3_rand_hot` (seed 22) reported bridge 4 not idle
+  after the drain where the normal build of the same revision passed. It
+  was not analysed and did not recur on later revisions.
+- Not built yet: `make pnr`.
