@@ -80,6 +80,9 @@ rw_trk_bank     a_offer_any           A kind offers a tracker whenever one of
                                       its trackers is free, so no ID is
                                       skipped
 rw_trk_bank     a_to_held             A timeout names a valid tracker
+rw_trk_bank     a_to_once             A tracker whose timeout was taken is
+                                      not offered again until its age
+                                      restarts
 rw_trk_bank     a_pl_owed             The peer-lost sweep offers only
                                       trackers valid at the loss or
                                       allocated after it, each once

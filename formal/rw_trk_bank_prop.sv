@@ -218,6 +218,25 @@ module rw_trk_bank_prop
       1'b1, o_to_trk
   ) & held_r) != '0)));
 
+  // A tracker whose timeout was taken raises no other until its age restarts
+  logic [N-1:0] to_spent_r;
+  logic [N-1:0] restarted;
+
+  assign restarted = hot(i_st_vld, i_st_trk) | taken | freed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      to_spent_r <= '0;
+    end else begin
+      to_spent_r <= (to_spent_r | hot(i_to_pop, o_to_trk)) & ~restarted;
+    end
+  end
+
+  a_to_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_to_vld || ((hot(
+      1'b1, o_to_trk
+  ) & to_spent_r) == '0)));
+
   // ---------------------------------------------------------------------------
   // Sweep
   // ---------------------------------------------------------------------------

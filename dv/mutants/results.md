@@ -28,6 +28,8 @@ rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 | F | 019a7fa | every row, as CI runs it | 28 killed, M25 and M33 survived (waived) | 2,761 s on 2 jobs |
 | G | e615fd5 | pe, csr and trk shares after the merge | 12 killed | 1,350 s on 2 jobs |
 | H | 9107bae | cfl share with the new rows M40 and M41 | 4 killed | 312 s on 2 jobs |
+| I | be427d4 | every row, as CI runs it (`.ci/run` on a clean clone) | 28 killed, M13 survived, M25 and M33 survived (waived) | 609 s on 4 jobs |
+| J | be427d4 | M13 against `mut_timeout_once` with the property a_to_once bound in | killed (a_to_once) | one run |
 
 In run E1 every test of the directed suite ran on each row. The first test
 that killed a row is now named as its test, and in every case it was
@@ -57,7 +59,7 @@ The last result of every live row is given in the following table.
 | M10 | cfl | data | `cfl.cam_hit` | D3, F, H | killed |
 | M11 | trk | control | `flow_rds` (rw_trk_bank assertion) | D2, F, G | killed |
 | M12 | trk | control | `mut_timeout_once` (no requester completed with an error) | D2, F, G | killed |
-| M13 | trk | data | `mut_timeout_once` (second timeout 5 cycles after the first) | D2, F, G | killed |
+| M13 | trk | data | `mut_timeout_once`, by the tracker property a_to_once since lookup drops a timeout that its tracker's transition overtook, which hides the second offer from the trace | D2, F, G, J | killed |
 | M16 | sf | data | `flow_rds` (filter read returns a stale way) | D2, F | killed |
 | M20 | fab | control | `flow_rds` (rw_fab_tx_chan assertion a_crd_no_wrap) | E1, F | killed |
 | M23 | fab | data | `flow_rds` (invalid row reached) | E1, F | killed |
