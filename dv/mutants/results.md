@@ -30,6 +30,7 @@ rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 | H | 9107bae | cfl share with the new rows M40 and M41 | 4 killed | 312 s on 2 jobs |
 | I | be427d4 | every row, as CI runs it (`.ci/run` on a clean clone) | 28 killed, M13 survived, M25 and M33 survived (waived) | 609 s on 4 jobs |
 | J | be427d4 | M13 against `mut_timeout_once` with the property a_to_once bound in | killed (a_to_once) | one run |
+| K | 87d1dd6 | every row, as CI runs it (`.ci/run` on a clean clone) | 29 killed, M25 survived (waived). M33 was killed by `reset_mid` in this run, and its waiver is kept because it survived every earlier run | 674 s on 4 jobs |
 
 In run E1 every test of the directed suite ran on each row. The first test
 that killed a row is now named as its test, and in every case it was
