@@ -127,7 +127,7 @@ with the RAM macros as black boxes.
 | Test plan cover points hit, same run | 23 of 25 | every point | `make coverage` |
 | Engine pipeline model, 2 request trackers, 1 snoop entry, 3 lines | 9,878,130 states, no error, 204 s on 2 threads | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 12 of 12 tasks pass, 12 of 13 known bugs caught | every task | `make formal`, `make formal-cal` |
-| Seed sweep, every random, hammer, reset and reload line | REGRESS_FIGURE | every seed passes | `make regress` |
+| Seed sweep, every random, hammer, reset and reload line | 3,476 of 3,480 runs pass: 100 seeds a line in the reduced sets and 20 in the full sets, two and three sockets. The 4 failures were a check of the reload test, since corrected, and those 100 reload seeds then passed | every seed passes | `make regress` |
 | Logic area, full set, macros excluded | 219,840 cells | 150,000 cells | `make synth` |
 | Worst setup slack, slow corner, 533 MHz | -772 ps | 0 ps | `make synth` |
 
@@ -156,7 +156,10 @@ Each line gives a failing test, a missed target or a missing feature, with its
 reason. Failing tests stay in the suite and are listed in
 `dv/tb/known_failures.txt`, so they run on every build without failing it.
 
-- REGRESS_ISSUE
+- The seed sweep (`make regress`, 78 minutes on 6 jobs) ran on the
+  revision before the split of the conflict unit's retry lists into their
+  own module, which a lockstep comparison of the two versions showed to be
+  cycle-identical, and before the reload test's check was corrected.
 - On three sockets a reset of one bridge alone is tested with its link
   idle (`s3_reset_alone`), because the socket models cannot finish a
   transaction that the bridge held at its reset.
