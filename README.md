@@ -173,7 +173,9 @@ reason. Failing tests stay in the suite and are listed in
   ages in flops, and the data buffer keeps beat valid bits and a class array
   in flops. Every unit but rw_fab_if and rw_csr is over its budget.
 - Setup slack at 533 MHz is -772 ps before placement (`make synth`), a
-  target missed after two timing rounds (-1,128 ps at first, then -827 ps).
+  target missed after two timing rounds. The best figure measured was
+  -701 ps, on a revision before the queue and data path changes (-1,128 ps
+  at first, -827 ps after the data path changes).
   The conflict unit alone now meets the clock (+231 ps,
   `make synth-unit UNIT=rw_cfl`). The worst paths run from the filter's
   result-bank flop through the way select and the engine's lookup hold into
@@ -193,15 +195,17 @@ reason. Failing tests stay in the suite and are listed in
 - The engine pipeline model (`make model-pipe`) has two request trackers,
   so it never queues two list jobs at once (protocol specification, section
   10.2).
-- Mutants: M25 and M33 survive and are waived, which is the limit of two.
-  The CI mutant stanza has been timed only on a shared machine (2,761 s on
-  two jobs). Scaled to four jobs on an idle machine it would take about ten
-  minutes, over its aim of eight. See `dv/mutants/results.md`.
+- Mutants: M25 survives and M33 has survived every run but the last, and
+  both are waived, which is the limit of two. CI ran the whole table in
+  674 s on 4 jobs and took 23 minutes 49 seconds in all, on a machine
+  shared with a seed sweep on 6 jobs. See `dv/mutants/results.md`.
 - `make coverage` fails on its cover points. The two of review finding DR-8,
-  a link snoop taken at quiesce step 2 and one held at step 3, are hit by
+  a link snoop taken at quiesce step 2 and one held at step 3, were hit by
   no test of the reduced sets. The line and branch figures pass, lowest in
   the link branches (90.0%). The target took 37 minutes on one job on a
-  shared machine, most of it the two coverage builds, and is not in CI.
+  shared machine, most of it the two coverage builds. It was last run
+  before the conflict unit restructure and the new quiesce rule, and it is
+  not in CI.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
 - The proofs cover the FIFOs, credits, slot allocator, tracker banks, VC
@@ -211,8 +215,6 @@ reason. Failing tests stay in the suite and are listed in
   against the table by row class, the trace-port consistency checks and
   liveness under fairness are not built. Proof harness invariants of the
   slot allocator and the filter's tag limit compile under `FORMAL` only.
-- `make coverage` was last run before the conflict unit restructure and is
-  not in CI.
 - In one coverage build `s3_rand_hot` (seed 22) reported bridge 4 not idle
   after the drain where the normal build of the same revision passed. It
   was not analysed and did not recur on later revisions.
