@@ -1073,6 +1073,25 @@ module rw_tb_top;
   // Reset of one bridge alone
   // ---------------------------------------------------------------------------
 
+  // First access after a reset of bridge k alone, its reset values, and the
+  // engine enabled again on the table that survived the reset
+  task automatic rejoin(input int k);
+    bit seen;
+    if (held_apb) begin
+      held_cycle_apb(k);
+    end else begin
+      first_cycle_apb(k);
+    end
+    probe_bridge = -1;
+    reset_values(k);
+    apb_write(k, REG_CTRL, ctrl_word(k, 1'b1, 1'b1));
+    apb_idle(k);
+    wait_status(k, STATUS_EN_LSB, 2000, "engine enable without a reload", seen);
+    if (seen) begin
+      $display("[%0d] s%0d running again on the table loaded before its reset", cyc, k);
+    end
+  endtask
+
   // Bridge k is reset alone in mid-traffic. Its partner sees peer loss and
   // must complete every transaction of its own socket. Bridge k comes back
   // with its old table, then bridge p is reset alone, which brings the link
@@ -1081,7 +1100,6 @@ module rw_tb_top;
     int                        p;
     int                        uid;
     int                        more;
-    bit                        seen;
     logic               [31:0] word;
     rw_tb_socket               old;
     rw_tb_link::entry_t        first;
@@ -1109,21 +1127,7 @@ module rw_tb_top;
     env.trc[k].probe_vld = 1'b1;
     env.trc[k].probe     = PROBE_BASE;
     rst_want[k]          = 1'b0;
-    if (held_apb) begin
-      held_cycle_apb(k);
-    end else begin
-      first_cycle_apb(k);
-    end
-    probe_bridge = -1;
-    reset_values(k);
-
-    // The table survives the reset, so enabling the engine is enough
-    apb_write(k, REG_CTRL, ctrl_word(k, 1'b1, 1'b1));
-    apb_idle(k);
-    wait_status(k, STATUS_EN_LSB, 2000, "engine enable without a reload", seen);
-    if (seen) begin
-      $display("[%0d] s%0d running again on the table loaded before its reset", cyc, k);
-    end
+    rejoin(k);
 
     // A local snoop that misses the empty filter is answered at once
     env.sock[k].home.snoop_all = 1'b1;
@@ -1224,7 +1228,6 @@ module rw_tb_top;
     int                        lost;
     int                        port;
     int                        reset2_at;
-    bit                        seen;
     logic               [31:0] word;
     rw_tb_socket               fabric;
     rw_tb_link::entry_t        first;
@@ -1256,19 +1259,7 @@ module rw_tb_top;
     reset_port(k);
     renew_trace(k);
     rst_want[k] = 1'b0;
-    if (held_apb) begin
-      held_cycle_apb(k);
-    end else begin
-      first_cycle_apb(k);
-    end
-    probe_bridge = -1;
-    reset_values(k);
-    apb_write(k, REG_CTRL, ctrl_word(k, 1'b1, 1'b1));
-    apb_idle(k);
-    wait_status(k, STATUS_EN_LSB, 2000, "engine enable without a reload", seen);
-    if (seen) begin
-      $display("[%0d] s%0d running again on the table loaded before its reset", cyc, k);
-    end
+    rejoin(k);
 
     // Partner in peer-lost mode with nothing left open, and bridge k back
     // with its initial credits on the quiet port
