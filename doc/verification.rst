@@ -31,8 +31,8 @@ The harness asserts reset in the first two cycles and never again, so a
 The FIFO and credit proofs set the unit parameters directly, at depths that
 the design instantiates. The FIFO data width is 4 bits, because the FIFOs
 never look at their data. The proofs of rw_dbuf_alloc, rw_trk_bank, rw_vca
-and rw_sf compile a copy of rw_cfg_pkg with the counts in the following
-table. Every value derived from them is computed as in the design package.
+and rw_sf compile rw_cfg_pkg with ``RW_SMALL`` defined, which selects the
+counts in the following table. Every value derived from them is computed as in the design package.
 
 ==============  =======  =========================================
 Parameter       Proof    Note

@@ -15,11 +15,11 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -G BANKS=3 -G N_FREE=4 --top rw_dbuf_alloc rw_fv_cfg_pkg.sv rw_pkg.sv rw_dbuf_alloc.sv rw_dbuf_alloc_prop.sv rw_dbuf_alloc_bind.sv rw_fv_reset.sv
+read_slang -D FORMAL -D RW_SMALL -G BANKS=3 -G N_FREE=4 --top rw_dbuf_alloc rw_cfg_pkg.sv rw_pkg.sv rw_dbuf_alloc.sv rw_dbuf_alloc_prop.sv rw_dbuf_alloc_bind.sv rw_fv_reset.sv
 prep
 
 [files]
-formal/rw_fv_cfg_pkg.sv
+rtl/pkg/rw_cfg_pkg.sv
 rtl/pkg/rw_pkg.sv
 rtl/dbuf/rw_dbuf_alloc.sv
 formal/rw_dbuf_alloc_prop.sv

@@ -16,10 +16,10 @@ mode prove
 abc pdr
 
 [script]
-port3: read_slang -D FORMAL -G DEPTH=3 -G WIDTH=4 --top rw_port_fifo rw_port_fifo.sv rw_fifo_prop.sv rw_port_fifo_bind.sv rw_fv_reset.sv
-port6: read_slang -D FORMAL -G DEPTH=6 -G WIDTH=4 --top rw_port_fifo rw_port_fifo.sv rw_fifo_prop.sv rw_port_fifo_bind.sv rw_fv_reset.sv
-head4: read_slang -D FORMAL -G DEPTH=4 -G WIDTH=4 --top rw_head_fifo rw_port_fifo.sv rw_head_fifo.sv rw_fifo_prop.sv rw_head_fifo_bind.sv rw_fv_reset.sv
-head6: read_slang -D FORMAL -G DEPTH=6 -G WIDTH=4 --top rw_head_fifo rw_port_fifo.sv rw_head_fifo.sv rw_fifo_prop.sv rw_head_fifo_bind.sv rw_fv_reset.sv
+port3: read_slang -D FORMAL -D RW_SMALL -G DEPTH=3 -G WIDTH=4 --top rw_port_fifo rw_port_fifo.sv rw_fifo_prop.sv rw_port_fifo_bind.sv rw_fv_reset.sv
+port6: read_slang -D FORMAL -D RW_SMALL -G DEPTH=6 -G WIDTH=4 --top rw_port_fifo rw_port_fifo.sv rw_fifo_prop.sv rw_port_fifo_bind.sv rw_fv_reset.sv
+head4: read_slang -D FORMAL -D RW_SMALL -G DEPTH=4 -G WIDTH=4 --top rw_head_fifo rw_port_fifo.sv rw_head_fifo.sv rw_fifo_prop.sv rw_head_fifo_bind.sv rw_fv_reset.sv
+head6: read_slang -D FORMAL -D RW_SMALL -G DEPTH=6 -G WIDTH=4 --top rw_head_fifo rw_port_fifo.sv rw_head_fifo.sv rw_fifo_prop.sv rw_head_fifo_bind.sv rw_fv_reset.sv
 prep
 
 [files]

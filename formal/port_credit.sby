@@ -15,9 +15,9 @@ mode prove
 abc pdr
 
 [script]
-depth4: read_slang -D FORMAL -G DEPTH=4 -G FREE_W=1 --top rw_port_credit rw_port_credit.sv rw_port_credit_prop.sv rw_port_credit_bind.sv rw_fv_reset.sv
-depth4_free2: read_slang -D FORMAL -G DEPTH=4 -G FREE_W=2 --top rw_port_credit rw_port_credit.sv rw_port_credit_prop.sv rw_port_credit_bind.sv rw_fv_reset.sv
-depth8_free2: read_slang -D FORMAL -G DEPTH=8 -G FREE_W=2 --top rw_port_credit rw_port_credit.sv rw_port_credit_prop.sv rw_port_credit_bind.sv rw_fv_reset.sv
+depth4: read_slang -D FORMAL -D RW_SMALL -G DEPTH=4 -G FREE_W=1 --top rw_port_credit rw_port_credit.sv rw_port_credit_prop.sv rw_port_credit_bind.sv rw_fv_reset.sv
+depth4_free2: read_slang -D FORMAL -D RW_SMALL -G DEPTH=4 -G FREE_W=2 --top rw_port_credit rw_port_credit.sv rw_port_credit_prop.sv rw_port_credit_bind.sv rw_fv_reset.sv
+depth8_free2: read_slang -D FORMAL -D RW_SMALL -G DEPTH=8 -G FREE_W=2 --top rw_port_credit rw_port_credit.sv rw_port_credit_prop.sv rw_port_credit_bind.sv rw_fv_reset.sv
 prep
 
 [files]

@@ -16,11 +16,11 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top rw_sf rw_fv_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv rw_ram_sp_macro.sv rw_ram_sp.sv rw_sf_wbuf.sv rw_sf.sv rw_sf_prop.sv rw_sf_bind.sv rw_fv_reset.sv
+read_slang -D FORMAL -D RW_SMALL --top rw_sf rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv rw_ram_sp_macro.sv rw_ram_sp.sv rw_sf_wbuf.sv rw_sf.sv rw_sf_prop.sv rw_sf_bind.sv rw_fv_reset.sv
 prep
 
 [files]
-formal/rw_fv_cfg_pkg.sv
+rtl/pkg/rw_cfg_pkg.sv
 rtl/pkg/rw_pkg.sv
 rtl/ram/rw_ram_pkg.sv
 rtl/ram/rw_ram_sp_macro.sv

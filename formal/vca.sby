@@ -16,7 +16,7 @@ depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top rw_vca rw_fv_cfg_pkg.sv rw_pkg.sv rw_port_fifo.sv rw_head_fifo.sv rw_vca.sv rw_vca_prop.sv rw_vca_bind.sv rw_fv_reset.sv
+read_slang -D FORMAL -D RW_SMALL --top rw_vca rw_cfg_pkg.sv rw_pkg.sv rw_port_fifo.sv rw_head_fifo.sv rw_vca.sv rw_vca_prop.sv rw_vca_bind.sv rw_fv_reset.sv
 prep
 delete -port rw_vca/o_pk_msg
 memory_map
@@ -25,7 +25,7 @@ splitnets
 opt_clean -purge
 
 [files]
-formal/rw_fv_cfg_pkg.sv
+rtl/pkg/rw_cfg_pkg.sv
 rtl/pkg/rw_pkg.sv
 rtl/fab/rw_port_fifo.sv
 rtl/fab/rw_head_fifo.sv

@@ -10,8 +10,21 @@ package rw_cfg_pkg;
   // ---------------------------------------------------------------------------
 
   // The reduced set is chosen by defining RW_REDUCED for the whole build, so
-  // that both ends of a link and the testbench see one configuration.
-`ifdef RW_REDUCED
+  // that both ends of a link and the testbench see one configuration. The
+  // proofs define RW_SMALL for a set that no product build uses.
+`ifdef RW_SMALL
+  localparam bit REDUCED      = 1'b1;
+  localparam int N_OTRK       = 4;
+  localparam int N_ITRK       = 4;
+  localparam int N_SNP_OUT    = 1;
+  localparam int N_SNP_IN     = 1;
+  localparam int SF_SETS      = 4;
+  localparam int N_SLOT       = 6;
+  localparam int LNK_REQ_Q    = 3;
+  localparam int LNK_DAT_Q    = 4;
+  localparam int LNK_RSP_Q    = 4;
+  localparam int LNK_SNP_Q    = 3;
+`elsif RW_REDUCED
   localparam bit REDUCED      = 1'b1;
   localparam int N_OTRK       = 32;
   localparam int N_ITRK       = 32;
