@@ -365,7 +365,12 @@ holder.
 ----------------
 
 rw_cfl holds the line address and a holder bit of every tracker entry in
-flops. A compare issued in select returns in lookup the holder of the line,
+flops. The address of each entry is written only when the entry is
+entered, so its 40 flops are clocked through a clock gate of their own
+(``rw_cg``, section 8.3) rather than holding their value through a
+multiplexer. The gate of an entry is opened by the insert of that entry at
+commit, and the new address is in the flops from the next clock edge. A
+compare issued in select returns in lookup the holder of the line,
 from the state before the clock edge, whether that holder has a pending wake
 (section 7.4), and whether the result is stale (section 7.2). The holder
 encode is split across the edge. Select registers a hit flag, a wake flag, a
@@ -668,6 +673,31 @@ after it arrives. A data header arrives no earlier than its data, so it goes
 straight to its receive queue and the engine can take it in the next cycle.
 The receive queues keep one staging register for the data lane and no beat
 storage.
+
+8.3 Clock gates
+---------------
+
+ASAP7 has no flop with an enable. An array that is written one entry at a
+time is therefore clocked per entry through ``rw_cg``, which instantiates
+the PDK's integrated clock-gate cell ``ICGx1_ASAP7_75t_R`` by name. The
+cell latches its enable while the clock is low and passes the clock while
+the latched enable is set, so the enable must be valid before the rising
+edge and a change in the high phase has no effect. The scan enable is tied
+low. The ports of ``rw_cg`` are given in the following table.
+
+=======  =========  ==================================================
+Port     Direction  Description
+=======  =========  ==================================================
+i_clk    Input      Free-running clock
+i_en     Input      Enable for the next rising edge, from flops or logic
+o_clk    Output     Gated clock
+=======  =========  ==================================================
+
+The project's own simulation model of the cell sits beside the macro
+models. Elaboration and synthesis read it as a black box and take the cell
+from the PDK library. A gated flop samples its data from the values before
+the edge, like every other flop, which ``make test-cg`` checks in
+simulation together with the latch.
 
 9. Queues and Credits
 =====================

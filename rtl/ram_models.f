@@ -10,3 +10,4 @@ rtl/ram/macros/fakeram7_64x28.sv
 rtl/ram/macros/fakeregfile_128x64.sv
 rtl/ram/macros/fakeregfile_64x64.sv
 rtl/ram/macros/fakeregfile_32x46.sv
+rtl/ram/macros/ICGx1_ASAP7_75t_R.sv

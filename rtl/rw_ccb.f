@@ -6,6 +6,7 @@ rtl/ram/rw_ram_sp_macro.sv
 rtl/ram/rw_ram_1r1w_macro.sv
 rtl/ram/rw_ram_sp.sv
 rtl/ram/rw_ram_1r1w.sv
+rtl/ram/rw_cg.sv
 rtl/pe/rw_pe_pkg.sv
 rtl/pe/rw_pe_sel.sv
 rtl/pe/rw_pe_lkp.sv

@@ -90,8 +90,7 @@ module rw_cfl
 
   // CAM and lock. A released holder whose lock goes to a waiter keeps its
   // hold bit until the handoff is done and is marked as handing meanwhile.
-  rw_addr_t [     N-1:0] addr_r;
-  rw_addr_t [     N-1:0] addr_nxt;
+  rw_addr_t [     N-1:0] cam_addr;
   logic     [     N-1:0] hold_r;
   logic     [     N-1:0] hold_nxt;
   logic     [     N-1:0] hand_r;
@@ -178,7 +177,7 @@ module rw_cfl
   always_comb begin
     cmp_match = '0;
     for (int i = 0; i < N; i++) begin
-      cmp_match[i] = hold_r[i] & (addr_r[i] == i_cmp_addr);
+      cmp_match[i] = hold_r[i] & (cam_addr[i] == i_cmp_addr);
     end
     for (int g = 0; g < N_GROUP; g++) begin
       grp_hit[g]   = 1'b0;
@@ -522,8 +521,6 @@ module rw_cfl
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      addr_nxt[i] = ins_hot[i] ? i_op_addr : addr_r[i];
-
       if (ins_hot[i]) begin
         hold_nxt[i] = op_holder;
       end else begin
@@ -575,10 +572,29 @@ module rw_cfl
   // Flops
   // ---------------------------------------------------------------------------
 
+  // Every CAM address entry is clocked through its own gate, opened by the
+  // insert, because ASAP7 has no flop with an enable and a hold multiplexer
+  // on every address bit would cost more than the gate
+  for (genvar i = 0; i < N; i++) begin : g_cam
+    logic     entry_clk;
+    rw_addr_t addr_r;
+
+    rw_cg u_cg (
+      .i_clk(i_clk),
+      .i_en (ins_hot[i]),
+      .o_clk(entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      addr_r <= i_op_addr;
+    end
+
+    assign cam_addr[i] = addr_r;
+  end
+
   // Addresses, park targets and list jobs are only read behind a hold, park
   // or job valid bit, so they are not reset
   always_ff @(posedge i_clk) begin
-    addr_r         <= addr_nxt;
     spark_on_r     <= spark_on_nxt;
     spark_line_r   <= spark_line_nxt;
     spark_run_r    <= spark_run_nxt;
@@ -654,7 +670,7 @@ module rw_cfl
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      ins_clash[i] = hold_r[i] & ~rel_hot[i] & ~ins_hot[i] & (addr_r[i] == i_op_addr);
+      ins_clash[i] = hold_r[i] & ~rel_hot[i] & ~ins_hot[i] & (cam_addr[i] == i_op_addr);
     end
   end
 
@@ -675,7 +691,7 @@ module rw_cfl
   a_ins_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !op_ins || !vld_r[i_op_trk] ||
-    (op_holder && (addr_r[i_op_trk] == i_op_addr) && !hand_r[i_op_trk] &&
+    (op_holder && (cam_addr[i_op_trk] == i_op_addr) && !hand_r[i_op_trk] &&
      (hold_r[i_op_trk] || (!park_hot[i_op_trk] && !waiting_r[i_op_trk]))));
 
   a_target_holder :
@@ -794,6 +810,16 @@ module rw_cfl
   a_park_run_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(op_park && i_op_park_run) || i_op_park_line);
+
+  // A gated address changes only after an edge at which its gate was open
+  for (genvar i = 0; i < N; i++) begin : g_cam_chk
+    a_cam_gated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+        cam_addr[i]
+    ) || $past(
+        ins_hot[i]
+    ));
+  end
 `endif
 
 endmodule
