@@ -384,6 +384,28 @@ woken snoop that finds its line free and is kept by its row is entered
 again as holder. Only request trackers can wait. Only inbound request and
 snoop entries can park.
 
+The state kept for every entry is given in the following table, at full
+size. Fields written only by the operation on their own entry are clocked
+through one gate per entry. The bits that every cycle may change, and that
+are reset, stay in plain flops, because a gate per bit would cost more than
+the hold multiplexer it saves.
+
+============  =======  ==================  =============  =====================
+Field         Entries  Bits                Storage        Written by
+============  =======  ==================  =============  =====================
+Line address  272      40                  Gated flops    Insert of the entry
+Snoop park    16       9 target, line,     Gated flops    Park of the entry
+                       run
+Inbound park  128      7 target            Gated flops    Park of the entry
+Lock state    272      Holder, handing,    Flops          Insert, release, lock
+                       queued                             pass, wait, list job
+Parked flag   144      1                   Flops          Park, wake, release
+Parked wake   144      1                   Flops          Wake, offer, release
+Request wake  272      Pending, resend     Flops          List job, resend,
+                                                          offer, release
+List words    272      Next 9, tail 9      Register file  List jobs (7.2)
+============  =======  ==================  =============  =====================
+
 A release must name an entry that is entered or parked, and a waiting entry
 cannot be released before it holds the lock. Releasing a parked entry
 removes it without a wake. A release is never combined with an insert,
@@ -408,9 +430,10 @@ Tail    272    3 x fakeregfile_128x64  For a holder its newest waiter
 Queued  272    Flops                   The holder has a waiter
 ======  =====  ======================  =====================================
 
-Both files are declared 16 bits wide. At their 9-bit width each would hold
-2,448 bits, under the flop limit of section 8, and cost about 5,000 cells
-with its write multiplexers. At the reduced size they are flops.
+Each file holds 2,448 bits at full size, under the flop limit of section 8,
+and would cost about 5,000 cells in flops with its write multiplexers. The
+lists therefore ask the wrapper for a macro at full size and for flops at
+the reduced size.
 
 The operations that use the files are list jobs, given in the following
 table. A release of a holder without waiters is not a job.
@@ -470,7 +493,8 @@ waiter is about to take it.
 7.3 Parking
 -----------
 
-A park records its target and its kind in flops. A snoop entry keeps a
+A park records its target and its kind in flops clocked through the
+entry's own gate, opened by the park of that entry. A snoop entry keeps a
 9-bit target and the line and run bits. An inbound request parks only on
 the owner of a pending way, which is always an inbound request tracker, so
 it keeps a 7-bit target. Outbound trackers never park. The kinds of park are
@@ -512,6 +536,13 @@ until select takes it or the offered tracker is released. The register
 then loads the pending entry with the lowest ID in the same clock edge. The
 pending bit of an offered entry is cleared at the end of its first offered
 cycle, and the picker skips the entry that the register holds.
+
+The picker reads only flops, so that the release decode of the cycle is not
+on its path. When the entry it picks is released in the same cycle, the
+register is loaded empty rather than with the next pending entry, and the
+next entry is offered one cycle later. The pick is matched against the two
+release indices for this, which is a 9-bit compare each rather than a
+272-way selection.
 
 A lock handoff or a parked wake is pending from its operation until select
 takes its offer. A tracker counts as woken, for the compare flag of section
@@ -557,9 +588,19 @@ a clear of its flag, the arrival wins.
 ===========
 
 RAMs sit behind two wrappers, single-port (``rw_ram_sp``) and
-one-read-one-write (``rw_ram_1r1w``). An array of 4,096 bits or less is kept
-in flops. A larger array is tiled onto the ASAP7 macros with the smallest
-footprint, counting a placement halo. Read data is valid in the cycle after
+one-read-one-write (``rw_ram_1r1w``). The ``STORE`` parameter of a wrapper
+chooses its storage, as given in the following table.
+
+===========  ===============================================================
+STORE        Storage
+===========  ===============================================================
+STORE_SIZE   Flops for an array of 4,096 bits or less, a macro tiling above
+STORE_FLOP   Flops at any size
+STORE_MACRO  A macro tiling at any size
+===========  ===============================================================
+
+A macro tiling uses the ASAP7 macros with the smallest footprint, counting
+a placement halo. Read data is valid in the cycle after
 the read, and a 1R1W read of the word being written returns the old word.
 The mapping is given in the following table.
 

@@ -7,6 +7,7 @@ module rw_cfl_list
   import rw_cfg_pkg::*;
   import rw_pkg::*;
   import rw_cfl_pkg::*;
+  import rw_ram_pkg::*;
 (
   input logic i_clk,
   input logic i_rst_n,
@@ -32,12 +33,9 @@ module rw_cfl_list
   localparam int N = N_TRK;
   localparam int JOB_Q = 2;
 
-  // The lists are declared wider than a tracker ID so that at full size the
-  // wrapper places them in register-file macros. At 9 bits each would fall
-  // just under its flop limit, 2,448 flops and about 5,000 cells.
-  localparam int LIST_W = REDUCED ? TRK_IDX_W : 16;
-
-  typedef logic [LIST_W-1:0] list_word_t;
+  // At full size each list is 2,448 bits, under the wrapper's flop limit,
+  // and would cost about 5,000 cells in flops with their write multiplexers
+  localparam rw_store_e LIST_STORE = REDUCED ? STORE_FLOP : STORE_MACRO;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -96,15 +94,13 @@ module rw_cfl_list
   // List files
   // ---------------------------------------------------------------------------
 
-  // The pad bits are written as zero and never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  list_word_t next_rd_word;
-  list_word_t tail_rd_word;
-  /* verilator lint_on UNUSEDSIGNAL */
+  rw_trk_t next_rd_word;
+  rw_trk_t tail_rd_word;
 
   rw_ram_1r1w #(
     .DEPTH(N),
-    .WIDTH(LIST_W)
+    .WIDTH(TRK_IDX_W),
+    .STORE(LIST_STORE)
   ) u_next (
     .i_clk  (i_clk),
     .i_re   (job_rd),
@@ -112,12 +108,13 @@ module rw_cfl_list
     .o_rdata(next_rd_word),
     .i_we   (next_wr_r),
     .i_waddr(next_wr_addr_r),
-    .i_wdata(list_word_t'(next_wr_data_r))
+    .i_wdata(next_wr_data_r)
   );
 
   rw_ram_1r1w #(
     .DEPTH(N),
-    .WIDTH(LIST_W)
+    .WIDTH(TRK_IDX_W),
+    .STORE(LIST_STORE)
   ) u_tail (
     .i_clk  (i_clk),
     .i_re   (job_rd),
@@ -125,14 +122,14 @@ module rw_cfl_list
     .o_rdata(tail_rd_word),
     .i_we   (tail_wr_r),
     .i_waddr(tail_wr_addr_r),
-    .i_wdata(list_word_t'(tail_wr_data_r))
+    .i_wdata(tail_wr_data_r)
   );
 
   rw_trk_t ex_next;
   rw_trk_t ex_tail;
 
-  assign ex_next = next_fwd_r ? next_fwd_data_r : rw_trk_t'(next_rd_word);
-  assign ex_tail = tail_fwd_r ? tail_fwd_data_r : rw_trk_t'(tail_rd_word);
+  assign ex_next = next_fwd_r ? next_fwd_data_r : next_rd_word;
+  assign ex_tail = tail_fwd_r ? tail_fwd_data_r : tail_rd_word;
 
   // ---------------------------------------------------------------------------
   // Job effects

@@ -6,8 +6,9 @@
 module rw_ram_1r1w
   import rw_ram_pkg::*;
 #(
-    parameter int DEPTH = 128,
-    parameter int WIDTH = 64
+    parameter int        DEPTH = 128,
+    parameter int        WIDTH = 64,
+    parameter rw_store_e STORE = STORE_SIZE
 ) (
     input  logic                     i_clk,
     input  logic                     i_re,
@@ -19,7 +20,7 @@ module rw_ram_1r1w
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
-  localparam rw_mac_e MACRO = pick_1r1w(DEPTH, WIDTH);
+  localparam rw_mac_e MACRO = pick_1r1w(DEPTH, WIDTH, STORE);
 
   // ---------------------------------------------------------------------------
   // Flop array

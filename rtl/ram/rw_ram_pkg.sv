@@ -35,6 +35,14 @@ package rw_ram_pkg;
     MAC_RF_32X46   = 4'd12
   } rw_mac_e;
 
+  // Storage choice of a wrapper. By size keeps arrays up to FLOP_MAX_BITS in
+  // flops, the other two force flops or the best macro tiling.
+  typedef enum logic [1:0] {
+    STORE_SIZE  = 2'd0,
+    STORE_FLOP  = 2'd1,
+    STORE_MACRO = 2'd2
+  } rw_store_e;
+
   localparam rw_mac_e SP_FIRST = MAC_SP_256X256;
   localparam rw_mac_e SP_LAST = MAC_SP_64X28;
   localparam rw_mac_e RF_FIRST = MAC_RF_128X64;
@@ -101,11 +109,12 @@ package rw_ram_pkg;
     tile_area = per_macro * longint'(tile_rows(depth, kind)) * longint'(tile_cols(width, kind));
   endfunction
 
-  function automatic rw_mac_e pick_macro(int depth, int width, rw_mac_e first, rw_mac_e last);
+  function automatic rw_mac_e pick_macro(int depth, int width, rw_mac_e first, rw_mac_e last,
+                                         rw_store_e store);
     rw_mac_e kind;
     longint  best_area;
     longint  area;
-    if (depth * width <= FLOP_MAX_BITS) begin
+    if (store == STORE_FLOP || (store == STORE_SIZE && depth * width <= FLOP_MAX_BITS)) begin
       return MAC_FLOP;
     end
     pick_macro = first;
@@ -120,12 +129,12 @@ package rw_ram_pkg;
     end
   endfunction
 
-  function automatic rw_mac_e pick_sp(int depth, int width);
-    pick_sp = pick_macro(depth, width, SP_FIRST, SP_LAST);
+  function automatic rw_mac_e pick_sp(int depth, int width, rw_store_e store = STORE_SIZE);
+    pick_sp = pick_macro(depth, width, SP_FIRST, SP_LAST, store);
   endfunction
 
-  function automatic rw_mac_e pick_1r1w(int depth, int width);
-    pick_1r1w = pick_macro(depth, width, RF_FIRST, RF_LAST);
+  function automatic rw_mac_e pick_1r1w(int depth, int width, rw_store_e store = STORE_SIZE);
+    pick_1r1w = pick_macro(depth, width, RF_FIRST, RF_LAST, store);
   endfunction
 
 endpackage

@@ -6,8 +6,9 @@
 module rw_ram_sp
   import rw_ram_pkg::*;
 #(
-    parameter int DEPTH = 256,
-    parameter int WIDTH = 32
+    parameter int        DEPTH = 256,
+    parameter int        WIDTH = 32,
+    parameter rw_store_e STORE = STORE_SIZE
 ) (
     input  logic                     i_clk,
     input  logic                     i_en,
@@ -18,7 +19,7 @@ module rw_ram_sp
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
-  localparam rw_mac_e MACRO = pick_sp(DEPTH, WIDTH);
+  localparam rw_mac_e MACRO = pick_sp(DEPTH, WIDTH, STORE);
 
   logic rd;
 

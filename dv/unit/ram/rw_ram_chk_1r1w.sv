@@ -9,6 +9,7 @@ module rw_ram_chk_1r1w
     parameter string   NAME   = "1r1w",
     parameter int      DEPTH  = 128,
     parameter int      WIDTH  = 64,
+    parameter rw_store_e STORE = STORE_SIZE,
     parameter rw_mac_e EXPECT = MAC_FLOP,
     parameter int      CYCLES = 4000
 ) (
@@ -29,7 +30,8 @@ module rw_ram_chk_1r1w
 
   rw_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .STORE(STORE)
   ) u_dut (
       .i_clk  (i_clk),
       .i_re   (re),
@@ -66,7 +68,7 @@ module rw_ram_chk_1r1w
 
   initial begin
     rw_mac_e got;
-    got = pick_1r1w(DEPTH, WIDTH);
+    got = pick_1r1w(DEPTH, WIDTH, STORE);
     if (got == MAC_FLOP) begin
       $display("%s: %0d x %0d in flops", NAME, DEPTH, WIDTH);
     end else begin
@@ -93,7 +95,7 @@ module rw_ram_chk_1r1w
       wdata   <= '0;
       cycle   <= 0;
       exp_vld <= 1'b0;
-      errors  <= (pick_1r1w(DEPTH, WIDTH) == EXPECT) ? 0 : 1;
+      errors  <= (pick_1r1w(DEPTH, WIDTH, STORE) == EXPECT) ? 0 : 1;
       o_done  <= 1'b0;
       for (int i = 0; i < DEPTH; i++) begin
         known[i] <= 1'b0;

@@ -9,6 +9,7 @@ module rw_ram_chk_sp
     parameter string   NAME   = "sp",
     parameter int      DEPTH  = 256,
     parameter int      WIDTH  = 32,
+    parameter rw_store_e STORE = STORE_SIZE,
     parameter rw_mac_e EXPECT = MAC_FLOP,
     parameter int      CYCLES = 4000
 ) (
@@ -28,7 +29,8 @@ module rw_ram_chk_sp
 
   rw_ram_sp #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .STORE(STORE)
   ) u_dut (
       .i_clk  (i_clk),
       .i_en   (en),
@@ -64,7 +66,7 @@ module rw_ram_chk_sp
 
   initial begin
     rw_mac_e got;
-    got = pick_sp(DEPTH, WIDTH);
+    got = pick_sp(DEPTH, WIDTH, STORE);
     if (got == MAC_FLOP) begin
       $display("%s: %0d x %0d in flops", NAME, DEPTH, WIDTH);
     end else begin
@@ -88,7 +90,7 @@ module rw_ram_chk_sp
       wdata   <= '0;
       cycle   <= 0;
       exp_vld <= 1'b0;
-      errors  <= (pick_sp(DEPTH, WIDTH) == EXPECT) ? 0 : 1;
+      errors  <= (pick_sp(DEPTH, WIDTH, STORE) == EXPECT) ? 0 : 1;
       o_done  <= 1'b0;
       for (int i = 0; i < DEPTH; i++) begin
         known[i] <= 1'b0;

@@ -38,8 +38,8 @@ module rw_ram_tb;
 `endif
   localparam rw_mac_e EXP_LNK_RSP = MAC_RF_128X64;
 
-  localparam int N_SP = 4;
-  localparam int N_1R1W = 7;
+  localparam int N_SP = 5;
+  localparam int N_1R1W = 9;
 
   // ---------------------------------------------------------------------------
   // Clock and reset
@@ -116,6 +116,19 @@ module rw_ram_tb;
       .i_rst_n (rst_n),
       .o_errors(sp_errors[3]),
       .o_done  (sp_done[3])
+  );
+
+  rw_ram_chk_sp #(
+      .NAME  ("macro_sp"),
+      .DEPTH (16),
+      .WIDTH (32),
+      .STORE (STORE_MACRO),
+      .EXPECT(MAC_SP_128X64)
+  ) u_macro_sp (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_errors(sp_errors[4]),
+      .o_done  (sp_done[4])
   );
 
   // ---------------------------------------------------------------------------
@@ -204,6 +217,33 @@ module rw_ram_tb;
       .i_rst_n (rst_n),
       .o_errors(rf_errors[6]),
       .o_done  (rf_done[6])
+  );
+
+  // Retry lists, forced into a macro although under the flop limit
+  rw_ram_chk_1r1w #(
+      .NAME  ("retry_list"),
+      .DEPTH (N_TRK),
+      .WIDTH (TRK_IDX_W),
+      .STORE (STORE_MACRO),
+      .EXPECT(MAC_RF_128X64)
+  ) u_retry_list (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_errors(rf_errors[7]),
+      .o_done  (rf_done[7])
+  );
+
+  rw_ram_chk_1r1w #(
+      .NAME  ("flop_1r1w"),
+      .DEPTH (128),
+      .WIDTH (64),
+      .STORE (STORE_FLOP),
+      .EXPECT(MAC_FLOP)
+  ) u_flop_1r1w (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_errors(rf_errors[8]),
+      .o_done  (rf_done[8])
   );
 
   // ---------------------------------------------------------------------------
