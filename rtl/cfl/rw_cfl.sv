@@ -101,16 +101,12 @@ module rw_cfl
   // Park records
   logic     [ N_SNP-1:0] spark_r;
   logic     [ N_SNP-1:0] spark_nxt;
-  rw_trk_t  [ N_SNP-1:0] spark_on_r;
-  rw_trk_t  [ N_SNP-1:0] spark_on_nxt;
-  logic     [ N_SNP-1:0] spark_line_r;
-  logic     [ N_SNP-1:0] spark_line_nxt;
-  logic     [ N_SNP-1:0] spark_run_r;
-  logic     [ N_SNP-1:0] spark_run_nxt;
+  rw_trk_t  [ N_SNP-1:0] spark_on;
+  logic     [ N_SNP-1:0] spark_line;
+  logic     [ N_SNP-1:0] spark_run;
   logic     [  N_IN-1:0] ipark_r;
   logic     [  N_IN-1:0] ipark_nxt;
-  in_idx_t  [  N_IN-1:0] ipark_on_r;
-  in_idx_t  [  N_IN-1:0] ipark_on_nxt;
+  in_idx_t  [  N_IN-1:0] ipark_on;
 
   // Pending wakes
   logic     [N_PARK-1:0] pend_snp_r;
@@ -286,6 +282,7 @@ module rw_cfl
   logic [N-1:0] now_hot;
   logic [N-1:0] resend_hot;
   logic [N-1:0] on_hot;
+  logic [N-1:0] record_hot;
 
   assign ins_hot    = hot(op_ins, i_op_trk);
   assign rel_hot    = hot(op_rel, i_op_trk) | hot(i_frel_vld, i_frel_trk);
@@ -293,6 +290,10 @@ module rw_cfl
   assign now_hot    = hot(run_now, i_op_trk);
   assign resend_hot = hot(op_resend, i_op_trk);
   assign on_hot     = hot(op_wait, i_op_on_trk);
+
+  // A park record is written also for a run park that wakes at once, which
+  // leaves the woken check off the gate enable. Its flag is not set.
+  assign record_hot = hot(op_park, i_op_trk);
 
   // ---------------------------------------------------------------------------
   // Snoop parks and lock pass to a parked snoop
@@ -310,14 +311,14 @@ module rw_cfl
 
   always_comb begin
     for (int s = 0; s < N_SNP; s++) begin
-      snp_op_on[s] = spark_r[s] & ~rel_hot[SNP_FIRST+s] & (spark_on_r[s] == i_op_trk);
-      snp_fr_on[s] = spark_r[s] & ~rel_hot[SNP_FIRST+s] & (spark_on_r[s] == i_frel_trk);
-      snp_run_end[s] = spark_r[s] & ~rel_hot[SNP_FIRST+s] & spark_run_r[s] &
-                       ((take_snp_r & (spark_on_r[s] == take_snp_trk_r)) |
-                        (take_req_r & (spark_on_r[s] == take_req_trk_r)));
+      snp_op_on[s] = spark_r[s] & ~rel_hot[SNP_FIRST+s] & (spark_on[s] == i_op_trk);
+      snp_fr_on[s] = spark_r[s] & ~rel_hot[SNP_FIRST+s] & (spark_on[s] == i_frel_trk);
+      snp_run_end[s] = spark_r[s] & ~rel_hot[SNP_FIRST+s] & spark_run[s] &
+                       ((take_snp_r & (spark_on[s] == take_snp_trk_r)) |
+                        (take_req_r & (spark_on[s] == take_req_trk_r)));
       snp_unpark[s] = (op_wake & snp_op_on[s]) | (i_frel_vld & snp_fr_on[s]) | snp_run_end[s];
-      op_snp_cand[s] = snp_op_on[s] & spark_line_r[s];
-      fr_snp_cand[s] = snp_fr_on[s] & spark_line_r[s];
+      op_snp_cand[s] = snp_op_on[s] & spark_line[s];
+      fr_snp_cand[s] = snp_fr_on[s] & spark_line[s];
     end
   end
 
@@ -377,8 +378,8 @@ module rw_cfl
   always_comb begin
     for (int j = 0; j < N_IN; j++) begin
       in_unpark[j] = ipark_r[j] & ~rel_hot[ITRK_BASE+j] &
-                     ((op_in & (ipark_on_r[j] == op_in_idx)) |
-                      (fr_in & (ipark_on_r[j] == fr_in_idx)));
+                     ((op_in & (ipark_on[j] == op_in_idx)) |
+                      (fr_in & (ipark_on[j] == fr_in_idx)));
     end
   end
 
@@ -465,10 +466,9 @@ module rw_cfl
   logic                     req_cand_vld;
   rw_trk_t                  req_cand_trk;
 
-  // A released tracker loses its pending wake and its offer, so a later
-  // owner of the ID is never woken by mistake. The picker skips the entry
-  // on offer, whose pending bit is cleared one cycle after it is loaded.
-  assign snp_cand_vec = pend_snp_r & ~rel_hot[N-1:PARK_FIRST] & ~snp_off_hot[N-1:PARK_FIRST];
+  // The picker skips the entry on offer, whose pending bit is cleared one
+  // cycle after it is loaded
+  assign snp_cand_vec = pend_snp_r & ~snp_off_hot[N-1:PARK_FIRST];
 
   rw_prio_enc #(
     .W(N_PARK)
@@ -481,16 +481,32 @@ module rw_cfl
   rw_prio_enc #(
     .W(N)
   ) u_req_pick (
-    .i_vec(pend_req_r & ~rel_hot & ~req_off_hot),
+    .i_vec(pend_req_r & ~req_off_hot),
     .o_vld(req_cand_vld),
     .o_idx(req_cand_trk)
   );
 
+  // A released tracker loses its pending wake and its offer, so a later
+  // owner of the ID is never woken by mistake. The offers and the picks are
+  // matched against the two release indices rather than read from the
+  // release decode, which keeps the decode off the picker's path.
+  function automatic logic released(rw_trk_t trk);
+    released = (op_rel && (trk == i_op_trk)) || (i_frel_vld && (trk == i_frel_trk));
+  endfunction
+
+  rw_trk_t snp_cand_trk;
+  logic    snp_cand_rel;
+  logic    req_cand_rel;
+
+  assign snp_cand_trk = rw_trk_t'(snp_cand_idx) + rw_trk_t'(PARK_FIRST);
+  assign snp_cand_rel = released(snp_cand_trk);
+  assign req_cand_rel = released(req_cand_trk);
+
   // Only the offer registers see the takes of this cycle
-  assign snp_drop = snp_vld_r & rel_hot[snp_trk_r];
-  assign snp_load = ~snp_vld_r | i_wake_snp_pop | snp_drop;
-  assign req_drop = req_vld_r & rel_hot[req_trk_r];
-  assign req_load = ~req_vld_r | i_wake_req_pop | req_drop;
+  assign snp_drop     = snp_vld_r & released(snp_trk_r);
+  assign snp_load     = ~snp_vld_r | i_wake_snp_pop | snp_drop;
+  assign req_drop     = req_vld_r & released(req_trk_r);
+  assign req_load     = ~req_vld_r | i_wake_req_pop | req_drop;
 
   always_comb begin
     snp_vld_nxt    = snp_vld_r;
@@ -499,11 +515,11 @@ module rw_cfl
     req_trk_nxt    = req_trk_r;
     req_resend_nxt = req_resend_r;
     if (snp_load) begin
-      snp_vld_nxt = snp_cand_vld;
-      snp_trk_nxt = rw_trk_t'(snp_cand_idx) + rw_trk_t'(PARK_FIRST);
+      snp_vld_nxt = snp_cand_vld & ~snp_cand_rel;
+      snp_trk_nxt = snp_cand_trk;
     end
     if (req_load) begin
-      req_vld_nxt    = req_cand_vld;
+      req_vld_nxt    = req_cand_vld & ~req_cand_rel;
       req_trk_nxt    = req_cand_trk;
       req_resend_nxt = resend_r[req_cand_trk];
     end
@@ -557,14 +573,10 @@ module rw_cfl
 
     for (int s = 0; s < N_SNP; s++) begin
       spark_nxt[s] = (spark_r[s] & ~snp_unpark[s] & ~rel_hot[SNP_FIRST+s]) | park_hot[SNP_FIRST+s];
-      spark_on_nxt[s] = park_hot[SNP_FIRST+s] ? i_op_on_trk : spark_on_r[s];
-      spark_line_nxt[s] = park_hot[SNP_FIRST+s] ? i_op_park_line : spark_line_r[s];
-      spark_run_nxt[s] = park_hot[SNP_FIRST+s] ? i_op_park_run : spark_run_r[s];
     end
 
     for (int j = 0; j < N_IN; j++) begin
       ipark_nxt[j] = (ipark_r[j] & ~in_unpark[j] & ~rel_hot[ITRK_BASE+j]) | park_hot[ITRK_BASE+j];
-      ipark_on_nxt[j] = park_hot[ITRK_BASE+j] ? in_idx(i_op_on_trk) : ipark_on_r[j];
     end
   end
 
@@ -592,13 +604,50 @@ module rw_cfl
     assign cam_addr[i] = addr_r;
   end
 
-  // Addresses, park targets and list jobs are only read behind a hold, park
-  // or job valid bit, so they are not reset
+  // Park records, one gate per entry, opened by the park of the entry
+  for (genvar s = 0; s < N_SNP; s++) begin : g_spark
+    logic    entry_clk;
+    rw_trk_t on_r;
+    logic    line_r;
+    logic    run_r;
+
+    rw_cg u_cg (
+      .i_clk(i_clk),
+      .i_en (record_hot[SNP_FIRST+s]),
+      .o_clk(entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      on_r   <= i_op_on_trk;
+      line_r <= i_op_park_line;
+      run_r  <= i_op_park_run;
+    end
+
+    assign spark_on[s]   = on_r;
+    assign spark_line[s] = line_r;
+    assign spark_run[s]  = run_r;
+  end
+
+  for (genvar j = 0; j < N_IN; j++) begin : g_ipark
+    logic    entry_clk;
+    in_idx_t on_r;
+
+    rw_cg u_cg (
+      .i_clk(i_clk),
+      .i_en (record_hot[ITRK_BASE+j]),
+      .o_clk(entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      on_r <= in_idx(i_op_on_trk);
+    end
+
+    assign ipark_on[j] = on_r;
+  end
+
+  // Addresses, park targets and take indices are only read behind a hold,
+  // park or take valid bit, so they are not reset
   always_ff @(posedge i_clk) begin
-    spark_on_r     <= spark_on_nxt;
-    spark_line_r   <= spark_line_nxt;
-    spark_run_r    <= spark_run_nxt;
-    ipark_on_r     <= ipark_on_nxt;
     take_snp_trk_r <= snp_trk_r;
     take_req_trk_r <= req_trk_r;
   end
@@ -811,13 +860,31 @@ module rw_cfl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(op_park && i_op_park_run) || i_op_park_line);
 
-  // A gated address changes only after an edge at which its gate was open
+  // A gated field changes only after an edge at which its gate was open
   for (genvar i = 0; i < N; i++) begin : g_cam_chk
     a_cam_gated :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
         cam_addr[i]
     ) || $past(
         ins_hot[i]
+    ));
+  end
+
+  for (genvar s = 0; s < N_SNP; s++) begin : g_spark_chk
+    a_spark_gated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+        {spark_on[s], spark_line[s], spark_run[s]}
+    ) || $past(
+        record_hot[SNP_FIRST+s]
+    ));
+  end
+
+  for (genvar j = 0; j < N_IN; j++) begin : g_ipark_chk
+    a_ipark_gated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+        ipark_on[j]
+    ) || $past(
+        record_hot[ITRK_BASE+j]
     ));
   end
 `endif

@@ -298,6 +298,11 @@ module rw_cfl_tb
       raise_wake(w, 1'b0);
       must_follow[w] = snoops;
     end
+    // A released tracker loses its pending wake and its offer
+    pend_snp[t] = 1'b0;
+    pend_req[t] = 1'b0;
+    pend_rsd[t] = 1'b0;
+    must_follow[t].delete();
     act[t]      = 1'b0;
     hold[t]     = 1'b0;
     rel_edge[t] = cycle;
@@ -970,6 +975,205 @@ module rw_cfl_tb
     repeat (4) tick();
   endtask
 
+  // A release of the entry that the offer picker chooses in the same cycle
+  // leaves the offer empty for one cycle, and the next pending entry follows
+  task automatic test_rel_pick();
+    int h = trk_of(KIND_ITRK, 1);
+    int p                        [3];
+    int r                        [3];
+    for (int i = 0; i < 3; i++) begin
+      p[i] = trk_of(KIND_SNP_IN, i);
+      r[i] = trk_of(KIND_OTRK, 4 + i);
+    end
+
+    // Parked port
+    set_ins(h, lines[0], 1'b1);
+    tick();
+    for (int i = 0; i < 3; i++) begin
+      set_park(p[i], lines[1], h);
+      tick();
+    end
+    op_vld  = 1'b1;
+    op_trk  = rw_trk_t'(h);
+    op_addr = lines[0];
+    op_wkp  = 1'b1;
+    tick();
+    tick();
+    if (!wake_snp_vld || int'(wake_snp_trk) != p[0]) begin
+      fail("parked offer", $sformatf("tracker %0d", p[0]), wake_snp_vld ? $sformatf(
+           "tracker %0d", wake_snp_trk) : "none");
+    end
+    wake_snp_pop = 1'b1;
+    set_rel(p[1]);
+    tick();
+    if (wake_snp_vld) begin
+      fail("parked offer after its pick was released", "none", $sformatf("tracker %0d", wake_snp_trk
+           ));
+    end
+    tick();
+    if (!wake_snp_vld || int'(wake_snp_trk) != p[2]) begin
+      fail("parked offer", $sformatf("tracker %0d", p[2]), wake_snp_vld ? $sformatf(
+           "tracker %0d", wake_snp_trk) : "none");
+    end
+    drain(10);
+
+    // Request port, with resends
+    for (int i = 0; i < 3; i++) begin
+      set_ins(r[i], lines[2+i], 1'b1);
+      tick();
+    end
+    for (int i = 0; i < 3; i++) begin
+      op_vld    = 1'b1;
+      op_trk    = rw_trk_t'(r[i]);
+      op_addr   = lines[2+i];
+      op_resend = 1'b1;
+      tick();
+    end
+    take_req_wake(r[0], 1'b1);
+    if (!wake_req_vld || int'(wake_req_trk) != r[1]) begin
+      fail("request offer", $sformatf("tracker %0d", r[1]), wake_req_vld ? $sformatf(
+           "tracker %0d", wake_req_trk) : "none");
+    end
+    set_rel(r[2]);
+    wake_req_pop = 1'b1;
+    tick();
+    if (wake_req_vld) begin
+      fail("request offer after its pick was released", "none", $sformatf(
+           "tracker %0d", wake_req_trk));
+    end
+    repeat (2) tick();
+    if (wake_req_vld) begin
+      fail("request offer of a released tracker", "none", $sformatf("tracker %0d", wake_req_trk));
+    end
+  endtask
+
+  // A release that follows the wait on its holder by one cycle, with both
+  // list jobs queued, and a wait and a fast release queued in one cycle
+  task automatic test_rel_new_waiter();
+    int h = trk_of(KIND_ITRK, 6);
+    int w1 = trk_of(KIND_OTRK, 2);
+    int w2 = trk_of(KIND_ITRK, 7);
+    int h2 = trk_of(KIND_OTRK, 3);
+    int w3 = trk_of(KIND_OTRK, 9);
+
+    set_ins(h, lines[1], 1'b1);
+    tick();
+    set_wait(w1, h);
+    tick();
+    set_rel(h);
+    tick();
+    take_req_wake(w1, 1'b0);
+    expect_holder(lines[1], w1);
+
+    set_ins(h2, lines[2], 1'b1);
+    tick();
+    set_wait(w3, h2);
+    tick();
+    wait_list_idle();
+
+    // Two jobs in one cycle fill the job queue, and a third follows
+    set_wait(w2, w1);
+    frel_vld = 1'b1;
+    frel_trk = rw_trk_t'(h2);
+    tick();
+    set_rel(w1);
+    tick();
+    wait_handoff();
+    wait_list_idle();
+    expect_holder(lines[1], w2);
+    expect_holder(lines[2], w3);
+    drain(20);
+    set_rel(w2);
+    tick();
+    set_rel(w3);
+    tick();
+    expect_holder(lines[1], NO_TRK);
+    expect_holder(lines[2], NO_TRK);
+  endtask
+
+  // Every request tracker waits on one holder and every snoop entry is line
+  // parked on it. The lowest snoop takes the lock with the whole queue, and
+  // the waiters then get the lock in arrival order.
+  task automatic test_full_queues();
+    int h = trk_of(KIND_ITRK, N_ITRK - 1);
+    int w                                 [$];
+    int s = SNP_OUT_BASE;
+
+    set_ins(h, lines[6], 1'b1);
+    tick();
+    for (int t = 0; t < SNP_OUT_BASE; t++) begin
+      if (t == h) continue;
+      w.push_back(t);
+      set_wait(t, h);
+      tick();
+    end
+    for (int t = SNP_OUT_BASE; t < N_TRK; t++) begin
+      set_park(t, lines[6], h, 1'b1);
+      tick();
+    end
+    expect_holder(lines[6], h);
+
+    set_rel(h);
+    tick();
+    expect_holder(lines[6], s);
+    drain(40);
+    set_rel(s);
+    tick();
+    foreach (w[i]) begin
+      take_req_wake(w[i], 1'b0);
+      expect_holder(lines[6], w[i]);
+      set_rel(w[i]);
+      tick();
+    end
+    expect_holder(lines[6], NO_TRK);
+  endtask
+
+  // Reset with a list job in flight, a parked wake pending and a resend
+  // pending. Afterwards nothing is offered, the old lines miss, and the same
+  // trackers and lines work again.
+  task automatic test_reset_mid();
+    int h = trk_of(KIND_ITRK, 8);
+    int w = trk_of(KIND_OTRK, 8);
+    int v = trk_of(KIND_SNP_OUT, 2);
+    int rs = trk_of(KIND_OTRK, 11);
+
+    set_ins(h, lines[3], 1'b1);
+    tick();
+    set_ins(rs, lines[4], 1'b1);
+    op_resend = 1'b1;
+    tick();
+    set_wait(w, h);
+    tick();
+    set_park(v, lines[5], h);
+    tick();
+    set_rel(h);
+    tick();
+    do_reset();
+
+    for (int i = 0; i < 6; i++) begin
+      if (wake_snp_vld || wake_req_vld) fail("offer after reset", "none", "an offer");
+      set_cmp(lines[3+i%3]);
+      tick();
+    end
+    expect_holder(lines[3], NO_TRK);
+    expect_holder(lines[4], NO_TRK);
+
+    set_ins(w, lines[3], 1'b1);
+    tick();
+    set_wait(h, w);
+    tick();
+    set_park(v, lines[3], w, 1'b1);
+    tick();
+    set_rel(w);
+    tick();
+    expect_holder(lines[3], v);
+    drain(10);
+    set_rel(v);
+    tick();
+    take_req_wake(h, 1'b0);
+    expect_holder(lines[3], h);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random operations
   // ---------------------------------------------------------------------------
@@ -1113,6 +1317,10 @@ module rw_cfl_tb
       "wake_parked":    test_wake_parked();
       "wake_pops":      test_wake_pops();
       "reset":          test_reset();
+      "rel_pick":       test_rel_pick();
+      "rel_new_waiter": test_rel_new_waiter();
+      "full_queues":    test_full_queues();
+      "reset_mid":      test_reset_mid();
       "random":         test_random();
       default:          fail("test name", "a known test", test_name);
     endcase
