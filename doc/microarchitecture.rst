@@ -734,6 +734,11 @@ i_en     Input      Enable for the next rising edge, from flops or logic
 o_clk    Output     Gated clock
 =======  =========  ==================================================
 
+The conflict unit holds 416 gates at full size and 112 at the reduced
+size, one for each CAM entry, snoop park record and inbound park record
+(section 7.1). The enable of each is a decode of the commit operation's
+tracker ID.
+
 The project's own simulation model of the cell sits beside the macro
 models. Elaboration and synthesis read it as a black box and take the cell
 from the PDK library. A gated flop samples its data from the values before
