@@ -651,13 +651,38 @@ four-entry message queue and reads its beats from the data buffer. The
 header is placed in a header flit only after beat 1 has been taken by the
 link layer, and it takes the data slot of that flit ahead of the other VCs.
 When the VC arbiter offers three other headers in that cycle, the arbiter
-waits one flit. A tracker armed for release on transmission is released when
-its last header is taken.
+waits one flit.
+
+Every VC has a fixed slot, except the request VC, which takes the first slot
+left free. The placement is given in the following table. A flit holds at
+most three headers, so a request always finds a slot.
+
+====  ===================================  ==============================
+Slot  First choice                         Request placed there when
+====  ===================================  ==============================
+0     Data header                          No data header
+1     Snoop, held or from the arbiter      Data header and no snoop
+2     Response                             Data header and snoop
+====  ===================================  ==============================
 
 A snoop header that the arbiter hands over while earlier data messages are
 still queued waits in a one-entry holding register. It is placed in the first
 flit after the one that carries the last of those data headers. While the
 register is full, a further snoop holds the arbiter.
+
+A tracker armed for release on transmission is released when its last
+header is taken. Only responses and data headers carry a release (section
+9.3). Each of the two VCs has its own release queue, of 2 entries for
+responses and 6 for data headers, and each takes at most one entry a flit.
+An entry is written when its header is loaded into the flit register and
+becomes visible to the engine once that flit has been taken, so no release
+record is kept beside the flit. A message with a release is taken from the
+arbiter only while its queue has an entry that no earlier message has
+reserved. An entry is reserved at the take and freed when the engine pops
+it. The data queue covers the four messages of the data message queue and
+two that wait for the engine, which applies a link release every second
+cycle at worst. When both queues hold a visible entry, the engine is offered
+them in turn.
 
 After peer loss both lanes run on as if the link took every flit, with valid
 held low at the ports, so queued messages still free their slots and apply
@@ -667,7 +692,8 @@ The receiver writes a data flit into the slot named by its tag in the cycle
 after it arrives. A data header arrives no earlier than its data, so it goes
 straight to its receive queue and the engine can take it in the next cycle.
 The receive queues keep one staging register for the data lane and no beat
-storage.
+storage. The staging register and the credit register are loaded in every
+cycle and qualified by their valid flops, so they need no hold multiplexer.
 
 9. Queues and Credits
 =====================
@@ -762,7 +788,14 @@ and is sent as two zero beats, once no read beat is outstanding.
 
 The link VC queues of rw_vca follow the same rule. Each VC queue holds
 ``OUT_Q`` entries with its head in a register, and the head is offered to
-the flit packer when the VC has a link credit. A snoop header, a BackInv
+the flit packer when the VC has a link credit. A queue stores only the
+fields that the engine sets on its VC. The release fields (``rel_vld``,
+``rel_trk`` and the parked CompAck) are stored on the response and data VCs
+alone. A request or a snoop is answered by the peer, so a row that sends one
+never frees its tracker on transmission, and a table row with ``frel`` set
+to ``FREL_ON_TX`` must send its link message on the response or data VC. An
+assertion in rw_vca checks this at the push. Each credit counter is as wide
+as the capacity of its own VC needs. A snoop header, a BackInv
 above all, is offered only after every data header pushed before it has
 been taken, so a BackInv never overtakes the CompData of its line. Data
 headers are numbered modulo 32 as they are pushed, and a snoop records the
@@ -786,8 +819,10 @@ Fabric data events           4       4        58     Flops, head register
 Fabric output, per channel   6       6        57 to  Flops
                                               92
 Fabric data output           7       7        71     Flops
-Link VC output, per VC       6       6        104 to Flops, head register
+Link VC output, per VC       6       6        68 to  Flops, head register
                                               122
+Link release, response VC    2       2        36     Flops
+Link release, data VC        6       6        36     Flops
 Link request receive         128     32       80     Register file, two
                                                      macros wide (flops
                                                      reduced)
