@@ -673,16 +673,17 @@ register is full, a further snoop holds the arbiter.
 A tracker armed for release on transmission is released when its last
 header is taken. Only responses and data headers carry a release (section
 9.3). Each of the two VCs has its own release queue, of 2 entries for
-responses and 6 for data headers, and each takes at most one entry a flit.
-An entry is written when its header is loaded into the flit register and
-becomes visible to the engine once that flit has been taken, so no release
-record is kept beside the flit. A message with a release is taken from the
-arbiter only while its queue has an entry that no earlier message has
-reserved. An entry is reserved at the take and freed when the engine pops
-it. The data queue covers the four messages of the data message queue and
-two that wait for the engine, which applies a link release every second
-cycle at worst. When both queues hold a visible entry, the engine is offered
-them in turn.
+responses and 6 for data headers. A release is written into its queue when
+the arbiter hands its message over, and the arbiter waits while the queue is
+full. Headers of a VC leave in the order their messages were taken, so the
+entries whose headers are still queued or in the flit register are the
+newest ones. A count of them is kept, and an entry becomes visible to the
+engine in the cycle after the flit that carries its header has been taken.
+No release record is therefore kept in the data message queue or beside the
+flit register. The data queue covers the four messages of the data message
+queue and two that wait for the engine, which applies a link release every
+second cycle at worst. When both queues hold a visible entry, the engine is
+offered them in turn.
 
 After peer loss both lanes run on as if the link took every flit, with valid
 held low at the ports, so queued messages still free their slots and apply

@@ -37,6 +37,7 @@ rtl/fab/rw_fab_if.sv
 rtl/lnk/rw_lnk_rx_queue.sv
 rtl/lnk/rw_lnk_rx.sv
 rtl/lnk/rw_lnk_tx_data.sv
+rtl/lnk/rw_lnk_tx_rel.sv
 rtl/lnk/rw_lnk_tx.sv
 rtl/lnk/rw_lnk_if.sv
 rtl/lnk/rw_vca.sv

@@ -1,6 +1,6 @@
 # =============================================================================
 # unit.mk
-# Unit testbenches of the engine, conflict unit and registers
+# Unit testbenches of the engine, conflict unit, registers and link
 # =============================================================================
 
 UNIT_DIR     := $(BUILD)/unit
@@ -9,7 +9,7 @@ UNIT_TIMEOUT ?= 300
 
 # Units are found by name, so a bench builds only what it instantiates
 UNIT_LIBS    := -y rtl/pkg -y rtl/pe -y rtl/cfl -y rtl/csr -y rtl/trk -y rtl/sf -y rtl/dbuf \
-                -y rtl/ram -y rtl/ram/macros
+                -y rtl/ram -y rtl/ram/macros -y rtl/lnk -y rtl/fab
 
 # Packages go first because a type cannot be found by name
 UNIT_PKGS    := rtl/pkg/rw_cfg_pkg.sv rtl/pkg/rw_pkg.sv \
@@ -35,8 +35,10 @@ PE_TESTS     := table_window:1 stream:1 stall_trk:1 stall_set:1 stall_line:1 \
 
 CSR_TESTS    := access:1 window:1 window:2 reset_access:1
 
+LNK_TESTS    := basic:1 full:1 reset:1 reset:2 lost:1 random:1 random:2 random:3
+
 UNIT_RUNS    := $(addprefix cfl.,$(CFL_TESTS)) $(addprefix pe.,$(PE_TESTS)) \
-                $(addprefix csr.,$(CSR_TESTS))
+                $(addprefix csr.,$(CSR_TESTS)) $(addprefix lnk.,$(LNK_TESTS))
 
 # Only the benches that the runs name are built
 UNIT_BENCHES  = $(sort $(foreach run,$(UNIT_RUNS),$(firstword $(subst ., ,$(run)))))
@@ -46,14 +48,14 @@ include dv/unit/ram/ram.mk
 UNIT_RAM     := full reduced
 endif
 
-.PHONY: test-unit unit-build-cfl unit-build-pe unit-build-csr
+.PHONY: test-unit unit-build-cfl unit-build-pe unit-build-csr unit-build-lnk
 
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
 
 # A build that fails leaves no binary, so every test of that bench fails
-unit-build-cfl unit-build-pe unit-build-csr: unit-build-%:
+unit-build-cfl unit-build-pe unit-build-csr unit-build-lnk: unit-build-%:
 	@mkdir -p $(UNIT_DIR)/$*
 	@rm -f $(UNIT_DIR)/$*/obj/Vrw_$*_tb
 	@$(VERILATOR) $(UNIT_FLAGS) --top-module rw_$*_tb -Mdir $(UNIT_DIR)/$*/obj \

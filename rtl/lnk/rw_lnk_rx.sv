@@ -300,15 +300,13 @@ module rw_lnk_rx
     end
   end
 
+  // Loaded in every cycle and read only under their valid flops, which
+  // saves a hold multiplexer on each of the 256 data bits
   always_ff @(posedge i_clk) begin
-    if (i_rx_dat_vld) begin
-      dbw_slot_r <= i_rx_dtag.slot[SLOT_IDX_W-1:0];
-      dbw_beat_r <= i_rx_dtag.beat;
-      dbw_data_r <= i_rx_dat;
-    end
-    if (i_rx_hdr_vld) begin
-      crd_r <= i_rx_hdr.crd;
-    end
+    dbw_slot_r <= i_rx_dtag.slot[SLOT_IDX_W-1:0];
+    dbw_beat_r <= i_rx_dtag.beat;
+    dbw_data_r <= i_rx_dat;
+    crd_r      <= i_rx_hdr.crd;
   end
 
   assign o_dbw_vld  = dbw_vld_r;

@@ -46,9 +46,8 @@ module rw_lnk_tx
   localparam int N_VC = 4;
   localparam int MSG_Q = 4;
   localparam int DCNT_W = $clog2(MSG_Q + 1);
-  localparam int REL_Q = 8;
-  localparam int REL_PTR_W = $clog2(REL_Q);
-  localparam int REL_W = $clog2(REL_Q + 1);
+  localparam int REL_RSP_Q = 2;
+  localparam int REL_DAT_Q = 6;
   localparam int OWED_W = $clog2(LNK_Q_MAX + 1);
   localparam logic [LCRD_W-1:0] CRD_MAX = '1;
 
@@ -59,18 +58,18 @@ module rw_lnk_tx
   logic                   hdr_vld_r;
   rw_hflit_t              hdr_r;
   logic                   hdr_dat_r;
-  logic      [  N_VC-1:0] hdr_rel_vld_r;
-  rw_rel_t   [  N_VC-1:0] hdr_rel_r;
   logic                   hdr_free;
   logic                   hdr_sent;
   logic                   hdr_load;
   logic                   pk_take;
   logic                   pk_flit;
   logic                   rel_ok;
-  logic      [ REL_W-1:0] rel_reserved_r;
+  logic      [       1:0] rel_room;
+  logic      [       1:0] hdr_rel_r;
 
   rw_lhdr_t  [  N_VC-1:0] pk_hdr;
-  rw_rel_t   [  N_VC-1:0] pk_rel;
+  rw_rel_t                rsp_rel;
+  rw_rel_t                dat_rel;
 
   logic                   dat_room;
   logic      [DCNT_W-1:0] dat_count;
@@ -79,13 +78,10 @@ module rw_lnk_tx
   logic                   dh_soon;
   rw_lhdr_t               dh;
   logic                   dh_rel_vld;
-  rw_rel_t                dh_rel;
   logic                   dh_take;
 
   logic                   snp_vld_r;
   rw_lhdr_t               snp_r;
-  logic                   snp_rel_vld_r;
-  rw_rel_t                snp_rel_r;
   logic      [DCNT_W-1:0] snp_wait_r;
   logic      [DCNT_W-1:0] snp_wait;
   logic                   snp_soon;
@@ -101,7 +97,8 @@ module rw_lnk_tx
   // apply their releases by the usual paths.
   assign hdr_free = !hdr_vld_r || i_tx_hdr_rdy || i_peer_lost;
   assign hdr_sent = hdr_vld_r && (i_tx_hdr_rdy || i_peer_lost);
-  assign rel_ok   = int'(rel_reserved_r) <= (REL_Q - N_VC);
+  assign rel_ok   = (!i_pk_vld[VC_RSP] || !i_pk_msg[VC_RSP].rel_vld || rel_room[0]) &&
+                    (!i_pk_vld[VC_DAT] || !i_pk_msg[VC_DAT].rel_vld || rel_room[1]);
   assign dat_push = pk_take && i_pk_vld[VC_DAT];
 
   always_comb begin
@@ -151,12 +148,7 @@ module rw_lnk_tx
 
   always_ff @(posedge i_clk) begin
     if (snp_hold) begin
-      snp_r               <= pk_hdr[VC_SNP];
-      snp_rel_vld_r       <= i_pk_msg[VC_SNP].rel_vld;
-      snp_rel_r.trk       <= i_pk_msg[VC_SNP].rel_trk;
-      snp_rel_r.park_vld  <= i_pk_msg[VC_SNP].park_vld;
-      snp_rel_r.park_node <= i_pk_msg[VC_SNP].park_node;
-      snp_rel_r.park_id   <= i_pk_msg[VC_SNP].park_id;
+      snp_r <= pk_hdr[VC_SNP];
     end
   end
 
@@ -212,14 +204,21 @@ module rw_lnk_tx
       pk_hdr[vc].poison  = i_pk_msg[vc].poison;
       pk_hdr[vc].nh      = i_pk_msg[vc].nh;
     end
-
-    always_comb begin
-      pk_rel[vc].trk       = i_pk_msg[vc].rel_trk;
-      pk_rel[vc].park_vld  = i_pk_msg[vc].park_vld;
-      pk_rel[vc].park_node = i_pk_msg[vc].park_node;
-      pk_rel[vc].park_id   = i_pk_msg[vc].park_id;
-    end
   end
+
+  // Release records, carried by responses and data messages only
+  assign rsp_rel = '{
+          trk: i_pk_msg[VC_RSP].rel_trk,
+          park_vld: i_pk_msg[VC_RSP].park_vld,
+          park_node: i_pk_msg[VC_RSP].park_node,
+          park_id: i_pk_msg[VC_RSP].park_id
+      };
+  assign dat_rel = '{
+          trk: i_pk_msg[VC_DAT].rel_trk,
+          park_vld: i_pk_msg[VC_DAT].park_vld,
+          park_node: i_pk_msg[VC_DAT].park_node,
+          park_id: i_pk_msg[VC_DAT].park_id
+      };
 
   // Arbiter headers placed in this flit
   always_comb begin
@@ -229,63 +228,57 @@ module rw_lnk_tx
     pk_in_flit[VC_RSP] = pk_take && i_pk_vld[VC_RSP];
   end
 
-  // The data header goes first and a released snoop second, then the arbiter
-  // headers in VC order
+  // Every VC has its own slot and a request takes the first one left free.
+  // The slot multiplexers are then two or three inputs wide.
+  logic req_in;
+  logic snp_in;
+
+  assign req_in = pk_in_flit[VC_REQ];
+  assign snp_in = snp_go || snp_direct;
+
   always_comb begin
-    int fill;
-    fill = 0;
     flit = '0;
     for (int vc = 0; vc < N_VC; vc++) begin
       flit.crd[vc*LCRD_W+:LCRD_W] = crd_send[vc];
     end
+
     if (dh_take) begin
-      flit.hdr[fill] = dh;
-      fill           = fill + 1;
+      flit.hdr[0] = dh;
+    end else if (req_in) begin
+      flit.hdr[0] = pk_hdr[VC_REQ];
     end
+
     if (snp_go) begin
-      flit.hdr[fill] = snp_r;
-      fill           = fill + 1;
+      flit.hdr[1] = snp_r;
+    end else if (snp_direct) begin
+      flit.hdr[1] = pk_hdr[VC_SNP];
+    end else if (req_in && dh_take) begin
+      flit.hdr[1] = pk_hdr[VC_REQ];
     end
-    for (int vc = 0; vc < VC_DAT; vc++) begin
-      if (pk_in_flit[vc] && fill < LHDR_SLOTS) begin
-        flit.hdr[fill] = pk_hdr[vc];
-        fill           = fill + 1;
-      end
+
+    if (pk_in_flit[VC_RSP]) begin
+      flit.hdr[2] = pk_hdr[VC_RSP];
+    end else if (req_in && dh_take && snp_in) begin
+      flit.hdr[2] = pk_hdr[VC_REQ];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hdr_vld_r     <= 1'b0;
-      hdr_dat_r     <= 1'b0;
-      hdr_rel_vld_r <= '0;
+      hdr_vld_r <= 1'b0;
+      hdr_dat_r <= 1'b0;
     end else if (hdr_load) begin
       hdr_vld_r <= 1'b1;
       hdr_dat_r <= dh_take;
-      for (int vc = 0; vc < VC_DAT; vc++) begin
-        hdr_rel_vld_r[vc] <= pk_in_flit[vc] && i_pk_msg[vc].rel_vld;
-      end
-      if (snp_go) begin
-        hdr_rel_vld_r[VC_SNP] <= snp_rel_vld_r;
-      end
-      hdr_rel_vld_r[VC_DAT] <= dh_take && dh_rel_vld;
     end else if (hdr_sent) begin
-      hdr_vld_r     <= 1'b0;
-      hdr_dat_r     <= 1'b0;
-      hdr_rel_vld_r <= '0;
+      hdr_vld_r <= 1'b0;
+      hdr_dat_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (hdr_load) begin
       hdr_r <= flit;
-      for (int vc = 0; vc < VC_DAT; vc++) begin
-        hdr_rel_r[vc] <= pk_rel[vc];
-      end
-      if (snp_go) begin
-        hdr_rel_r[VC_SNP] <= snp_rel_r;
-      end
-      hdr_rel_r[VC_DAT] <= dh_rel;
     end
   end
 
@@ -308,7 +301,6 @@ module rw_lnk_tx
     .i_lslot       (i_pk_msg[VC_DAT].lslot),
     .i_free        (i_pk_msg[VC_DAT].free_after),
     .i_rel_vld     (i_pk_msg[VC_DAT].rel_vld),
-    .i_rel         (pk_rel[VC_DAT]),
     .i_hdr_held    (hdr_vld_r && hdr_dat_r && !hdr_sent),
     .o_room        (dat_room),
     .o_count       (dat_count),
@@ -320,7 +312,6 @@ module rw_lnk_tx
     .o_hdr_soon    (dh_soon),
     .o_hdr         (dh),
     .o_hdr_rel_vld (dh_rel_vld),
-    .o_hdr_rel     (dh_rel),
     .i_hdr_take    (dh_take),
     .o_dbr_vld     (o_dbr_vld),
     .o_dbr_slot    (o_dbr_slot),
@@ -332,76 +323,46 @@ module rw_lnk_tx
   );
 
   // ===========================================================================
-  // Release queue
+  // Release queues
   // ===========================================================================
 
-  // A flit carries up to three headers, so the queue takes up to three pushes
-  // a cycle. Space is reserved when the arbiter hands the message over.
-  logic    [     N_VC-1:0] rel_push;
-  rw_rel_t [     N_VC-1:0] rel_in;
-  logic    [REL_PTR_W-1:0] rel_wr_r;
-  logic    [REL_PTR_W-1:0] rel_rd_r;
-  logic    [    REL_W-1:0] rel_count_r;
-  logic    [    REL_W-1:0] rel_count_nxt;
-  logic    [    REL_W-1:0] rel_reserved_nxt;
-  logic    [          2:0] rel_npush;
-  logic    [          2:0] rel_nreserve;
-  rw_rel_t                 rel_mem_r        [REL_Q];
+  // A release is queued when its message is taken and is held back until the
+  // flit that carries its header has been taken
+  logic    [1:0] rel_wr;
+  rw_rel_t [1:0] rel_wr_data;
+  logic    [1:0] rel_sent;
 
-  always_comb begin
-    for (int vc = 0; vc < N_VC; vc++) begin
-      rel_push[vc] = hdr_sent && hdr_rel_vld_r[vc];
-      rel_in[vc]   = hdr_rel_r[vc];
-    end
-  end
-
-  always_comb begin
-    rel_npush    = '0;
-    rel_nreserve = '0;
-    for (int vc = 0; vc < N_VC; vc++) begin
-      rel_npush    = rel_npush + 3'(rel_push[vc]);
-      rel_nreserve = rel_nreserve + 3'(pk_take && i_pk_vld[vc] && i_pk_msg[vc].rel_vld);
-    end
-    rel_count_nxt    = rel_count_r + REL_W'(rel_npush) - REL_W'(i_rel_pop);
-    rel_reserved_nxt = rel_reserved_r + REL_W'(rel_nreserve) - REL_W'(i_rel_pop);
-  end
-
-  logic [N_VC-1:0][REL_PTR_W-1:0] rel_at;
-
-  always_comb begin
-    logic [REL_PTR_W-1:0] at;
-    at = rel_wr_r;
-    for (int vc = 0; vc < N_VC; vc++) begin
-      rel_at[vc] = at;
-      at         = at + REL_PTR_W'(rel_push[vc]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int vc = 0; vc < N_VC; vc++) begin
-      if (rel_push[vc]) begin
-        rel_mem_r[rel_at[vc]] <= rel_in[vc];
-      end
-    end
-  end
-
+  assign rel_wr[0]      = pk_take && i_pk_vld[VC_RSP] && i_pk_msg[VC_RSP].rel_vld;
+  assign rel_wr[1]      = pk_take && i_pk_vld[VC_DAT] && i_pk_msg[VC_DAT].rel_vld;
+  assign rel_wr_data[0] = rsp_rel;
+  assign rel_wr_data[1] = dat_rel;
+  assign rel_sent       = hdr_sent ? hdr_rel_r : 2'b00;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rel_wr_r       <= '0;
-      rel_rd_r       <= '0;
-      rel_count_r    <= '0;
-      rel_reserved_r <= '0;
-    end else begin
-      rel_wr_r       <= rel_wr_r + REL_PTR_W'(rel_npush);
-      rel_rd_r       <= rel_rd_r + REL_PTR_W'(i_rel_pop);
-      rel_count_r    <= rel_count_nxt;
-      rel_reserved_r <= rel_reserved_nxt;
+      hdr_rel_r <= '0;
+    end else if (hdr_load) begin
+      hdr_rel_r[0] <= pk_in_flit[VC_RSP] && i_pk_msg[VC_RSP].rel_vld;
+      hdr_rel_r[1] <= dh_take && dh_rel_vld;
+    end else if (hdr_sent) begin
+      hdr_rel_r <= '0;
     end
   end
 
-  assign o_rel_vld = (rel_count_r != '0);
-  assign o_rel     = rel_mem_r[rel_rd_r];
+  rw_lnk_tx_rel #(
+    .RSP_Q(REL_RSP_Q),
+    .DAT_Q(REL_DAT_Q)
+  ) u_rel (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_wr     (rel_wr),
+    .i_wr_rel (rel_wr_data),
+    .o_room   (rel_room),
+    .i_sent   (rel_sent),
+    .o_rel_vld(o_rel_vld),
+    .o_rel    (o_rel),
+    .i_rel_pop(i_rel_pop)
+  );
 
   // The arbiter message format is shared with the engine, and a link header
   // carries only part of it.
@@ -414,6 +375,10 @@ module rw_lnk_tx
 
   if ((LNK_REQ_Q > LNK_Q_MAX) || (LNK_SNP_Q > LNK_Q_MAX)) begin : g_bad_cap
     $error("rw_lnk_tx: LNK_Q_MAX must be the largest link receive queue");
+  end
+
+  if (LHDR_SLOTS != 3) begin : g_bad_slots
+    $error("rw_lnk_tx: the slot placement is written for three header slots");
   end
 
 `ifndef SYNTHESIS
@@ -486,14 +451,13 @@ module rw_lnk_tx
     !(i_pk_vld[VC_RSP] && i_pk_msg[VC_RSP].dat_vld)
   );
 
-  a_rel_reserved :
+  // Requests and snoops never carry a release
+  a_rel_on_answers :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    (rel_count_r <= rel_reserved_r) && (int'(rel_reserved_r) <= REL_Q)
+    !(i_pk_vld[VC_REQ] && i_pk_msg[VC_REQ].rel_vld) &&
+    !(i_pk_vld[VC_SNP] && i_pk_msg[VC_SNP].rel_vld)
   );
-
-  a_rel_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_pop |-> o_rel_vld);
 
   localparam int RX_CAP[N_VC] = '{LNK_REQ_Q, LNK_SNP_Q, LNK_RSP_Q, LNK_DAT_Q};
 

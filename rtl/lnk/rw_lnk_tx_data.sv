@@ -20,7 +20,6 @@ module rw_lnk_tx_data
   input  rw_slot_t             i_lslot,
   input  logic                 i_free,
   input  logic                 i_rel_vld,
-  input  rw_rel_t              i_rel,
   input  logic                 i_hdr_held,
   output logic                 o_room,
   output logic     [CNT_W-1:0] o_count,
@@ -36,7 +35,6 @@ module rw_lnk_tx_data
   output logic     o_hdr_soon,
   output rw_lhdr_t o_hdr,
   output logic     o_hdr_rel_vld,
-  output rw_rel_t  o_hdr_rel,
   input  logic     i_hdr_take,
 
   // Data buffer beat read, data in the cycle after the grant
@@ -72,7 +70,6 @@ module rw_lnk_tx_data
   rw_slot_t             lslot_r     [MSG_Q];
   logic                 free_r      [MSG_Q];
   logic                 rel_vld_r   [MSG_Q];
-  rw_rel_t              rel_r       [MSG_Q];
   ptr_t                 wr_ptr_r;
   ptr_t                 hdr_ptr_r;
   pos_t                 issue_pos_r;
@@ -87,7 +84,6 @@ module rw_lnk_tx_data
       lslot_r[wr_ptr_r[IDX_W-1:0]]   <= i_lslot;
       free_r[wr_ptr_r[IDX_W-1:0]]    <= i_free;
       rel_vld_r[wr_ptr_r[IDX_W-1:0]] <= i_rel_vld;
-      rel_r[wr_ptr_r[IDX_W-1:0]]     <= i_rel;
     end
   end
 
@@ -247,7 +243,6 @@ module rw_lnk_tx_data
   assign o_hdr_soon = (ready_r != '0) || (dat_vld_r && dat_beat_r);
   assign o_hdr = hdr_r[hdr_ptr_r[IDX_W-1:0]];
   assign o_hdr_rel_vld = rel_vld_r[hdr_ptr_r[IDX_W-1:0]];
-  assign o_hdr_rel = rel_r[hdr_ptr_r[IDX_W-1:0]];
   assign hdr_pop = o_hdr_vld && i_hdr_take;
 
   always_ff @(posedge i_clk) begin

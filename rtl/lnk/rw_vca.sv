@@ -33,7 +33,6 @@ module rw_vca
 
   // Peer receive capacities, in VC order
   localparam int VC_CAP[N_VC] = '{LNK_REQ_Q, LNK_SNP_Q, LNK_RSP_Q, LNK_DAT_Q};
-  localparam int CRD_W = $clog2(LNK_Q_MAX + 1);
 
   // Data headers are numbered as they are pushed, modulo 2 ** SEQ_W
   localparam int SEQ_W = 5;
@@ -78,6 +77,7 @@ module rw_vca
   localparam logic [N_VC-1:0] HAS_NH = 4'b0001;
   localparam logic [N_VC-1:0] HAS_DST = 4'b1100;
   localparam logic [N_VC-1:0] HAS_SLOT = 4'b1000;
+  localparam logic [N_VC-1:0] HAS_REL = 4'b1100;
 
   for (genvar vc = 0; vc < N_VC; vc++) begin : g_queue
     always_comb begin
@@ -100,11 +100,13 @@ module rw_vca
         q_in[vc].dat_vld    = 1'b1;
         q_in[vc].free_after = i_oq_msg[vc].free_after;
       end
-      q_in[vc].rel_vld   = i_oq_msg[vc].rel_vld;
-      q_in[vc].rel_trk   = i_oq_msg[vc].rel_trk;
-      q_in[vc].park_vld  = i_oq_msg[vc].park_vld;
-      q_in[vc].park_node = i_oq_msg[vc].park_node;
-      q_in[vc].park_id   = i_oq_msg[vc].park_id;
+      if (HAS_REL[vc]) begin
+        q_in[vc].rel_vld   = i_oq_msg[vc].rel_vld;
+        q_in[vc].rel_trk   = i_oq_msg[vc].rel_trk;
+        q_in[vc].park_vld  = i_oq_msg[vc].park_vld;
+        q_in[vc].park_node = i_oq_msg[vc].park_node;
+        q_in[vc].park_id   = i_oq_msg[vc].park_id;
+      end
       if (vc == VC_SNP) begin
         q_in[vc].dat_mark = dat_mark;
       end
@@ -197,22 +199,29 @@ module rw_vca
   // Credits
   // ---------------------------------------------------------------------------
 
-  logic [N_VC-1:0][CRD_W-1:0] crd_r;
-  logic [N_VC-1:0]            crd_ok;
+  logic [N_VC-1:0] crd_ok;
 
   for (genvar vc = 0; vc < N_VC; vc++) begin : g_credit
-    logic [CRD_W-1:0] crd_ret;
+    localparam int VC_CRD_W = $clog2(VC_CAP[vc] + 1);
 
-    assign crd_ret    = i_crd_vld ? CRD_W'(i_crd[vc*LCRD_W+:LCRD_W]) : '0;
-    assign crd_ok[vc] = (crd_r[vc] != '0);
+    logic [VC_CRD_W-1:0] crd_r;
+    logic [VC_CRD_W-1:0] crd_ret;
+
+    assign crd_ret    = i_crd_vld ? VC_CRD_W'(i_crd[vc*LCRD_W+:LCRD_W]) : '0;
+    assign crd_ok[vc] = (crd_r != '0);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        crd_r[vc] <= CRD_W'(VC_CAP[vc]);
+        crd_r <= VC_CRD_W'(VC_CAP[vc]);
       end else if (!i_peer_lost) begin
-        crd_r[vc] <= crd_r[vc] + crd_ret - CRD_W'(q_pop[vc]);
+        crd_r <= crd_r + crd_ret - VC_CRD_W'(q_pop[vc]);
       end
     end
+
+`ifndef SYNTHESIS
+    a_crd_max :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(crd_r) <= VC_CAP[vc]);
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -245,8 +254,10 @@ module rw_vca
     end
   end
 
-  // Queues drain without credits once the peer is lost
-  assign o_pk_vld = i_peer_lost ? q_vld : offer;
+  // Queues drain without credits once the peer is lost. Every offered VC is
+  // valid, so an OR replaces the select and keeps the peer-lost input one
+  // gate from the port.
+  assign o_pk_vld = offer | (q_vld & {N_VC{i_peer_lost}});
   assign taken    = i_pk_rdy && (o_pk_vld != '0);
   assign q_pop    = taken ? o_pk_vld : '0;
 
@@ -284,15 +295,13 @@ module rw_vca
       q_pop[vc] && !i_peer_lost |-> crd_ok[vc]
     );
 
-    a_crd_max :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(crd_r[vc]) <= VC_CAP[vc]);
-
     a_fields_stored :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
       i_oq_vld[vc] |-> (HAS_NH[vc] || !i_oq_msg[vc].nh)
                     && (HAS_DST[vc] || (i_oq_msg[vc].dst_trk == '0))
                     && (HAS_SLOT[vc] || !i_oq_msg[vc].dat_vld && !i_oq_msg[vc].free_after)
+                    && (HAS_REL[vc] || !i_oq_msg[vc].rel_vld && !i_oq_msg[vc].park_vld)
     );
   end
 
@@ -304,6 +313,9 @@ module rw_vca
 
   a_dat_live_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(dat_live) <= OUT_Q);
+
+  a_offer_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (offer & ~q_vld) == '0);
 
   a_three_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_peer_lost |-> (offer != '1));
