@@ -17,7 +17,6 @@ module rw_lnk_tb
   localparam int DRAIN_CYCLES = 20000;
   localparam int MAX_CYCLES = 400000;
   localparam logic [LSLOT_W-1:0] BLANK = '1;
-  localparam int VC_CAP[N_VC] = '{LNK_REQ_Q, LNK_SNP_Q, LNK_RSP_Q, LNK_DAT_Q};
 
   // ---------------------------------------------------------------------------
   // Clock, reset and ports
@@ -197,6 +196,9 @@ module rw_lnk_tb
   // Reference model
   // ---------------------------------------------------------------------------
 
+  // Model functions take whole messages and VC numbers and read only part
+  /* verilator lint_off UNUSEDSIGNAL */
+
   typedef struct {
     rw_omsg_t msg;
     int       dat_before;
@@ -296,7 +298,7 @@ module rw_lnk_tb
     kind    = trk_kind(rw_trk_t'(msg.dst_trk));
     own_err = (kind == KIND_OTRK || kind == KIND_SNP_IN) ? EV_H_L_ERR : EV_A_F_ERR;
     case (vc)
-      VC_REQ: begin
+      int'(VC_REQ): begin
         case (msg.op)
           OP_RD_SHARED:    exp_code = msg.nh ? EV_A_L_RDS_NH : EV_A_L_RDS;
           OP_RD_UNIQUE:    exp_code = msg.nh ? EV_A_L_RDU_NH : EV_A_L_RDU;
@@ -306,7 +308,7 @@ module rw_lnk_tb
           default:         exp_code = EV_A_F_ERR;
         endcase
       end
-      VC_SNP: begin
+      int'(VC_SNP): begin
         case (msg.op)
           OP_SNP_SHARED: exp_code = EV_H_L_SNPS;
           OP_SNP_UNIQUE: exp_code = EV_H_L_SNPU;
@@ -314,7 +316,7 @@ module rw_lnk_tb
           default:       exp_code = EV_H_L_ERR;
         endcase
       end
-      VC_RSP: begin
+      int'(VC_RSP): begin
         exp_code = own_err;
         if (kind == KIND_OTRK) begin
           case (msg.op)
@@ -351,7 +353,7 @@ module rw_lnk_tb
     exp_evt.dirty     = msg.dirty;
     exp_evt.poison    = msg.poison;
     exp_evt.nh        = msg.nh;
-    if (vc == VC_RSP || vc == VC_DAT) begin
+    if (vc == int'(VC_RSP) || vc == int'(VC_DAT)) begin
       exp_evt.trk_vld = 1'b1;
       exp_evt.trk     = rw_trk_t'(msg.dst_trk);
     end
@@ -405,7 +407,7 @@ module rw_lnk_tb
 
     msg         = '0;
     msg.dst     = rw_oq_e'(int'(OQ_LNK_REQ) + vc);
-    msg.addr    = {$urandom, $urandom};
+    msg.addr    = rw_addr_t'({$urandom, $urandom});
     msg.cst     = rw_cst_e'(rand_int(0, 4));
     msg.dirty   = chance(30);
     msg.poison  = chance(5);
@@ -415,19 +417,19 @@ module rw_lnk_tb
     ent.beat[1] = '0;
 
     case (vc)
-      VC_REQ: begin
+      int'(VC_REQ): begin
         pick = rand_int(0, 5);
         msg.op = (pick == 0) ? OP_RD_SHARED : (pick == 1) ? OP_RD_UNIQUE :
                  (pick == 2) ? OP_CLEAN_UNIQUE : (pick == 3) ? OP_WRITE_BACK :
                  (pick == 4) ? OP_EVICT : OP_COMP;
         msg.nh = chance(20);
       end
-      VC_SNP: begin
+      int'(VC_SNP): begin
         pick = rand_int(0, 3);
         msg.op = (pick == 0) ? OP_SNP_SHARED : (pick == 1) ? OP_SNP_UNIQUE :
                  (pick == 2) ? OP_BACK_INV : OP_SNP_FWD_SHARED;
       end
-      VC_RSP: begin
+      int'(VC_RSP): begin
         pick = rand_int(0, 7);
         msg.op      = (pick < 2) ? OP_COMP : (pick == 2) ? OP_WR_GO : (pick == 3) ? OP_OWNED_LOCAL :
                       (pick == 4) ? OP_STALE : (pick == 5) ? OP_ERR_RSP : OP_SNP_RSP;
@@ -458,7 +460,7 @@ module rw_lnk_tb
       end
     endcase
 
-    if ((vc == VC_RSP || vc == VC_DAT) && chance(rel_pct)) begin
+    if ((vc == int'(VC_RSP) || vc == int'(VC_DAT)) && chance(rel_pct)) begin
       trk = free_trk();
       if (trk >= 0) begin
         msg.rel_vld   = 1'b1;
@@ -478,8 +480,8 @@ module rw_lnk_tb
   task automatic model_push(int vc, ent_t ent);
     rw_omsg_t msg;
     msg = ent.msg;
-    if (vc == VC_DAT) begin
-      rslot_used[msg.rslot] = 1'b1;
+    if (vc == int'(VC_DAT)) begin
+      rslot_used[int'(msg.rslot)] = 1'b1;
       if (msg.lslot != rw_slot_t'(BLANK)) begin
         lslot_used[msg.lslot] = 1'b1;
         lslot_wait[msg.lslot] = msg.free_after;
@@ -545,11 +547,11 @@ module rw_lnk_tb
     oq_vld  = '0;
     for (int step = 0; step < N_VC; step++) begin
       int vc;
-      vc         = (step == 0) ? VC_DAT : step - 1;
+      vc         = (step == 0) ? int'(VC_DAT) : step - 1;
       oq_msg[vc] = '0;
       if (rst_n && pushing && !oq_afull[vc] && (first_after_reset || chance(push_pct[vc]))) begin
         if (make_msg(vc, ent)) begin
-          if (vc == VC_DAT) begin
+          if (vc == int'(VC_DAT)) begin
             dat_pushed++;
           end
           ent.dat_before = dat_pushed;
@@ -573,10 +575,10 @@ module rw_lnk_tb
   // section 8.2, gives each VC of a flit
   function automatic int exp_slot(int vc, logic [N_VC-1:0] in_flit);
     case (vc)
-      VC_DAT:  exp_slot = 0;
-      VC_SNP:  exp_slot = 1;
-      VC_RSP:  exp_slot = 2;
-      default: exp_slot = !in_flit[VC_DAT] ? 0 : !in_flit[VC_SNP] ? 1 : 2;
+      int'(VC_DAT): exp_slot = 0;
+      int'(VC_SNP): exp_slot = 1;
+      int'(VC_RSP): exp_slot = 2;
+      default:      exp_slot = !in_flit[VC_DAT] ? 0 : !in_flit[VC_SNP] ? 1 : 2;
     endcase
   endfunction
 
@@ -615,7 +617,7 @@ module rw_lnk_tb
         fail($sformatf(
              "VC %0d header %0d: expected %h, seen %h", vc, sent_n[vc], want, tx_hdr.hdr[slot]));
       end
-      if (vc == VC_SNP && vc_ent[vc][sent_n[vc]].dat_before > dat_sent_before) begin
+      if (vc == int'(VC_SNP) && vc_ent[vc][sent_n[vc]].dat_before > dat_sent_before) begin
         fail($sformatf("snoop %0d sent ahead of the data header pushed before it", sent_n[vc]));
       end
       vc_ent[vc][sent_n[vc]].sent_cycle = cycle;
@@ -635,7 +637,7 @@ module rw_lnk_tb
     if (ev[vc] != want) begin
       fail($sformatf("VC %0d event %0d: expected %h, seen %h", vc, pop_n[vc], want, ev[vc]));
     end
-    if (vc == VC_DAT) begin
+    if (vc == int'(VC_DAT)) begin
       dchk_q.push_back('{due: cycle + DATA_READ_DELAY, idx: pop_n[vc], msg: msg});
     end
     pop_n[vc]++;
@@ -645,11 +647,11 @@ module rw_lnk_tb
     rw_omsg_t msg;
     msg = chk.msg;
     for (int beat = 0; beat < 2; beat++) begin
-      if (rx_mem[msg.rslot][beat] != vc_ent[VC_DAT][chk.idx].beat[beat]) begin
+      if (rx_mem[int'(msg.rslot)][beat] != vc_ent[VC_DAT][chk.idx].beat[beat]) begin
         fail($sformatf("data %0d beat %0d in slot %0d differs", chk.idx, beat, msg.rslot));
       end
     end
-    rslot_used[msg.rslot] = 1'b0;
+    rslot_used[int'(msg.rslot)] = 1'b0;
     if (msg.lslot != rw_slot_t'(BLANK) && !msg.free_after) begin
       lslot_used[msg.lslot] = 1'b0;
     end
@@ -677,6 +679,8 @@ module rw_lnk_tb
     rel_left--;
   endtask
 
+  // The model is updated in order within the edge
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
@@ -700,7 +704,7 @@ module rw_lnk_tb
       end
       for (int port = 0; port < 2; port++) begin
         int vc;
-        vc = (port == 0) ? VC_RSP : VC_DAT;
+        vc = (port == 0) ? int'(VC_RSP) : int'(VC_DAT);
         if (arr_vld[port]) begin
           if (arr_n[port] >= sent_n[vc]) begin
             fail($sformatf("arrival flag on port %0d with nothing sent", port));
@@ -743,9 +747,12 @@ module rw_lnk_tb
     end
   end
 
+  /* verilator lint_on BLKSEQ */
+
   always @(negedge clk) begin
     drive();
   end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Sequences
@@ -859,7 +866,7 @@ module rw_lnk_tb
         for (int vc = 0; vc < N_VC; vc++) begin
           if (!seen_afull[vc]) fail($sformatf("VC %0d queue never almost full", vc));
         end
-        for (int vc = 0; vc < VC_DAT; vc++) begin
+        for (int vc = 0; vc < int'(VC_DAT); vc++) begin
           if (!seen_no_crd[vc]) fail($sformatf("VC %0d never out of credits", vc));
         end
         if (!seen_rel_full[0] || !seen_rel_full[1]) fail("a release queue never filled");
