@@ -792,15 +792,16 @@ The link VC queues of rw_vca follow the same rule. Each VC queue holds
 the flit packer when the VC has a link credit. A queue stores only the
 fields that the engine sets on its VC. The release fields (``rel_vld``,
 ``rel_trk`` and the parked CompAck) are stored on the response and data VCs
-alone. A request or a snoop is answered by the peer, so a row that sends one
-never frees its tracker on transmission, and a table row with ``frel`` set
-to ``FREL_ON_TX`` must send its link message on the response or data VC. An
-assertion in rw_vca checks this at the push. Each credit counter is as wide
-as the capacity of its own VC needs. A snoop header, a BackInv
-above all, is offered only after every data header pushed before it has
-been taken, so a BackInv never overtakes the CompData of its line. Data
-headers are numbered modulo 32 as they are pushed, and a snoop records the
-number that the data pops must reach.
+alone. A request or a snoop is answered by the peer, so it never carries the
+release of its tracker. A table row with ``frel`` set to ``FREL_ON_TX`` must
+therefore carry its release (section 6) on a response or a data message, and
+assertions in rw_vca and the link transmitter check this. Each credit
+counter is as wide as the capacity of its own VC needs.
+
+A snoop header, a BackInv above all, is offered only after every data
+header pushed before it has been taken, so a BackInv never overtakes the
+CompData of its line. Data headers are numbered modulo 32 as they are
+pushed, and a snoop records the number that the data pops must reach.
 
 9.4 Queue sizes
 ---------------
