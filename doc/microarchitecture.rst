@@ -697,13 +697,39 @@ four-entry message queue and reads its beats from the data buffer. The
 header is placed in a header flit only after beat 1 has been taken by the
 link layer, and it takes the data slot of that flit ahead of the other VCs.
 When the VC arbiter offers three other headers in that cycle, the arbiter
-waits one flit. A tracker armed for release on transmission is released when
-its last header is taken.
+waits one flit.
+
+Every VC has a fixed slot, except the request VC, which takes the first slot
+left free. The placement is given in the following table. A flit holds at
+most three headers, so a request always finds a slot.
+
+====  ===================================  ==============================
+Slot  First choice                         Request placed there when
+====  ===================================  ==============================
+0     Data header                          No data header
+1     Snoop, held or from the arbiter      Data header and no snoop
+2     Response                             Data header and snoop
+====  ===================================  ==============================
 
 A snoop header that the arbiter hands over while earlier data messages are
 still queued waits in a one-entry holding register. It is placed in the first
 flit after the one that carries the last of those data headers. While the
 register is full, a further snoop holds the arbiter.
+
+A tracker armed for release on transmission is released when its last
+header is taken. Only responses and data headers carry a release (section
+9.3). Each of the two VCs has its own release queue, of 2 entries for
+responses and 6 for data headers. A release is written into its queue when
+the arbiter hands its message over, and the arbiter waits while the queue is
+full. Headers of a VC leave in the order their messages were taken, so the
+entries whose headers are still queued or in the flit register are the
+newest ones. A count of them is kept, and an entry becomes visible to the
+engine in the cycle after the flit that carries its header has been taken.
+No release record is therefore kept in the data message queue or beside the
+flit register. The data queue covers the four messages of the data message
+queue and two that wait for the engine, which applies a link release every
+second cycle at worst. When both queues hold a visible entry, the engine is
+offered them in turn.
 
 After peer loss both lanes run on as if the link took every flit, with valid
 held low at the ports, so queued messages still free their slots and apply
@@ -713,7 +739,8 @@ The receiver writes a data flit into the slot named by its tag in the cycle
 after it arrives. A data header arrives no earlier than its data, so it goes
 straight to its receive queue and the engine can take it in the next cycle.
 The receive queues keep one staging register for the data lane and no beat
-storage.
+storage. The staging register and the credit register are loaded in every
+cycle and qualified by their valid flops, so they need no hold multiplexer.
 
 8.3 Clock gates
 ---------------
@@ -838,11 +865,19 @@ and is sent as two zero beats, once no read beat is outstanding.
 
 The link VC queues of rw_vca follow the same rule. Each VC queue holds
 ``OUT_Q`` entries with its head in a register, and the head is offered to
-the flit packer when the VC has a link credit. A snoop header, a BackInv
-above all, is offered only after every data header pushed before it has
-been taken, so a BackInv never overtakes the CompData of its line. Data
-headers are numbered modulo 32 as they are pushed, and a snoop records the
-number that the data pops must reach.
+the flit packer when the VC has a link credit. A queue stores only the
+fields that the engine sets on its VC. The release fields (``rel_vld``,
+``rel_trk`` and the parked CompAck) are stored on the response and data VCs
+alone. A request or a snoop is answered by the peer, so it never carries the
+release of its tracker. A table row with ``frel`` set to ``FREL_ON_TX`` must
+therefore carry its release (section 6) on a response or a data message, and
+assertions in rw_vca and the link transmitter check this. Each credit
+counter is as wide as the capacity of its own VC needs.
+
+A snoop header, a BackInv above all, is offered only after every data
+header pushed before it has been taken, so a BackInv never overtakes the
+CompData of its line. Data headers are numbered modulo 32 as they are
+pushed, and a snoop records the number that the data pops must reach.
 
 9.4 Queue sizes
 ---------------
@@ -862,8 +897,10 @@ Fabric data events           4       4        58     Flops, head register
 Fabric output, per channel   6       6        57 to  Flops
                                               92
 Fabric data output           7       7        71     Flops
-Link VC output, per VC       6       6        104 to Flops, head register
+Link VC output, per VC       6       6        68 to  Flops, head register
                                               122
+Link release, response VC    2       2        36     Flops
+Link release, data VC        6       6        36     Flops
 Link request receive         128     32       80     Register file, two
                                                      macros wide (flops
                                                      reduced)
