@@ -379,7 +379,10 @@ finishes the encode.
 
 An entry is entered at commit with its line address, as holder or as
 non-holder. A request that waits is entered as a non-holder, so that it has
-its line address when the lock reaches it. A tracker is entered once. A
+its line address when the lock reaches it. A new snoop that parks is entered
+as a non-holder in the same commit, because its row keeps the tracker, so the
+line address is in its flops when a release makes it the holder. A tracker
+is entered once. A
 woken snoop that finds its line free and is kept by its row is entered
 again as holder. Only request trackers can wait. Only inbound request and
 snoop entries can park.
