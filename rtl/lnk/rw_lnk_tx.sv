@@ -172,24 +172,12 @@ module rw_lnk_tx
   assign dh_take  = dh_vld && hdr_free;
   assign hdr_load = hdr_free && (pk_flit || dh_take || snp_go || crd_owed_any);
 
-  // The engine pop arrives late in the cycle, so it only picks between two
-  // sums formed side by side ahead of it
-  logic [N_VC-1:0][OWED_W-1:0] crd_kept;
-  logic [N_VC-1:0][OWED_W-1:0] crd_kept_inc;
-
-  always_comb begin
-    for (int vc = 0; vc < N_VC; vc++) begin
-      crd_kept[vc]     = crd_owed_r[vc] - (hdr_load ? OWED_W'(crd_send[vc]) : '0);
-      crd_kept_inc[vc] = (crd_owed_r[vc] + 1'b1) - (hdr_load ? OWED_W'(crd_send[vc]) : '0);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       crd_owed_r <= '0;
     end else begin
       for (int vc = 0; vc < N_VC; vc++) begin
-        crd_owed_r[vc] <= i_crd_free[vc] ? crd_kept_inc[vc] : crd_kept[vc];
+        crd_owed_r[vc] <= crd_owed_r[vc] + OWED_W'(i_crd_free[vc]) - (hdr_load ? OWED_W'(crd_send[vc]) : '0);
       end
     end
   end
