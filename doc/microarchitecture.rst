@@ -341,7 +341,8 @@ the tracker, releases the line and sends the parked CompAck, without a
 transition. For ``FREL_ON_TX`` the row's CompAck (FAB_RSP variant 2) is not
 pushed. It rides as the parked message on the row's data message, or on its
 first link message when there is no data, so the release needs no tracker
-read.
+read. That message must be a response or data message (section 9.3), which
+the table assembler checks.
 
 One release is applied a cycle, alternating between CompAcks and link
 releases. A release fires only when no event from lookup to commit names its

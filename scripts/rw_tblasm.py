@@ -212,6 +212,11 @@ class Table:
             if flag not in ROW_FLAGS:
                 raise AsmError(where, "unknown flag '%s'" % flag)
             ent[ROW_FLAGS[flag]] = 1
+        if col["frel"] == "ON_TX":
+            link = [m.split(":")[0] for m in (col["msg0"], col["msg1"]) if m.startswith("LNK_")]
+            carrier = "LNK_DAT" if "LNK_DAT" in link else (link[0] if link else None)
+            if carrier not in (None, "LNK_RSP", "LNK_DAT"):
+                raise AsmError(where, "ON_TX release must ride on a LNK_RSP or LNK_DAT message")
         if col["err"] not in self.errors:
             raise AsmError(where, "unknown error code '%s'" % col["err"])
         ent["err"] = self.errors[col["err"]]
