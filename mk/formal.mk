@@ -3,7 +3,7 @@
 # SymbiYosys proofs and their calibration
 # =============================================================================
 
-FORMAL_PROOFS ?= fifo port_credit trk_bank dbuf_alloc vca sf
+FORMAL_PROOFS ?= fifo port_credit trk_bank dbuf_alloc vca sf pe_row
 FORMAL_JOBS   ?= 2
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_KNOWN  := formal/known_failures.txt

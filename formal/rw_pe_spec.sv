@@ -1,0 +1,615 @@
+// =============================================================================
+// rw_pe_spec.sv
+// Expected engine transition for one keyed row
+// =============================================================================
+
+module rw_pe_spec
+  import rw_cfg_pkg::*;
+  import rw_pkg::*;
+  import rw_pe_pkg::*;
+(
+  // ---------------------------------------------------------------------------
+  // Event and what it was keyed on
+  // ---------------------------------------------------------------------------
+  input rw_pe_src_e  i_src,
+  input rw_evt_t     i_evt,
+  input rw_trk_t     i_trk,
+  input rw_state_t   i_state,
+  input rw_trk_ent_t i_ent,
+  input logic        i_holder_vld,
+  input rw_trk_t     i_holder,
+  input rw_state_t   i_hstate,
+  input rw_trk_ent_t i_hent,
+  input logic        i_sf_hit,
+  input rw_way_t     i_sf_hit_way,
+  input rw_sfway_t   i_sf_hit_ent,
+  input rw_way_t     i_sf_alloc_way,
+  input logic        i_sf_alloc_vic,
+  input rw_sfway_t   i_sf_alloc_ent,
+  input rw_slot_t    i_slot0,
+  input rw_slot_t    i_slot1,
+  input rw_tent_t    i_row,
+
+  // ---------------------------------------------------------------------------
+  // Expected transition
+  // ---------------------------------------------------------------------------
+  output rw_tidx_t               o_tidx,
+  output logic                   o_new,
+  output logic                   o_kept,
+  output logic                   o_victim,
+  output logic                   o_st_vld,
+  output rw_trk_t                o_st_trk,
+  output rw_state_t              o_st_state,
+  output rw_frel_e               o_st_frel,
+  output logic                   o_free_vld,
+  output logic                   o_ret_vld,
+  output logic                   o_wr_vld,
+  output rw_trk_t                o_wr_trk,
+  output rw_trk_ent_t            o_wr_ent,
+  output rw_trk_ent_t            o_wr_mask,
+  output logic                   o_wr2_vld,
+  output logic                   o_sf_vld,
+  output rw_set_t                o_sf_set,
+  output rw_way_t                o_sf_way,
+  output logic                   o_sf_way_known,
+  output rw_sfway_t              o_sf_ent,
+  output rw_sfway_t              o_sf_mask,
+  output rw_sfway_t              o_sf_known,
+  output logic        [N_OQ-1:0] o_oq_vld,
+  output rw_omsg_t    [N_OQ-1:0] o_oq_msg,
+  output rw_omsg_t    [N_OQ-1:0] o_oq_mask,
+  output rw_omsg_t    [N_OQ-1:0] o_oq_known,
+  output logic                   o_err_vld,
+  output logic        [     3:0] o_err_code
+);
+
+  // ---------------------------------------------------------------------------
+  // Key
+  // ---------------------------------------------------------------------------
+
+  rw_ecode_e code;
+  rw_fst_e   line_fst;
+  rw_state_t key_state;
+  logic      agent_side;
+
+  assign o_new      = src_is_new(i_src);
+  assign agent_side = kind_is_agent(trk_kind(i_trk));
+  assign line_fst   = i_sf_hit ? i_sf_hit_ent.st : FST_I;
+
+  always_comb begin
+    code = i_evt.code;
+    case (i_src)
+      SRC_OTRK_TO, SRC_ITRK_TO: code = agent_side ? EV_A_TIMEOUT : EV_H_TIMEOUT;
+      SRC_OTRK_PL, SRC_ITRK_PL: code = agent_side ? EV_A_PEERLOST : EV_H_PEERLOST;
+      default: begin
+        if ((i_src == SRC_FAB_DAT) && (i_evt.code == EV_H_F_WRDATA)) begin
+          if (!i_evt.dirty) begin
+            code = EV_H_F_WRDATA_C;
+          end else if (i_evt.cst == CST_O) begin
+            code = EV_H_F_WRDATA_O;
+          end
+        end
+        if (code_folds(i_evt.code)) begin
+          code = rw_ecode_e'(i_evt.code + ECODE_W'(line_fst));
+        end
+      end
+    endcase
+  end
+
+  always_comb begin
+    if (!o_new) begin
+      key_state = i_state;
+    end else if (i_holder_vld) begin
+      key_state = i_hstate;
+    end else begin
+      key_state = ST_IDLE;
+    end
+  end
+
+  assign o_tidx = {key_state, code};
+
+  // ---------------------------------------------------------------------------
+  // Entry the row works on
+  // ---------------------------------------------------------------------------
+
+  // A new event stands in for its own entry until commit stores it
+  rw_trk_ent_t own;
+  rw_trk_ent_t use_ent;
+  rw_trk_t     subj;
+  rw_slot_t    slot;
+  rw_slot_t    vslot;
+  rw_addr_t    line;
+  logic        reqsnp;
+
+  always_comb begin
+    own = i_ent;
+    if (o_new) begin
+      own           = '0;
+      own.addr      = i_evt.addr;
+      own.code      = i_evt.code;
+      own.req_node  = i_evt.node;
+      own.req_id    = i_evt.id;
+      own.aux_node  = i_evt.aux_node;
+      own.aux_id    = i_evt.aux_id;
+      own.peer_trk  = i_evt.peer_trk;
+      own.peer_slot = i_evt.peer_slot;
+      own.slot      = i_slot0;
+      own.vslot     = i_slot1;
+      own.cst       = i_evt.cst;
+      own.nh        = i_evt.nh;
+      own.fwd       = i_evt.fwd;
+    end
+  end
+
+  assign use_ent = i_row.t_hold ? i_hent : own;
+  assign subj    = i_row.t_hold ? i_holder : i_trk;
+  assign slot    = use_ent.slot;
+  assign vslot   = use_ent.vslot;
+  assign line    = own.addr;
+  assign reqsnp  = o_new || (code == EV_H_L_WRGO);
+
+  // ---------------------------------------------------------------------------
+  // Tracker actions
+  // ---------------------------------------------------------------------------
+
+  logic      bad;
+  rw_state_t nxt;
+
+  assign bad = !i_row.vld;
+  assign o_victim = (i_row.sf_op == SF_ALLOC) && !i_sf_hit && i_sf_alloc_vic;
+  assign nxt = o_victim ? i_row.nxt_vic : i_row.nxt;
+  assign o_kept   = !bad && !i_row.t_free && (!o_new || i_row.t_alloc || i_row.t_wait || i_row.t_park);
+
+  always_comb begin
+    o_st_vld   = !bad && (i_row.t_hold || o_kept);
+    o_st_trk   = subj;
+    o_st_state = nxt;
+    o_st_frel  = i_row.frel;
+    o_free_vld = !bad && !o_new && i_row.t_free;
+    o_ret_vld  = o_new && !o_kept;
+  end
+
+  // A new kept event stores its message. A save never changes the line, the
+  // code or the requester, and is lost with a tracker that is not kept. A
+  // new event that saves under t_hold writes the holder's entry, and its
+  // own as well when it is kept.
+  always_comb begin
+    o_wr2_vld = !bad && o_new && i_row.save && i_row.t_hold;
+    o_wr_vld  = !bad && !o_wr2_vld && (o_new ? o_kept : (i_row.save && (!i_row.t_free || i_row.t_hold)));
+    o_wr_trk = o_new ? i_trk : subj;
+    o_wr_ent = '0;
+    o_wr_mask = '0;
+    if (o_new && o_kept) begin
+      o_wr_ent.addr      = i_evt.addr;
+      o_wr_ent.code      = i_evt.code;
+      o_wr_ent.req_node  = i_evt.node;
+      o_wr_ent.req_id    = i_evt.id;
+      o_wr_mask.addr     = '1;
+      o_wr_mask.code     = rw_ecode_e'('1);
+      o_wr_mask.req_node = '1;
+      o_wr_mask.req_id   = '1;
+    end else if (!o_new) begin
+      o_wr_ent.addr      = use_ent.addr;
+      o_wr_ent.code      = use_ent.code;
+      o_wr_ent.req_node  = use_ent.req_node;
+      o_wr_ent.req_id    = use_ent.req_id;
+      o_wr_mask.addr     = '1;
+      o_wr_mask.code     = rw_ecode_e'('1);
+      o_wr_mask.req_node = '1;
+      o_wr_mask.req_id   = '1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Filter update
+  // ---------------------------------------------------------------------------
+
+  rw_fst_e ev_fst;
+  rw_cst_e dat2_cst;
+  logic    has_dat2;
+
+  always_comb begin
+    has_dat2 = 1'b0;
+    dat2_cst = CST_I;
+    if ((i_row.msg0.dst == OQ_LNK_DAT) && (i_row.msg0.var_ == 2'd2)) begin
+      has_dat2 = 1'b1;
+      dat2_cst = cst_shared(msg_cst(i_row.msg0.st));
+    end else if ((i_row.msg1.dst == OQ_LNK_DAT) && (i_row.msg1.var_ == 2'd2)) begin
+      has_dat2 = 1'b1;
+      dat2_cst = cst_shared(msg_cst(i_row.msg1.st));
+    end
+    ev_fst = cst_to_fst(has_dat2 ? dat2_cst : i_evt.cst);
+  end
+
+  always_comb begin
+    o_sf_vld       = !bad && (i_row.sf_op != SF_NONE);
+    o_sf_set       = addr_set(line);
+    o_sf_way       = i_sf_hit ? i_sf_hit_way : use_ent.way;
+    o_sf_way_known = i_sf_hit || !o_new;
+    o_sf_ent       = '0;
+    o_sf_mask      = '0;
+    o_sf_known     = '0;
+    case (i_row.sf_op)
+      SF_ALLOC: begin
+        o_sf_way       = i_sf_hit ? i_sf_hit_way : i_sf_alloc_way;
+        o_sf_way_known = 1'b1;
+        o_sf_ent.pin   = 1'b1;
+        o_sf_mask.pin  = 1'b1;
+        if (o_victim) begin
+          o_sf_ent.tag   = i_sf_alloc_ent.tag;
+          o_sf_ent.st    = i_sf_alloc_ent.st;
+          o_sf_ent.pend  = 1'b1;
+          o_sf_ent.owner = OWNER_W'(int'(i_trk) - ITRK_BASE);
+          o_sf_mask      = '1;
+        end
+      end
+      SF_SET_I, SF_SET_S, SF_SET_O, SF_SET_E, SF_SET_EV: begin
+        o_sf_ent.tag  = addr_tag(line);
+        o_sf_ent.pin  = i_row.sf_pin;
+        o_sf_ent.pend = 1'b0;
+        case (i_row.sf_op)
+          SF_SET_I: o_sf_ent.st = FST_I;
+          SF_SET_S: o_sf_ent.st = FST_S;
+          SF_SET_O: o_sf_ent.st = FST_O;
+          SF_SET_E: o_sf_ent.st = FST_E;
+          default:  o_sf_ent.st = ev_fst;
+        endcase
+        o_sf_mask.tag  = '1;
+        o_sf_mask.st   = rw_fst_e'('1);
+        o_sf_mask.pin  = 1'b1;
+        o_sf_mask.pend = 1'b1;
+        if ((i_row.sf_op == SF_SET_EV) && has_dat2) begin
+          o_sf_mask.st  = rw_fst_e'('0);
+          o_sf_known.st = rw_fst_e'('1);
+        end
+      end
+      SF_VICDONE: begin
+        o_sf_way       = use_ent.way;
+        o_sf_way_known = !o_new;
+        o_sf_ent.tag   = addr_tag(line);
+        o_sf_ent.st    = FST_I;
+        o_sf_ent.pin   = 1'b1;
+        o_sf_ent.pend  = 1'b0;
+        o_sf_mask.tag  = '1;
+        o_sf_mask.st   = rw_fst_e'('1);
+        o_sf_mask.pin  = 1'b1;
+        o_sf_mask.pend = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Messages
+  // ---------------------------------------------------------------------------
+
+  function automatic rw_cst_e msg_cst(rw_mst_e st);
+    case (st)
+      MST_EVT: msg_cst = i_evt.cst;
+      MST_S:   msg_cst = CST_S;
+      MST_E:   msg_cst = CST_E;
+      MST_O:   msg_cst = CST_O;
+      MST_M:   msg_cst = CST_M;
+      MST_TRK: msg_cst = use_ent.cst;
+      default: msg_cst = CST_I;
+    endcase
+  endfunction
+
+  rw_node_t               req_node;
+  rw_fid_t                req_id;
+  logic     [ LTRK_W-1:0] peer_trk;
+  logic     [LSLOT_W-1:0] peer_slot;
+  rw_node_t               home_node;
+  logic                   ack_parked;
+  logic                   fwd_dat;
+
+  // Link destinations come from a request, a snoop or a link WrGo, and
+  // requester IDs from a request or a snoop. Both come from the entry
+  // otherwise.
+  always_comb begin
+    req_node  = o_new ? i_evt.node : use_ent.req_node;
+    req_id    = o_new ? i_evt.id : use_ent.req_id;
+    peer_trk  = reqsnp ? i_evt.peer_trk : use_ent.peer_trk;
+    peer_slot = reqsnp ? i_evt.peer_slot : use_ent.peer_slot;
+    home_node = (i_src == SRC_FAB_RSP || i_src == SRC_FAB_DAT) ? i_evt.node : use_ent.aux_node;
+  end
+
+  // The tracker half of an ID is not defined under t_hold, only the slot
+  rw_fid_t id_mask;
+  logic    lnk_ev;
+
+  assign id_mask = i_row.t_hold ? bridge_id('1, '0) : '1;
+  assign lnk_ev = !reqsnp && ((i_src == SRC_LNK_RSP) || (i_src == SRC_LNK_DAT));
+
+  assign ack_parked = (i_row.frel == FREL_ON_TX) && (i_row.msg1.dst == OQ_FAB_RSP) &&
+                      (i_row.msg1.var_ == 2'd2);
+  assign fwd_dat    = ((i_row.msg0.dst == OQ_FAB_DAT) && (i_row.msg0.var_ == 2'd2)) ||
+                      ((i_row.msg1.dst == OQ_FAB_DAT) && (i_row.msg1.var_ == 2'd2));
+
+  // Fields where the engine is known to differ go in their own mask
+  function automatic void build(input rw_tmsg_t tm, output rw_omsg_t msg, output rw_omsg_t mask,
+                                output rw_omsg_t known);
+    rw_cst_e  cst;
+    logic     psn;
+    rw_omsg_t kept_fields;
+    msg      = '0;
+    mask     = '0;
+    known    = '0;
+    psn      = (tm.st == MST_PSN);
+    cst      = msg_cst(tm.st);
+    msg.dst  = tm.dst;
+    msg.op   = tm.op;
+    mask.dst = rw_oq_e'('1);
+    mask.op  = rw_op_e'('1);
+    if ((tm.dst == OQ_LNK_DAT) && (tm.var_ == 2'd2)) begin
+      cst = cst_shared(cst);
+    end
+    msg.cst = cst;
+    if ((tm.st == MST_TRK) && i_row.t_hold) begin
+      known.cst = rw_cst_e'('1);
+    end else begin
+      mask.cst = rw_cst_e'('1);
+    end
+    if (psn) begin
+      msg.poison  = 1'b1;
+      mask.poison = 1'b1;
+    end
+    if (((tm.dst == OQ_FAB_DAT) || (tm.dst == OQ_LNK_DAT)) && ((cst == CST_M) || (cst == CST_O))) begin
+      msg.dirty   = 1'b1;
+      known.dirty = 1'b1;
+    end
+
+    case (tm.dst)
+      OQ_FAB_REQ: begin
+        msg.id  = bridge_id((tm.var_ == 2'd1) ? vslot : slot, subj);
+        mask.id = id_mask;
+        if (tm.var_ == 2'd0) begin
+          msg.addr  = line;
+          mask.addr = '1;
+        end else if (o_victim) begin
+          msg.addr  = {i_sf_alloc_ent.tag, addr_set(line)};
+          mask.addr = '1;
+        end else if (!o_new) begin
+          msg.addr = {use_ent.vtag, addr_set(line)};
+          if (i_row.t_hold) begin
+            known.addr = '1;
+          end else begin
+            mask.addr = '1;
+          end
+        end
+      end
+      OQ_FAB_SNP: begin
+        msg.addr     = line;
+        msg.req_vld  = (tm.var_ == 2'd1);
+        mask.addr    = '1;
+        mask.req_vld = 1'b1;
+        if (tm.var_ == 2'd1) begin
+          msg.req_node  = req_node;
+          mask.req_node = '1;
+        end
+      end
+      OQ_FAB_RSP: begin
+        case (tm.var_)
+          2'd1: begin
+            msg.fwded  = fwd_dat;
+            mask.fwded = 1'b1;
+          end
+          2'd2: begin
+            msg.tgt = home_node;
+            if (i_row.t_hold) begin
+              known.tgt = '1;
+            end else begin
+              mask.tgt = '1;
+            end
+          end
+          default: begin
+            msg.tgt   = req_node;
+            msg.id    = req_id;
+            msg.dbid  = bridge_id(slot, subj);
+            mask.tgt  = '1;
+            mask.id   = '1;
+            mask.dbid = id_mask;
+          end
+        endcase
+      end
+      OQ_FAB_DAT: begin
+        if (!psn) begin
+          msg.dat_vld  = 1'b1;
+          msg.lslot    = (tm.var_ == 2'd3) ? vslot : slot;
+          mask.dat_vld = 1'b1;
+          mask.lslot   = '1;
+        end
+        if (tm.var_ == 2'd0) begin
+          msg.tgt  = req_node;
+          msg.id   = req_id;
+          mask.tgt = '1;
+          mask.id  = '1;
+        end
+      end
+      OQ_LNK_REQ: begin
+        msg.addr     = line;
+        msg.src_trk  = LTRK_W'(subj);
+        msg.rslot    = LSLOT_W'(slot);
+        msg.nh       = (tm.var_ == 2'd1);
+        mask.addr    = '1;
+        mask.src_trk = {LTRK_W{!i_row.t_hold}};
+        mask.rslot   = '1;
+        mask.nh      = 1'b1;
+      end
+      OQ_LNK_SNP: begin
+        msg.addr     = line;
+        msg.src_trk  = LTRK_W'(subj);
+        msg.rslot    = LSLOT_W'(slot);
+        mask.addr    = '1;
+        mask.src_trk = {LTRK_W{!i_row.t_hold}};
+        mask.rslot   = '1;
+      end
+      OQ_LNK_RSP: begin
+        msg.dst_trk = peer_trk;
+        if (lnk_ev) begin
+          known.dst_trk = '1;
+        end else begin
+          mask.dst_trk = '1;
+        end
+        if (tm.var_ == 2'd1) begin
+          msg.rslot  = LSLOT_W'(slot);
+          mask.rslot = '1;
+        end
+      end
+      OQ_LNK_DAT: begin
+        msg.dst_trk = peer_trk;
+        msg.rslot   = peer_slot;
+        if (lnk_ev) begin
+          known.dst_trk = '1;
+          known.rslot   = '1;
+        end else begin
+          mask.dst_trk = '1;
+          mask.rslot   = '1;
+        end
+        if (!psn) begin
+          msg.dat_vld  = 1'b1;
+          msg.lslot    = slot;
+          mask.dat_vld = 1'b1;
+          mask.lslot   = '1;
+        end
+        if (tm.var_ == 2'd0) begin
+          msg.free_after  = 1'b1;
+          mask.free_after = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+
+    // Under t_hold every field taken from the holder's entry or slot is
+    // checked on its own
+    if (i_row.t_hold) begin
+      kept_fields            = mask;
+      kept_fields.dst        = rw_oq_e'('0);
+      kept_fields.op         = rw_op_e'('0);
+      kept_fields.addr       = '0;
+      kept_fields.poison     = 1'b0;
+      kept_fields.dirty      = 1'b0;
+      kept_fields.nh         = 1'b0;
+      kept_fields.req_vld    = 1'b0;
+      kept_fields.fwded      = 1'b0;
+      kept_fields.dat_vld    = 1'b0;
+      kept_fields.free_after = 1'b0;
+      if (tm.st != MST_TRK) begin
+        kept_fields.cst = rw_cst_e'('0);
+      end
+      known = known | kept_fields;
+      mask  = mask & ~kept_fields;
+    end
+  endfunction
+
+  // Error completion of a row that is not valid, by the class of the event
+  function automatic void complete(output rw_omsg_t msg, output rw_omsg_t mask);
+    msg         = '0;
+    mask        = '0;
+    mask.dst    = rw_oq_e'('1);
+    mask.op     = rw_op_e'('1);
+    mask.cst    = rw_cst_e'('1);
+    mask.poison = 1'b1;
+    case (i_src)
+      SRC_FAB_REQ: begin
+        case (i_evt.code)
+          EV_H_F_WB_M, EV_H_F_WB_O: begin
+            msg.dst    = OQ_FAB_RSP;
+            msg.op     = OP_ERR_RSP;
+            msg.poison = 1'b1;
+          end
+          EV_H_F_EVICT: begin
+            msg.dst     = OQ_FAB_RSP;
+            msg.op      = OP_COMP;
+            mask.cst    = rw_cst_e'('0);
+            mask.poison = 1'b0;
+          end
+          default: begin
+            msg.dst    = OQ_FAB_DAT;
+            msg.op     = OP_COMP_DATA;
+            msg.poison = 1'b1;
+          end
+        endcase
+      end
+      SRC_LNK_REQ: begin
+        msg.dst    = OQ_LNK_DAT;
+        msg.op     = OP_COMP_DATA;
+        msg.poison = 1'b1;
+      end
+      SRC_FAB_SNP: begin
+        if ((line_fst == FST_O) || (line_fst == FST_E)) begin
+          msg.dst    = OQ_FAB_DAT;
+          msg.op     = OP_SNP_RSP_DATA;
+          msg.poison = 1'b1;
+        end else begin
+          msg.dst = OQ_FAB_RSP;
+          msg.op  = OP_SNP_RSP;
+        end
+      end
+      default: begin
+        msg.dst = OQ_LNK_RSP;
+        msg.op  = OP_SNP_RSP;
+      end
+    endcase
+  endfunction
+
+  always_comb begin
+    rw_omsg_t msg;
+    rw_omsg_t mask;
+    rw_omsg_t known;
+    o_oq_vld   = '0;
+    o_oq_msg   = '0;
+    o_oq_mask  = '0;
+    o_oq_known = '0;
+    if (bad) begin
+      if (o_new) begin
+        complete(msg, mask);
+        o_oq_vld[msg.dst-1]  = 1'b1;
+        o_oq_msg[msg.dst-1]  = msg;
+        o_oq_mask[msg.dst-1] = mask;
+      end
+    end else begin
+      if (i_row.msg0.dst != OQ_NONE) begin
+        build(i_row.msg0, msg, mask, known);
+        o_oq_known[i_row.msg0.dst-1] = known;
+        o_oq_vld[i_row.msg0.dst-1]   = 1'b1;
+        o_oq_msg[i_row.msg0.dst-1]   = msg;
+        o_oq_mask[i_row.msg0.dst-1]  = mask;
+      end
+      if ((i_row.msg1.dst != OQ_NONE) && !ack_parked) begin
+        build(i_row.msg1, msg, mask, known);
+        o_oq_known[i_row.msg1.dst-1] = known;
+        o_oq_vld[i_row.msg1.dst-1]   = 1'b1;
+        o_oq_msg[i_row.msg1.dst-1]   = msg;
+        o_oq_mask[i_row.msg1.dst-1]  = mask;
+      end
+
+      // Back-invalidation of the victim
+      if (o_victim) begin
+        msg                     = '0;
+        mask                    = '0;
+        msg.dst                 = OQ_LNK_SNP;
+        msg.op                  = OP_BACK_INV;
+        msg.addr                = {i_sf_alloc_ent.tag, addr_set(line)};
+        msg.src_trk             = LTRK_W'(i_trk);
+        msg.rslot               = LSLOT_W'(own.vslot);
+        mask.dst                = rw_oq_e'('1);
+        mask.op                 = rw_op_e'('1);
+        mask.addr               = '1;
+        mask.src_trk            = '1;
+        mask.rslot              = '1;
+        o_oq_vld[OQ_LNK_SNP-1]  = 1'b1;
+        o_oq_msg[OQ_LNK_SNP-1]  = msg;
+        o_oq_mask[OQ_LNK_SNP-1] = mask;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error log
+  // ---------------------------------------------------------------------------
+
+  assign o_err_vld  = bad || (i_row.err != 4'd0);
+  assign o_err_code = bad ? ERR_BAD_ROW : i_row.err;
+
+endmodule
