@@ -203,7 +203,8 @@ B13   rw_sf           Way RAM not enabled for a lookup           a_hit          
 proof, a tool error or a time-out is a failure. A task that fails on the
 current RTL is listed with its reason in the known-failures file of the
 formal folder, so it is reported as known and does not fail the target.
-No proof task is listed at present, and bug B12 is listed as a miss. The whole run takes about four minutes. ``make formal-cal`` reports a
+The ``_known`` tasks of section 7.4 are listed, and bugs B12 and B21 are
+listed as misses. The whole run takes about four minutes. ``make formal-cal`` reports a
 listed miss in the same way.
 
 6. Open Items
@@ -212,9 +213,242 @@ listed miss in the same way.
 The following are not proved yet.
 
 * The snoop filter (rw_sf) beyond depth 8, with its RAMs as free memories.
-* The protocol engine (rw_pe) against one row class of the table, with the
-  table as a constrained memory and the data buffer cut.
 * Consistency checks on the trace port, such as tracker IDs retiring without
   gaps.
 * An unbounded proof of rw_vca, and liveness under fairness assumptions in
   place of the bounded progress counters above.
+
+7. Engine Row Classes
+=====================
+
+7.1 Specification module
+------------------------
+
+The protocol engine (rw_pe) is checked transition by transition against a
+specification module, ``rw_pe_spec``, written from the microarchitecture
+specification (sections 3 to 6), the protocol specification (section 9) and
+the interface specification (sections 3.2 and 10), never from the engine's
+stage modules. For an event, the tracker entries and filter way it was keyed
+on and the table row, it gives the key, the next state and its target, every
+message with its fields, the filter write, the tracker store, free or return,
+the wake and the error log. It uses the shared helpers of ``rw_pe_pkg``
+(``code_folds``, ``cst_shared``, ``cst_to_fst``, ``code_allocates``), so a
+fault in one of those is not seen.
+
+The property module ``rw_pe_row_prop`` is bound to every rw_pe and reads only
+its ports. The trace record leaves in the cycle of its commit's port writes,
+and the checks compare the two in that cycle. The checks are given in the
+following table. Those marked both run in the proofs and as concurrent SVA in
+every testbench build, and those marked proof need the proof harness below.
+
+===================  ======  ===================================================
+Property             Runs    Check
+===================  ======  ===================================================
+a_row_loaded,        both    The row in a record is the one last loaded at its
+a_bad_loaded                 index (simulation only, from a shadow of the table
+                             window writes)
+a_row_state          both    A state write of the record's tracker (the holder
+                             under t_hold) writes ``nxt``, or ``nxt_vic`` when
+                             SF_ALLOC took a victim, and the row's ``frel``
+a_row_hold           both    A t_hold row writes the holder's state
+a_row_free           both    A t_free row frees or returns its tracker
+a_row_queues         both    Exactly the row's queues are pushed, less a parked
+                             CompAck, plus the link snoop queue for a victim
+a_row_msgs           both    Each message has the row's opcode, and a fixed
+                             state or poison where the row gives one
+a_row_sf,            both    The filter is written exactly when the row has an
+a_row_sf_set,                operation, and SF_SET_I to SF_SET_E write the
+a_row_sf_alloc               line's tag and set, the state, ``sf_pin`` and no
+                             pending bit. SF_ALLOC pins its way.
+a_row_err,           both    A row with an error code is logged with it, and an
+a_bad_err                    invalid row with code 15
+a_trc_sf,            both    The record's filter and free fields match the
+a_trc_free                   ports
+a_ev_key, a_ev_row   proof   The key is ``{state, code}`` from section 3.2, and
+                             the record carries the symbolic row
+a_ev_trk, a_ev_addr  proof   The record names the event's tracker and line
+a_ev_oq_vld,         proof   Queues, and every field of section 4.2 and
+a_ev_oq_fields               conventions 5, 7, 18 and 21 of the protocol
+                             specification that is defined for the row
+a_ev_st,             proof   Next state, its target and ``frel``, and no other
+a_ev_st_none                 state write
+a_ev_free, a_ev_ret  proof   Free of an existing tracker exactly under t_free,
+                             return of a new tracker that the row does not keep
+a_ev_wr              proof   Store of a new kept event's message, and a save
+                             that keeps the line, code and requester
+a_ev_wake            proof   Parked entries woken exactly under ``wake`` or
+                             SF_VICDONE
+a_ev_sf_vld,         proof   Filter set, way and entry for every operation of
+a_ev_sf_ent                  section 4.3
+a_ev_err             proof   Error code, key and tracker logged
+a_ev_retired         proof   The record leaves within five cycles of the take
+===================  ======  ===================================================
+
+7.2 Proof harness
+-----------------
+
+The proof runs rw_pe alone at the ``RW_SMALL`` size, so the trackers, the
+conflict unit, the filter and the data buffer are all cut at the engine's
+ports. The harness writes one symbolic row at a symbolic index through the
+table port in the cycle before the enable, and every other row keeps an
+arbitrary value. It then lets the engine take exactly one event of the
+task's class and checks the record of that event. The assumptions are given
+in the following table.
+
+==============================  ===============================================
+Input                           Assumption
+==============================  ===============================================
+Reset, enable, table            Reset for two cycles, one table write, then the
+                                enable held. No window read.
+Event sources                   Only the task's sources, one at a time, with
+                                the codes that their channel carries. After
+                                the first take no source is valid.
+Event                           One symbolic event on every source. A new
+                                event names no tracker. An event for a tracker
+                                names a valid one of the code's side. No wake.
+Tracker answers                 Valid, state and response-arrived arrays, free
+                                IDs and slot IDs are symbolic constants. A free
+                                ID is of its kind and not valid, and the two
+                                slots differ and are real slots.
+Tracker entry read              The holder's entry for a read of the holder,
+                                the event's entry otherwise, both symbolic
+CAM and filter                  Hit, holder, hit way and entry, and allocation
+                                results are symbolic constants. A hit is
+                                returned only for a lookup of the event's
+                                line. Never woken or stale, filter always
+                                ready. A victim offered is valid, unpinned and
+                                not pending.
+Fast release                    None armed and none offered
+Hardware cases                  None of section 3.4: no idle or woken holder
+                                for a request, no holder with its response
+                                flag for a snoop, no pending way, a way for
+                                every allocating request, no peer loss for
+                                new events
+Key                             The key of section 3.2 is the symbolic index
+Row                             Reserved bits zero. Opcodes and variants valid
+                                for their queue, two messages on two queues.
+                                At most one of t_alloc, t_wait and t_park, and
+                                those and t_hold on new events only, with a
+                                holder for t_wait, t_park and t_hold. Filter
+                                operations on agent-side trackers only, an
+                                SF_SET on a new event only with a hit,
+                                SF_ALLOC on a new allocating inbound request,
+                                SF_VICDONE on an existing inbound request and
+                                never with a link snoop in the row. No
+                                ``frel`` of 3, no fast release with t_free,
+                                no FREL_ON_TX with the CompAck in msg0, and
+                                victim slots used by inbound requests only.
+==============================  ===============================================
+
+The filter holds local lines only, so home-side rows carry no filter
+operation. An SF_SET on a new event that misses has no way to write, and a
+CompAck parked under FREL_ON_TX is msg1 (convention 7). Rows outside these
+rules are not defined by the specifications and are not checked.
+
+7.3 Tasks and depth
+-------------------
+
+The tasks of ``formal/pe_row.sby`` are given in the following table. Each is
+bounded at depth 12. The record of an event leaves five cycles after its
+take (select, lookup, table read, execute and commit), and the enable comes
+at step 4, so the depth checks every take from step 4 to step 6. The engine
+holds no other event, so no interlock or replay can lengthen the path. Each
+task has a ``_cover`` twin that must reach a checked record of a valid and of
+an invalid row, and all six pass.
+
+The results below are from ``make formal FORMAL_PROOFS=pe_row FORMAL_JOBS=1``,
+with each task's time taken between the end of the task before and its own
+end. The whole file, with the known and cover tasks, took 1,249 s on one
+job. The SVA twins passed in ``make test-top TB_SETS=reduced`` (74 of 74
+tests). The full and three-socket sets were not run for this change.
+
+========  ===========================================  ======  ================
+Task      Events                                       Depth   Result, s
+========  ===========================================  ======  ================
+req       New fabric and link requests                 12      PASS, 319
+snp       New fabric and link snoops, not BackInv      12      PASS, 152
+rsp       Fabric responses and data, link responses    12      PASS, 177
+          and data headers
+evict     BackInv from the peer, link requests whose   12      PASS, 214
+          SF_ALLOC takes a victim, SF_VICDONE rows
+timeout   Timeouts of both sides                       12      PASS, 137
+peerlost  Peer-lost events of both sides               12      PASS, 156
+========  ===========================================  ======  ================
+
+7.4 Differences from the specification
+--------------------------------------
+
+The checks on which the engine differs from the specification are kept
+apart and run in the ``_known`` tasks, which are listed in the known-failures
+file. The cases found are given in the following table.
+
+===  ========  ===========================================  ==================
+No.  Class     Case                                         Specification
+===  ========  ===========================================  ==================
+D1   snp,      A data message built with state M or O       Protocol,
+     rsp,      leaves with ``dirty`` clear (LNK_DAT with    convention 18
+     timeout,  MST_M or MST_O, FAB_DAT with MST_TRK and
+     peerlost  stored state O)
+D2   req,      Under t_hold a message takes the stored      Protocol,
+     evict     state (MST_TRK), the home node of a CompAck  convention 3
+               or, with a victim, the slot from the
+               event's own entry instead of the holder's
+D3   req,      A new event that saves under t_hold writes   Protocol,
+     snp,      one entry only, its own or the holder's,     convention 3
+     evict     and none when it is not kept
+D4   timeout,  SF_SET_EV in a row with LNK_DAT variant 2    Microarchitecture,
+     peerlost  writes the event's state (I for these        section 4.3
+               events), not the state the message carries
+D5   rsp,      A link response or data message answering a  Protocol,
+     evict     link response or data event takes the peer   convention 5
+               tracker and slot from the event, not the
+               entry
+===  ========  ===========================================  ==================
+
+The tracker half of ``{slot, tracker}`` under t_hold is not defined by the
+specification, so only its slot half is checked.
+
+7.5 Calibration
+---------------
+
+The bugs B14 to B21 of the calibration table are put into copies of the
+engine by ``make formal-cal``. B14 to B16 are one-line faults in rw_pe.sv,
+and B17 to B21 are rows M05, M06, M34, M02 and M01 of the mutation list. Row
+M03 matches three lines and cannot be applied. The results are given in the
+following table. Every caught bug fails at step 9, the record of an event
+taken at step 4.
+
+====  =====================================  ========  ==================  ====
+ID    Fault                                  Task      Caught by           Step
+====  =====================================  ========  ==================  ====
+B14   Timeout and peer-lost events keyed     timeout   a_ev_key            9
+      with the other side's code
+B15   Dirty WrData in state O keyed as       rsp       a_ev_err            9
+      plain dirty WrData
+B16   Table not read for an event, which     req       a_ev_row            9
+      runs on the previous row
+B17   LNK_REQ not-held bit inverted          req       a_ev_oq_fields      9
+B18   Victim way not marked pending          evict     a_ev_sf_ent         9
+B19   Filter allocation on a hit takes a     req       a_ev_sf_vld         9
+      new way
+B20   Parked entries woken on every row but  evict     a_ev_wake           9
+      SF_VICDONE
+B21   Resend replay chosen by the wrong      req       Missed
+      state
+====  =====================================  ========  ==================  ====
+
+B21 is missed because the proofs take no wake or resend, and it is listed as
+a known miss.
+
+7.6 Not covered
+---------------
+
+The row-class proofs take one event at a time, so interlocks, holds and the
+order of transitions are left to the simulations and to the consistency
+checks. Wakes, resends, fast release, the hardware cases of section 3.4 and
+the completions after peer loss are assumed away. The error completions of
+invalid rows are checked for queue, opcode, state and poison only. No
+next-state or tracker-action fault of the commit stage is in the
+calibration, because the mutation list holds none and the stage bodies are
+not read for this work. The protocol correctness of the shipped table stays
+with the rumur model and the simulations.

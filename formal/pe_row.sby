@@ -22,16 +22,32 @@ rsp_known
 evict_known
 timeout_known
 peerlost_known
-req_cover cover
-snp_cover cover
-rsp_cover cover
-evict_cover cover
-timeout_cover cover
-peerlost_cover cover
+req_cover
+snp_cover
+rsp_cover
+evict_cover
+timeout_cover
+peerlost_cover
 
 [options]
-~cover: mode bmc
-cover: mode cover
+req: mode bmc
+snp: mode bmc
+rsp: mode bmc
+evict: mode bmc
+timeout: mode bmc
+peerlost: mode bmc
+req_known: mode bmc
+snp_known: mode bmc
+rsp_known: mode bmc
+evict_known: mode bmc
+timeout_known: mode bmc
+peerlost_known: mode bmc
+req_cover: mode cover
+snp_cover: mode cover
+rsp_cover: mode cover
+evict_cover: mode cover
+timeout_cover: mode cover
+peerlost_cover: mode cover
 depth 12
 
 [engines]
