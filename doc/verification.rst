@@ -204,8 +204,9 @@ proof, a tool error or a time-out is a failure. A task that fails on the
 current RTL is listed with its reason in the known-failures file of the
 formal folder, so it is reported as known and does not fail the target.
 The ``_known`` tasks of section 7.4 are listed, and bugs B12 and B21 are
-listed as misses. The whole run takes about four minutes. ``make formal-cal`` reports a
-listed miss in the same way.
+listed as misses. The unit proofs take about four minutes, and the engine
+row-class file adds about seven and a half on two jobs (section 7.3).
+``make formal-cal`` reports a listed miss in the same way.
 
 6. Open Items
 =============
@@ -239,14 +240,14 @@ The property module ``rw_pe_row_prop`` is bound to every rw_pe and reads only
 its ports. The trace record leaves in the cycle of its commit's port writes,
 and the checks compare the two in that cycle. The checks are given in the
 following table. Those marked both run in the proofs and as concurrent SVA in
-every testbench build, and those marked proof need the proof harness below.
+every testbench build, those marked sim run in simulation alone, and those
+marked proof need the proof harness below.
 
 ===================  ======  ===================================================
 Property             Runs    Check
 ===================  ======  ===================================================
-a_row_loaded,        both    The row in a record is the one last loaded at its
-a_bad_loaded                 index (simulation only, from a shadow of the table
-                             window writes)
+a_row_loaded,        sim     The row in a record is the one last loaded at its
+a_bad_loaded                 index, from a shadow of the table window writes
 a_row_state          both    A state write of the record's tracker (the holder
                              under t_hold) writes ``nxt``, or ``nxt_vic`` when
                              SF_ALLOC took a victim, and the row's ``frel``
@@ -332,9 +333,9 @@ Row                             Reserved bits zero. Opcodes and variants valid
                                 holder for t_wait, t_park and t_hold. Filter
                                 operations on agent-side trackers only, an
                                 SF_SET on a new event only with a hit,
-                                SF_ALLOC on a new allocating inbound request,
-                                SF_VICDONE on an existing inbound request and
-                                never with a link snoop in the row. No
+                                SF_ALLOC on a new allocating inbound request
+                                and never with a link snoop in the row, and
+                                SF_VICDONE on an existing inbound request. No
                                 ``frel`` of 3, no fast release with t_free,
                                 no FREL_ON_TX with the CompAck in msg0, and
                                 victim slots used by inbound requests only.
@@ -359,7 +360,8 @@ an invalid row, and all six pass.
 The results below are from ``make formal FORMAL_PROOFS=pe_row FORMAL_JOBS=1``,
 with each task's time taken between the end of the task before and its own
 end. The whole file, with the known and cover tasks, took 1,249 s on one
-job. The SVA twins passed in ``make test-top TB_SETS=reduced`` (74 of 74
+job and 441 s with ``FORMAL_JOBS=2``, which ``make formal`` reports as 12
+passed and the 6 known tasks failed as listed. The SVA twins passed in ``make test-top TB_SETS=reduced`` (74 of 74
 tests). The full and three-socket sets were not run for this change.
 
 ========  ===========================================  ======  ================
