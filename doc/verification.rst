@@ -362,7 +362,8 @@ with each task's time taken between the end of the task before and its own
 end. The whole file, with the known and cover tasks, took 1,249 s on one
 job and 441 s with ``FORMAL_JOBS=2``, which ``make formal`` reports as 12
 passed and the 6 known tasks failed as listed. The SVA twins passed in ``make test-top TB_SETS=reduced`` (74 of 74
-tests). The full and three-socket sets were not run for this change.
+tests) and ``make test-top TB_SETS=reduced_s3`` (19 of 19). The full-size
+sets were not run for this change.
 
 ========  ===========================================  ======  ================
 Task      Events                                       Depth   Result, s
