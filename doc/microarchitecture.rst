@@ -539,14 +539,86 @@ End of a run park at a take        3
 7.5 Ages, timeouts and escalation
 ---------------------------------
 
-Every tracker has a 4-bit age that advances once per timeout epoch,
-saturates at 15 and restarts on every state write. An entry whose age
-reaches the timeout limit raises one timeout event, offered until taken and
-withdrawn if the entry is written or freed first. A request tracker whose
-age reaches the escalation limit puts its side into escalation one cycle
-later. On peer loss every entry valid at that time is offered once as a
-peer-lost event, in ID order. When a response arrives in the same cycle as
-a clear of its flag, the arrival wins.
+Ages are kept as epoch stamps, not as counters. Each tracker bank divides
+the clock into timeout epochs of TO_EPOCH cycles and counts them in an 8-bit
+epoch number that wraps. Every state write stores the current epoch number
+as the entry's stamp in a sweep register file behind ``rw_ram_1r1w``, one
+word per entry, and the age of an entry is the epoch number minus its stamp.
+An allocation writes no stamp, because the allocating event's commit always
+writes the state or returns the tracker. Until that write the entry is
+marked unstamped and is not aged.
+
+A sweep reads one word a cycle in ID order and judges the entry in the
+following cycle. An entry is due when it is valid, stamped and not
+spent, its age is at least the timeout limit, and it was neither written nor freed in
+the cycle of the read or of the judgement. The read port belongs to the
+sweep except when the engine reads the entry of the offered or last taken
+timeout (see below), and the sweep then repeats its word. A full pass takes
+one cycle per entry (32 cycles for the reduced outbound bank, 160 for the
+full inbound bank), so a timeout is raised at most one pass after its age
+reaches the limit, or two passes when the offer register was busy.
+
+An age of 15 or more counts as 15. The sweep sets the entry's old bit when
+it judges an age of 15 or more, and a state write clears it, so a stamp that the epoch number later
+wraps past still reads as old. The wrap takes 256 epochs and a pass takes
+at most 160 cycles plus the engine's reads, so every entry is judged
+before it can wrap, even at one cycle per epoch.
+
+A due entry is loaded into the bank's timeout offer register with its stamp,
+the age epoch of the offer. A state write of the offered entry does not
+withdraw the offer. Only a free clears it, as for the peer-lost offer,
+because the ID can then be allocated again before its new occupant has a
+stamp. The offer is taken by select. A take marks its entry spent, so it is not
+offered again until its next state write. An offer whose entry was written
+while it was offered, or in the cycle it is taken, leaves the entry unspent.
+
+The engine applies one rule to a stale timeout. A timeout event carries its
+age epoch (in the ``id`` field), and lookup drops it when the entry's epoch
+has moved on. The entry read that select and lookup issue for the event also
+reads the stamp, with priority over the sweep, and the stamp arrives with
+the entry. Lookup drops the event when that stamp differs from the carried
+epoch, or when a state write of the tracker committed in the cycle of the
+read, which returns the old word. The interlock of section 3.4 holds the
+event while an older event of its tracker is in table read, execute or
+commit, so every write before the decision is seen. A dropped timeout
+retires without a transition and is not logged again. A stamp written
+after the offer always differs from the carried one, because an offered
+entry is at least one epoch old.
+
+The sweep also decides escalation. A request tracker (outbound, or inbound
+request) that is valid and stamped with an age at or above the escalation limit
+sets the side's escalation flag when it is judged. The flag is cleared at
+the end of a pass that judged no such tracker, so escalation starts at most
+one pass after an age reaches the limit and ends at most two passes after
+the last such tracker is written or freed.
+
+On peer loss every entry valid at that time is offered once as a peer-lost
+event, in ID order. When a response arrives in the same cycle as a clear of
+its flag, the arrival wins.
+
+The per-entry fields of a tracker and their storage are given in the
+following table. A field stays in flops when a unit reads it by a tracker
+index that is known only in the same cycle, or needs every entry at once.
+
+============  ====  =============  ===========================================
+Field         Bits  Storage        Reason
+============  ====  =============  ===========================================
+Entry         var.  Register file  Read by select, arrives in lookup
+Stamp         8     Sweep file     Read by the sweep, and by the engine for a
+                                   timeout
+Valid         1     Flops          The free-entry search and the peer-lost
+                                   sweep need all entries in every cycle
+State         4     Flops          Lookup reads the holder's state in the
+                                   cycle the CAM returns the holder
+Arrived       1     Flops          Lookup reads the holder's flag in the
+                                   same cycle
+Release       2     Flops          Fast release reads it in the cycle the
+                                   CompAck arrives
+Stamped,      2     Flops          Changed by an allocation or a take in the
+spent                              cycle a commit writes another stamp
+Old           1     Flops          Set by the sweep, which has no write port
+Peer lost     1     Flops          The peer-lost search needs all entries
+============  ====  =============  ===========================================
 
 8. Memories
 ===========
@@ -564,6 +636,7 @@ Array                     Full                    Reduced
 Filter ways               16 x fakeram7_2048x39   fakeram7_128x64 tiles
 Data buffer               6 x fakeram7_64x256     6 x fakeram7_64x256
 Tracker entries           fakeregfile_128x64      fakeregfile_64x64
+Tracker stamps            flops                   flops
 Transition table          fakeregfile_128x64      fakeregfile_128x64
 Link request queue        2 x fakeregfile_128x64  flops
 Link snoop queue          2 x fakeregfile_128x64  2 x fakeregfile_64x64
@@ -572,6 +645,11 @@ Link data-header queue    4 x fakeregfile_128x64  2 x fakeregfile_64x64
 Retry list next pointers  3 x fakeregfile_128x64  flops
 Retry list tail pointers  3 x fakeregfile_128x64  flops
 ========================  ======================  ======================
+
+The tracker stamp files hold at most 1,280 bits (the full inbound bank), so
+the wrapper keeps them in flops. They still cost far less than per-entry age
+counters, because each word is written through one shared port and read
+through one multiplexer, with no incrementer or compare per entry.
 
 The filter has two banks chosen by the parity of the set index, with every
 way in its own RAM, so a way write touches one RAM and no read-modify-write
@@ -587,9 +665,9 @@ The data buffer holds every slot as two beats in six single-port RAMs: three
 banks of consecutive slots, each with one RAM for beat 0 and one for beat 1.
 In the reduced set a bank holds 16 slots, and its RAMs are declared with 32
 rows so that they are placed as macros rather than as 4,096 bits of flops
-each.
-Every beat of every slot has a valid bit, cleared when the slot is allocated
-and set in the cycle its beat is written.
+each. The buffer keeps no valid bit for a beat. A read is granted without a
+check of the beat, because the write ports have fixed timing and every read
+is issued well after the write of its beat, as shown below.
 
 Four streams use the RAMs, each at most one beat a cycle. They are listed in
 the following table.
@@ -599,23 +677,24 @@ Stream              Kind   Behavior
 ==================  =====  ===================================================
 Link receive        Write  Written in the cycle it is presented. Never
                            refused.
-Fabric ingress      Write  Written in the cycle it is presented, or in the next
-                           cycle from a one-beat staging register. Never
+Fabric ingress      Write  Written in the cycle it is presented, or from a
+                           one-beat staging register within two cycles. Never
                            refused.
-Fabric egress       Read   Line read. Granted with beat 0, beat 1 read as soon
-                           as it is valid.
-Link transmit       Read   Beat read, granted when the beat is valid. The
-                           reader frees the slot itself.
+Fabric egress       Read   Line read. Granted with beat 0, beat 1 asked for
+                           from the next cycle until granted.
+Link transmit       Read   Beat read. The reader frees the slot itself.
 ==================  =====  ===================================================
 
-A RAM takes one access a cycle, chosen in the following order.
+A RAM takes one access a cycle. Every port computes its own grant from the
+RAM numbers of the ports ahead of it, in the following order, and the RAM
+enables are formed from the grants.
 
-1. A link receive beat.
-2. A staged fabric beat.
+1. A link receive beat, which is always granted.
+2. A staged fabric beat, unless the link beat takes its RAM.
 3. A read that was refused in the previous cycle, when the only write for the
    RAM is a fabric beat that can move to the staging register.
 4. A fabric ingress beat, which is staged when it loses its RAM.
-5. Reads, taking turns between the two read ports.
+5. Reads, taking turns between the two read ports when both want one RAM.
 
 A write port sends beat 0 and beat 1 of a message in order and never puts
 another message's beat between them, so its beats alternate between the beat 0
@@ -626,22 +705,32 @@ RAM it can lose once more to a link beat and is written one cycle later. The
 staging register therefore never holds more than one beat, and a fabric beat is
 written at most two cycles after it is presented.
 
-The fabric ingress queue moves on as soon as a beat is presented, because the
-port never refuses it. Its event can therefore reach the engine before a staged
-beat 1 is written. Nothing reads the beat before its valid bit is set, and the
-engine's five stages end well after the two cycles that the beat can wait, so
-no commit frees the slot under a pending write.
+The read of a beat is safe from the following bounds on its write.
 
-A read beat is returned one cycle after its grant. A read is granted only for
-a beat whose valid bit was set in an earlier cycle, so a beat can be read one
-cycle after it is written, and a line whose beat 1 is still on its way can be
-read from beat 0. The fabric egress port is busy from the grant of beat 0
-until beat 1 has been read, and frees the slot after beat 1 when the message
-asks for it. The link transmitter has one output register and no beat queue.
-It reads the next beat while the output register is still full and drops the
-returned beat when the link has not taken the register by then. A dropped beat
-is read again, so its slot is freed by the transmitter once beat 1 has been
-loaded into the output register.
+* A link beat is written in the cycle it is presented. Its data header
+  arrives no earlier, reaches select at least one cycle later and is pushed
+  to an output queue at commit, four cycles after select. The fabric egress
+  read follows the push.
+* A fabric beat 1 is written at most two cycles after it is presented. The
+  event of its message is queued only after beat 1 has left the fabric
+  receive staging, so the event reaches select no earlier than that cycle.
+  The link transmitter reads after the commit of the event, at least four
+  cycles later.
+* A slot is freed only by commit, fast release or a read port after the
+  line, so no write of a line is pending when its slot is allocated again.
+
+In a simulation build the data buffer keeps a valid bit for every beat, only
+for the assertion that a granted read names a written beat. The bits are
+left out of synthesis.
+
+A read beat is returned one cycle after its grant. The fabric egress port
+is busy from the grant of beat 0 until beat 1 has been read, and frees the
+slot after beat 1 when the message asks for it. The link transmitter has one
+output register and no beat queue. It reads the next beat while the output
+register is still full and drops the returned beat when the link has not
+taken the register by then. A dropped beat is read again, so its slot is
+freed by the transmitter once beat 1 has been loaded into the output
+register.
 
 8.2 Link transmit order
 -----------------------
@@ -723,9 +812,9 @@ through the fabric write port of rw_dbuf in the next cycle. The port takes
 one beat a cycle and must never refuse one, because the staging register is
 the only beat storage. The event of a message is queued once its beat 1 has
 left the staging register, in a head-register queue of FAB_DAT_Q / 2
-entries. The data buffer may hold a beat in its own write staging, and it
-grants a read of a slot only after both beats are written, so an event that
-reaches select first never reads stale data. Both credits of a message
+entries. The data buffer may hold a beat in its own write staging for two cycles,
+which ends before the event's commit, so an event that reaches select first
+never reads stale data (section 8.1). Both credits of a message
 are returned when select takes its event. The loop of a beat 1 is 4 cycles
 (staging, write and event queue, pop, credit) plus one for the second
 credit pulse, and that of beat 0 one cycle more. With one cycle of fabric
@@ -836,9 +925,9 @@ rw_fab_if   17,000   Fabric queues of section 9, staging and credits
 rw_vca      14,500   Four VC queues, credits and arbitration
 rw_lnk_if   14,000   Flit packing and unpacking
 rw_pe       13,500   Five stage registers, message builders
-rw_dbuf     12,000   Write ports, slot allocation, line valid bits
-rw_itrk     8,000    State, valid and flag arrays of inbound trackers
-rw_otrk     7,000    State, valid and flag arrays of outbound trackers
+rw_dbuf     12,000   Write ports, staging, read grants, slot allocation
+rw_itrk     8,000    State, valid and flag arrays, sweep, of inbound trackers
+rw_otrk     7,000    State, valid and flag arrays, sweep, of outbound trackers
 rw_sf       8,000    Write buffer, lookup compare, sweep
 rw_csr      2,000    Registers, error log, table window
 Total       140,000
