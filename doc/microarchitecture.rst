@@ -553,16 +553,21 @@ following cycle. An entry is due when it is valid, stamped and not
 spent, its age is at least the timeout limit, and it was neither written nor freed in
 the cycle of the read or of the judgement. The read port belongs to the
 sweep except when the engine reads the entry of the offered or last taken
-timeout (see below), and the sweep then repeats its word. A full pass takes
-one cycle per entry (32 cycles for the reduced outbound bank, 160 for the
-full inbound bank), so a timeout is raised at most one pass after its age
-reaches the limit, or two passes when the offer register was busy.
+timeout (see below), and the sweep then repeats its word. A due entry that
+finds the offer register full stops the sweep, which reads the entry again
+until the register takes it. A full pass takes one cycle per entry (32
+cycles for the reduced outbound bank, 160 for the full inbound bank), so a
+timeout is raised at most one pass after its age reaches the limit, plus
+the time that earlier due entries wait for select.
 
 An age of 15 or more counts as 15. The sweep sets the entry's old bit when
 it judges an age of 15 or more, and a state write clears it, so a stamp that the epoch number later
 wraps past still reads as old. The wrap takes 256 epochs and a pass takes
 at most 160 cycles plus the engine's reads, so every entry is judged
-before it can wrap, even at one cycle per epoch.
+before it can wrap, even at one cycle per epoch. The exception is a sweep
+stopped for longer than 240 epochs, which needs select to leave a timeout
+untaken that long (the engine disabled). An entry whose age wraps then
+counts again from zero, so its timeout comes late but is never wrong.
 
 A due entry is loaded into the bank's timeout offer register with its stamp,
 the age epoch of the offer. A state write of the offered entry does not

@@ -218,24 +218,31 @@ module rw_trk_bank_prop
       1'b1, o_to_trk
   ) & held_r) != '0)));
 
-  // A tracker whose timeout was taken raises no other until its age restarts
+  // A tracker whose timeout was taken raises no other until its age
+  // restarts. A take of an offer whose tracker restarted while it was
+  // offered spends nothing, because the engine drops it as stale.
   logic [N-1:0] to_spent_r;
   logic [N-1:0] restarted;
+  logic [N-1:0] offered;
+  logic [N-1:0] moved_r;
+  logic [N-1:0] spend;
 
   assign restarted = hot(i_st_vld, i_st_trk) | taken | freed;
+  assign offered   = hot(o_to_vld, o_to_trk);
+  assign spend     = hot(i_to_pop, o_to_trk) & ~moved_r & ~restarted;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       to_spent_r <= '0;
+      moved_r    <= '0;
     end else begin
-      to_spent_r <= (to_spent_r | hot(i_to_pop, o_to_trk)) & ~restarted;
+      to_spent_r <= (to_spent_r | spend) & ~restarted;
+      moved_r    <= (moved_r | restarted) & offered & ~hot(i_to_pop, o_to_trk);
     end
   end
 
   a_to_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_to_vld || ((hot(
-      1'b1, o_to_trk
-  ) & to_spent_r) == '0)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((offered & to_spent_r) == '0));
 
   // ---------------------------------------------------------------------------
   // Sweep

@@ -115,60 +115,22 @@ module rw_dbuf
   );
 
   // ---------------------------------------------------------------------------
-  // Beat valid
-  // ---------------------------------------------------------------------------
-
-  logic     [N_SLOT-1:0][1:0] beat_vld_r;
-  logic     [N_SLOT-1:0][1:0] beat_set;
-  logic     [N_SLOT-1:0]      slot_clr;
-
-  logic                       lw_go;
-  logic                       st_go;
-  logic                       fw_go;
-  logic                       st_vld_r;
-  rw_slot_t                   st_slot_r;
-  logic                       st_beat_r;
-  rw_beat_t                   st_data_r;
-
-  always_comb begin
-    beat_set = '0;
-    slot_clr = '0;
-    if (lw_go) begin
-      beat_set[i_lw_slot][i_lw_beat] = 1'b1;
-    end
-    if (st_go) begin
-      beat_set[st_slot_r][st_beat_r] = 1'b1;
-    end
-    if (fw_go) begin
-      beat_set[i_fw_slot][i_fw_beat] = 1'b1;
-    end
-    if (i_alloc_vld) begin
-      slot_clr[o_free_id[0]] = 1'b1;
-      if (i_alloc_two) begin
-        slot_clr[o_free_id[1]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beat_vld_r <= '0;
-    end else begin
-      for (int s = 0; s < N_SLOT; s++) begin
-        beat_vld_r[s] <= (beat_vld_r[s] | beat_set[s]) & ~{2{slot_clr[s]}};
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Read requests
   // ---------------------------------------------------------------------------
 
-  // A read asks for one beat, and only for a beat written in an earlier cycle
+  // A read asks for one beat. No beat has a valid bit, because every read is
+  // issued well after its beat's write (fixed write timing).
+  logic                lw_go;
+  logic                st_go;
+  logic                fw_go;
+  logic                st_vld_r;
+  rw_slot_t            st_slot_r;
+  logic                st_beat_r;
+  rw_beat_t            st_data_r;
+
   logic     [N_RD-1:0] rd_ask;
   rw_slot_t [N_RD-1:0] rd_slot;
   logic     [N_RD-1:0] rd_beat;
-  logic     [N_RD-1:0] rd_req;
   ram_t     [N_RD-1:0] rd_ram;
   logic     [N_RD-1:0] rd_gnt;
   logic     [N_RD-1:0] rd_late_r;
@@ -177,7 +139,6 @@ module rw_dbuf
 
   always_comb begin
     for (int p = 0; p < N_RD; p++) begin
-      rd_req[p] = rd_ask[p] && beat_vld_r[rd_slot[p]][rd_beat[p]];
       rd_ram[p] = ram_of(rd_slot[p], rd_beat[p]);
     end
   end
@@ -187,78 +148,80 @@ module rw_dbuf
     if (!i_rst_n) begin
       rd_late_r <= '0;
     end else begin
-      rd_late_r <= rd_req & ~rd_gnt;
+      rd_late_r <= rd_ask & ~rd_gnt;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // RAM arbitration
+  // Port grants
   // ---------------------------------------------------------------------------
 
   // Order on a RAM: link write, staged fabric write, a late read that can push
   // the fabric write into the staging register, fabric write, reads in turn.
   // Both write ports alternate beat 0 and beat 1, so the staged beat never
   // meets the link beat that displaced it again in the next cycle.
-  ram_t                       lw_ram;
-  ram_t                       st_ram;
-  ram_t                       fw_ram;
-  logic                       st_room;
-  logic                       fw_stage;
+  ram_t            lw_ram;
+  ram_t            st_ram;
+  ram_t            fw_ram;
+  logic            st_room;
+  logic            fw_stage;
+  logic [N_RD-1:0] rd_late;
+  logic            late_on_fw;
+  logic [N_RD-1:0] rd_open;
+  logic            rd_same;
+  logic [N_RD-1:0] rd_win;
 
+  assign lw_ram  = ram_of(i_lw_slot, i_lw_beat);
+  assign st_ram  = ram_of(st_slot_r, st_beat_r);
+  assign fw_ram  = ram_of(i_fw_slot, i_fw_beat);
+
+  assign lw_go   = i_lw_vld;
+  assign st_go   = st_vld_r && !(i_lw_vld && (lw_ram == st_ram));
+  assign st_room = !st_vld_r || st_go;
+
+  assign rd_late = rd_ask & rd_late_r;
+  always_comb begin
+    late_on_fw = 1'b0;
+    for (int p = 0; p < N_RD; p++) begin
+      late_on_fw |= rd_late[p] && (rd_ram[p] == fw_ram);
+    end
+  end
+
+  assign fw_go = i_fw_vld && !(i_lw_vld && (lw_ram == fw_ram)) &&
+                 !(st_vld_r && (st_ram == fw_ram)) && !(st_room && late_on_fw);
+  assign fw_stage = i_fw_vld && !fw_go;
+
+  // Two reads of one RAM take turns unless exactly one of them is late
+  assign rd_same = rd_ask[RD_FAB] && rd_ask[RD_LNK] && (rd_ram[RD_FAB] == rd_ram[RD_LNK]);
+
+  always_comb begin
+    for (int p = 0; p < N_RD; p++) begin
+      rd_open[p] = !(i_lw_vld && (lw_ram == rd_ram[p])) &&
+                   !(st_vld_r && (st_ram == rd_ram[p])) &&
+                   !(fw_go && (fw_ram == rd_ram[p]));
+    end
+    rd_win[RD_FAB] = !rd_same || (rd_late == 2'b01) || ((rd_late != 2'b10) && !rd_turn_r);
+    rd_win[RD_LNK] = !rd_same || (rd_late == 2'b10) || ((rd_late != 2'b01) && rd_turn_r);
+    rd_gnt         = rd_ask & rd_open & rd_win;
+    rd_clash       = rd_same && rd_open[RD_FAB] && ((rd_late == 2'b00) || (rd_late == 2'b11));
+  end
+
+  // RAM enables from the grants
   logic [N_RAM-1:0]           ram_lw;
   logic [N_RAM-1:0]           ram_st;
   logic [N_RAM-1:0]           ram_fw;
   logic [N_RAM-1:0][N_RD-1:0] ram_rd;
 
-  assign lw_ram  = ram_of(i_lw_slot, i_lw_beat);
-  assign st_ram  = ram_of(st_slot_r, st_beat_r);
-  assign fw_ram  = ram_of(i_fw_slot, i_fw_beat);
-  assign st_go   = st_vld_r && !(i_lw_vld && (lw_ram == st_ram));
-  assign st_room = !st_vld_r || st_go;
-
   always_comb begin
-    rd_gnt   = '0;
-    lw_go    = 1'b0;
-    fw_go    = 1'b0;
-    rd_clash = 1'b0;
     for (int r = 0; r < N_RAM; r++) begin
-      logic [N_RD-1:0] want;
-      logic [N_RD-1:0] late;
-      logic            lw_here;
-      logic            st_here;
-      logic            fw_here;
-      lw_here = i_lw_vld && (lw_ram == ram_t'(r));
-      st_here = st_vld_r && (st_ram == ram_t'(r));
-      fw_here = i_fw_vld && (fw_ram == ram_t'(r));
+      ram_lw[r] = lw_go && (lw_ram == ram_t'(r));
+      ram_st[r] = st_go && (st_ram == ram_t'(r));
+      ram_fw[r] = fw_go && (fw_ram == ram_t'(r));
       for (int p = 0; p < N_RD; p++) begin
-        want[p] = rd_req[p] && (rd_ram[p] == ram_t'(r));
+        ram_rd[r][p] = rd_gnt[p] && (rd_ram[p] == ram_t'(r));
       end
-      late      = want & rd_late_r;
-      ram_lw[r] = lw_here;
-      ram_st[r] = !lw_here && st_here;
-      ram_fw[r] = 1'b0;
-      ram_rd[r] = '0;
-      if (!lw_here && !st_here) begin
-        if (fw_here && !(st_room && (late != '0))) begin
-          ram_fw[r] = 1'b1;
-        end else if (want == 2'b11) begin
-          if (late == 2'b01 || late == 2'b10) begin
-            ram_rd[r] = late;
-          end else begin
-            rd_clash  = 1'b1;
-            ram_rd[r] = rd_turn_r ? 2'b10 : 2'b01;
-          end
-        end else begin
-          ram_rd[r] = want;
-        end
-      end
-      lw_go  = lw_go | ram_lw[r];
-      fw_go  = fw_go | ram_fw[r];
-      rd_gnt = rd_gnt | ram_rd[r];
     end
   end
-
-  assign fw_stage = i_fw_vld && !fw_go;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -466,13 +429,46 @@ module rw_dbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!st_vld_r || alloc_map[st_slot_r]))
   else $error("rw_dbuf: staged fabric beat for slot %0d after the slot was freed", st_slot_r);
 
-  // A grant needs a written beat
+`ifndef SYNTHESIS
+  // Every beat written since its slot was allocated, for the check only
+  logic [N_SLOT-1:0][1:0] beat_vld_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_vld_r <= '0;
+    end else begin
+      if (i_alloc_vld) begin
+        beat_vld_r[o_free_id[0]] <= 2'b00;
+        if (i_alloc_two) begin
+          beat_vld_r[o_free_id[1]] <= 2'b00;
+        end
+      end
+      if (lw_go) begin
+        beat_vld_r[i_lw_slot][i_lw_beat] <= 1'b1;
+      end
+      if (st_go) begin
+        beat_vld_r[st_slot_r][st_beat_r] <= 1'b1;
+      end
+      if (fw_go) begin
+        beat_vld_r[i_fw_slot][i_fw_beat] <= 1'b1;
+      end
+    end
+  end
+
+  // A grant needs a beat written in an earlier cycle
   for (genvar p = 0; p < N_RD; p++) begin : g_rd_chk
     a_gnt_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!rd_gnt[p] || beat_vld_r[rd_slot[p]][rd_beat[p]]))
-    else $error("rw_dbuf: read %0d granted before its beat was written", p);
+    else
+      $error(
+          "rw_dbuf: read %0d of slot %0d beat %0d granted before its write",
+          p,
+          rd_slot[p],
+          rd_beat[p]
+      );
   end
+`endif
 
   // One access per RAM
   for (genvar r = 0; r < N_RAM; r++) begin : g_ram_chk

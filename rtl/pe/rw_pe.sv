@@ -65,9 +65,11 @@ module rw_pe
   output logic    o_wake_req_pop,
   input  logic    i_otrk_to_vld,
   input  rw_trk_t i_otrk_to_trk,
+  input  rw_epoch_t i_otrk_to_epoch,
   output logic    o_otrk_to_pop,
   input  logic    i_itrk_to_vld,
   input  rw_trk_t i_itrk_to_trk,
+  input  rw_epoch_t i_itrk_to_epoch,
   output logic    o_itrk_to_pop,
   input  logic    i_otrk_pl_vld,
   input  rw_trk_t i_otrk_pl_trk,
@@ -100,6 +102,7 @@ module rw_pe
   output logic                    o_trk_rd_vld,
   output rw_trk_t                 o_trk_rd_trk,
   input  rw_trk_ent_t             i_trk_rd_ent,
+  input  rw_epoch_t               i_trk_rd_epoch,
   output logic                    o_trk_wr_vld,
   output rw_trk_t                 o_trk_wr_trk,
   output rw_trk_ent_t             o_trk_wr_ent,
@@ -271,6 +274,8 @@ module rw_pe
     src_evt[SRC_WAKE_REQ] = trk_evt(i_wake_req_trk, EV_H_RESEND, EV_A_RESEND, 1'b1);
     src_evt[SRC_OTRK_TO]  = trk_evt(i_otrk_to_trk, EV_H_TIMEOUT, EV_A_TIMEOUT, 1'b0);
     src_evt[SRC_ITRK_TO]  = trk_evt(i_itrk_to_trk, EV_H_TIMEOUT, EV_A_TIMEOUT, 1'b0);
+    src_evt[SRC_OTRK_TO].id = rw_fid_t'(i_otrk_to_epoch);
+    src_evt[SRC_ITRK_TO].id = rw_fid_t'(i_itrk_to_epoch);
     src_evt[SRC_OTRK_PL]  = trk_evt(i_otrk_pl_trk, EV_H_PEERLOST, EV_A_PEERLOST, 1'b0);
     src_evt[SRC_ITRK_PL]  = trk_evt(i_itrk_pl_trk, EV_H_PEERLOST, EV_A_PEERLOST, 1'b0);
   end
@@ -367,6 +372,7 @@ module rw_pe
     .o_trk_rd_vld  (o_trk_rd_vld),
     .o_trk_rd_trk  (o_trk_rd_trk),
     .i_trk_rd_ent  (i_trk_rd_ent),
+    .i_trk_rd_epoch(i_trk_rd_epoch),
     .o_sf_rd_vld   (o_sf_rd_vld),
     .o_sf_rd_addr  (o_sf_rd_addr),
     .i_sf_rd_rdy   (i_sf_rd_rdy),

@@ -28,6 +28,7 @@ module rw_pe_lkp
   output logic        o_trk_rd_vld,
   output rw_trk_t     o_trk_rd_trk,
   input  rw_trk_ent_t i_trk_rd_ent,
+  input  rw_epoch_t   i_trk_rd_epoch,
   output logic        o_sf_rd_vld,
   output rw_addr_t    o_sf_rd_addr,
   input  logic        i_sf_rd_rdy,
@@ -263,12 +264,11 @@ module rw_pe_lkp
   assign internal  = lkp_r.src inside {SRC_WAKE_SNP, SRC_WAKE_REQ, SRC_OTRK_TO, SRC_ITRK_TO,
                                        SRC_OTRK_PL, SRC_ITRK_PL};
 
-  // A timeout taken while an older event of its tracker was still in flight
-  // is dropped once that event has written the tracker's state, because the
-  // write restarted the age. The tracker is offered again if it expires.
-  // A state write is seen here one cycle after commit, which covers the
-  // cycle of the pop, and the interlock holds the timeout until the last
-  // older write has been seen.
+  // A timeout is dropped when its tracker's age epoch has moved on from the
+  // one it carries. The stamp read with the entry holds every write up to
+  // the cycle before the read. A write in the cycle of the read is seen here
+  // one cycle after commit, and the interlock holds the timeout until the
+  // last older write has been seen.
   logic    timeout;
   logic    st_seen_vld_r;
   rw_trk_t st_seen_trk_r;
@@ -276,7 +276,9 @@ module rw_pe_lkp
   logic    to_stale_r;
 
   assign timeout  = (lkp_r.src == SRC_OTRK_TO) || (lkp_r.src == SRC_ITRK_TO);
-  assign to_stale = to_stale_r || (timeout && st_seen_vld_r && (st_seen_trk_r == lkp_r.trk));
+  assign to_stale = to_stale_r || (timeout && ((st_seen_vld_r && (st_seen_trk_r == lkp_r.trk)) ||
+                                               (cur_trk_r && (i_trk_rd_epoch !=
+                                                              rw_epoch_t'(lkp_r.evt.id)))));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -30,6 +30,7 @@ package rw_pkg;
   localparam int STATE_W   = 4;
   localparam int ECODE_W   = 6;
   localparam int TIDX_W    = STATE_W + ECODE_W;
+  localparam int EPOCH_W   = 8;
 
   typedef logic [ADDR_W-1:0]     rw_addr_t;
   typedef logic [NODE_W-1:0]     rw_node_t;
@@ -38,6 +39,7 @@ package rw_pkg;
   typedef logic [TRK_IDX_W-1:0]  rw_trk_t;
   typedef logic [SLOT_IDX_W-1:0] rw_slot_t;
   typedef logic [SF_WAY_W-1:0]   rw_way_t;
+  typedef logic [EPOCH_W-1:0]    rw_epoch_t;
   typedef logic [SF_SET_W-1:0]   rw_set_t;
   typedef logic [TAG_W-1:0]      rw_tag_t;
   typedef logic [STATE_W-1:0]    rw_state_t;
@@ -256,7 +258,8 @@ package rw_pkg;
 
   // One event offered to the engine by a queue head or an internal source.
   // A new event carries its message; an event for an existing tracker names
-  // it. A wake replays the message stored in the named tracker.
+  // it. A wake replays the message stored in the named tracker. A timeout
+  // carries its age epoch in the low bits of id.
   typedef struct packed {
     rw_ecode_e          code;
     logic               wake;

@@ -165,6 +165,11 @@ module rw_ccb
   rw_trk_ent_t            otrk_rd_ent;
   rw_trk_ent_t            itrk_rd_ent;
   rw_trk_ent_t            trk_rd_ent;
+  rw_epoch_t              otrk_rd_epoch;
+  rw_epoch_t              itrk_rd_epoch;
+  rw_epoch_t              trk_rd_epoch;
+  rw_epoch_t              otrk_to_epoch;
+  rw_epoch_t              itrk_to_epoch;
   rw_kind_e               trk_rd_kind_r;
   logic                   trk_wr_vld;
   rw_trk_t                trk_wr_trk;
@@ -300,6 +305,7 @@ module rw_ccb
   end
 
   assign trk_rd_ent = (trk_rd_kind_r == KIND_OTRK) ? otrk_rd_ent : itrk_rd_ent;
+  assign trk_rd_epoch = (trk_rd_kind_r == KIND_OTRK) ? otrk_rd_epoch : itrk_rd_epoch;
 
   // ---------------------------------------------------------------------------
   // Fabric interface
@@ -481,9 +487,11 @@ module rw_ccb
     .o_wake_req_pop   (wake_req_pop),
     .i_otrk_to_vld    (otrk_to_vld),
     .i_otrk_to_trk    (otrk_to_trk),
+    .i_otrk_to_epoch  (otrk_to_epoch),
     .o_otrk_to_pop    (otrk_to_pop),
     .i_itrk_to_vld    (itrk_to_vld),
     .i_itrk_to_trk    (itrk_to_trk),
+    .i_itrk_to_epoch  (itrk_to_epoch),
     .o_itrk_to_pop    (itrk_to_pop),
     .i_otrk_pl_vld    (otrk_pl_vld),
     .i_otrk_pl_trk    (otrk_pl_trk),
@@ -508,6 +516,7 @@ module rw_ccb
     .o_trk_rd_vld     (trk_rd_vld),
     .o_trk_rd_trk     (trk_rd_trk),
     .i_trk_rd_ent     (trk_rd_ent),
+    .i_trk_rd_epoch   (trk_rd_epoch),
     .o_trk_wr_vld     (trk_wr_vld),
     .o_trk_wr_trk     (trk_wr_trk),
     .o_trk_wr_ent     (trk_wr_ent),
@@ -601,6 +610,7 @@ module rw_ccb
     .i_rd_vld    (trk_rd_vld),
     .i_rd_trk    (trk_rd_trk),
     .o_rd_ent    (otrk_rd_ent),
+    .o_rd_epoch  (otrk_rd_epoch),
     .i_wr_vld    (trk_wr_vld),
     .i_wr_trk    (trk_wr_trk),
     .i_wr_ent    (trk_wr_ent),
@@ -622,6 +632,7 @@ module rw_ccb
     .i_esc_limit (esc_limit),
     .o_to_vld    (otrk_to_vld),
     .o_to_trk    (otrk_to_trk),
+    .o_to_epoch  (otrk_to_epoch),
     .i_to_pop    (otrk_to_pop),
     .o_esc       (otrk_esc),
     .i_peer_lost (peer_lost),
@@ -644,6 +655,7 @@ module rw_ccb
     .i_rd_vld    (trk_rd_vld),
     .i_rd_trk    (trk_rd_trk),
     .o_rd_ent    (itrk_rd_ent),
+    .o_rd_epoch  (itrk_rd_epoch),
     .i_wr_vld    (trk_wr_vld),
     .i_wr_trk    (trk_wr_trk),
     .i_wr_ent    (trk_wr_ent),
@@ -665,6 +677,7 @@ module rw_ccb
     .i_esc_limit (esc_limit),
     .o_to_vld    (itrk_to_vld),
     .o_to_trk    (itrk_to_trk),
+    .o_to_epoch  (itrk_to_epoch),
     .i_to_pop    (itrk_to_pop),
     .o_esc       (itrk_esc),
     .i_peer_lost (peer_lost),

@@ -28,6 +28,7 @@ module rw_otrk
   input  logic        i_rd_vld,
   input  rw_trk_t     i_rd_trk,
   output rw_trk_ent_t o_rd_ent,
+  output rw_epoch_t   o_rd_epoch,
 
   // Commit writes
   input logic        i_wr_vld,
@@ -50,13 +51,14 @@ module rw_otrk
   input rw_trk_t [1:0] i_arr_trk,
 
   // Ages, timeouts and escalation
-  input  logic    [15:0] i_to_epoch,
-  input  logic    [ 3:0] i_to_limit,
-  input  logic    [ 3:0] i_esc_limit,
-  output logic           o_to_vld,
-  output rw_trk_t        o_to_trk,
-  input  logic           i_to_pop,
-  output logic           o_esc,
+  input  logic      [15:0] i_to_epoch,
+  input  logic      [ 3:0] i_to_limit,
+  input  logic      [ 3:0] i_esc_limit,
+  output logic             o_to_vld,
+  output rw_trk_t          o_to_trk,
+  output rw_epoch_t        o_to_epoch,
+  input  logic             i_to_pop,
+  output logic             o_esc,
 
   // Peer-lost sweep
   input  logic    i_peer_lost,
@@ -84,6 +86,7 @@ module rw_otrk
     .i_rd_vld    (i_rd_vld),
     .i_rd_trk    (i_rd_trk),
     .o_rd_ent    (o_rd_ent),
+    .o_rd_epoch  (o_rd_epoch),
     .i_wr_vld    (i_wr_vld),
     .i_wr_trk    (i_wr_trk),
     .i_wr_ent    (i_wr_ent),
@@ -105,6 +108,7 @@ module rw_otrk
     .i_esc_limit (i_esc_limit),
     .o_to_vld    (o_to_vld),
     .o_to_trk    (o_to_trk),
+    .o_to_epoch  (o_to_epoch),
     .i_to_pop    (i_to_pop),
     .o_esc       (o_esc),
     .i_peer_lost (i_peer_lost),

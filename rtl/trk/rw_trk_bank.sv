@@ -33,6 +33,7 @@ module rw_trk_bank
   input  logic        i_rd_vld,
   input  rw_trk_t     i_rd_trk,
   output rw_trk_ent_t o_rd_ent,
+  output rw_epoch_t   o_rd_epoch,
 
   // Commit writes
   input logic        i_wr_vld,
@@ -55,13 +56,14 @@ module rw_trk_bank
   input rw_trk_t [1:0] i_arr_trk,
 
   // Ages, timeouts and escalation
-  input  logic    [15:0] i_to_epoch,
-  input  logic    [ 3:0] i_to_limit,
-  input  logic    [ 3:0] i_esc_limit,
-  output logic           o_to_vld,
-  output rw_trk_t        o_to_trk,
-  input  logic           i_to_pop,
-  output logic           o_esc,
+  input  logic      [15:0] i_to_epoch,
+  input  logic      [ 3:0] i_to_limit,
+  input  logic      [ 3:0] i_esc_limit,
+  output logic             o_to_vld,
+  output rw_trk_t          o_to_trk,
+  output rw_epoch_t        o_to_epoch,
+  input  logic             i_to_pop,
+  output logic             o_esc,
 
   // Peer-lost sweep
   input  logic    i_peer_lost,
@@ -78,7 +80,7 @@ module rw_trk_bank
   // ---------------------------------------------------------------------------
 
   localparam int AGE_W = 4;
-  localparam int EPOCH_W = 16;
+  localparam int PRESCALE_W = 16;
   localparam int ENT_W = $bits(rw_trk_ent_t);
   localparam int OFS_W = TRK_IDX_W + 1;
 
@@ -127,60 +129,84 @@ module rw_trk_bank
     end
   endfunction
 
+  function automatic logic names(logic vld, rw_trk_t trk, idx_t idx);
+    names = vld && is_mine(trk) && (to_idx(trk) == idx);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
 
-  logic      [      N-1:0] vld_r;
-  logic      [      N-1:0] vld_nxt;
-  rw_state_t [      N-1:0] state_r;
-  rw_state_t [      N-1:0] state_nxt;
-  rw_frel_e  [      N-1:0] frel_r;
-  rw_frel_e  [      N-1:0] frel_nxt;
-  logic      [      N-1:0] arr_r;
-  logic      [      N-1:0] arr_nxt;
-  age_t      [      N-1:0] age_r;
-  age_t      [      N-1:0] age_nxt;
-  logic      [      N-1:0] to_done_r;
-  logic      [      N-1:0] to_done_nxt;
-  logic      [      N-1:0] pl_pend_r;
-  logic      [      N-1:0] pl_pend_nxt;
-  logic      [EPOCH_W-1:0] epoch_r;
-  logic      [EPOCH_W-1:0] epoch_nxt;
-  logic                    to_vld_r;
-  logic                    to_vld_nxt;
-  idx_t                    to_idx_r;
-  idx_t                    to_idx_nxt;
-  logic                    pl_vld_r;
-  logic                    pl_vld_nxt;
-  idx_t                    pl_idx_r;
-  idx_t                    pl_idx_nxt;
-  logic                    pl_prev_r;
-  logic                    esc_r;
-  logic                    esc_nxt;
+  logic      [         N-1:0] vld_r;
+  logic      [         N-1:0] vld_nxt;
+  rw_state_t [         N-1:0] state_r;
+  rw_state_t [         N-1:0] state_nxt;
+  rw_frel_e  [         N-1:0] frel_r;
+  rw_frel_e  [         N-1:0] frel_nxt;
+  logic      [         N-1:0] arr_r;
+  logic      [         N-1:0] arr_nxt;
+  logic      [         N-1:0] stamped_r;
+  logic      [         N-1:0] stamped_nxt;
+  logic      [         N-1:0] spent_r;
+  logic      [         N-1:0] spent_nxt;
+  logic      [         N-1:0] old_r;
+  logic      [         N-1:0] old_nxt;
+  logic      [         N-1:0] pl_pend_r;
+  logic      [         N-1:0] pl_pend_nxt;
+  logic      [PRESCALE_W-1:0] prescale_r;
+  logic      [PRESCALE_W-1:0] prescale_nxt;
+  rw_epoch_t                  epoch_r;
+  rw_epoch_t                  epoch_nxt;
+  idx_t                       sweep_r;
+  idx_t                       sweep_nxt;
+  logic                       judge_r;
+  idx_t                       judge_idx_r;
+  logic                       judge_touch_r;
+  logic                       to_vld_r;
+  logic                       to_vld_nxt;
+  idx_t                       to_idx_r;
+  idx_t                       to_idx_nxt;
+  rw_epoch_t                  to_epoch_r;
+  rw_epoch_t                  to_epoch_nxt;
+  logic                       to_moved_r;
+  logic                       to_moved_nxt;
+  logic                       taken_vld_r;
+  idx_t                       taken_idx_r;
+  logic                       pl_vld_r;
+  logic                       pl_vld_nxt;
+  idx_t                       pl_idx_r;
+  idx_t                       pl_idx_nxt;
+  logic                       pl_prev_r;
+  logic                       esc_r;
+  logic                       esc_nxt;
+  logic                       esc_seen_r;
+  logic                       esc_seen_nxt;
 
   // ---------------------------------------------------------------------------
   // Port decode
   // ---------------------------------------------------------------------------
 
-  logic      [      N-1:0] alloc_hot;
-  logic      [      N-1:0] st_hot;
-  logic      [      N-1:0] free_hot;
-  logic      [      N-1:0] arr_set;
-  logic      [      N-1:0] commit_hot;
-  logic      [  KINDS-1:0] kind_avail;
-  idx_t      [  KINDS-1:0] kind_free;
+  logic      [         N-1:0] alloc_hot;
+  logic      [         N-1:0] st_hot;
+  logic      [         N-1:0] free_hot;
+  logic      [         N-1:0] arr_set;
+  idx_t      [     KINDS-1:0] kind_free;
 
   assign st_hot = hot(i_st_vld, i_st_trk);
   assign free_hot = hot(
-    i_free_vld, i_free_trk
+      i_free_vld, i_free_trk
   ) | hot(
-    i_ret_vld, i_ret_trk
+      i_ret_vld, i_ret_trk
   ) | hot(
-    i_frel_vld, i_frel_trk
+      i_frel_vld, i_frel_trk
   );
   assign arr_set = hot(i_arr_vld[0], i_arr_trk[0]) | hot(i_arr_vld[1], i_arr_trk[1]);
-  assign commit_hot = st_hot | free_hot;
+
+  // A state write or a free of one entry, compared by index
+  function automatic logic touched(idx_t idx);
+    touched = names(i_st_vld, i_st_trk, idx) || names(i_free_vld, i_free_trk, idx) ||
+        names(i_ret_vld, i_ret_trk, idx) || names(i_frel_vld, i_frel_trk, idx);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Free entry offer
@@ -206,7 +232,7 @@ module rw_trk_bank
     assign open_map = ~vld_r[FIRST+:CNT] | free_hot[FIRST+:CNT];
 
     always_comb begin
-      offered = '0;
+      offered                                 = '0;
       offered[KW'(offer_idx_r-idx_t'(FIRST))] = offer_vld_r;
     end
 
@@ -239,10 +265,9 @@ module rw_trk_bank
       end
     end
 
-    assign kind_avail[k] = offer_vld_r;
-    assign kind_free[k]  = offer_idx_r;
-    assign o_avail[k]    = offer_vld_r;
-    assign o_free_id[k]  = to_trk(offer_idx_r);
+    assign kind_free[k] = offer_idx_r;
+    assign o_avail[k]   = offer_vld_r;
+    assign o_free_id[k] = to_trk(offer_idx_r);
     assign o_idle[k]    = ~|vld_r[FIRST+:CNT];
   end
 
@@ -256,64 +281,129 @@ module rw_trk_bank
   end
 
   // ---------------------------------------------------------------------------
-  // Age epoch
+  // Epoch number
   // ---------------------------------------------------------------------------
 
   logic epoch_tick;
 
-  assign epoch_tick = (i_to_epoch != '0) && (epoch_r >= i_to_epoch - 1'b1);
+  assign epoch_tick = (i_to_epoch != '0) && (prescale_r >= i_to_epoch - 1'b1);
 
   always_comb begin
     if (epoch_tick || (i_to_epoch == '0)) begin
-      epoch_nxt = '0;
+      prescale_nxt = '0;
     end else begin
-      epoch_nxt = epoch_r + 1'b1;
+      prescale_nxt = prescale_r + 1'b1;
+    end
+    epoch_nxt = epoch_tick ? epoch_r + 1'b1 : epoch_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stamp file and sweep
+  // ---------------------------------------------------------------------------
+
+  // The engine reads the stamp of the offered or last taken timeout with its
+  // entry read. Its read takes the port from the sweep, which then repeats
+  // its word, so the sweep only loses cycles to those two entries.
+  idx_t      rd_idx;
+  logic      eng_rd;
+  rw_epoch_t stamp_rd;
+
+  assign rd_idx = to_idx(i_rd_trk);
+  assign eng_rd = i_rd_vld && is_mine(
+      i_rd_trk
+  ) && ((to_vld_r && (rd_idx == to_idx_r)) || (taken_vld_r && (rd_idx == taken_idx_r)));
+
+  rw_ram_1r1w #(
+    .DEPTH(N),
+    .WIDTH(EPOCH_W)
+  ) u_stamp (
+    .i_clk  (i_clk),
+    .i_re   (1'b1),
+    .i_raddr(eng_rd ? rd_idx : sweep_r),
+    .o_rdata(stamp_rd),
+    .i_we   (i_st_vld && is_mine(i_st_trk)),
+    .i_waddr(to_idx(i_st_trk)),
+    .i_wdata(epoch_nxt)
+  );
+
+  // A due entry that finds the offer register full stops the sweep, which
+  // reads it again until it is loaded. The word read meanwhile is dropped.
+  logic sweep_wait;
+
+  always_comb begin
+    sweep_nxt = sweep_r;
+    if (sweep_wait) begin
+      sweep_nxt = judge_idx_r;
+    end else if (!eng_rd) begin
+      sweep_nxt = (sweep_r == idx_t'(N - 1)) ? '0 : sweep_r + 1'b1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Judgement
+  // ---------------------------------------------------------------------------
+
+  // The word read in the previous cycle is judged against the flops of now.
+  // A write or free of the entry in either cycle makes the word stale, so the
+  // entry is left to the next pass.
+  rw_epoch_t age_raw;
+  age_t      age;
+  logic      judge_ok;
+  logic      judge_old;
+  logic      to_due;
+  logic      esc_hit;
+  logic      pass_end;
+
+  assign age_raw = epoch_r - stamp_rd;
+  assign judge_ok = judge_r && !judge_touch_r && !touched(judge_idx_r);
+  assign judge_old = old_r[judge_idx_r] || (age_raw >= rw_epoch_t'(AGE_MAX));
+  assign age = judge_old ? AGE_MAX : age_t'(age_raw);
+
+  assign to_due = judge_ok && vld_r[judge_idx_r] && stamped_r[judge_idx_r] &&
+                  !spent_r[judge_idx_r] && (i_to_limit != '0) && (age >= i_to_limit) &&
+                  !(to_vld_r && (to_idx_r == judge_idx_r));
+
+  assign esc_hit = judge_ok && (int'(judge_idx_r) < CNT0) && vld_r[judge_idx_r] &&
+                   stamped_r[judge_idx_r] && (i_esc_limit != '0) && (age >= i_esc_limit);
+
+  assign pass_end = judge_r && (judge_idx_r == idx_t'(N - 1)) && !sweep_wait;
 
   // ---------------------------------------------------------------------------
   // Timeout offer
   // ---------------------------------------------------------------------------
 
-  logic [N-1:0] to_due;
-  logic         to_drop;
-  logic         to_load;
-  logic         to_cand_vld;
-  idx_t         to_cand_idx;
-  logic [N-1:0] to_take;
+  // A state write of the offered entry leaves the offer in place and gives
+  // it the complement of the new stamp, so the engine finds the epoch moved
+  // on even after the epoch number has wrapped. Only a free clears it.
+  logic to_free;
+  logic to_written;
+  logic to_load;
+  logic to_spend;
 
-  // An entry touched this cycle restarts its age, so it is not offered. An
-  // allocation only touches a free entry, so the late allocation is left out
-  // of this path.
-  always_comb begin
-    for (int i = 0; i < N; i++) begin
-      to_due[i] = vld_r[i] & ~to_done_r[i] & ~commit_hot[i] &
-                  (i_to_limit != '0) & (age_r[i] >= i_to_limit);
-    end
-  end
-
-  rw_prio_enc #(
-    .W(N)
-  ) u_to_pick (
-    .i_vec(to_due),
-    .o_vld(to_cand_vld),
-    .o_idx(to_cand_idx)
-  );
-
-  // Withdraw an offer whose entry moved on or was freed before the pop
-  assign to_drop = to_vld_r & commit_hot[to_idx_r];
-  assign to_load = ~to_vld_r | i_to_pop | to_drop;
+  assign to_free = to_vld_r && (names(
+      i_free_vld, i_free_trk, to_idx_r
+  ) || names(
+      i_ret_vld, i_ret_trk, to_idx_r
+  ) || names(
+      i_frel_vld, i_frel_trk, to_idx_r
+  ));
+  assign to_written = to_vld_r && names(i_st_vld, i_st_trk, to_idx_r);
+  assign to_load = !to_vld_r || i_to_pop || to_free;
+  assign to_spend = i_to_pop && !to_moved_r && !to_written;
+  assign sweep_wait = to_due && !to_load;
 
   always_comb begin
-    to_vld_nxt = to_vld_r;
-    to_idx_nxt = to_idx_r;
-    to_take    = '0;
+    to_vld_nxt   = to_vld_r;
+    to_idx_nxt   = to_idx_r;
+    to_epoch_nxt = to_epoch_r;
+    to_moved_nxt = to_moved_r || to_written;
     if (to_load) begin
-      to_vld_nxt = to_cand_vld;
-      to_idx_nxt = to_cand_idx;
-      if (to_cand_vld) begin
-        to_take[to_cand_idx] = 1'b1;
-      end
+      to_vld_nxt   = to_due;
+      to_idx_nxt   = judge_idx_r;
+      to_epoch_nxt = stamp_rd;
+      to_moved_nxt = 1'b0;
+    end else if (to_written) begin
+      to_epoch_nxt = ~epoch_nxt;
     end
   end
 
@@ -372,6 +462,8 @@ module rw_trk_bank
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
+      logic restart;
+      restart      = alloc_hot[i] || st_hot[i];
       vld_nxt[i]   = (vld_r[i] & ~free_hot[i]) | alloc_hot[i];
 
       state_nxt[i] = state_r[i];
@@ -387,13 +479,9 @@ module rw_trk_bank
       // A new arrival wins over the clear of an older one
       arr_nxt[i] = (arr_r[i] & ~alloc_hot[i] & ~(st_hot[i] & i_st_arr_clr)) | arr_set[i];
 
-      if (alloc_hot[i] || st_hot[i]) begin
-        age_nxt[i]     = '0;
-        to_done_nxt[i] = 1'b0;
-      end else begin
-        age_nxt[i]     = (epoch_tick && (age_r[i] != AGE_MAX)) ? age_r[i] + 1'b1 : age_r[i];
-        to_done_nxt[i] = to_done_r[i] | to_take[i];
-      end
+      stamped_nxt[i] = !alloc_hot[i] && (stamped_r[i] || st_hot[i]);
+      spent_nxt[i] = !restart && (spent_r[i] || (to_spend && (to_idx_r == idx_t'(i))));
+      old_nxt[i] = !restart && (old_r[i] || (judge_ok && judge_old && (judge_idx_r == idx_t'(i))));
     end
   end
 
@@ -409,12 +497,16 @@ module rw_trk_bank
   // Escalation
   // ---------------------------------------------------------------------------
 
+  // The flag is set by any judged hit and kept to the end of a pass with one
   always_comb begin
-    esc_nxt = 1'b0;
-    for (int i = 0; i < CNT0; i++) begin
-      esc_nxt |= vld_r[i] & (age_r[i] >= i_esc_limit);
+    if (pass_end) begin
+      esc_nxt      = esc_seen_r || esc_hit;
+      esc_seen_nxt = 1'b0;
+    end else begin
+      esc_nxt      = esc_r || esc_hit;
+      esc_seen_nxt = esc_seen_r || esc_hit;
     end
-    esc_nxt &= (i_esc_limit != '0);
+    esc_nxt = esc_nxt && (i_esc_limit != '0);
   end
 
   // ---------------------------------------------------------------------------
@@ -423,36 +515,62 @@ module rw_trk_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vld_r     <= '0;
-      state_r   <= '{default: ST_IDLE};
-      frel_r    <= '{default: FREL_NONE};
-      arr_r     <= '0;
-      age_r     <= '0;
-      to_done_r <= '0;
-      pl_pend_r <= '0;
-      epoch_r   <= '0;
-      to_vld_r  <= 1'b0;
-      to_idx_r  <= '0;
-      pl_vld_r  <= 1'b0;
-      pl_idx_r  <= '0;
-      pl_prev_r <= 1'b0;
-      esc_r     <= 1'b0;
+      vld_r         <= '0;
+      state_r       <= '{default: ST_IDLE};
+      frel_r        <= '{default: FREL_NONE};
+      arr_r         <= '0;
+      stamped_r     <= '0;
+      spent_r       <= '0;
+      old_r         <= '0;
+      pl_pend_r     <= '0;
+      prescale_r    <= '0;
+      epoch_r       <= '0;
+      sweep_r       <= '0;
+      judge_r       <= 1'b0;
+      judge_idx_r   <= '0;
+      judge_touch_r <= 1'b0;
+      to_vld_r      <= 1'b0;
+      to_idx_r      <= '0;
+      to_moved_r    <= 1'b0;
+      taken_vld_r   <= 1'b0;
+      taken_idx_r   <= '0;
+      pl_vld_r      <= 1'b0;
+      pl_idx_r      <= '0;
+      pl_prev_r     <= 1'b0;
+      esc_r         <= 1'b0;
+      esc_seen_r    <= 1'b0;
     end else begin
-      vld_r     <= vld_nxt;
-      state_r   <= state_nxt;
-      frel_r    <= frel_nxt;
-      arr_r     <= arr_nxt;
-      age_r     <= age_nxt;
-      to_done_r <= to_done_nxt;
-      pl_pend_r <= pl_pend_nxt;
-      epoch_r   <= epoch_nxt;
-      to_vld_r  <= to_vld_nxt;
-      to_idx_r  <= to_idx_nxt;
-      pl_vld_r  <= pl_vld_nxt;
-      pl_idx_r  <= pl_idx_nxt;
-      pl_prev_r <= i_peer_lost;
-      esc_r     <= esc_nxt;
+      vld_r         <= vld_nxt;
+      state_r       <= state_nxt;
+      frel_r        <= frel_nxt;
+      arr_r         <= arr_nxt;
+      stamped_r     <= stamped_nxt;
+      spent_r       <= spent_nxt;
+      old_r         <= old_nxt;
+      pl_pend_r     <= pl_pend_nxt;
+      prescale_r    <= prescale_nxt;
+      epoch_r       <= epoch_nxt;
+      sweep_r       <= sweep_nxt;
+      judge_r       <= !eng_rd && !sweep_wait;
+      judge_idx_r   <= sweep_r;
+      judge_touch_r <= touched(sweep_r);
+      to_vld_r      <= to_vld_nxt;
+      to_idx_r      <= to_idx_nxt;
+      to_moved_r    <= to_moved_nxt;
+      if (i_to_pop) begin
+        taken_vld_r <= 1'b1;
+        taken_idx_r <= to_idx_r;
+      end
+      pl_vld_r   <= pl_vld_nxt;
+      pl_idx_r   <= pl_idx_nxt;
+      pl_prev_r  <= i_peer_lost;
+      esc_r      <= esc_nxt;
+      esc_seen_r <= esc_seen_nxt;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    to_epoch_r <= to_epoch_nxt;
   end
 
   // ---------------------------------------------------------------------------
@@ -474,21 +592,23 @@ module rw_trk_bank
     .i_wdata(i_wr_ent)
   );
 
-  assign o_rd_ent  = rw_trk_ent_t'(rd_data);
+  assign o_rd_ent   = rw_trk_ent_t'(rd_data);
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign o_vld     = vld_r;
-  assign o_state   = state_r;
-  assign o_rsp_arr = arr_r;
-  assign o_frel    = frel_r;
-  assign o_to_vld  = to_vld_r;
-  assign o_to_trk  = to_trk(to_idx_r);
-  assign o_pl_vld  = pl_vld_r;
-  assign o_pl_trk  = to_trk(pl_idx_r);
-  assign o_esc     = esc_r;
+  assign o_vld      = vld_r;
+  assign o_state    = state_r;
+  assign o_rsp_arr  = arr_r;
+  assign o_frel     = frel_r;
+  assign o_to_vld   = to_vld_r;
+  assign o_to_trk   = to_trk(to_idx_r);
+  assign o_to_epoch = to_epoch_r;
+  assign o_rd_epoch = stamp_rd;
+  assign o_pl_vld   = pl_vld_r;
+  assign o_pl_trk   = to_trk(pl_idx_r);
+  assign o_esc      = esc_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -510,14 +630,13 @@ module rw_trk_bank
 
     // The registered offer is a free entry and is there whenever one is free
     a_offer_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !kind_avail[k] || !vld_r[kind_free[k]]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_avail[k] || !vld_r[kind_free[k]]);
 
     a_offer_any :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) kind_avail[k] == |(~vld_r[kind_first(
-      k
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_avail[k] == |(~vld_r[kind_first(
+        k
     )+:kind_cnt(
-      k
+        k
     )]));
   end
 
@@ -541,9 +660,9 @@ module rw_trk_bank
 
   a_wr_vld :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_vld && is_mine(
-    i_wr_trk
+      i_wr_trk
   )) || vld_r[to_idx(
-    i_wr_trk
+      i_wr_trk
   )]);
 
   a_to_pop :
@@ -551,19 +670,43 @@ module rw_trk_bank
 
   a_to_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-    o_to_vld && !i_to_pop && !to_drop
+      o_to_vld && !i_to_pop && !to_free
   ) || (o_to_vld && (o_to_trk == $past(
-    o_to_trk
+      o_to_trk
   ))));
+
+  // An offer is raised only for a stamped entry, and a taken one that was
+  // not written since is spent
+  a_to_stamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(to_load && to_due) || (stamped_r[judge_idx_r] && !spent_r[judge_idx_r]));
+
+  logic spend_chk_r;
+  idx_t spend_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spend_chk_r <= 1'b0;
+    end else begin
+      spend_chk_r <= to_spend;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    spend_idx_r <= to_idx_r;
+  end
+
+  a_to_spent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !spend_chk_r || spent_r[spend_idx_r]);
 
   a_pl_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pl_pop || o_pl_vld);
 
   a_pl_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-    o_pl_vld && !i_pl_pop && !pl_drop
+      o_pl_vld && !i_pl_pop && !pl_drop
   ) || (o_pl_vld && (o_pl_trk == $past(
-    o_pl_trk
+      o_pl_trk
   ))));
 
   a_offer_vld :
