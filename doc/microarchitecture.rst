@@ -549,9 +549,9 @@ writes the state or returns the tracker. Until that write the entry is
 marked unstamped and is not aged.
 
 A sweep reads one word a cycle in ID order and judges the entry in the
-following cycle. An entry is due when it is valid, stamped and not
-spent, its age is at least the timeout limit, and it was neither written nor freed in
-the cycle of the read or of the judgement. The read port belongs to the
+following cycle. An entry is due when it is valid, stamped and not spent,
+its age is at least the timeout limit, and it was neither written nor freed
+in the cycle of the read or of the judgement. The read port belongs to the
 sweep except when the engine reads the entry of the offered or last taken
 timeout (see below), and the sweep then repeats its word. A due entry that
 finds the offer register full stops the sweep, which reads the entry again
@@ -561,8 +561,8 @@ timeout is raised at most one pass after its age reaches the limit, plus
 the time that earlier due entries wait for select.
 
 An age of 15 or more counts as 15. The sweep sets the entry's old bit when
-it judges an age of 15 or more, and a state write clears it, so a stamp that the epoch number later
-wraps past still reads as old. The wrap takes 256 epochs and a pass takes
+it judges an age of 15 or more, and a state write clears it, so a stamp
+that the epoch number later wraps past still reads as old. The wrap takes 256 epochs and a pass takes
 at most 160 cycles plus the engine's reads, so every entry is judged
 before it can wrap, even at one cycle per epoch. The exception is a sweep
 stopped for longer than 240 epochs, which needs select to leave a timeout
@@ -573,9 +573,12 @@ A due entry is loaded into the bank's timeout offer register with its stamp,
 the age epoch of the offer. A state write of the offered entry does not
 withdraw the offer. Only a free clears it, as for the peer-lost offer,
 because the ID can then be allocated again before its new occupant has a
-stamp. The offer is taken by select. A take marks its entry spent, so it is not
-offered again until its next state write. An offer whose entry was written
-while it was offered, or in the cycle it is taken, leaves the entry unspent.
+stamp. The offer is taken by select. A take marks its entry spent, so it
+is not offered again until its next state write. An offer whose entry was
+written while it was offered, or in the cycle it is taken, leaves the entry
+unspent. A state write while the offer waits also replaces the offer's epoch
+with the complement of the new stamp, so the two differ even when the epoch
+number has wrapped in the meantime.
 
 The engine applies one rule to a stale timeout. A timeout event carries its
 age epoch (in the ``id`` field), and lookup drops it when the entry's epoch
@@ -586,13 +589,12 @@ epoch, or when a state write of the tracker committed in the cycle of the
 read, which returns the old word. The interlock of section 3.4 holds the
 event while an older event of its tracker is in table read, execute or
 commit, so every write before the decision is seen. A dropped timeout
-retires without a transition and is not logged again. A stamp written
-after the offer always differs from the carried one, because an offered
-entry is at least one epoch old.
+retires without a transition. It was logged when select took it, and it
+stays logged.
 
 The sweep also decides escalation. A request tracker (outbound, or inbound
-request) that is valid and stamped with an age at or above the escalation limit
-sets the side's escalation flag when it is judged. The flag is cleared at
+request) that is valid and stamped with an age at or above the escalation
+limit sets the side's escalation flag when it is judged. The flag is cleared at
 the end of a pass that judged no such tracker, so escalation starts at most
 one pass after an age reaches the limit and ends at most two passes after
 the last such tracker is written or freed.
@@ -630,7 +632,7 @@ Peer lost     1     Flops          The peer-lost search needs all entries
 
 RAMs sit behind two wrappers, single-port (``rw_ram_sp``) and
 one-read-one-write (``rw_ram_1r1w``). An array of 4,096 bits or less is kept
-in flops. A larger array is tiled onto the ASAP7 macros with the smallest
+in flops, unless its 1R1W instance names a macro kind (``MACRO``). A larger array is tiled onto the ASAP7 macros with the smallest
 footprint, counting a placement halo. Read data is valid in the cycle after
 the read, and a 1R1W read of the word being written returns the old word.
 The mapping is given in the following table.
@@ -641,7 +643,8 @@ Array                     Full                    Reduced
 Filter ways               16 x fakeram7_2048x39   fakeram7_128x64 tiles
 Data buffer               6 x fakeram7_64x256     6 x fakeram7_64x256
 Tracker entries           fakeregfile_128x64      fakeregfile_64x64
-Tracker stamps            flops                   flops
+Tracker stamps, outbound  fakeregfile_128x64      fakeregfile_32x46
+Tracker stamps, inbound   2 x fakeregfile_128x64  fakeregfile_64x64
 Transition table          fakeregfile_128x64      fakeregfile_128x64
 Link request queue        2 x fakeregfile_128x64  flops
 Link snoop queue          2 x fakeregfile_128x64  2 x fakeregfile_64x64
@@ -651,10 +654,13 @@ Retry list next pointers  3 x fakeregfile_128x64  flops
 Retry list tail pointers  3 x fakeregfile_128x64  flops
 ========================  ======================  ======================
 
-The tracker stamp files hold at most 1,280 bits (the full inbound bank), so
-the wrapper keeps them in flops. They still cost far less than per-entry age
-counters, because each word is written through one shared port and read
-through one multiplexer, with no incrementer or compare per entry.
+The tracker stamp files hold at most 1,280 bits (the full inbound bank),
+which is under the flop limit. They name their register file kind to the
+wrapper (the tiling with the smallest footprint), because in flops every
+stamp bit pays a hold multiplexer and a share of the read multiplexer. A
+flop stamp file made each tracker unit about 1,900 cells larger than
+per-entry age counters (``make synth-unit``), while the macro file made it
+about 3,200 cells smaller.
 
 The filter has two banks chosen by the parity of the set index, with every
 way in its own RAM, so a way write touches one RAM and no read-modify-write

@@ -15,12 +15,13 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -G BANKS=3 -G N_FREE=4 --top rw_dbuf_alloc rw_fv_cfg_pkg.sv rw_pkg.sv rw_dbuf_alloc.sv rw_dbuf_alloc_prop.sv rw_dbuf_alloc_bind.sv rw_fv_reset.sv
+read_slang -D FORMAL -G BANKS=3 -G N_FREE=4 --top rw_dbuf_alloc rw_fv_cfg_pkg.sv rw_pkg.sv rw_prio_enc.sv rw_dbuf_alloc.sv rw_dbuf_alloc_prop.sv rw_dbuf_alloc_bind.sv rw_fv_reset.sv
 prep
 
 [files]
 formal/rw_fv_cfg_pkg.sv
 rtl/pkg/rw_pkg.sv
+rtl/trk/rw_prio_enc.sv
 rtl/dbuf/rw_dbuf_alloc.sv
 formal/rw_dbuf_alloc_prop.sv
 formal/rw_dbuf_alloc_bind.sv

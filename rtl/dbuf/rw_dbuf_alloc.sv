@@ -7,28 +7,28 @@ module rw_dbuf_alloc
   import rw_cfg_pkg::*;
   import rw_pkg::*;
 #(
-    parameter  int BANKS  = 3,
-    parameter  int N_FREE = 4,
-    localparam int CNT_W  = SLOT_IDX_W + 1
+  parameter  int BANKS  = 3,
+  parameter  int N_FREE = 4,
+  localparam int CNT_W  = SLOT_IDX_W + 1
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Allocation
-    output logic     [3:0] o_avail1,
-    output logic     [3:0] o_avail2,
-    output rw_slot_t [1:0] o_free_id,
-    input  logic           i_alloc_vld,
-    input  rw_kind_e       i_alloc_cls,
-    input  logic           i_alloc_two,
+  // Allocation
+  output logic     [3:0] o_avail1,
+  output logic     [3:0] o_avail2,
+  output rw_slot_t [1:0] o_free_id,
+  input  logic           i_alloc_vld,
+  input  rw_kind_e       i_alloc_cls,
+  input  logic           i_alloc_two,
 
-    // Frees, applied one cycle later
-    input logic     [N_FREE-1:0] i_free_vld,
-    input rw_slot_t [N_FREE-1:0] i_free_id,
+  // Frees, applied one cycle later
+  input logic     [N_FREE-1:0] i_free_vld,
+  input rw_slot_t [N_FREE-1:0] i_free_id,
 
-    // State
-    output logic [N_SLOT-1:0] o_alloc_map,
-    output logic [ CNT_W-1:0] o_used
+  // State
+  output logic [N_SLOT-1:0] o_alloc_map,
+  output logic [ CNT_W-1:0] o_used
 );
 
   localparam int ROWS = N_SLOT / BANKS;
@@ -43,9 +43,18 @@ module rw_dbuf_alloc
   // ---------------------------------------------------------------------------
 
   // Slots are searched one per bank in turn (0, ROWS, 2*ROWS, 1, ...), so
-  // that slots taken in a row land in different banks
-  function automatic rw_slot_t search_slot(int pos);
-    search_slot = rw_slot_t'((pos % BANKS) * ROWS + pos / BANKS);
+  // that slots taken in a row land in different banks. A search position is
+  // {row, bank}, with unused bank numbers left empty, so a position turns
+  // into its slot {bank, row} by wiring alone.
+  localparam int BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int POS_N = ROWS << BANK_W;
+  localparam int POS_W = ROW_W + BANK_W;
+
+  typedef logic [POS_W-1:0] pos_t;
+
+  function automatic rw_slot_t pos_slot(pos_t pos);
+    pos_slot = rw_slot_t'((int'(pos[BANK_W-1:0]) * ROWS) + int'(pos[POS_W-1:BANK_W]));
   endfunction
 
   function automatic int class_min(int cls);
@@ -62,7 +71,9 @@ module rw_dbuf_alloc
   // ---------------------------------------------------------------------------
 
   // A prefetched slot is out of the free map, so the search for the next ones
-  // runs from flops alone and never waits for this cycle's allocation
+  // runs from flops alone and never waits for this cycle's allocation. The
+  // first slot is the lowest free position and the second the highest, so
+  // the two searches are independent trees.
   logic     [N_SLOT-1:0] free_map_r;
   logic     [N_SLOT-1:0] free_map_nxt;
   logic     [       1:0] pre_vld_r;
@@ -70,9 +81,12 @@ module rw_dbuf_alloc
   logic     [       1:0] pre_vld_nxt;
   rw_slot_t [       1:0] pre_id_nxt;
 
-  logic     [N_SLOT-1:0] search;
-  logic     [N_SLOT-1:0] first_pos;
-  logic     [N_SLOT-1:0] second_pos;
+  logic     [ POS_N-1:0] search;
+  logic     [ POS_N-1:0] search_rev;
+  pos_t                  first_pos;
+  pos_t                  last_rev;
+  pos_t                  last_pos;
+  logic                  last_vld;
   logic     [N_SLOT-1:0] first_map;
   logic     [N_SLOT-1:0] second_map;
   rw_slot_t              first_id;
@@ -81,27 +95,43 @@ module rw_dbuf_alloc
   logic                  second_vld;
 
   always_comb begin
-    for (int p = 0; p < N_SLOT; p++) begin
-      search[p] = free_map_r[search_slot(p)];
+    search = '0;
+    for (int p = 0; p < POS_N; p++) begin
+      if ((p % (1 << BANK_W)) < BANKS) begin
+        search[p] = free_map_r[pos_slot(pos_t'(p))];
+      end
+    end
+    for (int p = 0; p < POS_N; p++) begin
+      search_rev[p] = search[POS_N-1-p];
     end
   end
 
-  assign first_pos  = search & (~search + 1'b1);
-  assign second_pos = (search & ~first_pos) & (~(search & ~first_pos) + 1'b1);
-  assign first_vld  = (search != '0);
-  assign second_vld = ((search & ~first_pos) != '0);
+  rw_prio_enc #(
+    .W(POS_N)
+  ) u_first (
+    .i_vec(search),
+    .o_vld(first_vld),
+    .o_idx(first_pos)
+  );
+
+  rw_prio_enc #(
+    .W(POS_N)
+  ) u_last (
+    .i_vec(search_rev),
+    .o_vld(last_vld),
+    .o_idx(last_rev)
+  );
+
+  assign last_pos   = pos_t'(POS_N - 1) - last_rev;
+  assign first_id   = pos_slot(first_pos);
+  assign second_id  = pos_slot(last_pos);
+  assign second_vld = last_vld && (last_pos != first_pos);
 
   always_comb begin
-    first_id   = '0;
-    second_id  = '0;
-    first_map  = '0;
-    second_map = '0;
-    for (int p = 0; p < N_SLOT; p++) begin
-      first_id |= first_pos[p] ? search_slot(p) : '0;
-      second_id |= second_pos[p] ? search_slot(p) : '0;
-      first_map[search_slot(p)]  = first_pos[p];
-      second_map[search_slot(p)] = second_pos[p];
-    end
+    first_map             = '0;
+    second_map            = '0;
+    first_map[first_id]   = first_vld;
+    second_map[second_id] = second_vld;
   end
 
   // ---------------------------------------------------------------------------
@@ -235,7 +265,7 @@ module rw_dbuf_alloc
     for (int f = 0; f < N_FREE; f++) begin
       if (free_vld_r[f]) begin
         cls_base[free_cls_r[f]] = cls_base[free_cls_r[f]] - 1'b1;
-        used_base = used_base - 1'b1;
+        used_base               = used_base - 1'b1;
       end
     end
     for (int n = 0; n < 3; n++) begin
@@ -380,8 +410,8 @@ module rw_dbuf_alloc
   // Assertions
   // ---------------------------------------------------------------------------
 
-  if (N_SLOT % BANKS != 0) begin : g_bad_banks
-    $error("rw_dbuf_alloc: N_SLOT must split evenly over the banks");
+  if ((N_SLOT % BANKS != 0) || (ROWS != (1 << ROW_W))) begin : g_bad_banks
+    $error("rw_dbuf_alloc: N_SLOT must be BANKS banks of a power-of-two depth");
   end
 
   // No allocation without availability

@@ -6,8 +6,10 @@
 module rw_ram_1r1w
   import rw_ram_pkg::*;
 #(
-    parameter int DEPTH = 128,
-    parameter int WIDTH = 64
+    parameter int      DEPTH = 128,
+    parameter int      WIDTH = 64,
+    // A small array that must not take flops names its macro here
+    parameter rw_mac_e MACRO = pick_1r1w(DEPTH, WIDTH)
 ) (
     input  logic                     i_clk,
     input  logic                     i_re,
@@ -19,7 +21,6 @@ module rw_ram_1r1w
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
-  localparam rw_mac_e MACRO = pick_1r1w(DEPTH, WIDTH);
 
   // ---------------------------------------------------------------------------
   // Flop array

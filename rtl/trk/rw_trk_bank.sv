@@ -89,6 +89,26 @@ module rw_trk_bank
 
   localparam age_t AGE_MAX = '1;
 
+  // The stamp file is far below the flop limit, but in flops every word pays
+  // a hold multiplexer and a read multiplexer. It takes the register file
+  // tiling with the smallest footprint instead.
+  function automatic rw_ram_pkg::rw_mac_e stamp_macro();
+    rw_ram_pkg::rw_mac_e kind;
+    stamp_macro = rw_ram_pkg::RF_FIRST;
+    for (int k = int'(rw_ram_pkg::RF_FIRST) + 1; k <= int'(rw_ram_pkg::RF_LAST); k++) begin
+      kind = rw_ram_pkg::rw_mac_e'(k);
+      if (rw_ram_pkg::tile_area(
+              N, EPOCH_W, kind
+          ) < rw_ram_pkg::tile_area(
+              N, EPOCH_W, stamp_macro
+          )) begin
+        stamp_macro = kind;
+      end
+    end
+  endfunction
+
+  localparam rw_ram_pkg::rw_mac_e STAMP_MACRO = stamp_macro();
+
   function automatic int kind_cnt(int kind);
     case (kind)
       0:       kind_cnt = CNT0;
@@ -303,7 +323,8 @@ module rw_trk_bank
 
   // The engine reads the stamp of the offered or last taken timeout with its
   // entry read. Its read takes the port from the sweep, which then repeats
-  // its word, so the sweep only loses cycles to those two entries.
+  // its word, so the sweep only loses cycles to those two entries. Nothing
+  // is read in reset, while the sweep pointer is still undefined.
   idx_t      rd_idx;
   logic      eng_rd;
   rw_epoch_t stamp_rd;
@@ -315,10 +336,11 @@ module rw_trk_bank
 
   rw_ram_1r1w #(
     .DEPTH(N),
-    .WIDTH(EPOCH_W)
+    .WIDTH(EPOCH_W),
+    .MACRO(STAMP_MACRO)
   ) u_stamp (
     .i_clk  (i_clk),
-    .i_re   (1'b1),
+    .i_re   (i_rst_n),
     .i_raddr(eng_rd ? rd_idx : sweep_r),
     .o_rdata(stamp_rd),
     .i_we   (i_st_vld && is_mine(i_st_trk)),
