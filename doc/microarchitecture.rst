@@ -704,17 +704,21 @@ enables are formed from the grants.
 2. A staged fabric beat, unless the link beat takes its RAM.
 3. A read that was refused in the previous cycle, when the only write for the
    RAM is a fabric beat that can move to the staging register.
-4. A fabric ingress beat, which is staged when it loses its RAM.
+4. A fabric ingress beat, which is staged when it loses its RAM or when the
+   staged beat is written in the same cycle.
 5. Reads, taking turns between the two read ports when both want one RAM.
 
 A write port sends beat 0 and beat 1 of a message in order and never puts
 another message's beat between them, so its beats alternate between the beat 0
-and the beat 1 RAMs. A fabric beat is staged only when the link beat of the same
-beat number, or a waiting read, takes its RAM. In the next cycle the link beat
+and the beat 1 RAMs. A fabric beat is staged when the link beat of the same
+beat number or a waiting read takes its RAM, or when the staged beat ahead of
+it is written in that cycle. In the next cycle the link beat
 has the other beat number, so the staged beat is written. After a read took its
 RAM it can lose once more to a link beat and is written one cycle later. The
 staging register therefore never holds more than one beat, and a fabric beat is
-written at most two cycles after it is presented.
+written at most two cycles after it is presented. At most one fabric beat
+is written a cycle, staged or fresh, so every RAM chooses its write data from
+two buses only, the link beat and the fabric beat.
 
 The read of a beat is safe from the following bounds on its write.
 

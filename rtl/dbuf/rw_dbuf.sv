@@ -187,8 +187,10 @@ module rw_dbuf
     end
   end
 
-  assign fw_go = i_fw_vld && !(i_lw_vld && (lw_ram == fw_ram)) &&
-                 !(st_vld_r && (st_ram == fw_ram)) && !(st_room && late_on_fw);
+  // A fresh fabric beat also moves into the staging register while the
+  // staged beat is written, so one fabric write bus serves every RAM
+  assign fw_go = i_fw_vld && !st_go && !(i_lw_vld && (lw_ram == fw_ram)) &&
+                 !(st_room && late_on_fw);
   assign fw_stage = i_fw_vld && !fw_go;
 
   // Two reads of one RAM take turns unless exactly one of them is late
@@ -261,20 +263,19 @@ module rw_dbuf
   rw_beat_t [N_RAM-1:0] ram_wdata;
   rw_beat_t [N_RAM-1:0] ram_rdata;
 
-  // The staged beat is written with its own data on its RAM. A staged beat
-  // held back by a late read and then by a link write can meet the next
-  // line's fresh beat of the same number on another RAM in the same cycle.
+  rw_beat_t             fab_wdata;
+
+  assign fab_wdata = st_go ? st_data_r : i_fw_data;
+
   always_comb begin
     for (int r = 0; r < N_RAM; r++) begin
       ram_en[r]    = ram_lw[r] || ram_st[r] || ram_fw[r] || (ram_rd[r] != '0);
       ram_we[r]    = ram_lw[r] || ram_st[r] || ram_fw[r];
-      ram_wdata[r] = i_fw_data;
+      ram_wdata[r] = ram_lw[r] ? i_lw_data : fab_wdata;
       if (ram_lw[r]) begin
-        ram_row[r]   = row_of(i_lw_slot);
-        ram_wdata[r] = i_lw_data;
+        ram_row[r] = row_of(i_lw_slot);
       end else if (ram_st[r]) begin
-        ram_row[r]   = row_of(st_slot_r);
-        ram_wdata[r] = st_data_r;
+        ram_row[r] = row_of(st_slot_r);
       end else if (ram_fw[r]) begin
         ram_row[r] = row_of(i_fw_slot);
       end else if (ram_rd[r][RD_LNK]) begin
@@ -419,6 +420,10 @@ module rw_dbuf
       st_wait_r <= st_vld_r && !st_go;
     end
   end
+
+  a_fab_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(st_go && fw_go))
+  else $error("rw_dbuf: staged and fresh fabric beats written in one cycle");
 
   a_stage_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!st_wait_r || st_go))
