@@ -148,6 +148,19 @@ the microarchitecture specification.
 | rw_csr | 1,601 | 2,000 |
 | glue logic at the top | 403 | none |
 
+The tracker and data buffer figures above predate the restructure of those
+units (epoch-stamped ages in a register-file macro, no beat valid bits, one
+fabric write bus). Each unit synthesized alone gives the following, before
+and after it.
+
+| Unit | Cells before | Cells after | Budget | Setup slack before | Setup slack after | Make target |
+|---|---|---|---|---|---|---|
+| rw_otrk | 14,667 | 11,396 | 7,000 | 378 ps | 451 ps | `make synth-unit UNIT=rw_otrk` |
+| rw_itrk | 16,554 | 13,438 | 8,000 | 393 ps | 456 ps | `make synth-unit UNIT=rw_itrk` |
+| rw_dbuf | 28,251 | 20,341 | 12,000 | -129 ps | 193 ps | `make synth-unit UNIT=rw_dbuf` |
+
+The whole design has not been synthesized again since.
+
 `make pnr` has not been run. The reduced size set is meant for it.
 
 ## Known issues
@@ -169,9 +182,20 @@ reason. Failing tests stay in the suite and are listed in
   cells). The 272-entry address CAM alone is about 52,000 cells, because
   every address bit pays a hold multiplexer (ASAP7 has no enable flop), so
   rw_cfl cannot meet its budget of 44,000 without clock-gated entries, which
-  need a layout run to prove. The tracker units keep per-entry state and
-  ages in flops, and the data buffer keeps beat valid bits and a class array
-  in flops. Every unit but rw_fab_if and rw_csr is over its budget.
+  need a layout run to prove. Every unit but rw_fab_if and rw_csr is over
+  its budget.
+- The tracker units (11,396 and 13,438 cells against 7,000 and 8,000,
+  `make synth-unit`) still keep the valid, state, response-arrived and
+  release fields of every entry in flops, because the engine reads them by
+  a tracker index that is known only in lookup or in the cycle a CompAck
+  arrives (microarchitecture specification, section 7.5). Moving them into
+  the tracker RAMs needs the engine to read the holder's state from RAM or
+  from the CAM entry, which has not been done.
+- The data buffer is 20,341 cells against 12,000 (`make synth-unit
+  UNIT=rw_dbuf`). About 9,700 of them are the slot allocator (the free map
+  and its two searches, and the class of every slot, read by four free
+  ports), and most of the rest are the 256-bit write and read multiplexers
+  of the six RAMs.
 - Setup slack at 533 MHz is -772 ps before placement (`make synth`), a
   target missed after two timing rounds. The best figure measured was
   -701 ps, on a revision before the queue and data path changes (-1,128 ps
