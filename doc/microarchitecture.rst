@@ -73,8 +73,8 @@ Stage        Work
 ===========  ===============================================================
 Select       Class arbitration and admission, tracker and slot preallocation,
              CAM compare, tracker entry read and filter lookup issued
-Lookup       CAM, tracker and filter results arrive, interlocks, hardware
-             cases, 10-bit table index formed
+Lookup       Lookup entry and skid entry. CAM, tracker and filter results
+             arrive, interlocks, hardware cases, 10-bit table index formed
 Table read   Table RAM returns the 64-bit entry
 Execute      Messages built, filter update and victim, slot and tracker
              actions decided
@@ -82,9 +82,17 @@ Commit       Tracker, CAM, filter and slot writes, messages pushed, trace
              record
 ===========  ===============================================================
 
-The port that issues the CAM compare and the tracker and filter reads is
-chosen from a register, so the hold signal of lookup never reaches a read
-address. An event for an existing tracker takes its line address from the
+Lookup has two entries in two registers that are used in turn. A flop
+names the register of the lookup entry, and the other register is the skid
+entry. Select takes an event whenever the skid entry is free at the start of
+the cycle. The event goes to the lookup entry when lookup is empty, and to
+the skid entry otherwise. When the lookup entry leaves, the flop turns and
+the skid entry becomes the lookup entry.
+
+The CAM compare and the tracker and filter reads share one port. It is
+given, from flops, to the lookup entry when that entry repeats its reads,
+otherwise to the skid entry when it is full, and otherwise to the select
+candidate. An event for an existing tracker takes its line address from the
 tracker entry in lookup. A wake or a resend replay needs the CAM and the
 filter with that address, so it spends two extra cycles in lookup.
 
@@ -162,9 +170,16 @@ A younger event is held in lookup while an older event in table read,
 execute or commit has the same tracker, the same filter set or the same
 line. The CAM, tracker and filter reads return the state before the clock
 edge, so lookup also compares against the event that committed in the
-previous cycle. A compare result that the conflict unit marks stale
-(section 7.2) is not current either. A held event repeats its reads in the
-following cycle, so a hold costs at least two cycles. There are no bypasses.
+previous cycle and against the fast release of the previous cycle. An
+event whose holder is released by a fast release in the same cycle is held
+too (section 3.5). A compare result that the conflict unit marks stale
+(section 7.2) is not current either. A held event repeats its reads, so a
+hold costs at least two cycles. There are no bypasses. The skid entry is not
+checked until it becomes the lookup entry.
+
+A timeout is checked against the tracker state writes of commit in both
+entries, because the skid entry can wait there while an older event of its
+tracker commits.
 
 The following cases are decided by hardware before the table is read, in
 this order.
@@ -191,6 +206,55 @@ this order.
 A new request that finds a holder goes to the table, which decides whether
 it waits. A woken snoop that finds no holder and is kept by its row takes
 the line lock.
+
+3.5 Hold timing
+---------------
+
+The hold of lookup is decided late in the cycle, from the CAM result, the
+filter way and the tracker entry. It therefore drives only narrow flops:
+the flop of the lookup register, the valid bits of both entries, the port
+flop, the read-current flags and the valid bit of table read. Select sees
+only whether the skid entry is free, so its admission, pops, preallocation
+and wake takes never wait for the hold. The table RAM is read in every
+cycle that lookup holds an event and no window read takes its port, and the
+table read registers load in every cycle, so neither depends on the hold.
+Every RAM address and every CAM compare operand comes from a register: the
+select candidate, an entry of lookup, or the registered holder.
+
+The table index is formed in lookup from the filter state of the hit way,
+the holder that the CAM encode gives and that holder's tracker state, in
+one stage. Lookup keeps no other path from a read result to a read port.
+A snoop that meets a holder reads the holder's tracker entry with the
+holder taken from a register, in the cycle after the compare.
+
+A fast release does not wait for the holder of the lookup entry. It waits
+for an event that names its tracker as the own tracker of either entry of
+lookup, or as the own tracker or holder of an event in table read, execute
+or commit. The holders of those stages and every own tracker come from
+registers, so the release and its block of select never depend on a read
+result. A lookup entry keyed on the tracker that is released in the same
+cycle is held and repeats its reads, as it would after a release in the
+previous cycle.
+
+The costs of this structure are given in the following table, in cycles
+beyond those of a pipeline without a skid entry.
+
+====================================================  ====================
+Case                                                  Cost
+====================================================  ====================
+Event taken while lookup is empty or its entry        None
+leaves
+Skid entry whose reads were issued in the cycle the   None
+lookup entry left
+Skid entry whose reads were not issued in that        2, the reads are
+cycle                                                 repeated
+Lookup entry keyed on a holder released in the same   2, the reads are
+cycle                                                 repeated
+Snoop that meets a holder after a repeated compare    1
+====================================================  ====================
+
+The uncontended latencies of section 10.1 do not change, because an event
+that finds lookup free passes as before.
 
 4. Table Entry
 ==============
@@ -345,18 +409,17 @@ read.
 
 One release is applied a cycle, alternating between CompAcks and link
 releases. A release fires only when no event from lookup to commit names its
-tracker, as its own tracker or as the holder it was keyed on, and while the
-conflict unit has no list job queued (section 7.2). While a release waits,
+tracker as given in section 3.5, and while the conflict unit has no list
+job queued (section 7.2). While a release waits,
 select takes no event, because the line of the released tracker is not known
 without a tracker read. Every release is traced. It rides in the record of
 the commit of its cycle (``rel_vld`` and ``rel_trk``) and is applied after
 that commit, or makes a record of its own with ``frel`` set when nothing
 commits.
 
-A release can go ahead of an event held in lookup whose compare has not yet
-returned. That event then sees the release in its previous-commit
-comparison and repeats its reads, so it is keyed without the released
-holder.
+A release can go ahead of an event in lookup that is keyed on the released
+tracker as its holder. That event sees the release in the same or the next
+cycle and repeats its reads, so it is keyed without the released holder.
 
 7. Conflict Unit
 ================
