@@ -337,6 +337,8 @@ module rw_pe
 
   rw_pe_tag_t [3:0] older;
   rw_pe_tag_t       lkp_tag;
+  rw_pe_tag_t       skid_tag;
+  logic             lkp_tbl_rd;
   rw_pe_tag_t       tread_tag;
   rw_pe_tag_t       exec_tag;
   rw_pe_tag_t       cmt_tag;
@@ -385,9 +387,13 @@ module rw_pe
     .i_older       (older),
     .i_rel_last_vld(rel_last_vld),
     .i_rel_last_trk(rel_last_trk),
+    .i_rel_now_vld (o_trk_frel_vld),
+    .i_rel_now_trk (o_trk_frel_trk),
     .i_tbl_re      (i_tbl_re),
     .o_vld         (lkp_vld),
     .o_tag         (lkp_tag),
+    .o_skid_tag    (skid_tag),
+    .o_tbl_rd      (lkp_tbl_rd),
     .o_adv         (lkp_adv),
     .o_tidx        (lkp_tidx),
     .o_out         (lkp_out)
@@ -397,7 +403,9 @@ module rw_pe
   // Transition table
   // ---------------------------------------------------------------------------
 
-  // The window read takes the port, and lookup holds for that cycle
+  // The window read takes the port, and lookup holds for that cycle. The
+  // table is read in every cycle lookup has an event, so that the hold
+  // reaches neither the enable nor the table read registers.
   logic [TBL_W-1:0] tbl_rdata;
 
   rw_ram_1r1w #(
@@ -405,7 +413,7 @@ module rw_pe
     .WIDTH(TBL_W)
   ) u_tbl (
     .i_clk  (i_clk),
-    .i_re   (i_tbl_re || lkp_adv),
+    .i_re   (i_tbl_re || lkp_tbl_rd),
     .i_raddr(i_tbl_re ? i_tbl_raddr : lkp_tidx),
     .o_rdata(tbl_rdata),
     .i_we   (i_tbl_we),
@@ -506,7 +514,7 @@ module rw_pe
     .o_park_node   (o_park_node),
     .o_park_id     (o_park_id),
     .i_park_rdy    (i_park_rdy),
-    .i_stage       ({cmt_tag, exec_tag, tread_tag, lkp_tag}),
+    .i_stage       ({cmt_tag, exec_tag, tread_tag, lkp_tag, skid_tag}),
     .i_cfl_busy    (i_cfl_busy),
     .o_trk_frel_vld(o_trk_frel_vld),
     .o_trk_frel_trk(o_trk_frel_trk),

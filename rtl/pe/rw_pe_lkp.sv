@@ -50,11 +50,15 @@ module rw_pe_lkp
   input rw_pe_tag_t [3:0] i_older,
   input logic             i_rel_last_vld,
   input rw_trk_t          i_rel_last_trk,
+  input logic             i_rel_now_vld,
+  input rw_trk_t          i_rel_now_trk,
   input logic             i_tbl_re,
 
   // Table read and the next stage
   output logic       o_vld,
   output rw_pe_tag_t o_tag,
+  output rw_pe_tag_t o_skid_tag,
+  output logic       o_tbl_rd,
   output logic       o_adv,
   output rw_tidx_t   o_tidx,
   output rw_pe_lkp_t o_out
@@ -64,8 +68,14 @@ module rw_pe_lkp
   // Stage registers
   // ---------------------------------------------------------------------------
 
-  logic        vld_r;
-  rw_pe_sel_t  lkp_r;
+  rw_pe_sel_t [1:0] entry_r;
+  logic       [1:0] entry_vld_r;
+  logic             head_r;
+  logic             vld_r;
+  rw_pe_sel_t       lkp;
+  logic             skid_vld;
+  rw_pe_sel_t       skid;
+
   logic        port_r;
   logic        cur_trk_r;
   logic        cur_cmp_r;
@@ -78,7 +88,15 @@ module rw_pe_lkp
   rw_trk_t     want_trk_r;
 
   logic        hold;
-  logic        load;
+  logic        leave;
+  logic        head_nxt;
+  logic        tgt;
+
+  // Lookup entry and skid entry
+  assign vld_r    = entry_vld_r[head_r];
+  assign lkp      = entry_r[head_r];
+  assign skid_vld = entry_vld_r[!head_r];
+  assign skid     = entry_r[!head_r];
 
   // ---------------------------------------------------------------------------
   // Event view
@@ -100,32 +118,32 @@ module rw_pe_lkp
   logic        snoop;
 
   assign ent_now   = cur_trk_r ? i_trk_rd_ent : ent_r;
-  assign own_state = i_trk_state[lkp_r.trk];
-  assign wake_snp  = lkp_r.src == SRC_WAKE_SNP;
-  assign wake_req  = lkp_r.src == SRC_WAKE_REQ;
-  assign snoop     = (lkp_r.src == SRC_FAB_SNP) || (lkp_r.src == SRC_LNK_SNP) || wake_snp;
+  assign own_state = i_trk_state[lkp.trk];
+  assign wake_snp  = lkp.src == SRC_WAKE_SNP;
+  assign wake_req  = lkp.src == SRC_WAKE_REQ;
+  assign snoop     = (lkp.src == SRC_FAB_SNP) || (lkp.src == SRC_LNK_SNP) || wake_snp;
 
   // A resend of an idle tracker is the hardware resend of a request that
   // found no way, so it replays the stored request like a wake
-  assign replay    = wake_snp || (wake_req && (!lkp_r.resend || (own_state == ST_IDLE)));
+  assign replay    = wake_snp || (wake_req && (!lkp.resend || (own_state == ST_IDLE)));
 
   always_comb begin
-    if (lkp_r.is_new) begin
-      agent = (lkp_r.src == SRC_LNK_REQ) || (lkp_r.src == SRC_FAB_SNP);
+    if (lkp.is_new) begin
+      agent = (lkp.src == SRC_LNK_REQ) || (lkp.src == SRC_FAB_SNP);
     end else begin
-      agent = kind_is_agent(lkp_r.kind);
+      agent = kind_is_agent(lkp.kind);
     end
   end
 
-  assign need_trk = !lkp_r.is_new;
-  assign need_cmp = lkp_r.is_new || wake_snp;
-  assign need_sf  = agent && (lkp_r.is_new || replay);
-  assign addr_ok  = lkp_r.is_new || ent_cap_r;
-  assign line     = lkp_r.is_new ? lkp_r.evt.addr : ent_now.addr;
-  assign line_reg = lkp_r.is_new ? lkp_r.evt.addr : ent_r.addr;
+  assign need_trk = !lkp.is_new;
+  assign need_cmp = lkp.is_new || wake_snp;
+  assign need_sf  = agent && (lkp.is_new || replay);
+  assign addr_ok  = lkp.is_new || ent_cap_r;
+  assign line     = lkp.is_new ? lkp.evt.addr : ent_now.addr;
+  assign line_reg = lkp.is_new ? lkp.evt.addr : ent_r.addr;
 
   always_comb begin
-    evt = lkp_r.evt;
+    evt = lkp.evt;
     if (replay) begin
       evt.code      = ent_now.code;
       evt.wake      = 1'b1;
@@ -144,7 +162,7 @@ module rw_pe_lkp
     end else if (wake_req) begin
       evt.code = agent ? EV_A_RESEND : EV_H_RESEND;
       evt.addr = ent_now.addr;
-    end else if (!lkp_r.is_new) begin
+    end else if (!lkp.is_new) begin
       evt.addr = ent_now.addr;
     end
   end
@@ -153,8 +171,9 @@ module rw_pe_lkp
   // Read ports
   // ---------------------------------------------------------------------------
 
-  // The ports serve lookup only in the cycle after a hold or a stale load.
-  // The choice is registered, so the hold never reaches the read addresses.
+  // The port serves the lookup entry only in the cycle after a hold or after
+  // it moved up without current reads, then the skid entry, then select. The
+  // choice is registered, so the hold never reaches the read addresses.
   // A snoop that meets a holder also reads the holder's entry, after its own
   // entry has been captured, so that rows under t_hold can build from it
   logic    holder_vld;
@@ -180,30 +199,49 @@ module rw_pe_lkp
   assign way_owner  = rw_trk_t'(ITRK_BASE) + rw_trk_t'(i_sf_hit_ent.owner);
   assign holder_vld = cam_vld || (need_cmp && cmp_cur && snp_pend);
   assign holder     = snp_pend ? way_owner : i_cmp_holder;
-  assign hent_need  = snoop && holder_vld && (holder != lkp_r.trk);
+  assign hent_need  = snoop && holder_vld && (holder != lkp.trk);
 
-  // The way owner's entry is read only from the registered request, a cycle
-  // later than a CAM holder's, to keep the filter read off the address
+  // The holder's entry is read only from the registered request, a cycle
+  // after the compare, to keep the CAM encode off the tracker read address
   assign own_have   = ent_cap_r || cur_trk_r;
-  assign want_hent  = cmp_cur ? (snoop && cam_vld && (i_cmp_holder != lkp_r.trk)) : want_hent_r;
-  assign want_trk   = cmp_cur ? i_cmp_holder : want_trk_r;
+  assign want_hent  = want_hent_r;
+  assign want_trk   = want_trk_r;
   assign rd_hent    = port_r && want_hent && (!need_trk || own_have);
+
+  // Reads not for the lookup entry go to the skid entry or the candidate
+  logic       both;
+  logic       next_vld;
+  logic       next_new;
+  rw_pe_src_e next_src;
+  rw_trk_t    next_trk;
+  rw_addr_t   next_addr;
+  logic       iss_ok;
+  logic       iss_reg;
+
+  assign both      = vld_r && skid_vld;
+  assign next_vld  = both || i_cand_vld;
+  assign next_new  = both ? skid.is_new : i_cand.is_new;
+  assign next_src  = both ? skid.src : i_cand.src;
+  assign next_trk  = both ? skid.trk : i_cand.trk;
+  assign next_addr = both ? skid.evt.addr : i_cand.evt.addr;
+  assign iss_ok   = port_r || both || i_take;
+  assign iss_reg  = port_r ? head_r : (vld_r ? !head_r : head_r);
 
   always_comb begin
     if (port_r) begin
       o_trk_rd_vld = vld_r && (need_trk || rd_hent);
-      o_trk_rd_trk = rd_hent ? want_trk : lkp_r.trk;
+      o_trk_rd_trk = rd_hent ? want_trk : lkp.trk;
       o_cmp_vld    = vld_r && need_cmp && addr_ok;
       o_cmp_addr   = line_reg;
       o_sf_rd_vld  = vld_r && need_sf && addr_ok;
       o_sf_rd_addr = line_reg;
     end else begin
-      o_trk_rd_vld = i_cand_vld && !i_cand.is_new;
-      o_trk_rd_trk = i_cand.trk;
-      o_cmp_vld    = i_cand_vld && i_cand.is_new;
-      o_cmp_addr   = i_cand.evt.addr;
-      o_sf_rd_vld  = i_cand_vld && ((i_cand.src == SRC_LNK_REQ) || (i_cand.src == SRC_FAB_SNP));
-      o_sf_rd_addr = i_cand.evt.addr;
+      o_trk_rd_vld = next_vld && !next_new;
+      o_trk_rd_trk = next_trk;
+      o_cmp_vld    = next_vld && next_new;
+      o_cmp_addr   = next_addr;
+      o_sf_rd_vld  = next_vld && ((next_src == SRC_LNK_REQ) || (next_src == SRC_FAB_SNP));
+      o_sf_rd_addr = next_addr;
     end
   end
 
@@ -223,7 +261,7 @@ module rw_pe_lkp
   // The way owner is never the snoop itself, so its check needs no compare
   // with the event's own tracker and stays short after the filter read
   assign hent_ok = snp_pend ? (cur_hent_r && (hent_trk_r == way_owner)) :
-                   (!(snoop && cam_vld && (i_cmp_holder != lkp_r.trk)) ||
+                   (!(snoop && cam_vld && (i_cmp_holder != lkp.trk)) ||
                     (cur_hent_r && (hent_trk_r == i_cmp_holder)));
   assign fresh = own_ok && (!need_cmp || cmp_cur) && (!need_sf || cur_sf_r) && hent_ok;
 
@@ -235,7 +273,7 @@ module rw_pe_lkp
   always_comb begin
     for (int s = 0; s < 4; s++) begin
       older_hit[s] = i_older[s].vld &&
-                     ((!lkp_r.is_new && i_older[s].trk_vld && (i_older[s].trk == lkp_r.trk)) ||
+                     ((!lkp.is_new && i_older[s].trk_vld && (i_older[s].trk == lkp.trk)) ||
                       (cam_vld && i_older[s].trk_vld && (i_older[s].trk == i_cmp_holder)) ||
                       (i_older[s].line == line) ||
                       (agent && i_older[s].agent &&
@@ -243,8 +281,11 @@ module rw_pe_lkp
     end
   end
 
-  assign rel_hit = i_rel_last_vld && ((!lkp_r.is_new && (i_rel_last_trk == lkp_r.trk)) ||
-                                      (cam_vld && (i_rel_last_trk == i_cmp_holder)));
+  // A release of this cycle never names the entry's own tracker, which
+  // blocks it, but it may name the holder that the entry is keyed on
+  assign rel_hit = (i_rel_last_vld && ((!lkp.is_new && (i_rel_last_trk == lkp.trk)) ||
+                                       (cam_vld && (i_rel_last_trk == i_cmp_holder)))) ||
+                   (i_rel_now_vld && holder_vld && (i_rel_now_trk == holder));
 
   assign hold = vld_r && (!fresh || (|older_hit) || rel_hit || i_tbl_re);
 
@@ -260,7 +301,7 @@ module rw_pe_lkp
   logic internal;
   logic drop;
 
-  assign internal  = lkp_r.src inside {SRC_WAKE_SNP, SRC_WAKE_REQ, SRC_OTRK_TO, SRC_ITRK_TO,
+  assign internal  = lkp.src inside {SRC_WAKE_SNP, SRC_WAKE_REQ, SRC_OTRK_TO, SRC_ITRK_TO,
                                        SRC_OTRK_PL, SRC_ITRK_PL};
 
   // A timeout taken while an older event of its tracker was still in flight
@@ -269,22 +310,36 @@ module rw_pe_lkp
   // A state write is seen here one cycle after commit, which covers the
   // cycle of the pop, and the interlock holds the timeout until the last
   // older write has been seen.
-  logic    timeout;
-  logic    st_seen_vld_r;
-  rw_trk_t st_seen_trk_r;
-  logic    to_stale;
-  logic    to_stale_r;
+  // Both entries watch the writes, because the skid entry can wait there
+  // while an older event of its tracker commits.
+  logic       timeout;
+  logic       st_seen_vld_r;
+  rw_trk_t    st_seen_trk_r;
+  logic [1:0] entry_stale;
+  logic [1:0] to_stale_r;
+  logic       to_stale;
 
-  assign timeout  = (lkp_r.src == SRC_OTRK_TO) || (lkp_r.src == SRC_ITRK_TO);
-  assign to_stale = to_stale_r || (timeout && st_seen_vld_r && (st_seen_trk_r == lkp_r.trk));
+  assign timeout = (lkp.src == SRC_OTRK_TO) || (lkp.src == SRC_ITRK_TO);
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      entry_stale[e] = to_stale_r[e] ||
+                       (((entry_r[e].src == SRC_OTRK_TO) || (entry_r[e].src == SRC_ITRK_TO)) &&
+                        st_seen_vld_r && (st_seen_trk_r == entry_r[e].trk));
+    end
+  end
+
+  assign to_stale = entry_stale[head_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       st_seen_vld_r <= 1'b0;
-      to_stale_r    <= 1'b0;
+      to_stale_r    <= '0;
     end else begin
       st_seen_vld_r <= i_trk_st_vld;
-      to_stale_r    <= !load && vld_r && to_stale;
+      for (int e = 0; e < 2; e++) begin
+        to_stale_r[e] <= !(i_take && (tgt == 1'(e))) && entry_vld_r[e] && entry_stale[e];
+      end
     end
   end
 
@@ -292,11 +347,17 @@ module rw_pe_lkp
     st_seen_trk_r <= i_trk_st_trk;
   end
 
-  assign drop      = vld_r && !hold && internal && (!i_trk_vld[lkp_r.trk] || to_stale);
-  assign port_next = !port_r || (snoop && need_cmp && !cmp_cur);
+  assign drop      = vld_r && !hold && internal && (!i_trk_vld[lkp.trk] || to_stale);
+  // A snoop keeps the port while its compare or its holder's entry is owed
+  assign port_next = !port_r || (snoop && need_cmp && (!cmp_cur || (hent_need && !hent_ok)));
   assign o_adv     = vld_r && !hold && !drop;
-  assign o_ready   = !vld_r || !hold;
-  assign load      = i_take;
+  assign o_ready   = !both;
+  assign o_tbl_rd  = vld_r;
+
+  // Entry movement, from the hold to narrow flops only
+  assign leave    = vld_r && !hold;
+  assign head_nxt = leave ? !head_r : head_r;
+  assign tgt      = vld_r ? !head_r : head_r;
 
   // ---------------------------------------------------------------------------
   // Table index
@@ -311,10 +372,10 @@ module rw_pe_lkp
   assign fst          = (need_sf && i_sf_hit) ? i_sf_hit_ent.st : FST_I;
 
   always_comb begin
-    if (lkp_r.is_new) begin
+    if (lkp.is_new) begin
       key_state = holder_vld ? holder_state : ST_IDLE;
     end else if (wake_snp) begin
-      key_state = (holder_vld && (holder != lkp_r.trk)) ? holder_state : ST_IDLE;
+      key_state = (holder_vld && (holder != lkp.trk)) ? holder_state : ST_IDLE;
     end else begin
       key_state = own_state;
     end
@@ -335,6 +396,8 @@ module rw_pe_lkp
   // ---------------------------------------------------------------------------
 
   logic      plost;
+  logic      skid_wake;
+  logic      cmp_woke;
   logic      snoop_kind;
   logic      holder_woke;
   logic      park_run;
@@ -347,35 +410,41 @@ module rw_pe_lkp
   logic      hw_line;
   logic      hw_run;
 
-  assign plost = i_peer_lost && ((lkp_r.src == SRC_FAB_REQ) || (lkp_r.src == SRC_FAB_SNP));
+  // A wake taken into the skid entry has left its offer but not yet run, so
+  // its tracker still counts as woken for the older entry in lookup
+  assign skid_wake = skid_vld && ((skid.src == SRC_WAKE_SNP) ||
+                                  ((skid.src == SRC_WAKE_REQ) && !skid.resend));
+  assign cmp_woke  = i_cmp_woke || (skid_wake && (skid.trk == i_cmp_holder));
+
+  assign plost = i_peer_lost && ((lkp.src == SRC_FAB_REQ) || (lkp.src == SRC_FAB_SNP));
 
   // Parked requests are woken on the snoop port too, so the kind decides
-  assign snoop_kind = lkp_r.is_new ? snoop :
-                      ((lkp_r.kind == KIND_SNP_OUT) || (lkp_r.kind == KIND_SNP_IN));
+  assign snoop_kind = lkp.is_new ? snoop :
+                      ((lkp.kind == KIND_SNP_OUT) || (lkp.kind == KIND_SNP_IN));
 
   // A holder whose lock handoff or parked wake is not yet taken has not run,
   // so its state says nothing of the line. A snoop parks until select takes
   // that wake, and is then keyed again behind it.
   // The woken flag is the CAM holder's, so a snoop keyed on a victim's way
   // owner does not use it
-  assign holder_woke = cam_vld && !snp_pend && (i_cmp_holder != lkp_r.trk) && i_cmp_woke;
+  assign holder_woke = cam_vld && !snp_pend && (i_cmp_holder != lkp.trk) && cmp_woke;
   assign park_run = snoop_kind && holder_woke;
 
-  assign park_arr = snoop && holder_vld && (holder != lkp_r.trk) && i_trk_rsp_arr[holder];
+  assign park_arr = snoop && holder_vld && (holder != lkp.trk) && i_trk_rsp_arr[holder];
 
   // A new request with a holder goes to the table, which makes it wait
   assign park_pend = need_sf && i_sf_hit && i_sf_hit_ent.pend && !snoop &&
-                     (!lkp_r.is_new || !holder_vld);
+                     (!lkp.is_new || !holder_vld);
 
   // The lock passes to the oldest waiter before that waiter replays, so a
   // holder in state 0 is a request not yet started. A new request queues
   // behind it here, because the table reads state 0 as a free line.
-  assign idle_wait = lkp_r.is_new && !snoop && holder_vld &&
-                     ((holder_state == ST_IDLE) || i_cmp_woke);
+  assign idle_wait = lkp.is_new && !snoop && holder_vld &&
+                     ((holder_state == ST_IDLE) || cmp_woke);
 
   assign no_way = need_sf && code_allocates(
       evt.code
-  ) && !i_sf_hit && !i_sf_alloc_ok && (!lkp_r.is_new || !holder_vld);
+  ) && !i_sf_hit && !i_sf_alloc_ok && (!lkp.is_new || !holder_vld);
 
   always_comb begin
     hw      = HW_NONE;
@@ -407,17 +476,17 @@ module rw_pe_lkp
 
   always_comb begin
     o_out              = '0;
-    o_out.src          = lkp_r.src;
-    o_out.is_new       = lkp_r.is_new;
-    o_out.kind         = lkp_r.kind;
-    o_out.trk          = lkp_r.trk;
-    o_out.slot0        = lkp_r.slot0;
-    o_out.slot1        = lkp_r.slot1;
+    o_out.src          = lkp.src;
+    o_out.is_new       = lkp.is_new;
+    o_out.kind         = lkp.kind;
+    o_out.trk          = lkp.trk;
+    o_out.slot0        = lkp.slot0;
+    o_out.slot1        = lkp.slot1;
     o_out.evt          = evt;
     o_out.replay       = replay;
     o_out.agent        = agent;
     o_out.line         = line;
-    o_out.ent          = lkp_r.is_new ? '0 : ent_now;
+    o_out.ent          = lkp.is_new ? '0 : ent_now;
     o_out.tidx         = o_tidx;
     o_out.holder_vld   = holder_vld;
     o_out.holder       = holder;
@@ -438,22 +507,38 @@ module rw_pe_lkp
     o_out.hent         = i_trk_rd_ent;
   end
 
-  assign o_vld            = vld_r;
-  assign o_tag.vld        = vld_r;
-  assign o_tag.trk_vld    = !lkp_r.is_new;
-  assign o_tag.trk        = lkp_r.trk;
-  assign o_tag.line       = line;
-  assign o_tag.agent      = agent;
-  assign o_tag.holder_vld = holder_vld;
-  assign o_tag.holder     = holder;
+  // Fast release sees only the own trackers of the two entries
+  assign o_vld                 = vld_r || skid_vld;
+  assign o_tag.vld             = vld_r;
+  assign o_tag.trk_vld         = !lkp.is_new;
+  assign o_tag.trk             = lkp.trk;
+  assign o_tag.line            = line_reg;
+  assign o_tag.agent           = agent;
+  assign o_tag.holder_vld      = 1'b0;
+  assign o_tag.holder          = '0;
+  assign o_skid_tag.vld        = skid_vld;
+  assign o_skid_tag.trk_vld    = !skid.is_new;
+  assign o_skid_tag.trk        = skid.trk;
+  assign o_skid_tag.line       = skid.evt.addr;
+  assign o_skid_tag.agent      = 1'b0;
+  assign o_skid_tag.holder_vld = 1'b0;
+  assign o_skid_tag.holder     = '0;
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
 
+  logic head_new;
+  logic iss_here;
+
+  // The event of the next lookup entry differs from this one's
+  assign head_new = leave || !vld_r;
+  assign iss_here = iss_ok && (iss_reg == head_nxt);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vld_r       <= 1'b0;
+      entry_vld_r <= '0;
+      head_r      <= 1'b0;
       port_r      <= 1'b0;
       cur_trk_r   <= 1'b0;
       cur_cmp_r   <= 1'b0;
@@ -461,40 +546,46 @@ module rw_pe_lkp
       ent_cap_r   <= 1'b0;
       cur_hent_r  <= 1'b0;
       want_hent_r <= 1'b0;
-    end else if (load) begin
-      vld_r       <= 1'b1;
-      cur_trk_r   <= !port_r && !i_cand.is_new;
-      cur_cmp_r   <= !port_r && i_cand.is_new;
-      cur_sf_r    <= !port_r && o_sf_rd_vld && i_sf_rd_rdy;
-      ent_cap_r   <= 1'b0;
-      cur_hent_r  <= 1'b0;
-      want_hent_r <= 1'b0;
-    end else if (hold) begin
-      port_r     <= port_next;
-      cur_trk_r  <= port_r && o_trk_rd_vld && !rd_hent;
-      cur_cmp_r  <= port_r && o_cmp_vld;
-      cur_sf_r   <= port_r && o_sf_rd_vld && i_sf_rd_rdy;
-      cur_hent_r <= rd_hent;
-      if (cur_trk_r) begin
-        ent_cap_r <= 1'b1;
-      end
-      if (cmp_cur) begin
-        want_hent_r <= hent_need;
-      end
     end else begin
-      vld_r  <= 1'b0;
-      port_r <= 1'b0;
+      head_r <= head_nxt;
+      if (leave) begin
+        entry_vld_r[head_r] <= 1'b0;
+      end
+      if (i_take) begin
+        entry_vld_r[tgt] <= 1'b1;
+      end
+
+      cur_trk_r  <= iss_here && o_trk_rd_vld && !rd_hent;
+      cur_cmp_r  <= iss_here && o_cmp_vld;
+      cur_sf_r   <= iss_here && o_sf_rd_vld && i_sf_rd_rdy;
+      cur_hent_r <= iss_here && rd_hent;
+
+      // An entry that moves up without current reads takes the port at once
+      if (head_new) begin
+        port_r      <= (skid_vld || i_take) && !iss_here;
+        ent_cap_r   <= 1'b0;
+        want_hent_r <= 1'b0;
+      end else begin
+        port_r <= port_next;
+        if (cur_trk_r) begin
+          ent_cap_r <= 1'b1;
+        end
+        if (cmp_cur) begin
+          want_hent_r <= hent_need;
+        end
+      end
     end
   end
 
+  // Wide registers load from flops only
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      lkp_r <= i_cand;
+    if (i_take) begin
+      entry_r[tgt] <= i_cand;
     end
-    if (hold && cur_trk_r) begin
+    if (cur_trk_r) begin
       ent_r <= i_trk_rd_ent;
     end
-    if (hold && cmp_cur) begin
+    if (cmp_cur) begin
       want_trk_r <= holder;
     end
     if (rd_hent) begin
@@ -507,11 +598,21 @@ module rw_pe_lkp
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_load_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> o_ready);
+  a_take_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_ready);
 
   a_hold_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |=> vld_r && $stable(lkp_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hold |=> vld_r && $stable(head_r) && $stable(lkp));
+
+  // The skid entry is full only behind a lookup entry
+  a_skid_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_vld |-> vld_r);
+
+  // An entry never overtakes the one ahead of it
+  a_skid_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skid_vld && !leave |=> skid_vld && $stable(skid));
 
   // An event leaves lookup only with current reads and no older match
   a_adv_clean :
@@ -519,7 +620,7 @@ module rw_pe_lkp
     o_adv |-> fresh && !(|older_hit) && !rel_hit && !i_tbl_re);
 
   a_drop_wake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !lkp_r.is_new && internal);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !lkp.is_new && internal);
 
   a_stale_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) to_stale |-> timeout);
@@ -536,7 +637,7 @@ module rw_pe_lkp
   // pending
   a_no_key_on_woke :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_adv && holder_woke && (lkp_r.is_new || snoop_kind) |-> (hw != HW_NONE));
+    o_adv && holder_woke && (lkp.is_new || snoop_kind) |-> (hw != HW_NONE));
 `endif
 
 endmodule

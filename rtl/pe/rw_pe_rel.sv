@@ -31,8 +31,8 @@ module rw_pe_rel
   output rw_fid_t  o_park_id,
   input  logic     i_park_rdy,
 
-  // Lookup to commit, and the list jobs of the conflict unit
-  input rw_pe_tag_t [3:0] i_stage,
+  // Skid entry to commit, and the list jobs of the conflict unit
+  input rw_pe_tag_t [4:0] i_stage,
   input logic             i_cfl_busy,
 
   // Release
@@ -49,9 +49,11 @@ module rw_pe_rel
   // Candidates
   // ---------------------------------------------------------------------------
 
-  function automatic logic named(rw_pe_tag_t [3:0] stage, rw_trk_t trk);
+  // Lookup gives no holder, because it holds an event keyed on a holder
+  // that is released in the same cycle
+  function automatic logic named(rw_pe_tag_t [4:0] stage, rw_trk_t trk);
     named = 1'b0;
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < 5; s++) begin
       if (stage[s].vld &&
           ((stage[s].trk_vld && (stage[s].trk == trk)) ||
            (stage[s].holder_vld && (stage[s].holder == trk)))) begin
