@@ -236,6 +236,14 @@ result. A lookup entry keyed on the tracker that is released in the same
 cycle is held and repeats its reads, as it would after a release in the
 previous cycle.
 
+Select can take an event while the lookup entry is held, which it could
+not do without the skid entry. The only state that such a take changes and
+that lookup reads is the woken flag of section 7.4, because a wake taken
+into the skid entry has left its offer register but has not yet run.
+Lookup therefore also counts the holder as woken while the skid entry holds
+its parked wake or its lock handoff, so that no event is keyed on a holder
+whose woken event is behind it (rule R1).
+
 The costs of this structure are given in the following table, in cycles
 beyond those of a pipeline without a skid entry.
 
@@ -408,7 +416,9 @@ first link message when there is no data, so the release needs no tracker
 read.
 
 One release is applied a cycle, alternating between CompAcks and link
-releases. A release fires only when no event from lookup to commit names its
+releases. A link release is first taken from the transmitter into a
+register of the engine, and is checked and applied from there, because
+the transmitter reads it out of its queue late in the cycle. A release fires only when no event from lookup to commit names its
 tracker as given in section 3.5, and while the conflict unit has no list
 job queued (section 7.2). While a release waits,
 select takes no event, because the line of the released tracker is not known

@@ -606,12 +606,16 @@ Rule                                                            Section
 ==============================================================  =======
 Lookup hold on an older event's tracker, filter set or line     3.4
 Hold on the previous cycle's commit or fast release             3.4, 6
+Hold on a fast release of the holder in the same cycle          3.5
+Skid entry behind lookup, select stopped only when it is full   3.1
+Skid entry served by the read port after a held lookup entry    3.1
+Holder counted as woken while its wake is in the skid entry     3.5
 Hold on a stale compare while a lock passes to a waiter         3.4, 7.2
 Extra lookup cycles of a wake or resend                         3.1
 Hardware cases of lookup, in their order, with run parks        3.4
 Class priority and starvation limit                             3.3
 Select stopped while a fast release waits                       6
-Fast release held by an event that names its tracker or holder  6
+Fast release held by an own tracker, or a holder past lookup    3.5, 6
 Fast release held while a list job is queued                    6, 7.2
 List job queue of two entries, one job started a cycle          7.2
 Lock handoff to the lowest line-parked snoop before a waiter    7.3

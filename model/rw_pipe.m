@@ -19,7 +19,7 @@ const
   N_TRK        : 3;
   N_LINE       : 3;
   N_SET        : 2;
-  STARVE_LIMIT : 2;
+  STARVE_LIMIT : 1;
   REPLAY       : 2;
   N_JOB        : 2;
 
@@ -34,7 +34,7 @@ type
   set_t   : 0..N_SET-1;
   qcnt_t  : 0..N_REQ;
   qpos_t  : 0..N_REQ-1;
-  stage_t : 1..4;
+  stage_t : 0..4;
   cnt_t   : 0..STARVE_LIMIT;
   rep_t   : 0..REPLAY;
   flags_t : array[trk_t] of boolean;
@@ -114,10 +114,12 @@ type
     resend : boolean;
   end;
 
-  -- Values read in lookup travel with the event to commit
+  -- Stage 0 is the skid entry and stage 1 the lookup entry. Values read in
+  -- lookup travel with the event to commit.
   stg_r : record
     vld   : boolean;
     ev    : ev_t;
+    wk    : boolean;
     trk   : trk_t;
     line  : line_t;
     rep   : rep_t;
@@ -263,16 +265,25 @@ begin
   return false;
 end;
 
--- Fast release waits for any event that names the tracker or the holder it
--- was keyed on. A held lookup event repeats its compare, so its holder does
--- not count.
+-- Fast release waits for any event that names the tracker, or the holder
+-- it was keyed on from table read on. Lookup instead holds an event keyed on
+-- the holder released in the same cycle.
 function rel_blocked(t : trk_t) : boolean;
 begin
   for s : stage_t do
     if pipe[s].vld & !dead(pipe[s]) then
       if pipe[s].trk = t then return true; endif;
-      if pipe[s].r_hld = t & !(s = 1 & lookup_held()) then return true; endif;
+      if s > 1 & pipe[s].r_hld = t then return true; endif;
     endif;
+  endfor;
+  return false;
+end;
+
+-- A wake that select has taken and that has not yet committed
+function wake_behind(t : trk_t) : boolean;
+begin
+  for s : stage_t do
+    if s < 4 & pipe[s].vld & pipe[s].wk & pipe[s].trk = t then return true; endif;
   endfor;
   return false;
 end;
@@ -322,6 +333,7 @@ begin
   pipe[s].rep  := 0;
   pipe[s].redo := false;
   undefine pipe[s].ev;
+  undefine pipe[s].wk;
   undefine pipe[s].trk;
   undefine pipe[s].line;
   undefine pipe[s].r_hld;
@@ -589,7 +601,7 @@ begin
       free_snp(t);
     endif;
   else
-    assert !woken(h) "snoop keyed on a holder with a wake pending";
+    assert !woken(h) & !wake_behind(h) "snoop keyed on a holder with a wake pending";
     switch s.r_hst
     case T_PEND, T_PENDS :
       trk[h].st := T_PENDS;
@@ -740,6 +752,7 @@ procedure take(e : ev_t; t : trk_t; var s : stg_r);
 begin
   s.vld  := true;
   s.ev   := e;
+  s.wk   := false;
   s.trk  := t;
   s.rep  := 0;
   s.redo := false;
@@ -761,12 +774,14 @@ begin
   case E_WREQ :
     s.line := trk[t].line;
     s.rep  := REPLAY;
+    s.wk   := !off_req.resend;
     if !off_req.resend then took := t; endif;
     off_req.trk    := N_TRK;
     off_req.resend := false;
   case E_WPRK :
     s.line := trk[t].line;
     s.rep  := REPLAY;
+    s.wk   := true;
     took := t;
     off_park.trk    := N_TRK;
     off_park.resend := false;
@@ -822,15 +837,28 @@ var
   pop       : boolean;
   done      : job_r;
 begin
-  held      := lookup_held();
   took_last := took;
   took      := N_TRK;
   pop       := jn > 0;
 
-  -- Compare and filter read issued this cycle, before this cycle's writes
+  -- Fast release, decided on the stages of this cycle
+  fired := N_TRK;
+  if rel != N_TRK & jn = 0 & !rel_blocked(rel) then
+    fired := rel;
+  endif;
+
+  held := lookup_held();
+  if pipe[1].vld & !dead(pipe[1]) & fired != N_TRK & pipe[1].r_hld = fired then
+    held := true;
+  endif;
+
+  -- Compare and filter read issued this cycle, before this cycle's writes.
+  -- A held lookup entry takes the port, then the skid entry, then select.
   early.vld := false;
   if held then
     early := pipe[1];
+  elsif pipe[0].vld then
+    early := pipe[0];
   elsif sel then
     early.vld := true;
     switch e
@@ -846,12 +874,6 @@ begin
   -- Tracker flops seen in lookup
   if pipe[1].vld & !dead(pipe[1]) then
     read_flops(pipe[1]);
-  endif;
-
-  -- Fast release, decided on the stages of this cycle
-  fired := N_TRK;
-  if rel != N_TRK & jn = 0 & !rel_blocked(rel) then
-    fired := rel;
   endif;
 
   for p : trk_t do
@@ -898,11 +920,17 @@ begin
   pipe[3] := pipe[2];
   if held then
     clear_stage(2);
+    if sel then
+      take(e, t, pipe[0]);
+    endif;
   else
     pipe[2] := pipe[1];
     if dead(pipe[2]) then clear_stage(2); endif;
     clear_stage(1);
-    if sel then
+    if pipe[0].vld then
+      pipe[1] := pipe[0];
+      clear_stage(0);
+    elsif sel then
       take(e, t, pipe[1]);
     endif;
   endif;
@@ -915,6 +943,11 @@ begin
     pipe[1].r_old := early.r_old;
     pipe[1].r_wk  := early.r_wk;
     pipe[1].r_way := early.r_way;
+    -- A wake in the skid entry has left its offer but not yet run
+    if pipe[1].r_hld != N_TRK & !pipe[1].r_old & pipe[0].vld & pipe[0].wk
+       & pipe[0].trk = pipe[1].r_hld then
+      pipe[1].r_wk := true;
+    endif;
     if held & pipe[1].rep > 0 then
       pipe[1].rep := pipe[1].rep - 1;
     endif;
@@ -939,7 +972,7 @@ end;
 
 ruleset e : ev_t; t : trk_t do
   rule "select and clock"
-    admissible(e, t) & !lookup_held() & !rel_waits() & may_select(ev_cls(e))
+    admissible(e, t) & !pipe[0].vld & !rel_waits() & may_select(ev_cls(e))
   ==>
   begin
     count_losses(ev_cls(e), true);
@@ -950,11 +983,11 @@ end;
 -- Some event is selectable exactly when some class is ready, because the
 -- starved or highest-priority ready class may always select
 rule "clock without select"
-  lookup_held() | rel_waits()
+  pipe[0].vld | rel_waits()
   | !(cls_ready(C_RSP) | cls_ready(C_SNP) | cls_ready(C_REQ))
 ==>
 begin
-  if !lookup_held() & !rel_waits() then count_losses(C_RSP, false); endif;
+  if !pipe[0].vld & !rel_waits() then count_losses(C_RSP, false); endif;
   clock(false, E_NREQ, 0);
 end;
 
@@ -1095,6 +1128,8 @@ invariant "a pending way names its owner"
 -- -----------------------------------------------------------------------------
 
 cover "held in lookup" lookup_held();
+
+cover "event waits in the skid entry" pipe[0].vld;
 
 cover "fast release waits" rel_waits();
 

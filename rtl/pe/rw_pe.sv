@@ -280,6 +280,7 @@ module rw_pe
   // ---------------------------------------------------------------------------
 
   logic       rel_block;
+  logic       rel_pend;
   logic       rel_claim;
   logic       rel_ack_pop;
   logic       lkp_ready;
@@ -522,14 +523,15 @@ module rw_pe
     .o_cfl_frel_trk(o_cfl_frel_trk),
     .o_block       (rel_block),
     .o_last_vld    (rel_last_vld),
-    .o_last_trk    (rel_last_trk)
+    .o_last_trk    (rel_last_trk),
+    .o_pend        (rel_pend)
   );
 
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy = lkp_vld || tread_tag.vld || exec_tag.vld || cmt_tag.vld;
+  assign o_busy = lkp_vld || tread_tag.vld || exec_tag.vld || cmt_tag.vld || rel_pend;
 
   // ---------------------------------------------------------------------------
   // Assertions

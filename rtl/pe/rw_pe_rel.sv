@@ -42,7 +42,8 @@ module rw_pe_rel
   output rw_trk_t o_cfl_frel_trk,
   output logic    o_block,
   output logic    o_last_vld,
-  output rw_trk_t o_last_trk
+  output rw_trk_t o_last_trk,
+  output logic    o_pend
 );
 
   // ---------------------------------------------------------------------------
@@ -62,6 +63,12 @@ module rw_pe_rel
     end
   endfunction
 
+  // The link release is taken into a register first, because the
+  // transmitter reads it out of its queue late in the cycle
+  logic    lrel_vld_r;
+  rw_rel_t lrel_r;
+  logic    lrel_load;
+
   logic ack_cand;
   logic ack_busy;
   logic ack_go;
@@ -75,14 +82,14 @@ module rw_pe_rel
   assign ack_busy = named(i_stage, i_ack_trk);
   assign ack_go = ack_cand && !ack_busy && !i_cfl_busy;
 
-  assign tx_busy = named(i_stage, i_lrel.trk);
-  assign tx_go = i_lrel_vld && !tx_busy && !i_cfl_busy && (!i_lrel.park_vld || i_park_rdy);
+  assign tx_busy = named(i_stage, lrel_r.trk);
+  assign tx_go = lrel_vld_r && !tx_busy && !i_cfl_busy && (!lrel_r.park_vld || i_park_rdy);
 
   // A release waits while the conflict unit has list jobs queued, because
   // it may need the list port itself
   logic cfl_wait;
 
-  assign cfl_wait = (ack_cand || i_lrel_vld) && i_cfl_busy;
+  assign cfl_wait = (ack_cand || lrel_vld_r) && i_cfl_busy;
 
   // Alternate when both can go
   assign pick_tx  = tx_go && (!ack_go || tx_first_r);
@@ -103,15 +110,15 @@ module rw_pe_rel
   rw_trk_t fire_trk;
 
   assign fire           = pick_tx || ack_go;
-  assign fire_trk       = pick_tx ? i_lrel.trk : i_ack_trk;
+  assign fire_trk       = pick_tx ? lrel_r.trk : i_ack_trk;
 
   assign o_ack_claim    = ack_cand;
   assign o_ack_pop      = ack_go && !pick_tx;
-  assign o_lrel_pop     = pick_tx;
+  assign o_lrel_pop     = lrel_load;
 
-  assign o_park_vld     = pick_tx && i_lrel.park_vld;
-  assign o_park_node    = i_lrel.park_node;
-  assign o_park_id      = i_lrel.park_id;
+  assign o_park_vld     = pick_tx && lrel_r.park_vld;
+  assign o_park_node    = lrel_r.park_node;
+  assign o_park_id      = lrel_r.park_id;
 
   assign o_trk_frel_vld = fire;
   assign o_trk_frel_trk = fire_trk;
@@ -119,7 +126,27 @@ module rw_pe_rel
   assign o_cfl_frel_trk = fire_trk;
 
   // Select stops while a release waits on the pipeline
-  assign o_block        = (ack_cand && ack_busy) || (i_lrel_vld && tx_busy) || cfl_wait;
+  assign o_block        = (ack_cand && ack_busy) || (lrel_vld_r && tx_busy) || cfl_wait;
+
+  // Link release register
+  assign o_pend    = lrel_vld_r;
+  assign lrel_load = i_lrel_vld && (!lrel_vld_r || pick_tx);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lrel_vld_r <= 1'b0;
+    end else if (lrel_load) begin
+      lrel_vld_r <= 1'b1;
+    end else if (pick_tx) begin
+      lrel_vld_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lrel_load) begin
+      lrel_r <= i_lrel;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,7 +166,7 @@ module rw_pe_rel
 
 `ifndef SYNTHESIS
   a_one_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_ack_pop, o_lrel_pop}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_ack_pop, pick_tx}));
 
   a_release_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fire |-> !named(i_stage, fire_trk));
