@@ -368,7 +368,14 @@ module rw_pe_lkp
   rw_fst_e   fst;
   rw_ecode_e key_code;
 
-  assign holder_state = i_trk_state[holder];
+  // Both possible holders' states are read in parallel, so the filter's
+  // pending bit only picks one
+  rw_state_t cam_state;
+  rw_state_t owner_state;
+
+  assign cam_state    = i_trk_state[i_cmp_holder];
+  assign owner_state  = i_trk_state[way_owner];
+  assign holder_state = snp_pend ? owner_state : cam_state;
   assign fst          = (need_sf && i_sf_hit) ? i_sf_hit_ent.st : FST_I;
 
   always_comb begin
@@ -381,9 +388,16 @@ module rw_pe_lkp
     end
   end
 
+  // The four folded codes are formed ahead of the filter result, which then
+  // only selects one
+  rw_ecode_e [3:0] fold_code;
+
   always_comb begin
+    for (int f = 0; f < 4; f++) begin
+      fold_code[f] = rw_ecode_e'(ECODE_W'(evt.code) + ECODE_W'(f));
+    end
     if (need_sf && code_folds(evt.code)) begin
-      key_code = rw_ecode_e'(ECODE_W'(evt.code) + ECODE_W'(fst));
+      key_code = fold_code[fst];
     end else begin
       key_code = evt.code;
     end

@@ -227,9 +227,17 @@ module rw_sf
     end
   endfunction
 
+  // At most one way matches, so the entry is an AND-OR of the ways rather
+  // than a mux behind the priority encode. It is zero on a miss.
+  always_comb begin
+    o_hit_ent = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      o_hit_ent |= match[w] ? ways[w] : '0;
+    end
+  end
+
   assign o_hit     = res_vld_r && (match != '0);
   assign o_hit_way = first_way(match);
-  assign o_hit_ent = ways[o_hit_way];
 
   // ---------------------------------------------------------------------------
   // Allocation and victim
