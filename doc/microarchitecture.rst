@@ -418,7 +418,11 @@ read.
 One release is applied a cycle, alternating between CompAcks and link
 releases. A link release is first taken from the transmitter into a
 register of the engine, and is checked and applied from there, because
-the transmitter reads it out of its queue late in the cycle. A release fires only when no event from lookup to commit names its
+the transmitter reads it out of its queue late in the cycle. A CompAck at
+the head of the fabric response source is checked against its tracker's
+arming from a register, one cycle after it reaches the head, and neither
+select nor the release takes it before then. The check is repeated when the
+tracker is written or freed in that cycle. A release fires only when no event from lookup to commit names its
 tracker as given in section 3.5, and while the conflict unit has no list
 job queued (section 7.2). While a release waits,
 select takes no event, because the line of the released tracker is not known

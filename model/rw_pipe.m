@@ -4,7 +4,8 @@
 -- =============================================================================
 --
 -- The model is cut down to two request trackers, one snoop entry and three
--- lines in two filter sets of one way each. Output queues, slots, the data
+-- lines in two filter sets of one way each. Snoops arrive only on the two
+-- lines of the shared set. Output queues, slots, the data
 -- path, escalation, quiesce, timeouts, peer loss, the home-proxy side and
 -- link releases are left out. Table rows are reduced to their effect on the
 -- lock, the filter way and the tracker state, and a new request that finds
@@ -1002,7 +1003,7 @@ ruleset l : line_t do
   end;
 
   rule "snoop arrives"
-    !snp_src.vld
+    !snp_src.vld & set_of(l) = 0
   ==>
   begin
     snp_src.vld  := true;

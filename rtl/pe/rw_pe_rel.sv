@@ -17,8 +17,15 @@ module rw_pe_rel
   input  rw_trk_t               i_ack_trk,
   input  rw_ecode_e             i_ack_code,
   input  rw_frel_e  [N_TRK-1:0] i_trk_frel,
+  input  logic                  i_ack_popped,
   output logic                  o_ack_claim,
   output logic                  o_ack_pop,
+
+  // Tracker writes of commit
+  input logic    i_st_vld,
+  input rw_trk_t i_st_trk,
+  input logic    i_free_vld,
+  input rw_trk_t i_free_trk,
 
   // Link transmit release
   input  logic    i_lrel_vld,
@@ -77,8 +84,33 @@ module rw_pe_rel
   logic tx_first_r;
   logic pick_tx;
 
-  assign ack_cand = i_ack_vld && i_ack_trk_vld && (i_ack_code == EV_H_F_COMPACK) &&
-                    (i_trk_frel[i_ack_trk] == FREL_ON_ACK);
+  // The arming of the head CompAck's tracker is read into a register and
+  // used one cycle later, while the same head waits and its tracker is not
+  // written, because the wide read would otherwise reach select's
+  // arbitration. Until then neither select nor the release takes the head.
+  logic    fire;
+  rw_trk_t fire_trk;
+  logic    ack_head;
+  logic    ack_armed_r;
+  logic    ack_known_r;
+
+  assign ack_head = i_ack_vld && i_ack_trk_vld && (i_ack_code == EV_H_F_COMPACK);
+  assign ack_cand = ack_head && ack_known_r && ack_armed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_known_r <= 1'b0;
+    end else begin
+      ack_known_r <= ack_head && !i_ack_popped &&
+                     !(i_st_vld && (i_st_trk == i_ack_trk)) &&
+                     !(i_free_vld && (i_free_trk == i_ack_trk)) &&
+                     !(fire && (fire_trk == i_ack_trk));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ack_armed_r <= i_trk_frel[i_ack_trk] == FREL_ON_ACK;
+  end
   assign ack_busy = named(i_stage, i_ack_trk);
   assign ack_go = ack_cand && !ack_busy && !i_cfl_busy;
 
@@ -106,13 +138,10 @@ module rw_pe_rel
   // Release
   // ---------------------------------------------------------------------------
 
-  logic    fire;
-  rw_trk_t fire_trk;
-
   assign fire           = pick_tx || ack_go;
   assign fire_trk       = pick_tx ? lrel_r.trk : i_ack_trk;
 
-  assign o_ack_claim    = ack_cand;
+  assign o_ack_claim    = ack_head && (!ack_known_r || ack_armed_r);
   assign o_ack_pop      = ack_go && !pick_tx;
   assign o_lrel_pop     = lrel_load;
 
