@@ -596,7 +596,8 @@ deadlock run depends on the thread schedule.
 ``model/rw_pipe.m`` checks the engine pipeline cycle by cycle and runs with
 ``make model-pipe``. It has two request trackers, one snoop entry, three
 lines in two filter sets of one way each, and one-entry request, snoop and
-fast release sources. Every table row is reduced to its effect on the lock,
+fast release sources. Requests arrive only on the two lines of the shared
+set, and snoops on all three. Every table row is reduced to its effect on the lock,
 the filter way and the tracker state. The pipeline rules it contains are
 listed in the following table, by their section of the microarchitecture
 specification.
@@ -633,8 +634,11 @@ pending or stay run parked on a target that has none. The pipeline clocks
 forever, so its deadlock is rumur's stuttering check, a state whose only
 move is an idle clock.
 
-The sizes above and a starvation limit of 2 instead of 8 keep the run within
-the 300 s limit. The verifier is built without state packing and with a 512
+The sizes above, a starvation limit of 1 instead of 8 and requests on the
+shared set only keep the run within the 300 s limit. A held lookup entry
+takes the read port in every held cycle, so the two cycles that a skid
+entry loses when the port served the lookup entry instead (microarchitecture
+specification, section 3.5) are not modeled. The verifier is built without state packing and with a 512
 MB initial state set, which costs memory to save run time. The model leaves
 out the output queues and their admission, slots, the data path, escalation,
 quiesce, timeouts, peer loss, invalid rows, the home-proxy side, link
@@ -643,8 +647,16 @@ With two request trackers a commit and a fast release never queue list jobs
 in the same cycle, so the queue never holds two jobs. Liveness as a
 reachable drained state is not checked.
 
-The run explores 9,878,130 states in 204 s on two threads (217 s with the
-build), with the machine under a load of about 6, and finds no error.
+The run explores 1,228,512 states in 105 s on two threads, with the machine
+under a load of about 20. No assertion or invariant fails, and every cover
+but one is hit. The cover of a snoop run parked on a woken holder is not
+hit, so ``make model-pipe`` fails. With the skid entry, select takes the
+holder's wake into the skid entry while the snoop is still in the pipeline,
+so the snoop is woken when its park commits. The park outlives its commit
+only when three events stand ahead of the wake, which two request trackers
+and one snoop entry cannot produce. The same model with requests on all
+three lines was stopped after 20.9 million states in 570 s without an
+error.
 
 10.3 Counterexamples
 --------------------

@@ -4,12 +4,12 @@
 -- =============================================================================
 --
 -- The model is cut down to two request trackers, one snoop entry and three
--- lines in two filter sets of one way each. Snoops arrive only on the two
--- lines of the shared set. Output queues, slots, the data
--- path, escalation, quiesce, timeouts, peer loss, the home-proxy side and
--- link releases are left out. Table rows are reduced to their effect on the
--- lock, the filter way and the tracker state, and a new request that finds
--- a holder always waits.
+-- lines in two filter sets of one way each. Requests arrive only on the two
+-- lines of the shared set. Output queues, slots, the data path, escalation,
+-- quiesce, timeouts, peer loss, the home-proxy side and link releases are
+-- left out. Table rows are reduced to their effect on the lock, the filter
+-- way and the tracker state, and a new request that finds a holder always
+-- waits. A held lookup entry takes the read port in every held cycle.
 
 -- -----------------------------------------------------------------------------
 -- Sizes and options
@@ -995,7 +995,7 @@ end;
 -- Environment: new requests and snoops
 ruleset l : line_t do
   rule "request arrives"
-    !req_src.vld
+    !req_src.vld & set_of(l) = 0
   ==>
   begin
     req_src.vld  := true;
@@ -1003,7 +1003,7 @@ ruleset l : line_t do
   end;
 
   rule "snoop arrives"
-    !snp_src.vld & set_of(l) = 0
+    !snp_src.vld
   ==>
   begin
     snp_src.vld  := true;
