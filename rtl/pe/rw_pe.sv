@@ -285,6 +285,7 @@ module rw_pe
   // ---------------------------------------------------------------------------
 
   logic       rel_block;
+  logic       rel_pend;
   logic       rel_claim;
   logic       rel_ack_pop;
   logic       lkp_ready;
@@ -342,6 +343,8 @@ module rw_pe
 
   rw_pe_tag_t [3:0] older;
   rw_pe_tag_t       lkp_tag;
+  rw_pe_tag_t       skid_tag;
+  logic             lkp_tbl_rd;
   rw_pe_tag_t       tread_tag;
   rw_pe_tag_t       exec_tag;
   rw_pe_tag_t       cmt_tag;
@@ -391,9 +394,13 @@ module rw_pe
     .i_older       (older),
     .i_rel_last_vld(rel_last_vld),
     .i_rel_last_trk(rel_last_trk),
+    .i_rel_now_vld (o_trk_frel_vld),
+    .i_rel_now_trk (o_trk_frel_trk),
     .i_tbl_re      (i_tbl_re),
     .o_vld         (lkp_vld),
     .o_tag         (lkp_tag),
+    .o_skid_tag    (skid_tag),
+    .o_tbl_rd      (lkp_tbl_rd),
     .o_adv         (lkp_adv),
     .o_tidx        (lkp_tidx),
     .o_out         (lkp_out)
@@ -403,7 +410,9 @@ module rw_pe
   // Transition table
   // ---------------------------------------------------------------------------
 
-  // The window read takes the port, and lookup holds for that cycle
+  // The window read takes the port, and lookup holds for that cycle. The
+  // table is read in every cycle lookup has an event, so that the hold
+  // reaches neither the enable nor the table read registers.
   logic [TBL_W-1:0] tbl_rdata;
 
   rw_ram_1r1w #(
@@ -411,7 +420,7 @@ module rw_pe
     .WIDTH(TBL_W)
   ) u_tbl (
     .i_clk  (i_clk),
-    .i_re   (i_tbl_re || lkp_adv),
+    .i_re   (i_tbl_re || lkp_tbl_rd),
     .i_raddr(i_tbl_re ? i_tbl_raddr : lkp_tidx),
     .o_rdata(tbl_rdata),
     .i_we   (i_tbl_we),
@@ -503,8 +512,13 @@ module rw_pe
     .i_ack_trk     (i_fab_rsp_evt.trk),
     .i_ack_code    (i_fab_rsp_evt.code),
     .i_trk_frel    (i_trk_frel),
+    .i_ack_popped  (o_fab_rsp_pop),
     .o_ack_claim   (rel_claim),
     .o_ack_pop     (rel_ack_pop),
+    .i_st_vld      (o_trk_st_vld),
+    .i_st_trk      (o_trk_st_trk),
+    .i_free_vld    (o_trk_free_vld),
+    .i_free_trk    (o_trk_free_trk),
     .i_lrel_vld    (i_lrel_vld),
     .i_lrel        (i_lrel),
     .o_lrel_pop    (o_lrel_pop),
@@ -512,7 +526,7 @@ module rw_pe
     .o_park_node   (o_park_node),
     .o_park_id     (o_park_id),
     .i_park_rdy    (i_park_rdy),
-    .i_stage       ({cmt_tag, exec_tag, tread_tag, lkp_tag}),
+    .i_stage       ({cmt_tag, exec_tag, tread_tag, lkp_tag, skid_tag}),
     .i_cfl_busy    (i_cfl_busy),
     .o_trk_frel_vld(o_trk_frel_vld),
     .o_trk_frel_trk(o_trk_frel_trk),
@@ -520,14 +534,15 @@ module rw_pe
     .o_cfl_frel_trk(o_cfl_frel_trk),
     .o_block       (rel_block),
     .o_last_vld    (rel_last_vld),
-    .o_last_trk    (rel_last_trk)
+    .o_last_trk    (rel_last_trk),
+    .o_pend        (rel_pend)
   );
 
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy = lkp_vld || tread_tag.vld || exec_tag.vld || cmt_tag.vld;
+  assign o_busy = lkp_vld || tread_tag.vld || exec_tag.vld || cmt_tag.vld || rel_pend;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -17,8 +17,15 @@ module rw_pe_rel
   input  rw_trk_t               i_ack_trk,
   input  rw_ecode_e             i_ack_code,
   input  rw_frel_e  [N_TRK-1:0] i_trk_frel,
+  input  logic                  i_ack_popped,
   output logic                  o_ack_claim,
   output logic                  o_ack_pop,
+
+  // Tracker writes of commit
+  input logic    i_st_vld,
+  input rw_trk_t i_st_trk,
+  input logic    i_free_vld,
+  input rw_trk_t i_free_trk,
 
   // Link transmit release
   input  logic    i_lrel_vld,
@@ -31,8 +38,8 @@ module rw_pe_rel
   output rw_fid_t  o_park_id,
   input  logic     i_park_rdy,
 
-  // Lookup to commit, and the list jobs of the conflict unit
-  input rw_pe_tag_t [3:0] i_stage,
+  // Skid entry to commit, and the list jobs of the conflict unit
+  input rw_pe_tag_t [4:0] i_stage,
   input logic             i_cfl_busy,
 
   // Release
@@ -42,16 +49,19 @@ module rw_pe_rel
   output rw_trk_t o_cfl_frel_trk,
   output logic    o_block,
   output logic    o_last_vld,
-  output rw_trk_t o_last_trk
+  output rw_trk_t o_last_trk,
+  output logic    o_pend
 );
 
   // ---------------------------------------------------------------------------
   // Candidates
   // ---------------------------------------------------------------------------
 
-  function automatic logic named(rw_pe_tag_t [3:0] stage, rw_trk_t trk);
+  // Lookup gives no holder, because it holds an event keyed on a holder
+  // that is released in the same cycle
+  function automatic logic named(rw_pe_tag_t [4:0] stage, rw_trk_t trk);
     named = 1'b0;
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < 5; s++) begin
       if (stage[s].vld &&
           ((stage[s].trk_vld && (stage[s].trk == trk)) ||
            (stage[s].holder_vld && (stage[s].holder == trk)))) begin
@@ -59,6 +69,12 @@ module rw_pe_rel
       end
     end
   endfunction
+
+  // The link release is taken into a register first, because the
+  // transmitter reads it out of its queue late in the cycle
+  logic    lrel_vld_r;
+  rw_rel_t lrel_r;
+  logic    lrel_load;
 
   logic ack_cand;
   logic ack_busy;
@@ -68,19 +84,44 @@ module rw_pe_rel
   logic tx_first_r;
   logic pick_tx;
 
-  assign ack_cand = i_ack_vld && i_ack_trk_vld && (i_ack_code == EV_H_F_COMPACK) &&
-                    (i_trk_frel[i_ack_trk] == FREL_ON_ACK);
+  // The arming of the head CompAck's tracker is read into a register and
+  // used one cycle later, while the same head waits and its tracker is not
+  // written, because the wide read would otherwise reach select's
+  // arbitration. Until then neither select nor the release takes the head.
+  logic    fire;
+  rw_trk_t fire_trk;
+  logic    ack_head;
+  logic    ack_armed_r;
+  logic    ack_known_r;
+
+  assign ack_head = i_ack_vld && i_ack_trk_vld && (i_ack_code == EV_H_F_COMPACK);
+  assign ack_cand = ack_head && ack_known_r && ack_armed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_known_r <= 1'b0;
+    end else begin
+      ack_known_r <= ack_head && !i_ack_popped &&
+                     !(i_st_vld && (i_st_trk == i_ack_trk)) &&
+                     !(i_free_vld && (i_free_trk == i_ack_trk)) &&
+                     !(fire && (fire_trk == i_ack_trk));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ack_armed_r <= i_trk_frel[i_ack_trk] == FREL_ON_ACK;
+  end
   assign ack_busy = named(i_stage, i_ack_trk);
   assign ack_go = ack_cand && !ack_busy && !i_cfl_busy;
 
-  assign tx_busy = named(i_stage, i_lrel.trk);
-  assign tx_go = i_lrel_vld && !tx_busy && !i_cfl_busy && (!i_lrel.park_vld || i_park_rdy);
+  assign tx_busy = named(i_stage, lrel_r.trk);
+  assign tx_go = lrel_vld_r && !tx_busy && !i_cfl_busy && (!lrel_r.park_vld || i_park_rdy);
 
   // A release waits while the conflict unit has list jobs queued, because
   // it may need the list port itself
   logic cfl_wait;
 
-  assign cfl_wait = (ack_cand || i_lrel_vld) && i_cfl_busy;
+  assign cfl_wait = (ack_cand || lrel_vld_r) && i_cfl_busy;
 
   // Alternate when both can go
   assign pick_tx  = tx_go && (!ack_go || tx_first_r);
@@ -97,19 +138,16 @@ module rw_pe_rel
   // Release
   // ---------------------------------------------------------------------------
 
-  logic    fire;
-  rw_trk_t fire_trk;
-
   assign fire           = pick_tx || ack_go;
-  assign fire_trk       = pick_tx ? i_lrel.trk : i_ack_trk;
+  assign fire_trk       = pick_tx ? lrel_r.trk : i_ack_trk;
 
-  assign o_ack_claim    = ack_cand;
+  assign o_ack_claim    = ack_head && (!ack_known_r || ack_armed_r);
   assign o_ack_pop      = ack_go && !pick_tx;
-  assign o_lrel_pop     = pick_tx;
+  assign o_lrel_pop     = lrel_load;
 
-  assign o_park_vld     = pick_tx && i_lrel.park_vld;
-  assign o_park_node    = i_lrel.park_node;
-  assign o_park_id      = i_lrel.park_id;
+  assign o_park_vld     = pick_tx && lrel_r.park_vld;
+  assign o_park_node    = lrel_r.park_node;
+  assign o_park_id      = lrel_r.park_id;
 
   assign o_trk_frel_vld = fire;
   assign o_trk_frel_trk = fire_trk;
@@ -117,7 +155,27 @@ module rw_pe_rel
   assign o_cfl_frel_trk = fire_trk;
 
   // Select stops while a release waits on the pipeline
-  assign o_block        = (ack_cand && ack_busy) || (i_lrel_vld && tx_busy) || cfl_wait;
+  assign o_block        = (ack_cand && ack_busy) || (lrel_vld_r && tx_busy) || cfl_wait;
+
+  // Link release register
+  assign o_pend    = lrel_vld_r;
+  assign lrel_load = i_lrel_vld && (!lrel_vld_r || pick_tx);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lrel_vld_r <= 1'b0;
+    end else if (lrel_load) begin
+      lrel_vld_r <= 1'b1;
+    end else if (pick_tx) begin
+      lrel_vld_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lrel_load) begin
+      lrel_r <= i_lrel;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,7 +195,7 @@ module rw_pe_rel
 
 `ifndef SYNTHESIS
   a_one_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_ack_pop, o_lrel_pop}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_ack_pop, pick_tx}));
 
   a_release_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fire |-> !named(i_stage, fire_trk));
