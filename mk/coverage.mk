@@ -21,13 +21,16 @@ $(COV_BUILD)/%/Vrw_tb_top: $(TB_DEPS) dv/tb/rw_tb_cover.sv
 
 # The tests run as in make test, each writing its own data file. A failing
 # test still counts its coverage, and fails the target after the figures.
+# The run is the full test list of both reduced sets with every check on,
+# so CI takes it in place of those sets in make test.
 coverage: cov-build
 	@rm -f $(foreach set,$(COV_SETS),$(COV_BUILD)/$(set)/*.dat)
 	@TB_JOBS=$(TB_JOBS) TB_COVERAGE=1 dv/tb/rw_tb_run.sh $(COV_BUILD) $(COV_SETS) \
 	  > $(COV_BUILD)/tests.log; tests=$$?; \
-	tail -n 1 $(COV_BUILD)/tests.log; \
+	grep '^FAIL' $(COV_BUILD)/tests.log; tail -n 1 $(COV_BUILD)/tests.log; \
 	verilator_coverage --write $(COV_BUILD)/coverage.dat \
 	  $(foreach set,$(COV_SETS),$(COV_BUILD)/$(set)/*.dat) && \
 	verilator_coverage --write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/coverage.dat && \
-	scripts/rw_covsum.py $(COV_BUILD)/coverage.info $(COV_BUILD)/coverage.dat --exclusions $(COV_EXCL) --min $(COV_MIN) && \
+	scripts/rw_covsum.py $(COV_BUILD)/coverage.info $(COV_BUILD)/coverage.dat --exclusions $(COV_EXCL) \
+	  --plan dv/tb/rw_tb_cover.sv --min $(COV_MIN) && \
 	[ $$tests -eq 0 ]

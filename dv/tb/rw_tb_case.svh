@@ -52,6 +52,13 @@ class rw_tb_case;
     longint       to;
   } hold_t;
 
+  // A quiesce step written to one bridge on the timeline
+  typedef struct {
+    longint at;
+    int     bridge;
+    int     step;
+  } quiesce_t;
+
   // A (state, event) pair that the trace of one socket must show
   typedef struct {
     int       sock;
@@ -65,6 +72,7 @@ class rw_tb_case;
   step_t steps[$];
   hold_t holds[$];
   hold_t stalls[$];
+  quiesce_t quiesces[$];
   delay_t delays[$];
   deadline_t deadlines[$];
   state_t states[$];
@@ -411,6 +419,25 @@ class rw_tb_case;
         ) && push_stall(
             entry
         );
+      end
+      "quiesce": begin
+        quiesce_t entry;
+        longint   step;
+        if (words.size() != 4) begin
+          return 1'b0;
+        end
+        if (!number(
+                words[1], entry.at
+            ) || !field(
+                words[2], "s", BRIDGES, entry.bridge
+            ) || !number(
+                words[3], step
+            ) || step > 3) begin
+          return 1'b0;
+        end
+        entry.step = int'(step);
+        quiesces.push_back(entry);
+        return 1'b1;
       end
       "homedelay": begin
         delay_t entry;

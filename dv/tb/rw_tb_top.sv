@@ -506,6 +506,9 @@ module rw_tb_top;
         env.trc[b].quiesce(arg);
         apb_idle(b);
         wait_status(b, quiesce_bit(arg), 20000, $sformatf("quiesce step %0d", arg), job_ok[b]);
+        if (job_ok[b]) begin
+          env.trc[b].quiesce_idle();
+        end
       end
       default: begin
         load_table(b, 1'b1, 1'b1);
@@ -657,18 +660,13 @@ module rw_tb_top;
     apb_idle(s);
 
     // Under running traffic a row with an error code can log again between
-    // the clear and the read, and must then be captured as before
+    // the clear and the read. Its capture is compared once, by the drain
+    // check at the end of the test.
     if (relog && stat == 32'h0000_0101) begin
-      apb_read(s, REG_ERR_INFO, word);
-      apb_idle(s);
-      if (word[17:0] != info || irq[s] !== enable[0]) begin
-        env.ref_m.error($sformatf(
-                        "s%0d ERR_INFO %h, interrupt %0b logged again after clearing, expected %h",
-                        s,
-                        word,
-                        irq[s],
-                        info
-                        ));
+      if (irq[s] !== enable[0]) begin
+        env.ref_m.error(
+            $sformatf(
+            "s%0d interrupt %0b with ERR_STAT %h logged again after clearing", s, irq[s], stat));
       end
     end else if (stat != 0 || irq[s] !== 1'b0) begin
       env.ref_m.error($sformatf("s%0d ERR_STAT %h, interrupt %0b after clearing", s, stat, irq[s]));
@@ -1051,6 +1049,30 @@ module rw_tb_top;
       end
     end
     reload_logs = !shared_change;
+  endtask
+
+  // Quiesce steps of a case run in file order, each once its time on the
+  // case timeline has come. A step above 0 waits for its idle bit before
+  // the next entry, as software does.
+  task automatic quiesce_timeline();
+    foreach (env.cs.quiesces[index]) begin
+      rw_tb_case::quiesce_t entry;
+      entry = env.cs.quiesces[index];
+      while (!env.timeline_at(
+          entry.at
+      ) && !env.failed_stall && cyc < max_cycles) begin
+        @(posedge clk);
+      end
+      $display("[%0d] s%0d quiesce step %0d", cyc, entry.bridge, entry.step);
+      if (entry.step == 0) begin
+        apb_write(entry.bridge, REG_QSC, '0);
+        env.trc[entry.bridge].quiesce(0);
+        apb_idle(entry.bridge);
+      end else begin
+        bridge_job(JOB_QUIESCE, entry.bridge, entry.step);
+      end
+    end
+    env.hold_finish = 1'b0;
   endtask
 
   task automatic reload_test();
@@ -1524,7 +1546,15 @@ module rw_tb_top;
       end else if (test == "reload") begin
         reload_test();
       end else if (test != "table_rd") begin
-        run_traffic();
+        if (env.cs.quiesces.size() > 0) begin
+          env.hold_finish = 1'b1;
+          fork
+            run_traffic();
+            quiesce_timeline();
+          join
+        end else begin
+          run_traffic();
+        end
         env.check_case_deadline();
         error_checks();
         if (test == "hammer") begin

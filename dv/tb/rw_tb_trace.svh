@@ -41,7 +41,9 @@ class rw_tb_trace;
   // after the write. At most one event a stage of the engine, and one more
   // in the cycle the step register takes the write, was admitted before the
   // step took effect. Holds in lookup delay their commit by any number of
-  // cycles, so the allowance is a count.
+  // cycles, so the allowance is a count. It ends when the bridge reports the
+  // step's idle bit, as every event taken before the write is counted in
+  // that bit, and it is not given again when a step is lowered.
   localparam int QSC_IN_FLIGHT = 6;
   int qsc_late;
   int qsc_step;
@@ -307,8 +309,14 @@ class rw_tb_trace;
   endfunction
 
   function void quiesce(int step);
+    if (step > qsc_step) begin
+      qsc_late = 0;
+    end
     qsc_step = step;
-    qsc_late = 0;
+  endfunction
+
+  function void quiesce_idle();
+    qsc_late = QSC_IN_FLIGHT;
   endfunction
 
   // A new event of a source that the quiesce step stops is never admitted
