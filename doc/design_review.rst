@@ -91,7 +91,10 @@ The findings and their coverage are listed in the following table.
        one bridge at a time, so the peer of the bridge at step 3 admits its
        forwarded snoops. A bridge broadcast leaves out the other bridges of
        its socket.
-     - reload, and s3_reload and s3_reload_101 on six bridges (pass)
+     - reload, and s3_reload and s3_reload_101 on six bridges;
+       dr8_step2_link_snoop (a link snoop taken at step 2) and
+       dr8_step3_snoop_held (one held at step 3 until the step is lowered)
+       (pass)
    * - DR-9
      - On peer loss an inbound tracker that holds data from its local home
        never sends CompAck, so the home blocks the line.
