@@ -3,7 +3,7 @@
 # SymbiYosys proofs and their calibration
 # =============================================================================
 
-FORMAL_PROOFS ?= fifo port_credit trk_bank dbuf_alloc vca sf
+FORMAL_PROOFS ?= fifo port_credit trk_bank dbuf_alloc vca sf sf_cons vca_live trk_cons dbuf_cons
 FORMAL_JOBS   ?= 2
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_KNOWN  := formal/known_failures.txt
