@@ -214,7 +214,185 @@ The following are not proved yet.
 * The snoop filter (rw_sf) beyond depth 8, with its RAMs as free memories.
 * The protocol engine (rw_pe) against one row class of the table, with the
   table as a constrained memory and the data buffer cut.
-* Consistency checks on the trace port, such as tracker IDs retiring without
-  gaps.
-* An unbounded proof of rw_vca, and liveness under fairness assumptions in
-  place of the bounded progress counters above.
+* An unbounded proof of the properties of rw_vca in section 2.
+
+7. Consistency and Bounded Response
+===================================
+
+The consistency checks follow every retired transition on the trace port
+(interface specification, section 10) and hold it against shadows built from
+earlier records. A filter way read back must be what the last write to it
+left, every tracker ID must alternate between allocation and free, and every
+allocated tracker must make its next transition within a bound set by the
+timeout rule. The trace checks run in simulation only, because the trace
+needs the whole bridge. Each is backed by a proof at the unit that owns the
+state, at the proof sizes of section 1.1.
+
+7.1 Trace checks
+----------------
+
+The trace checks are listed in the following table. rw_trc_cons_prop is
+bound into rw_trc and rw_ccb_live_prop into rw_ccb, so both run in every
+top-level test of every size set.
+
+=====================  ===================================================
+Property               Check
+=====================  ===================================================
+a_trc_sf_readback      ``sf_old`` of a filter write equals ``sf_new`` of the
+                       last write to that set and way, or zero when the way
+                       has not been written since reset
+a_trc_trk_alloc_free   An allocation names a tracker that is free
+a_trc_trk_free_held    A free names a tracker that is allocated, or
+                       allocated by the same record
+a_trc_rel_held         A fast release names a tracker that is allocated
+                       after the commit of its record
+a_trc_trk_kept         A row that waits or parks leaves its tracker
+                       allocated
+a_live_trk             An allocated tracker makes a transition within the
+                       bound of section 7.3 of its last one
+=====================  ===================================================
+
+Slot ownership on the trace is left to the testbench's trace monitor,
+because the slot freed by the read of link data (variant 0) is not in the
+record.
+
+7.2 Unit proofs
+---------------
+
+The unit proofs are listed in the following table.
+
+==========================  ==============  =================================
+Property                    Unit            Check
+==========================  ==============  =================================
+a_cons_hit_ent,             rw_sf           A lookup that returns the
+a_cons_alloc_ent                            watched way returns it as last
+                                            written
+a_cons_hit_match,           rw_sf           A lookup hits on the watched way
+a_cons_hit_found                            exactly when that way holds its
+                                            tag and is live
+a_cons_offer_unheld         rw_trk_bank     An ID is offered again only
+                                            after its free is applied
+a_cons_pl_order             rw_trk_bank     Trackers started and valid at
+                                            peer loss are swept in ID order
+a_cons_avail1,              rw_dbuf_alloc   A class with room for one or two
+a_cons_avail2                               slots, counting frees of the
+                                            last two cycles as held, is
+                                            offered them
+a_live_head                 rw_vca          The head of every VC queue
+                                            leaves within its limit of fair
+                                            cycles
+==========================  ==============  =================================
+
+The filter proof watches one set and way, chosen freely at reset and then
+fixed, so it covers every way of every set with one shadow register. The
+write buffer and the reset sweep are in the path. The unit's own check that
+a line hits in one way only is taken as an assumption, because it is the
+engine's rule that a line is written into one way of its set.
+
+The slot offers come from flops, and the allocator applies a free one cycle
+after its port, so a freed slot is offered again from the second cycle after
+its free. The microarchitecture specification (section 3.3) says only that a
+freed slot counts as available one cycle after its free, and the check
+takes the free as applied in the allocator's map. The first two cycles after reset are not checked, while the
+offers load.
+
+7.3 Liveness bounds
+-------------------
+
+An allocated tracker either makes a transition or reaches the timeout
+limit, and a timeout event is itself a transition. A tracker's age restarts
+on each of its transitions and on a hold by another tracker, and reaches
+TO_LIMIT.TO within TO_LIMIT.TO ticks of TO_EPOCH.CYCLES cycles. The bound is
+therefore
+
+``TO_LIMIT.TO x TO_EPOCH.CYCLES + 8 x N_TRK + 64`` cycles.
+
+The slack allows every tracker to reach the limit in one tick and each
+timeout event to wait up to eight selections for its turn in the response
+class and for the two starvation takes of section 3.3 of the
+microarchitecture specification, plus 64 cycles for the pipeline and the
+offer registers. It is 2,240 cycles at full size and 640 reduced. With the
+reset values of the registers the bound is 61,440 cycles plus the slack.
+The check shadows the settings from APB writes to TO_EPOCH, TO_LIMIT and
+CTRL. A write to any of them restarts every count, and nothing is counted
+while the engine is stopped or either setting is zero, because no timeout
+is raised then.
+
+A tracker whose timeout was taken waits for its late answer or for peer
+loss, which only the peer or a home can bound. It is excused until its next
+transition. The check therefore rests on the link, the homes and the agents
+returning credits and answering, which the testbench models do.
+
+In the VC arbiter proof, fairness is assumed at the ports by counting only
+fair cycles. A cycle is fair for a VC when the link takes a flit and the VC
+holds a credit, and for the snoop VC also when the data VC holds a credit
+or has nothing queued. Every other cycle is owed to the link, so a bound in
+fair cycles is a bound in cycles under a link that takes flits and returns
+credits within a bounded time. The limits are given in the following table.
+
+=========  ============  ==================================================
+VC         Fair cycles   Reason
+=========  ============  ==================================================
+Request    8             STARVE_LIMIT flits lost to the other VCs
+Snoop      7             Every data header queued ahead (OUT_Q = 6) and one
+                         flit lost
+Response   0             Never left out when it can send
+Data       0             Never left out when it can send
+=========  ============  ==================================================
+
+7.4 Results
+-----------
+
+The results of ``make formal FORMAL_PROOFS="sf_cons vca_live trk_cons
+dbuf_cons" FORMAL_JOBS=2`` are given in the following table. The run times
+were taken on a loaded machine, where the four proofs took eight minutes.
+
+==================  ==========================  ==================  =====
+Task                Unit and size               Method              s
+==================  ==========================  ==================  =====
+sf_cons/sets4       rw_sf, proof size set       Bounded, depth 10   136
+vca_live/small      rw_vca, proof size set      PDR                 349
+trk_cons/otrk       rw_trk_bank, BASE 0, 4      PDR                 2
+trk_cons/itrk       rw_trk_bank, BASE 4,        PDR                 2
+                    4 + 1 + 1
+dbuf_cons/slots6    rw_dbuf_alloc, 6 slots      Bounded, depth 8    2
+==================  ==========================  ==================  =====
+
+The filter proof ends at depth 10, which leaves two cycles more traffic
+after the sweep than the proof of section 3, and it catches bug B12, which
+that proof misses. The eleventh step did not finish in twenty minutes.
+
+The slot offer proof is bounded at depth 8, which checks four cycles of
+traffic. PDR did not finish in ten minutes, and the ninth step of the
+bounded proof did not finish in seven. An unbounded proof needs induction
+invariants that tie the offer model to the allocator's prefetch registers,
+as the proof of section 3 has for its own model.
+
+The trace checks and the unit properties ran in the reduced and reduced_s3
+top-level sets (``make test-top TB_SETS="reduced reduced_s3" TB_JOBS=2``),
+and all 74 and 19 tests passed. The full sets were not run for this section.
+
+7.5 Calibration
+---------------
+
+Each proof was calibrated with one known bug by ``make formal-cal``, as in
+section 4. The bugs and the first failing step are listed in the following
+table. C01 and C02 repeat B12 and B10 against the new proofs.
+
+====  ==============  =========================================  ====================  ====
+ID    Unit            Fault                                      Caught by             Step
+====  ==============  =========================================  ====================  ====
+C01   rw_sf           Write merged into a pending write of       a_cons_alloc_ent      8
+                      another way
+C02   rw_vca          Request VC never marked starved            a_live_head           14
+C03   rw_trk_bank     Peer-lost sweep picks from the mirrored    a_offer_vld (design)  6
+                      pending map
+C04   rw_dbuf_alloc   One-slot offers dropped after a cycle      a_cons_avail1         5
+                      without allocation
+====  ==============  =========================================  ====================  ====
+
+C03 is caught by the tracker bank's own check before a_cons_pl_order
+fails, so the sweep order property has no bug of its own yet. B07 was also
+tried against trk_cons and is caught first by the bank's a_offer_free. The
+trace checks are not calibrated by a planted bug, because ``make
+formal-cal`` runs proofs only.
