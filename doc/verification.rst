@@ -355,8 +355,17 @@ vca_live/small      rw_vca, proof size set      PDR                 349
 trk_cons/otrk       rw_trk_bank, BASE 0, 4      PDR                 2
 trk_cons/itrk       rw_trk_bank, BASE 4,        PDR                 2
                     4 + 1 + 1
+trk_cons/cover      rw_trk_bank, BASE 0, 4      Cover, step 8       3
+sf_cons/cover       rw_sf, proof size set       Cover, step 6       9
 dbuf_cons/slots6    rw_dbuf_alloc, 6 slots      Bounded, depth 8    2
 ==================  ==========================  ==================  =====
+
+The two cover tasks show that the properties are not vacuous. The filter
+cover reads a written entry back through a hit on the watched way, and the
+tracker cover sees the sweep take one due tracker while a higher one is
+still due. A cover of the request and snoop limits of the VC arbiter was
+not reached by step 21 in five minutes, so those limits are not shown to be
+tight.
 
 The filter proof ends at depth 10, which leaves two cycles more traffic
 after the sweep than the proof of section 3, and it catches bug B12, which

@@ -149,6 +149,11 @@ module rw_sf_cons_prop
   // Tags are only compared for equality, so the proof draws them from four
   // values to keep the solver off the full-width compares
 `ifdef FORMAL
+  // A written entry is read back through a hit
+  c_cons_hit_written :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (res_watch && o_hit && (o_hit_way == watch_way) && (last_r != '0)));
+
   m_cons_small_tags :
   assume property (@(posedge i_clk) ((addr_tag(
       i_rd_addr

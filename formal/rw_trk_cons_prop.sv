@@ -184,6 +184,11 @@ module rw_trk_cons_prop
   ) & due_r & held_r) == '0)));
 
 `ifdef FORMAL
+  // The sweep takes a due tracker while a higher one is still due
+  c_cons_pl_order :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_pl_pop && ((popped & due_r) != '0) && ((due_r & ~popped) != '0)));
+
   rw_fv_reset u_reset (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n)

@@ -5,13 +5,15 @@
 
 [tasks]
 sets4
+cover
 
 # Bounded at 10 cycles from reset, six of them past the reset sweep. The
 # unit's own check that a line hits in one way is taken as the engine rule
 # that a line is written into one way of its set, in place of a model of the
-# whole set.
+# whole set. The cover task reads a written entry back through a hit.
 [options]
-mode bmc
+cover: mode cover
+~cover: mode bmc
 depth 10
 
 [engines]
