@@ -225,8 +225,9 @@ earlier records. A filter way read back must be what the last write to it
 left, every tracker ID must alternate between allocation and free, and every
 allocated tracker must make its next transition within a bound set by the
 timeout rule. The trace checks run in simulation only, because the trace
-needs the whole bridge. Each is backed by a proof at the unit that owns the
-state, at the proof sizes of section 1.1.
+needs the whole bridge. They are backed by proofs at the units that hold
+the filter, the trackers and the slots, and by a bounded-response proof of
+the VC arbiter, at the proof sizes of section 1.1.
 
 7.1 Trace checks
 ----------------
@@ -248,8 +249,8 @@ a_trc_rel_held         A fast release names a tracker that is allocated
                        after the commit of its record
 a_trc_trk_kept         A row that waits or parks leaves its tracker
                        allocated
-a_live_trk             An allocated tracker makes a transition within the
-                       bound of section 7.3 of its last one
+a_live_trk             An allocated tracker makes its next transition
+                       within the bound of section 7.3
 =====================  ===================================================
 
 Slot ownership on the trace is left to the testbench's trace monitor,
@@ -293,8 +294,8 @@ The slot offers come from flops, and the allocator applies a free one cycle
 after its port, so a freed slot is offered again from the second cycle after
 its free. The microarchitecture specification (section 3.3) says only that a
 freed slot counts as available one cycle after its free, and the check
-takes the free as applied in the allocator's map. The first two cycles after reset are not checked, while the
-offers load.
+takes the free as applied in the allocator's map. The first two cycles
+after reset are not checked, while the offers load.
 
 7.3 Liveness bounds
 -------------------
@@ -402,6 +403,24 @@ C04   rw_dbuf_alloc   One-slot offers dropped after a cycle      a_cons_avail1  
 
 C03 is caught by the tracker bank's own check before a_cons_pl_order
 fails, so the sweep order property has no bug of its own yet. B07 was also
-tried against trk_cons and is caught first by the bank's a_offer_free. The
-trace checks are not calibrated by a planted bug, because ``make
-formal-cal`` runs proofs only.
+tried against trk_cons and is caught first by the bank's a_offer_free.
+
+``make formal-cal`` runs proofs only, so the trace checks were calibrated by
+hand. Each bug was applied to a copy of the RTL, the reduced testbench was
+built from the copy, and one test was run. The results are given in the
+following table.
+
+====================================  ==============  ====================  =======
+Fault                                 Test            Caught by             Cycle
+====================================  ==============  ====================  =======
+Timeout events never raised           timeout_poison  a_live_trk            56,875
+(rw_trk_bank)
+Write of the lookup cycle not         rand_hot        a_alloc_ent (rw_sf)   126,095
+forwarded (B11, rw_sf_wbuf)
+Filter write sent to the next way     rand_hot        m_one_way (rw_sf)     43,205
+(rw_pe_cmt)
+====================================  ==============  ====================  =======
+
+With the filter's own property modules left out of the build, rand_hot
+passes with B11 in place, so that fault does not reach the trace in this
+test and only the unit checks see it.
