@@ -421,6 +421,7 @@ Filter write sent to the next way     rand_hot        m_one_way (rw_sf)     43,2
 (rw_pe_cmt)
 ====================================  ==============  ====================  =======
 
-With the filter's own property modules left out of the build, rand_hot
-passes with B11 in place, so that fault does not reach the trace in this
-test and only the unit checks see it.
+Both filter faults were run again with the filter's own property modules
+left out of the build. The write to the next way is then caught by
+a_trc_sf_readback at cycle 43,215. With B11 rand_hot passes, so that fault
+does not reach the trace in this test and only the unit checks see it.
