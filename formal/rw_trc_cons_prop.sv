@@ -29,19 +29,21 @@ module rw_trc_cons_prop
 
   // Every way is zero after the reset sweep. Only the written flags are reset,
   // because the full-size image is too wide to clear in one assignment.
-  rw_sfway_t                 image_r   [N_WAY_ALL];
-  logic      [N_WAY_ALL-1:0] written_r;
+  rw_sfway_t                 image_r  [N_WAY_ALL];
+  logic      [  SF_WAYS-1:0] written_r[  SF_SETS];
   logic      [WAY_IDX_W-1:0] way_idx;
   rw_sfway_t                 way_last;
 
   assign way_idx  = {o_trc.sf_set, o_trc.sf_way};
-  assign way_last = written_r[way_idx] ? image_r[way_idx] : '0;
+  assign way_last = written_r[o_trc.sf_set][o_trc.sf_way] ? image_r[way_idx] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      written_r <= '0;
+      for (int i = 0; i < SF_SETS; i++) begin
+        written_r[i] <= '0;
+      end
     end else if (commit && o_trc.sf_wr) begin
-      written_r[way_idx] <= 1'b1;
+      written_r[o_trc.sf_set][o_trc.sf_way] <= 1'b1;
     end
   end
 
