@@ -380,7 +380,10 @@ as the proof of section 3 has for its own model.
 
 The trace checks and the unit properties ran in the reduced and reduced_s3
 top-level sets (``make test-top TB_SETS="reduced reduced_s3" TB_JOBS=2``),
-and all 74 and 19 tests passed. The full sets were not run for this section.
+and all 74 and 19 tests passed. Six tests of the full set (rand_s1,
+err_peer_loss, flow_rds, cor_sf_all_pinned, reset_mid and wb_cross_snoop)
+were run on their own and passed. The rest of the full and full_s3 sets was
+not run.
 
 7.5 Calibration
 ---------------
