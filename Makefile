@@ -1,6 +1,6 @@
 # =============================================================================
 # Makefile
-# Lint, elaboration, tests, models, synthesis
+# Lint, elaboration, tests, models, synthesis, layout
 # =============================================================================
 
 SHELL      := /bin/bash
@@ -12,7 +12,7 @@ SEED       ?= 1
 
 export BUILD VERILATOR SLANG YOSYS SEED
 
-.PHONY: all lint elab test model synth pnr mutants regress eqy coverage clean
+.PHONY: all lint elab test model synth pnr gate mutants regress eqy coverage clean
 
 all: lint elab test
 
@@ -26,6 +26,8 @@ include model/model.mk
 include mk/one.mk
 include mk/regress.mk
 include mk/synth.mk
+include mk/pnr.mk
+include mk/gate.mk
 include mk/eqy.mk
 include mk/mutants.mk
 include mk/formal.mk

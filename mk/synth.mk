@@ -41,7 +41,7 @@ define syn_run
 	@$(call syn_flow,$(1)) print-LIB_FILES | sed -n 's/^LIB_FILES: //p' \
 	  > $(SYN_BUILD)/$(1)/libs.txt
 	@test -s $(SYN_BUILD)/$(1)/libs.txt || { echo "synth $(1): no libraries"; exit 1; }
-	RW_TOP=$(1) RW_OUT=$(SYN_BUILD)/$(1) RW_BUDGET=$(SYN_BUDGET) \
+	RW_TOP=$(1) RW_OUT=$(SYN_BUILD)/$(1) RW_BUDGET=$(SYN_BUDGET) RW_UNPLACED=1 \
 	  RW_UNIT_BUDGETS="$(SYN_UNITS)" \
 	  RW_LIBS=$(SYN_BUILD)/$(1)/libs.txt RW_SDC=syn/rw_ccb.sdc \
 	  RW_NETLIST=$(call syn_work,$(1))/results/asap7/$(1)/base/1_2_yosys.v \

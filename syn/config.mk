@@ -8,7 +8,8 @@
 # -----------------------------------------------------------------------------
 
 # RW_TOP names the synthesized module (rw_ccb, or one unit alone). RW_SIZE
-# picks the full or reduced size set. PROJECT_ROOT is passed by mk/synth.mk.
+# picks the full or reduced size set, and layout always runs reduced.
+# PROJECT_ROOT is passed by mk/synth.mk and mk/pnr.mk.
 export RW_TOP        ?= rw_ccb
 export RW_SIZE       ?= full
 export RW_FILELIST   ?= rtl/rw_ccb.f
@@ -63,10 +64,33 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
+# Clock gates
+# -----------------------------------------------------------------------------
+
+# The platform puts ICG* on its don't-use list so that synthesis never infers
+# a gate. rw_cg instantiates ICGx1_ASAP7_75t_R by name, and the resizer must
+# be free to size that instance, so the list is restated without ICG*.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
+# -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.55
+
+# -----------------------------------------------------------------------------
+# Timing repair and routing
+# -----------------------------------------------------------------------------
+
+# Hold is repaired against the fast corner with a small margin, and setup with
+# none, so that the signed-off slack is the flow's own result
+export HOLD_SLACK_MARGIN  = 10
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT    = 100
+
+export MIN_ROUTING_LAYER  = M2
+export MAX_ROUTING_LAYER  = M7

@@ -34,6 +34,9 @@ group_path -name ports -to [all_outputs]
 # Exceptions
 # -----------------------------------------------------------------------------
 
-# Reset reaches its flops unbuffered until placement, so its paths are
-# timed only after the reset tree is built
-set_false_path -from [get_ports i_rst_n]
+# Reset reaches its flops unbuffered until placement builds its tree, so the
+# netlist check of make synth (RW_UNPLACED set) leaves reset paths untimed.
+# Layout times them like any other input.
+if {[info exists ::env(RW_UNPLACED)]} {
+  set_false_path -from [get_ports i_rst_n]
+}

@@ -1623,9 +1623,14 @@ module rw_tb_top;
     // A BackInv held at the head of the link snoop queue only for the data
     // headers pushed before it (review finding DR-17), counted for the cases
     logic snoop_held;
+`ifdef RW_TB_GATE
+    // A netlist keeps no queue names, so its count stays at zero
+    assign snoop_held = 1'b0;
+`else
     assign snoop_held = g_sock[s].u_ccb.u_vca.q_vld[VC_SNP] &&
         g_sock[s].u_ccb.u_vca.crd_ok[VC_SNP] && !g_sock[s].u_ccb.u_vca.snp_clear &&
         (g_sock[s].u_ccb.u_vca.q_head[VC_SNP].op == OP_BACK_INV);
+`endif
 
     always @(posedge clk) begin
       if (rst_n[s] && snoop_held) begin
