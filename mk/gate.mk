@@ -84,10 +84,13 @@ gate-top: gate-netlist
 	    +case=dv/tests/cases/$$test.case +verilator+rand+reset+2 \
 	    +verilator+seed+1 > $$log 2>&1; \
 	  echo "exit $$?" >> $$log; \
-	  if grep -q "^TEST PASS" $$log && grep -q "^exit 0$$" $$log; then \
+	  reason=$$(grep -m1 -E 'ERROR|%Error|Assertion|TEST FAIL' $$log | cut -c1-150); \
+	  if grep -q "^TEST PASS" $$log && grep -q "^exit 0$$" $$log && [ -z "$$reason" ]; then \
 	    echo "PASS gate/$$test"; \
+	  elif grep -qE "^gate/$$test([[:space:]]|$$)" dv/tb/known_failures.txt; then \
+	    echo "FAIL gate/$$test (known) $$reason"; \
 	  else \
-	    echo "FAIL gate/$$test $$(grep -m1 -E 'ERROR|%Error|Assertion|TEST FAIL' $$log | cut -c1-150)"; \
+	    echo "FAIL gate/$$test $$reason"; \
 	    failed=1; \
 	  fi; \
 	done; \

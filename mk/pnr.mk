@@ -32,7 +32,7 @@ define pnr_run
 	@mkdir -p $(PNR_BUILD)/$(1)
 	@rm -f $(PNR_BUILD)/$(1)/summary.txt
 	@echo "pnr $(1): flow to $(PNR_STEP), log in $(PNR_BUILD)/$(1)/flow.log"
-	@/usr/bin/time -v -o $(PNR_BUILD)/$(1)/time.txt \
+	@/usr/bin/time -v -a -o $(PNR_BUILD)/$(1)/time.txt \
 	  $(call pnr_flow,$(1)) $(call pnr_target,$(1)) \
 	  >> $(PNR_BUILD)/$(1)/flow.log 2>&1 || \
 	  { tail -n 30 $(PNR_BUILD)/$(1)/flow.log; echo "pnr $(1): flow failed"; exit 1; }
