@@ -365,7 +365,12 @@ holder.
 ----------------
 
 rw_cfl holds the line address and a holder bit of every tracker entry in
-flops. A compare issued in select returns in lookup the holder of the line,
+flops. The address of each entry is written only when the entry is
+entered, so its 40 flops are clocked through a clock gate of their own
+(``rw_cg``, section 8.3) rather than holding their value through a
+multiplexer. The gate of an entry is opened by the insert of that entry at
+commit, and the new address is in the flops from the next clock edge. A
+compare issued in select returns in lookup the holder of the line,
 from the state before the clock edge, whether that holder has a pending wake
 (section 7.4), and whether the result is stale (section 7.2). The holder
 encode is split across the edge. Select registers a hit flag, a wake flag, a
@@ -374,10 +379,35 @@ finishes the encode.
 
 An entry is entered at commit with its line address, as holder or as
 non-holder. A request that waits is entered as a non-holder, so that it has
-its line address when the lock reaches it. A tracker is entered once. A
+its line address when the lock reaches it. A new snoop that parks is entered
+as a non-holder in the same commit, because its row keeps the tracker, so the
+line address is in its flops when a release makes it the holder. A tracker
+is entered once. A
 woken snoop that finds its line free and is kept by its row is entered
 again as holder. Only request trackers can wait. Only inbound request and
 snoop entries can park.
+
+The state kept for every entry is given in the following table, at full
+size. Fields written only by the operation on their own entry are clocked
+through one gate per entry. The bits that every cycle may change, and that
+are reset, stay in plain flops, because a gate per bit would cost more than
+the hold multiplexer it saves.
+
+============  =======  ==================  =============  =====================
+Field         Entries  Bits                Storage        Written by
+============  =======  ==================  =============  =====================
+Line address  272      40                  Gated flops    Insert of the entry
+Snoop park    16       9 target, line,     Gated flops    Park of the entry
+                       run
+Inbound park  128      7 target            Gated flops    Park of the entry
+Lock state    272      Holder, handing,    Flops          Insert, release, lock
+                       queued                             pass, wait, list job
+Parked flag   144      1                   Flops          Park, wake, release
+Parked wake   144      1                   Flops          Wake, offer, release
+Request wake  272      Pending, resend     Flops          List job, resend,
+                                                          offer, release
+List words    272      Next 9, tail 9      Register file  List jobs (7.2)
+============  =======  ==================  =============  =====================
 
 A release must name an entry that is entered or parked, and a waiting entry
 cannot be released before it holds the lock. Releasing a parked entry
@@ -403,9 +433,10 @@ Tail    272    3 x fakeregfile_128x64  For a holder its newest waiter
 Queued  272    Flops                   The holder has a waiter
 ======  =====  ======================  =====================================
 
-Both files are declared 16 bits wide. At their 9-bit width each would hold
-2,448 bits, under the flop limit of section 8, and cost about 5,000 cells
-with its write multiplexers. At the reduced size they are flops.
+Each file holds 2,448 bits at full size, under the flop limit of section 8,
+and would cost about 5,000 cells in flops with its write multiplexers. The
+lists therefore ask the wrapper for a macro at full size and for flops at
+the reduced size.
 
 The operations that use the files are list jobs, given in the following
 table. A release of a holder without waiters is not a job.
@@ -465,7 +496,8 @@ waiter is about to take it.
 7.3 Parking
 -----------
 
-A park records its target and its kind in flops. A snoop entry keeps a
+A park records its target and its kind in flops clocked through the
+entry's own gate, opened by the park of that entry. A snoop entry keeps a
 9-bit target and the line and run bits. An inbound request parks only on
 the owner of a pending way, which is always an inbound request tracker, so
 it keeps a 7-bit target. Outbound trackers never park. The kinds of park are
@@ -507,6 +539,13 @@ until select takes it or the offered tracker is released. The register
 then loads the pending entry with the lowest ID in the same clock edge. The
 pending bit of an offered entry is cleared at the end of its first offered
 cycle, and the picker skips the entry that the register holds.
+
+The picker reads only flops, so that the release decode of the cycle is not
+on its path. When the entry it picks is released in the same cycle, the
+register is loaded empty rather than with the next pending entry, and the
+next entry is offered one cycle later. The pick is matched against the two
+release indices for this, which is a 9-bit compare each rather than a
+272-way selection.
 
 A lock handoff or a parked wake is pending from its operation until select
 takes its offer. A tracker counts as woken, for the compare flag of section
@@ -552,9 +591,19 @@ a clear of its flag, the arrival wins.
 ===========
 
 RAMs sit behind two wrappers, single-port (``rw_ram_sp``) and
-one-read-one-write (``rw_ram_1r1w``). An array of 4,096 bits or less is kept
-in flops. A larger array is tiled onto the ASAP7 macros with the smallest
-footprint, counting a placement halo. Read data is valid in the cycle after
+one-read-one-write (``rw_ram_1r1w``). The ``STORE`` parameter of a wrapper
+chooses its storage, as given in the following table.
+
+===========  ===============================================================
+STORE        Storage
+===========  ===============================================================
+STORE_SIZE   Flops for an array of 4,096 bits or less, a macro tiling above
+STORE_FLOP   Flops at any size
+STORE_MACRO  A macro tiling at any size
+===========  ===============================================================
+
+A macro tiling uses the ASAP7 macros with the smallest footprint, counting
+a placement halo. Read data is valid in the cycle after
 the read, and a 1R1W read of the word being written returns the old word.
 The mapping is given in the following table.
 
@@ -651,13 +700,39 @@ four-entry message queue and reads its beats from the data buffer. The
 header is placed in a header flit only after beat 1 has been taken by the
 link layer, and it takes the data slot of that flit ahead of the other VCs.
 When the VC arbiter offers three other headers in that cycle, the arbiter
-waits one flit. A tracker armed for release on transmission is released when
-its last header is taken.
+waits one flit.
+
+Every VC has a fixed slot, except the request VC, which takes the first slot
+left free. The placement is given in the following table. A flit holds at
+most three headers, so a request always finds a slot.
+
+====  ===================================  ==============================
+Slot  First choice                         Request placed there when
+====  ===================================  ==============================
+0     Data header                          No data header
+1     Snoop, held or from the arbiter      Data header and no snoop
+2     Response                             Data header and snoop
+====  ===================================  ==============================
 
 A snoop header that the arbiter hands over while earlier data messages are
 still queued waits in a one-entry holding register. It is placed in the first
 flit after the one that carries the last of those data headers. While the
 register is full, a further snoop holds the arbiter.
+
+A tracker armed for release on transmission is released when its last
+header is taken. Only responses and data headers carry a release (section
+9.3). Each of the two VCs has its own release queue, of 2 entries for
+responses and 6 for data headers. A release is written into its queue when
+the arbiter hands its message over, and the arbiter waits while the queue is
+full. Headers of a VC leave in the order their messages were taken, so the
+entries whose headers are still queued or in the flit register are the
+newest ones. A count of them is kept, and an entry becomes visible to the
+engine in the cycle after the flit that carries its header has been taken.
+No release record is therefore kept in the data message queue or beside the
+flit register. The data queue covers the four messages of the data message
+queue and two that wait for the engine, which applies a link release every
+second cycle at worst. When both queues hold a visible entry, the engine is
+offered them in turn.
 
 After peer loss both lanes run on as if the link took every flit, with valid
 held low at the ports, so queued messages still free their slots and apply
@@ -667,7 +742,38 @@ The receiver writes a data flit into the slot named by its tag in the cycle
 after it arrives. A data header arrives no earlier than its data, so it goes
 straight to its receive queue and the engine can take it in the next cycle.
 The receive queues keep one staging register for the data lane and no beat
-storage.
+storage. The staging register and the credit register are loaded in every
+cycle and qualified by their valid flops, so they need no hold multiplexer.
+
+8.3 Clock gates
+---------------
+
+ASAP7 has no flop with an enable. An array that is written one entry at a
+time is therefore clocked per entry through ``rw_cg``, which instantiates
+the PDK's integrated clock-gate cell ``ICGx1_ASAP7_75t_R`` by name. The
+cell latches its enable while the clock is low and passes the clock while
+the latched enable is set, so the enable must be valid before the rising
+edge and a change in the high phase has no effect. The scan enable is tied
+low. The ports of ``rw_cg`` are given in the following table.
+
+=======  =========  ==================================================
+Port     Direction  Description
+=======  =========  ==================================================
+i_clk    Input      Free-running clock
+i_en     Input      Enable for the next rising edge, from flops or logic
+o_clk    Output     Gated clock
+=======  =========  ==================================================
+
+The conflict unit holds 416 gates at full size and 112 at the reduced
+size, one for each CAM entry, snoop park record and inbound park record
+(section 7.1). The enable of each is a decode of the commit operation's
+tracker ID.
+
+The project's own simulation model of the cell sits beside the macro
+models. Elaboration and synthesis read it as a black box and take the cell
+from the PDK library. A gated flop samples its data from the values before
+the edge, like every other flop, which ``make test-cg`` checks in
+simulation together with the latch.
 
 9. Queues and Credits
 =====================
@@ -762,11 +868,19 @@ and is sent as two zero beats, once no read beat is outstanding.
 
 The link VC queues of rw_vca follow the same rule. Each VC queue holds
 ``OUT_Q`` entries with its head in a register, and the head is offered to
-the flit packer when the VC has a link credit. A snoop header, a BackInv
-above all, is offered only after every data header pushed before it has
-been taken, so a BackInv never overtakes the CompData of its line. Data
-headers are numbered modulo 32 as they are pushed, and a snoop records the
-number that the data pops must reach.
+the flit packer when the VC has a link credit. A queue stores only the
+fields that the engine sets on its VC. The release fields (``rel_vld``,
+``rel_trk`` and the parked CompAck) are stored on the response and data VCs
+alone. A request or a snoop is answered by the peer, so it never carries the
+release of its tracker. A table row with ``frel`` set to ``FREL_ON_TX`` must
+therefore carry its release (section 6) on a response or a data message, and
+assertions in rw_vca and the link transmitter check this. Each credit
+counter is as wide as the capacity of its own VC needs.
+
+A snoop header, a BackInv above all, is offered only after every data
+header pushed before it has been taken, so a BackInv never overtakes the
+CompData of its line. Data headers are numbered modulo 32 as they are
+pushed, and a snoop records the number that the data pops must reach.
 
 9.4 Queue sizes
 ---------------
@@ -786,8 +900,10 @@ Fabric data events           4       4        58     Flops, head register
 Fabric output, per channel   6       6        57 to  Flops
                                               92
 Fabric data output           7       7        71     Flops
-Link VC output, per VC       6       6        104 to Flops, head register
+Link VC output, per VC       6       6        68 to  Flops, head register
                                               122
+Link release, response VC    2       2        36     Flops
+Link release, data VC        6       6        36     Flops
 Link request receive         128     32       80     Register file, two
                                                      macros wide (flops
                                                      reduced)

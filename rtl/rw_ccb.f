@@ -6,6 +6,7 @@ rtl/ram/rw_ram_sp_macro.sv
 rtl/ram/rw_ram_1r1w_macro.sv
 rtl/ram/rw_ram_sp.sv
 rtl/ram/rw_ram_1r1w.sv
+rtl/ram/rw_cg.sv
 rtl/pe/rw_pe_pkg.sv
 rtl/pe/rw_pe_sel.sv
 rtl/pe/rw_pe_lkp.sv
@@ -37,6 +38,7 @@ rtl/fab/rw_fab_if.sv
 rtl/lnk/rw_lnk_rx_queue.sv
 rtl/lnk/rw_lnk_rx.sv
 rtl/lnk/rw_lnk_tx_data.sv
+rtl/lnk/rw_lnk_tx_rel.sv
 rtl/lnk/rw_lnk_tx.sv
 rtl/lnk/rw_lnk_if.sv
 rtl/lnk/rw_vca.sv
