@@ -1,0 +1,190 @@
+==========================================
+Rockwood-CCB Implementation
+==========================================
+
+1. Flow
+=======
+
+The bridge is implemented with the stock OpenROAD flow for ASAP7. One flow
+configuration (``syn/config.mk``) and one constraint file
+(``syn/rw_ccb.sdc``) serve synthesis, layout and the gate-level checks.
+Synthesis times the full size set before placement. Layout runs the reduced
+size set (32 trackers of each kind, a 4K-entry filter and 48 data buffer
+slots), selected with ``RW_SIZE=reduced``, which defines ``RW_REDUCED`` for
+the whole build.
+
+The reduced block synthesizes to about 128,000 cells, macros excluded. At
+about 18 GB for 60,000 cells, a layout of the whole reduced block does not
+fit in the 24 GB of the build machine, so the block is laid out unit by unit
+from the same configuration and constraints. ``make pnr`` still runs the
+whole block where the memory is available.
+
+The make targets are listed in the following table.
+
+=============================  ==============================================
+Target                         Function
+=============================  ==============================================
+``make pnr``                   Reduced top (rw_ccb) from synthesis to the
+                               final report, then the sign-off report
+``make pnr-unit UNIT=<name>``  One unit at the reduced size, same flow
+``make gate``                  Synthesizes the reduced top and runs the two
+                               gate-level checks of section 5
+=============================  ==============================================
+
+Every flow step leaves its result in ``build/pnr/<name>``, so a second call
+resumes after the last finished step. ``PNR_STEP`` stops the flow after a
+named step (``floorplan``, ``place``, ``cts``), and ``PNR_CORES`` sets the
+threads (4 by default). The wall time and peak memory of the flow are written
+to ``time.txt`` beside the flow log.
+
+2. Flow Settings
+================
+
+The layout settings of the flow configuration are given in the following
+table.
+
+=====================  ===============================  ==============================
+Setting                Value                            Note
+=====================  ===============================  ==============================
+Core utilization       40 %                             Square core
+Placement density      0.55
+Macro halo             2 um x 2 um                      Every fakeram7 and
+                                                        fakeregfile macro, with its
+                                                        LEF and Liberty files
+Corners                WC, BC                           SS 0.63 V 100 C,
+                                                        FF 0.77 V 25 C
+Hold margin            10 ps                            Repaired at both corners
+Setup margin           0 ps
+Routing layers         M2 to M7
+Don't-use cells        ``*x1p*``, ``*xp*``, ``SDF*``    ICG cells are allowed
+=====================  ===============================  ==============================
+
+The platform lists the integrated clock-gate cells among its don't-use
+cells, so that synthesis never infers one. The conflict unit instantiates
+ICGx1_ASAP7_75t_R by name through rw_cg, and the configuration restates the
+list without ``ICG*`` so that the resizer and clock-tree synthesis can size
+and buffer those gates.
+
+3. Constraints
+==============
+
+The clock ``core_clk`` on ``i_clk`` has a period of 1,876 ps (533 MHz) and an
+uncertainty of 50 ps. Every other port carries a separate maximum and
+minimum delay, given in the following table.
+
+==============  ========  ========  =====================================
+Ports           Maximum   Minimum   Reason
+==============  ========  ========  =====================================
+All inputs      560 ps    40 ps     About 30 % of the cycle outside
+All outputs     560 ps    40 ps     About 30 % of the cycle outside
+==============  ========  ========  =====================================
+
+Unit runs apply the same budget to the unit's own ports. Port paths are
+reported in a path group of their own, apart from register paths.
+
+The only exception is a false path from ``i_rst_n``. It applies only to the
+netlist check of ``make synth``, because reset reaches thousands of flops
+unbuffered before placement. Layout builds the reset tree and times reset
+like any other input.
+
+4. Sign-off Report
+==================
+
+After the final step, ``syn/rw_pnr_report.tcl`` reads the router log, the
+router DRC report, the final report and the routed database with its
+extracted parasitics, and writes ``summary.txt``. A missing file, a missing
+figure or a line that it cannot parse stops it with an error. The figures
+and their limits are listed in the following table.
+
+=============================  ========================================
+Figure                         Pass
+=============================  ========================================
+Unrouted signal nets           0
+Router DRC violations          0, and the DRC report lists as many
+Setup slack, WC and BC         0 ps or more
+Hold slack, WC and BC          0 ps or more
+Logic cells and their area     Reported
+Design area and utilization    Reported
+Clock gates and gated pins     Reported
+Macros                         Reported
+=============================  ========================================
+
+5. Gate-level Checks
+====================
+
+``make gate`` synthesizes the reduced top in the work folder of
+``make pnr`` and runs two checks on the netlist (``1_2_yosys.v``).
+
+The reset check simulates the netlist in Icarus Verilog with the platform's
+RVT cell models and the project's own macro models. Every flop and macro word
+starts at X, and the data inputs are left open. Reset is held for 20 cycles
+with every valid, credit and select input low and the link up. Every control
+output (the credit outputs of the fabric receive channels, the valid outputs
+of the fabric transmit channels and of the link, ``o_pready``,
+``o_pslverr`` and ``o_irq``) must be 0 or 1 in the last reset cycle and in
+each of the 200 cycles after it.
+
+The top-level check builds the two-socket testbench in Verilator with both
+bridges replaced by the netlist, from random initial values, and runs the
+directed tests ``flow_rds`` (shared reads both ways) and ``flow_wb`` (write
+back and read). A netlist has no trace port, so the trace checks of the
+testbench are off in this build, and the count of BackInv snoops held in
+the link queue, which reads the RTL by name, stays at zero. Every check that
+works from the ports, including the reference model and the port
+assertions, stays on.
+
+Icarus runs the platform's UDP flop and clock-gate models. Verilator cannot
+read UDP tables, so its build takes the flops from the flow's own ``dff.v``
+and ``dv/gate/rw_gate_dffhqx4.sv``, and the clock gate from the project's
+model.
+
+6. Results
+==========
+
+One layout ran in this revision: rw_cfl at the reduced size, with its 72
+CAM entries behind rw_cg, on the revision that merged the clock gates. The
+whole reduced block was not laid out, for the memory reason of section 1.
+The figures taken from the flow logs of that run are given in the
+following table.
+
+=====================================  =====================  ===============================
+Figure                                 Measured               Make target
+=====================================  =====================  ===============================
+Logic cells after synthesis            19,872                 ``make pnr-unit UNIT=rw_cfl``
+Clock gates (ICGx1_ASAP7_75t_R)        72                     ``make pnr-unit UNIT=rw_cfl``
+Gated clock nets built by CTS          72, 40 flops each      ``make pnr-unit UNIT=rw_cfl``
+Hold buffers inserted after CTS        1,864                  ``make pnr-unit UNIT=rw_cfl``
+Worst setup slack after global route   +4.4 ps                ``make pnr-unit UNIT=rw_cfl``
+Hold after global route                No violation at 10 ps  ``make pnr-unit UNIT=rw_cfl``
+                                       margin
+Peak memory up to detailed routing     1.1 GB                 ``make pnr-unit UNIT=rw_cfl``
+=====================================  =====================  ===============================
+
+Detailed routing had not finished when this revision was written, so the
+routed nets, the router DRC count and the signed-off slack at both corners
+are not given. The hold buffers sit mostly on paths from input ports into
+the gated CAM entries. The minimum input delay of 40 ps is counted from an
+ideal clock at the port, while the gated flops see the latency of the gate
+and its tree, so the flow pads those paths. The same buffers take most of
+the setup margin of the port paths, which end at +4.4 ps.
+
+The gate-level checks gave the results in the following table.
+
+=====================================  ==============================  ============
+Check                                  Result                          Make target
+=====================================  ==============================  ============
+Reduced top, logic cells               128,489, with 112 clock gates   ``make gate``
+Reset from X, 13 control outputs       Pass                            ``make gate``
+flow_rds and flow_wb, zero start       Pass                            ``make gate``,
+                                                                       by hand
+flow_rds and flow_wb, random start     Fail, listed as known           ``make gate``
+=====================================  ==============================  ============
+
+The zero start was run by hand on the binary of ``make gate`` with
+``+verilator+rand+reset+0``. From a random initial state, the port assertion ``a_hdr_hold`` fires once
+in each bridge at 500 ns, during boot, and the tests stop there. The RTL
+passes the same tests from a random initial state once the design
+assertions that fire before reset are let through, so the netlist and the
+RTL differ in a state that reset does not set. The top-level tests were run
+on the netlist of the revision before the clock gates. The reset check was
+run on both revisions.
