@@ -180,11 +180,15 @@ flow_rds and flow_wb, zero start       Pass                            ``make ga
 flow_rds and flow_wb, random start     Fail, listed as known           ``make gate``
 =====================================  ==============================  ============
 
-The zero start was run by hand on the binary of ``make gate`` with
-``+verilator+rand+reset+0``. From a random initial state, the port assertion ``a_hdr_hold`` fires once
-in each bridge at 500 ns, during boot, and the tests stop there. The RTL
-passes the same tests from a random initial state once the design
-assertions that fire before reset are let through, so the netlist and the
-RTL differ in a state that reset does not set. The top-level tests were run
-on the netlist of the revision before the clock gates. The reset check was
-run on both revisions.
+The zero start and the further seeds were run by hand on the binary of
+``make gate``. From a random initial state with the seed of ``make gate``,
+the port assertion ``a_hdr_hold`` fires at 500 ns, during boot, and the
+tests stop there. The failure depends on the initial values. Of seeds 1 to
+8, seeds 1, 7 and 8 fail ``flow_rds``, and ``flow_wb`` fails at seed 1 and
+passes seeds 2 to 4. The RTL passes seeds 1, 7 and 8 of ``flow_rds`` once
+the design assertions that fire before reset are let through, so the netlist
+and the RTL differ in a state that reset does not set. The cause is not
+found yet.
+
+The top-level tests were run on the netlist of the revision before the
+clock gates. The reset check was run on both revisions.
