@@ -157,7 +157,7 @@ Hold buffers inserted after CTS        1,864                  ``make pnr-unit UN
 Worst setup slack after global route   +4.4 ps                ``make pnr-unit UNIT=rw_cfl``
 Hold after global route                No violation at 10 ps  ``make pnr-unit UNIT=rw_cfl``
                                        margin
-Peak memory up to detailed routing     1.1 GB                 ``make pnr-unit UNIT=rw_cfl``
+Peak memory, detailed routing pass 0   7.9 GB                 ``make pnr-unit UNIT=rw_cfl``
 =====================================  =====================  ===============================
 
 Detailed routing had not finished when this revision was written, so the
