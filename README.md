@@ -46,28 +46,40 @@ The following are built and in the repository.
   8-way filter, 192 slots) and the reduced set (32, 32, 4 + 4, 4K entries,
   48), chosen by one define (`RW_REDUCED`).
 - The five-stage protocol engine with its table RAM, loaded and read back
-  through the APB window.
+  through the APB window. Lookup has a skid entry, so a hold decided from a
+  RAM or CAM result never reaches select, a RAM address or a CAM operand.
+- A conflict unit whose CAM address entries and park records are clocked
+  through one ASAP7 integrated clock gate per entry (`rw_cg`).
+- Tracker ages kept as epoch stamps in a register file, and one rule for a
+  stale timeout: lookup drops it when its tracker's epoch has moved on.
 - A data buffer written beat by beat, whose write ports never refuse, and a
   link transmitter that sends a message's data flits ahead of its header.
-- RAM wrappers that tile arrays over 4,096 bits onto the ASAP7 fakeram7 and
-  fakeregfile macros, with the project's own simulation models of them.
+- RAM wrappers with an explicit choice of flops or ASAP7 fakeram7 and
+  fakeregfile macros, with the project's own simulation models of them and
+  of the clock-gate cell.
 - The transition table as a human-readable source with its assembler, which
   also writes the image as a Murphi include for the protocol model.
-- A message-level protocol model in rumur that executes the shipped table.
+- A message-level protocol model in rumur that executes the shipped table,
+  and a cycle-by-cycle model of the engine pipeline.
 - The C register header, checked against the RTL register package.
 - A Verilator testbench with two sockets and two bridges back to back, and a
   three-socket build with six bridges (`RW_TB_S3`), with behavioral agents,
   homes and links, a transaction-level reference model and checks of every
   retired transition through the trace port.
-- Unit benches of the engine, the conflict unit and the register block.
-- SymbiYosys proofs of the port FIFOs, credits, slot allocator, tracker
-  banks, VC arbiter and filter at small sizes, with the same properties
-  bound into every testbench build, and a calibration run that puts known
-  bugs back into copies of the RTL.
-- A cycle-by-cycle rumur model of the engine pipeline with its holds,
-  wakes, parks and retry lists.
+- Unit benches of the engine, the conflict unit, the link interface with the
+  VC arbiter, the register block, the RAM wrappers and the clock gate.
+- SymbiYosys proofs at small sizes: port FIFOs, credits, slot allocator,
+  tracker banks, VC arbiter and filter; the engine checked row class by row
+  class against a specification module with a symbolic table row; filter
+  write-then-read, tracker offers and bounded response. Every property also
+  runs as SVA in every testbench build, and known bugs put back into copies
+  of the RTL calibrate the proofs.
+- Line, branch and cover point coverage of the reduced two- and
+  three-socket tests.
 - Mutation runs of one-line RTL faults (`dv/mutants/mutants.tsv`, deliberate
   test bugs applied to copies of the RTL).
+- A layout flow for the reduced size set, whole or unit by unit, with its
+  sign-off report, and gate-level checks of the synthesized netlist.
 
 ## Documents
 
@@ -78,6 +90,7 @@ The following are built and in the repository.
 | doc/microarchitecture.rst | Units, engine pipeline, table entry, queues, budgets |
 | doc/design_review.rst | Review findings and the tests that cover them |
 | doc/verification.rst | Formal proofs, their sizes, depths and calibration |
+| doc/implementation.rst | Layout flow, constraints, sign-off report and gate-level checks |
 
 ## Running
 
@@ -90,9 +103,10 @@ make lint elab test
 combinational loop, or an undriven or multiply driven net. `make test` runs
 the table check, the register header check, the unit benches, the RAM
 wrapper tests and the top-level tests in three sets (reduced and full with two
-sockets, reduced with three). CI (`.ci/run`) runs these, then the proofs
-(`make formal`) and every row of the mutant table (`make mutants`), each of
-which is killed or waived.
+sockets, reduced with three). CI (`.ci/run`) runs lint and elab, `make test`
+with the full set, `make coverage` (the reduced sets' tests, every check on,
+on coverage builds), the proofs (`make formal`) and every row of the mutant
+table (`make mutants`), each of which is killed or waived.
 
 The following targets run outside CI.
 
@@ -101,11 +115,14 @@ The following targets run outside CI.
 | `make model` | Runs the message-level protocol model on the table image with rumur, and rewrites the list of reached (state, event) pairs |
 | `make model-pipe` | Runs the engine pipeline model with rumur |
 | `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
+| `make synth-unit UNIT=<module>` | The same for one unit alone |
+| `make pnr`, `make pnr-unit UNIT=<module>` | Lays out the reduced set, whole or one unit, through the stock OpenROAD flow and prints the sign-off figures (implementation document, section 4) |
+| `make gate` | Synthesizes the reduced set, checks from X in Icarus that every control output is known after reset, and runs two top-level tests on the netlist |
 | `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture section 10.3) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
-| `make formal` | Runs the SymbiYosys proofs of the FIFOs, credits, slot allocator, tracker banks, VC arbiter and filter (formal verification document, section 3); CI runs it too |
+| `make formal` | Runs every SymbiYosys proof (formal verification document); CI runs it too |
 | `make formal-cal` | Applies each known bug of `formal/rw_fv_bugs.tsv` to a copy of the RTL and checks that its proof fails |
-| `make coverage` | Runs the tests of the reduced two- and three-socket sets on a build with line and cover point coverage, and prints line, branch and cover point figures per unit against 90% (exclusions in `mk/coverage_exclusions.tsv`) |
+| `make coverage` | Runs the tests of the reduced two- and three-socket sets on a build with line and cover point coverage, and prints line, branch and cover point figures per unit against 90% (exclusions in `mk/coverage_exclusions.tsv`); CI runs it too |
 | `make table` | Assembles `table/rw_table.hex` and the model image `model/rw_table.m` from `table/rw_table.src` |
 | `make regress` | Runs every random, hammer, reset and reload test on many seeds (`REGRESS_SEEDS`, `REGRESS_SEEDS_FULL`) in both size sets, two-socket and three-socket, and counts passes and failures per test |
 
