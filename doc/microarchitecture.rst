@@ -275,6 +275,15 @@ The back-invalidation for a victim is built by the hardware when
 ``SF_ALLOC`` takes a victim. It goes on the link snoop queue with the
 victim's line, the evicting tracker and the victim slot.
 
+Under ``t_hold`` the stored state (``MST_TRK``), the home, the slots and the
+tracker of a message are the holder's, so lookup reads the holder's entry
+for every new event that finds a holder. A victim taken by the row itself is
+still named by its own line. The peer tracker and slot of a link response or
+data message come from the event for a link request, snoop or WrGo, and
+from the entry otherwise, because the slot field of a link data header names
+the receiver's slot. A data message whose state is M or O is sent with
+``dirty`` set.
+
 When a message of a row reads a slot that the same row frees, the read frees
 it after the second beat (``free_after``), never the commit.
 
@@ -325,6 +334,11 @@ the filter way, slot keeps and frees, and up to two messages. Every retired
 transition, including those decided by hardware (traced with an all-zero
 entry), produces one trace record. A slot that a row frees while one of its
 messages still reads it is freed by that read.
+
+A ``save`` under ``t_hold`` writes the holder's entry, for a new event too.
+A new event that its row keeps also needs its own entry written, and commit
+has one tracker entry write, so a row with ``t_hold``, ``save`` and a kept
+tracker is not yet supported. No shipped row has that combination.
 
 A kept inbound request keeps its victim slot when it takes a victim, waits,
 parks or is resent, and returns it otherwise. A row that arms a fast release

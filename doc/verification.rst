@@ -277,6 +277,8 @@ a_ev_free, a_ev_ret  proof   Free of an existing tracker exactly under t_free,
                              return of a new tracker that the row does not keep
 a_ev_wr              proof   Store of a new kept event's message, and a save
                              that keeps the line, code and requester
+a_ev_wr_hold         proof   A new event that saves under t_hold writes the
+                             holder's entry
 a_ev_wake            proof   Parked entries woken exactly under ``wake`` or
                              SF_VICDONE
 a_ev_sf_vld,         proof   Filter set, way and entry for every operation of
@@ -357,55 +359,63 @@ holds no other event, so no interlock or replay can lengthen the path. Each
 task has a ``_cover`` twin that must reach a checked record of a valid and of
 an invalid row, and all six pass.
 
-The results below are from ``make formal FORMAL_PROOFS=pe_row FORMAL_JOBS=1``,
-with each task's time taken between the end of the task before and its own
-end. The whole file, with the known and cover tasks, took 1,249 s on one
-job and 441 s with ``FORMAL_JOBS=2``, which ``make formal`` reports as 12
-passed and the 6 known tasks failed as listed. The SVA twins passed in ``make test-top TB_SETS=reduced`` (74 of 74
-tests) and ``make test-top TB_SETS=reduced_s3`` (19 of 19). The full-size
-sets were not run for this change.
+The results below are from ``make formal FORMAL_PROOFS=pe_row FORMAL_JOBS=2``
+after the fixes of section 7.4. Each time is the task's end, counted by sby
+from the start of the run, with two tasks running at once. The whole file, with the known
+and cover tasks, took 446 s, which ``make formal`` reports as 12 passed and
+the 3 known tasks failed as listed.
 
 ========  ===========================================  ======  ================
 Task      Events                                       Depth   Result, s
 ========  ===========================================  ======  ================
-req       New fabric and link requests                 12      PASS, 319
-snp       New fabric and link snoops, not BackInv      12      PASS, 152
-rsp       Fabric responses and data, link responses    12      PASS, 177
+req       New fabric and link requests                 12      PASS, 182
+snp       New fabric and link snoops, not BackInv      12      PASS, 177
+rsp       Fabric responses and data, link responses    12      PASS, 261
           and data headers
-evict     BackInv from the peer, link requests whose   12      PASS, 214
+evict     BackInv from the peer, link requests whose   12      PASS, 320
           SF_ALLOC takes a victim, SF_VICDONE rows
-timeout   Timeouts of both sides                       12      PASS, 137
-peerlost  Peer-lost events of both sides               12      PASS, 156
+timeout   Timeouts of both sides                       12      PASS, 329
+peerlost  Peer-lost events of both sides               12      PASS, 380
 ========  ===========================================  ======  ================
 
 7.4 Differences from the specification
 --------------------------------------
 
-The checks on which the engine differs from the specification are kept
-apart and run in the ``_known`` tasks, which are listed in the known-failures
-file. The cases found are given in the following table.
+The five cases where the engine first differed from the specification are
+given in the following table, with their outcome. D1, D2, D4 and D5 were
+engine faults and are fixed, so their checks run in the main tasks. Only
+D1 is reached by the shipped table, through the CompData rows of H_RU_LC,
+H_RU_LO, H_RU_D and H_OL, and the directed case ``d1_dirty_grant`` reaches
+two of them. The testbench flags every fabric data message from the bridge
+in state M or O with ``dirty`` clear. The part of D3 that is left is checked
+by the ``_known`` tasks, which are listed in the known-failures file.
 
 ===  ========  ===========================================  ==================
-No.  Class     Case                                         Specification
+No.  Class     Case                                         Outcome
 ===  ========  ===========================================  ==================
-D1   snp,      A data message built with state M or O       Protocol,
-     rsp,      leaves with ``dirty`` clear (LNK_DAT with    convention 18
+D1   snp,      A data message built with state M or O       Fixed in the
+     rsp,      left with ``dirty`` clear (LNK_DAT with      message builder
      timeout,  MST_M or MST_O, FAB_DAT with MST_TRK and
-     peerlost  stored state O)
-D2   req,      Under t_hold a message takes the stored      Protocol,
-     evict     state (MST_TRK), the home node of a CompAck  convention 3
-               or, with a victim, the slot from the
-               event's own entry instead of the holder's
-D3   req,      A new event that saves under t_hold writes   Protocol,
-     snp,      one entry only, its own or the holder's,     convention 3
-     evict     and none when it is not kept
-D4   timeout,  SF_SET_EV in a row with LNK_DAT variant 2    Microarchitecture,
-     peerlost  writes the event's state (I for these        section 4.3
-               events), not the state the message carries
-D5   rsp,      A link response or data message answering a  Protocol,
-     evict     link response or data event takes the peer   convention 5
-               tracker and slot from the event, not the
-               entry
+     peerlost  stored state O), against convention 18
+D2   req,      Under t_hold a new request took the stored   Fixed. Lookup
+     evict     state, the home of a CompAck and a victim    reads the
+               slot from its own entry instead of the       holder's entry for
+               holder's (convention 3), because lookup      every new event
+               read the holder's entry for snoops only
+D3   req,      A new event that saves under t_hold wrote    Fixed when the
+     snp,      no entry when the holder's entry was not     tracker is not
+     evict     read, and a kept one writes only the         kept. Kept case
+               holder's, not its own as well                open (commit has
+                                                            one tracker write)
+D4   timeout,  SF_SET_EV in a row with LNK_DAT variant 2    Fixed. The filter
+     peerlost  wrote the event's state, not the state the   takes the built
+               message carries (microarchitecture           message's state
+               specification, section 4.3)
+D5   rsp,      A link answer to a link response or data     Fixed. Only a
+     evict     event took the peer tracker and slot from    WrGo gives them
+               the event instead of the entry (convention
+               5). The slot of a data header is the
+               receiver's.
 ===  ========  ===========================================  ==================
 
 The tracker half of ``{slot, tracker}`` under t_hold is not defined by the

@@ -18,10 +18,7 @@ timeout
 peerlost
 req_known
 snp_known
-rsp_known
 evict_known
-timeout_known
-peerlost_known
 req_cover
 snp_cover
 rsp_cover
@@ -38,10 +35,7 @@ timeout: mode bmc
 peerlost: mode bmc
 req_known: mode bmc
 snp_known: mode bmc
-rsp_known: mode bmc
 evict_known: mode bmc
-timeout_known: mode bmc
-peerlost_known: mode bmc
 req_cover: mode cover
 snp_cover: mode cover
 rsp_cover: mode cover
@@ -62,10 +56,7 @@ timeout: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_TO --top rw_pe rw_cfg_pkg.sv
 peerlost: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_PL --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
 req_known: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_REQ -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
 snp_known: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_SNP -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-rsp_known: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_RSP -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
 evict_known: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_EVICT -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-timeout_known: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_TO -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-peerlost_known: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_PL -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
 req_cover: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_REQ --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
 snp_cover: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_SNP --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
 rsp_cover: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_RSP --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv

@@ -534,11 +534,9 @@ module rw_pe_row_prop
   logic                   exp_sf_way_known;
   rw_sfway_t              exp_sf_ent;
   rw_sfway_t              exp_sf_mask;
-  rw_sfway_t              exp_sf_known;
   logic        [N_OQ-1:0] exp_oq_vld;
   rw_omsg_t    [N_OQ-1:0] exp_oq_msg;
   rw_omsg_t    [N_OQ-1:0] exp_oq_mask;
-  rw_omsg_t    [N_OQ-1:0] exp_oq_known;
   logic                   exp_err_vld;
   logic        [     3:0] exp_err_code;
 
@@ -582,11 +580,9 @@ module rw_pe_row_prop
     .o_sf_way_known(exp_sf_way_known),
     .o_sf_ent      (exp_sf_ent),
     .o_sf_mask     (exp_sf_mask),
-    .o_sf_known    (exp_sf_known),
     .o_oq_vld      (exp_oq_vld),
     .o_oq_msg      (exp_oq_msg),
     .o_oq_mask     (exp_oq_mask),
-    .o_oq_known    (exp_oq_known),
     .o_err_vld     (exp_err_vld),
     .o_err_code    (exp_err_code)
   );
@@ -825,19 +821,14 @@ module rw_pe_row_prop
 
   logic chk;
   logic oq_fields;
-  logic oq_known;
 
   assign chk = taken_r && !done_r && rec;
 
   always_comb begin
     oq_fields = 1'b1;
-    oq_known  = 1'b1;
     for (int q = 0; q < N_OQ; q++) begin
       if (exp_oq_vld[q] && (((o_oq_msg[q] ^ exp_oq_msg[q]) & exp_oq_mask[q]) != '0)) begin
         oq_fields = 1'b0;
-      end
-      if (exp_oq_vld[q] && (((o_oq_msg[q] ^ exp_oq_msg[q]) & exp_oq_known[q]) != '0)) begin
-        oq_known = 1'b0;
       end
     end
   end
@@ -863,11 +854,11 @@ module rw_pe_row_prop
 
         a_ev_oq_vld : assert (o_oq_vld == exp_oq_vld);
         a_ev_oq_fields : assert (oq_fields);
+        a_ev_wr_hold : assert (!exp_wr2_vld || (o_trk_wr_vld && (o_trk_wr_trk == fv_holder)));
 `ifdef PE_ROW_KNOWN
-        a_ev_oq_known : assert (oq_known);
         a_ev_wr_known :
-        assert (!exp_wr2_vld || (o_trk_wr_vld && (o_trk_wr_trk == fv_holder) && !exp_kept));
-        a_ev_sf_known : assert (!exp_sf_vld || (((o_sf_wr_ent ^ exp_sf_ent) & exp_sf_known) == '0));
+        assert (!(exp_wr2_vld && exp_kept) || (o_trk_wr_vld && (o_trk_wr_trk == exp_wr_trk) &&
+                                               (((o_trk_wr_ent ^ exp_wr_ent) & exp_wr_mask) == '0)));
 `endif
 
         a_ev_st :

@@ -54,11 +54,9 @@ module rw_pe_spec
   output logic                   o_sf_way_known,
   output rw_sfway_t              o_sf_ent,
   output rw_sfway_t              o_sf_mask,
-  output rw_sfway_t              o_sf_known,
   output logic        [N_OQ-1:0] o_oq_vld,
   output rw_omsg_t    [N_OQ-1:0] o_oq_msg,
   output rw_omsg_t    [N_OQ-1:0] o_oq_mask,
-  output rw_omsg_t    [N_OQ-1:0] o_oq_known,
   output logic                   o_err_vld,
   output logic        [     3:0] o_err_code
 );
@@ -228,7 +226,6 @@ module rw_pe_spec
     o_sf_way_known = i_sf_hit || !o_new;
     o_sf_ent       = '0;
     o_sf_mask      = '0;
-    o_sf_known     = '0;
     case (i_row.sf_op)
       SF_ALLOC: begin
         o_sf_way       = i_sf_hit ? i_sf_hit_way : i_sf_alloc_way;
@@ -258,10 +255,6 @@ module rw_pe_spec
         o_sf_mask.st   = rw_fst_e'('1);
         o_sf_mask.pin  = 1'b1;
         o_sf_mask.pend = 1'b1;
-        if ((i_row.sf_op == SF_SET_EV) && has_dat2) begin
-          o_sf_mask.st  = rw_fst_e'('0);
-          o_sf_known.st = rw_fst_e'('1);
-        end
       end
       SF_VICDONE: begin
         o_sf_way       = use_ent.way;
@@ -305,7 +298,7 @@ module rw_pe_spec
 
   // Link destinations come from a request, a snoop or a link WrGo, and
   // requester IDs from a request or a snoop. Both come from the entry
-  // otherwise.
+  // otherwise, because the slot of a link data header is the receiver's.
   always_comb begin
     req_node  = o_new ? i_evt.node : use_ent.req_node;
     req_id    = o_new ? i_evt.id : use_ent.req_id;
@@ -316,25 +309,19 @@ module rw_pe_spec
 
   // The tracker half of an ID is not defined under t_hold, only the slot
   rw_fid_t id_mask;
-  logic    lnk_ev;
 
   assign id_mask = i_row.t_hold ? bridge_id('1, '0) : '1;
-  assign lnk_ev = !reqsnp && ((i_src == SRC_LNK_RSP) || (i_src == SRC_LNK_DAT));
 
   assign ack_parked = (i_row.frel == FREL_ON_TX) && (i_row.msg1.dst == OQ_FAB_RSP) &&
                       (i_row.msg1.var_ == 2'd2);
   assign fwd_dat    = ((i_row.msg0.dst == OQ_FAB_DAT) && (i_row.msg0.var_ == 2'd2)) ||
                       ((i_row.msg1.dst == OQ_FAB_DAT) && (i_row.msg1.var_ == 2'd2));
 
-  // Fields where the engine is known to differ go in their own mask
-  function automatic void build(input rw_tmsg_t tm, output rw_omsg_t msg, output rw_omsg_t mask,
-                                output rw_omsg_t known);
-    rw_cst_e  cst;
-    logic     psn;
-    rw_omsg_t kept_fields;
+  function automatic void build(input rw_tmsg_t tm, output rw_omsg_t msg, output rw_omsg_t mask);
+    rw_cst_e cst;
+    logic    psn;
     msg      = '0;
     mask     = '0;
-    known    = '0;
     psn      = (tm.st == MST_PSN);
     cst      = msg_cst(tm.st);
     msg.dst  = tm.dst;
@@ -344,19 +331,15 @@ module rw_pe_spec
     if ((tm.dst == OQ_LNK_DAT) && (tm.var_ == 2'd2)) begin
       cst = cst_shared(cst);
     end
-    msg.cst = cst;
-    if ((tm.st == MST_TRK) && i_row.t_hold) begin
-      known.cst = rw_cst_e'('1);
-    end else begin
-      mask.cst = rw_cst_e'('1);
-    end
+    msg.cst  = cst;
+    mask.cst = rw_cst_e'('1);
     if (psn) begin
       msg.poison  = 1'b1;
       mask.poison = 1'b1;
     end
     if (((tm.dst == OQ_FAB_DAT) || (tm.dst == OQ_LNK_DAT)) && ((cst == CST_M) || (cst == CST_O))) begin
-      msg.dirty   = 1'b1;
-      known.dirty = 1'b1;
+      msg.dirty  = 1'b1;
+      mask.dirty = 1'b1;
     end
 
     case (tm.dst)
@@ -370,12 +353,8 @@ module rw_pe_spec
           msg.addr  = {i_sf_alloc_ent.tag, addr_set(line)};
           mask.addr = '1;
         end else if (!o_new) begin
-          msg.addr = {use_ent.vtag, addr_set(line)};
-          if (i_row.t_hold) begin
-            known.addr = '1;
-          end else begin
-            mask.addr = '1;
-          end
+          msg.addr  = {use_ent.vtag, addr_set(line)};
+          mask.addr = '1;
         end
       end
       OQ_FAB_SNP: begin
@@ -395,12 +374,8 @@ module rw_pe_spec
             mask.fwded = 1'b1;
           end
           2'd2: begin
-            msg.tgt = home_node;
-            if (i_row.t_hold) begin
-              known.tgt = '1;
-            end else begin
-              mask.tgt = '1;
-            end
+            msg.tgt  = home_node;
+            mask.tgt = '1;
           end
           default: begin
             msg.tgt   = req_node;
@@ -445,27 +420,18 @@ module rw_pe_spec
         mask.rslot   = '1;
       end
       OQ_LNK_RSP: begin
-        msg.dst_trk = peer_trk;
-        if (lnk_ev) begin
-          known.dst_trk = '1;
-        end else begin
-          mask.dst_trk = '1;
-        end
+        msg.dst_trk  = peer_trk;
+        mask.dst_trk = '1;
         if (tm.var_ == 2'd1) begin
           msg.rslot  = LSLOT_W'(slot);
           mask.rslot = '1;
         end
       end
       OQ_LNK_DAT: begin
-        msg.dst_trk = peer_trk;
-        msg.rslot   = peer_slot;
-        if (lnk_ev) begin
-          known.dst_trk = '1;
-          known.rslot   = '1;
-        end else begin
-          mask.dst_trk = '1;
-          mask.rslot   = '1;
-        end
+        msg.dst_trk  = peer_trk;
+        msg.rslot    = peer_slot;
+        mask.dst_trk = '1;
+        mask.rslot   = '1;
         if (!psn) begin
           msg.dat_vld  = 1'b1;
           msg.lslot    = slot;
@@ -479,27 +445,6 @@ module rw_pe_spec
       end
       default: ;
     endcase
-
-    // Under t_hold every field taken from the holder's entry or slot is
-    // checked on its own
-    if (i_row.t_hold) begin
-      kept_fields            = mask;
-      kept_fields.dst        = rw_oq_e'('0);
-      kept_fields.op         = rw_op_e'('0);
-      kept_fields.addr       = '0;
-      kept_fields.poison     = 1'b0;
-      kept_fields.dirty      = 1'b0;
-      kept_fields.nh         = 1'b0;
-      kept_fields.req_vld    = 1'b0;
-      kept_fields.fwded      = 1'b0;
-      kept_fields.dat_vld    = 1'b0;
-      kept_fields.free_after = 1'b0;
-      if (tm.st != MST_TRK) begin
-        kept_fields.cst = rw_cst_e'('0);
-      end
-      known = known | kept_fields;
-      mask  = mask & ~kept_fields;
-    end
   endfunction
 
   // Error completion of a row that is not valid, by the class of the event
@@ -556,11 +501,9 @@ module rw_pe_spec
   always_comb begin
     rw_omsg_t msg;
     rw_omsg_t mask;
-    rw_omsg_t known;
-    o_oq_vld   = '0;
-    o_oq_msg   = '0;
-    o_oq_mask  = '0;
-    o_oq_known = '0;
+    o_oq_vld  = '0;
+    o_oq_msg  = '0;
+    o_oq_mask = '0;
     if (bad) begin
       if (o_new) begin
         complete(msg, mask);
@@ -570,18 +513,16 @@ module rw_pe_spec
       end
     end else begin
       if (i_row.msg0.dst != OQ_NONE) begin
-        build(i_row.msg0, msg, mask, known);
-        o_oq_known[i_row.msg0.dst-1] = known;
-        o_oq_vld[i_row.msg0.dst-1]   = 1'b1;
-        o_oq_msg[i_row.msg0.dst-1]   = msg;
-        o_oq_mask[i_row.msg0.dst-1]  = mask;
+        build(i_row.msg0, msg, mask);
+        o_oq_vld[i_row.msg0.dst-1]  = 1'b1;
+        o_oq_msg[i_row.msg0.dst-1]  = msg;
+        o_oq_mask[i_row.msg0.dst-1] = mask;
       end
       if ((i_row.msg1.dst != OQ_NONE) && !ack_parked) begin
-        build(i_row.msg1, msg, mask, known);
-        o_oq_known[i_row.msg1.dst-1] = known;
-        o_oq_vld[i_row.msg1.dst-1]   = 1'b1;
-        o_oq_msg[i_row.msg1.dst-1]   = msg;
-        o_oq_mask[i_row.msg1.dst-1]  = mask;
+        build(i_row.msg1, msg, mask);
+        o_oq_vld[i_row.msg1.dst-1]  = 1'b1;
+        o_oq_msg[i_row.msg1.dst-1]  = msg;
+        o_oq_mask[i_row.msg1.dst-1] = mask;
       end
 
       // Back-invalidation of the victim

@@ -412,6 +412,10 @@ class rw_tb_socket;
       msg.cst    = out.fab_tx_dat.cst;
       msg.dirty  = out.fab_tx_dat.dirty;
       msg.poison = out.fab_tx_dat.poison;
+      if (((msg.cst == CST_M) || (msg.cst == CST_O)) && !msg.dirty) begin
+        ref_m.error($sformatf("s%0d bridge data: %s in state %s without dirty, id %h", sid,
+                              msg.op.name(), cst_name(msg.cst), msg.id));
+      end
       take(port, CH_DAT, msg);
       data_beats_out++;
       if (out.fab_tx_dat.beat == 1'b0) begin

@@ -103,10 +103,15 @@ module rw_pe_exe
   // requester as the tracker's peer.
   logic binv_rsp;
   logic lnk_peer;
+  logic lnk_wrgo;
 
   assign binv_rsp = (ev.kind == KIND_ITRK) &&
                     ((ev.evt.code == EV_A_L_SNPRSP) || (ev.evt.code == EV_A_L_SNPRSPDATA));
   assign lnk_peer = src_lnk && !binv_rsp;
+
+  // The slot field of a data header names the receiver's slot, so only a
+  // WrGo gives the peer's tracker and slot for the answer
+  assign lnk_wrgo = (ev.src == SRC_LNK_RSP) && (ev.evt.code == EV_H_L_WRGO);
 
   // ---------------------------------------------------------------------------
   // Tracker view
@@ -180,12 +185,12 @@ module rw_pe_exe
     end
   end
 
-  // Fabric responses name the home and its DBID, link responses the peer
+  // Fabric responses name the home and its DBID, and a link WrGo the peer
   // tracker and slot. Otherwise the stored values are used.
   assign home_node = src_fab ? ev.evt.node : msg_aux_node;
   assign home_id   = src_fab ? ev.evt.aux_id : msg_aux_id;
-  assign peer_trk  = lnk_peer ? ev.evt.peer_trk : ent_eff.peer_trk;
-  assign peer_slot = lnk_peer ? ev.evt.peer_slot : ent_eff.peer_slot;
+  assign peer_trk  = lnk_wrgo ? ev.evt.peer_trk : ent_eff.peer_trk;
+  assign peer_slot = lnk_wrgo ? ev.evt.peer_slot : ent_eff.peer_slot;
   assign own_ltrk  = LTRK_W'(ev.trk);
 
   // ---------------------------------------------------------------------------
@@ -209,19 +214,19 @@ module rw_pe_exe
   rw_sfop_e                sf_op;
 
   // SET_EV records the state that a shared grant to the peer carries
-  logic                    shared_grant;
+  logic                    grant0;
+  logic                    grant1;
+  rw_cst_e                 ev_cst;
 
-  assign shared_grant = ((tent.msg0.dst == OQ_LNK_DAT) && (tent.msg0.var_ == 2'd2)) ||
-                        ((tent.msg1.dst == OQ_LNK_DAT) && (tent.msg1.var_ == 2'd2));
-  assign line_tag = addr_tag(ev.line);
-  assign line_set = addr_set(ev.line);
-  assign owner = OWNER_W'(ev.trk - rw_trk_t'(ITRK_BASE));
-  assign sf_hit = ev.sf_vld && ev.sf_hit;
-  assign sf_op = row_ok ? tent.sf_op : SF_NONE;
+  assign line_tag  = addr_tag(ev.line);
+  assign line_set  = addr_set(ev.line);
+  assign owner     = OWNER_W'(ev.trk - rw_trk_t'(ITRK_BASE));
+  assign sf_hit    = ev.sf_vld && ev.sf_hit;
+  assign sf_op     = row_ok ? tent.sf_op : SF_NONE;
   assign alloc_hit = (sf_op == SF_ALLOC) && sf_hit;
   assign alloc_new = (sf_op == SF_ALLOC) && ev.sf_vld && !ev.sf_hit && ev.sf_alloc_ok;
-  assign victim = alloc_new && ev.sf_alloc_vic;
-  assign vtag_cur = victim ? ev.sf_alloc_ent.tag : ent_eff.vtag;
+  assign victim    = alloc_new && ev.sf_alloc_vic;
+  assign vtag_cur  = victim ? ev.sf_alloc_ent.tag : ent_eff.vtag;
 
   always_comb begin
     if (alloc_new) begin
@@ -280,7 +285,7 @@ module rw_pe_exe
       end
       SF_SET_EV: begin
         sf_wr     = sf_hit || !ev.is_new;
-        sf_new.st = cst_to_fst(shared_grant ? cst_shared(ev.evt.cst) : ev.evt.cst);
+        sf_new.st = cst_to_fst(ev_cst);
       end
       SF_VICDONE: begin
         sf_wr      = !ev.is_new;
@@ -330,7 +335,7 @@ module rw_pe_exe
     .i_aux_id    (msg_aux_id),
     .i_slot      (msg_slot),
     .i_vslot     (msg_vslot),
-    .i_vtag      (hold_msg ? ev.hent.vtag : vtag_cur),
+    .i_vtag      ((hold_msg && !victim) ? ev.hent.vtag : vtag_cur),
     .i_home_node (home_node),
     .i_home_id   (home_id),
     .i_peer_trk  (peer_trk),
@@ -341,6 +346,10 @@ module rw_pe_exe
     .o_rd_vslot  (rd_vslot),
     .o_rd_frees  (rd_frees)
   );
+
+  assign grant0 = (tent.msg0.dst == OQ_LNK_DAT) && (tent.msg0.var_ == 2'd2);
+  assign grant1 = (tent.msg1.dst == OQ_LNK_DAT) && (tent.msg1.var_ == 2'd2);
+  assign ev_cst = grant0 ? msg[0].cst : (grant1 ? msg[1].cst : ev.evt.cst);
 
   // ---------------------------------------------------------------------------
   // Error completion
@@ -736,7 +745,7 @@ module rw_pe_exe
     !(push[0] && push[1] && out_msg[0].free_after && out_msg[1].free_after &&
       (out_msg[0].lslot == out_msg[1].lslot)));
 
-  // Rows under t_hold are snoop rows, which read the holder's entry
+  // Rows under t_hold read the holder's entry
   a_hold_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_st |-> ev.hent_vld);
 

@@ -155,8 +155,10 @@ module rw_pe_lkp
 
   // The ports serve lookup only in the cycle after a hold or a stale load.
   // The choice is registered, so the hold never reaches the read addresses.
-  // A snoop that meets a holder also reads the holder's entry, after its own
-  // entry has been captured, so that rows under t_hold can build from it
+  // A new event or a snoop that meets a holder also reads the holder's
+  // entry, after its own entry has been captured, so that rows under t_hold
+  // can build from it
+  logic    hent_ev;
   logic    holder_vld;
   rw_trk_t holder;
   logic    hent_need;
@@ -180,12 +182,13 @@ module rw_pe_lkp
   assign way_owner  = rw_trk_t'(ITRK_BASE) + rw_trk_t'(i_sf_hit_ent.owner);
   assign holder_vld = cam_vld || (need_cmp && cmp_cur && snp_pend);
   assign holder     = snp_pend ? way_owner : i_cmp_holder;
-  assign hent_need  = snoop && holder_vld && (holder != lkp_r.trk);
+  assign hent_ev    = snoop || lkp_r.is_new;
+  assign hent_need  = hent_ev && holder_vld && (holder != lkp_r.trk);
 
   // The way owner's entry is read only from the registered request, a cycle
   // later than a CAM holder's, to keep the filter read off the address
   assign own_have   = ent_cap_r || cur_trk_r;
-  assign want_hent  = cmp_cur ? (snoop && cam_vld && (i_cmp_holder != lkp_r.trk)) : want_hent_r;
+  assign want_hent  = cmp_cur ? (hent_ev && cam_vld && (i_cmp_holder != lkp_r.trk)) : want_hent_r;
   assign want_trk   = cmp_cur ? i_cmp_holder : want_trk_r;
   assign rd_hent    = port_r && want_hent && (!need_trk || own_have);
 
@@ -223,7 +226,7 @@ module rw_pe_lkp
   // The way owner is never the snoop itself, so its check needs no compare
   // with the event's own tracker and stays short after the filter read
   assign hent_ok = snp_pend ? (cur_hent_r && (hent_trk_r == way_owner)) :
-                   (!(snoop && cam_vld && (i_cmp_holder != lkp_r.trk)) ||
+                   (!(hent_ev && cam_vld && (i_cmp_holder != lkp_r.trk)) ||
                     (cur_hent_r && (hent_trk_r == i_cmp_holder)));
   assign fresh = own_ok && (!need_cmp || cmp_cur) && (!need_sf || cur_sf_r) && hent_ok;
 

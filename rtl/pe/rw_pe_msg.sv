@@ -80,10 +80,13 @@ module rw_pe_msg
         o_msg[i].cst = cst_shared(o_msg[i].cst);
       end
 
-      // Snooped-out data is always dirty. WrData built with state I is the
-      // stale writeback of a line whose data a snoop already took.
+      // Snooped-out data is always dirty, and so is data in state M or O.
+      // WrData built with state I is the stale writeback of a line whose
+      // data a snoop already took.
       o_msg[i].dirty  = o_msg[i].dirty || (i_tmsg[i].op == OP_SNP_RSP_DATA) ||
-                        ((i_tmsg[i].op == OP_WR_DATA) && (o_msg[i].cst != CST_I));
+                        ((i_tmsg[i].op == OP_WR_DATA) && (o_msg[i].cst != CST_I)) ||
+                        (((i_tmsg[i].dst == OQ_FAB_DAT) || (i_tmsg[i].dst == OQ_LNK_DAT)) &&
+                         ((o_msg[i].cst == CST_M) || (o_msg[i].cst == CST_O)));
       o_msg[i].poison = (i_tmsg[i].st == MST_PSN) || i_evt_poison || i_poison;
 
       // Queue and variant
