@@ -359,11 +359,14 @@ holds no other event, so no interlock or replay can lengthen the path. Each
 task has a ``_cover`` twin that must reach a checked record of a valid and of
 an invalid row, and all six pass.
 
-The results below are from ``make formal FORMAL_PROOFS=pe_row FORMAL_JOBS=2``
-after the fixes of section 7.4. Each time is the task's end, counted by sby
-from the start of the run, with two tasks running at once. The whole file, with the known
-and cover tasks, took 446 s, which ``make formal`` reports as 12 passed and
-the 3 known tasks failed as listed.
+The results below are from ``make formal FORMAL_PROOFS=pe_row
+FORMAL_JOBS=2`` after the fixes of section 7.4. Each time is the task's end,
+counted by sby from the start of the run, with two tasks running at once.
+The whole file, with the known and cover tasks, took 446 s, which ``make
+formal`` reports as 12 passed and the 3 known tasks failed as listed. The
+SVA twins and the directed case passed in ``make test-top TB_SETS=reduced``
+(75 of 75 tests) and ``make test-top TB_SETS=reduced_s3`` (19 of 19). The
+full-size sets were not run for this change.
 
 ========  ===========================================  ======  ================
 Task      Events                                       Depth   Result, s
