@@ -595,19 +595,25 @@ in the cycle of the read or of the judgement. The read port belongs to the
 sweep except when the engine reads the entry of the offered or last taken
 timeout (see below), and the sweep then repeats its word. A due entry that
 finds the offer register full stops the sweep, which reads the entry again
-until the register takes it. A full pass takes one cycle per entry (32
-cycles for the reduced outbound bank, 160 for the full inbound bank), so a
-timeout is raised at most one pass after its age reaches the limit, plus
-the time that earlier due entries wait for select.
+until the register takes it. A full pass takes one cycle per entry (32 cycles
+for the reduced outbound bank, 144 for the full inbound bank), so a timeout
+is raised at most one pass after its age reaches the limit, plus the time
+that earlier due entries wait for select.
 
 An age of 15 or more counts as 15. The sweep sets the entry's old bit when
 it judges an age of 15 or more, and a state write clears it, so a stamp
-that the epoch number later wraps past still reads as old. The wrap takes 256 epochs and a pass takes
-at most 160 cycles plus the engine's reads, so every entry is judged
-before it can wrap, even at one cycle per epoch. The exception is a sweep
-stopped for longer than 240 epochs, which needs select to leave a timeout
-untaken that long (the engine disabled). An entry whose age wraps then
-counts again from zero, so its timeout comes late but is never wrong.
+that the epoch number later wraps past still reads as old. The wrap takes
+256 epochs and a pass takes at most 144 cycles plus the engine's reads, so
+every entry is judged before it can wrap, even at one cycle per epoch.
+
+The exception is a sweep that stays stopped for more than 240 epochs, which
+happens while select leaves a timeout untaken that long. Select does so
+while the engine is disabled and while the response class is not admitted,
+for example while a fabric output queue is almost full because the fabric
+withholds its credits. With TO_EPOCH at 1 a stall of 240 cycles is enough.
+An entry written during the stall and not judged old before it then counts
+again from zero, so its timeout comes up to 256 epochs late but is never
+wrong, and the escalation flag keeps its value until the sweep moves on.
 
 A due entry is loaded into the bank's timeout offer register with its stamp,
 the age epoch of the offer. A state write of the offered entry does not
@@ -694,7 +700,7 @@ Retry list next pointers  3 x fakeregfile_128x64  flops
 Retry list tail pointers  3 x fakeregfile_128x64  flops
 ========================  ======================  ======================
 
-The tracker stamp files hold at most 1,280 bits (the full inbound bank),
+The tracker stamp files hold at most 1,152 bits (the full inbound bank),
 which is under the flop limit. They are placed with ``STORE_MACRO`` (the tiling with the
 smallest footprint), because in flops every
 stamp bit pays a hold multiplexer and a share of the read multiplexer. A
