@@ -595,7 +595,10 @@ in the cycle of the read or of the judgement. The read port belongs to the
 sweep except when the engine reads the entry of the offered or last taken
 timeout (see below), and the sweep then repeats its word. A due entry that
 finds the offer register full stops the sweep, which reads the entry again
-until the register takes it. A full pass takes one cycle per entry (32 cycles
+until the register takes it. The entry held in the offer register is never
+due. Its spent bit is set only at the edge that ends its take, so without
+this rule the register could load it again in the cycle of the take and
+raise the timeout twice. A full pass takes one cycle per entry (32 cycles
 for the reduced outbound bank, 144 for the full inbound bank), so a timeout
 is raised at most one pass after its age reaches the limit, plus the time
 that earlier due entries wait for select.

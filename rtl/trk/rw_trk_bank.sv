@@ -364,6 +364,9 @@ module rw_trk_bank
   assign judge_old = old_r[judge_idx_r] || (age_raw >= rw_epoch_t'(AGE_MAX));
   assign age = judge_old ? AGE_MAX : age_t'(age_raw);
 
+  // The entry in the offer register is never due, because its spent bit is
+  // set only at the edge that ends its take and a reload in that cycle would
+  // raise the timeout twice. This also keeps the sweep off its own offer.
   assign to_due = judge_ok && vld_r[judge_idx_r] && stamped_r[judge_idx_r] &&
                   !spent_r[judge_idx_r] && (i_to_limit != '0) && (age >= i_to_limit) &&
                   !(to_vld_r && (to_idx_r == judge_idx_r));
@@ -703,6 +706,11 @@ module rw_trk_bank
 
   a_to_spent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !spend_chk_r || spent_r[spend_idx_r]);
+
+  // A spent timeout is not loaded again in the cycle of its take
+  a_to_retake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !spend_chk_r || !o_to_vld || (to_idx_r != spend_idx_r));
 
   a_pl_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pl_pop || o_pl_vld);
