@@ -592,8 +592,8 @@ A sweep reads one word a cycle in ID order and judges the entry in the
 following cycle. An entry is due when it is valid, stamped and not spent,
 its age is at least the timeout limit, and it was neither written nor freed
 in the cycle of the read or of the judgement. The read port belongs to the
-sweep except when the engine reads the entry of the offered or last taken
-timeout (see below), and the sweep then repeats its word. A due entry that
+sweep except when the engine issues the entry read of a timeout event (see
+below), and the sweep then repeats its word. A due entry that
 finds the offer register full stops the sweep, which reads the entry again
 until the register takes it. The entry held in the offer register is never
 due. Its spent bit is set only at the edge that ends its take, so without
@@ -631,11 +631,14 @@ number has wrapped in the meantime.
 
 The engine applies one rule to a stale timeout. A timeout event carries its
 age epoch (in the ``id`` field), and lookup drops it when the entry's epoch
-has moved on. The entry read that select and lookup issue for the event also
-reads the stamp, with priority over the sweep, and the stamp arrives with
-the entry. Lookup drops the event when that stamp differs from the carried
-epoch, or when a state write of the tracker committed in the cycle of the
-read, which returns the old word. The interlock of section 3.4 holds the
+has moved on. The entry read that select and lookup issue for the event
+also reads the stamp, at the same address and with priority over the sweep,
+and the stamp arrives with the entry. The engine marks a read as a timeout
+read from the event that its read port serves, so the stamp read always
+belongs to that event, whatever the bank offers or was last taken from it.
+Lookup drops the event when that stamp differs from the carried epoch, or
+when a state write of the tracker committed in the cycle of the read, which
+returns the old word. The interlock of section 3.4 holds the
 event while an older event of its tracker is in table read, execute or
 commit, so every write before the decision is seen. A dropped timeout
 retires without a transition. It was logged when select took it, and it

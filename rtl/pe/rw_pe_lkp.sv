@@ -27,6 +27,7 @@ module rw_pe_lkp
   input  logic        i_cmp_stale,
   output logic        o_trk_rd_vld,
   output rw_trk_t     o_trk_rd_trk,
+  output logic        o_trk_rd_to,
   input  rw_trk_ent_t i_trk_rd_ent,
   input  rw_epoch_t   i_trk_rd_epoch,
   output logic        o_sf_rd_vld,
@@ -99,12 +100,14 @@ module rw_pe_lkp
   rw_addr_t    line_reg;
   rw_evt_t     evt;
   logic        snoop;
+  logic        timeout;
 
   assign ent_now   = cur_trk_r ? i_trk_rd_ent : ent_r;
   assign own_state = i_trk_state[lkp_r.trk];
   assign wake_snp  = lkp_r.src == SRC_WAKE_SNP;
   assign wake_req  = lkp_r.src == SRC_WAKE_REQ;
   assign snoop     = (lkp_r.src == SRC_FAB_SNP) || (lkp_r.src == SRC_LNK_SNP) || wake_snp;
+  assign timeout   = (lkp_r.src == SRC_OTRK_TO) || (lkp_r.src == SRC_ITRK_TO);
 
   // A resend of an idle tracker is the hardware resend of a request that
   // found no way, so it replays the stored request like a wake
@@ -194,6 +197,7 @@ module rw_pe_lkp
     if (port_r) begin
       o_trk_rd_vld = vld_r && (need_trk || rd_hent);
       o_trk_rd_trk = rd_hent ? want_trk : lkp_r.trk;
+      o_trk_rd_to  = vld_r && !rd_hent && timeout;
       o_cmp_vld    = vld_r && need_cmp && addr_ok;
       o_cmp_addr   = line_reg;
       o_sf_rd_vld  = vld_r && need_sf && addr_ok;
@@ -201,6 +205,7 @@ module rw_pe_lkp
     end else begin
       o_trk_rd_vld = i_cand_vld && !i_cand.is_new;
       o_trk_rd_trk = i_cand.trk;
+      o_trk_rd_to  = i_cand_vld && ((i_cand.src == SRC_OTRK_TO) || (i_cand.src == SRC_ITRK_TO));
       o_cmp_vld    = i_cand_vld && i_cand.is_new;
       o_cmp_addr   = i_cand.evt.addr;
       o_sf_rd_vld  = i_cand_vld && ((i_cand.src == SRC_LNK_REQ) || (i_cand.src == SRC_FAB_SNP));
@@ -269,13 +274,11 @@ module rw_pe_lkp
   // the cycle before the read. A write in the cycle of the read is seen here
   // one cycle after commit, and the interlock holds the timeout until the
   // last older write has been seen.
-  logic    timeout;
   logic    st_seen_vld_r;
   rw_trk_t st_seen_trk_r;
   logic    to_stale;
   logic    to_stale_r;
 
-  assign timeout  = (lkp_r.src == SRC_OTRK_TO) || (lkp_r.src == SRC_ITRK_TO);
   assign to_stale = to_stale_r || (timeout && ((st_seen_vld_r && (st_seen_trk_r == lkp_r.trk)) ||
                                                (cur_trk_r && (i_trk_rd_epoch !=
                                                               rw_epoch_t'(lkp_r.evt.id)))));

@@ -162,6 +162,7 @@ module rw_ccb
   logic [3:0]             trk_alloc;
   logic                   trk_rd_vld;
   rw_trk_t                trk_rd_trk;
+  logic                   trk_rd_to;
   rw_trk_ent_t            otrk_rd_ent;
   rw_trk_ent_t            itrk_rd_ent;
   rw_trk_ent_t            trk_rd_ent;
@@ -515,6 +516,7 @@ module rw_ccb
     .o_trk_alloc      (trk_alloc),
     .o_trk_rd_vld     (trk_rd_vld),
     .o_trk_rd_trk     (trk_rd_trk),
+    .o_trk_rd_to      (trk_rd_to),
     .i_trk_rd_ent     (trk_rd_ent),
     .i_trk_rd_epoch   (trk_rd_epoch),
     .o_trk_wr_vld     (trk_wr_vld),
@@ -609,6 +611,7 @@ module rw_ccb
     .i_alloc     (trk_alloc[0:0]),
     .i_rd_vld    (trk_rd_vld),
     .i_rd_trk    (trk_rd_trk),
+    .i_rd_to     (trk_rd_to),
     .o_rd_ent    (otrk_rd_ent),
     .o_rd_epoch  (otrk_rd_epoch),
     .i_wr_vld    (trk_wr_vld),
@@ -654,6 +657,7 @@ module rw_ccb
     .i_alloc     (trk_alloc[3:1]),
     .i_rd_vld    (trk_rd_vld),
     .i_rd_trk    (trk_rd_trk),
+    .i_rd_to     (trk_rd_to),
     .o_rd_ent    (itrk_rd_ent),
     .o_rd_epoch  (itrk_rd_epoch),
     .i_wr_vld    (trk_wr_vld),

@@ -27,6 +27,7 @@ module rw_otrk
   // Entry read, data in the following cycle
   input  logic        i_rd_vld,
   input  rw_trk_t     i_rd_trk,
+  input  logic        i_rd_to,
   output rw_trk_ent_t o_rd_ent,
   output rw_epoch_t   o_rd_epoch,
 
@@ -85,6 +86,7 @@ module rw_otrk
     .i_alloc     (i_alloc),
     .i_rd_vld    (i_rd_vld),
     .i_rd_trk    (i_rd_trk),
+    .i_rd_to     (i_rd_to),
     .o_rd_ent    (o_rd_ent),
     .o_rd_epoch  (o_rd_epoch),
     .i_wr_vld    (i_wr_vld),

@@ -32,6 +32,7 @@ module rw_trk_bank
   // Entry read
   input  logic        i_rd_vld,
   input  rw_trk_t     i_rd_trk,
+  input  logic        i_rd_to,
   output rw_trk_ent_t o_rd_ent,
   output rw_epoch_t   o_rd_epoch,
 
@@ -171,8 +172,6 @@ module rw_trk_bank
   rw_epoch_t                  to_epoch_nxt;
   logic                       to_moved_r;
   logic                       to_moved_nxt;
-  logic                       taken_vld_r;
-  idx_t                       taken_idx_r;
   logic                       pl_vld_r;
   logic                       pl_vld_nxt;
   idx_t                       pl_idx_r;
@@ -302,18 +301,16 @@ module rw_trk_bank
   // Stamp file and sweep
   // ---------------------------------------------------------------------------
 
-  // The engine reads the stamp of the offered or last taken timeout with its
-  // entry read. Its read takes the port from the sweep, which then repeats
-  // its word, so the sweep only loses cycles to those two entries. Nothing
-  // is read in reset, while the sweep pointer is still undefined.
+  // The engine reads the stamp with the entry read of a timeout event, at
+  // the address its own read port chose. Its read takes the port from the
+  // sweep, which then repeats its word. Nothing is read in reset, while the
+  // sweep pointer is still undefined.
   idx_t      rd_idx;
   logic      eng_rd;
   rw_epoch_t stamp_rd;
 
   assign rd_idx = to_idx(i_rd_trk);
-  assign eng_rd = i_rd_vld && is_mine(
-      i_rd_trk
-  ) && ((to_vld_r && (rd_idx == to_idx_r)) || (taken_vld_r && (rd_idx == taken_idx_r)));
+  assign eng_rd = i_rd_vld && i_rd_to && is_mine(i_rd_trk);
 
   // The stamp file is far below the flop limit, but in flops every word pays
   // a hold multiplexer and a read multiplexer, so it takes a register file
@@ -540,8 +537,6 @@ module rw_trk_bank
       to_vld_r      <= 1'b0;
       to_idx_r      <= '0;
       to_moved_r    <= 1'b0;
-      taken_vld_r   <= 1'b0;
-      taken_idx_r   <= '0;
       pl_vld_r      <= 1'b0;
       pl_idx_r      <= '0;
       pl_prev_r     <= 1'b0;
@@ -565,15 +560,11 @@ module rw_trk_bank
       to_vld_r      <= to_vld_nxt;
       to_idx_r      <= to_idx_nxt;
       to_moved_r    <= to_moved_nxt;
-      if (i_to_pop) begin
-        taken_vld_r <= 1'b1;
-        taken_idx_r <= to_idx_r;
-      end
-      pl_vld_r   <= pl_vld_nxt;
-      pl_idx_r   <= pl_idx_nxt;
-      pl_prev_r  <= i_peer_lost;
-      esc_r      <= esc_nxt;
-      esc_seen_r <= esc_seen_nxt;
+      pl_vld_r      <= pl_vld_nxt;
+      pl_idx_r      <= pl_idx_nxt;
+      pl_prev_r     <= i_peer_lost;
+      esc_r         <= esc_nxt;
+      esc_seen_r    <= esc_seen_nxt;
     end
   end
 

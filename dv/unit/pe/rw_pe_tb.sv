@@ -232,6 +232,7 @@ module rw_pe_tb
     .o_trk_alloc      (trk_alloc),
     .o_trk_rd_vld     (trk_rd_vld),
     .o_trk_rd_trk     (trk_rd_trk),
+    .o_trk_rd_to      (),
     .i_trk_rd_ent     (trk_rd_ent),
     .i_trk_rd_epoch   ('0),
     .o_trk_wr_vld     (trk_wr_vld),
