@@ -237,12 +237,27 @@ cycle is held and repeats its reads, as it would after a release in the
 previous cycle.
 
 Select can take an event while the lookup entry is held, which it could
-not do without the skid entry. The only state that such a take changes and
-that lookup reads is the woken flag of section 7.4, because a wake taken
-into the skid entry has left its offer register but has not yet run.
-Lookup therefore also counts the holder as woken while the skid entry holds
-its parked wake or its lock handoff, so that no event is keyed on a holder
-whose woken event is behind it (rule R1).
+not do without the skid entry. Such a take changes two kinds of state that
+lookup reads, and lookup corrects both from the skid entry.
+
+* The woken flag of section 7.4. A wake taken into the skid entry has left
+  its offer register but has not yet run. Lookup therefore also counts the
+  holder as woken while the skid entry holds its parked wake or its lock
+  handoff, so that no event is keyed on a holder whose woken event is
+  behind it (rule R1).
+* The valid bit of a tracker. Select preallocates a tracker to a new event,
+  and a tracker freed by a commit is offered again one cycle later (section
+  3.3). The tracker of a held wake, resend, timeout or peer-lost event can
+  therefore be given to a new event in the skid entry, and the held event
+  then reads it as valid. Lookup retires such an event without a
+  transition, as for a tracker that is no longer valid (section 7.4),
+  whenever the skid entry holds a new event with the same tracker, because
+  that allocation shows that the tracker was freed while the event waited.
+
+The stamp of a timeout is read with its tracker entry, at the address that
+the read port chooses for its own event (section 7.5). The skid entry can
+hold a second timeout of the same bank, so no address is taken from the
+bank's offer register.
 
 The costs of this structure are given in the following table, in cycles
 beyond those of a pipeline without a skid entry.
@@ -683,22 +698,31 @@ A sweep reads one word a cycle in ID order and judges the entry in the
 following cycle. An entry is due when it is valid, stamped and not spent,
 its age is at least the timeout limit, and it was neither written nor freed
 in the cycle of the read or of the judgement. The read port belongs to the
-sweep except when the engine reads the entry of the offered or last taken
-timeout (see below), and the sweep then repeats its word. A due entry that
+sweep except when the engine issues the entry read of a timeout event (see
+below), and the sweep then repeats its word. A due entry that
 finds the offer register full stops the sweep, which reads the entry again
-until the register takes it. A full pass takes one cycle per entry (32
-cycles for the reduced outbound bank, 160 for the full inbound bank), so a
-timeout is raised at most one pass after its age reaches the limit, plus
-the time that earlier due entries wait for select.
+until the register takes it. The entry held in the offer register is never
+due. Its spent bit is set only at the edge that ends its take, so without
+this rule the register could load it again in the cycle of the take and
+raise the timeout twice. A full pass takes one cycle per entry (32 cycles
+for the reduced outbound bank, 144 for the full inbound bank), so a timeout
+is raised at most one pass after its age reaches the limit, plus the time
+that earlier due entries wait for select.
 
 An age of 15 or more counts as 15. The sweep sets the entry's old bit when
 it judges an age of 15 or more, and a state write clears it, so a stamp
-that the epoch number later wraps past still reads as old. The wrap takes 256 epochs and a pass takes
-at most 160 cycles plus the engine's reads, so every entry is judged
-before it can wrap, even at one cycle per epoch. The exception is a sweep
-stopped for longer than 240 epochs, which needs select to leave a timeout
-untaken that long (the engine disabled). An entry whose age wraps then
-counts again from zero, so its timeout comes late but is never wrong.
+that the epoch number later wraps past still reads as old. The wrap takes
+256 epochs and a pass takes at most 144 cycles plus the engine's reads, so
+every entry is judged before it can wrap, even at one cycle per epoch.
+
+The exception is a sweep that stays stopped for more than 240 epochs, which
+happens while select leaves a timeout untaken that long. Select does so
+while the engine is disabled and while the response class is not admitted,
+for example while a fabric output queue is almost full because the fabric
+withholds its credits. With TO_EPOCH at 1 a stall of 240 cycles is enough.
+An entry written during the stall and not judged old before it then counts
+again from zero, so its timeout comes up to 256 epochs late but is never
+wrong, and the escalation flag keeps its value until the sweep moves on.
 
 A due entry is loaded into the bank's timeout offer register with its stamp,
 the age epoch of the offer. A state write of the offered entry does not
@@ -713,11 +737,14 @@ number has wrapped in the meantime.
 
 The engine applies one rule to a stale timeout. A timeout event carries its
 age epoch (in the ``id`` field), and lookup drops it when the entry's epoch
-has moved on. The entry read that select and lookup issue for the event also
-reads the stamp, with priority over the sweep, and the stamp arrives with
-the entry. Lookup drops the event when that stamp differs from the carried
-epoch, or when a state write of the tracker committed in the cycle of the
-read, which returns the old word. The interlock of section 3.4 holds the
+has moved on. The entry read that select and lookup issue for the event
+also reads the stamp, at the same address and with priority over the sweep,
+and the stamp arrives with the entry. The engine marks a read as a timeout
+read from the event that its read port serves, so the stamp read always
+belongs to that event, whatever the bank offers or was last taken from it.
+Lookup drops the event when that stamp differs from the carried epoch, or
+when a state write of the tracker committed in the cycle of the read, which
+returns the old word. The interlock of section 3.4 holds the
 event while an older event of its tracker is in table read, execute or
 commit, so every write before the decision is seen. A dropped timeout
 retires without a transition. It was logged when select took it, and it
@@ -785,7 +812,7 @@ Retry list next pointers  3 x fakeregfile_128x64  flops
 Retry list tail pointers  3 x fakeregfile_128x64  flops
 ========================  ======================  ======================
 
-The tracker stamp files hold at most 1,280 bits (the full inbound bank),
+The tracker stamp files hold at most 1,152 bits (the full inbound bank),
 which is under the flop limit. They are placed with ``STORE_MACRO`` (the tiling with the
 smallest footprint), because in flops every
 stamp bit pays a hold multiplexer and a share of the read multiplexer. A

@@ -27,6 +27,7 @@ module rw_pe_lkp
   input  logic        i_cmp_stale,
   output logic        o_trk_rd_vld,
   output rw_trk_t     o_trk_rd_trk,
+  output logic        o_trk_rd_to,
   input  rw_trk_ent_t i_trk_rd_ent,
   input  rw_epoch_t   i_trk_rd_epoch,
   output logic        o_sf_rd_vld,
@@ -117,12 +118,14 @@ module rw_pe_lkp
   rw_addr_t    line_reg;
   rw_evt_t     evt;
   logic        snoop;
+  logic        timeout;
 
   assign ent_now   = cur_trk_r ? i_trk_rd_ent : ent_r;
   assign own_state = i_trk_state[lkp.trk];
   assign wake_snp  = lkp.src == SRC_WAKE_SNP;
   assign wake_req  = lkp.src == SRC_WAKE_REQ;
   assign snoop     = (lkp.src == SRC_FAB_SNP) || (lkp.src == SRC_LNK_SNP) || wake_snp;
+  assign timeout   = (lkp.src == SRC_OTRK_TO) || (lkp.src == SRC_ITRK_TO);
 
   // A resend of an idle tracker is the hardware resend of a request that
   // found no way, so it replays the stored request like a wake
@@ -235,6 +238,7 @@ module rw_pe_lkp
     if (port_r) begin
       o_trk_rd_vld = vld_r && (need_trk || rd_hent);
       o_trk_rd_trk = rd_hent ? want_trk : lkp.trk;
+      o_trk_rd_to  = vld_r && !rd_hent && timeout;
       o_cmp_vld    = vld_r && need_cmp && addr_ok;
       o_cmp_addr   = line_reg;
       o_sf_rd_vld  = vld_r && need_sf && addr_ok;
@@ -242,6 +246,7 @@ module rw_pe_lkp
     end else begin
       o_trk_rd_vld = next_vld && !next_new;
       o_trk_rd_trk = next_trk;
+      o_trk_rd_to  = next_vld && ((next_src == SRC_OTRK_TO) || (next_src == SRC_ITRK_TO));
       o_cmp_vld    = next_vld && next_new;
       o_cmp_addr   = next_addr;
       o_sf_rd_vld  = next_vld && ((next_src == SRC_LNK_REQ) || (next_src == SRC_FAB_SNP));
@@ -315,7 +320,6 @@ module rw_pe_lkp
   // last older write has been seen. Both entries watch the writes, because
   // the skid entry can wait there while an older event of its tracker
   // commits.
-  logic       timeout;
   logic       epoch_moved;
   logic       st_seen_vld_r;
   rw_trk_t    st_seen_trk_r;
@@ -323,7 +327,6 @@ module rw_pe_lkp
   logic [1:0] to_stale_r;
   logic       to_stale;
 
-  assign timeout     = (lkp.src == SRC_OTRK_TO) || (lkp.src == SRC_ITRK_TO);
   assign epoch_moved = timeout && cur_trk_r && (i_trk_rd_epoch != rw_epoch_t'(lkp.evt.id));
 
   always_comb begin
@@ -353,7 +356,13 @@ module rw_pe_lkp
     st_seen_trk_r <= i_trk_st_trk;
   end
 
-  assign drop      = vld_r && !hold && internal && (!i_trk_vld[lkp.trk] || to_stale);
+  // Select gives a freed tracker to a new event one cycle after the free,
+  // so it can reach the skid entry while this entry waits for that tracker.
+  // The valid bit is then set again, and only the skid entry shows the free.
+  logic realloc;
+
+  assign realloc   = skid_vld && skid.is_new && (skid.trk == lkp.trk);
+  assign drop      = vld_r && !hold && internal && (!i_trk_vld[lkp.trk] || realloc || to_stale);
   // A snoop keeps the port while its compare or its holder's entry is owed
   assign port_next = !port_r || (snoop && need_cmp && (!cmp_cur || (hent_need && !hent_ok)));
   assign o_adv     = vld_r && !hold && !drop;
@@ -638,6 +647,11 @@ module rw_pe_lkp
   a_adv_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_adv |-> fresh && !(|older_hit) && !rel_hit && !i_tbl_re);
+
+  // An event of a tracker that select has given to a new event never runs
+  a_realloc_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vld_r && internal && realloc |-> !o_adv);
 
   a_drop_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !lkp.is_new && internal);
