@@ -369,3 +369,80 @@ in it. The findings are listed in the following table.
        clear, also under t_park (section 7.3), as the engine already builds
        it.
      - dr4_victim_snoop, race_victim_snoop_parked (top level)
+
+5. Engine Skid Entry, Gated Conflict Unit, Tracker Stamps and Link Queues
+=========================================================================
+
+The lookup skid entry (section 3.5 of the microarchitecture specification),
+the clock-gated CAM entries and park records (sections 7.1 and 8.3), the
+epoch-stamped tracker ages (section 7.5), the data buffer without beat valid
+bits (section 8.1) and the link release queues (section 9.3) were reviewed
+from the changed specification by a reviewer who had no part in them. The
+cases worked were a hold on a snoop meeting a holder in mid-handoff, a
+release and a new waiter on one line in one cycle, a timeout offered while
+an event of its tracker is in the engine, a reset in mid-operation, full
+queues, an insert and a compare of one gated entry in one cycle, and the
+latency and throughput figures. The findings are listed in the following
+table. The other cases worked without a finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-34
+     - A wake, resend or timeout of tracker T is held in lookup after the
+       commit that frees T. Select gives T to a new request, which waits in
+       the skid entry, so the held event reads T as valid and replays the
+       old request on the new owner's tracker.
+     - Data corruption
+     - Lookup retires an internal event without a transition while the
+       skid entry holds a new event with the same tracker (section 3.5).
+     - Assertion a_realloc_drop in every top-level test;
+       timeout_answer_realloc (pass). No case forces the exact sequence
+       from the ports.
+   * - DR-35
+     - A timeout held twice in lookup reads the stamp of a second timeout of
+       the same bank that select took into the skid entry, because the
+       stamp address came from the bank's offer registers. The timeout is
+       dropped wrongly, and as its take marked it spent, the tracker is
+       never timed out.
+     - Hang
+     - The engine flags the read of a timeout on its own read port, and the
+       bank reads the stamp at that read's address (section 7.5).
+     - err_timeout_rand, timeout_answer_window, timeout_answer_late,
+       timeout_full_bank with assertion a_live_trk (section 8 of the formal
+       verification document)
+   * - DR-36
+     - A line-parked snoop becomes holder at a release, but the table of
+       gated fields names only an insert as the writer of its CAM line.
+     - Data corruption if built as written
+     - None needed in the RTL. A new snoop that parks is entered as a
+       non-holder in the same commit, so its line address is written
+       through its gate. Section 7.1 now says so.
+     - dr2_dat_credits, race_victim_snoop_parked (pass)
+   * - DR-37
+     - A timeout offer left untaken for a whole sweep pass is found due
+       again and loaded a second time in its take cycle, so it is logged
+       twice.
+     - Minor
+     - The entry held in the offer register is never due (section 7.5).
+     - Assertion a_to_retake, proved in trk_bank (otrk and itrk)
+   * - DR-38
+     - The inbound stamp file was described with 160 entries where the ID
+       space gives 144.
+     - Minor
+     - Section 7.5 corrected to 144 entries, 1,152 bits and 144 cycles a
+       pass. The RTL already had 144.
+     - None needed
+   * - DR-39
+     - A sweep stopped for more than 240 epochs lets an age wrap, so a
+       timeout comes up to 256 epochs late. It stops whenever select leaves
+       a timeout untaken, also while the fabric withholds response credits.
+     - Minor
+     - Stated as a bound in section 7.5. A late timeout is never wrong.
+     - None
