@@ -73,6 +73,17 @@ class rw_tb_trace;
   int to_limit;
   longint last_at[int];
 
+  // Escalation limit as written by the test, 2 after reset and 0 when only
+  // the timeout limit is given. A request tracker reaches age ESC at most
+  // ESC ticks after its last transition, and the sweep judges it within one
+  // pass of its bank (N_OTRK or N_ITRK cycles) plus repeated reads. The
+  // flag then takes a cycle, and events that select took before it still
+  // retire through lookup holds, table read, execute, commit and the trace
+  // register. A new request of the side must not retire once a tracker is
+  // older than ESC * to_epoch + the pass + ESC_SLACK cycles.
+  localparam int ESC_SLACK = 64;
+  int esc_limit;
+
   function new(rw_tb_ref model, int socket);
     ref_m         = model;
     sid           = socket;
@@ -92,6 +103,9 @@ class rw_tb_trace;
     probe_records = 0;
     if (!$value$plusargs("to_epoch=%d", to_epoch)) to_epoch = 'h1000;
     if (!$value$plusargs("to_limit=%d", to_limit)) to_limit = 'hF;
+    if (!$value$plusargs("esc_limit=%d", esc_limit)) begin
+      esc_limit = $test$plusargs("to_limit=") ? 0 : 2;
+    end
     for (int kind = 0; kind < 4; kind++) begin
       busy[kind]        = 0;
       peak[kind]        = 0;
@@ -402,6 +416,48 @@ class rw_tb_trace;
     end
   endfunction
 
+  // Escalation stops new fabric requests behind an old outbound tracker and
+  // new link requests behind an old inbound request tracker
+  function void check_escalation(rw_trc_t rec, bit fresh);
+    rw_ecode_e code;
+    rw_kind_e  kind;
+    string     what;
+    longint    bound;
+    code = rw_ecode_e'(rec.tidx[ECODE_W-1:0]);
+    if (!fresh || esc_limit == 0 || to_epoch == 0) begin
+      return;
+    end
+    if (code <= EV_H_F_EVICT) begin
+      kind  = KIND_OTRK;
+      what  = "fabric request";
+      bound = longint'(N_OTRK);
+    end else if (code >= EV_A_L_RDS && code < EV_A_F_SNPS) begin
+      kind  = KIND_ITRK;
+      what  = "link request";
+      bound = longint'(N_ITRK);
+    end else begin
+      return;
+    end
+    bound += longint'(esc_limit) * longint'(to_epoch) + longint'(ESC_SLACK);
+    foreach (last_at[trk]) begin
+      longint age;
+      age = ref_m.now - last_at[trk];
+      if (age > bound && trk_active.exists(trk) && trk_kind(rw_trk_t'(trk)) == kind) begin
+        ref_m.error($sformatf(
+                    "s%0d trace: new %s %s, line %h, admitted with tracker %0d idle %0d cycles (bound %0d)",
+                    sid,
+                    what,
+                    code.name(),
+                    rec.addr,
+                    trk,
+                    age,
+                    bound
+                    ));
+        return;
+      end
+    end
+  endfunction
+
   function void record(rw_trc_t rec);
     int trk;
     records++;
@@ -452,6 +508,7 @@ class rw_tb_trace;
     int trk;
     trk = int'(rec.trk);
     check_quiesce(rec, !trk_active.exists(trk));
+    check_escalation(rec, !trk_active.exists(trk));
     count_row(rec);
 
     // Allocations, then what the row gives back
