@@ -494,6 +494,12 @@ Slot ownership on the trace is left to the testbench's trace monitor,
 because the slot freed by the read of link data (variant 0) is not in the
 record.
 
+The trace monitor also checks escalation. A new fabric request must not
+retire once an outbound tracker of its bridge has gone more than TO_LIMIT.ESC
+ticks, one sweep pass of its bank and 64 cycles without a transition, and
+the same holds for new link requests against inbound request trackers (case
+esc_slow_home).
+
 8.2 Unit proofs
 ---------------
 
