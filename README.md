@@ -136,92 +136,87 @@ with the RAM macros as black boxes.
 |---|---|---|---|
 | Outbound request latency, fabric to link | 8 cycles | 10 cycles | `make test` (test `latency`) |
 | Inbound response latency, link to fabric | 8 cycles | 8 cycles | `make test` (test `latency`) |
-| Streaming remote reads, full set, 200-cycle round trip, 20-cycle home | 94.9% of the data lane | 90% | `make test` (test `stream`) |
-| Streaming beyond filter capacity, reduced set | 13.3% of the data lane | measured only | `make test` (test `stream_beyond`) |
-| Worst completion, all agents on one line, reduced set | 1,774 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
-| Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build) | within 300 s | `make model` |
-| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded, revision before the conflict unit restructure | 99.0% of lines, 96.0% of branches | 90% | `make coverage` |
-| Test plan cover points hit, same run | 23 of 25 | every point | `make coverage` |
-| Engine pipeline model, 2 request trackers, 1 snoop entry, 3 lines | 9,878,130 states, no error, 204 s on 2 threads | within 300 s | `make model-pipe` |
-| Proofs at small sizes (formal verification document) | 12 of 12 tasks pass, 12 of 13 known bugs caught | every task | `make formal`, `make formal-cal` |
-| Seed sweep, every random, hammer, reset and reload line | 3,476 of 3,480 runs pass: 100 seeds a line in the reduced sets and 20 in the full sets, two and three sockets. The 4 failures were a check of the reload test, since corrected, and those 100 reload seeds then passed | every seed passes | `make regress` |
-| Logic area, full set, macros excluded | 219,840 cells | 150,000 cells | `make synth` |
-| Worst setup slack, slow corner, 533 MHz | -772 ps | 0 ps | `make synth` |
+| Streaming remote reads, full set, 200-cycle round trip, 20-cycle home | @STREAM@ of the data lane | 90% | `make test` (test `stream`) |
+| Streaming beyond filter capacity, reduced set | @BEYOND@ of the data lane | measured only | `make test` (test `stream_beyond`) |
+| Worst completion, all agents on one line, reduced set | @HAMMER@ cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
+| Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build), on the table before the row-class fixes, which changed no row | within 300 s | `make model` |
+| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | @COVLINE@ of lines, @COVBR@ of branches, every unit at 90% or more | 90% | `make coverage` |
+| Test plan cover points hit, same run | @COVPT@ | every point | `make coverage` |
+| Engine pipeline model, 2 request trackers, 1 snoop entry, requests on the shared filter set, starvation limit 1 | 1,228,512 states, no error, 105 s, one cover point not reached (see known issues) | within 300 s | `make model-pipe` |
+| Proofs at small sizes (formal verification document) | @FORMAL@ | every task | `make formal` |
+| Logic area, full set, macros excluded | @AREA@ cells | 150,000 cells | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | @SLACK@ ps (register paths), @PORTSLACK@ ps (port paths) | 0 ps | `make synth` |
 
 The cells per unit from the same run are given below against the budget of
 the microarchitecture specification.
 
-| Unit | Cells | Budget |
-|---|---|---|
-| rw_cfl | 78,050 | 44,000 |
-| rw_dbuf | 28,017 | 12,000 |
-| rw_pe | 21,659 | 13,500 |
-| rw_itrk | 16,721 | 8,000 |
-| rw_fab_if | 16,456 | 17,000 |
-| rw_lnk_if | 16,377 | 14,000 |
-| rw_otrk | 15,888 | 7,000 |
-| rw_vca | 14,797 | 14,500 |
-| rw_sf | 9,871 | 8,000 |
-| rw_csr | 1,601 | 2,000 |
-| glue logic at the top | 403 | none |
+@UNITS@
 
-The tracker and data buffer figures above predate the restructure of those
-units (epoch-stamped ages in a register-file macro, no beat valid bits, one
-fabric write bus). Each unit synthesized alone gives the following, before
-and after it.
-
-| Unit | Cells before | Cells after | Budget | Setup slack before | Setup slack after | Make target |
-|---|---|---|---|---|---|---|
-| rw_otrk | 14,667 | 11,396 | 7,000 | 378 ps | 451 ps | `make synth-unit UNIT=rw_otrk` |
-| rw_itrk | 16,554 | 13,438 | 8,000 | 393 ps | 456 ps | `make synth-unit UNIT=rw_itrk` |
-| rw_dbuf | 28,251 | 20,341 | 12,000 | -129 ps | 193 ps | `make synth-unit UNIT=rw_dbuf` |
-
-The whole design has not been synthesized again since.
-
-`make pnr` has not been run. The reduced size set is meant for it.
+The layout figures of the one unit laid out so far are given in the
+implementation document, section 6 (`make pnr-unit UNIT=rw_cfl`).
 
 ## Known issues
 
 Each line gives a failing test, a missed target or a missing feature, with its
 reason. Failing tests stay in the suite and are listed in
-`dv/tb/known_failures.txt`, so they run on every build without failing it.
+`dv/tb/known_failures.txt` and `formal/known_failures.txt`, so they run on
+every build without failing it.
 
-- The seed sweep (`make regress`, 78 minutes on 6 jobs) ran on the
-  revision before the split of the conflict unit's retry lists into their
-  own module, which a lockstep comparison of the two versions showed to be
-  cycle-identical, and before the reload test's check was corrected.
+- The seed sweep (`make regress`) has not been run on the current RTL. The
+  last sweep, 3,476 of 3,480 runs passing, was taken before the engine's
+  skid entry, the clock-gated conflict unit, the tracker stamps, the link
+  release queues and the row-class fixes. The issue of each of those changes
+  is covered by the fixed seeds of `make test` and `make coverage` only.
+- Logic area is @AREA@ cells against 150,000 (`make synth`), missed after
+  two restructures of every unit that is over its budget. rw_cfl keeps
+  10,880 CAM address flops and as many compare gates, which the clock gates
+  leave in place. The tracker units keep the valid, state, response-arrived
+  and release fields of every entry in flops, because lookup reads them by
+  a tracker index known only in that cycle (microarchitecture
+  specification, section 7.5). About 9,700 cells of rw_dbuf are the slot
+  allocator and most of the rest the 256-bit RAM multiplexers. rw_pe grew
+  with the lookup skid entry. In rw_sf the forwarded way registers (about
+  3,200 cells), the result selection (3,100) and the write buffer (2,100)
+  take most of the unit.
+- Layout has been run on one unit, rw_cfl at the reduced size with its 72
+  clock gates (`make pnr-unit UNIT=rw_cfl`), on a revision before the park
+  records were gated. @LAYOUT@ The whole reduced block
+  synthesizes to about 128,000 cells and does not fit the 24 GB of the build
+  machine, so it is meant to be laid out unit by unit.
+- `make gate`: the netlist passes the reset check from X in Icarus, but
+  `flow_rds` and `flow_wb` on the netlist fail from random initial state for
+  some seeds (`a_hdr_hold` during boot) and pass from zero initial state.
+  The cause is not found. The netlist tests ran on the RTL before the
+  clock-gate merge.
+- `make model-pipe` fails on its cover point of a snoop run parked on a
+  woken holder. Select now takes the holder's wake into the skid entry
+  before the snoop commits, so the park lasts only with three events ahead
+  of the wake, which two request trackers and one snoop entry cannot make.
+  The model was cut to requests on the shared filter set and a starvation
+  limit of 1 to stay within 300 s (protocol specification, section 10.2),
+  and it never queues two list jobs at once.
+- A new event that its row keeps while it saves under t_hold writes only
+  the holder's tracker entry, because commit has one tracker write port
+  (difference D3 of the formal verification document, section 7.4). No row
+  of the shipped table does this. The tasks `pe_row/req_known`,
+  `snp_known` and `evict_known` fail on it.
+- The row-class proofs take one event at a time with no wake, resend or
+  fast release, so known bug B21 is missed. The filter proofs are bounded
+  (depths 8 and 10) and miss B12 at depth 8, and the slot offer proof is
+  bounded at depth 8. Slots are not checked on the trace, because the slot
+  freed by the read of link data is not in the trace record.
+- The DR-34 sequence (a held event whose tracker select gives to a new
+  event in the skid entry) is checked by an assertion, but no directed case
+  forces it from the ports.
+- The trace check of a timeout's time allows 64 cycles past the limit. With
+  the sweep, a bank whose trackers all come due together raises its last
+  timeout later: a variant of `timeout_answer_window` with answers 10 cycles
+  later raises 13 timeouts 580 to 640 cycles after their last transition
+  against the check's 576. The interface specification gives no upper bound
+  for this, and the variant is not in the suite.
 - On three sockets a reset of one bridge alone is tested with its link
   idle (`s3_reset_alone`), because the socket models cannot finish a
   transaction that the bridge held at its reset.
-- Logic area is 219,840 cells against 150,000 (`make synth`), a target
-  missed after two restructures (the queues and data path, then the
-  conflict unit's retry lists, which took rw_cfl from 126,758 to 78,050
-  cells). The 272-entry address CAM alone is about 52,000 cells, because
-  every address bit pays a hold multiplexer (ASAP7 has no enable flop), so
-  rw_cfl cannot meet its budget of 44,000 without clock-gated entries, which
-  need a layout run to prove. Every unit but rw_fab_if and rw_csr is over
-  its budget.
-- The tracker units (11,396 and 13,438 cells against 7,000 and 8,000,
-  `make synth-unit`) still keep the valid, state, response-arrived and
-  release fields of every entry in flops, because the engine reads them by
-  a tracker index that is known only in lookup or in the cycle a CompAck
-  arrives (microarchitecture specification, section 7.5). Moving them into
-  the tracker RAMs needs the engine to read the holder's state from RAM or
-  from the CAM entry, which has not been done.
-- The data buffer is 20,341 cells against 12,000 (`make synth-unit
-  UNIT=rw_dbuf`). About 9,700 of them are the slot allocator (the free map
-  and its two searches, and the class of every slot, read by four free
-  ports), and most of the rest are the 256-bit write and read multiplexers
-  of the six RAMs.
-- Setup slack at 533 MHz is -772 ps before placement (`make synth`), a
-  target missed after two timing rounds. The best figure measured was
-  -701 ps, on a revision before the queue and data path changes (-1,128 ps
-  at first, -827 ps after the data path changes).
-  The conflict unit alone now meets the clock (+231 ps,
-  `make synth-unit UNIT=rw_cfl`). The worst paths run from the filter's
-  result-bank flop through the way select and the engine's lookup hold into
-  the filter RAM address, the CAM compare group flops and the tracker
-  sweep flops. Port paths have +182 ps.
 - A timeout answer that arrives late with dirty data is written back to
   the peer's home as modified even when the late grant was clean, which
   rewrites memory with the same value.
@@ -233,30 +228,10 @@ reason. Failing tests stay in the suite and are listed in
   moves a line of data (protocol specification, section 4.1).
 - `model_owned_resend_park` reaches its OwnedLocal row, but its peer snoop
   arrives after the OwnedLocal has been taken, so the snoop is not parked.
-- The engine pipeline model (`make model-pipe`) has two request trackers,
-  so it never queues two list jobs at once (protocol specification, section
-  10.2).
-- Mutants: M25 survives and M33 has survived every run but the last, and
-  both are waived, which is the limit of two. CI ran the whole table in
-  674 s on 4 jobs and took 23 minutes 49 seconds in all, on a machine
-  shared with a seed sweep on 6 jobs. See `dv/mutants/results.md`.
-- `make coverage` fails on its cover points. The two of review finding DR-8,
-  a link snoop taken at quiesce step 2 and one held at step 3, were hit by
-  no test of the reduced sets. The line and branch figures pass, lowest in
-  the link branches (90.0%). The target took 37 minutes on one job on a
-  shared machine, most of it the two coverage builds. It was last run
-  before the conflict unit restructure and the new quiesce rule, and it is
-  not in CI.
+- Mutants: M25 and M33 survive and are waived, which is the limit of two.
+  M13 and M37 left the table with their lines, and M42 and M43 were
+  drawn to keep 30 rows. See `dv/mutants/results.md`.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
-- The proofs cover the FIFOs, credits, slot allocator, tracker banks, VC
-  arbiter and filter. rw_vca and rw_sf are bounded (depths 16 and 8), and
-  the known filter bug B12 needs a deeper trace than the filter proof
-  (`formal/known_failures.txt`). The end-to-end checks of the engine
-  against the table by row class, the trace-port consistency checks and
-  liveness under fairness are not built. Proof harness invariants of the
-  slot allocator and the filter's tag limit compile under `FORMAL` only.
-- In one coverage build `s3_rand_hot` (seed 22) reported bridge 4 not idle
-  after the drain where the normal build of the same revision passed. It
-  was not analysed and did not recur on later revisions.
-- Not built yet: `make pnr`.
+- CI took @CITIME@ on this machine (8 cores, shared with a layout run and a
+  synthesis run). @CI2@
