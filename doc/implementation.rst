@@ -142,31 +142,43 @@ model.
 ==========
 
 One layout ran in this revision: rw_cfl at the reduced size, with its 72
-CAM entries behind rw_cg, on the revision that merged the clock gates. The
-whole reduced block was not laid out, for the memory reason of section 1.
-The figures taken from the flow logs of that run are given in the
-following table.
+CAM entries behind rw_cg, on the revision that merged the clock gates (the
+park records were gated later and are not in it). The whole reduced block
+was not laid out, for the memory reason of section 1. Its figures are given
+in the following table. The first group was printed by the sign-off report
+of ``make pnr-unit UNIT=rw_cfl``, the second was read from the flow logs of
+the same run.
 
 =====================================  =====================  ===============================
-Figure                                 Measured               Make target
+Figure                                 Measured               Source
 =====================================  =====================  ===============================
-Logic cells after synthesis            19,872                 ``make pnr-unit UNIT=rw_cfl``
-Clock gates (ICGx1_ASAP7_75t_R)        72                     ``make pnr-unit UNIT=rw_cfl``
-Gated clock nets built by CTS          72, 40 flops each      ``make pnr-unit UNIT=rw_cfl``
-Hold buffers inserted after CTS        1,864                  ``make pnr-unit UNIT=rw_cfl``
-Worst setup slack after global route   +4.4 ps                ``make pnr-unit UNIT=rw_cfl``
-Hold after global route                No violation at 10 ps  ``make pnr-unit UNIT=rw_cfl``
-                                       margin
-Peak memory, detailed routing pass 0   7.9 GB                 ``make pnr-unit UNIT=rw_cfl``
+Signal nets                            22,722                 Sign-off report
+Unrouted nets                          0                      Sign-off report
+Router DRC violations                  0                      Sign-off report
+Logic cells after layout               22,908                 Sign-off report
+Logic cell area                        3,809.6 um2            Sign-off report
+Clock gates (ICGx1_ASAP7_75t_R)        72                     Sign-off report
+Worst setup slack, WC                  -9.7 ps                Sign-off report
+Worst setup slack, BC                  +702.9 ps              Sign-off report
+Worst hold slack, WC                   +69.6 ps               Sign-off report
+Worst hold slack, BC                   +8.3 ps                Sign-off report
+Logic cells after synthesis            19,872                 Flow log
+Gated clock nets built by CTS          72, 40 flops each      Flow log
+Hold buffers inserted after CTS        1,864                  Flow log
+Detailed routing                       62 min on 4 threads,   Flow log
+                                       9.0 GB peak
 =====================================  =====================  ===============================
 
-Detailed routing had not finished when this revision was written, so the
-routed nets, the router DRC count and the signed-off slack at both corners
-are not given. The hold buffers sit mostly on paths from input ports into
+The clock tree was built through every gate, and hold is met at both
+corners. Setup fails at WC by 9.7 ps (total negative slack 12.0 ps) on the
+path from the input port ``i_cmp_addr[29]`` to the compare result flop
+``grp_hit_r[4]``. The hold buffers sit mostly on paths from input ports into
 the gated CAM entries. The minimum input delay of 40 ps is counted from an
 ideal clock at the port, while the gated flops see the latency of the gate
-and its tree, so the flow pads those paths. The same buffers take most of
-the setup margin of the port paths, which end at +4.4 ps.
+and its tree, so the flow pads those paths, and the same buffers take the
+setup margin of the compare path, which also carries 560 ps of input delay.
+In the block the compare address comes from a flop of the engine's select
+stage. The layout counts as the first attempt at this unit.
 
 The gate-level checks gave the results in the following table.
 

@@ -73,10 +73,13 @@ if {$area eq ""} {
 # Routed database
 # -----------------------------------------------------------------------------
 
+# The flow writes no 6_final.sdc before its GDS merge, which the layout
+# target skips, so the constraints are those of the fill step, the last
+# step that changes the database
 need $results/6_final.odb
-need $results/6_final.sdc
+need $results/6_1_fill.sdc
 need $results/6_final.spef
-load_design 6_final.odb 6_final.sdc
+load_design 6_final.odb 6_1_fill.sdc
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 
