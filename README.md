@@ -144,13 +144,25 @@ with the RAM macros as black boxes.
 | Test plan cover points hit, same run | @COVPT@ | every point | `make coverage` |
 | Engine pipeline model, 2 request trackers, 1 snoop entry, requests on the shared filter set, starvation limit 1 | 1,228,512 states, no error, 105 s, one cover point not reached (see known issues) | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | @FORMAL@ | every task | `make formal` |
-| Logic area, full set, macros excluded | @AREA@ cells | 150,000 cells | `make synth` |
-| Worst setup slack, slow corner, 533 MHz | @SLACK@ ps (register paths), @PORTSLACK@ ps (port paths) | 0 ps | `make synth` |
+| Logic area, full set, macros excluded | 172,060 cells | 150,000 cells | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | +15.2 ps (register paths), +520.1 ps (port paths) | 0 ps | `make synth` |
 
 The cells per unit from the same run are given below against the budget of
 the microarchitecture specification.
 
-@UNITS@
+| Unit | Cells | Budget |
+|---|---|---|
+| rw_cfl | 50,097 | 44,000 |
+| rw_pe | 23,588 | 13,500 |
+| rw_dbuf | 20,425 | 12,000 |
+| rw_fab_if | 16,463 | 17,000 |
+| rw_lnk_if | 13,183 | 14,000 |
+| rw_itrk | 13,130 | 8,000 |
+| rw_vca | 12,585 | 14,500 |
+| rw_otrk | 11,365 | 7,000 |
+| rw_sf | 9,202 | 8,000 |
+| rw_csr | 1,601 | 2,000 |
+| glue logic at the top | 421 | none |
 
 The layout figures of the one unit laid out so far are given in the
 implementation document, section 6 (`make pnr-unit UNIT=rw_cfl`).
@@ -167,7 +179,7 @@ every build without failing it.
   skid entry, the clock-gated conflict unit, the tracker stamps, the link
   release queues and the row-class fixes. The issue of each of those changes
   is covered by the fixed seeds of `make test` and `make coverage` only.
-- Logic area is @AREA@ cells against 150,000 (`make synth`), missed after
+- Logic area is 172,060 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. rw_cfl keeps
   10,880 CAM address flops and as many compare gates, which the clock gates
   leave in place. The tracker units keep the valid, state, response-arrived
@@ -180,7 +192,12 @@ every build without failing it.
   take most of the unit.
 - Layout has been run on one unit, rw_cfl at the reduced size with its 72
   clock gates (`make pnr-unit UNIT=rw_cfl`), on a revision before the park
-  records were gated. @LAYOUT@ The whole reduced block
+  records were gated. Every net is routed with no router DRC violation, the clock tree is built
+  through the gates, and hold is met at both corners, but setup fails at
+  the slow corner by 9.7 ps, on the port path from `i_cmp_addr` into the
+  compare result flops, whose margin the hold buffers of the gated entries
+  took (implementation document, section 6). This is the first layout
+  attempt. The whole reduced block
   synthesizes to about 128,000 cells and does not fit the 24 GB of the build
   machine, so it is meant to be laid out unit by unit.
 - `make gate`: the netlist passes the reset check from X in Icarus, but

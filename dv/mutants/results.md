@@ -31,6 +31,9 @@ rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 | I | be427d4 | every row, as CI runs it (`.ci/run` on a clean clone) | 28 killed, M13 survived, M25 and M33 survived (waived) | 609 s on 4 jobs |
 | J | be427d4 | M13 against `mut_timeout_once` with the property a_to_once bound in | killed (a_to_once) | one run |
 | K | 87d1dd6 | every row, as CI runs it (`.ci/run` on a clean clone) | 29 killed, M25 survived (waived). M33 was killed by `reset_mid` in this run, and its waiver is kept because it survived every earlier run | 674 s on 4 jobs |
+| L | 57e5510 | the new rows M42 and M43 against the directed suite (M43 also against `hammer`) | both survived | 428 s on 2 jobs |
+| M | 57e5510 | M42 against `err_peer_loss` | killed | 137 s on 1 job |
+| N | 7a31c43 | M43 against `esc_slow_home`, with the escalation check of the trace monitor | killed | one run |
 
 In run E1 every test of the directed suite ran on each row. The first test
 that killed a row is now named as its test, and in every case it was
@@ -46,6 +49,16 @@ data buffer and engine shares have not been rerun on it. In run H the new
 rows ran the whole conflict bench, and the first run that failed is named
 as each row's test.
 
+The engine, conflict unit, tracker and data buffer changes after run K
+moved rows M01, M02, M04 to M06, M10, M12, M31, M34 to M36 and M41 to new
+lines, which the table follows, and removed the lines of M13 and M37, which
+left the table. M42 and M43 were drawn with `scripts/rw_mutdraw.py` in the
+tracker unit to keep 30 rows. Neither was killed by the directed suite (run
+L). M42 breaks the peer-lost sweep and is killed by `err_peer_loss`. M43
+turns escalation off, which no check saw until the trace monitor was given
+the escalation rule of the interface specification, section 7.2, and the
+case `esc_slow_home`.
+
 ## 2. Results by row
 
 The last result of every live row is given in the following table.
@@ -60,7 +73,6 @@ The last result of every live row is given in the following table.
 | M10 | cfl | data | `cfl.cam_hit` | D3, F, H | killed |
 | M11 | trk | control | `flow_rds` (rw_trk_bank assertion) | D2, F, G | killed |
 | M12 | trk | control | `mut_timeout_once` (no requester completed with an error) | D2, F, G | killed |
-| M13 | trk | data | `mut_timeout_once`, by the tracker property a_to_once since lookup drops a timeout that its tracker's transition overtook, which hides the second offer from the trace | D2, F, G, J | killed |
 | M16 | sf | data | `flow_rds` (filter read returns a stale way) | D2, F | killed |
 | M20 | fab | control | `flow_rds` (rw_fab_tx_chan assertion a_crd_no_wrap) | E1, F | killed |
 | M23 | fab | data | `flow_rds` (invalid row reached) | E1, F | killed |
@@ -77,11 +89,12 @@ The last result of every live row is given in the following table.
 | M34 | pe | control | `flow_rds` (rw_pe_exe assertion a_alloc_way) | E1, F, G | killed |
 | M35 | dbuf | control | `flow_rds` (watchdog, no operation completes) | E1, F | killed |
 | M36 | dbuf | control | `flow_rds` (rw_dbuf_alloc assertion a_avail2) | E1, F | killed |
-| M37 | dbuf | data | `flow_rds` (rw_dbuf_alloc assertion a_pre_order) | E1, F | killed |
 | M38 | fab | data | `stream` on the full set (47.6% of the data lane, target 90%) | E2, F | killed |
 | M39 | fab | control | `flow_rds` (two slots of bridge 0 left in use) | E1, F | killed |
 | M40 | cfl | control | `cfl.lock_handoff` | H | killed |
 | M41 | cfl | control | `cfl.resend` (a resent request woken without its resend flag) | H | killed |
+| M42 | trk | control | `err_peer_loss` | L, M | killed |
+| M43 | trk | data | `esc_slow_home` (trace escalation check) | L, N | killed |
 
 Two rows are waived. M33 sets the filter's result flag in the first cycle
 after reset, when the engine has no lookup in flight and ignores it, and its
