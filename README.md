@@ -136,16 +136,16 @@ with the RAM macros as black boxes.
 |---|---|---|---|
 | Outbound request latency, fabric to link | 8 cycles | 10 cycles | `make test` (test `latency`) |
 | Inbound response latency, link to fabric | 8 cycles | 8 cycles | `make test` (test `latency`) |
-| Streaming remote reads, full set, 200-cycle round trip, 20-cycle home | @STREAM@ of the data lane | 90% | `make test` (test `stream`) |
-| Streaming beyond filter capacity, reduced set | @BEYOND@ of the data lane | measured only | `make test` (test `stream_beyond`) |
-| Worst completion, all agents on one line, reduced set | @HAMMER@ cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
+| Streaming remote reads, full set, 200-cycle round trip, 20-cycle home | 94.34% of the data lane | 90% | `make test` (test `stream`) |
+| Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
+| Worst completion, all agents on one line, reduced set | 2,028 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build), on the table before the row-class fixes, which changed no row | within 300 s | `make model` |
 | Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | @COVLINE@ of lines, @COVBR@ of branches, every unit at 90% or more | 90% | `make coverage` |
 | Test plan cover points hit, same run | @COVPT@ | every point | `make coverage` |
 | Engine pipeline model, 2 request trackers, 1 snoop entry, requests on the shared filter set, starvation limit 1 | 1,228,512 states, no error, 105 s, one cover point not reached (see known issues) | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | @FORMAL@ | every task | `make formal` |
-| Logic area, full set, macros excluded | 172,060 cells | 150,000 cells | `make synth` |
-| Worst setup slack, slow corner, 533 MHz | +15.2 ps (register paths), +520.1 ps (port paths) | 0 ps | `make synth` |
+| Logic area, full set, macros excluded | 172,338 cells | 150,000 cells | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | +56.6 ps (register paths), +507.9 ps (port paths) | 0 ps | `make synth` |
 
 The cells per unit from the same run are given below against the budget of
 the microarchitecture specification.
@@ -153,13 +153,13 @@ the microarchitecture specification.
 | Unit | Cells | Budget |
 |---|---|---|
 | rw_cfl | 50,097 | 44,000 |
-| rw_pe | 23,588 | 13,500 |
+| rw_pe | 23,561 | 13,500 |
 | rw_dbuf | 20,425 | 12,000 |
 | rw_fab_if | 16,463 | 17,000 |
-| rw_lnk_if | 13,183 | 14,000 |
-| rw_itrk | 13,130 | 8,000 |
-| rw_vca | 12,585 | 14,500 |
-| rw_otrk | 11,365 | 7,000 |
+| rw_itrk | 13,546 | 8,000 |
+| rw_lnk_if | 13,356 | 14,000 |
+| rw_vca | 12,549 | 14,500 |
+| rw_otrk | 11,117 | 7,000 |
 | rw_sf | 9,202 | 8,000 |
 | rw_csr | 1,601 | 2,000 |
 | glue logic at the top | 421 | none |
@@ -179,7 +179,7 @@ every build without failing it.
   skid entry, the clock-gated conflict unit, the tracker stamps, the link
   release queues and the row-class fixes. The issue of each of those changes
   is covered by the fixed seeds of `make test` and `make coverage` only.
-- Logic area is 172,060 cells against 150,000 (`make synth`), missed after
+- Logic area is 172,338 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. rw_cfl keeps
   10,880 CAM address flops and as many compare gates, which the clock gates
   leave in place. The tracker units keep the valid, state, response-arrived
@@ -217,6 +217,11 @@ every build without failing it.
   (difference D3 of the formal verification document, section 7.4). No row
   of the shipped table does this. The tasks `pe_row/req_known`,
   `snp_known` and `evict_known` fail on it.
+- `pe_row/timeout` fails on `a_ev_retired`. The proof harness leaves the
+  stamp read of the tracker bank free, so a taken timeout can read a moved
+  epoch and is dropped in lookup without a record, as the stale-timeout rule
+  of the microarchitecture specification, section 7.5, requires. The check
+  was written before that rule and has not yet followed it.
 - The row-class proofs take one event at a time with no wake, resend or
   fast release, so known bug B21 is missed. The filter proofs are bounded
   (depths 8 and 10) and miss B12 at depth 8, and the slot offer proof is
