@@ -125,7 +125,7 @@ module rw_pe_lkp
   assign wake_snp  = lkp.src == SRC_WAKE_SNP;
   assign wake_req  = lkp.src == SRC_WAKE_REQ;
   assign snoop     = (lkp.src == SRC_FAB_SNP) || (lkp.src == SRC_LNK_SNP) || wake_snp;
-  assign timeout   = (lkp.src == SRC_OTRK_TO) || (lkp.src == SRC_ITRK_TO);
+  assign timeout   = src_is_timeout(lkp.src);
 
   // A resend of an idle tracker is the hardware resend of a request that
   // found no way, so it replays the stored request like a wake
@@ -246,7 +246,7 @@ module rw_pe_lkp
     end else begin
       o_trk_rd_vld = next_vld && !next_new;
       o_trk_rd_trk = next_trk;
-      o_trk_rd_to  = next_vld && ((next_src == SRC_OTRK_TO) || (next_src == SRC_ITRK_TO));
+      o_trk_rd_to  = next_vld && src_is_timeout(next_src);
       o_cmp_vld    = next_vld && next_new;
       o_cmp_addr   = next_addr;
       o_sf_rd_vld  = next_vld && ((next_src == SRC_LNK_REQ) || (next_src == SRC_FAB_SNP));
@@ -332,7 +332,7 @@ module rw_pe_lkp
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       entry_stale[e] = to_stale_r[e] ||
-                       (((entry_r[e].src == SRC_OTRK_TO) || (entry_r[e].src == SRC_ITRK_TO)) &&
+                       (src_is_timeout(entry_r[e].src) &&
                         st_seen_vld_r && (st_seen_trk_r == entry_r[e].trk)) ||
                        ((1'(e) == head_r) && epoch_moved);
     end

@@ -186,6 +186,10 @@ package rw_pe_pkg;
                  (src == SRC_LNK_REQ) || (src == SRC_LNK_SNP);
   endfunction
 
+  function automatic logic src_is_timeout(rw_pe_src_e src);
+    src_is_timeout = (src == SRC_OTRK_TO) || (src == SRC_ITRK_TO);
+  endfunction
+
   function automatic logic kind_is_agent(rw_kind_e kind);
     kind_is_agent = (kind == KIND_ITRK) || (kind == KIND_SNP_OUT);
   endfunction
