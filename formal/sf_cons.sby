@@ -20,7 +20,7 @@ depth 10
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D RW_SMALL --top rw_sf rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv rw_ram_sp_macro.sv rw_ram_sp.sv rw_sf_wbuf.sv rw_sf.sv rw_sf_cons_prop.sv rw_sf_cons_bind.sv rw_fv_reset.sv
+read_slang -D FORMAL -D RW_SMALL --top rw_sf rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeram7_128x64.sv rw_ram_sp_macro.sv rw_ram_sp.sv rw_sf_wbuf.sv rw_sf.sv rw_sf_cons_prop.sv rw_sf_cons_bind.sv rw_fv_reset.sv
 prep
 chformal -assert2assume rw_sf/a_hit_one
 
@@ -28,6 +28,7 @@ chformal -assert2assume rw_sf/a_hit_one
 rtl/pkg/rw_cfg_pkg.sv
 rtl/pkg/rw_pkg.sv
 rtl/ram/rw_ram_pkg.sv
+rtl/ram/macros/fakeram7_128x64.sv
 rtl/ram/rw_ram_sp_macro.sv
 rtl/ram/rw_ram_sp.sv
 rtl/sf/rw_sf_wbuf.sv

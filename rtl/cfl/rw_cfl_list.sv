@@ -33,10 +33,6 @@ module rw_cfl_list
   localparam int N = N_TRK;
   localparam int JOB_Q = 2;
 
-  // At full size each list is 2,448 bits, under the wrapper's flop limit,
-  // and would cost about 5,000 cells in flops with their write multiplexers
-  localparam rw_store_e LIST_STORE = REDUCED ? STORE_FLOP : STORE_MACRO;
-
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -100,7 +96,7 @@ module rw_cfl_list
   rw_ram_1r1w #(
     .DEPTH(N),
     .WIDTH(TRK_IDX_W),
-    .STORE(LIST_STORE)
+    .STORE(STORE_MACRO)
   ) u_next (
     .i_clk  (i_clk),
     .i_re   (job_rd),
@@ -114,7 +110,7 @@ module rw_cfl_list
   rw_ram_1r1w #(
     .DEPTH(N),
     .WIDTH(TRK_IDX_W),
-    .STORE(LIST_STORE)
+    .STORE(STORE_MACRO)
   ) u_tail (
     .i_clk  (i_clk),
     .i_re   (job_rd),

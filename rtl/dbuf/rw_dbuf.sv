@@ -69,12 +69,7 @@ module rw_dbuf
   localparam int N_RD = 2;
   localparam int RD_FAB = 0;
   localparam int RD_LNK = 1;
-
-  // A bank of 4,096 bits or less would be built from flops by the wrapper,
-  // so the reduced set declares its bank RAMs twice as deep and leaves half
-  // of every RAM unused
-  localparam int RAM_ROWS = (ROWS * BEAT_W > rw_ram_pkg::FLOP_MAX_BITS) ? ROWS : 2 * ROWS;
-  localparam int RAM_ADDR_W = $clog2(RAM_ROWS);
+  localparam int RAM_ADDR_W = $clog2(ROWS);
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
@@ -288,8 +283,9 @@ module rw_dbuf
 
   for (genvar r = 0; r < N_RAM; r++) begin : g_ram
     rw_ram_sp #(
-      .DEPTH(RAM_ROWS),
-      .WIDTH(BEAT_W)
+      .DEPTH(ROWS),
+      .WIDTH(BEAT_W),
+      .STORE(rw_ram_pkg::STORE_MACRO)
     ) u_ram (
       .i_clk  (i_clk),
       .i_en   (ram_en[r]),

@@ -73,7 +73,8 @@ module rw_lnk_rx_queue #(
 
   rw_ram_1r1w #(
     .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .STORE(rw_ram_pkg::STORE_MACRO)
   ) u_ram (
     .i_clk  (i_clk),
     .i_re   (ram_re),

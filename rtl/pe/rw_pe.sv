@@ -419,7 +419,8 @@ module rw_pe
 
   rw_ram_1r1w #(
     .DEPTH(TBL_DEPTH),
-    .WIDTH(TBL_W)
+    .WIDTH(TBL_W),
+    .STORE(rw_ram_pkg::STORE_MACRO)
   ) u_tbl (
     .i_clk  (i_clk),
     .i_re   (i_tbl_re || lkp_tbl_rd),

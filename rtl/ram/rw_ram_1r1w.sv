@@ -8,7 +8,7 @@ module rw_ram_1r1w
 #(
     parameter int        DEPTH = 128,
     parameter int        WIDTH = 64,
-    parameter rw_store_e STORE = STORE_SIZE
+    parameter rw_store_e STORE
 ) (
     input  logic                     i_clk,
     input  logic                     i_re,

@@ -5,9 +5,6 @@
 
 package rw_ram_pkg;
 
-  // Arrays up to this size stay in flops
-  localparam int FLOP_MAX_BITS = 4096;
-
   // Placement halo on each side, in units of 10 nm
   localparam int HALO = 200;
 
@@ -35,12 +32,12 @@ package rw_ram_pkg;
     MAC_RF_32X46   = 4'd12
   } rw_mac_e;
 
-  // Storage choice of a wrapper. By size keeps arrays up to FLOP_MAX_BITS in
-  // flops, the other two force flops or the best macro tiling.
-  typedef enum logic [1:0] {
-    STORE_SIZE  = 2'd0,
-    STORE_FLOP  = 2'd1,
-    STORE_MACRO = 2'd2
+  // Storage of a wrapper instance. Every instance states it, and the choice
+  // does not depend on the size set, so the reduced build places the same
+  // arrays as macros as the full one.
+  typedef enum logic {
+    STORE_FLOP  = 1'b0,
+    STORE_MACRO = 1'b1
   } rw_store_e;
 
   localparam rw_mac_e SP_FIRST = MAC_SP_256X256;
@@ -114,7 +111,7 @@ package rw_ram_pkg;
     rw_mac_e kind;
     longint  best_area;
     longint  area;
-    if (store == STORE_FLOP || (store == STORE_SIZE && depth * width <= FLOP_MAX_BITS)) begin
+    if (store == STORE_FLOP) begin
       return MAC_FLOP;
     end
     pick_macro = first;
@@ -129,11 +126,11 @@ package rw_ram_pkg;
     end
   endfunction
 
-  function automatic rw_mac_e pick_sp(int depth, int width, rw_store_e store = STORE_SIZE);
+  function automatic rw_mac_e pick_sp(int depth, int width, rw_store_e store);
     pick_sp = pick_macro(depth, width, SP_FIRST, SP_LAST, store);
   endfunction
 
-  function automatic rw_mac_e pick_1r1w(int depth, int width, rw_store_e store = STORE_SIZE);
+  function automatic rw_mac_e pick_1r1w(int depth, int width, rw_store_e store);
     pick_1r1w = pick_macro(depth, width, RF_FIRST, RF_LAST, store);
   endfunction
 

@@ -8,7 +8,7 @@ module rw_ram_sp
 #(
     parameter int        DEPTH = 256,
     parameter int        WIDTH = 32,
-    parameter rw_store_e STORE = STORE_SIZE
+    parameter rw_store_e STORE
 ) (
     input  logic                     i_clk,
     input  logic                     i_en,

@@ -159,7 +159,8 @@ module rw_sf
 
       rw_ram_sp #(
           .DEPTH(ROWS),
-          .WIDTH(ENT_W)
+          .WIDTH(ENT_W),
+          .STORE(rw_ram_pkg::STORE_MACRO)
       ) u_ram (
           .i_clk  (i_clk),
           .i_en   (init_busy_r || rd_here || drain_here),

@@ -312,8 +312,8 @@ module rw_trk_bank
   assign rd_idx = to_idx(i_rd_trk);
   assign eng_rd = i_rd_vld && i_rd_to && is_mine(i_rd_trk);
 
-  // The stamp file is far below the flop limit, but in flops every word pays
-  // a hold multiplexer and a read multiplexer, so it takes a register file
+  // The stamp file is small, but in flops every word pays a hold multiplexer
+  // and a read multiplexer, so it takes a register file
   rw_ram_1r1w #(
     .DEPTH(N),
     .WIDTH(EPOCH_W),
@@ -580,7 +580,8 @@ module rw_trk_bank
 
   rw_ram_1r1w #(
     .DEPTH(N),
-    .WIDTH(ENT_W)
+    .WIDTH(ENT_W),
+    .STORE(rw_ram_pkg::STORE_MACRO)
   ) u_ent (
     .i_clk  (i_clk),
     .i_re   (i_rd_vld & is_mine(i_rd_trk)),

@@ -6,12 +6,12 @@
 module rw_ram_chk_sp
   import rw_ram_pkg::*;
 #(
-    parameter string   NAME   = "sp",
-    parameter int      DEPTH  = 256,
-    parameter int      WIDTH  = 32,
-    parameter rw_store_e STORE = STORE_SIZE,
-    parameter rw_mac_e EXPECT = MAC_FLOP,
-    parameter int      CYCLES = 4000
+    parameter string     NAME   = "sp",
+    parameter int        DEPTH  = 256,
+    parameter int        WIDTH  = 32,
+    parameter rw_store_e STORE  = STORE_MACRO,
+    parameter rw_mac_e   EXPECT = MAC_FLOP,
+    parameter int        CYCLES = 4000
 ) (
     input  logic i_clk,
     input  logic i_rst_n,

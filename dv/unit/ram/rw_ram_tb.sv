@@ -24,7 +24,7 @@ module rw_ram_tb;
   localparam rw_mac_e EXP_DBUF = MAC_SP_64X256;
   localparam rw_mac_e EXP_OTRK = MAC_RF_64X64;
   localparam rw_mac_e EXP_ITRK = MAC_RF_64X64;
-  localparam rw_mac_e EXP_LNK_REQ = MAC_FLOP;
+  localparam rw_mac_e EXP_LNK_REQ = MAC_RF_32X46;
   localparam rw_mac_e EXP_LNK_DAT = MAC_RF_64X64;
   localparam rw_mac_e EXP_LNK_SNP = MAC_RF_64X64;
 `else
@@ -110,6 +110,7 @@ module rw_ram_tb;
       .NAME  ("flop_sp"),
       .DEPTH (12),
       .WIDTH (BEAT_W),
+      .STORE (STORE_FLOP),
       .EXPECT(MAC_FLOP)
   ) u_flop_sp (
       .i_clk   (clk),
@@ -219,7 +220,7 @@ module rw_ram_tb;
       .o_done  (rf_done[6])
   );
 
-  // Retry lists, forced into a macro although under the flop limit
+  // Retry lists, a macro at both sizes
   rw_ram_chk_1r1w #(
       .NAME  ("retry_list"),
       .DEPTH (N_TRK),
