@@ -20,10 +20,17 @@ set_clock_uncertainty 50 [get_clocks core_clk]
 # outside the block. Unit runs use the same budget on unit ports.
 set in_ports [delete_from_list [all_inputs] [get_ports i_clk]]
 
-set_input_delay  -max 560 -clock core_clk $in_ports
-set_input_delay  -min  40 -clock core_clk $in_ports
-set_output_delay -max 560 -clock core_clk [all_outputs]
-set_output_delay -min  40 -clock core_clk [all_outputs]
+# The flops on the far side of a port hang on the same clock tree, so port
+# delays count from the clock at a flop of this block, not from the ideal
+# edge at i_clk. Counted from the ideal edge, every input path gains a hold
+# requirement of the whole tree's latency, and the flow pads it with
+# thousands of buffers. Before clock tree synthesis both are the same.
+set clk_ref [lindex [all_registers -edge_triggered -clock_pins] 0]
+
+set_input_delay  -max 560 -clock core_clk -reference_pin $clk_ref $in_ports
+set_input_delay  -min  40 -clock core_clk -reference_pin $clk_ref $in_ports
+set_output_delay -max 560 -clock core_clk -reference_pin $clk_ref [all_outputs]
+set_output_delay -min  40 -clock core_clk -reference_pin $clk_ref [all_outputs]
 
 # Port paths are reported apart from register paths, because a unit run
 # only guesses the budget of its ports
