@@ -13,11 +13,16 @@ size set (32 trackers of each kind, a 4K-entry filter and 48 data buffer
 slots), selected with ``RW_SIZE=reduced``, which defines ``RW_REDUCED`` for
 the whole build.
 
-The reduced block synthesizes to about 128,000 cells, macros excluded. At
-about 18 GB for 60,000 cells, a layout of the whole reduced block does not
-fit in the 24 GB of the build machine, so the block is laid out unit by unit
-from the same configuration and constraints. ``make pnr`` still runs the
-whole block where the memory is available.
+Every RAM wrapper instance states its storage, and an array that is a macro
+at full size is a macro at reduced size too (microarchitecture
+specification, section 8). The reduced set is therefore the full design made
+smaller, with 64 macros against 62 at full size. It synthesizes to 106,316
+logic cells (``make synth-unit UNIT=rw_ccb RW_SIZE=reduced``, section 6).
+By the estimate of section 6, drawn through the rw_csr and rw_cfl layouts,
+the whole reduced block would need about 44 GB, far more than the 24 GB of
+the build machine. The block is therefore laid out unit by unit from the same
+configuration and constraints. ``make pnr`` still runs the whole block where
+the memory is available.
 
 The make targets are listed in the following table.
 
@@ -27,6 +32,9 @@ Target                         Function
 ``make pnr``                   Reduced top (rw_ccb) from synthesis to the
                                final report, then the sign-off report
 ``make pnr-unit UNIT=<name>``  One unit at the reduced size, same flow
+``make pnr-units``             Every unit in turn, then ``make pnr-summary``
+``make pnr-summary``           Sign-off figures, wall time and peak memory
+                               of every unit in one table
 ``make gate``                  Synthesizes the reduced top and runs the two
                                gate-level checks of section 5
 =============================  ==============================================
@@ -36,6 +44,15 @@ resumes after the last finished step. ``PNR_STEP`` stops the flow after a
 named step (``floorplan``, ``place``, ``cts``), and ``PNR_CORES`` sets the
 threads (4 by default). The wall time and peak memory of the flow are written
 to ``time.txt`` beside the flow log.
+
+``make pnr-units`` lays out the units listed in ``PNR_UNITS`` one at a time,
+smallest first, so that one flow holds the memory. A unit whose
+``summary.txt`` exists has finished and is not run again, so a second call
+resumes with the next unit, and a unit that stopped midway resumes after its
+last finished step. A failing unit does not stop the others. The final table
+fails when a unit has no summary, a summary or time record cannot be read,
+or a unit fails its sign-off. A unit is laid out anew once its folder in
+``build/pnr`` is removed, which is needed after any RTL or constraint change.
 
 2. Flow Settings
 ================
@@ -68,9 +85,21 @@ and buffer those gates.
 3. Constraints
 ==============
 
-The clock ``core_clk`` on ``i_clk`` has a period of 1,876 ps (533 MHz) and an
-uncertainty of 50 ps. Every other port carries a separate maximum and
-minimum delay, given in the following table.
+The clock ``core_clk`` on ``i_clk`` has a period of 1,876 ps (533 MHz), a
+setup uncertainty of 50 ps and a hold uncertainty of 20 ps. Jitter moves the
+next edge and not the launching one, so hold keeps only a margin for skew
+that the extracted tree does not show.
+
+Every other port carries a separate maximum and minimum delay, given in the
+following table, against a virtual clock ``io_clk`` of the same period. The
+flops beyond a port hang on a clock tree too, so ``io_clk`` arrives 100 ps
+late as source latency, which stays when the flow propagates every clock.
+The ideal ``core_clk`` carries the same 100 ps as network latency, so port
+paths are timed as before until clock-tree synthesis replaces it with the
+built tree. The 100 ps lies within the 64 to 148 ps insertion delay of the
+rw_csr tree at WC. With the port clock at zero latency, every input needed
+about 120 ps of hold buffers, and the rw_csr layout stopped in clock-tree
+synthesis at the resizer's buffer limit.
 
 ==============  ========  ========  =====================================
 Ports           Maximum   Minimum   Reason
@@ -141,11 +170,72 @@ model.
 6. Results
 ==========
 
-One layout ran in this revision: rw_cfl at the reduced size, with its 72
-CAM entries behind rw_cg, on the revision that merged the clock gates (the
-park records were gated later and are not in it). The whole reduced block
-was not laid out, for the memory reason of section 1. Its figures are given
-in the following table. The first group was printed by the sign-off report
+The reduced top was synthesized with ``make synth-unit UNIT=rw_ccb
+RW_SIZE=reduced``, which keeps the ten units as hierarchy. Its cells per
+unit are given in the following table, with an estimate of each unit's
+layout. The estimate is the straight line through the two layouts measured,
+rw_csr (1,519 cells after synthesis, 20 min on 2 threads, 1.5 GB peak) and
+rw_cfl (19,872 cells, 62 min on 4 threads, 9.0 GB peak), both described
+below. It is not a measurement.
+
+==========  ===========  ======  ==================  ====================
+Unit        Logic cells  Macros  Layout time (est.)  Peak memory (est.)
+==========  ===========  ======  ==================  ====================
+rw_pe       18,051       8       58 min              8.3 GB
+rw_fab_if   16,045       0       53 min              7.4 GB
+rw_dbuf     14,458       6       50 min              6.8 GB
+rw_cfl      13,438       2       47 min              6.4 GB
+rw_lnk_if   12,722       8       46 min              6.1 GB
+rw_vca      12,361       0       45 min              5.9 GB
+rw_sf       9,682        32      39 min              4.8 GB
+rw_itrk     4,162        4       26 min              2.6 GB
+rw_otrk     3,464        4       24 min              2.3 GB
+rw_csr      1,519        0       20 min (measured)   1.5 GB (measured)
+Glue        414          0
+Total       106,316      64      6.8 h in turn       44 GB as one block
+==========  ===========  ======  ==================  ====================
+
+The same run reports -167.1 ps on the worst register path, from the lookup
+entry register of rw_pe to the address of a filter macro. At the reduced
+size each filter way is two fakeram7_128x64 macros, so one unbuffered
+address net drives 16 macro pins, against 8 at full size, and that net alone
+takes 531 ps before placement. Placement buffers such a net. A unit layout
+splits the path at the port of rw_sf and times each part against the port
+budget of section 3, so the whole path is timed only by ``make pnr``.
+
+rw_csr was laid out on this revision with the constraints of section 3
+(``make pnr-unit UNIT=rw_csr PNR_CORES=2``, on a machine shared with other
+builds). It passes every sign-off check. Its figures, as printed by
+``make pnr-summary``, are given in the following table.
+
+=====================================  ==========
+Figure                                 rw_csr
+=====================================  ==========
+Signal nets                            1,948
+Unrouted nets                          0
+Router DRC violations                  0
+Logic cells after layout               1,764
+Logic cell area                        235.9 um2
+Utilization                            45.0 %
+Worst setup slack, WC                  +336.5 ps
+Worst setup slack, BC                  +542.0 ps
+Worst hold slack, WC                   +19.4 ps
+Worst hold slack, BC                   +32.9 ps
+Flow wall time                         19 min 54 s
+Peak memory                            1.5 GB
+=====================================  ==========
+
+The first try of this layout, with the port delays against a clock of zero
+latency and 50 ps of hold uncertainty, stopped in clock-tree synthesis. Hold
+repair needed about 120 ps at 245 endpoints, most of them fed by input
+ports, and reached the resizer's limit of buffers, which led to the
+constraints of section 3.
+
+rw_cfl was laid out at the reduced size on an earlier revision, the one that
+merged the clock gates, with its 72 CAM entries behind rw_cg (the park
+records were gated later and are not in it) and with the earlier
+constraints (port delays against a clock of zero latency, 50 ps of hold
+uncertainty). Its figures are given in the following table. The first group was printed by the sign-off report
 of ``make pnr-unit UNIT=rw_cfl``, the second was read from the flow logs of
 the same run.
 
@@ -178,7 +268,9 @@ ideal clock at the port, while the gated flops see the latency of the gate
 and its tree, so the flow pads those paths, and the same buffers take the
 setup margin of the compare path, which also carries 560 ps of input delay.
 In the block the compare address comes from a flop of the engine's select
-stage. The layout counts as the first attempt at this unit.
+stage. The layout counts as the first attempt at this unit. Section 3 now
+times the ports against a clock with the latency of a tree, and rw_cfl has
+not been laid out again.
 
 The gate-level checks gave the results in the following table.
 

@@ -540,10 +540,9 @@ Tail    272    3 x fakeregfile_128x64  For a holder its newest waiter
 Queued  272    Flops                   The holder has a waiter
 ======  =====  ======================  =====================================
 
-Each file holds 2,448 bits at full size, under the flop limit of section 8,
-and would cost about 5,000 cells in flops with its write multiplexers. The
-lists therefore ask the wrapper for a macro at full size and for flops at
-the reduced size.
+Each file holds 2,448 bits at full size and would cost about 5,000 cells in
+flops with its write multiplexers, so the lists are register file macros at
+both sizes (section 8).
 
 The operations that use the files are list jobs, given in the following
 table. A release of a holder without waiters is not a job.
@@ -789,36 +788,59 @@ Peer lost     1     Flops          The peer-lost search needs all entries
 ===========
 
 RAMs sit behind two wrappers, single-port (``rw_ram_sp``) and
-one-read-one-write (``rw_ram_1r1w``). The ``STORE`` parameter of a wrapper
-chooses its storage, as given in the following table.
+one-read-one-write (``rw_ram_1r1w``). Every wrapper instance sets the
+``STORE`` parameter, which has no default, to one of the values given in the
+following table.
 
-===========  ========================================================the read, and a 1R1W read of the word being written returns the old word.
-The mapping is given in the following table.
+===============  ==========================================================
+Value            Storage
+===============  ==========================================================
+``STORE_MACRO``  Tiles of one platform macro shape (fakeram7 for the
+                 single-port wrapper, fakeregfile for 1R1W), the shape whose
+                 tiling has the smallest footprint
+``STORE_FLOP``   A flop array with a registered read
+===============  ==========================================================
 
-========================  ======================  ======================
-Array                     Full                    Reduced
-========================  ======================  ======================
-Filter ways               16 x fakeram7_2048x39   fakeram7_128x64 tiles
-Data buffer               6 x fakeram7_64x256     6 x fakeram7_64x256
-Tracker entries           fakeregfile_128x64      fakeregfile_64x64
-Tracker stamps, outbound  fakeregfile_128x64      fakeregfile_32x46
-Tracker stamps, inbound   2 x fakeregfile_128x64  fakeregfile_64x64
-Transition table          fakeregfile_128x64      fakeregfile_128x64
-Link request queue        2 x fakeregfile_128x64  flops
-Link snoop queue          2 x fakeregfile_128x64  2 x fakeregfile_64x64
-Link response queue       6 x fakeregfile_128x64  2 x fakeregfile_128x64
-Link data-header queue    4 x fakeregfile_128x64  2 x fakeregfile_64x64
-Retry list next pointers  3 x fakeregfile_128x64  flops
-Retry list tail pointers  3 x fakeregfile_128x64  flops
-========================  ======================  ======================
+The footprint of a tiling counts each macro with a placement halo of 2 um on
+every side plus a fixed cost per macro for its power straps and pin access,
+so that a few wide macros win over a row of narrow ones. Both storages give
+the read data in the cycle after the read, and a 1R1W read of the word being
+written returns the old word.
 
-The tracker stamp files hold at most 1,152 bits (the full inbound bank),
-which is under the flop limit. They are placed with ``STORE_MACRO`` (the tiling with the
-smallest footprint), because in flops every
+The storage is a property of the instance and never of the size set. An
+array that is a macro at full size is a macro at reduced size too, on the
+shape that fits it best there, so the reduced set places the same arrays as
+macros as the full set and its layout times the same design. Every array
+behind a wrapper is a macro at full size, so every instance asks for
+``STORE_MACRO``. An array that is added later chooses by its full size and
+keeps that choice at every size. The mapping is given in the following
+table.
+
+==========================  ======================  ======================
+Array                       Full                    Reduced
+==========================  ======================  ======================
+Filter ways                 16 x fakeram7_2048x39   32 x fakeram7_128x64
+Data buffer                 6 x fakeram7_64x256     6 x fakeram7_64x256
+Tracker entries, outbound   3 x fakeregfile_128x64  3 x fakeregfile_64x64
+Tracker entries, inbound    6 x fakeregfile_128x64  3 x fakeregfile_64x64
+Tracker stamps, outbound    fakeregfile_128x64      fakeregfile_32x46
+Tracker stamps, inbound     2 x fakeregfile_128x64  fakeregfile_64x64
+Transition table            8 x fakeregfile_128x64  8 x fakeregfile_128x64
+Link request queue          2 x fakeregfile_128x64  2 x fakeregfile_32x46
+Link snoop queue            2 x fakeregfile_128x64  2 x fakeregfile_64x64
+Link response queue         6 x fakeregfile_128x64  2 x fakeregfile_128x64
+Link data-header queue      4 x fakeregfile_128x64  2 x fakeregfile_64x64
+Retry list next pointers    3 x fakeregfile_128x64  fakeregfile_128x64
+Retry list tail pointers    3 x fakeregfile_128x64  fakeregfile_128x64
+Total                       62 macros               64 macros
+==========================  ======================  ======================
+
+The small arrays need a macro for their cost in flops. The tracker stamp
+files hold at most 1,152 bits (the full inbound bank), and in flops every
 stamp bit pays a hold multiplexer and a share of the read multiplexer. A
 flop stamp file made each tracker unit about 1,900 cells larger than
 per-entry age counters (``make synth-unit``), while the macro file made it
-about 3,200 cells smaller.
+about 3,200 cells smaller. The retry lists are the same case (section 7.2).
 
 The filter has two banks chosen by the parity of the set index, with every
 way in its own RAM, so a way write touches one RAM and no read-modify-write
@@ -832,9 +854,8 @@ the engine admits nothing until it ends.
 
 The data buffer holds every slot as two beats in six single-port RAMs: three
 banks of consecutive slots, each with one RAM for beat 0 and one for beat 1.
-In the reduced set a bank holds 16 slots, and its RAMs are declared with 32
-rows so that they are placed as macros rather than as 4,096 bits of flops
-each. The buffer keeps no valid bit for a beat. A read is granted without a
+In the reduced set a bank holds 16 slots, a quarter of each
+fakeram7_64x256. The buffer keeps no valid bit for a beat. A read is granted without a
 check of the beat, because the write ports have fixed timing and every read
 is issued well after the write of its beat, as shown below.
 
@@ -1118,8 +1139,7 @@ Link VC output, per VC       6       6        68 to  Flops, head register
 Link release, response VC    2       2        36     Flops
 Link release, data VC        6       6        36     Flops
 Link request receive         128     32       80     Register file, two
-                                                     macros wide (flops
-                                                     reduced)
+                                                     macros wide
 Link data-header receive     192     64       80     Register file, two
                                                      macros wide
 Link snoop receive           128     64       80     Register file, two

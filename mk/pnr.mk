@@ -7,7 +7,11 @@ PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 4
 PNR_STEP  ?= finish
 
-.PHONY: pnr pnr-unit
+# Units in the order that make pnr-units lays them out, smallest first
+PNR_UNITS ?= rw_csr rw_otrk rw_itrk rw_sf rw_vca rw_lnk_if rw_cfl rw_dbuf \
+             rw_fab_if rw_pe
+
+.PHONY: pnr pnr-unit pnr-units pnr-summary
 
 # -----------------------------------------------------------------------------
 # Flow call
@@ -60,3 +64,74 @@ pnr:
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr-unit: give UNIT=<module>"; exit 1; }
 	$(call pnr_run,$(UNIT))
+
+# -----------------------------------------------------------------------------
+# Every unit in turn
+# -----------------------------------------------------------------------------
+
+# One unit runs at a time, so that one flow holds the memory. A unit with a
+# sign-off summary has finished and is not run again, so a second call
+# resumes with the next unit, and a unit that stopped midway resumes after
+# its last finished step. A unit that fails does not stop the others.
+pnr-units:
+	@failed=; \
+	for unit in $(PNR_UNITS); do \
+	  if [ -s $(PNR_BUILD)/$$unit/summary.txt ]; then \
+	    echo "pnr-units: $$unit finished earlier, not run again"; \
+	  else \
+	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit PNR_STEP=finish || \
+	      failed="$$failed $$unit"; \
+	  fi; \
+	done; \
+	$(MAKE) --no-print-directory pnr-summary; \
+	status=$$?; \
+	[ -z "$$failed" ] || echo "pnr-units: failed:$$failed"; \
+	[ -z "$$failed" ] && [ $$status -eq 0 ]
+
+# Sign-off figures of every unit in one table, with the wall time and peak
+# memory of its flow calls. A unit without a summary, a summary line that is
+# missing or cannot be read, or a failed unit fails the target.
+pnr_row = awk -v unit=$(1) ' \
+  function num(value) { return value ~ /^[-+]?[0-9]+(\.[0-9]+)?$$/ } \
+  FNR == 1 { file++ } \
+  file == 1 && /^  signal nets /           { nets = $$3 } \
+  file == 1 && /^  unrouted nets /         { unrouted = $$3 } \
+  file == 1 && /^  router DRC violations / { drc = $$4 } \
+  file == 1 && /^  logic cells /           { cells = $$3 } \
+  file == 1 && /^  macros /                { macros = $$2 } \
+  file == 1 && /^  WC /                    { wc_setup = $$2; wc_hold = $$3 } \
+  file == 1 && /^  BC /                    { bc_setup = $$2; bc_hold = $$3 } \
+  file == 1 && /^Result /                  { result = $$2 } \
+  file == 2 && /Elapsed \(wall clock\)/ { \
+    count = split($$NF, part, ":"); seconds = 0; \
+    for (i = 1; i <= count; i++) seconds = seconds * 60 + part[i]; \
+    wall += seconds; calls++ } \
+  file == 2 && /Maximum resident set size/ { if ($$NF + 0 > peak) peak = $$NF + 0 } \
+  END { \
+    if (!(num(nets) && num(unrouted) && num(drc) && num(cells) && num(macros) && \
+          num(wc_setup) && num(wc_hold) && num(bc_setup) && num(bc_hold) && \
+          (result == "pass" || result == "fail") && calls > 0)) exit 2; \
+    printf "%-10s %7d %5d %5d %7d %6d %9.1f %9.1f %9.1f %9.1f %6.2f %6.1f  %s\n", \
+      unit, nets, unrouted, drc, cells, macros, wc_setup, wc_hold, bc_setup, bc_hold, \
+      wall / 3600, peak / 1048576, result; \
+    exit result != "pass" }' \
+  $(PNR_BUILD)/$(1)/summary.txt $(PNR_BUILD)/$(1)/time.txt
+
+pnr-summary:
+	@bad=0; \
+	echo "Layout per unit, ASAP7, reduced size (slack in ps, time in h, memory in GB)"; \
+	printf "%-10s %7s %5s %5s %7s %6s %9s %9s %9s %9s %6s %6s  %s\n" unit nets unrtd drc \
+	  cells macros "WC setup" "WC hold" "BC setup" "BC hold" time memory result; \
+	for unit in $(PNR_UNITS); do \
+	  if [ ! -s $(PNR_BUILD)/$$unit/summary.txt ] || [ ! -s $(PNR_BUILD)/$$unit/time.txt ]; then \
+	    printf "%-10s not laid out\n" $$unit; bad=1; continue; \
+	  fi; \
+	  $(call pnr_row,$$unit); \
+	  case $$? in \
+	    0) ;; \
+	    1) bad=1 ;; \
+	    *) printf "%-10s summary or time record cannot be read\n" $$unit; bad=1 ;; \
+	  esac; \
+	done; \
+	[ $$bad -eq 0 ] && echo "pnr-summary: every unit passes" || \
+	  { echo "pnr-summary: FAIL"; exit 1; }

@@ -117,6 +117,7 @@ The following targets run outside CI.
 | `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
 | `make synth-unit UNIT=<module>` | The same for one unit alone |
 | `make pnr`, `make pnr-unit UNIT=<module>` | Lays out the reduced set, whole or one unit, through the stock OpenROAD flow and prints the sign-off figures (implementation document, section 4) |
+| `make pnr-units` | Lays out every unit in turn at the reduced size, resuming after the last finished unit, and prints the sign-off figures, wall time and peak memory of all units in one table (`make pnr-summary` prints the table alone) |
 | `make gate` | Synthesizes the reduced set, checks from X in Icarus that every control output is known after reset, and runs two top-level tests on the netlist |
 | `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture section 10.3) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
@@ -145,6 +146,7 @@ with the RAM macros as black boxes.
 | Engine pipeline model, 2 request trackers, 1 snoop entry, requests on the shared filter set, starvation limit 1 | 1,228,512 states, no error, 105 s, one cover point not reached (see known issues) | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 26 tasks pass and 8 fail: the three D3 tasks and `pe_row/timeout` (listed), and four tasks whose file lists lacked files the tracker bank and allocator now read, since corrected (`trk_cons`, `dbuf_cons`: 4 of 4 pass alone) | every task | `make formal` |
 | Logic area, full set, macros excluded | 172,338 cells | 150,000 cells | `make synth` |
+| Logic area, reduced set, macros excluded | 106,316 cells and 64 macros, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
 | Worst setup slack, slow corner, 533 MHz | +56.6 ps (register paths), +507.9 ps (port paths) | 0 ps | `make synth` |
 
 The cells per unit from the same run are given below against the budget of
@@ -164,8 +166,9 @@ the microarchitecture specification.
 | rw_csr | 1,601 | 2,000 |
 | glue logic at the top | 421 | none |
 
-The layout figures of the one unit laid out so far are given in the
-implementation document, section 6 (`make pnr-unit UNIT=rw_cfl`).
+The reduced cells per unit, with an estimate of each unit's layout time and
+memory, and the layout figures of the units laid out so far are given in the
+implementation document, section 6.
 
 ## Known issues
 
@@ -198,8 +201,11 @@ every build without failing it.
   compare result flops, whose margin the hold buffers of the gated entries
   took (implementation document, section 6). This is the first layout
   attempt. The whole reduced block
-  synthesizes to about 128,000 cells and does not fit the 24 GB of the build
-  machine, so it is meant to be laid out unit by unit.
+  synthesizes to 106,316 cells (`make synth-unit UNIT=rw_ccb RW_SIZE=reduced`)
+  and would need about 44 GB against the 24 GB of the build machine, so it is
+  laid out unit by unit with `make pnr-units`. On this revision only rw_csr
+  has been laid out (`make pnr-unit UNIT=rw_csr`), and it passes every
+  sign-off check (implementation document, section 6).
 - `make gate`: the netlist passes the reset check from X in Icarus, but
   `flow_rds` and `flow_wb` on the netlist fail from random initial state for
   some seeds (`a_hdr_hold` during boot) and pass from zero initial state.
