@@ -10,7 +10,11 @@ set clk_period 1876
 # -----------------------------------------------------------------------------
 
 create_clock -name core_clk -period $clk_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks core_clk]
+
+# Jitter moves the next edge only, so hold keeps a smaller margin for the
+# skew that extraction does not show
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+set_clock_uncertainty -hold  20 [get_clocks core_clk]
 
 # -----------------------------------------------------------------------------
 # Ports
