@@ -593,14 +593,24 @@ deadlock run depends on the thread schedule.
 10.2 Pipeline model
 -------------------
 
-``model/rw_pipe.m`` checks the engine pipeline cycle by cycle and runs with
-``make model-pipe``. It has two request trackers, one snoop entry, three
-lines in two filter sets of one way each, and one-entry request, snoop and
-fast release sources. Requests arrive only on the two lines of the shared
-set, and snoops on all three. Every table row is reduced to its effect on the lock,
-the filter way and the tracker state. The pipeline rules it contains are
-listed in the following table, by their section of the microarchitecture
-specification.
+``model/rw_pipe.m`` checks the engine pipeline cycle by cycle, and
+``make model-pipe`` runs it at two sizes, each from a size file placed ahead
+of it. Both runs have one-entry request, snoop and fast release sources,
+and every table row is reduced to its effect on the lock, the filter way and
+the tracker state. The sizes are given in the following table.
+
+======================  ========  =======  =============================  =========
+Size file               Request   Snoop    Lines                          Reaches
+                        trackers  entries
+======================  ========  =======  =============================  =========
+``rw_pipe_lines.m``     2         1        3, two sharing the one way of  Victims,
+                                           set 0 and one in set 1.        resends
+                                           Requests on set 0 only
+``rw_pipe_trackers.m``  3         2        1                              Run parks
+======================  ========  =======  =============================  =========
+
+The pipeline rules that the model contains are listed in the following
+table, by their section of the microarchitecture specification.
 
 ==============================================================  =======
 Rule                                                            Section
@@ -623,6 +633,7 @@ Lock handoff to the lowest line-parked snoop before a waiter    7.3
 Run park ended one cycle after select takes the target's wake   7.4
 One offer register per wake port, lowest ID first               7.4
 Wake taken in the cycle of its tracker's release retired        7.4
+Held wake retired when its tracker is given to the skid entry   3.5
 ==============================================================  =======
 
 Every value read in lookup must be unchanged at commit. The invariants keep
@@ -634,29 +645,62 @@ pending or stay run parked on a target that has none. The pipeline clocks
 forever, so its deadlock is rumur's stuttering check, a state whose only
 move is an idle clock.
 
-The sizes above, a starvation limit of 1 instead of 8 and requests on the
-shared set only keep the run within the 300 s limit. A held lookup entry
-takes the read port in every held cycle, so the two cycles that a skid
-entry loses when the port served the lookup entry instead (microarchitecture
-specification, section 3.5) are not modeled. The verifier is built without state packing and with a 512
-MB initial state set, which costs memory to save run time. The model leaves
-out the output queues and their admission, slots, the data path, escalation,
-quiesce, timeouts, peer loss, invalid rows, the home-proxy side, link
-releases and a data response that overtakes its back-invalidation response.
-With two request trackers a commit and a fast release never queue list jobs
-in the same cycle, so the queue never holds two jobs. Liveness as a
+Select takes the sources of one class in any order, which includes every
+order of the rotation. The starvation limit is 1 instead of 8, and a held
+lookup entry takes the read port in every held cycle, so the two cycles
+that a skid entry loses when the port served the lookup entry instead
+(microarchitecture specification, section 3.5) are not modeled. The
+verifier is built without state packing and with a 512 MB initial state
+set, which costs memory to save run time. The model leaves out the output
+queues and their admission, slots, the data path, escalation, quiesce,
+timeouts, peer loss, invalid rows, the home-proxy side, link releases and a
+data response that overtakes its back-invalidation response. Liveness as a
 reachable drained state is not checked.
 
-The run explores 1,228,512 states in 105 s on two threads, with the machine
-under a load of about 20. No assertion or invariant fails, and every cover
-but one is hit. The cover of a snoop run parked on a woken holder is not
-hit, so ``make model-pipe`` fails. With the skid entry, select takes the
-holder's wake into the skid entry while the snoop is still in the pipeline,
-so the snoop is woken when its park commits. The park outlives its commit
-only when three events stand ahead of the wake, which two request trackers
-and one snoop entry cannot produce. The same model with requests on all
-three lines was stopped after 20.9 million states in 570 s without an
-error.
+The cover of a snoop run parked on a woken holder needs more events than
+``rw_pipe_lines.m`` can hold. Select can take the holder's wake into the
+skid entry while the snoop keyed on it is still in the pipeline, and the
+snoop is then woken as its park commits. The park outlives its commit only
+when select takes other events, or stops, for the three cycles in which the
+snoop passes table read, execute and commit. ``rw_pipe_trackers.m`` reaches
+it as follows. A fast release passes the lock of the line to a waiting
+request while a snoop repeats its stale compare, and the snoop then reads
+the waiter as a woken holder. A new request on the line is held in lookup
+behind the snoop, a second new request fills the skid entry, and select
+stops until the snoop has committed its run park. With two request trackers
+and one snoop entry the waiter leaves no tracker for both new requests.
+Three request trackers on the lines of ``rw_pipe_lines.m`` were stopped
+undecided after 15.6 million states in 400 s, and on two lines in one set
+they took 11.8 million states in 328 s, both past the limit. The run park
+interlock is therefore checked on one line, where no request evicts
+another, and the victims, resends and the set interlock between lines are
+checked at the smaller size. The second snoop entry lets two snoops line
+park on one holder, so that the lock passes to the lower one. Neither run
+queues two list jobs at once. A commit and a fast release queue jobs in
+one cycle only when they work on two lines, with a lock passing to a waiter
+on one and a request waiting or passing the lock on the other, which needs
+at least three request trackers on two lines (a cover of it was hit by
+neither run).
+
+``make model-pipe`` passes when both runs are decided within one 300 s
+limit, counted from the first build, with no assertion, invariant or
+deadlock failing, and when every cover is hit by at least one run. Each run
+reaches only some of the covers, so a cover that one run does not hit is
+not an error of that run. The results of one run on two threads, with the
+machine under a load of about 14, are given in the following table.
+
+======================  ==========  ====  ===================================
+Size file               States      Run   Covers not hit
+======================  ==========  ====  ===================================
+``rw_pipe_lines.m``     1,228,512   43 s  Two snoops line parked on one
+                                          holder, snoop run parked on a woken
+                                          holder
+``rw_pipe_trackers.m``  344,982     22 s  Request parked on a victim owner,
+                                          resend offered
+======================  ==========  ====  ===================================
+
+The whole target took 98 s with both builds. No assertion or invariant
+fails, and each of the 13 covers is hit by at least one run.
 
 10.3 Counterexamples
 --------------------

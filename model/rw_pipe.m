@@ -3,23 +3,22 @@
 -- Engine pipeline, interlocks, fast release and wakes
 -- =============================================================================
 --
--- The model is cut down to two request trackers, one snoop entry and three
--- lines in two filter sets of one way each. Requests arrive only on the two
--- lines of the shared set. Output queues, slots, the data path, escalation,
--- quiesce, timeouts, peer loss, the home-proxy side and link releases are
--- left out. Table rows are reduced to their effect on the lock, the filter
--- way and the tracker state, and a new request that finds a holder always
--- waits. A held lookup entry takes the read port in every held cycle.
+-- The sizes N_REQ, N_TRK, N_LINE and N_SET come from a size file placed
+-- ahead of this one. The last line has a filter set of its own when there
+-- are two sets, and every other line shares set 0, whose one way is the
+-- only one that a request can take. Requests arrive only on the lines of
+-- set 0. Output queues, slots, the data path, escalation, quiesce,
+-- timeouts, peer loss, the home-proxy side and link releases are left out.
+-- Table rows are reduced to their effect on the lock, the filter way and
+-- the tracker state, and a new request that finds a holder always waits.
+-- A held lookup entry takes the read port in every held cycle, and select
+-- takes the sources of one class in any order.
 
 -- -----------------------------------------------------------------------------
--- Sizes and options
+-- Options
 -- -----------------------------------------------------------------------------
 
 const
-  N_REQ        : 2;
-  N_TRK        : 3;
-  N_LINE       : 3;
-  N_SET        : 2;
   STARVE_LIMIT : 1;
   REPLAY       : 2;
   N_JOB        : 2;
@@ -160,7 +159,7 @@ var
 
 function set_of(l : line_t) : set_t;
 begin
-  if l = N_LINE-1 then return 1; else return 0; endif;
+  if N_SET > 1 & l = N_LINE-1 then return 1; else return 0; endif;
 end;
 
 function tag_is(w : way_r; l : line_t) : boolean;
@@ -240,10 +239,14 @@ begin
   return N_TRK;
 end;
 
--- A wake taken in the cycle its tracker was released is retired in lookup
+-- A wake taken in the cycle its tracker was released is retired in lookup,
+-- and so is a wake whose tracker select gave to a new event in the skid
+-- entry while the wake was held
 function dead(s : stg_r) : boolean;
 begin
-  return s.vld & is_wake(s.ev) & !trk[s.trk].vld;
+  return s.vld & is_wake(s.ev)
+         & (!trk[s.trk].vld
+            | (pipe[0].vld & is_new(pipe[0].ev) & pipe[0].trk = s.trk));
 end;
 
 -- -----------------------------------------------------------------------------
@@ -1144,6 +1147,12 @@ cover "lock passed to a parked snoop with waiters behind"
 
 cover "snoop line parked on a holder"
   exists t : trk_t do is_snp(t) & trk[t].on != N_TRK & trk[t].on_line endexists;
+
+cover "two snoops line parked on one holder"
+  exists a : trk_t do exists b : trk_t do
+    a < b & is_snp(a) & is_snp(b) & trk[a].on != N_TRK & trk[a].on_line
+    & trk[b].on = trk[a].on & trk[b].on_line
+  endexists endexists;
 
 cover "snoop run parked on a woken holder"
   exists t : trk_t do is_snp(t) & trk[t].on != N_TRK & trk[t].on_run endexists;

@@ -113,7 +113,7 @@ The following targets run outside CI.
 | Target | What it does |
 |---|---|
 | `make model` | Runs the message-level protocol model on the table image with rumur, and rewrites the list of reached (state, event) pairs |
-| `make model-pipe` | Runs the engine pipeline model with rumur |
+| `make model-pipe` | Runs the engine pipeline model with rumur at its two sizes |
 | `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
 | `make synth-unit UNIT=<module>` | The same for one unit alone |
 | `make pnr`, `make pnr-unit UNIT=<module>` | Lays out the reduced set, whole or one unit, through the stock OpenROAD flow and prints the sign-off figures (implementation document, section 4) |
@@ -142,7 +142,7 @@ with the RAM macros as black boxes.
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build), on the table before the row-class fixes, which changed no row | within 300 s | `make model` |
 | Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 98.9% of lines, 96.8% of branches, every unit at 90% or more | 90% | `make coverage` |
 | Test plan cover points hit, same run | 23 of 24; `c_dr2_snoop_behind_response` is not reached | every point | `make coverage` |
-| Engine pipeline model, 2 request trackers, 1 snoop entry, requests on the shared filter set, starvation limit 1 | 1,228,512 states, no error, 105 s, one cover point not reached (see known issues) | within 300 s | `make model-pipe` |
+| Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 1,228,512 and 344,982 states, no error, every cover hit by one of the runs, 98 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 26 tasks pass and 8 fail: the three D3 tasks and `pe_row/timeout` (listed), and four tasks whose file lists lacked files the tracker bank and allocator now read, since corrected (`trk_cons`, `dbuf_cons`: 4 of 4 pass alone) | every task | `make formal` |
 | Logic area, full set, macros excluded | 172,338 cells | 150,000 cells | `make synth` |
 | Worst setup slack, slow corner, 533 MHz | +56.6 ps (register paths), +507.9 ps (port paths) | 0 ps | `make synth` |
@@ -205,13 +205,12 @@ every build without failing it.
   some seeds (`a_hdr_hold` during boot) and pass from zero initial state.
   The cause is not found. The netlist tests ran on the RTL before the
   clock-gate merge.
-- `make model-pipe` fails on its cover point of a snoop run parked on a
-  woken holder. Select now takes the holder's wake into the skid entry
-  before the snoop commits, so the park lasts only with three events ahead
-  of the wake, which two request trackers and one snoop entry cannot make.
-  The model was cut to requests on the shared filter set and a starvation
-  limit of 1 to stay within 300 s (protocol specification, section 10.2),
-  and it never queues two list jobs at once.
+- `make model-pipe` checks the pipeline in two cut-down runs, because no
+  single size that reaches every cover is decided within 300 s. The run
+  park on a woken holder is checked on one line only, and victims and
+  resends with two request trackers only (protocol specification, section
+  10.2). Select takes the sources of a class in any order there, with a
+  starvation limit of 1, and neither run queues two list jobs at once.
 - A new event that its row keeps while it saves under t_hold writes only
   the holder's tracker entry, because commit has one tracker write port
   (difference D3 of the formal verification document, section 7.4). No row
