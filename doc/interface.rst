@@ -737,6 +737,50 @@ response, but the tracker keeps its ID and slot until the late response
 arrives or the peer is lost, so that late data never lands in a reused slot.
 Late data is written back to the peer before the tracker is freed.
 
+The timeout transition of a tracker is made within a window after its last
+transition. With E for TO_EPOCH.CYCLES, L for TO_LIMIT.TO and N for the
+number of entries in the tracker's bank, the window runs from (L - 1) x E to
+L x E + N x 121 + 12 cycles. The outbound trackers form one bank, and the
+inbound request trackers and both kinds of snoop entry form the other.
+
+The upper end allows for a bank whose entries all come due at once. The age
+reaches L at most L x E cycles after the last transition, and the bank's
+sweep reads one entry a cycle, so the entry is found due within N cycles.
+Due entries are offered one at a time, so the last one waits for N - 1 takes
+before its own. Select takes the bank's offer within 10 selections of the
+take before it, because the response class rotates over eight sources and
+a starved snoop and a starved request can each take one selection. An event
+is committed at most 12 cycles after it is taken: the take, 8 cycles in
+lookup and the three stages to commit. The 8 cycles are 5 behind an older
+event of the same tracker, filter set or line, 2 more for a wake or resend,
+and 1 for a snoop that reads its holder's entry after a repeated compare
+(Rockwood-CCB Microarchitecture Specification, sections 3.1, 3.3 and 3.4).
+Select is stopped only by a full skid entry or a waiting fast release, and
+both wait for events already taken, so it makes a selection at least every
+12 cycles. Each entry thus costs 1 cycle of sweep and 10 x 12 = 120 cycles
+of offer, and the last timeout needs 12 cycles more to commit.
+
+The upper end of the window for each bank is given in the following table,
+beyond L x E.
+
+======================================  ===  ================
+Bank                                    N    Upper end
+======================================  ===  ================
+Outbound, reduced size set              32   3,884 cycles
+Inbound and snoop, reduced size set     40   4,852 cycles
+Outbound, full size set                 128  15,500 cycles
+Inbound and snoop, full size set        144  17,436 cycles
+======================================  ===  ================
+
+The window holds while the engine is enabled and the response class is
+admitted, that is, while no output queue that a response can reach is
+almost full. A timeout comes later by the time that either condition is
+not met. Fast releases that pass locks to waiters one after another stop
+select for 2 cycles each beyond this, while each waits for the list job of
+the one before. A sweep that stays stopped for more than 240 epochs can
+make a timeout up to 256 epochs late (Rockwood-CCB Microarchitecture
+Specification, section 7.5).
+
 A timeout event whose tracker makes a transition after the event was taken
 is dropped, because the transition restarted the age. The timeout stays
 logged.

@@ -66,9 +66,17 @@ class rw_tb_trace;
   int late_answers;
 
   // Timeout settings that the test writes, or their reset values, and the
-  // cycle of every active tracker's last transition. A timeout event is
-  // offered until taken, so it may retire a few cycles after the tick.
-  localparam int TIMEOUT_SLACK = 64;
+  // cycle of every active tracker's last transition. A timeout retires
+  // within the window of the interface specification, section 7.2: its age
+  // reaches the limit within to_limit ticks, the sweep finds it due within
+  // one pass of its bank, it waits for the offers of every other entry of
+  // the bank, and each offer is taken within TO_OFFER_CYCLES of the one
+  // before. Select serves the offer within TO_TURN selections and makes a
+  // selection at least every TO_COMMIT_CYCLES, the longest time from a take
+  // to its commit, which the last timeout then needs as well.
+  localparam int TO_TURN = 10;
+  localparam int TO_COMMIT_CYCLES = 12;
+  localparam int TO_OFFER_CYCLES = TO_TURN * TO_COMMIT_CYCLES;
   int to_epoch;
   int to_limit;
   longint last_at[int];
@@ -365,6 +373,15 @@ class rw_tb_trace;
     end
   endfunction
 
+  // Entries swept by the bank of a tracker: the outbound bank, or the
+  // inbound bank with both snoop kinds
+  function int to_bank_size(int trk);
+    if (trk_kind(rw_trk_t'(trk)) == KIND_OTRK) begin
+      return N_OTRK;
+    end
+    return N_ITRK + N_SNP_OUT + N_SNP_IN;
+  endfunction
+
   // A timeout never gives back its tracker or slot. A home-side tracker
   // that moves to H_DONE keeps both until its late link answer or peer loss,
   // and nothing else may free it in between.
@@ -381,15 +398,18 @@ class rw_tb_trace;
         longint age;
         longint earliest;
         longint latest;
-        age      = ref_m.now - last_at[trk];
+        age = ref_m.now - last_at[trk];
         earliest = (longint'(to_limit) - 1) * longint'(to_epoch);
-        latest   = longint'(to_limit) * longint'(to_epoch) + longint'(TIMEOUT_SLACK);
+        latest = longint'(to_limit) * longint'(to_epoch) + longint'(to_bank_size(trk)) *
+            (longint'(TO_OFFER_CYCLES) + 1) + longint'(TO_COMMIT_CYCLES);
         if (age < earliest || age > latest) begin
           ref_m.error($sformatf(
-                      "s%0d trace: tracker %0d timed out %0d cycles after its last transition",
+                      "s%0d trace: tracker %0d timed out %0d cycles after its last transition (window %0d to %0d)",
                       sid,
                       trk,
-                      age
+                      age,
+                      earliest,
+                      latest
                       ));
         end
       end

@@ -51,7 +51,10 @@ The following are built and in the repository.
 - A conflict unit whose CAM address entries and park records are clocked
   through one ASAP7 integrated clock gate per entry (`rw_cg`).
 - Tracker ages kept as epoch stamps in a register file, and one rule for a
-  stale timeout: lookup drops it when its tracker's epoch has moved on.
+  stale timeout: lookup drops it when its tracker's epoch has moved on. A
+  timeout is raised within a window after its limit that the interface
+  specification states (section 7.2) and the trace check applies to every
+  timeout of the tests.
 - A data buffer written beat by beat, whose write ports never refuse, and a
   link transmitter that sends a message's data flits ahead of its header.
 - RAM wrappers with an explicit choice of flops or ASAP7 fakeram7 and
@@ -229,12 +232,12 @@ every build without failing it.
 - The DR-34 sequence (a held event whose tracker select gives to a new
   event in the skid entry) is checked by an assertion, but no directed case
   forces it from the ports.
-- The trace check of a timeout's time allows 64 cycles past the limit. With
-  the sweep, a bank whose trackers all come due together raises its last
-  timeout later: a variant of `timeout_answer_window` with answers 10 cycles
-  later raises 13 timeouts 580 to 640 cycles after their last transition
-  against the check's 576. The interface specification gives no upper bound
-  for this, and the variant is not in the suite.
+- The bounded-response assertion `a_live_trk` allows 8 cycles per tracker
+  and 64 more beyond the timeout limit (formal verification document,
+  section 8.3), less than the upper end of the timeout window of the
+  interface specification, section 7.2, for a bank that comes due at once.
+  It can therefore fire on a timeout that the window allows. Its bound has
+  not yet been derived from the window. No test has made it fire.
 - On three sockets a reset of one bridge alone is tested with its link
   idle (`s3_reset_alone`), because the socket models cannot finish a
   transaction that the bridge held at its reset.
