@@ -562,14 +562,14 @@ on each of its transitions and on a hold by another tracker, and reaches
 TO_LIMIT.TO within TO_LIMIT.TO ticks of TO_EPOCH.CYCLES cycles. The bound is
 therefore
 
-``TO_LIMIT.TO x TO_EPOCH.CYCLES + 8 x N_TRK + 64`` cycles.
+``TO_LIMIT.TO x TO_EPOCH.CYCLES + N x 121 + 12`` cycles,
 
-The slack allows every tracker to reach the limit in one tick and each
-timeout event to wait up to eight selections for its turn in the response
-class and for the two starvation takes of section 3.3 of the
-microarchitecture specification, plus 64 cycles for the pipeline and the
-offer registers. It is 2,240 cycles at full size and 640 reduced. With the
-reset values of the registers the bound is 61,440 cycles plus the slack.
+where N is the number of entries in the tracker's bank, which is the upper
+end of the timeout window of the interface specification, section 7.2. It
+allows every entry of the bank to come due in one tick and to wait for the
+sweep and the offers of all the others. The slack is 15,500 cycles for an
+outbound tracker and 17,436 for the others at full size, 3,884 and 4,852
+reduced. With the reset values of the registers the limit is 61,440 cycles.
 The check shadows the settings from APB writes to TO_EPOCH, TO_LIMIT and
 CTRL. A write to any of them restarts every count, and nothing is counted
 while the engine is stopped or either setting is zero, because no timeout

@@ -23,8 +23,12 @@ module rw_ccb_live_prop
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int STARVE_LIMIT = 8;
-  localparam int SLACK = N_TRK * STARVE_LIMIT + 64;
+  // Timeout window past the limit, per entry of the bank and for the last
+  // commit (interface specification, section 7.2)
+  localparam int TO_ENTRY_CYCLES = 121;
+  localparam int TO_COMMIT_CYCLES = 12;
+  localparam int OTRK_SLACK = N_OTRK * TO_ENTRY_CYCLES + TO_COMMIT_CYCLES;
+  localparam int ITRK_SLACK = (N_ITRK + N_SNP_OUT + N_SNP_IN) * TO_ENTRY_CYCLES + TO_COMMIT_CYCLES;
   localparam int AGE_W = 32;
 
   typedef logic [AGE_W-1:0] age_t;
@@ -41,7 +45,7 @@ module rw_ccb_live_prop
   logic        tbl_vld_r;
   logic        restart;
   logic        armed;
-  age_t        bound;
+  age_t        limit_wait;
 
   assign apb_wr = i_psel && i_penable && i_pwrite && o_pready;
 
@@ -69,7 +73,7 @@ module rw_ccb_live_prop
   // from then on. So does a stopped engine, which takes no timeout event.
   assign restart = apb_wr && (i_paddr inside {REG_TO_EPOCH, REG_TO_LIMIT, REG_CTRL});
   assign armed   = en_r && tbl_vld_r && (epoch_r != '0) && (limit_r != '0);
-  assign bound   = age_t'(limit_r) * age_t'(epoch_r) + age_t'(SLACK);
+  assign limit_wait = age_t'(limit_r) * age_t'(epoch_r);
 
   // ---------------------------------------------------------------------------
   // Waits
@@ -105,7 +109,7 @@ module rw_ccb_live_prop
         hold  = commit && o_trc.tent.t_hold && o_trc.holder_vld && (int'(o_trc.holder) == t);
         if (restart || !armed || moved || hold || !held_r[t]) begin
           wait_r[t] <= '0;
-        end else if (wait_r[t] <= bound) begin
+        end else if (wait_r[t] <= limit_wait + age_t'(ITRK_SLACK)) begin
           wait_r[t] <= wait_r[t] + 1'b1;
         end
         if (moved) begin
@@ -130,9 +134,11 @@ module rw_ccb_live_prop
   // ---------------------------------------------------------------------------
 
   for (genvar t = 0; t < N_TRK; t++) begin : g_live
+    localparam int SLACK = (t < ITRK_BASE) ? OTRK_SLACK : ITRK_SLACK;
+
     a_live_trk :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (excused_r[t] || (wait_r[t] <= bound)));
+      (excused_r[t] || (wait_r[t] <= limit_wait + age_t'(SLACK))));
   end
 
 endmodule

@@ -238,12 +238,6 @@ every build without failing it.
 - The DR-34 sequence (a held event whose tracker select gives to a new
   event in the skid entry) is checked by an assertion, but no directed case
   forces it from the ports.
-- The bounded-response assertion `a_live_trk` allows 8 cycles per tracker
-  and 64 more beyond the timeout limit (formal verification document,
-  section 8.3), less than the upper end of the timeout window of the
-  interface specification, section 7.2, for a bank that comes due at once.
-  It can therefore fire on a timeout that the window allows. Its bound has
-  not yet been derived from the window. No test has made it fire.
 - On three sockets a reset of one bridge alone is tested with its link
   idle (`s3_reset_alone`), because the socket models cannot finish a
   transaction that the bridge held at its reset.
