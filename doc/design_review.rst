@@ -446,3 +446,36 @@ table. The other cases worked without a finding.
      - Minor
      - Stated as a bound in section 7.5. A late timeout is never wrong.
      - None
+
+6. Code Review of the Engine, Trackers, Allocator and Flow
+==========================================================
+
+A code review of lookup and its skid entry, the conflict unit's gated
+entries, the tracker bank, the slot allocator, the synthesis and flow
+configuration, the known-failure lists, the test list and the mutant table
+was held against the specifications. Its findings are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-40
+     - A loaded row that keeps a new event's tracker and saves under t_hold
+       needs two tracker entry writes in one commit, which has one write
+       port. The event's own entry is not written and nothing records it,
+       although a later table load may hold such a row.
+     - Data corruption if loaded
+     - The row is refused at load. The register block does not write it,
+       reports the first refused index in TBL_STAT with a table error, and
+       keeps the engine stopped until TBL_STAT is cleared. The assembler
+       rejects the same rows from the same package function
+       (microarchitecture specification, section 4.5).
+     - csr.refuse (unit bench, seeds 1 to 3), make test-table, and
+       pe_row/req_known, snp_known and evict_known with the rule as an
+       assumption (formal verification document, section 7.4)

@@ -532,6 +532,7 @@ Offset   Name          Access  Reset        Content
 0x040    TBL_ADDR      RW      0x00000000   Table window index
 0x044    TBL_DATA_LO   RW      0x00000000   Entry bits 31:0 (held for write)
 0x048    TBL_DATA_HI   RW      0x00000000   Entry bits 63:32
+0x04C    TBL_STAT      W1C     0x00000000   Refused row and its index
 0x060    ERR_STAT      W1C     0x00000000   Error status and log valid
 0x064    ERR_IRQ_EN    RW      0x00000000   Interrupt enables
 0x068    ERR_INFO      RO      0x00000000   First error: type, code, index,
@@ -555,7 +556,8 @@ VERSION        15:8       MAJOR, 1
 VERSION        16         REDUCED, 1 in the reduced size set
 CTRL           0          EN, engine enable
 CTRL           1          TBL_VLD, table valid. The engine runs only while EN
-                          and TBL_VLD are both set
+                          and TBL_VLD are both set and TBL_STAT.REFUSED is
+                          clear
 CTRL           13:8       NODE_ID, the bridge's fabric node ID
 QSC            1:0        STEP, quiesce step 0 to 3 (section 6.3)
 STATUS         0          OTRK_IDLE, no outbound tracker active
@@ -564,7 +566,8 @@ STATUS         2          ALL_IDLE, no tracker active and the engine empty
 STATUS         3          SF_INIT_BUSY, filter sweep after reset in progress
 STATUS         4          LNK_UP, ``i_lnk_up``
 STATUS         5          PEER_LOST, peer loss seen since reset
-STATUS         6          EN, engine running (CTRL.EN and CTRL.TBL_VLD)
+STATUS         6          EN, engine running (CTRL.EN and CTRL.TBL_VLD set,
+                          TBL_STAT.REFUSED clear)
 STATUS         7          TBL_WIN, table window open
 SLOT_USED      8:0        COUNT
 TO_EPOCH       15:0       CYCLES, cycles per age tick, 0 stops ageing
@@ -573,15 +576,23 @@ TO_LIMIT       3:0        TO, age in ticks at which a tracker times out, 0
 TO_LIMIT       11:8       ESC, age in ticks at which a request tracker
                           escalates its side, 0 disables escalation
 TBL_ADDR       9:0        INDEX, entry index ``{state, code}``
+TBL_STAT       0          REFUSED, an entry was refused at load since this
+                          bit was last cleared (section 6.2). Write 1 to
+                          clear it and INDEX.
+TBL_STAT       25:16      INDEX, index of the first refused entry, zero
+                          while REFUSED is clear
 ERR_STAT       0          PROTO, protocol error
 ERR_STAT       1          TIMEOUT, tracker timeout
 ERR_STAT       2          PEER_LOST, peer loss
+ERR_STAT       3          TBL, table entry refused at load
 ERR_STAT       8          LOG_VLD, ERR_INFO and ERR_ADDR hold an error
-ERR_IRQ_EN     2:0        Enables for ERR_STAT bits 2:0
-ERR_INFO       1:0        TYPE: 0 none, 1 protocol, 2 timeout, 3 peer loss
+ERR_IRQ_EN     3:0        Enables for ERR_STAT bits 3:0
+ERR_INFO       2:0        TYPE: 0 none, 1 protocol, 2 timeout, 3 peer loss,
+                          4 table entry refused
 ERR_INFO       7:4        CODE, the row's err field, or 15 for a row that is
                           not valid
-ERR_INFO       17:8       TIDX, table index of the transition
+ERR_INFO       17:8       TIDX, table index of the transition or of the
+                          refused entry
 ERR_INFO       28:20      TRK, tracker
 ERR_ADDR_HI    7:0        Line address bits 39:32
 ERR_CNT        15:0       COUNT, saturating at 0xFFFF
@@ -592,7 +603,7 @@ for 8 cycles after each write of QSC, so that a request already taken by
 the engine is counted before software sees idle. STATUS is sampled one cycle
 before it is read.
 
-``o_irq`` is high while any ERR_STAT bit 2:0 is set together with its enable.
+``o_irq`` is high while any ERR_STAT bit 3:0 is set together with its enable.
 
 6. Transition Table
 ===================
@@ -647,16 +658,26 @@ The table is reached through TBL_ADDR, TBL_DATA_LO and TBL_DATA_HI.
 
 Reads are allowed at any time. A write of TBL_DATA_HI is allowed only while
 the window is open (STATUS.TBL_WIN). The window is open while the engine is
-not running (CTRL.EN or CTRL.TBL_VLD clear) or while QSC.STEP is 3 and
-STATUS.ALL_IDLE is set. Outside it the write is refused with PSLVERR and
-TBL_ADDR is unchanged.
+not running (STATUS.EN clear) or while QSC.STEP is 3 and STATUS.ALL_IDLE is
+set. Outside it the write is refused with PSLVERR and TBL_ADDR is unchanged.
+
+Each entry written in the open window is checked against the load rule of
+the Rockwood-CCB Microarchitecture Specification, section 4.5. An entry that
+the rule refuses is not written, and entry TBL_ADDR keeps its previous
+value. The write completes without PSLVERR and TBL_ADDR is incremented as
+for an accepted entry. The first refused index is held in TBL_STAT, and each
+refused entry is logged as a table error (section 7.1). While
+TBL_STAT.REFUSED is set the engine does not run, whatever CTRL and QSC
+hold, and the window stays open. Software corrects the refused entries and
+then writes 1 to TBL_STAT.REFUSED.
 
 6.3 Load procedure
 ------------------
 
 At boot, software writes CTRL.NODE_ID, loads the 1,024 entries from index 0
 (TBL_ADDR = 0, then TBL_DATA_LO and TBL_DATA_HI for each entry), reads them
-back if it wishes, and then sets CTRL.EN and CTRL.TBL_VLD. The engine admits
+back if it wishes, checks that TBL_STAT.REFUSED is clear, and then sets
+CTRL.EN and CTRL.TBL_VLD. The engine admits
 nothing until the filter sweep after reset has ended (STATUS.SF_INIT_BUSY
 clear).
 
@@ -678,8 +699,9 @@ next. Snoops keep running at step 2, because a home in any socket can be
 waiting on one.
 
 Step 3 is then taken by one bridge at a time. Software writes QSC.STEP = 3,
-waits for STATUS.ALL_IDLE, loads and checks the table, and writes
-QSC.STEP = 2 before the next bridge is taken to step 3. A bridge at step 3
+waits for STATUS.ALL_IDLE, loads and checks the table (entries and
+TBL_STAT), and writes QSC.STEP = 2 before the next bridge is taken to
+step 3. A bridge with TBL_STAT.REFUSED set stays stopped after that write. A bridge at step 3
 drains, because the only bridge it can wait on is its peer, which is at
 step 2 and admits the snoops that it forwarded. The broadcast of a link
 snoop reaches the agents of its socket only (section 3.3). The two bridges
@@ -699,10 +721,11 @@ requests would wait at peers held at step 2 and could time out there.
 7.1 Error log
 -------------
 
-Three kinds of error are logged. A protocol error is reported by the engine
+Four kinds of error are logged. A protocol error is reported by the engine
 for a transition whose row is not valid or carries a nonzero error code. A
 timeout is reported when the engine takes a tracker's timeout event. Peer
-loss is reported once, when it is detected. Each sets its ERR_STAT bit.
+loss is reported once, when it is detected. A table error is reported for
+each entry refused at load (section 6.2). Each sets its ERR_STAT bit.
 The timeout and peer-lost transitions of the table carry no error code, so
 neither sets ERR_STAT.PROTO or counts again in ERR_CNT. A late answer to a
 tracker that has timed out is a protocol error (Rockwood-CCB Protocol
@@ -710,10 +733,10 @@ Specification, section Timeouts).
 
 The first error after reset, or after LOG_VLD is cleared, is captured in
 ERR_INFO and ERR_ADDR and sets LOG_VLD. For a timeout only TYPE and TRK are
-captured, and for peer loss only TYPE. The other fields read zero. Every
-later error increments ERR_CNT. When errors arrive in the same cycle, the
-protocol error is captured before the timeout and the timeout before peer
-loss, and the rest are counted. Writing 1 to LOG_VLD clears ERR_INFO,
+captured, for peer loss only TYPE, and for a table error TYPE and TIDX. The
+other fields read zero. Every later error increments ERR_CNT. When errors
+arrive in the same cycle, they are captured in the order protocol error,
+timeout, peer loss, table error, and the rest are counted. Writing 1 to LOG_VLD clears ERR_INFO,
 ERR_ADDR_LO, ERR_ADDR_HI and ERR_CNT. A status bit set and cleared in the
 same cycle stays set, and an error in the cycle LOG_VLD is cleared is
 captured.

@@ -413,6 +413,40 @@ is logged too. The event is completed by its class as follows.
 After peer loss, new fabric requests and snoops get the same completion
 without a log entry.
 
+4.5 Load rule
+-------------
+
+Every row that the entry format can hold is either carried out by the
+engine or refused when it is loaded. A row is refused when all of the
+following hold, whatever its index:
+
+* ``vld``, ``t_hold`` and ``save`` are set,
+* ``t_free`` is clear,
+* at least one of ``t_alloc``, ``t_wait`` and ``t_park`` is set.
+
+Such a row keeps a new event's tracker and saves under ``t_hold``, so its
+commit would have to write the holder's entry and the event's own entry,
+and commit has one tracker entry write. The tracker actions are defined for
+new events only, so the index is not looked at. Carrying these rows out was
+not chosen, because it needs a second commit cycle for one row class, with
+select told a cycle ahead, for a combination that no shipped row uses.
+
+The rule is written once, as the function ``row_refused`` of the engine
+package. The register block applies it to each entry written through the
+table window, and the table assembler reads the same function text and
+rejects a source row that it refuses.
+
+A refused entry is not written, so the table keeps the entry it held at
+that index, and a refused row never reaches the engine. The write completes
+without PSLVERR and the window index still advances, so the rest of a load
+lands at its own indices. The register block records the first refused
+index in TBL_STAT and logs a table error (interface specification, sections
+5.3 and 7.1). While TBL_STAT.REFUSED is set the engine is stopped as if
+CTRL.EN were clear, because the table then holds a load that was not written
+as sent. The engine is therefore neither started after a boot load nor
+released from quiesce step 3 until software has cleared TBL_STAT. The
+window stays open meanwhile, so the rows can be corrected first.
+
 5. Commit
 =========
 
@@ -423,9 +457,9 @@ entry), produces one trace record. A slot that a row frees while one of its
 messages still reads it is freed by that read.
 
 A ``save`` under ``t_hold`` writes the holder's entry, for a new event too.
-A new event that its row keeps also needs its own entry written, and commit
-has one tracker entry write, so a row with ``t_hold``, ``save`` and a kept
-tracker is not yet supported. No shipped row has that combination.
+A new event that its row keeps would also need its own entry written, and
+commit has one tracker entry write, so such a row is refused at load
+(section 4.5).
 
 A kept inbound request keeps its victim slot when it takes a victim, waits,
 parks or is resent, and returns it otherwise. A row that arms a fast release

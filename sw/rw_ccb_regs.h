@@ -21,6 +21,7 @@
 #define RW_CCB_TBL_ADDR_OFS                  0x040u
 #define RW_CCB_TBL_DATA_LO_OFS               0x044u
 #define RW_CCB_TBL_DATA_HI_OFS               0x048u
+#define RW_CCB_TBL_STAT_OFS                  0x04Cu
 #define RW_CCB_ERR_STAT_OFS                  0x060u
 #define RW_CCB_ERR_IRQ_EN_OFS                0x064u
 #define RW_CCB_ERR_INFO_OFS                  0x068u
@@ -96,6 +97,12 @@
 #define RW_CCB_TBL_DATA_HI_DATA_SHIFT        0u
 #define RW_CCB_TBL_DATA_HI_DATA_MASK         0xFFFFFFFFu
 
+/* TBL_STAT */
+#define RW_CCB_TBL_STAT_REFUSED_SHIFT        0u
+#define RW_CCB_TBL_STAT_REFUSED_MASK         0x00000001u
+#define RW_CCB_TBL_STAT_INDEX_SHIFT          16u
+#define RW_CCB_TBL_STAT_INDEX_MASK           0x03FF0000u
+
 /* ERR_STAT */
 #define RW_CCB_ERR_STAT_PROTO_SHIFT          0u
 #define RW_CCB_ERR_STAT_PROTO_MASK           0x00000001u
@@ -103,6 +110,8 @@
 #define RW_CCB_ERR_STAT_TIMEOUT_MASK         0x00000002u
 #define RW_CCB_ERR_STAT_PEER_LOST_SHIFT      2u
 #define RW_CCB_ERR_STAT_PEER_LOST_MASK       0x00000004u
+#define RW_CCB_ERR_STAT_TBL_SHIFT            3u
+#define RW_CCB_ERR_STAT_TBL_MASK             0x00000008u
 #define RW_CCB_ERR_STAT_LOG_VLD_SHIFT        8u
 #define RW_CCB_ERR_STAT_LOG_VLD_MASK         0x00000100u
 
@@ -113,10 +122,12 @@
 #define RW_CCB_ERR_IRQ_EN_TIMEOUT_MASK       0x00000002u
 #define RW_CCB_ERR_IRQ_EN_PEER_LOST_SHIFT    2u
 #define RW_CCB_ERR_IRQ_EN_PEER_LOST_MASK     0x00000004u
+#define RW_CCB_ERR_IRQ_EN_TBL_SHIFT          3u
+#define RW_CCB_ERR_IRQ_EN_TBL_MASK           0x00000008u
 
 /* ERR_INFO */
 #define RW_CCB_ERR_INFO_TYPE_SHIFT           0u
-#define RW_CCB_ERR_INFO_TYPE_MASK            0x00000003u
+#define RW_CCB_ERR_INFO_TYPE_MASK            0x00000007u
 #define RW_CCB_ERR_INFO_CODE_SHIFT           4u
 #define RW_CCB_ERR_INFO_CODE_MASK            0x000000F0u
 #define RW_CCB_ERR_INFO_TIDX_SHIFT           8u
@@ -147,6 +158,7 @@
 #define RW_CCB_ERR_TYPE_PROTO                1u
 #define RW_CCB_ERR_TYPE_TIMEOUT              2u
 #define RW_CCB_ERR_TYPE_PEER_LOST            3u
+#define RW_CCB_ERR_TYPE_TBL                  4u
 #define RW_CCB_QSC_RUN                       0u
 #define RW_CCB_QSC_NO_FAB_REQ                1u
 #define RW_CCB_QSC_NO_REQ                    2u
@@ -164,6 +176,7 @@
 #define RW_CCB_TBL_ADDR_RESET                0x00000000u
 #define RW_CCB_TBL_DATA_LO_RESET             0x00000000u
 #define RW_CCB_TBL_DATA_HI_RESET             0x00000000u
+#define RW_CCB_TBL_STAT_RESET                0x00000000u
 #define RW_CCB_ERR_STAT_RESET                0x00000000u
 #define RW_CCB_ERR_IRQ_EN_RESET              0x00000000u
 

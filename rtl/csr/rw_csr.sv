@@ -7,6 +7,7 @@ module rw_csr
   import rw_cfg_pkg::*;
   import rw_pkg::*;
   import rw_csr_pkg::*;
+  import rw_pe_pkg::row_refused;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -64,7 +65,7 @@ module rw_csr
 
   localparam int SETTLE_W = $clog2(QSC_SETTLE_CYCLES + 1);
   localparam int TBL_HALF = TBL_W / 2;
-  localparam int N_ERR = 3;
+  localparam int N_ERR = 4;
 
   localparam logic [SETTLE_W-1:0] SETTLE_START = SETTLE_W'(QSC_SETTLE_CYCLES);
   localparam logic [QSC_STEP_W-1:0] STEP_DRAIN_ALL = QSC_STEP_W'(QSC_NO_FAB_SNP);
@@ -125,7 +126,15 @@ module rw_csr
   logic                                peer_lost_r;
   logic                                peer_lost_set;
 
-  // Table window
+  // Table window and load check
+  logic                                tbl_wr;
+  logic        [            TBL_W-1:0] tbl_word;
+  logic                                tbl_refuse;
+  logic                                refused_clr;
+  logic                                refused_r;
+  logic                                refused_nxt;
+  rw_tidx_t                            refused_idx_r;
+  rw_tidx_t                            refused_idx_nxt;
   rw_tidx_t                            tbl_addr_r;
   rw_tidx_t                            tbl_addr_nxt;
   logic        [         TBL_HALF-1:0] tbl_lo_r;
@@ -155,7 +164,7 @@ module rw_csr
   logic        [   ERR_INFO_TRK_W-1:0] log_trk_nxt;
   rw_addr_t                            log_addr_r;
   rw_addr_t                            log_addr_nxt;
-  logic        [                  1:0] err_extra;
+  logic        [                  2:0] err_extra;
   logic        [  ERR_CNT_COUNT_W-1:0] err_cnt_base;
   logic        [    ERR_CNT_COUNT_W:0] err_cnt_sum;
   logic        [  ERR_CNT_COUNT_W-1:0] err_cnt_r;
@@ -296,10 +305,16 @@ module rw_csr
         read_data[TBL_DATA_HI_DATA_LSB+:TBL_DATA_HI_DATA_W] = tbl_hi_r;
       end
 
+      SEL_TBL_STAT: begin
+        read_data[TBL_STAT_REFUSED_LSB]                 = refused_r;
+        read_data[TBL_STAT_INDEX_LSB+:TBL_STAT_INDEX_W] = refused_idx_r;
+      end
+
       SEL_ERR_STAT: begin
         read_data[ERR_STAT_PROTO_LSB]     = err_stat_r[0];
         read_data[ERR_STAT_TIMEOUT_LSB]   = err_stat_r[1];
         read_data[ERR_STAT_PEER_LOST_LSB] = err_stat_r[2];
+        read_data[ERR_STAT_TBL_LSB]       = err_stat_r[3];
         read_data[ERR_STAT_LOG_VLD_LSB]   = log_vld_r;
       end
 
@@ -307,6 +322,7 @@ module rw_csr
         read_data[ERR_IRQ_EN_PROTO_LSB]     = irq_en_r[0];
         read_data[ERR_IRQ_EN_TIMEOUT_LSB]   = irq_en_r[1];
         read_data[ERR_IRQ_EN_PEER_LOST_LSB] = irq_en_r[2];
+        read_data[ERR_IRQ_EN_TBL_LSB]       = irq_en_r[3];
       end
 
       SEL_ERR_INFO: begin
@@ -376,6 +392,7 @@ module rw_csr
           irq_en_nxt[0] = i_pwdata[ERR_IRQ_EN_PROTO_LSB];
           irq_en_nxt[1] = i_pwdata[ERR_IRQ_EN_TIMEOUT_LSB];
           irq_en_nxt[2] = i_pwdata[ERR_IRQ_EN_PEER_LOST_LSB];
+          irq_en_nxt[3] = i_pwdata[ERR_IRQ_EN_TBL_LSB];
         end
 
         default: begin
@@ -408,7 +425,9 @@ module rw_csr
     end
   end
 
-  assign o_en        = ctrl_en_r && ctrl_tbl_vld_r;
+  // A refused row stops the engine until software clears TBL_STAT, because
+  // the table then holds a load that was not completed as written
+  assign o_en        = ctrl_en_r && ctrl_tbl_vld_r && !refused_r;
   assign o_node_id   = node_id_r;
   assign o_qsc_step  = qsc_step_r;
   assign o_to_epoch  = to_epoch_r;
@@ -493,16 +512,52 @@ module rw_csr
     end
   end
 
-  assign o_tbl_we    = wr && (acc_sel_r == SEL_TBL_DATA_HI);
+  // A refused row is not written, and the index still advances, so that
+  // the rest of a load lands at its own indices
+  assign tbl_wr      = wr && (acc_sel_r == SEL_TBL_DATA_HI);
+  assign tbl_word    = {i_pwdata, tbl_lo_r};
+  assign tbl_refuse  = tbl_wr && row_refused(tbl_word);
+  assign o_tbl_we    = tbl_wr && !tbl_refuse;
   assign o_tbl_waddr = tbl_addr_r;
-  assign o_tbl_wdata = {i_pwdata, tbl_lo_r};
+  assign o_tbl_wdata = tbl_word;
   assign o_tbl_raddr = tbl_addr_r;
+
+  // ---------------------------------------------------------------------------
+  // Load check
+  // ---------------------------------------------------------------------------
+
+  assign refused_clr = wr && (acc_sel_r == SEL_TBL_STAT) && i_pwdata[TBL_STAT_REFUSED_LSB];
+
+  always_comb begin
+    refused_nxt     = refused_r;
+    refused_idx_nxt = refused_idx_r;
+
+    if (refused_clr) begin
+      refused_nxt     = 1'b0;
+      refused_idx_nxt = '0;
+    end
+
+    if (tbl_refuse && !refused_r) begin
+      refused_nxt     = 1'b1;
+      refused_idx_nxt = tbl_addr_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_r     <= TBL_STAT_RST[TBL_STAT_REFUSED_LSB];
+      refused_idx_r <= TBL_STAT_RST[TBL_STAT_INDEX_LSB+:TBL_STAT_INDEX_W];
+    end else begin
+      refused_r     <= refused_nxt;
+      refused_idx_r <= refused_idx_nxt;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Error status
   // ---------------------------------------------------------------------------
 
-  assign err_new = {peer_lost_set, i_to_vld, i_err_vld};
+  assign err_new = {tbl_refuse, peer_lost_set, i_to_vld, i_err_vld};
   assign log_clr = wr && (acc_sel_r == SEL_ERR_STAT) && i_pwdata[ERR_STAT_LOG_VLD_LSB];
 
   always_comb begin
@@ -511,6 +566,7 @@ module rw_csr
       err_clr[0] = i_pwdata[ERR_STAT_PROTO_LSB];
       err_clr[1] = i_pwdata[ERR_STAT_TIMEOUT_LSB];
       err_clr[2] = i_pwdata[ERR_STAT_PEER_LOST_LSB];
+      err_clr[3] = i_pwdata[ERR_STAT_TBL_LSB];
     end
   end
 
@@ -563,19 +619,25 @@ module rw_csr
         log_tidx_nxt = '0;
         log_trk_nxt  = ERR_INFO_TRK_W'(i_to_trk);
         log_addr_nxt = '0;
-      end else begin
+      end else if (peer_lost_set) begin
         log_type_nxt = ERR_INFO_TYPE_W'(ERR_TYPE_PEER_LOST);
         log_code_nxt = '0;
         log_tidx_nxt = '0;
+        log_trk_nxt  = '0;
+        log_addr_nxt = '0;
+      end else begin
+        log_type_nxt = ERR_INFO_TYPE_W'(ERR_TYPE_TBL);
+        log_code_nxt = '0;
+        log_tidx_nxt = tbl_addr_r;
         log_trk_nxt  = '0;
         log_addr_nxt = '0;
       end
     end
   end
 
-  // Errors not captured this cycle, at most three
+  // Errors not captured this cycle, at most four
   always_comb begin
-    err_extra = 2'(err_new[0]) + 2'(err_new[1]) + 2'(err_new[2]) - 2'(log_take);
+    err_extra = 3'(err_new[0]) + 3'(err_new[1]) + 3'(err_new[2]) + 3'(err_new[3]) - 3'(log_take);
   end
 
   assign err_cnt_base = log_clr ? '0 : err_cnt_r;
@@ -647,6 +709,12 @@ module rw_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_en && (qsc_step_r == STEP_DRAIN_ALL) && all_idle_r && idle_valid &&
       !(wr && (acc_sel_r inside {SEL_QSC, SEL_CTRL})) |=> all_idle_r);
+
+  a_refused_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_we |-> !row_refused(o_tbl_wdata));
+
+  a_refused_stops_engine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refused_r |-> !o_en);
 
   a_tbl_read_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_re |=> apb_r == APB_TBL);

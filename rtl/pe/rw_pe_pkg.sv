@@ -229,4 +229,21 @@ package rw_pe_pkg;
     endcase
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Load rule
+  // ---------------------------------------------------------------------------
+
+  // Rows refused when written through the table window, and by the table
+  // assembler, which reads this expression. A new event that keeps its
+  // tracker and saves under t_hold needs the holder's entry and its own
+  // written, and commit has one tracker entry write. The row is refused
+  // whatever its index, because the tracker actions are defined for new
+  // events only. The expression may use only row fields, !, && and ||.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic row_refused(rw_tent_t row);
+    row_refused = row.vld && row.t_hold && row.save && !row.t_free &&
+                  (row.t_alloc || row.t_wait || row.t_park);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

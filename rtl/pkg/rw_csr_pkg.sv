@@ -33,6 +33,7 @@ package rw_csr_pkg;
   localparam rw_paddr_t REG_TBL_ADDR    = 12'h040;
   localparam rw_paddr_t REG_TBL_DATA_LO = 12'h044;
   localparam rw_paddr_t REG_TBL_DATA_HI = 12'h048;
+  localparam rw_paddr_t REG_TBL_STAT    = 12'h04C;
   localparam rw_paddr_t REG_ERR_STAT    = 12'h060;
   localparam rw_paddr_t REG_ERR_IRQ_EN  = 12'h064;
   localparam rw_paddr_t REG_ERR_INFO    = 12'h068;
@@ -108,13 +109,21 @@ package rw_csr_pkg;
   localparam int TBL_DATA_HI_DATA_LSB     = 0;
   localparam int TBL_DATA_HI_DATA_W       = 32;
 
-  // ERR_STAT and ERR_IRQ_EN share the three interrupt bit positions
+  // TBL_STAT
+  localparam int TBL_STAT_REFUSED_LSB     = 0;
+  localparam int TBL_STAT_REFUSED_W       = 1;
+  localparam int TBL_STAT_INDEX_LSB       = 16;
+  localparam int TBL_STAT_INDEX_W         = 10;
+
+  // ERR_STAT and ERR_IRQ_EN share the four interrupt bit positions
   localparam int ERR_STAT_PROTO_LSB       = 0;
   localparam int ERR_STAT_PROTO_W         = 1;
   localparam int ERR_STAT_TIMEOUT_LSB     = 1;
   localparam int ERR_STAT_TIMEOUT_W       = 1;
   localparam int ERR_STAT_PEER_LOST_LSB   = 2;
   localparam int ERR_STAT_PEER_LOST_W     = 1;
+  localparam int ERR_STAT_TBL_LSB         = 3;
+  localparam int ERR_STAT_TBL_W           = 1;
   localparam int ERR_STAT_LOG_VLD_LSB     = 8;
   localparam int ERR_STAT_LOG_VLD_W       = 1;
 
@@ -124,10 +133,12 @@ package rw_csr_pkg;
   localparam int ERR_IRQ_EN_TIMEOUT_W     = 1;
   localparam int ERR_IRQ_EN_PEER_LOST_LSB = 2;
   localparam int ERR_IRQ_EN_PEER_LOST_W   = 1;
+  localparam int ERR_IRQ_EN_TBL_LSB       = 3;
+  localparam int ERR_IRQ_EN_TBL_W         = 1;
 
   // ERR_INFO
   localparam int ERR_INFO_TYPE_LSB        = 0;
-  localparam int ERR_INFO_TYPE_W          = 2;
+  localparam int ERR_INFO_TYPE_W          = 3;
   localparam int ERR_INFO_CODE_LSB        = 4;
   localparam int ERR_INFO_CODE_W          = 4;
   localparam int ERR_INFO_TIDX_LSB        = 8;
@@ -161,6 +172,7 @@ package rw_csr_pkg;
   localparam int ERR_TYPE_PROTO           = 1;
   localparam int ERR_TYPE_TIMEOUT         = 2;
   localparam int ERR_TYPE_PEER_LOST       = 3;
+  localparam int ERR_TYPE_TBL             = 4;
 
   // Quiesce steps
   localparam int QSC_RUN                  = 0;
@@ -180,6 +192,7 @@ package rw_csr_pkg;
   localparam rw_pdata_t TBL_ADDR_RST      = 32'h0000_0000;
   localparam rw_pdata_t TBL_DATA_LO_RST   = 32'h0000_0000;
   localparam rw_pdata_t TBL_DATA_HI_RST   = 32'h0000_0000;
+  localparam rw_pdata_t TBL_STAT_RST      = 32'h0000_0000;
   localparam rw_pdata_t ERR_STAT_RST      = 32'h0000_0000;
   localparam rw_pdata_t ERR_IRQ_EN_RST    = 32'h0000_0000;
   // verilog_format: on
@@ -212,7 +225,8 @@ package rw_csr_pkg;
     SEL_ERR_INFO    = 5'd14,
     SEL_ERR_ADDR_LO = 5'd15,
     SEL_ERR_ADDR_HI = 5'd16,
-    SEL_ERR_CNT     = 5'd17
+    SEL_ERR_CNT     = 5'd17,
+    SEL_TBL_STAT    = 5'd18
   } rw_csr_sel_e;
 
   // APB slave phases
@@ -235,6 +249,7 @@ package rw_csr_pkg;
       REG_TBL_ADDR:    csr_decode = SEL_TBL_ADDR;
       REG_TBL_DATA_LO: csr_decode = SEL_TBL_DATA_LO;
       REG_TBL_DATA_HI: csr_decode = SEL_TBL_DATA_HI;
+      REG_TBL_STAT:    csr_decode = SEL_TBL_STAT;
       REG_ERR_STAT:    csr_decode = SEL_ERR_STAT;
       REG_ERR_IRQ_EN:  csr_decode = SEL_ERR_IRQ_EN;
       REG_ERR_INFO:    csr_decode = SEL_ERR_INFO;
@@ -248,7 +263,7 @@ package rw_csr_pkg;
   function automatic logic csr_writable(rw_csr_sel_e sel);
     case (sel)
       SEL_CTRL, SEL_QSC, SEL_TO_EPOCH, SEL_TO_LIMIT, SEL_TBL_ADDR, SEL_TBL_DATA_LO,
-      SEL_TBL_DATA_HI, SEL_ERR_STAT, SEL_ERR_IRQ_EN:
+      SEL_TBL_DATA_HI, SEL_TBL_STAT, SEL_ERR_STAT, SEL_ERR_IRQ_EN:
       csr_writable = 1'b1;
       default: csr_writable = 1'b0;
     endcase

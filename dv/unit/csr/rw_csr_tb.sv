@@ -20,12 +20,18 @@ module rw_csr_tb
   localparam logic [11:0] A_ID = 12'h000;
   localparam logic [11:0] A_VERSION = 12'h004;
   localparam logic [11:0] A_CTRL = 12'h008;
+  localparam logic [11:0] A_QSC = 12'h00C;
   localparam logic [11:0] A_STATUS = 12'h010;
   localparam logic [11:0] A_TO_EPOCH = 12'h020;
   localparam logic [11:0] A_TO_LIMIT = 12'h024;
   localparam logic [11:0] A_TBL_ADDR = 12'h040;
   localparam logic [11:0] A_TBL_DATA_LO = 12'h044;
   localparam logic [11:0] A_TBL_DATA_HI = 12'h048;
+  localparam logic [11:0] A_TBL_STAT = 12'h04C;
+  localparam logic [11:0] A_ERR_STAT = 12'h060;
+  localparam logic [11:0] A_ERR_IRQ_EN = 12'h064;
+  localparam logic [11:0] A_ERR_INFO = 12'h068;
+  localparam logic [11:0] A_ERR_CNT = 12'h074;
   localparam logic [11:0] A_HOLE = 12'h018;
   localparam logic [11:0] A_UNALIGNED = 12'h022;
 
@@ -39,6 +45,24 @@ module rw_csr_tb
   // (window open) and running (window closed)
   localparam logic [31:0] V_STATUS_STOPPED = 32'h0000_0097;
   localparam logic [31:0] V_STATUS_RUNNING = 32'h0000_0057;
+
+  // Register fields of the table load check
+  localparam int TBL_STAT_INDEX_LSB = 16;
+  localparam int ERR_INFO_TIDX_LSB = 8;
+  localparam logic [31:0] V_ERR_STAT_TBL = 32'h0000_0108;
+  localparam logic [31:0] V_ERR_TYPE_TBL = 32'h0000_0004;
+  localparam logic [31:0] V_IRQ_EN_TBL = 32'h0000_0008;
+  localparam logic [31:0] V_QSC_STEP3 = 32'h0000_0003;
+  localparam int QSC_SETTLE = 8;
+
+  // Entry bits that the load rule reads
+  localparam int E_VLD = 63;
+  localparam int E_T_ALLOC = 22;
+  localparam int E_T_FREE = 21;
+  localparam int E_T_WAIT = 20;
+  localparam int E_T_PARK = 19;
+  localparam int E_T_HOLD = 18;
+  localparam int E_SAVE = 11;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and ports
@@ -63,11 +87,12 @@ module rw_csr_tb
   logic     [TIDX_W-1:0] tbl_raddr;
   logic     [ TBL_W-1:0] tbl_rdata;
 
-  // Configuration, interrupt and peer-loss outputs are not checked here
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                  irq;
-  rw_node_t              node_id;
   logic                  en;
+
+  // Configuration and peer-loss outputs are not checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  rw_node_t              node_id;
   logic     [       1:0] qsc_step;
   logic     [      15:0] to_epoch;
   logic     [       3:0] to_limit;
@@ -259,11 +284,13 @@ module rw_csr_tb
     bus_idle();
   endtask
 
-  // Window writes and reads, index increment and wrap, and the closed window
+  // Window writes and reads of rows that the load rule accepts, index
+  // increment and wrap, and the closed window
   task automatic test_window();
     logic [63:0] value[4];
     for (int i = 0; i < 4; i++) begin
-      value[i] = {$urandom(), $urandom()};
+      value[i]           = {$urandom(), $urandom()};
+      value[i][E_T_HOLD] = 1'b0;
     end
     expect_read(A_STATUS, V_STATUS_STOPPED, 0, 1'b0);
     expect_write(A_TBL_ADDR, 32'd1022, 1'b0);
@@ -298,8 +325,9 @@ module rw_csr_tb
   task automatic test_reset_access();
     logic [63:0] old_entry;
     logic [63:0] new_entry;
-    old_entry = {$urandom(), $urandom()};
-    new_entry = ~old_entry;
+    old_entry           = {$urandom(), $urandom()};
+    old_entry[E_T_HOLD] = 1'b0;
+    new_entry           = ~old_entry;
     write_entry(37, old_entry);
     expect_write(A_TBL_ADDR, 32'd37, 1'b0);
     expect_write(A_TBL_DATA_LO, new_entry[31:0], 1'b0);
@@ -344,6 +372,134 @@ module rw_csr_tb
     bus_idle();
   endtask
 
+  // A row that keeps a new event's tracker and saves under t_hold, with
+  // every other bit random
+  function automatic logic [63:0] refused_row();
+    logic [63:0] row;
+    logic [ 2:0] keep;
+    row            = {$urandom(), $urandom()};
+    keep           = 3'($urandom_range(1, 7));
+    row[E_VLD]     = 1'b1;
+    row[E_T_HOLD]  = 1'b1;
+    row[E_SAVE]    = 1'b1;
+    row[E_T_FREE]  = 1'b0;
+    row[E_T_ALLOC] = keep[0];
+    row[E_T_WAIT]  = keep[1];
+    row[E_T_PARK]  = keep[2];
+    return row;
+  endfunction
+
+  task automatic expect_engine(input bit running);
+    bus_idle();
+    if (en !== running) fail("engine enable", $sformatf("%0d", running), $sformatf("%b", en));
+  endtask
+
+  task automatic expect_tbl_stat(input bit refused, input int index);
+    expect_read(A_TBL_STAT, refused ? (32'h1 | (32'(index) << TBL_STAT_INDEX_LSB)) : 32'h0, 0,
+                1'b0);
+  endtask
+
+  // A refused row is not written, advances the index without PSLVERR, sets
+  // TBL_STAT with the first refused index, logs a table error and stops the
+  // engine until TBL_STAT is cleared. A row one bit short of the rule is
+  // written.
+  task automatic test_refuse();
+    int          first;
+    int          second;
+    int          step_idx;
+    logic [63:0] good;
+    logic [63:0] bad;
+    logic [63:0] near;
+    int          clear_bit[5];
+
+    first = $urandom_range(0, DEPTH - 1);
+    second = (first + $urandom_range(1, DEPTH - 1)) % DEPTH;
+    good = refused_row();
+    good[E_T_HOLD] = 1'b0;
+    write_entry(first, good);
+    expect_tbl_stat(1'b0, 0);
+
+    // First refused row
+    bad = refused_row();
+    write_entry(first, bad);
+    expect_read(A_TBL_ADDR, 32'((first + 1) % DEPTH), 0, 1'b0);
+    expect_entry(first, good);
+    expect_tbl_stat(1'b1, first);
+    expect_read(A_ERR_STAT, V_ERR_STAT_TBL, 0, 1'b0);
+    expect_read(A_ERR_INFO, V_ERR_TYPE_TBL | (32'(first) << ERR_INFO_TIDX_LSB), 0, 1'b0);
+    expect_read(A_ERR_CNT, 32'd0, 0, 1'b0);
+
+    // A second one keeps the first index and is counted
+    write_entry(second, refused_row());
+    expect_tbl_stat(1'b1, first);
+    expect_read(A_ERR_CNT, 32'd1, 0, 1'b0);
+
+    // One bit short of the rule
+    clear_bit = '{E_VLD, E_T_HOLD, E_SAVE, -1, -2};
+    for (int i = 0; i < 5; i++) begin
+      near = refused_row();
+      if (clear_bit[i] >= 0) begin
+        near[clear_bit[i]] = 1'b0;
+      end else if (clear_bit[i] == -1) begin
+        near[E_T_FREE] = 1'b1;
+      end else begin
+        near[E_T_ALLOC] = 1'b0;
+        near[E_T_WAIT]  = 1'b0;
+        near[E_T_PARK]  = 1'b0;
+      end
+      write_entry(second, near);
+      expect_entry(second, near);
+    end
+    expect_tbl_stat(1'b1, first);
+    expect_read(A_ERR_CNT, 32'd1, 0, 1'b0);
+
+    // The engine stays stopped and the window open, with the interrupt
+    expect_write(A_CTRL, V_CTRL_RUN, 1'b0);
+    expect_read(A_STATUS, V_STATUS_STOPPED, 0, 1'b0);
+    expect_engine(1'b0);
+    expect_write(A_ERR_IRQ_EN, V_IRQ_EN_TBL, 1'b0);
+    bus_idle();
+    if (irq !== 1'b1) fail("interrupt of a refused row", "1", $sformatf("%b", irq));
+    expect_write(A_ERR_STAT, V_ERR_STAT_TBL, 1'b0);
+    bus_idle();
+    if (irq !== 1'b0) fail("interrupt after the clear", "0", $sformatf("%b", irq));
+    expect_read(A_ERR_INFO, 32'h0, 0, 1'b0);
+    expect_tbl_stat(1'b1, first);
+    expect_engine(1'b0);
+
+    // Clearing TBL_STAT lets the engine run
+    expect_write(A_TBL_STAT, 32'h1, 1'b0);
+    expect_tbl_stat(1'b0, 0);
+    expect_read(A_STATUS, V_STATUS_RUNNING, 0, 1'b0);
+    expect_engine(1'b1);
+
+    // A row refused while the window is closed gets PSLVERR only
+    expect_write(A_TBL_ADDR, 32'(second), 1'b0);
+    expect_write(A_TBL_DATA_LO, bad[31:0], 1'b0);
+    expect_write(A_TBL_DATA_HI, bad[63:32], 1'b1);
+    expect_tbl_stat(1'b0, 0);
+    expect_engine(1'b1);
+
+    // A reload at quiesce step 3 is not released by a write of QSC
+    step_idx = $urandom_range(0, DEPTH - 1);
+    expect_write(A_QSC, V_QSC_STEP3, 1'b0);
+    bus_idle();
+    repeat (QSC_SETTLE) @(negedge clk);
+    expect_read(A_STATUS, V_STATUS_RUNNING | 32'h80, 0, 1'b0);
+    write_entry(step_idx, refused_row());
+    expect_tbl_stat(1'b1, step_idx);
+    expect_engine(1'b0);
+    expect_write(A_QSC, 32'h0, 1'b0);
+    bus_idle();
+    repeat (QSC_SETTLE) @(negedge clk);
+    expect_read(A_STATUS, V_STATUS_STOPPED, 0, 1'b0);
+    expect_engine(1'b0);
+    expect_write(A_TBL_STAT, 32'h1, 1'b0);
+    expect_read(A_STATUS, V_STATUS_RUNNING, 0, 1'b0);
+    expect_engine(1'b1);
+    bus_idle();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -366,6 +522,7 @@ module rw_csr_tb
       "access":       test_access();
       "window":       test_window();
       "reset_access": test_reset_access();
+      "refuse":       test_refuse();
       default:        fail("test name", "a known test", test_name);
     endcase
 
