@@ -40,8 +40,10 @@ module rw_pe_row_prop
   input logic                     i_wake_req_vld,
   input logic                     i_otrk_to_vld,
   input rw_trk_t                  i_otrk_to_trk,
+  input rw_epoch_t                i_otrk_to_epoch,
   input logic                     i_itrk_to_vld,
   input rw_trk_t                  i_itrk_to_trk,
+  input rw_epoch_t                i_itrk_to_epoch,
   input logic                     i_otrk_pl_vld,
   input rw_trk_t                  i_otrk_pl_trk,
   input logic                     i_itrk_pl_vld,
@@ -53,6 +55,7 @@ module rw_pe_row_prop
   input rw_frel_e    [ N_TRK-1:0] i_trk_frel,
   input rw_trk_t     [       3:0] i_trk_free_id,
   input rw_trk_ent_t              i_trk_rd_ent,
+  input rw_epoch_t                i_trk_rd_epoch,
   input logic                     i_cmp_hit,
   input rw_trk_t                  i_cmp_holder,
   input logic                     i_cmp_woke,
@@ -109,6 +112,7 @@ module rw_pe_row_prop
   input rw_set_t                o_sf_wr_set,
   input rw_way_t                o_sf_wr_way,
   input rw_sfway_t              o_sf_wr_ent,
+  input logic        [     1:0] o_slot_free_vld,
   input logic        [N_OQ-1:0] o_oq_vld,
   input rw_omsg_t    [N_OQ-1:0] o_oq_msg,
   input logic                   o_err_vld,
@@ -317,6 +321,8 @@ module rw_pe_row_prop
   rw_trk_t     [      3:0] fv_free_id;
   rw_slot_t    [      1:0] fv_slot_id;
   logic                    fv_peer_lost;
+  rw_epoch_t               fv_to_epoch;
+  rw_epoch_t               fv_stamp;
 
   always_ff @(posedge i_clk) begin
     fv_idx        <= fv_idx;
@@ -341,6 +347,8 @@ module rw_pe_row_prop
     fv_free_id    <= fv_free_id;
     fv_slot_id    <= fv_slot_id;
     fv_peer_lost  <= fv_peer_lost;
+    fv_to_epoch   <= fv_to_epoch;
+    fv_stamp      <= fv_stamp;
   end
 
   // Sequence: reset, one table write, then the engine enabled
@@ -466,6 +474,12 @@ module rw_pe_row_prop
       assume (i_otrk_to_trk == fv_trk && i_itrk_to_trk == fv_trk && i_otrk_pl_trk == fv_trk &&
               i_itrk_pl_trk == fv_trk);
 
+      // A timeout's age epoch, and the stamp read with its entry. No state
+      // write reaches the tracker before the event, so the stamp is a
+      // constant, and a timeout is stale exactly when the two differ.
+      assume (i_otrk_to_epoch == fv_to_epoch && i_itrk_to_epoch == fv_to_epoch);
+      assume (i_trk_rd_epoch == fv_stamp);
+
       // Trackers, CAM, filter and slots
       assume (i_trk_vld == fv_trk_vld && i_trk_state == fv_trk_state && i_trk_rsp_arr == fv_rsp_arr);
       assume (i_trk_free_id == fv_free_id && i_slot_free_id == fv_slot_id);
@@ -508,12 +522,16 @@ module rw_pe_row_prop
       ev.code    = fv_evt.code;
       ev.trk_vld = 1'b1;
       ev.trk     = fv_trk;
+      if (src_is_timeout(src_r)) begin
+        ev.id = rw_fid_t'(fv_to_epoch);
+      end
     end
   end
 
   assign ev_trk = is_new ? fv_free_id[new_kind] : ev.trk;
 
   rw_tidx_t               exp_tidx;
+  logic                   exp_drop;
   logic                   exp_new;
   logic                   exp_kept;
   logic                   exp_victim;
@@ -558,8 +576,10 @@ module rw_pe_row_prop
     .i_sf_alloc_ent(fv_alloc_ent),
     .i_slot0       (fv_slot_id[0]),
     .i_slot1       (fv_slot_id[1]),
+    .i_rd_epoch    (fv_stamp),
     .i_row         (fv_row),
     .o_tidx        (exp_tidx),
+    .o_drop        (exp_drop),
     .o_new         (exp_new),
     .o_kept        (exp_kept),
     .o_victim      (exp_victim),
@@ -803,6 +823,14 @@ module rw_pe_row_prop
     end
   end
 
+  // The register block writes no row that the load rule refuses
+  // (microarchitecture specification, section 4.5)
+  always_comb begin
+    if (i_rst_n) begin
+      assume (!row_refused(fv_row));
+    end
+  end
+
 `ifdef PE_ROW_EVICT
   // The eviction task takes the rows that allocate a way with a victim or
   // finish one, and the back-invalidations from the peer
@@ -833,18 +861,29 @@ module rw_pe_row_prop
     end
   end
 
-  // Each task must reach a checked record of a valid row and of a bad one
+  // Each task must reach a checked record of a valid row and of a bad one,
+  // and the timeout task a stale timeout past its retirement
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       c_ev_row : cover (chk && fv_row.vld);
       c_ev_bad : cover (chk && !fv_row.vld);
+`ifdef PE_ROW_TO
+      c_ev_drop : cover (taken_r && exp_drop && (age_r == 4'd5));
+`endif
     end
   end
 
+  // A stale timeout leaves no record and writes nothing
+  logic writes;
+
+  assign writes = o_trk_wr_vld || o_trk_st_vld || o_trk_free_vld || o_trk_ret_vld || o_cfl_vld ||
+                  o_sf_wr_vld || (o_slot_free_vld != '0) || (o_oq_vld != '0) || o_err_vld;
+
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      // Retired within the five stages
-      a_ev_retired : assert (!taken_r || done_r || (age_r < 4'd5) || rec);
+      // Retired within the five stages, unless stale
+      a_ev_retired : assert (!taken_r || done_r || (age_r < 4'd5) || rec || exp_drop);
+      a_ev_dropped : assert (!(taken_r && exp_drop) || (!o_trc_vld && !writes));
 
       if (chk) begin
         a_ev_key : assert (o_trc.tidx == exp_tidx);

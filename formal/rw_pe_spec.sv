@@ -28,12 +28,14 @@ module rw_pe_spec
   input rw_sfway_t   i_sf_alloc_ent,
   input rw_slot_t    i_slot0,
   input rw_slot_t    i_slot1,
+  input rw_epoch_t   i_rd_epoch,
   input rw_tent_t    i_row,
 
   // ---------------------------------------------------------------------------
   // Expected transition
   // ---------------------------------------------------------------------------
   output rw_tidx_t               o_tidx,
+  output logic                   o_drop,
   output logic                   o_new,
   output logic                   o_kept,
   output logic                   o_victim,
@@ -106,6 +108,12 @@ module rw_pe_spec
 
   assign o_tidx = {key_state, code};
 
+  // A timeout carries its age epoch in the id field. When the stamp read
+  // with its entry shows that the epoch has moved on, the timeout retires
+  // nothing and writes nothing (microarchitecture specification, section
+  // 7.5).
+  assign o_drop = src_is_timeout(i_src) && (i_rd_epoch != rw_epoch_t'(i_evt.id));
+
   // ---------------------------------------------------------------------------
   // Entry the row works on
   // ---------------------------------------------------------------------------
@@ -153,17 +161,18 @@ module rw_pe_spec
   logic      bad;
   rw_state_t nxt;
 
-  assign bad = !i_row.vld;
+  assign bad = !i_row.vld && !o_drop;
   assign o_victim = (i_row.sf_op == SF_ALLOC) && !i_sf_hit && i_sf_alloc_vic;
   assign nxt = o_victim ? i_row.nxt_vic : i_row.nxt;
-  assign o_kept   = !bad && !i_row.t_free && (!o_new || i_row.t_alloc || i_row.t_wait || i_row.t_park);
+  assign o_kept   = !bad && !o_drop && !i_row.t_free &&
+                    (!o_new || i_row.t_alloc || i_row.t_wait || i_row.t_park);
 
   always_comb begin
-    o_st_vld   = !bad && (i_row.t_hold || o_kept);
+    o_st_vld   = !bad && !o_drop && (i_row.t_hold || o_kept);
     o_st_trk   = subj;
     o_st_state = nxt;
     o_st_frel  = i_row.frel;
-    o_free_vld = !bad && !o_new && i_row.t_free;
+    o_free_vld = !bad && !o_drop && !o_new && i_row.t_free;
     o_ret_vld  = o_new && !o_kept;
   end
 
@@ -173,7 +182,8 @@ module rw_pe_spec
   // own as well when it is kept.
   always_comb begin
     o_wr2_vld = !bad && o_new && i_row.save && i_row.t_hold;
-    o_wr_vld  = !bad && !o_wr2_vld && (o_new ? o_kept : (i_row.save && (!i_row.t_free || i_row.t_hold)));
+    o_wr_vld  = !bad && !o_drop && !o_wr2_vld &&
+                (o_new ? o_kept : (i_row.save && (!i_row.t_free || i_row.t_hold)));
     o_wr_trk = o_new ? i_trk : subj;
     o_wr_ent = '0;
     o_wr_mask = '0;
@@ -220,7 +230,7 @@ module rw_pe_spec
   end
 
   always_comb begin
-    o_sf_vld       = !bad && (i_row.sf_op != SF_NONE);
+    o_sf_vld       = !bad && !o_drop && (i_row.sf_op != SF_NONE);
     o_sf_set       = addr_set(line);
     o_sf_way       = i_sf_hit ? i_sf_hit_way : use_ent.way;
     o_sf_way_known = i_sf_hit || !o_new;
@@ -511,7 +521,7 @@ module rw_pe_spec
         o_oq_msg[msg.dst-1]  = msg;
         o_oq_mask[msg.dst-1] = mask;
       end
-    end else begin
+    end else if (!o_drop) begin
       if (i_row.msg0.dst != OQ_NONE) begin
         build(i_row.msg0, msg, mask);
         o_oq_vld[i_row.msg0.dst-1]  = 1'b1;
@@ -550,7 +560,7 @@ module rw_pe_spec
   // Error log
   // ---------------------------------------------------------------------------
 
-  assign o_err_vld  = bad || (i_row.err != 4'd0);
+  assign o_err_vld  = !o_drop && (bad || (i_row.err != 4'd0));
   assign o_err_code = bad ? ERR_BAD_ROW : i_row.err;
 
 endmodule

@@ -59,6 +59,9 @@ The following are built and in the repository.
   of the clock-gate cell.
 - The transition table as a human-readable source with its assembler, which
   also writes the image as a Murphi include for the protocol model.
+- A load rule in the engine package for the rows the engine cannot carry
+  out. The register block refuses such a row, reports it in TBL_STAT and
+  keeps the engine stopped, and the assembler rejects it.
 - A message-level protocol model in rumur that executes the shipped table,
   and a cycle-by-cycle model of the engine pipeline.
 - The C register header, checked against the RTL register package.
@@ -212,16 +215,6 @@ every build without failing it.
   The model was cut to requests on the shared filter set and a starvation
   limit of 1 to stay within 300 s (protocol specification, section 10.2),
   and it never queues two list jobs at once.
-- A new event that its row keeps while it saves under t_hold writes only
-  the holder's tracker entry, because commit has one tracker write port
-  (difference D3 of the formal verification document, section 7.4). No row
-  of the shipped table does this. The tasks `pe_row/req_known`,
-  `snp_known` and `evict_known` fail on it.
-- `pe_row/timeout` fails on `a_ev_retired`. The proof harness leaves the
-  stamp read of the tracker bank free, so a taken timeout can read a moved
-  epoch and is dropped in lookup without a record, as the stale-timeout rule
-  of the microarchitecture specification, section 7.5, requires. The check
-  was written before that rule and has not yet followed it.
 - The row-class proofs take one event at a time with no wake, resend or
   fast release, so known bug B21 is missed. The filter proofs are bounded
   (depths 8 and 10) and miss B12 at depth 8, and the slot offer proof is
