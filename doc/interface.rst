@@ -677,9 +677,8 @@ then writes 1 to TBL_STAT.REFUSED.
 At boot, software writes CTRL.NODE_ID, loads the 1,024 entries from index 0
 (TBL_ADDR = 0, then TBL_DATA_LO and TBL_DATA_HI for each entry), reads them
 back if it wishes, checks that TBL_STAT.REFUSED is clear, and then sets
-CTRL.EN and CTRL.TBL_VLD. The engine admits
-nothing until the filter sweep after reset has ended (STATUS.SF_INIT_BUSY
-clear).
+CTRL.EN and CTRL.TBL_VLD. The engine admits nothing until the filter sweep
+after reset has ended (STATUS.SF_INIT_BUSY clear).
 
 A table is reloaded under traffic in three quiesce steps, which stop new
 events at the engine's admission. The steps are given in the following
@@ -701,15 +700,15 @@ waiting on one.
 Step 3 is then taken by one bridge at a time. Software writes QSC.STEP = 3,
 waits for STATUS.ALL_IDLE, loads and checks the table (entries and
 TBL_STAT), and writes QSC.STEP = 2 before the next bridge is taken to
-step 3. A bridge with TBL_STAT.REFUSED set stays stopped after that write. A bridge at step 3
-drains, because the only bridge it can wait on is its peer, which is at
-step 2 and admits the snoops that it forwarded. The broadcast of a link
-snoop reaches the agents of its socket only (section 3.3). The two bridges
-of one link at step 3 together would each hold a snoop that the other must
-admit, so neither would drain. Snoops that reach a bridge at step 3 wait in
-its receive queues, so its window stays open for the whole load. Such a
-snoop ages in the bridge that sent it, so one bridge's step 3 must end well
-within the timeout (TO_LIMIT.TO ticks of TO_EPOCH.CYCLES cycles).
+step 3. A bridge with TBL_STAT.REFUSED set stays stopped after that write. A
+bridge at step 3 drains, because the only bridge it can wait on is its peer,
+which is at step 2 and admits the snoops that it forwarded. The broadcast of
+a link snoop reaches the agents of its socket only (section 3.3). The two
+bridges of one link at step 3 together would each hold a snoop that the
+other must admit, so neither would drain. Snoops that reach a bridge at step
+3 wait in its receive queues, so its window stays open for the whole load.
+Such a snoop ages in the bridge that sent it, so one bridge's step 3 must
+end well within the timeout (TO_LIMIT.TO ticks of TO_EPOCH.CYCLES cycles).
 
 When every bridge has been loaded, software writes QSC.STEP = 0 to every
 bridge, in any order. No bridge is released earlier, because its new
@@ -736,10 +735,10 @@ ERR_INFO and ERR_ADDR and sets LOG_VLD. For a timeout only TYPE and TRK are
 captured, for peer loss only TYPE, and for a table error TYPE and TIDX. The
 other fields read zero. Every later error increments ERR_CNT. When errors
 arrive in the same cycle, they are captured in the order protocol error,
-timeout, peer loss, table error, and the rest are counted. Writing 1 to LOG_VLD clears ERR_INFO,
-ERR_ADDR_LO, ERR_ADDR_HI and ERR_CNT. A status bit set and cleared in the
-same cycle stays set, and an error in the cycle LOG_VLD is cleared is
-captured.
+timeout, peer loss, table error, and the rest are counted. Writing 1 to
+LOG_VLD clears ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI and ERR_CNT. A status bit
+set and cleared in the same cycle stays set, and an error in the cycle
+LOG_VLD is cleared is captured.
 
 A row that is not valid completes its event with the class's error
 response, so that no requester or home waits forever. A request gets an

@@ -203,9 +203,10 @@ B13   rw_sf           Way RAM not enabled for a lookup           a_hit          
 proof, a tool error or a time-out is a failure. A task that fails on the
 current RTL is listed with its reason in the known-failures file of the
 formal folder, so it is reported as known and does not fail the target.
-The ``_known`` tasks of section 7.4 are listed, and bugs B12 and B21 are
-listed as misses. The unit proofs take about four minutes, and the engine
-row-class file adds about seven and a half on two jobs (section 7.3).
+Bugs B12 and B21 are listed as misses. The unit proofs take about four
+minutes. The engine row-class file took 446 s on two jobs before the load
+rule and the stale-timeout checks, and 1,185 s with them on a loaded
+machine (section 7.3).
 ``make formal-cal`` reports a listed miss in the same way.
 
 6. Open Items
@@ -228,10 +229,12 @@ specification (sections 3 to 6), the protocol specification (section 9) and
 the interface specification (sections 3.2 and 10), never from the engine's
 stage modules. For an event, the tracker entries and filter way it was keyed
 on and the table row, it gives the key, the next state and its target, every
-message with its fields, the filter write, the tracker store, free or return,
-the wake and the error log. It uses the shared helpers of ``rw_pe_pkg``
-(``code_folds``, ``cst_shared``, ``cst_to_fst``, ``code_allocates``), so a
-fault in one of those is not seen.
+message with its fields, the filter write, the tracker store, free or
+return, the wake and the error log. A timeout whose stamp read shows that
+its tracker's epoch has moved on is stale, and for it the module expects no
+transition at all (microarchitecture specification, section 7.5). It uses
+the shared helpers of ``rw_pe_pkg`` (``code_folds``, ``cst_shared``,
+``cst_to_fst``, ``code_allocates``), so a fault in one of those is not seen.
 
 The property module ``rw_pe_row_prop`` is bound to every rw_pe and reads only
 its ports. The trace record leaves in the cycle of its commit's port writes,
@@ -281,7 +284,10 @@ a_ev_wake            proof   Parked entries woken exactly under ``wake`` or
 a_ev_sf_vld,         proof   Filter set, way and entry for every operation of
 a_ev_sf_ent                  section 4.3
 a_ev_err             proof   Error code, key and tracker logged
-a_ev_retired         proof   The record leaves within five cycles of the take
+a_ev_retired         proof   The record leaves within five cycles of the take,
+                             unless the event is a stale timeout
+a_ev_dropped         proof   A stale timeout leaves no record and writes no
+                             tracker, CAM, filter, slot, queue or error log
 ===================  ======  ===================================================
 
 7.2 Proof harness
@@ -306,6 +312,10 @@ Event sources                   Only the task's sources, one at a time, with
 Event                           One symbolic event on every source. A new
                                 event names no tracker. An event for a tracker
                                 names a valid one of the code's side. No wake.
+Timeout epochs                  The epoch that both timeout sources carry and
+                                the stamp read with the entry are symbolic
+                                constants, so a timeout is stale exactly when
+                                they differ
 Tracker answers                 Valid, state and response-arrived arrays, free
                                 IDs and slot IDs are symbolic constants. A free
                                 ID is of its kind and not valid, and the two
@@ -325,6 +335,10 @@ Hardware cases                  None of section 3.4: no idle or woken holder
                                 every allocating request, no peer loss for
                                 new events
 Key                             The key of section 3.2 is the symbolic index
+Load rule                       No row that the load rule refuses
+                                (microarchitecture specification, section
+                                4.5), because the register block never writes
+                                one
 Row                             Reserved bits zero. Opcodes and variants valid
                                 for their queue, two messages on two queues.
                                 At most one of t_alloc, t_wait and t_park, and
@@ -352,31 +366,42 @@ The tasks of ``formal/pe_row.sby`` are given in the following table. Each is
 bounded at depth 12. The record of an event leaves five cycles after its
 take (select, lookup, table read, execute and commit), and the enable comes
 at step 4, so the depth checks every take from step 4 to step 6. The engine
-holds no other event, so no interlock or replay can lengthen the path. Each
-task has a ``_cover`` twin that must reach a checked record of a valid and of
-an invalid row, and all six pass.
+holds no other event, so no interlock or replay can lengthen the path. A
+stale timeout is checked for no record and no write in every step after its
+take. Each task has a ``_cover`` twin that must reach a checked record of a
+valid and of an invalid row, and ``timeout_cover`` must also reach a stale
+timeout five cycles after its take, when its record would have left. All
+six pass.
 
 The results below are from ``make formal FORMAL_PROOFS=pe_row
-FORMAL_JOBS=2`` after the fixes of section 7.4. Each time is the task's end,
-counted by sby from the start of the run, with two tasks running at once.
-The whole file, with the known and cover tasks, took 446 s, which ``make
-formal`` reports as 12 passed and the 3 known tasks failed as listed. The
-SVA twins and the directed case passed in ``make test-top TB_SETS=reduced``
-(75 of 75 tests) and ``make test-top TB_SETS=reduced_s3`` (19 of 19). The
-full-size sets were not run for this change.
+FORMAL_JOBS=2`` with the load rule and the stale-timeout checks. Each time
+is the task's end, counted by sby from the start of the run, with two tasks
+running at once. The machine was shared with other jobs during the run
+(load average about 16 on eight cores), so the times are longer than on an
+idle machine. The whole file, with the ``_known`` and cover tasks, took
+1,185 s, which ``make formal`` reports as 15 passed. The SVA twins passed
+in ``make test TB_SETS=reduced TB_JOBS=2``, which ran 86 of 86 top-level
+tests, 55 of 55 unit runs, the table check and the register header check.
+``make test-top TB_SETS=reduced_s3`` passed 20 of 20. The full-size sets
+were not run for this change.
 
-========  ===========================================  ======  ================
-Task      Events                                       Depth   Result, s
-========  ===========================================  ======  ================
-req       New fabric and link requests                 12      PASS, 182
-snp       New fabric and link snoops, not BackInv      12      PASS, 177
-rsp       Fabric responses and data, link responses    12      PASS, 261
-          and data headers
-evict     BackInv from the peer, link requests whose   12      PASS, 320
-          SF_ALLOC takes a victim, SF_VICDONE rows
-timeout   Timeouts of both sides                       12      PASS, 329
-peerlost  Peer-lost events of both sides               12      PASS, 380
-========  ===========================================  ======  ================
+===========  ========================================  ======  =============
+Task         Events                                    Depth   Result, s
+===========  ========================================  ======  =============
+req          New fabric and link requests              12      PASS, 235
+snp          New fabric and link snoops, not BackInv   12      PASS, 200
+rsp          Fabric responses and data, link           12      PASS, 483
+             responses and data headers
+evict        BackInv from the peer, link requests      12      PASS, 707
+             whose SF_ALLOC takes a victim,
+             SF_VICDONE rows
+timeout      Timeouts of both sides, current and       12      PASS, 652
+             stale
+peerlost     Peer-lost events of both sides            12      PASS, 781
+req_known    As req, with a_ev_wr_known                12      PASS, 1,051
+snp_known    As snp, with a_ev_wr_known                12      PASS, 891
+evict_known  As evict, with a_ev_wr_known              12      PASS, 1,185
+===========  ========================================  ======  =============
 
 7.4 Differences from the specification
 --------------------------------------
@@ -387,8 +412,13 @@ engine faults and are fixed, so their checks run in the main tasks. Only
 D1 is reached by the shipped table, through the CompData rows of H_RU_LC,
 H_RU_LO, H_RU_D and H_OL, and the directed case ``d1_dirty_grant`` reaches
 two of them. The testbench flags every fabric data message from the bridge
-in state M or O with ``dirty`` clear. The part of D3 that is left is checked
-by the ``_known`` tasks, which are listed in the known-failures file.
+in state M or O with ``dirty`` clear. The kept case of D3 is closed by the
+load rule of the microarchitecture specification, section 4.5, which
+refuses every row that would need two tracker entry writes. The ``_known``
+tasks assume the rule and add check ``a_ev_wr_known``, that a kept new
+event that saves under t_hold also writes its own entry. It holds because
+the rule leaves no such row. On a copy whose rule leaves out t_park,
+``snp_known`` fails it at step 11.
 
 ===  ========  ===========================================  ==================
 No.  Class     Case                                         Outcome
@@ -405,8 +435,7 @@ D2   req,      Under t_hold a new request took the stored   Fixed. Lookup
 D3   req,      A new event that saves under t_hold wrote    Fixed when the
      snp,      no entry when the holder's entry was not     tracker is not
      evict     read, and a kept one writes only the         kept. Kept case
-               holder's, not its own as well                open (commit has
-                                                            one tracker write)
+               holder's, not its own as well                refused at load
 D4   timeout,  SF_SET_EV in a row with LNK_DAT variant 2    Fixed. The filter
      peerlost  wrote the event's state, not the state the   takes the built
                message carries (microarchitecture           message's state
@@ -453,6 +482,11 @@ B21   Resend replay chosen by the wrong      req       Missed
 B21 is missed because the proofs take no wake or resend, and it is listed as
 a known miss.
 
+The stale-timeout check was tried once by hand, on a copy of the engine
+whose lookup never drops a timeout (its epoch compare tied low).
+``pe_row/timeout`` then failed ``a_ev_dropped`` at step 9. That fault is not
+yet a row of the calibration table.
+
 7.6 Not covered
 ---------------
 
@@ -464,7 +498,13 @@ invalid rows are checked for queue, opcode, state and poison only. No
 next-state or tracker-action fault of the commit stage is in the
 calibration, because the mutation list holds none and the stage bodies are
 not read for this work. The protocol correctness of the shipped table stays
-with the rumur model and the simulations.
+with the rumur model and the simulations. The load rule is assumed here,
+not proved, and is read from the engine package, so a rule that refused
+more rows than it must would hide them from these proofs. Its breadth is
+checked only by ``make test-table`` and the register bench, which load
+rows just outside the rule and expect them accepted. The register block's refusal is checked by the register bench
+(test ``refuse``) and by its assertions ``a_refused_not_written`` and
+``a_refused_stops_engine`` in every testbench build.
 
 8. Consistency and Bounded Response
 ===================================

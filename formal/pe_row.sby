@@ -5,10 +5,11 @@
 
 # Each task takes the first event of its class with a symbolic row at its
 # key. The record leaves five cycles after the event is taken, so depth 12
-# checks every take from the enable at step 4 to step 6. The _known
-# tasks add the checks on which the engine differs from the specification,
-# and the _cover tasks show that each class reaches a checked record of a
-# valid row and of an invalid one.
+# checks every take from the enable at step 4 to step 6. The _known tasks
+# add the own entry write of a kept new event that saves under t_hold,
+# which holds only because the load rule refuses every such row. The
+# _cover tasks show that each class reaches a checked record of a valid row
+# and of an invalid one, and the timeout class a stale timeout.
 [tasks]
 req
 snp
