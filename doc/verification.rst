@@ -458,7 +458,10 @@ engine by ``make formal-cal``. B14 to B16 are one-line faults in rw_pe.sv,
 and B17 to B21 are rows M05, M06, M34, M02 and M01 of the mutation list. Row
 M03 matches three lines and cannot be applied. The results are given in the
 following table. Every caught bug fails at step 9, the record of an event
-taken at step 4.
+taken at step 4. B14 to B20 were run again with ``formal/rw_fv_cal.py``
+after the load rule and the stale-timeout checks were added, and each was
+caught at step 9 by the same check, except B14, which that run reported
+by ``a_ev_err``, a check of the same record.
 
 ====  =====================================  ========  ==================  ====
 ID    Fault                                  Task      Caught by           Step
