@@ -44,7 +44,8 @@ The findings and their coverage are listed in the following table.
      - Data corruption
      - The link receiver sets a response-arrived flag at unpack. A snoop that
        finds it set is parked on the tracker and woken on its release.
-     - dr2_dat_credits, rand_s1 to rand_s3 (pass)
+     - dr2_dat_credits, dr2_snoop_parked_arrived, rand_s1 to rand_s3
+       (pass)
    * - DR-3
      - With three sockets, a unique request on a line the requester's socket
        owns (O) is answered OwnedLocal while a third socket still holds it
@@ -403,8 +404,8 @@ table. The other cases worked without a finding.
      - Lookup retires an internal event without a transition while the
        skid entry holds a new event with the same tracker (section 3.5).
      - Assertion a_realloc_drop in every top-level test;
-       timeout_answer_realloc (pass). No case forces the exact sequence
-       from the ports.
+       timeout_answer_realloc, dr34_timeout_realloc (pass). The second
+       forces the sequence from the ports with a snoop-to-peer timeout.
    * - DR-35
      - A timeout held twice in lookup reads the stamp of a second timeout of
        the same bank that select took into the skid entry, because the

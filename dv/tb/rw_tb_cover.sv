@@ -33,6 +33,8 @@ module rw_tb_cover
 
   // Engine and link decisions
   input logic i_lkp_adv,
+  input logic i_lkp_drop,
+  input logic i_lkp_realloc,
   input logic i_park_arr,
   input logic i_no_way,
   input logic i_rel_block,
@@ -179,6 +181,11 @@ module rw_tb_cover
   c_dr19_release_waits :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_block);
 
+  // A held wake, resend, timeout or peer-lost event retires without a
+  // transition because its tracker went to a new event in the skid entry
+  c_dr34_realloc_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_drop && i_lkp_realloc);
+
   c_sr1_victim_dirty :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_trc_vld && ((state == A_RD_V) || (state == A_DV)) && (code == EV_A_L_SNPRSPDATA));
@@ -214,6 +221,8 @@ bind rw_ccb rw_tb_cover u_cover (
   .i_tbl_we     (tbl_we),
   .i_qsc_step   (qsc_step),
   .i_lkp_adv    (u_pe.u_lkp.o_adv),
+  .i_lkp_drop   (u_pe.u_lkp.drop),
+  .i_lkp_realloc(u_pe.u_lkp.realloc),
   .i_park_arr   (u_pe.u_lkp.park_arr),
   .i_no_way     (u_pe.u_lkp.no_way),
   .i_rel_block  (u_pe.u_rel.o_block),
