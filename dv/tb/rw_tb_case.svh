@@ -59,11 +59,13 @@ class rw_tb_case;
     int     step;
   } quiesce_t;
 
-  // A (state, event) pair that the trace of one socket must show
+  // A (state, event) pair that the trace of one socket must show, or must
+  // never show
   typedef struct {
     int       sock;
     rw_tidx_t tidx;
     string    text;
+    bit       absent;
   } row_t;
 
   rw_tb_ref ref_m;
@@ -329,16 +331,17 @@ class rw_tb_case;
     end
   endfunction
 
-  function bit push_row(int sock, string state_word, string event_word);
+  function bit push_row(int sock, string state_word, string event_word, bit absent);
     row_t      entry;
     rw_state_t st;
     rw_ecode_e code;
     if (!tracker_state(state_word, st) || !event_code(event_word, code)) begin
       return 1'b0;
     end
-    entry.sock = sock;
-    entry.tidx = {st, code};
-    entry.text = {state_word, " ", event_word};
+    entry.sock   = sock;
+    entry.tidx   = {st, code};
+    entry.text   = {state_word, " ", event_word};
+    entry.absent = absent;
     rows.push_back(entry);
     return 1'b1;
   endfunction
@@ -543,7 +546,14 @@ class rw_tb_case;
         if (words.size() != 4 || !field(words[1], "s", BRIDGES, sock)) begin
           return 1'b0;
         end
-        return push_row(sock, words[2], words[3]);
+        return push_row(sock, words[2], words[3], 1'b0);
+      end
+      "expect_no_row": begin
+        int sock;
+        if (words.size() != 4 || !field(words[1], "s", BRIDGES, sock)) begin
+          return 1'b0;
+        end
+        return push_row(sock, words[2], words[3], 1'b1);
       end
       "expect_timeout": begin
         int sock;
@@ -675,7 +685,17 @@ class rw_tb_case;
       end
       $display("s%0d row %s (index %h): %0d transitions", rows[index].sock, rows[index].text,
                rows[index].tidx, hits);
-      if (hits == 0) begin
+      if (rows[index].absent) begin
+        if (!trace_on || hits != 0) begin
+          ref_m.error($sformatf(
+                      "s%0d: %0d transitions at %s, expected none%s",
+                      rows[index].sock,
+                      hits,
+                      rows[index].text,
+                      trace_on ? "" : " (no trace port)"
+                      ));
+        end
+      end else if (hits == 0) begin
         ref_m.error($sformatf(
                     "s%0d: no transition at %s%s",
                     rows[index].sock,
