@@ -227,9 +227,19 @@ every build without failing it.
   (depths 8 and 10) and miss B12 at depth 8, and the slot offer proof is
   bounded at depth 8. Slots are not checked on the trace, because the slot
   freed by the read of link data is not in the trace record.
-- The DR-34 sequence (a held event whose tracker select gives to a new
-  event in the skid entry) is checked by an assertion, but no directed case
-  forces it from the ports.
+- `dr34_timeout_realloc` reaches the DR-34 drop (`c_dr34_realloc_drop`)
+  only with the end of its credit hold placed to the cycle (669 to 673 of
+  its timeline), because the answer that frees the snoop-to-peer entry must
+  reach select in the few cycles before the entry's timeout is taken. A
+  change of engine or link timing can move that window. The case then
+  still passes, but `make coverage` reports the cover point as missed.
+- A hold or stall of a case file applies only while the case timeline
+  runs, and the timeline ends with the last step or state check, so a
+  later hold end is cut short without a message. `dr2_dat_credits` holds
+  the fabric data credits to 700 but ends its timeline at 200, so its
+  CompData is taken before the peer snoop arrives. It no longer reaches
+  the DR-2 situation, and it passes on a copy of the RTL without the
+  response-arrived park. `dr2_snoop_parked_arrived` covers the finding.
 - The trace check of a timeout's time allows 64 cycles past the limit. With
   the sweep, a bank whose trackers all come due together raises its last
   timeout later: a variant of `timeout_answer_window` with answers 10 cycles
@@ -255,12 +265,11 @@ every build without failing it.
   drawn to keep 30 rows. See `dv/mutants/results.md`.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
-- `make coverage` fails on one cover point of the test plan,
-  `c_dr2_snoop_behind_response` (a snoop taken in lookup and parked on a
-  tracker whose response has arrived, review finding DR-2), which no test
-  of the reduced sets reached on the final RTL, although `dr2_dat_credits`
-  passes. It is therefore not in CI. Lines and branches pass in every unit
-  (lowest: link branches, 92.1%).
+- `make coverage` passes (108 tests, 25 of 25 cover points, every unit at
+  90% of lines and of branches or more, lowest link branches at 92.1%), but
+  CI does not run it yet. `c_dr2_snoop_behind_response` and
+  `c_dr34_realloc_drop` are each reached once a run, by one directed case
+  (`dr2_snoop_parked_arrived`, `dr34_timeout_realloc`).
 - CI's time with coverage was not measured whole. One run on this machine
   (8 cores, shared with a formal run and a mutant run) took 20 minutes for
   lint, elab, the three testbench builds, the unit benches and the full set,
