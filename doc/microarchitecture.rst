@@ -859,24 +859,29 @@ RAM numbers of the ports ahead of it, in the following order, and the RAM
 enables are formed from the grants.
 
 1. A link receive beat, which is always granted.
-2. A staged fabric beat, unless the link beat takes its RAM.
+2. A staged fabric beat, unless a link beat of its beat number is written.
 3. A read that was refused in the previous cycle, when the only write for the
    RAM is a fabric beat that can move to the staging register.
-4. A fabric ingress beat, which is staged when it loses its RAM or when the
-   staged beat is written in the same cycle.
+4. A fabric ingress beat, which is staged when it loses its RAM or its write
+   bus, or when the staged beat is written in the same cycle.
 5. Reads, taking turns between the two read ports when both want one RAM.
 
 A write port sends beat 0 and beat 1 of a message in order and never puts
 another message's beat between them, so its beats alternate between the beat 0
-and the beat 1 RAMs. A fabric beat is staged when the link beat of the same
-beat number or a waiting read takes its RAM, or when the staged beat ahead of
-it is written in that cycle. In the next cycle the link beat
-has the other beat number, so the staged beat is written. After a read took its
+and the beat 1 RAMs. A fabric beat is staged when a link beat of the same
+beat number is written in that cycle, in any bank, when a waiting read takes
+its RAM, or when the staged beat ahead of it is written in that cycle. In the
+next cycle the link beat has the other beat number, so the staged beat is
+written. After a read took its
 RAM it can lose once more to a link beat and is written one cycle later. The
 staging register therefore never holds more than one beat, and a fabric beat is
 written at most two cycles after it is presented. At most one fabric beat
-is written a cycle, staged or fresh, so every RAM chooses its write data from
-two buses only, the link beat and the fabric beat.
+is written a cycle, staged or fresh, and never with the beat number of the
+link beat written beside it. The three beat 0 RAMs therefore share one write
+bus and the three beat 1 RAMs another, and each bus carries the link beat or
+the fabric beat. The staging register is loaded only when a beat is staged,
+through a clock gate of its own (section 8.3), so its flops need no hold
+multiplexer.
 
 The read of a beat is safe from the following bounds on its write.
 
@@ -896,7 +901,10 @@ In a simulation build the data buffer keeps a valid bit for every beat, only
 for the assertion that a granted read names a written beat. The bits are
 left out of synthesis.
 
-A read beat is returned one cycle after its grant. The fabric egress port
+A read beat is returned one cycle after its grant, and only in that cycle.
+Each read port keeps the RAM of its grant as a one-hot register loaded in
+every cycle, which picks the returned beat out of the six RAM outputs through
+one AND-OR level. The fabric egress port
 is busy from the grant of beat 0 until beat 1 has been read, and frees the
 slot after beat 1 when the message asks for it. The link transmitter has one
 output register and no beat queue. It reads the next beat while the output
@@ -980,7 +988,8 @@ o_clk    Output     Gated clock
 The conflict unit holds 416 gates at full size and 112 at the reduced
 size, one for each CAM entry, snoop park record and inbound park record
 (section 7.1). The enable of each is a decode of the commit operation's
-tracker ID.
+tracker ID. The data buffer holds one more, for its fabric staging register,
+opened when a fabric beat is staged (section 8.1).
 
 The project's own simulation model of the cell sits beside the macro
 models. Elaboration and synthesis read it as a black box and take the cell

@@ -158,8 +158,10 @@ module rw_dbuf
 
   // Order on a RAM: link write, staged fabric write, a late read that can push
   // the fabric write into the staging register, fabric write, reads in turn.
-  // Both write ports alternate beat 0 and beat 1, so the staged beat never
-  // meets the link beat that displaced it again in the next cycle.
+  // The beat 0 RAMs share one write bus and the beat 1 RAMs another, so a
+  // fabric beat also gives way to a link beat of its beat number in another
+  // bank. Both write ports alternate beat 0 and beat 1, so the staged beat
+  // never meets the link beat that displaced it again in the next cycle.
   ram_t            lw_ram;
   ram_t            st_ram;
   ram_t            fw_ram;
@@ -176,7 +178,7 @@ module rw_dbuf
   assign fw_ram  = ram_of(i_fw_slot, i_fw_beat);
 
   assign lw_go   = i_lw_vld;
-  assign st_go   = st_vld_r && !(i_lw_vld && (lw_ram == st_ram));
+  assign st_go   = st_vld_r && !(i_lw_vld && (i_lw_beat == st_beat_r));
   assign st_room = !st_vld_r || st_go;
 
   assign rd_late = rd_ask & rd_late_r;
@@ -188,8 +190,8 @@ module rw_dbuf
   end
 
   // A fresh fabric beat also moves into the staging register while the
-  // staged beat is written, so one fabric write bus serves every RAM
-  assign fw_go = i_fw_vld && !st_go && !(i_lw_vld && (lw_ram == fw_ram)) &&
+  // staged beat is written, so at most one fabric beat is written a cycle
+  assign fw_go = i_fw_vld && !st_go && !(i_lw_vld && (i_lw_beat == i_fw_beat)) &&
                  !(st_room && late_on_fw);
   assign fw_stage = i_fw_vld && !fw_go;
 
@@ -245,12 +247,20 @@ module rw_dbuf
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (fw_stage) begin
-      st_slot_r <= i_fw_slot;
-      st_beat_r <= i_fw_beat;
-      st_data_r <= i_fw_data;
-    end
+  // The staged beat is clocked through a gate of its own, so its 256 data
+  // flops need no hold multiplexer
+  logic st_clk;
+
+  rw_cg u_st_cg (
+    .i_clk(i_clk),
+    .i_en (fw_stage),
+    .o_clk(st_clk)
+  );
+
+  always_ff @(posedge st_clk) begin
+    st_slot_r <= i_fw_slot;
+    st_beat_r <= i_fw_beat;
+    st_data_r <= i_fw_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -263,15 +273,29 @@ module rw_dbuf
   rw_beat_t [N_RAM-1:0] ram_wdata;
   rw_beat_t [N_RAM-1:0] ram_rdata;
 
-  rw_beat_t             fab_wdata;
+  logic     [      1:0] bus_lw;
+  logic     [      1:0] bus_st;
+  logic     [      1:0] bus_fw;
+  rw_beat_t [      1:0] beat_wdata;
 
-  assign fab_wdata = st_go ? st_data_r : i_fw_data;
+  // Write bus of each beat number, from one-hot selects that leave out the
+  // late-read terms of the grants. A fresh fabric beat that is staged instead
+  // may still drive its bus, which no RAM then writes.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bus_lw[b] = lw_go && (i_lw_beat == 1'(b));
+      bus_st[b] = st_go && (st_beat_r == 1'(b));
+      bus_fw[b] = i_fw_vld && (i_fw_beat == 1'(b)) && !bus_lw[b] && !bus_st[b];
+      beat_wdata[b] = (i_lw_data & {BEAT_W{bus_lw[b]}}) | (st_data_r & {BEAT_W{bus_st[b]}}) |
+                      (i_fw_data & {BEAT_W{bus_fw[b]}});
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < N_RAM; r++) begin
       ram_en[r]    = ram_lw[r] || ram_st[r] || ram_fw[r] || (ram_rd[r] != '0);
       ram_we[r]    = ram_lw[r] || ram_st[r] || ram_fw[r];
-      ram_wdata[r] = ram_lw[r] ? i_lw_data : fab_wdata;
+      ram_wdata[r] = beat_wdata[r%2];
       if (ram_lw[r]) begin
         ram_row[r] = row_of(i_lw_slot);
       end else if (ram_st[r]) begin
@@ -330,16 +354,24 @@ module rw_dbuf
   assign rd_slot[RD_LNK] = i_lr_slot;
   assign rd_beat[RD_LNK] = i_lr_beat;
 
-  ram_t lr_ram_r;
+  // The returned beat is picked by a one-hot register, loaded in every
+  // cycle, so the read data passes one AND-OR level and no hold multiplexer
+  logic [N_RAM-1:0] lr_hot_r;
 
   always_ff @(posedge i_clk) begin
-    if (rd_gnt[RD_LNK]) begin
-      lr_ram_r <= rd_ram[RD_LNK];
+    for (int r = 0; r < N_RAM; r++) begin
+      lr_hot_r[r] <= ram_rd[r][RD_LNK];
     end
   end
 
-  assign o_lr_gnt  = rd_gnt[RD_LNK];
-  assign o_lr_data = ram_rdata[lr_ram_r];
+  always_comb begin
+    o_lr_data = '0;
+    for (int r = 0; r < N_RAM; r++) begin
+      o_lr_data |= ram_rdata[r] & {BEAT_W{lr_hot_r[r]}};
+    end
+  end
+
+  assign o_lr_gnt = rd_gnt[RD_LNK];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -421,6 +453,12 @@ module rw_dbuf
     end
   end
 
+  // A link beat and a fabric beat written together use different write buses
+  a_bus_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(lw_go && st_go && (i_lw_beat == st_beat_r)) && !(lw_go && fw_go && (i_lw_beat == i_fw_beat)))
+  else $error("rw_dbuf: link and fabric beats of one beat number written in one cycle");
+
   a_fab_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(st_go && fw_go))
   else $error("rw_dbuf: staged and fresh fabric beats written in one cycle");
@@ -428,6 +466,19 @@ module rw_dbuf
   a_stage_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!st_wait_r || st_go))
   else $error("rw_dbuf: staged fabric beat of slot %0d held back twice", st_slot_r);
+
+  // The gated staging flops change only after a cycle that staged a beat
+  a_stage_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      fw_stage
+  ) || ((st_data_r == $past(
+      st_data_r
+  )) && (st_slot_r == $past(
+      st_slot_r
+  )) && (st_beat_r == $past(
+      st_beat_r
+  ))))
+  else $error("rw_dbuf: staging register changed without a staged beat");
 
   // A staged beat lands in a slot that is still allocated
   a_stage_live :

@@ -76,7 +76,7 @@ module rw_dbuf_rd
 
   logic             dvld_r;
   logic             beat_r;
-  logic [RAM_W-1:0] ram_r;
+  logic [N_RAM-1:0] ram_hot_r;
   logic             free_r;
 
   always_ff @(posedge i_clk) begin
@@ -92,13 +92,26 @@ module rw_dbuf_rd
   always_ff @(posedge i_clk) begin
     if (i_gnt) begin
       beat_r <= pend_r;
-      ram_r  <= i_ram;
+    end
+  end
+
+  // The RAM of the returned beat is kept one-hot and loaded in every cycle,
+  // so the read data passes one AND-OR level and no hold multiplexer
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < N_RAM; r++) begin
+      ram_hot_r[r] <= i_gnt && (i_ram == RAM_W'(r));
+    end
+  end
+
+  always_comb begin
+    o_data = '0;
+    for (int r = 0; r < N_RAM; r++) begin
+      o_data |= i_ram_rdata[r] & {BEAT_W{ram_hot_r[r]}};
     end
   end
 
   assign o_dvld     = dvld_r;
   assign o_beat     = beat_r;
-  assign o_data     = i_ram_rdata[ram_r];
   assign o_free_vld = free_r;
   assign o_free_id  = pend_slot_r;
 
