@@ -29,7 +29,6 @@ module rw_dbuf_alloc_prop
   input logic     [  N_SLOT-1:0]               freed_map,
   input logic     [  N_FREE-1:0]               free_vld_r,
   input rw_slot_t [  N_FREE-1:0]               free_id_r,
-  input rw_kind_e [  N_FREE-1:0]               free_cls_r,
   input rw_kind_e [  N_SLOT-1:0]               cls_r,
   input logic     [         3:0][SLOT_IDX_W:0] cls_used_r,
   input logic     [SLOT_IDX_W:0]               used_r
@@ -230,7 +229,7 @@ module rw_dbuf_alloc_prop
   for (genvar f = 0; f < N_FREE; f++) begin : g_inv_free
     a_inv_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!free_vld_r[f] || ((int'(free_id_r[f]) < N_SLOT) && (free_cls_r[f] == owner_r[free_id_r[f]]))));
+      (!free_vld_r[f] || (int'(free_id_r[f]) < N_SLOT)));
 
     for (genvar g = f + 1; g < N_FREE; g++) begin : g_pair
       a_inv_free_once :

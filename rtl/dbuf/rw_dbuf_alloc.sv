@@ -185,13 +185,15 @@ module rw_dbuf_alloc
   // Frees
   // ---------------------------------------------------------------------------
 
-  // The class of a freed slot is looked up as the free arrives, so the count
-  // update in the next cycle starts from flops
-  rw_kind_e [N_SLOT-1:0] cls_r;
-  logic     [N_FREE-1:0] free_vld_r;
-  rw_slot_t [N_FREE-1:0] free_id_r;
-  rw_kind_e [N_FREE-1:0] free_cls_r;
-  logic     [N_SLOT-1:0] freed_map;
+  // The class of a freed slot is read through the same one-hot decode of the
+  // registered free that updates the free map, as one AND-OR level over the
+  // class flops rather than a multiplexer tree per free port
+  rw_kind_e [N_SLOT-1:0]             cls_r;
+  logic     [N_FREE-1:0]             free_vld_r;
+  rw_slot_t [N_FREE-1:0]             free_id_r;
+  logic     [N_FREE-1:0][N_SLOT-1:0] free_hot;
+  rw_kind_e [N_FREE-1:0]             free_cls;
+  logic     [N_SLOT-1:0]             freed_map;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -202,18 +204,26 @@ module rw_dbuf_alloc
   end
 
   always_ff @(posedge i_clk) begin
-    for (int f = 0; f < N_FREE; f++) begin
-      free_id_r[f]  <= i_free_id[f];
-      free_cls_r[f] <= cls_r[i_free_id[f]];
-    end
+    free_id_r <= i_free_id;
   end
 
   always_comb begin
     freed_map = '0;
     for (int f = 0; f < N_FREE; f++) begin
-      if (free_vld_r[f]) begin
-        freed_map[free_id_r[f]] = 1'b1;
+      free_hot[f] = '0;
+      free_hot[f][free_id_r[f]] = free_vld_r[f];
+      freed_map |= free_hot[f];
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < N_FREE; f++) begin
+      logic [1:0] cls_bits;
+      cls_bits = '0;
+      for (int s = 0; s < N_SLOT; s++) begin
+        cls_bits |= {2{free_hot[f][s]}} & cls_r[s];
       end
+      free_cls[f] = rw_kind_e'(cls_bits);
     end
   end
 
@@ -259,15 +269,27 @@ module rw_dbuf_alloc
   cnt_t [N_CLS-1:0]      cls_used_nxt;
   cnt_t                  used_nxt;
 
+  // Frees are counted by class first, so each count takes one subtraction
+  localparam int FREED_W = $clog2(N_FREE + 1);
+
+  typedef logic [FREED_W-1:0] freed_t;
+
+  freed_t [N_CLS-1:0] cls_freed;
+  freed_t             all_freed;
+
   always_comb begin
-    cls_base  = cls_used_r;
-    used_base = used_r;
+    cls_freed = '0;
+    all_freed = '0;
     for (int f = 0; f < N_FREE; f++) begin
-      if (free_vld_r[f]) begin
-        cls_base[free_cls_r[f]] = cls_base[free_cls_r[f]] - 1'b1;
-        used_base               = used_base - 1'b1;
+      for (int c = 0; c < N_CLS; c++) begin
+        cls_freed[c] += freed_t'(free_vld_r[f] && (free_cls[f] == rw_kind_e'(c)));
       end
+      all_freed += freed_t'(free_vld_r[f]);
     end
+    for (int c = 0; c < N_CLS; c++) begin
+      cls_base[c] = cls_used_r[c] - cnt_t'(cls_freed[c]);
+    end
+    used_base = used_r - cnt_t'(all_freed);
     for (int n = 0; n < 3; n++) begin
       for (int c = 0; c < N_CLS; c++) begin
         cls_step[c][n] = cls_base[c] + cnt_t'(n);
