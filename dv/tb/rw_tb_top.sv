@@ -271,10 +271,13 @@ module rw_tb_top;
     return 1'b0;
   endfunction
 
+  // Reset is driven low from time zero, because the loop below first applies
+  // rst_want at the first falling edge, after the first rising edge
   initial begin
     env_on = 1'b0;
     for (int b = 0; b < BRIDGES; b++) begin
-      lnk_up[b] = 1'b1;
+      rst_n[b]  = 1'b0;
+      lnk_up[b] = 1'b0;
     end
     idle_inputs();
     apply_inputs();

@@ -103,6 +103,7 @@ module rw_cfl_list
     .STORE(LIST_STORE)
   ) u_next (
     .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
     .i_re   (job_rd),
     .i_raddr(job_q_r[0].head),
     .o_rdata(next_rd_word),
@@ -117,6 +118,7 @@ module rw_cfl_list
     .STORE(LIST_STORE)
   ) u_tail (
     .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
     .i_re   (job_rd),
     .i_raddr(job_q_r[0].head),
     .o_rdata(tail_rd_word),

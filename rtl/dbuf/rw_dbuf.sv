@@ -292,6 +292,7 @@ module rw_dbuf
       .WIDTH(BEAT_W)
     ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (ram_en[r]),
       .i_we   (ram_we[r]),
       .i_addr (RAM_ADDR_W'(ram_row[r])),

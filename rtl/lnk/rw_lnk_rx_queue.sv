@@ -76,6 +76,7 @@ module rw_lnk_rx_queue #(
     .WIDTH(WIDTH)
   ) u_ram (
     .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
     .i_re   (ram_re),
     .i_raddr(rd_ptr_r),
     .o_rdata(ram_rdata),

@@ -422,6 +422,7 @@ module rw_pe
     .WIDTH(TBL_W)
   ) u_tbl (
     .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
     .i_re   (i_tbl_re || lkp_tbl_rd),
     .i_raddr(i_tbl_re ? i_tbl_raddr : lkp_tidx),
     .o_rdata(tbl_rdata),

@@ -11,6 +11,7 @@ module rw_ram_1r1w
     parameter rw_store_e STORE = STORE_SIZE
 ) (
     input  logic                     i_clk,
+    input  logic                     i_rst_n,
     input  logic                     i_re,
     input  logic [$clog2(DEPTH)-1:0] i_raddr,
     output logic [        WIDTH-1:0] o_rdata,
@@ -131,14 +132,15 @@ module rw_ram_1r1w
     $error("rw_ram_1r1w: DEPTH must be at least 2");
   end
 
-  if (DEPTH < (1 << ADDR_W)) begin : g_addr_chk
-    a_raddr_range :
-    assert property (@(posedge i_clk) !i_re || (int'(i_raddr) < DEPTH))
-    else $error("rw_ram_1r1w: read address %0d out of range", i_raddr);
+  // The enables come from control flops that hold random values until the
+  // first clock edge of reset, so the range checks start after reset. They
+  // are kept at every depth, where a power of two makes them always hold.
+  a_raddr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_re || (int'(i_raddr) < DEPTH))
+  else $error("rw_ram_1r1w: read address %0d out of range", i_raddr);
 
-    a_waddr_range :
-    assert property (@(posedge i_clk) !i_we || (int'(i_waddr) < DEPTH))
-    else $error("rw_ram_1r1w: write address %0d out of range", i_waddr);
-  end
+  a_waddr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_we || (int'(i_waddr) < DEPTH))
+  else $error("rw_ram_1r1w: write address %0d out of range", i_waddr);
 
 endmodule

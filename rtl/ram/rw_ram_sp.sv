@@ -11,6 +11,7 @@ module rw_ram_sp
     parameter rw_store_e STORE = STORE_SIZE
 ) (
     input  logic                     i_clk,
+    input  logic                     i_rst_n,
     input  logic                     i_en,
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_addr,
@@ -126,10 +127,11 @@ module rw_ram_sp
     $error("rw_ram_sp: DEPTH must be at least 2");
   end
 
-  if (DEPTH < (1 << ADDR_W)) begin : g_addr_chk
-    a_addr_range :
-    assert property (@(posedge i_clk) !i_en || (int'(i_addr) < DEPTH))
-    else $error("rw_ram_sp: address %0d out of range", i_addr);
-  end
+  // The enable comes from control flops that hold random values until the
+  // first clock edge of reset, so the range check starts after reset. It is
+  // kept at every depth, where a power of two makes it always hold.
+  a_addr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en || (int'(i_addr) < DEPTH))
+  else $error("rw_ram_sp: address %0d out of range", i_addr);
 
 endmodule

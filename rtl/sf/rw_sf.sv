@@ -162,6 +162,7 @@ module rw_sf
           .WIDTH(ENT_W)
       ) u_ram (
           .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
           .i_en   (init_busy_r || rd_here || drain_here),
           .i_we   (init_busy_r || drain_here),
           .i_addr (ram_row),

@@ -320,6 +320,7 @@ module rw_trk_bank
     .STORE(rw_ram_pkg::STORE_MACRO)
   ) u_stamp (
     .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
     .i_re   (i_rst_n),
     .i_raddr(eng_rd ? rd_idx : sweep_r),
     .o_rdata(stamp_rd),
@@ -583,6 +584,7 @@ module rw_trk_bank
     .WIDTH(ENT_W)
   ) u_ent (
     .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
     .i_re   (i_rd_vld & is_mine(i_rd_trk)),
     .i_raddr(to_idx(i_rd_trk)),
     .o_rdata(rd_data),

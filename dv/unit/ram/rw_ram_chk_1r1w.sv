@@ -34,6 +34,7 @@ module rw_ram_chk_1r1w
       .STORE(STORE)
   ) u_dut (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (re),
       .i_raddr(raddr),
       .o_rdata(rdata),

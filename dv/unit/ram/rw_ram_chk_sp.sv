@@ -33,6 +33,7 @@ module rw_ram_chk_sp
       .STORE(STORE)
   ) u_dut (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (en),
       .i_we   (we),
       .i_addr (addr),
