@@ -16,6 +16,11 @@
 # in the full sets, whatever sets it is listed for. The n-th such line of
 # the list takes seeds from TB_SEED_BASE + 1000 n + 1 up, so that tests with
 # the same stimulus do not share their seeds.
+#
+# A line with +init_seed=N starts every flop and memory from random values
+# drawn from seed N. The testbench then reseeds its stimulus from +seed, so
+# a rerun with +verilator+rand+reset+0 has the same stimulus from zero. The
+# sweep leaves these lines out, as their stimulus repeats other lines.
 
 set -u
 
@@ -46,6 +51,7 @@ for set in "${sets[@]}"; do
       [[ "$where" == *_s3 ]] && three=all_s3
       [[ "$three" == "$group" ]] || continue
       [[ " $args " =~ \ \+test=(random|hammer|reset|reset_alone|reload)\  ]] || continue
+      [[ " $args " == *" +init_seed="* ]] && continue
       line=$((line + 1))
       count=$seeds
       [[ "$set" == full* ]] && count=$seeds_full
@@ -67,11 +73,14 @@ for set in "${sets[@]}"; do
 done
 
 run_one() {
-  local set name args seed log
+  local set name args seed init start log
   IFS='|' read -r set name args <<< "$1"
   seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<< "$args")
+  init=$(sed -n 's/.*+init_seed=\([0-9]*\).*/\1/p' <<< "$args")
+  start="+verilator+seed+${seed:-1}"
+  [[ -n "$init" ]] && start="+verilator+rand+reset+2 +verilator+seed+$init"
   log=$2/$set/$name.log
-  timeout "$3" "$2/$set/Vrw_tb_top" $args "+verilator+seed+${seed:-1}" \
+  timeout "$3" "$2/$set/Vrw_tb_top" $args $start \
     ${TB_COVERAGE:+"+verilator+coverage+file+$2/$set/$name.dat"} > "$log" 2>&1
   echo "exit $?" >> "$log"
 }

@@ -1445,8 +1445,18 @@ module rw_tb_top;
 
   initial begin
     int    seed;
+    int    init_seed;
     int    value;
     string records;
+
+    // A run from random initial values gets its initial-value seed as the
+    // simulator seed, so the stimulus is reseeded here from seed before the
+    // first draw, and does not change with the initial values
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($value$plusargs("init_seed=%d", init_seed)) begin
+      void'($urandom(seed));
+      $display("initial values from seed %0d", init_seed);
+    end
 
     env      = new();
     rst_want = '{default: 1'b1};
@@ -1462,7 +1472,6 @@ module rw_tb_top;
 
     // Options
     if (!$value$plusargs("test=%s", test)) test = "random";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("table=%s", table_path)) table_path = "table/rw_table.hex";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 3000;

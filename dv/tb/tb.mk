@@ -15,7 +15,10 @@ TB_RAM_F   := $(if $(wildcard rtl/ram_models.f),-f rtl/ram_models.f)
 TB_SRCS   := dv/tb/rw_tb.vlt $(TB_CSR_PKG) dv/tb/rw_tb_pkg.sv dv/tb/rw_tb_top.sv
 TB_DEPS   := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.vlt rtl/*.f rtl/*/*.sv)
 
+# Every flop and memory starts from zero, or from random values with
+# +verilator+rand+reset+2 at run time (a test line's +init_seed)
 TB_FLAGS  := --binary --timing --assert -Wall -j $(TB_JOBS) -O2 \
+             --x-assign unique --x-initial unique \
              --timescale 1ns/1ns --top-module rw_tb_top -Idv/tb \
              -CFLAGS $(TB_OPT)
 
