@@ -125,18 +125,22 @@ of the fabric transmit channels and of the link, ``o_pready``,
 each of the 200 cycles after it.
 
 The top-level check builds the two-socket testbench in Verilator with both
-bridges replaced by the netlist, from random initial values, and runs the
-directed tests ``flow_rds`` (shared reads both ways) and ``flow_wb`` (write
-back and read). A netlist has no trace port, so the trace checks of the
-testbench are off in this build, and the count of BackInv snoops held in
-the link queue, which reads the RTL by name, stays at zero. Every check that
-works from the ports, including the reference model and the port
-assertions, stays on.
+bridges replaced by the netlist and runs the directed tests ``flow_rds``
+(shared reads both ways) and ``flow_wb`` (write back and read) once for each
+initial-value seed of ``GATE_SEEDS`` (1, 7 and 8). Every flop, clock-gate
+latch and macro word starts from random values drawn from that seed, and the
+stimulus is the same for every seed. A netlist has no trace port, so the
+trace checks of the testbench are off in this build, and the count of
+BackInv snoops held in the link queue, which reads the RTL by name, stays at
+zero. Every check that works from the ports, including the reference model
+and the port assertions, stays on.
 
 Icarus runs the platform's UDP flop and clock-gate models. Verilator cannot
 read UDP tables, so its build takes the flops from the flow's own ``dff.v``
 and ``dv/gate/rw_gate_dffhqx4.sv``, and the clock gate from the project's
-model.
+model. The cell models set a time precision of 10 ps, so the times printed
+in this build count 10 ps steps. The first rising clock edge, at 5 ns, is
+printed as 500.
 
 6. Results
 ==========
@@ -180,27 +184,29 @@ setup margin of the compare path, which also carries 560 ps of input delay.
 In the block the compare address comes from a flop of the engine's select
 stage. The layout counts as the first attempt at this unit.
 
-The gate-level checks gave the results in the following table.
+The gate-level checks gave the results in the following table. The cell
+count was read from the synthesis report of the same run.
 
 =====================================  ==============================  ============
 Check                                  Result                          Make target
 =====================================  ==============================  ============
-Reduced top, logic cells               128,489, with 112 clock gates   ``make gate``
+Reduced top, logic cells               124,212 and 60 macros, with     ``make gate``
+                                       112 clock gates
 Reset from X, 13 control outputs       Pass                            ``make gate``
+flow_rds and flow_wb, random start     Pass at seeds 1, 7 and 8        ``make gate``
 flow_rds and flow_wb, zero start       Pass                            ``make gate``,
                                                                        by hand
-flow_rds and flow_wb, random start     Fail, listed as known           ``make gate``
 =====================================  ==============================  ============
 
-The zero start and the further seeds were run by hand on the binary of
-``make gate``. From a random initial state with the seed of ``make gate``,
-the port assertion ``a_hdr_hold`` fires at 500 ns, during boot, and the
-tests stop there. The failure depends on the initial values. Of seeds 1 to
-8, seeds 1, 7 and 8 fail ``flow_rds``, and ``flow_wb`` fails at seed 1 and
-passes seeds 2 to 4. The RTL passes seeds 1, 7 and 8 of ``flow_rds`` once
-the design assertions that fire before reset are let through, so the netlist
-and the RTL differ in a state that reset does not set. The cause is not
-found yet.
-
-The top-level tests were run on the netlist of the revision before the
-clock gates. The reset check was run on both revisions.
+The zero start was run by hand on the binary of ``make gate`` with
+``+verilator+rand+reset+0``. On the previous revision both tests failed from
+random initial values (``flow_rds`` at seeds 1, 7 and 8, ``flow_wb`` at seed
+1), with ``a_hdr_hold`` reported at 500. That time is the first rising clock
+edge at 5 ns, not a time in the boot. The testbench drove the bridge resets
+first at the following falling edge, so at that rising edge both netlists and
+the port assertions saw the random power-up level of the reset. The
+testbench now drives reset low from time zero, and both tests pass at the
+three seeds. The RTL build showed the same edge through the address range
+checks of the RAM wrappers, whose enables come from control flops that are
+random until the first clock edge of reset. These checks are now disabled
+while reset is asserted.

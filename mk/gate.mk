@@ -7,6 +7,7 @@ GATE_BUILD   := $(BUILD)/gate
 GATE_NETLIST := $(PNR_BUILD)/rw_ccb/results/asap7/rw_ccb/base/1_2_yosys.v
 GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_TESTS   ?= flow_rds flow_wb
+GATE_SEEDS   ?= 1 7 8
 IVERILOG     ?= iverilog
 VVP          ?= vvp
 
@@ -79,20 +80,22 @@ gate-top: gate-netlist
 	  { tail -n 30 $(GATE_BUILD)/top/build.log; echo "gate-top: build failed"; exit 1; }
 	@failed=0; \
 	for test in $(GATE_TESTS); do \
-	  log=$(GATE_BUILD)/top/$$test.log; \
-	  timeout 3600 $(GATE_BUILD)/top/Vrw_tb_top +test=case \
-	    +case=dv/tests/cases/$$test.case +verilator+rand+reset+2 \
-	    +verilator+seed+1 > $$log 2>&1; \
-	  echo "exit $$?" >> $$log; \
-	  reason=$$(grep -m1 -E 'ERROR|%Error|Assertion|TEST FAIL' $$log | cut -c1-150); \
-	  if grep -q "^TEST PASS" $$log && grep -q "^exit 0$$" $$log && [ -z "$$reason" ]; then \
-	    echo "PASS gate/$$test"; \
-	  elif grep -qE "^gate/$$test([[:space:]]|$$)" dv/tb/known_failures.txt; then \
-	    echo "FAIL gate/$$test (known) $$reason"; \
-	  else \
-	    echo "FAIL gate/$$test $$reason"; \
-	    failed=1; \
-	  fi; \
+	  for seed in $(GATE_SEEDS); do \
+	    log=$(GATE_BUILD)/top/$$test.$$seed.log; \
+	    timeout 3600 $(GATE_BUILD)/top/Vrw_tb_top +test=case \
+	      +case=dv/tests/cases/$$test.case +init_seed=$$seed \
+	      +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+	    echo "exit $$?" >> $$log; \
+	    reason=$$(grep -m1 -E 'ERROR|%Error|Assertion|TEST FAIL' $$log | cut -c1-150); \
+	    if grep -q "^TEST PASS" $$log && grep -q "^exit 0$$" $$log && [ -z "$$reason" ]; then \
+	      echo "PASS gate/$$test.$$seed"; \
+	    elif grep -qE "^gate/$$test([[:space:]]|$$)" dv/tb/known_failures.txt; then \
+	      echo "FAIL gate/$$test.$$seed (known) $$reason"; \
+	    else \
+	      echo "FAIL gate/$$test.$$seed $$reason"; \
+	      failed=1; \
+	    fi; \
+	  done; \
 	done; \
 	[ $$failed -eq 0 ] || { echo "gate-top: FAIL"; exit 1; }
 	@echo "gate-top: pass"

@@ -103,7 +103,9 @@ make lint elab test
 combinational loop, or an undriven or multiply driven net. `make test` runs
 the table check, the register header check, the unit benches, the RAM
 wrapper tests and the top-level tests in three sets (reduced and full with two
-sockets, reduced with three). CI (`.ci/run`) runs these, then the proofs
+sockets, reduced with three). Twelve lines of the reduced set start every
+flop and memory from random values, at three initial-value seeds
+(`+init_seed`). CI (`.ci/run`) runs these, then the proofs
 (`make formal`) and every row of the mutant table (`make mutants`), each of
 which is killed or waived. `make coverage` is not in CI, because one cover
 point is not reached (see known issues).
@@ -117,7 +119,7 @@ The following targets run outside CI.
 | `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
 | `make synth-unit UNIT=<module>` | The same for one unit alone |
 | `make pnr`, `make pnr-unit UNIT=<module>` | Lays out the reduced set, whole or one unit, through the stock OpenROAD flow and prints the sign-off figures (implementation document, section 4) |
-| `make gate` | Synthesizes the reduced set, checks from X in Icarus that every control output is known after reset, and runs two top-level tests on the netlist |
+| `make gate` | Synthesizes the reduced set, checks from X in Icarus that every control output is known after reset, and runs two top-level tests on the netlist from random initial values at three seeds |
 | `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture section 10.3) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
 | `make formal` | Runs every SymbiYosys proof (formal verification document); CI runs it too |
@@ -200,11 +202,6 @@ every build without failing it.
   attempt. The whole reduced block
   synthesizes to about 128,000 cells and does not fit the 24 GB of the build
   machine, so it is meant to be laid out unit by unit.
-- `make gate`: the netlist passes the reset check from X in Icarus, but
-  `flow_rds` and `flow_wb` on the netlist fail from random initial state for
-  some seeds (`a_hdr_hold` during boot) and pass from zero initial state.
-  The cause is not found. The netlist tests ran on the RTL before the
-  clock-gate merge.
 - `make model-pipe` fails on its cover point of a snoop run parked on a
   woken holder. Select now takes the holder's wake into the skid entry
   before the snoop commits, so the park lasts only with three events ahead
