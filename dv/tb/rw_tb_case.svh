@@ -643,6 +643,23 @@ class rw_tb_case;
     return 1'b1;
   endfunction
 
+  // Time on the timeline when the last hold or stall ends
+  function longint holds_end();
+    longint last;
+    last = 0;
+    foreach (holds[entry]) begin
+      if (holds[entry].to > last) begin
+        last = holds[entry].to;
+      end
+    end
+    foreach (stalls[entry]) begin
+      if (stalls[entry].to > last) begin
+        last = stalls[entry].to;
+      end
+    end
+    return last;
+  endfunction
+
   // Every line must parse. A line that does not is an error, never skipped.
   function bit load(string file);
     int    fd;

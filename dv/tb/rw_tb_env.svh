@@ -414,7 +414,7 @@ class rw_tb_env;
     case (test)
       "case":
       return case_next >= cs.steps.size() && state_next >= cs.states.size() &&
-          (cs.link_down_at < 0 || link[0].down);
+          (cs.link_down_at < 0 || link[0].down) && ref_m.now - t0 >= cs.holds_end();
       "stream": return stream_next >= stream_lines;
       "latency": return issued >= 2;
       default: return issued >= longint'(ops_target);

@@ -271,10 +271,13 @@ module rw_tb_top;
     return 1'b0;
   endfunction
 
+  // Reset is driven low from time zero, because the loop below first applies
+  // rst_want at the first falling edge, after the first rising edge
   initial begin
     env_on = 1'b0;
     for (int b = 0; b < BRIDGES; b++) begin
-      lnk_up[b] = 1'b1;
+      rst_n[b]  = 1'b0;
+      lnk_up[b] = 1'b0;
     end
     idle_inputs();
     apply_inputs();
@@ -1442,8 +1445,18 @@ module rw_tb_top;
 
   initial begin
     int    seed;
+    int    init_seed;
     int    value;
     string records;
+
+    // A run from random initial values gets its initial-value seed as the
+    // simulator seed, so the stimulus is reseeded here from seed before the
+    // first draw, and does not change with the initial values
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($value$plusargs("init_seed=%d", init_seed)) begin
+      void'($urandom(seed));
+      $display("initial values from seed %0d", init_seed);
+    end
 
     env      = new();
     rst_want = '{default: 1'b1};
@@ -1459,7 +1472,6 @@ module rw_tb_top;
 
     // Options
     if (!$value$plusargs("test=%s", test)) test = "random";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("table=%s", table_path)) table_path = "table/rw_table.hex";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 3000;

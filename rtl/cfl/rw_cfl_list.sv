@@ -99,6 +99,7 @@ module rw_cfl_list
     .STORE(STORE_MACRO)
   ) u_next (
     .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
     .i_re   (job_rd),
     .i_raddr(job_q_r[0].head),
     .o_rdata(next_rd_word),
@@ -113,6 +114,7 @@ module rw_cfl_list
     .STORE(STORE_MACRO)
   ) u_tail (
     .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
     .i_re   (job_rd),
     .i_raddr(job_q_r[0].head),
     .o_rdata(tail_rd_word),

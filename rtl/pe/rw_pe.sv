@@ -423,6 +423,7 @@ module rw_pe
     .STORE(rw_ram_pkg::STORE_MACRO)
   ) u_tbl (
     .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
     .i_re   (i_tbl_re || lkp_tbl_rd),
     .i_raddr(i_tbl_re ? i_tbl_raddr : lkp_tidx),
     .o_rdata(tbl_rdata),

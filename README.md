@@ -109,7 +109,9 @@ make lint elab test
 combinational loop, or an undriven or multiply driven net. `make test` runs
 the table check, the register header check, the unit benches, the RAM
 wrapper tests and the top-level tests in three sets (reduced and full with two
-sockets, reduced with three). CI (`.ci/run`) runs these, then the proofs
+sockets, reduced with three). Twelve lines of the reduced set start every
+flop and memory from random values, at three initial-value seeds
+(`+init_seed`). CI (`.ci/run`) runs these, then the proofs
 (`make formal`) and every row of the mutant table (`make mutants`), each of
 which is killed or waived. `make coverage` is not in CI, because one cover
 point is not reached (see known issues).
@@ -124,7 +126,7 @@ The following targets run outside CI.
 | `make synth-unit UNIT=<module>` | The same for one unit alone |
 | `make pnr`, `make pnr-unit UNIT=<module>` | Lays out the reduced set, whole or one unit, through the stock OpenROAD flow and prints the sign-off figures (implementation document, section 4) |
 | `make pnr-units` | Lays out every unit in turn at the reduced size, resuming after the last finished unit, and prints the sign-off figures, wall time and peak memory of all units in one table (`make pnr-summary` prints the table alone) |
-| `make gate` | Synthesizes the reduced set, checks from X in Icarus that every control output is known after reset, and runs two top-level tests on the netlist |
+| `make gate` | Synthesizes the reduced set, checks from X in Icarus that every control output is known after reset, and runs two top-level tests on the netlist from random initial values at three seeds |
 | `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture section 10.3) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
 | `make formal` | Runs every SymbiYosys proof (formal verification document); CI runs it too |
@@ -212,11 +214,6 @@ every build without failing it.
   laid out unit by unit with `make pnr-units`. On this revision only rw_csr
   has been laid out (`make pnr-unit UNIT=rw_csr`), and it passes every
   sign-off check (implementation document, section 6).
-- `make gate`: the netlist passes the reset check from X in Icarus, but
-  `flow_rds` and `flow_wb` on the netlist fail from random initial state for
-  some seeds (`a_hdr_hold` during boot) and pass from zero initial state.
-  The cause is not found. The netlist tests ran on the RTL before the
-  clock-gate merge.
 - `make model-pipe` checks the pipeline in two cut-down runs, because no
   single size that reaches every cover is decided within 300 s. The run
   park on a woken holder is checked on one line only, and victims and
