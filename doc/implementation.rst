@@ -203,41 +203,43 @@ takes 531 ps before placement. Placement buffers such a net. A unit layout
 splits the path at the port of rw_sf and times each part against the port
 budget of section 3, so the whole path is timed only by ``make pnr``.
 
-rw_csr was laid out on this revision with the constraints of section 3
-(``make pnr-unit UNIT=rw_csr PNR_CORES=2``, on a machine shared with other
-builds). It passes every sign-off check. Its figures, as printed by
+rw_csr and rw_otrk were laid out on this revision with the constraints of
+section 3 (``make pnr-unit UNIT=<name> PNR_CORES=2``, on a machine shared
+with other builds, which lengthened the rw_otrk run to about twice its
+estimate). Both pass every sign-off check. Their figures, as printed by
 ``make pnr-summary``, are given in the following table.
 
-=====================================  ==========
-Figure                                 rw_csr
-=====================================  ==========
-Signal nets                            1,948
-Unrouted nets                          0
-Router DRC violations                  0
-Logic cells after layout               1,764
-Logic cell area                        235.9 um2
-Utilization                            45.0 %
-Worst setup slack, WC                  +336.5 ps
-Worst setup slack, BC                  +542.0 ps
-Worst hold slack, WC                   +19.4 ps
-Worst hold slack, BC                   +32.9 ps
-Flow wall time                         19 min 54 s
-Peak memory                            1.5 GB
-=====================================  ==========
+=====================================  ============  ============
+Figure                                 rw_csr        rw_otrk
+=====================================  ============  ============
+Signal nets                            1,948         4,982
+Unrouted nets                          0             0
+Router DRC violations                  0             0
+Logic cells after layout               1,764         4,559
+Logic cell area                        235.9 um2     530.6 um2
+Utilization                            45.0 %        43.0 %
+Macros                                 0             4
+Worst setup slack, WC                  +336.5 ps     +532.5 ps
+Worst setup slack, BC                  +542.0 ps     +881.9 ps
+Worst hold slack, WC                   +19.4 ps      +24.0 ps
+Worst hold slack, BC                   +32.9 ps      +12.2 ps
+Flow wall time                         19 min 54 s   51 min 58 s
+Peak memory                            1.5 GB        2.3 GB
+=====================================  ============  ============
 
-The first try of this layout, with the port delays against a clock of zero
-latency and 50 ps of hold uncertainty, stopped in clock-tree synthesis. Hold
-repair needed about 120 ps at 245 endpoints, most of them fed by input
+The first try of the rw_csr layout, with the port delays against a clock of
+zero latency and 50 ps of hold uncertainty, stopped in clock-tree synthesis.
+Hold repair needed about 120 ps at 245 endpoints, most of them fed by input
 ports, and reached the resizer's limit of buffers, which led to the
 constraints of section 3.
 
 rw_cfl was laid out at the reduced size on an earlier revision, the one that
 merged the clock gates, with its 72 CAM entries behind rw_cg (the park
-records were gated later and are not in it) and with the earlier
-constraints (port delays against a clock of zero latency, 50 ps of hold
-uncertainty). Its figures are given in the following table. The first group was printed by the sign-off report
-of ``make pnr-unit UNIT=rw_cfl``, the second was read from the flow logs of
-the same run.
+records were gated later and are not in it) and with the earlier constraints
+(port delays against a clock of zero latency, 50 ps of hold uncertainty).
+Its figures are given in the following table. The first group was printed by
+the sign-off report of ``make pnr-unit UNIT=rw_cfl``, the second was read
+from the flow logs of the same run.
 
 =====================================  =====================  ===============================
 Figure                                 Measured               Source

@@ -203,9 +203,10 @@ every build without failing it.
   attempt. The whole reduced block
   synthesizes to 106,316 cells (`make synth-unit UNIT=rw_ccb RW_SIZE=reduced`)
   and would need about 44 GB against the 24 GB of the build machine, so it is
-  laid out unit by unit with `make pnr-units`. On this revision only rw_csr
-  has been laid out (`make pnr-unit UNIT=rw_csr`), and it passes every
-  sign-off check (implementation document, section 6).
+  laid out unit by unit with `make pnr-units`. On this revision rw_csr and
+  rw_otrk have been laid out (`make pnr-unit UNIT=<name>`), and both pass
+  every sign-off check (implementation document, section 6). The other
+  eight units have not been laid out yet.
 - `make gate`: the netlist passes the reset check from X in Icarus, but
   `flow_rds` and `flow_wb` on the netlist fail from random initial state for
   some seeds (`a_hdr_hold` during boot) and pass from zero initial state.
