@@ -668,8 +668,9 @@ value. The write completes without PSLVERR and TBL_ADDR is incremented as
 for an accepted entry. The first refused index is held in TBL_STAT, and each
 refused entry is logged as a table error (section 7.1). While
 TBL_STAT.REFUSED is set the engine does not run, whatever CTRL and QSC
-hold, and the window stays open. Software corrects the refused entries and
-then writes 1 to TBL_STAT.REFUSED.
+hold, and the window stays open. TBL_STAT names only the first refused
+entry, so software clears TBL_STAT, writes the whole corrected table again
+and checks TBL_STAT.REFUSED once more before it starts the engine.
 
 6.3 Load procedure
 ------------------
@@ -700,7 +701,11 @@ waiting on one.
 Step 3 is then taken by one bridge at a time. Software writes QSC.STEP = 3,
 waits for STATUS.ALL_IDLE, loads and checks the table (entries and
 TBL_STAT), and writes QSC.STEP = 2 before the next bridge is taken to
-step 3. A bridge with TBL_STAT.REFUSED set stays stopped after that write. A
+step 3. Software never leaves step 3 with TBL_STAT.REFUSED set, because a
+bridge with it set stays stopped after that write and its snoops would then
+wait without a bound. If the corrected table is not at hand, software writes
+the previous table again, clears TBL_STAT and then leaves step 3, all within
+the time limit of this step. A
 bridge at step 3 drains, because the only bridge it can wait on is its peer,
 which is at step 2 and admits the snoops that it forwarded. The broadcast of
 a link snoop reaches the agents of its socket only (section 3.3). The two
@@ -762,7 +767,7 @@ Late data is written back to the peer before the tracker is freed.
 The timeout transition of a tracker is made within a window after its last
 transition. With E for TO_EPOCH.CYCLES, L for TO_LIMIT.TO and N for the
 number of entries in the tracker's bank, the window runs from (L - 1) x E to
-L x E + N x 121 + 12 cycles. The outbound trackers form one bank, and the
+L x E + N x 191 + 19 cycles. The outbound trackers form one bank, and the
 inbound request trackers and both kinds of snoop entry form the other.
 
 The upper end allows for a bank whose entries all come due at once. The age
@@ -771,16 +776,19 @@ sweep reads one entry a cycle, so the entry is found due within N cycles.
 Due entries are offered one at a time, so the last one waits for N - 1 takes
 before its own. Select takes the bank's offer within 10 selections of the
 take before it, because the response class rotates over eight sources and
-a starved snoop and a starved request can each take one selection. An event
-is committed at most 12 cycles after it is taken: the take, 8 cycles in
-lookup and the three stages to commit. The 8 cycles are 5 behind an older
-event of the same tracker, filter set or line, 2 more for a wake or resend,
-and 1 for a snoop that reads its holder's entry after a repeated compare
-(Rockwood-CCB Microarchitecture Specification, sections 3.1, 3.3 and 3.4).
-Select is stopped only by a full skid entry or a waiting fast release, and
-both wait for events already taken, so it makes a selection at least every
-12 cycles. Each entry thus costs 1 cycle of sweep and 10 x 12 = 120 cycles
-of offer, and the last timeout needs 12 cycles more to commit.
+a starved snoop and a starved request can each take one selection.
+
+An event is committed at most 19 cycles after it is taken. It can wait 7
+cycles in the skid entry behind an event held in lookup and is then held
+itself for at most 8 cycles: 5 behind an older event of the same tracker,
+filter set or line, 2 more for a wake or resend, and 1 for a snoop that
+reads its holder's entry after a repeated compare. The take and the three
+stages to commit add 4 (Rockwood-CCB Microarchitecture Specification,
+sections 3.1, 3.3 to 3.5). Select is stopped only by a full skid entry or a
+waiting fast release, and both wait for events already taken, so it makes a
+selection at least every 19 cycles. Each entry thus costs 1 cycle of sweep
+and 10 x 19 = 190 cycles of offer, and the last timeout needs 19 cycles more
+to commit.
 
 The upper end of the window for each bank is given in the following table,
 beyond L x E.
@@ -788,10 +796,10 @@ beyond L x E.
 ======================================  ===  ================
 Bank                                    N    Upper end
 ======================================  ===  ================
-Outbound, reduced size set              32   3,884 cycles
-Inbound and snoop, reduced size set     40   4,852 cycles
-Outbound, full size set                 128  15,500 cycles
-Inbound and snoop, full size set        144  17,436 cycles
+Outbound, reduced size set              32   6,131 cycles
+Inbound and snoop, reduced size set     40   7,659 cycles
+Outbound, full size set                 128  24,467 cycles
+Inbound and snoop, full size set        144  27,523 cycles
 ======================================  ===  ================
 
 The window holds while the engine is enabled and the response class is
@@ -799,9 +807,15 @@ admitted, that is, while no output queue that a response can reach is
 almost full. A timeout comes later by the time that either condition is
 not met. Fast releases that pass locks to waiters one after another stop
 select for 2 cycles each beyond this, while each waits for the list job of
-the one before. A sweep that stays stopped for more than 240 epochs can
-make a timeout up to 256 epochs late (Rockwood-CCB Microarchitecture
-Specification, section 7.5).
+the one before.
+
+Ages are kept as 8-bit epoch stamps, so a sweep pass that lasts more than
+256 - L epochs can read an entry's age after it has wrapped and pass it by
+for one more pass. The window therefore holds for E x (256 - L) greater
+than N x 191 + 19, which the reset values meet in every bank (for the full
+inbound bank and L = 15, E of 115 or more). With a smaller E, and when a
+sweep stays stopped for more than 240 epochs, a timeout can come up to 256
+epochs late (Rockwood-CCB Microarchitecture Specification, section 7.5).
 
 A timeout event whose tracker makes a transition after the event was taken
 is dropped, because the transition restarted the age. The timeout stays
@@ -839,7 +853,12 @@ Reset clears every tracker, queue, credit counter and line lock, and returns
 every register to its reset value (section 5.2). The error log, table-valid
 and enable are therefore cleared. The table RAM keeps its contents, and a
 table loaded before the reset is used again once software sets CTRL.EN and
-CTRL.TBL_VLD.
+CTRL.TBL_VLD. That holds only for a load that ended with TBL_STAT.REFUSED
+clear before the reset. A reset during a load, or while REFUSED is set,
+clears TBL_STAT although entries may be missing or refused, so software
+loads the whole table again before it sets CTRL.TBL_VLD. The load rule is
+checked at load only, and entries that were never written hold power-up
+contents, which is why the boot procedure writes all 1,024 entries.
 
 No port accepts a transfer while reset is asserted. The fabric credit
 outputs stay low, PREADY is low and received link flits are ignored. The

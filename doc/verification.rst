@@ -605,14 +605,15 @@ on each of its transitions and on a hold by another tracker, and reaches
 TO_LIMIT.TO within TO_LIMIT.TO ticks of TO_EPOCH.CYCLES cycles. The bound is
 therefore
 
-``TO_LIMIT.TO x TO_EPOCH.CYCLES + N x 121 + 12`` cycles,
+``TO_LIMIT.TO x TO_EPOCH.CYCLES + N x 191 + 19`` cycles,
 
 where N is the number of entries in the tracker's bank, which is the upper
 end of the timeout window of the interface specification, section 7.2. It
 allows every entry of the bank to come due in one tick and to wait for the
-sweep and the offers of all the others. The slack is 15,500 cycles for an
-outbound tracker and 17,436 for the others at full size, 3,884 and 4,852
-reduced. With the reset values of the registers the limit is 61,440 cycles.
+sweep and the offers of all the others. The slack is 24,467 cycles for an
+outbound tracker and 27,523 for the others at full size, 6,131 and 7,659
+reduced. Where TO_EPOCH.CYCLES is below the stamp-wrap condition of that
+section, the bound grows by 256 epochs, as the window does. With the reset values of the registers the limit is 61,440 cycles.
 The check shadows the settings from APB writes to TO_EPOCH, TO_LIMIT and
 CTRL. A write to any of them restarts every count, and nothing is counted
 while the engine is stopped or either setting is zero, because no timeout

@@ -8,26 +8,28 @@ module rw_ccb_live_prop
   import rw_pkg::*;
   import rw_csr_pkg::*;
 (
-  input logic           i_clk,
-  input logic           i_rst_n,
-  input logic           i_psel,
-  input logic           i_penable,
-  input logic           i_pwrite,
-  input logic    [11:0] i_paddr,
-  input logic    [31:0] i_pwdata,
-  input logic           o_pready,
-  input logic           o_trc_vld,
-  // The checks read a few fields of the record
-  /* verilator lint_off UNUSEDSIGNAL */
-  input rw_trc_t        o_trc
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic           i_clk,
+    input logic           i_rst_n,
+    input logic           i_psel,
+    input logic           i_penable,
+    input logic           i_pwrite,
+    input logic    [11:0] i_paddr,
+    input logic    [31:0] i_pwdata,
+    input logic           o_pready,
+    input logic           o_trc_vld,
+    // The checks read a few fields of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rw_trc_t        o_trc
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Timeout window past the limit, per entry of the bank and for the last
   // commit (interface specification, section 7.2)
-  localparam int TO_ENTRY_CYCLES = 121;
-  localparam int TO_COMMIT_CYCLES = 12;
+  localparam int TO_ENTRY_CYCLES = 191;
+  localparam int TO_COMMIT_CYCLES = 19;
   localparam int OTRK_SLACK = N_OTRK * TO_ENTRY_CYCLES + TO_COMMIT_CYCLES;
+  // A pass longer than the stamp range can pass a wrapped age by once
+  localparam int STAMP_WRAP = 256;
   localparam int ITRK_SLACK = (N_ITRK + N_SNP_OUT + N_SNP_IN) * TO_ENTRY_CYCLES + TO_COMMIT_CYCLES;
   localparam int AGE_W = 32;
 
@@ -72,7 +74,7 @@ module rw_ccb_live_prop
   // A settings write restarts every wait, because the new limit applies
   // from then on. So does a stopped engine, which takes no timeout event.
   assign restart = apb_wr && (i_paddr inside {REG_TO_EPOCH, REG_TO_LIMIT, REG_CTRL});
-  assign armed   = en_r && tbl_vld_r && (epoch_r != '0) && (limit_r != '0);
+  assign armed = en_r && tbl_vld_r && (epoch_r != '0) && (limit_r != '0);
   assign limit_wait = age_t'(limit_r) * age_t'(epoch_r);
 
   // ---------------------------------------------------------------------------
@@ -109,7 +111,7 @@ module rw_ccb_live_prop
         hold  = commit && o_trc.tent.t_hold && o_trc.holder_vld && (int'(o_trc.holder) == t);
         if (restart || !armed || moved || hold || !held_r[t]) begin
           wait_r[t] <= '0;
-        end else if (wait_r[t] <= limit_wait + age_t'(ITRK_SLACK)) begin
+        end else if (wait_r[t] <= limit_wait + age_t'(STAMP_WRAP) * age_t'(epoch_r) + age_t'(ITRK_SLACK)) begin
           wait_r[t] <= wait_r[t] + 1'b1;
         end
         if (moved) begin
@@ -135,10 +137,16 @@ module rw_ccb_live_prop
 
   for (genvar t = 0; t < N_TRK; t++) begin : g_live
     localparam int SLACK = (t < ITRK_BASE) ? OTRK_SLACK : ITRK_SLACK;
+    age_t wrap_wait;
+    age_t bound;
+
+    assign wrap_wait = (age_t'(epoch_r) * age_t'(STAMP_WRAP - int'(limit_r)) <= age_t'(SLACK)) ?
+        age_t'(STAMP_WRAP) * age_t'(epoch_r) : '0;
+    assign bound = limit_wait + wrap_wait + age_t'(SLACK);
 
     a_live_trk :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (excused_r[t] || (wait_r[t] <= limit_wait + age_t'(SLACK))));
+      (excused_r[t] || (wait_r[t] <= bound)));
   end
 
 endmodule

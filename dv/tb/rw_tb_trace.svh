@@ -75,7 +75,8 @@ class rw_tb_trace;
   // selection at least every TO_COMMIT_CYCLES, the longest time from a take
   // to its commit, which the last timeout then needs as well.
   localparam int TO_TURN = 10;
-  localparam int TO_COMMIT_CYCLES = 12;
+  localparam int TO_COMMIT_CYCLES = 19;
+  localparam int TO_STAMP_WRAP = 256;
   localparam int TO_OFFER_CYCLES = TO_TURN * TO_COMMIT_CYCLES;
   int to_epoch;
   int to_limit;
@@ -400,8 +401,13 @@ class rw_tb_trace;
         longint latest;
         age = ref_m.now - last_at[trk];
         earliest = (longint'(to_limit) - 1) * longint'(to_epoch);
-        latest = longint'(to_limit) * longint'(to_epoch) + longint'(to_bank_size(trk)) *
-            (longint'(TO_OFFER_CYCLES) + 1) + longint'(TO_COMMIT_CYCLES);
+        latest = longint'(to_bank_size(trk)) * (longint'(TO_OFFER_CYCLES) + 1) +
+            longint'(TO_COMMIT_CYCLES);
+        // A pass longer than the stamp range can pass a wrapped age by once
+        if (longint'(to_epoch) * longint'(TO_STAMP_WRAP - to_limit) <= latest) begin
+          latest += longint'(TO_STAMP_WRAP) * longint'(to_epoch);
+        end
+        latest += longint'(to_limit) * longint'(to_epoch);
         if (age < earliest || age > latest) begin
           ref_m.error($sformatf(
                       "s%0d trace: tracker %0d timed out %0d cycles after its last transition (window %0d to %0d)",
