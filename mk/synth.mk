@@ -28,6 +28,10 @@ syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
   RW_TOP=$(1) RW_FILELIST=$(SYN_FILELIST) WORK_HOME=$(call syn_work,$(1)) \
   NUM_CORES=$(SYN_CORES)
 
+# Endpoint classes that must be timed, which the full block and rw_cfl have
+syn_classes_rw_ccb := "macro pins" "compare flops" "other reg"
+syn_classes_rw_cfl := "compare flops" "other reg"
+
 define syn_run
 	@test -f "$$FLOW_HOME/Makefile" || \
 	  { echo "synth: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
@@ -51,13 +55,23 @@ define syn_run
 	    tail -n 30 $(SYN_BUILD)/$(1)/sta.log; echo "synth $(1): no timing report"; exit 1; \
 	  fi; \
 	  cat $(SYN_BUILD)/$(1)/summary.txt; \
-	  for section in "Cells per unit" "Worst setup slack" "Worst 10 paths"; do \
+	  for section in "Cells per unit" "Worst setup slack" "Setup slack by endpoint class" \
+	                 "Worst 10 paths"; do \
 	    grep -q "^$$section" $(SYN_BUILD)/$(1)/summary.txt || \
 	      { echo "synth $(1): report lacks $$section"; exit 1; }; \
 	  done; \
 	  sed -n '/^Cells per unit/,/^$$/p' $(SYN_BUILD)/$(1)/summary.txt | sed '1d;$$d' | \
 	    grep -Ev '^  [a-z_()]+ +[0-9]+( +[0-9]+  (within|OVER))?$$' && \
 	    { echo "synth $(1): unparsed line in the cell counts"; exit 1; }; \
+	  sed -n '/^Setup slack by endpoint class/,/^$$/p' $(SYN_BUILD)/$(1)/summary.txt | \
+	    sed '1d;$$d' > $(SYN_BUILD)/$(1)/classes.txt; \
+	  grep -Ev '^  (macro pins|compare flops|other reg|other port) +(-?[0-9]+\.[0-9]  (met  |SHORT|-    )  .+|none)$$' \
+	    $(SYN_BUILD)/$(1)/classes.txt && \
+	    { echo "synth $(1): unparsed line in the endpoint classes"; exit 1; }; \
+	  for class in $(syn_classes_$(1)); do \
+	    grep -Eq "^  $$class +-?[0-9]" $(SYN_BUILD)/$(1)/classes.txt || \
+	      { echo "synth $(1): no slack for $$class"; exit 1; }; \
+	  done; \
 	  if [ $$status -ne 0 ]; then echo "synth $(1): FAIL"; exit 1; fi; \
 	  echo "synth $(1): pass"
 endef

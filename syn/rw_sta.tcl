@@ -51,17 +51,30 @@ foreach inst [get_cells *] {
   }
 }
 
-set cells  [dict create]
-set macros 0
+# Macros and the conflict unit's compare result flops are kept by name for
+# the endpoint classes of the timing section
+set cells     [dict create]
+set macros    0
+set mac_cells {}
+set cmp_cells {}
+set special   [dict create]
+set cmp_flop  {^(u_cfl/)?grp_(hit|woke|stale|idx)_r\y}
 foreach inst [get_cells -hierarchical *] {
   if {[get_property $inst is_hierarchical]} {
     continue
   }
-  if {[string match fake* [get_property $inst ref_name]]} {
+  set name [get_full_name $inst]
+  set ref  [get_property $inst ref_name]
+  if {[string match fake* $ref]} {
     incr macros
+    lappend mac_cells $inst
+    dict set special $name macro
     continue
   }
-  set name [get_full_name $inst]
+  if {[string match DFF* $ref] && [regexp $cmp_flop [string map {\\ ""} $name]]} {
+    lappend cmp_cells $inst
+    dict set special $name compare
+  }
   set head [lindex [split $name /] 0]
   if {$top ne "rw_ccb"} {
     set unit $top
@@ -132,6 +145,51 @@ foreach group {core_clk ports} {
   }
 }
 
+# Paths into macro pins and into the compare result flops must keep a tenth
+# of the period, because placement adds the most wire to their wide nets.
+# The rest is the worst of the endpoint list that is neither.
+set period [get_property [get_clocks core_clk] period]
+set margin [expr {ceil($period / 10.0)}]
+
+proc worst_into {cells} {
+  if {[llength $cells] == 0} {
+    return {}
+  }
+  set found [find_timing_paths -path_delay max -to $cells -sort_by_slack \
+               -group_path_count 1 -endpoint_path_count 1]
+  set best {}
+  foreach path_end $found {
+    set slack [get_property $path_end slack]
+    if {$best eq {} || $slack < [lindex $best 0]} {
+      set best [list $slack [get_full_name [get_property $path_end startpoint]] \
+                  [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
+  return $best
+}
+
+set class_worst [dict create]
+foreach {class class_cells} [list macro $mac_cells compare $cmp_cells] {
+  set best [worst_into $class_cells]
+  if {$best ne {}} {
+    dict set class_worst $class $best
+  }
+}
+
+set rest [dict create]
+foreach group {core_clk ports} {
+  set group_ends [find_timing_paths -path_delay max -path_group $group -sort_by_slack \
+                    -group_path_count 5000 -endpoint_path_count 1]
+  foreach path_end $group_ends {
+    set end [get_full_name [get_property $path_end endpoint]]
+    if {![dict exists $special [regsub {/[^/]+$} $end ""]]} {
+      dict set rest $group [list [get_property $path_end slack] \
+                              [get_full_name [get_property $path_end startpoint]] $end]
+      break
+    }
+  }
+}
+
 report_checks -path_delay max -sort_by_slack -group_path_count $n_paths \
   -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
   > $out_dir/paths.rpt
@@ -144,7 +202,6 @@ report_checks -path_delay min -sort_by_slack -group_path_count $n_paths \
 
 set fh [open $out_dir/summary.txt w]
 
-set period [get_property [get_clocks core_clk] period]
 puts $fh [format "Synthesis of %s, ASAP7 slow corner, clock %.0f ps" $top $period]
 puts $fh ""
 puts $fh "Cells per unit (macros excluded), cells, budget"
@@ -176,6 +233,38 @@ dict for {group slack} $groups {
   puts $fh [format "  %-12s %9.1f" $label $slack]
 }
 puts $fh ""
+
+# The full block must have both classes, and rw_cfl alone its compare flops
+set need_class [dict create macro [expr {$top eq "rw_ccb"}] \
+                  compare [expr {$top eq "rw_ccb" || $top eq "rw_cfl"}]]
+set short 0
+puts $fh [format "Setup slack by endpoint class, margin %.0f ps (slack ps, verdict, worst path)" \
+            $margin]
+foreach {class label} {macro "macro pins" compare "compare flops"} {
+  if {[dict exists $class_worst $class]} {
+    lassign [dict get $class_worst $class] slack start end
+    set verdict [expr {$slack >= $margin ? "met" : "SHORT"}]
+    if {$slack < $margin} {
+      set short 1
+    }
+    puts $fh [format "  %-14s %9.1f  %-5s  %s -> %s" $label $slack $verdict $start $end]
+  } elseif {[dict get $need_class $class]} {
+    puts "sta: no path found into the $label"
+    exit 1
+  } else {
+    puts $fh [format "  %-14s %9s" $label "none"]
+  }
+}
+foreach {group label} {core_clk "other reg" ports "other port"} {
+  if {[dict exists $rest $group]} {
+    lassign [dict get $rest $group] slack start end
+    puts $fh [format "  %-14s %9.1f  %-5s  %s -> %s" $label $slack "-" $start $end]
+  } elseif {[dict exists $groups $group]} {
+    puts "sta: every listed $group path ends at a macro or compare flop"
+    exit 1
+  }
+}
+puts $fh ""
 puts $fh "Worst $n_paths paths, one per bus pair (slack ps, startpoint, endpoint)"
 foreach path $worst {
   lassign $path slack start end
@@ -185,6 +274,9 @@ close $fh
 
 set failed 0
 if {$wns < 0} {
+  set failed 1
+}
+if {$short} {
   set failed 1
 }
 if {$over || ($top eq "rw_ccb" && $total > $budget)} {
