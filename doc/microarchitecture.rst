@@ -92,9 +92,10 @@ the skid entry becomes the lookup entry.
 The CAM compare and the tracker and filter reads share one port. It is
 given, from flops, to the lookup entry when that entry repeats its reads,
 otherwise to the skid entry when it is full, and otherwise to the select
-candidate. An event for an existing tracker takes its line address from the
-tracker entry in lookup. A wake or a resend replay needs the CAM and the
-filter with that address, so it spends two extra cycles in lookup.
+candidate. For the candidate the CAM and the filter are read for select's
+pick (section 3.6). An event for an existing tracker takes its line address
+from the tracker entry in lookup. A wake or a resend replay needs the CAM
+and the filter with that address, so it spends two extra cycles in lookup.
 
 3.2 Sides and codes
 -------------------
@@ -218,8 +219,9 @@ only whether the skid entry is free, so its admission, pops, preallocation
 and wake takes never wait for the hold. The table RAM is read in every
 cycle that lookup holds an event and no window read takes its port, and the
 table read registers load in every cycle, so neither depends on the hold.
-Every RAM address and every CAM compare operand comes from a register: the
-select candidate, an entry of lookup, or the registered holder.
+Every RAM address and every CAM compare operand of the read port comes
+from a register (the address copy of a lookup entry, the registered holder)
+or from select's pick, never from the hold (section 3.6).
 
 The table index is formed in lookup from the filter state of the hit way,
 the holder that the CAM encode gives and that holder's tracker state, in
@@ -278,6 +280,70 @@ Snoop that meets a holder after a repeated compare    1
 
 The uncontended latencies of section 10.1 do not change, because an event
 that finds lookup free passes as before.
+
+3.6 Read port timing
+--------------------
+
+Placement adds the most wire delay to the nets that reach many macros or
+CAM entries. At full size the address and enable of the filter reach the
+eight macros of a bank, and the CAM compare operand reaches 272 entries of
+40 bits. Every path that ends at a RAM macro pin or at a compare result
+flop of the conflict unit (``grp_hit_r``, ``grp_woke_r``, ``grp_stale_r``,
+``grp_idx_r``) must therefore keep at least a tenth of the clock period
+(188 ps) of setup slack in ``make synth`` at full size. ``make synth``
+reports the worst path of each of these two endpoint classes apart from
+the other register and port paths, and fails when a class is below the
+margin or missing from the report.
+
+The read ports are built to that margin as given in the following table.
+
+==============  ======================================  ===========================
+Port            Address or operand                      Valid
+==============  ======================================  ===========================
+CAM compare     Address copy of the lookup or skid      Lookup entry's needs, the
+                entry, or the address of select's pick  skid entry's kind, or the
+                among the four new-event sources        pick's source
+Filter read     Same as the CAM compare                 Same as the CAM compare
+Tracker entry   Own tracker of the lookup or skid       Lookup entry's needs, the
+                entry, the registered holder, or the    skid entry's kind, or the
+                tracker of select's pick                candidate's source
+Table read      Index formed in lookup (section 3.5)    Lookup valid, or the window
+==============  ======================================  ===========================
+
+Each lookup register keeps a copy of its line address. The copy is loaded
+when select takes the event and again when the event's own tracker entry
+arrives. A flop of its own names the register that the port serves, which
+is the lookup entry when the port flop is set and the skid entry
+otherwise. An entry's CAM operand and filter address therefore pass only
+the choice between the two copies and the choice between a copy and the
+pick, both made by flops, and the skid entry's read needs are decoded from
+the register that this flop names. The lookup register flop is not used
+here, because it reaches every field of both registers through a long
+buffer chain.
+
+The pick is the winner of select's class arbitration among the eligible
+sources while the engine is enabled. The fast release block of section 6
+stops only the take, and the winner does not depend on it, so the pick
+equals the candidate whenever an event is taken. The CAM compare and the
+filter read of the candidate are issued for the pick, and a read that is
+not taken is dropped by the current-read flags of lookup. Such a read still
+takes its filter bank from the write-buffer drain for that cycle, and its
+result can move the victim pointer of section 4.3. The release compares
+against every stage therefore never reach a read address, chip enable or
+compare operand. The pick's address is taken from the four new-event
+sources alone, because no other source reads the CAM or the filter for
+itself, and the pick's tracker from the other ten. The tracker read of the
+candidate is still issued only for an event that can be taken, because a
+timeout's read takes the stamp port of its tracker bank from the sweep
+(section 7.5).
+
+A hold, kill or replay decided in lookup, a fast release and a read result
+never reach a read address, chip enable or compare operand of the read port
+in the same cycle. The table read address is the exception, because the
+table index is formed in lookup from the CAM, filter and tracker results.
+To keep its margin, the filter's result stage chooses the RAM of every way
+from a flop of that way, so the bank choice needs no buffer tree ahead of
+the way compare.
 
 4. Table Entry
 ==============

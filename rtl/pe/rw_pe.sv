@@ -290,6 +290,12 @@ module rw_pe
   logic       rel_claim;
   logic       rel_ack_pop;
   logic       lkp_ready;
+  logic       pick_vld;
+  logic       pick_new;
+  logic       pick_sf;
+  logic       pick_to;
+  rw_addr_t   pick_addr;
+  rw_trk_t    pick_trk;
   logic       cand_vld;
   rw_pe_sel_t cand;
   logic       take;
@@ -318,6 +324,12 @@ module rw_pe
     .o_slot_alloc_two (o_slot_alloc_two),
     .i_oq_afull       (i_oq_afull),
     .i_lkp_ready      (lkp_ready),
+    .o_pick_vld       (pick_vld),
+    .o_pick_new       (pick_new),
+    .o_pick_sf        (pick_sf),
+    .o_pick_to        (pick_to),
+    .o_pick_addr      (pick_addr),
+    .o_pick_trk       (pick_trk),
     .o_cand_vld       (cand_vld),
     .o_cand           (cand),
     .o_take           (take)
@@ -363,6 +375,12 @@ module rw_pe
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_peer_lost   (i_peer_lost),
+    .i_pick_vld    (pick_vld),
+    .i_pick_new    (pick_new),
+    .i_pick_sf     (pick_sf),
+    .i_pick_to     (pick_to),
+    .i_pick_addr   (pick_addr),
+    .i_pick_trk    (pick_trk),
     .i_cand_vld    (cand_vld),
     .i_cand        (cand),
     .i_take        (take),

@@ -13,6 +13,12 @@ module rw_pe_lkp
   input logic i_peer_lost,
 
   // Select
+  input  logic       i_pick_vld,
+  input  logic       i_pick_new,
+  input  logic       i_pick_sf,
+  input  logic       i_pick_to,
+  input  rw_addr_t   i_pick_addr,
+  input  rw_trk_t    i_pick_trk,
   input  logic       i_cand_vld,
   input  rw_pe_sel_t i_cand,
   input  logic       i_take,
@@ -215,24 +221,27 @@ module rw_pe_lkp
   assign want_trk   = want_trk_r;
   assign rd_hent    = port_r && want_hent && (!need_trk || own_have);
 
-  // Reads not for the lookup entry go to the skid entry or the candidate
+  // Reads not for the lookup entry go to the skid entry or the candidate.
+  // The CAM and the filter read for select's pick before the release block
+  // is known, and the read counts only if the pick is taken. The skid entry
+  // is named by the flop that chooses the address copy, because the lookup
+  // register flop reaches every field of both entries through a long buffer
+  // chain.
   logic       both;
-  logic       next_vld;
-  logic       next_new;
-  rw_pe_src_e next_src;
-  rw_trk_t    next_trk;
-  rw_addr_t   next_addr;
   logic       iss_ok;
   logic       iss_reg;
+  logic       rd_ent_r;
+  rw_pe_src_e rd_src;
+  logic       rd_new;
+  rw_trk_t    rd_trk;
 
-  assign both      = vld_r && skid_vld;
-  assign next_vld  = both || i_cand_vld;
-  assign next_new  = both ? skid.is_new : i_cand.is_new;
-  assign next_src  = both ? skid.src : i_cand.src;
-  assign next_trk  = both ? skid.trk : i_cand.trk;
-  assign next_addr = both ? skid.evt.addr : i_cand.evt.addr;
-  assign iss_ok   = port_r || both || i_take;
-  assign iss_reg  = port_r ? head_r : (vld_r ? !head_r : head_r);
+  assign rd_src  = entry_r[rd_ent_r].src;
+  assign rd_new  = entry_r[rd_ent_r].is_new;
+  assign rd_trk  = entry_r[rd_ent_r].trk;
+
+  assign both    = vld_r && skid_vld;
+  assign iss_ok  = port_r || both || i_take;
+  assign iss_reg = port_r ? head_r : (vld_r ? !head_r : head_r);
 
   always_comb begin
     if (port_r) begin
@@ -240,19 +249,32 @@ module rw_pe_lkp
       o_trk_rd_trk = rd_hent ? want_trk : lkp.trk;
       o_trk_rd_to  = vld_r && !rd_hent && timeout;
       o_cmp_vld    = vld_r && need_cmp && addr_ok;
-      o_cmp_addr   = line_reg;
       o_sf_rd_vld  = vld_r && need_sf && addr_ok;
-      o_sf_rd_addr = line_reg;
+    end else if (both) begin
+      o_trk_rd_vld = !rd_new;
+      o_trk_rd_trk = rd_trk;
+      o_trk_rd_to  = src_is_timeout(rd_src);
+      o_cmp_vld    = rd_new;
+      o_sf_rd_vld  = (rd_src == SRC_LNK_REQ) || (rd_src == SRC_FAB_SNP);
     end else begin
-      o_trk_rd_vld = next_vld && !next_new;
-      o_trk_rd_trk = next_trk;
-      o_trk_rd_to  = next_vld && src_is_timeout(next_src);
-      o_cmp_vld    = next_vld && next_new;
-      o_cmp_addr   = next_addr;
-      o_sf_rd_vld  = next_vld && ((next_src == SRC_LNK_REQ) || (next_src == SRC_FAB_SNP));
-      o_sf_rd_addr = next_addr;
+      o_trk_rd_vld = i_cand_vld && !i_pick_new;
+      o_trk_rd_trk = i_pick_trk;
+      o_trk_rd_to  = i_cand_vld && i_pick_to;
+      o_cmp_vld    = i_pick_vld && i_pick_new;
+      o_sf_rd_vld  = i_pick_vld && i_pick_sf;
     end
   end
+
+  // Each entry keeps a copy of its line address, loaded when the event is
+  // taken and again when its own tracker entry arrives. The CAM operand and
+  // the filter address of an entry are read from that copy, so they pass
+  // one select from flops and never the entry or tracker multiplexers.
+  rw_addr_t [1:0] rd_addr_r;
+  logic           rd_from_ent;
+
+  assign rd_from_ent  = port_r || (&entry_vld_r);
+  assign o_cmp_addr   = rd_from_ent ? rd_addr_r[rd_ent_r] : i_pick_addr;
+  assign o_sf_rd_addr = o_cmp_addr;
 
   // ---------------------------------------------------------------------------
   // Interlock
@@ -559,16 +581,21 @@ module rw_pe_lkp
 
   logic head_new;
   logic iss_here;
+  logic port_nxt;
 
   // The event of the next lookup entry differs from this one's
   assign head_new = leave || !vld_r;
   assign iss_here = iss_ok && (iss_reg == head_nxt);
+
+  // An entry that moves up without current reads takes the port at once
+  assign port_nxt = head_new ? ((skid_vld || i_take) && !iss_here) : port_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       entry_vld_r <= '0;
       head_r      <= 1'b0;
       port_r      <= 1'b0;
+      rd_ent_r    <= 1'b1;
       cur_trk_r   <= 1'b0;
       cur_cmp_r   <= 1'b0;
       cur_sf_r    <= 1'b0;
@@ -576,7 +603,9 @@ module rw_pe_lkp
       cur_hent_r  <= 1'b0;
       want_hent_r <= 1'b0;
     end else begin
-      head_r <= head_nxt;
+      head_r   <= head_nxt;
+      port_r   <= port_nxt;
+      rd_ent_r <= port_nxt ? head_nxt : !head_nxt;
       if (leave) begin
         entry_vld_r[head_r] <= 1'b0;
       end
@@ -589,13 +618,10 @@ module rw_pe_lkp
       cur_sf_r   <= iss_here && o_sf_rd_vld && i_sf_rd_rdy;
       cur_hent_r <= iss_here && rd_hent;
 
-      // An entry that moves up without current reads takes the port at once
       if (head_new) begin
-        port_r      <= (skid_vld || i_take) && !iss_here;
         ent_cap_r   <= 1'b0;
         want_hent_r <= 1'b0;
       end else begin
-        port_r <= port_next;
         if (cur_trk_r) begin
           ent_cap_r <= 1'b1;
         end
@@ -609,7 +635,11 @@ module rw_pe_lkp
   // Wide registers load from flops only
   always_ff @(posedge i_clk) begin
     if (i_take) begin
-      entry_r[tgt] <= i_cand;
+      entry_r[tgt]   <= i_cand;
+      rd_addr_r[tgt] <= i_cand.evt.addr;
+    end
+    if (cur_trk_r && !lkp.is_new) begin
+      rd_addr_r[head_r] <= i_trk_rd_ent.addr;
     end
     if (cur_trk_r) begin
       ent_r <= i_trk_rd_ent;
@@ -661,6 +691,21 @@ module rw_pe_lkp
 
   a_port_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_r |-> vld_r);
+
+  // The address copies stand for the line and the skid event's address
+  a_rd_addr_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vld_r && addr_ok |-> rd_addr_r[head_r] == line_reg);
+
+  a_rd_addr_skid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skid_vld |-> rd_addr_r[!head_r] == skid.evt.addr);
+
+  a_rd_ent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_ent_r == (port_r ? head_r : !head_r));
+
+  a_cur_trk_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_trk_r |-> vld_r);
 
   // A pending way always belongs to a request still at work
   a_pend_owner_busy :

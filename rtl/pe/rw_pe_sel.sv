@@ -41,6 +41,12 @@ module rw_pe_sel
 
   // Lookup
   input  logic       i_lkp_ready,
+  output logic       o_pick_vld,
+  output logic       o_pick_new,
+  output logic       o_pick_sf,
+  output logic       o_pick_to,
+  output rw_addr_t   o_pick_addr,
+  output rw_trk_t    o_pick_trk,
   output logic       o_cand_vld,
   output rw_pe_sel_t o_cand,
   output logic       o_take
@@ -133,12 +139,6 @@ module rw_pe_sel
     elig[SRC_ITRK_TO] = i_src_vld[SRC_ITRK_TO] && room_rsp;
     elig[SRC_OTRK_PL] = i_src_vld[SRC_OTRK_PL] && room_rsp;
     elig[SRC_ITRK_PL] = i_src_vld[SRC_ITRK_PL] && room_rsp;
-
-    // Nothing while disabled, and nothing while a fast release waits on the
-    // pipeline, so the release is never starved by new events on its line
-    if (!i_en || i_rel_block) begin
-      elig = '0;
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -261,9 +261,36 @@ module rw_pe_sel
     o_cand.evt.trk_vld = !src_is_new(src);
   end
 
-  assign o_cand_vld = |gnt;
+  // Nothing is taken while disabled, or while a fast release waits on the
+  // pipeline, so the release is never starved by new events on its line.
+  // Both stop the take only. The winner is the same without them, so the
+  // CAM and filter reads are issued from the pick, which keeps the release
+  // compares of every stage off the read address and enable.
+  assign o_pick_vld = i_en && (|gnt);
+  assign o_cand_vld = o_pick_vld && !i_rel_block;
   assign o_take     = o_cand_vld && i_lkp_ready;
   assign o_src_pop  = o_take ? gnt : '0;
+
+  // The read ports take the pick's kind, address and tracker straight from
+  // the grants rather than through the encoded source of the candidate.
+  // Only the new-event sources compare and read the filter, and only the
+  // others read their tracker.
+  assign o_pick_new = gnt[SRC_FAB_REQ] || gnt[SRC_FAB_SNP] || gnt[SRC_LNK_REQ] ||
+                      gnt[SRC_LNK_SNP];
+  assign o_pick_sf  = gnt[SRC_LNK_REQ] || gnt[SRC_FAB_SNP];
+  assign o_pick_to  = gnt[SRC_OTRK_TO] || gnt[SRC_ITRK_TO];
+
+  always_comb begin
+    o_pick_addr = '0;
+    o_pick_trk  = '0;
+    for (int s = 0; s < N_SRC; s++) begin
+      if (src_is_new(rw_pe_src_e'(s))) begin
+        o_pick_addr |= gnt[s] ? i_src_evt[s].addr : '0;
+      end else begin
+        o_pick_trk |= gnt[s] ? i_src_evt[s].trk : '0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Preallocation
@@ -334,6 +361,19 @@ module rw_pe_sel
   a_new_resources :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_take && o_cand.is_new |-> i_trk_avail[o_cand.kind] && i_slot_avail1[o_cand.kind]);
+
+  a_pick_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pick_vld && o_cand.is_new |-> o_pick_addr == o_cand.evt.addr);
+
+  a_pick_trk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pick_vld && !o_cand.is_new |-> o_pick_trk == o_cand.trk);
+
+  a_pick_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pick_vld |-> (o_pick_new == o_cand.is_new) && (o_pick_to == src_is_timeout(o_cand.src)) &&
+                   (o_pick_sf == ((o_cand.src == SRC_LNK_REQ) || (o_cand.src == SRC_FAB_SNP))));
 
   a_starve_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

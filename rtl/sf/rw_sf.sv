@@ -175,11 +175,11 @@ module rw_sf
   // Result stage
   // ---------------------------------------------------------------------------
 
-  logic                    res_vld_r;
-  bank_t                   res_bank_r;
-  rw_tag_t                 res_tag_r;
-  logic      [SF_WAYS-1:0] fwd_vld_r;
-  rw_sfway_t [SF_WAYS-1:0] fwd_ent_r;
+  logic                                 res_vld_r;
+  logic      [  BANKS-1:0][SF_WAYS-1:0] res_ram_r;
+  rw_tag_t                              res_tag_r;
+  logic      [SF_WAYS-1:0]              fwd_vld_r;
+  rw_sfway_t [SF_WAYS-1:0]              fwd_ent_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,12 +189,18 @@ module rw_sf
     end
   end
 
+  // Every way keeps its own flop for each RAM it may take, because a single
+  // bank flop needed a buffer tree to reach the selects of every way
   always_ff @(posedge i_clk) begin
     if (rd_acc) begin
-      res_bank_r <= rd_bank;
-      res_tag_r  <= addr_tag(i_rd_addr);
-      fwd_vld_r  <= fwd_vld;
-      fwd_ent_r  <= fwd_ent;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int w = 0; w < SF_WAYS; w++) begin
+          res_ram_r[b][w] <= (rd_bank == bank_t'(b)) && !fwd_vld[w];
+        end
+      end
+      res_tag_r <= addr_tag(i_rd_addr);
+      fwd_vld_r <= fwd_vld;
+      fwd_ent_r <= fwd_ent;
     end
   end
 
@@ -206,7 +212,10 @@ module rw_sf
 
   always_comb begin
     for (int w = 0; w < SF_WAYS; w++) begin
-      ways[w] = fwd_vld_r[w] ? fwd_ent_r[w] : ram_rdata[res_bank_r][w];
+      ways[w] = fwd_vld_r[w] ? fwd_ent_r[w] : '0;
+      for (int b = 0; b < BANKS; b++) begin
+        ways[w] |= res_ram_r[b][w] ? ram_rdata[b][w] : '0;
+      end
       match[w]    = (ways[w].tag == res_tag_r) &&
                     ((ways[w].st != FST_I) || ways[w].pin || ways[w].pend);
       way_free[w] = (ways[w].st == FST_I) && !ways[w].pin && !ways[w].pend;
