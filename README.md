@@ -145,7 +145,8 @@ with the RAM macros as black boxes.
 | Engine pipeline model, 2 request trackers, 1 snoop entry, requests on the shared filter set, starvation limit 1 | 1,228,512 states, no error, 105 s, one cover point not reached (see known issues) | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 26 tasks pass and 8 fail: the three D3 tasks and `pe_row/timeout` (listed), and four tasks whose file lists lacked files the tracker bank and allocator now read, since corrected (`trk_cons`, `dbuf_cons`: 4 of 4 pass alone) | every task | `make formal` |
 | Logic area, full set, macros excluded | 172,338 cells | 150,000 cells | `make synth` |
-| Worst setup slack, slow corner, 533 MHz | +56.6 ps (register paths), +507.9 ps (port paths) | 0 ps | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | +135.7 ps (register paths), +483.2 ps (port paths) | 0 ps | `make synth` |
+| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +208.8 ps (macro pins), +386.9 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
 
 The cells per unit from the same run are given below against the budget of
 the microarchitecture specification.
