@@ -155,7 +155,8 @@ with the RAM macros as black boxes.
 | Proofs at small sizes (formal verification document) | 26 tasks pass and 8 fail: the three D3 tasks and `pe_row/timeout` (listed), and four tasks whose file lists lacked files the tracker bank and allocator now read, since corrected (`trk_cons`, `dbuf_cons`: 4 of 4 pass alone) | every task | `make formal` |
 | Logic area, full set, macros excluded | 172,338 cells | 150,000 cells | `make synth` |
 | Logic area, reduced set, macros excluded | 106,316 cells and 64 macros, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
-| Worst setup slack, slow corner, 533 MHz | +56.6 ps (register paths), +507.9 ps (port paths) | 0 ps | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | +135.7 ps (register paths), +483.2 ps (port paths) | 0 ps | `make synth` |
+| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +208.8 ps (macro pins), +386.9 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
 
 The cells per unit from the same run are given below against the budget of
 the microarchitecture specification.
