@@ -480,3 +480,128 @@ following table.
      - csr.refuse (unit bench, seeds 1 to 3), make test-table, and
        pe_row/req_known, snp_known and evict_known with the rule as an
        assumption (formal verification document, section 7.4)
+   * - DR-42
+     - Started from random flop and memory contents, the netlist fails
+       ``a_hdr_hold`` at the first clock edge (seeds 1, 7 and 8), and the
+       RTL fires RAM address range checks before reset. The testbench drove
+       reset only from the first falling edge, and the range checks had no
+       reset condition.
+     - Minor
+     - The testbench holds every reset low from time zero. The RAM
+       wrappers take the reset for their range checks, which carry a
+       disable condition. No RTL reset fault was found.
+     - flow_rds, flow_wb, rand_s1 and reset_mid at initial-value seeds 1, 7
+       and 8 in make test; make gate at the same seeds
+   * - DR-43
+     - The interface specification gave no upper bound for the time a
+       timeout is raised after its limit, and the trace check allowed 64
+       cycles, which a bank whose entries come due at once exceeds
+       (timeout_answer_window with answers 10 cycles later).
+     - Minor
+     - The window is stated in the interface specification, section 7.2,
+       from the epoch tick, the sweep, the offer rate and the commit
+       bound, and the trace check and a_live_trk use it.
+     - timeout_answer_behind (pass)
+   * - DR-44
+     - Paths into the filter RAM address, the RAM chip enables, the table
+       read address and the compare result flops kept 42 to 226 ps of slack
+       before placement, which placement can take.
+     - Timing
+     - Reads are issued for select's pick, entry addresses come from
+       per-entry copies chosen by a flop, and each filter way's RAM is
+       chosen by a flop of that way (microarchitecture specification,
+       section 3.6). make synth fails when these paths keep less than
+       188 ps.
+     - make synth at full size: +208.8 ps at macro pins, +386.9 ps at the
+       compare result flops
+   * - DR-45
+     - The RAM wrappers chose flops for any array up to 4,096 bits, so the
+       reduced set built some arrays from flops that the full set places
+       as macros, and its layout timed a different design.
+     - Minor
+     - Every wrapper instance states its storage, the same at both sizes.
+     - make synth-unit UNIT=rw_ccb RW_SIZE=reduced (106,316 cells, 64
+       macros)
+
+7. Data Buffer Write Buses, Table Load Rule and Timeout Window
+=============================================================
+
+The data buffer's shared write buses and one-hot read selects (sections 8.1
+and 8.3 of the microarchitecture specification), the table load rule
+(section 4.5 and the interface specification, sections 6.2 and 6.3), the
+timeout window (interface specification, section 7.2), the storage rule of
+the RAM wrappers and the port constraints of the implementation document
+were reviewed from the changed specifications by a reviewer who had no part
+in them. The cases worked were both write ports on one beat number in one
+cycle, back-to-back streams, a full buffer, a reset in mid-operation, a read
+of a line whose last beat is being written, a release and a new allocation
+of one slot, refused rows in a boot load and a quiesce reload, a reset in
+mid-load, and a bank that comes due at once. The findings are listed in the
+following table. The other cases worked without a finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-46
+     - A reload at quiesce step 3 refuses a row. Software writes
+       QSC.STEP = 2 without clearing TBL_STAT, so the bridge stays stopped
+       while step 2 relies on its snoops, and the peer's snoop entries
+       time out.
+     - Deadlock
+     - The load procedure never leaves step 3 with REFUSED set. Without a
+       corrected table, software writes the previous table again and clears
+       TBL_STAT within the step's time limit (interface specification,
+       section 6.3).
+     - None. The procedure is software's, and no test reloads a refused row
+       at step 3.
+   * - DR-47
+     - A load refuses rows i and j. TBL_STAT names i only, software
+       corrects i and clears TBL_STAT, and the engine runs with the old
+       row at j.
+     - Data corruption
+     - Software clears TBL_STAT, writes the whole corrected table again and
+       checks REFUSED once more (interface specification, section 6.2).
+     - csr.refuse checks the first refused index
+   * - DR-48
+     - A reset in mid-load clears TBL_STAT, and software sets TBL_VLD on a
+       table whose unwritten rows hold power-up contents that the load
+       rule never checked.
+     - Data corruption
+     - A table is used again after a reset only if its load ended with
+       REFUSED clear before the reset, otherwise it is loaded again
+       (interface specification, section 8).
+     - None
+   * - DR-49
+     - With TO_EPOCH.CYCLES = 1 and a sweep pass longer than 256 - L
+       epochs, an entry's 8-bit stamp wraps, the sweep passes it by, and
+       its timeout comes 4,065 cycles after its write against the stated
+       3,899.
+     - Minor
+     - The window states the condition E x (256 - L) > N x 191 + 19, which
+       the reset values meet, and adds 256 epochs below it. The trace
+       check and a_live_trk follow (interface specification, section 7.2).
+     - Run on a unit bench of the tracker bank outside the suite. No test
+       of the suite sets such a small epoch.
+   * - DR-50
+     - An event taken into the skid entry behind a woken snoop held in
+       lookup commits 16 to 19 cycles after its take, against the 12 of the
+       window's derivation, and a fast release can stop select for about
+       16 cycles.
+     - Minor
+     - The derivation counts 19 cycles from a take to its commit and
+       between two selections (interface specification, section 7.2).
+     - timeout_answer_behind and the timeout tests against the new window
+   * - DR-51
+     - Each unit run allows 1,266 ps on its side of a port, so two joined
+       unit paths can take 2,532 ps against a cycle of 1,826 ps, and both
+       unit runs pass.
+     - Timing sign-off gap
+     - Joined unit paths are timed only by make synth at full size before
+       placement. Stated in the implementation document, section 3.
+     - make synth (register paths +135.7 ps)

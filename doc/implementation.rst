@@ -108,7 +108,10 @@ All outputs     560 ps    40 ps     About 30 % of the cycle outside
 ==============  ========  ========  =====================================
 
 Unit runs apply the same budget to the unit's own ports. Port paths are
-reported in a path group of their own, apart from register paths.
+reported in a path group of their own, apart from register paths. Two unit
+runs each allow their own side of a joined port path 1,266 ps, so the two
+sides together are checked only by ``make synth``, which times the whole
+block before placement. No layout times a path across two units.
 
 The only exception is a false path from ``i_rst_n``. It applies only to the
 netlist check of ``make synth``, because reset reaches thousands of flops

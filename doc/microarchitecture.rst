@@ -811,8 +811,11 @@ that earlier due entries wait for select.
 An age of 15 or more counts as 15. The sweep sets the entry's old bit when
 it judges an age of 15 or more, and a state write clears it, so a stamp
 that the epoch number later wraps past still reads as old. The wrap takes
-256 epochs and a pass takes at most 144 cycles plus the engine's reads, so
-every entry is judged before it can wrap, even at one cycle per epoch.
+256 epochs. A pass takes one cycle per entry plus the time the sweep waits
+while due entries are offered, up to N x 191 cycles for a bank of N entries
+(interface specification, section 7.2), so every entry is judged before it
+can wrap when TO_EPOCH.CYCLES x (256 - TO_LIMIT.TO) exceeds that. With a
+smaller epoch a stamp can wrap and the entry is passed by for one pass.
 
 The exception is a sweep that stays stopped for more than 240 epochs, which
 happens while select leaves a timeout untaken that long. Select does so
