@@ -417,19 +417,91 @@ without a log entry.
 -------------
 
 Every row that the entry format can hold is either carried out by the
-engine or refused when it is loaded. A row is refused when all of the
-following hold, whatever its index:
+engine or refused when it is loaded. The rule reads the 64-bit entry alone,
+never its index, so it can be checked in the cycle that the entry is
+written. An invalid entry (``vld`` clear) is never refused, because the
+engine only gives it the error completion of section 4.4. A valid entry is
+refused when it is of one of the kinds in the following table.
 
-* ``vld``, ``t_hold`` and ``save`` are set,
-* ``t_free`` is clear,
-* at least one of ``t_alloc``, ``t_wait`` and ``t_park`` is set.
+====  =====================================  =================================
+Kind  Refused entry                          Reason
+====  =====================================  =================================
+1     A reserved bit is set                  The bits are kept for later
+                                             fields
+2     A message names a queue code above 8,  Not a message of section 4.2
+      or a variant its queue does not
+      define (2 or 3 on FAB_REQ, FAB_SNP,
+      LNK_REQ and LNK_RSP, 1 to 3 on
+      LNK_SNP, 3 on LNK_DAT)
+3     A message has an opcode that its       The channel cannot carry it
+      queue does not carry (see below)
+4     msg0 and msg1 name the same queue      Commit pushes each queue once
+5     SF_ALLOC with a message on LNK_SNP     The victim's back-invalidation
+                                             needs that queue
+6     ``frel`` is 3                          Not a code
+7     ``frel`` is set together with          A freed tracker cannot be armed
+      ``t_free``
+8     FREL_ON_TX with the CompAck (FAB_RSP   The parked CompAck is msg1
+      variant 2) in msg0                     (protocol specification,
+                                             convention 7)
+9     More than one of ``t_alloc``,          An event takes one tracker
+      ``t_wait`` and ``t_park``              action
+10    ``t_hold`` without ``t_free``          The own tracker would be kept
+                                             without a state of its own
+====  =====================================  =================================
 
-Such a row keeps a new event's tracker and saves under ``t_hold``, so its
-commit would have to write the holder's entry and the event's own entry,
-and commit has one tracker entry write. The tracker actions are defined for
-new events only, so the index is not looked at. Carrying these rows out was
-not chosen, because it needs a second commit cycle for one row class, with
-select told a cycle ahead, for a combination that no shipped row uses.
+The opcodes that each queue carries are given in the following table.
+
+====================  ========================================================
+Queue                 Opcodes
+====================  ========================================================
+FAB_REQ               ReadShared, ReadUnique, CleanUnique, WriteBack
+LNK_REQ               ReadShared, ReadUnique, CleanUnique, WriteBack, Evict
+FAB_SNP, LNK_SNP      SnpShared, SnpUnique
+FAB_RSP               Comp, WrGo, SnpRsp, CompAck, ErrRsp
+LNK_RSP               Comp, WrGo, SnpRsp, CompAck, OwnedLocal, Stale, ErrRsp
+FAB_DAT, LNK_DAT      CompData, SnpRspData, WrData
+====================  ========================================================
+
+Under ``t_hold`` the next state is written to the holder. A new event that
+its row also keeps would get no state of its own, and with ``save`` it
+would need the holder's entry and its own written, and commit has one
+tracker entry write. Kind 10 therefore refuses every ``t_hold`` row that
+does not free its own tracker. Carrying these rows out was not chosen,
+because it needs a second commit cycle for one row class, with select told
+a cycle ahead, for a combination that no shipped row uses. Every shipped
+``t_hold`` row frees its tracker.
+
+The rule cannot see the event, so the engine gives the following rows a
+defined result for every event.
+
+* A ``t_hold`` row whose event finds no holder (an event of an existing
+  tracker, or a new event without a CAM hit) writes no state. Its messages
+  and its save use the event's own tracker and entry, and its own tracker
+  is freed or returned.
+* Lookup reads the filter for new link requests and fabric snoops only.
+  ``SF_SET_I`` to ``SF_SET_EV`` on a new event without a filter hit write
+  nothing, because the line has no way, and ``SF_VICDONE`` on a new event
+  writes nothing and still wakes the parked entries.
+* ``t_alloc`` on the event of an existing tracker allocates nothing.
+
+Four groups of rows that depend on the event are neither refused nor
+carried out as defined yet, and no shipped row uses them. They are listed
+below. Refusing them needs the index as well as the entry, and carrying
+them out needs the engine to ignore or handle them, so they stay open items
+(formal verification document, section 7.2).
+
+* A victim slot message (FAB_REQ variant 1, FAB_DAT variant 3) or
+  SLOT_VFREE for a tracker that is not an inbound request tracker, which
+  holds no victim slot.
+* ``t_wait`` or ``t_park`` on the event of an existing tracker or of a new
+  event without a holder, ``t_wait`` on a snoop, and ``t_park`` on a fabric
+  request. These reach the conflict unit's lists with no defined holder or
+  outside the classes of sections 7.2 and 7.3.
+* SF_ALLOC on an event other than a new link request whose code allocates.
+* SF_SET or SF_VICDONE on the event of an existing home-side tracker, whose
+  line the filter does not hold, and SF_VICDONE on an existing
+  snoop-to-peer entry, which has no pending way.
 
 The rule is written once, as the function ``row_refused`` of the engine
 package. The register block applies it to each entry written through the

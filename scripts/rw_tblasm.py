@@ -87,52 +87,100 @@ class AsmError(Exception):
 # Load rule
 # -----------------------------------------------------------------------------
 
-RULE_FUNC = (r"function\s+automatic\s+logic\s+row_refused\s*\(\s*rw_tent_t\s+(\w+)\s*\)\s*;"
-             r"\s*row_refused\s*=\s*([^;]+);\s*endfunction")
-RULE_OPS = {"&&": " and ", "||": " or ", "!": " not ", "(": "(", ")": ")"}
+RULE_FUNC = (r"function\s+automatic\s+logic\s+(\w+)\s*\(\s*(\w+)\s+(\w+)\s*\)\s*;"
+             r"\s*(\w+)\s*=\s*([^;]+);\s*endfunction")
+RULE_TOKEN = r"&&|\|\||==|!=|<=|>=|[<>!()]|\d+'[bdh][0-9a-fA-F_]+|[A-Za-z_][\w.]*|\S"
+RULE_OPS = {"&&": " and ", "||": " or ", "!": " not ", "(": "(", ")": ")",
+            "==": "==", "!=": "!=", "<=": "<=", ">=": ">=", "<": "<", ">": ">"}
+RULE_CMP = ("==", "!=", "<=", ">=", "<", ">")
+RULE_BASE = {"b": 2, "d": 10, "h": 16}
 
 
 class LoadRule:
-    """The row_refused expression of the engine package, applied to a row."""
+    """The load rule of the engine package, row_refused and the functions it
+    calls, applied to a row."""
 
     def __init__(self, pkg, path):
         text = re.sub(r"/\*.*?\*/", "", open(path).read(), flags=re.S)
         text = re.sub(r"//[^\n]*", "", text)
-        match = re.search(RULE_FUNC, text)
-        if not match:
+        self.pkg = pkg
+        self.path = path
+        self.consts = {}
+        for values in pkg.enums.values():
+            self.consts.update(values)
+        self.funcs = {}
+        for name, typ, arg, lhs, expr in re.findall(RULE_FUNC, text):
+            if lhs == name and typ in pkg.structs:
+                self.funcs[name] = (typ, arg, expr)
+        if self.funcs.get("row_refused", ("",))[0] != "rw_tent_t":
             raise AsmError(path, "no row_refused function of the form the assembler reads")
-        arg, expr = match.groups()
-        self.text = " ".join(expr.split())
+        self.text = " ".join(self.funcs["row_refused"][2].split())
+        self.code = {}
+        self.compile_func("row_refused", [])
+
+    def compile_func(self, name, stack):
+        if name in stack:
+            raise AsmError(self.path, "load rule function %s calls itself" % name)
+        typ, arg, expr = self.funcs[name]
+        toks = re.findall(RULE_TOKEN, expr)
         py = []
-        for tok in re.findall(r"&&|\|\||[!()]|[A-Za-z_][\w.]*|\S+", expr):
+        pos = 0
+        while pos < len(toks):
+            tok = toks[pos]
+            nxt = toks[pos + 1] if pos + 1 < len(toks) else ""
+            if tok == "!" and nxt != "(":
+                after = toks[pos + 2] if pos + 2 < len(toks) else ""
+                if after in RULE_CMP:
+                    raise AsmError(self.path, "%s negates an operand of a comparison without "
+                                   "parentheses" % name)
             if tok in RULE_OPS:
                 py.append(RULE_OPS[tok])
             elif tok.startswith(arg + "."):
                 fields = tok.split(".")[1:]
-                self.check_path(pkg, fields, path)
-                py.append("row(%s)" % ", ".join(repr(f) for f in fields))
+                self.check_path(typ, fields, name, False)
+                py.append("v(a, %s)" % ", ".join(repr(f) for f in fields))
+            elif re.match(r"\d+'[bdh]", tok):
+                width, val = tok.split("'")
+                py.append(str(int(val[1:].replace("_", ""), RULE_BASE[val[0]])))
+            elif tok in self.consts:
+                py.append(str(self.consts[tok]))
+            elif tok in self.funcs and nxt == "(" and pos + 3 < len(toks) and toks[pos + 3] == ")":
+                callee = toks[pos + 2]
+                ctyp = self.funcs[tok][0]
+                if not callee.startswith(arg + "."):
+                    raise AsmError(self.path, "%s calls %s on '%s', not a field" % (name, tok, callee))
+                fields = callee.split(".")[1:]
+                if self.check_path(typ, fields, name, True) != ctyp:
+                    raise AsmError(self.path, "%s calls %s on '%s', not a %s" % (name, tok, callee, ctyp))
+                self.compile_func(tok, stack + [name])
+                py.append("f[%r](v(a, %s))" % (tok, ", ".join(repr(f) for f in fields)))
+                pos += 4
+                continue
             else:
-                raise AsmError(path, "row_refused uses '%s', which the assembler cannot read" % tok)
-        self.code = compile("".join(py), path, "eval")
+                raise AsmError(self.path, "%s uses '%s', which the assembler cannot read" % (name, tok))
+            pos += 1
+        self.code[name] = compile("".join(py).strip(), self.path, "eval")
 
-    @staticmethod
-    def check_path(pkg, fields, path):
-        struct = "rw_tent_t"
+    def check_path(self, struct, fields, func, whole):
         for pos, name in enumerate(fields):
-            members = {f[0]: f[1] for f in pkg.structs.get(struct, [])}
+            members = {f[0]: f[1] for f in self.pkg.structs.get(struct, [])}
             if name not in members:
-                raise AsmError(path, "row_refused reads '%s', not a field of %s" % (name, struct))
+                raise AsmError(self.path, "%s reads '%s', not a field of %s" % (func, name, struct))
             struct = members[name]
-            if pos + 1 == len(fields) and struct in pkg.structs:
-                raise AsmError(path, "row_refused reads the whole field '%s'" % name)
+        if (struct in self.pkg.structs) != whole:
+            raise AsmError(self.path, "%s reads the whole field '%s'" % (func, fields[-1]))
+        return struct
+
+    def call(self, name, val):
+        def field(base, *fields):
+            for name in fields:
+                base = base.get(name, 0) if isinstance(base, dict) else 0
+            return base
+        funcs = {fname: (lambda sub, fname=fname: self.call(fname, sub)) for fname in self.code}
+        return bool(eval(self.code[name], {"__builtins__": {}}, {"v": field, "a": val, "f": funcs}))
 
     def refused(self, ent):
-        def row(*fields):
-            val = ent
-            for name in fields:
-                val = val.get(name, 0)
-            return val
-        return bool(eval(self.code, {"__builtins__": {}}, {"row": row}))
+        return self.call("row_refused", ent)
 
 
 # -----------------------------------------------------------------------------

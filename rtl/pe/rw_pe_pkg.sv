@@ -234,15 +234,49 @@ package rw_pe_pkg;
   // ---------------------------------------------------------------------------
 
   // Rows refused when written through the table window, and by the table
-  // assembler, which reads this expression. A new event that keeps its
-  // tracker and saves under t_hold needs the holder's entry and its own
-  // written, and commit has one tracker entry write. The row is refused
-  // whatever its index, because the tracker actions are defined for new
-  // events only. The expression may use only row fields, !, && and ||.
+  // assembler, which reads these two functions. A valid row is refused when
+  // it sets a reserved bit, sends a message that its queue does not carry,
+  // two messages on one queue or a fast release that the engine cannot arm,
+  // when it has two tracker actions, or when it writes the holder's state
+  // and keeps its own tracker. The expressions may use only fields, named constants, sized
+  // numbers, comparisons, !, && and ||, and a comparison is always in
+  // parentheses.
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic msg_refused(rw_tmsg_t msg);
+    msg_refused = !((msg.dst == OQ_NONE) ||
+                    ((msg.dst == OQ_FAB_REQ) && (msg.var_ <= 2'd1) &&
+                     (msg.op >= OP_RD_SHARED) && (msg.op <= OP_WRITE_BACK)) ||
+                    ((msg.dst == OQ_FAB_SNP) && (msg.var_ <= 2'd1) &&
+                     ((msg.op == OP_SNP_SHARED) || (msg.op == OP_SNP_UNIQUE))) ||
+                    ((msg.dst == OQ_FAB_RSP) &&
+                     (((msg.op >= OP_COMP) && (msg.op <= OP_COMP_ACK)) ||
+                      (msg.op == OP_ERR_RSP))) ||
+                    ((msg.dst == OQ_FAB_DAT) &&
+                     (msg.op >= OP_COMP_DATA) && (msg.op <= OP_WR_DATA)) ||
+                    ((msg.dst == OQ_LNK_REQ) && (msg.var_ <= 2'd1) &&
+                     (msg.op >= OP_RD_SHARED) && (msg.op <= OP_EVICT)) ||
+                    ((msg.dst == OQ_LNK_SNP) && (msg.var_ == 2'd0) &&
+                     ((msg.op == OP_SNP_SHARED) || (msg.op == OP_SNP_UNIQUE))) ||
+                    ((msg.dst == OQ_LNK_RSP) && (msg.var_ <= 2'd1) &&
+                     (msg.op >= OP_COMP) && (msg.op <= OP_ERR_RSP)) ||
+                    ((msg.dst == OQ_LNK_DAT) && (msg.var_ <= 2'd2) &&
+                     (msg.op >= OP_COMP_DATA) && (msg.op <= OP_WR_DATA)));
+  endfunction
+
   function automatic logic row_refused(rw_tent_t row);
-    row_refused = row.vld && row.t_hold && row.save && !row.t_free &&
-                  (row.t_alloc || row.t_wait || row.t_park);
+    row_refused = row.vld &&
+                  ((row.rsvd != 7'd0) ||
+                   msg_refused(row.msg0) || msg_refused(row.msg1) ||
+                   ((row.msg0.dst != OQ_NONE) && (row.msg0.dst == row.msg1.dst)) ||
+                   ((row.sf_op == SF_ALLOC) &&
+                    ((row.msg0.dst == OQ_LNK_SNP) || (row.msg1.dst == OQ_LNK_SNP))) ||
+                   (row.frel == 2'd3) ||
+                   ((row.frel != FREL_NONE) && row.t_free) ||
+                   ((row.frel == FREL_ON_TX) && (row.msg0.dst == OQ_FAB_RSP) &&
+                    (row.msg0.var_ == 2'd2)) ||
+                   (row.t_alloc && row.t_wait) || (row.t_alloc && row.t_park) ||
+                   (row.t_wait && row.t_park) ||
+                   (row.t_hold && !row.t_free));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -63,6 +63,11 @@ module rw_csr_tb
   localparam int E_T_PARK = 19;
   localparam int E_T_HOLD = 18;
   localparam int E_SAVE = 11;
+  localparam int E_MSG0 = 41;
+  localparam int E_MSG1 = 27;
+  localparam int E_SF_OP = 24;
+  localparam int E_FREL = 14;
+  localparam int E_RSVD = 0;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and ports
@@ -289,8 +294,7 @@ module rw_csr_tb
   task automatic test_window();
     logic [63:0] value[4];
     for (int i = 0; i < 4; i++) begin
-      value[i]           = {$urandom(), $urandom()};
-      value[i][E_T_HOLD] = 1'b0;
+      value[i] = plain_row();
     end
     expect_read(A_STATUS, V_STATUS_STOPPED, 0, 1'b0);
     expect_write(A_TBL_ADDR, 32'd1022, 1'b0);
@@ -325,9 +329,8 @@ module rw_csr_tb
   task automatic test_reset_access();
     logic [63:0] old_entry;
     logic [63:0] new_entry;
-    old_entry           = {$urandom(), $urandom()};
-    old_entry[E_T_HOLD] = 1'b0;
-    new_entry           = ~old_entry;
+    old_entry = plain_row();
+    new_entry = ~old_entry;
     write_entry(37, old_entry);
     expect_write(A_TBL_ADDR, 32'd37, 1'b0);
     expect_write(A_TBL_DATA_LO, new_entry[31:0], 1'b0);
@@ -372,22 +375,162 @@ module rw_csr_tb
     bus_idle();
   endtask
 
-  // A row that keeps a new event's tracker and saves under t_hold, with
-  // every other bit random
+  // A random row that no kind of the load rule refuses, and that stays
+  // clear of every kind when one message is added: no message, no SF_ALLOC,
+  // no fast release, zero reserved bits and no tracker action but alloc
+  function automatic logic [63:0] plain_row();
+    logic [63:0] row;
+    row               = {$urandom(), $urandom()};
+    row[E_MSG0+10+:4] = OQ_NONE;
+    row[E_MSG1+10+:4] = OQ_NONE;
+    row[E_FREL+:2]    = FREL_NONE;
+    row[E_RSVD+:7]    = '0;
+    row[E_T_WAIT]     = 1'b0;
+    row[E_T_PARK]     = 1'b0;
+    row[E_T_HOLD]     = 1'b0;
+    if (row[E_SF_OP+:3] == SF_ALLOC) begin
+      row[E_SF_OP+:3] = SF_NONE;
+    end
+    return row;
+  endfunction
+
+  function automatic logic [13:0] tmsg(rw_oq_e dst, rw_op_e op, logic [1:0] var_);
+    return {dst, op, 3'($urandom()), var_};
+  endfunction
+
+  // A row that writes the holder's state under t_hold and keeps its own
+  // tracker with one action
   function automatic logic [63:0] refused_row();
     logic [63:0] row;
-    logic [ 2:0] keep;
-    row            = {$urandom(), $urandom()};
-    keep           = 3'($urandom_range(1, 7));
+    int          keep;
+    row            = plain_row();
+    keep           = $urandom_range(0, 2);
     row[E_VLD]     = 1'b1;
     row[E_T_HOLD]  = 1'b1;
     row[E_SAVE]    = 1'b1;
     row[E_T_FREE]  = 1'b0;
-    row[E_T_ALLOC] = keep[0];
-    row[E_T_WAIT]  = keep[1];
-    row[E_T_PARK]  = keep[2];
+    row[E_T_ALLOC] = (keep == 0);
+    row[E_T_WAIT]  = (keep == 1);
+    row[E_T_PARK]  = (keep == 2);
     return row;
   endfunction
+
+  // Rows of each kind of the load rule but the two tracker entry writes
+  // (microarchitecture specification, section 4.5). Each pair is a refused
+  // row and the same row just outside the kind, which is written.
+  localparam int N_KINDS = 16;
+
+  task automatic refused_kinds(input int index, input logic [63:0] last);
+    logic [63:0] bad;
+    logic [63:0] good;
+    logic [63:0] held;
+    held = last;
+    for (int kind = 0; kind < N_KINDS; kind++) begin
+      bad        = plain_row();
+      bad[E_VLD] = 1'b1;
+      good       = bad;
+      case (kind)
+        0: begin
+          // Reserved bit set, against an invalid row
+          bad[E_RSVD+$urandom_range(0, 6)] = 1'b1;
+          good                             = bad;
+          good[E_VLD]                      = 1'b0;
+        end
+        1: begin
+          // Queue that does not exist
+          bad[E_MSG0+:14]  = tmsg(rw_oq_e'(4'($urandom_range(9, 15))), OP_COMP_DATA, 2'd0);
+          good[E_MSG0+:14] = tmsg(OQ_LNK_DAT, OP_COMP_DATA, 2'd0);
+        end
+        2: begin
+          // Variant the queue does not define
+          bad[E_MSG1+:14]  = tmsg(OQ_FAB_SNP, OP_SNP_SHARED, 2'($urandom_range(2, 3)));
+          good[E_MSG1+:14] = tmsg(OQ_FAB_SNP, OP_SNP_SHARED, 2'd1);
+        end
+        3: begin
+          bad[E_MSG0+:14]  = tmsg(OQ_LNK_SNP, OP_SNP_UNIQUE, 2'd1);
+          good[E_MSG0+:14] = tmsg(OQ_LNK_SNP, OP_SNP_UNIQUE, 2'd0);
+        end
+        4: begin
+          bad[E_MSG1+:14]  = tmsg(OQ_LNK_DAT, OP_SNP_RSP_DATA, 2'd3);
+          good[E_MSG1+:14] = tmsg(OQ_LNK_DAT, OP_SNP_RSP_DATA, 2'd2);
+        end
+        5: begin
+          bad[E_MSG0+:14]  = tmsg(OQ_LNK_REQ, OP_EVICT, 2'd2);
+          good[E_MSG0+:14] = tmsg(OQ_LNK_REQ, OP_EVICT, 2'd1);
+        end
+        6: begin
+          // Opcode the queue does not carry
+          bad[E_MSG0+:14]  = tmsg(OQ_FAB_REQ, OP_EVICT, 2'd0);
+          good[E_MSG0+:14] = tmsg(OQ_LNK_REQ, OP_EVICT, 2'd0);
+        end
+        7: begin
+          bad[E_MSG1+:14]  = tmsg(OQ_FAB_RSP, OP_OWNED_LOCAL, 2'd0);
+          good[E_MSG1+:14] = tmsg(OQ_LNK_RSP, OP_OWNED_LOCAL, 2'd0);
+        end
+        8: begin
+          bad[E_MSG0+:14]  = tmsg(OQ_FAB_DAT, OP_NOP, 2'd0);
+          good[E_MSG0+:14] = tmsg(OQ_NONE, OP_COMP_DATA, 2'd0);
+        end
+        9: begin
+          // Two messages on one queue
+          bad[E_MSG0+:14]  = tmsg(OQ_FAB_RSP, OP_COMP, 2'd0);
+          bad[E_MSG1+:14]  = tmsg(OQ_FAB_RSP, OP_COMP_ACK, 2'd2);
+          good[E_MSG0+:14] = tmsg(OQ_FAB_DAT, OP_COMP_DATA, 2'd0);
+          good[E_MSG1+:14] = bad[E_MSG1+:14];
+        end
+        10: begin
+          // SF_ALLOC beside a link snoop, which its victim needs
+          bad[E_SF_OP+:3]  = SF_ALLOC;
+          bad[E_MSG1+:14]  = tmsg(OQ_LNK_SNP, OP_SNP_SHARED, 2'd0);
+          good[E_SF_OP+:3] = SF_SET_S;
+          good[E_MSG1+:14] = bad[E_MSG1+:14];
+        end
+        11: begin
+          // Fast release code 3
+          bad[E_T_FREE]   = 1'b0;
+          bad[E_FREL+:2]  = 2'd3;
+          good            = bad;
+          good[E_FREL+:2] = FREL_ON_TX;
+        end
+        12: begin
+          // Fast release with t_free
+          bad[E_T_FREE]   = 1'b1;
+          bad[E_FREL+:2]  = FREL_ON_ACK;
+          good            = bad;
+          good[E_FREL+:2] = FREL_NONE;
+        end
+        13: begin
+          // CompAck under FREL_ON_TX in msg0, against msg1
+          bad[E_T_FREE]    = 1'b0;
+          bad[E_FREL+:2]   = FREL_ON_TX;
+          bad[E_MSG0+:14]  = tmsg(OQ_FAB_RSP, OP_COMP_ACK, 2'd2);
+          good             = bad;
+          good[E_MSG0+:14] = tmsg(OQ_NONE, OP_NOP, 2'd0);
+          good[E_MSG1+:14] = bad[E_MSG0+:14];
+        end
+        14: begin
+          // Two tracker actions, against one
+          bad[E_T_ALLOC]  = 1'b1;
+          bad[E_T_WAIT]   = $urandom_range(0, 1);
+          bad[E_T_PARK]   = !bad[E_T_WAIT];
+          good            = bad;
+          good[E_T_ALLOC] = 1'b0;
+        end
+        default: begin
+          bad[E_T_ALLOC] = 1'b0;
+          bad[E_T_WAIT]  = 1'b1;
+          bad[E_T_PARK]  = 1'b1;
+          good           = bad;
+          good[E_T_WAIT] = 1'b0;
+        end
+      endcase
+      write_entry(index, bad);
+      expect_entry(index, held);
+      write_entry(index, good);
+      expect_entry(index, good);
+      held = good;
+    end
+  endtask
 
   task automatic expect_engine(input bit running);
     bus_idle();
@@ -410,7 +553,7 @@ module rw_csr_tb
     logic [63:0] good;
     logic [63:0] bad;
     logic [63:0] near;
-    int          clear_bit[5];
+    int          clear_bit[3];
 
     first = $urandom_range(0, DEPTH - 1);
     second = (first + $urandom_range(1, DEPTH - 1)) % DEPTH;
@@ -435,14 +578,13 @@ module rw_csr_tb
     expect_read(A_ERR_CNT, 32'd1, 0, 1'b0);
 
     // One bit short of the rule
-    clear_bit = '{E_VLD, E_T_HOLD, E_SAVE, -1, -2};
-    for (int i = 0; i < 5; i++) begin
+    clear_bit = '{E_VLD, E_T_HOLD, -1};
+    for (int i = 0; i < 3; i++) begin
       near = refused_row();
       if (clear_bit[i] >= 0) begin
         near[clear_bit[i]] = 1'b0;
-      end else if (clear_bit[i] == -1) begin
-        near[E_T_FREE] = 1'b1;
       end else begin
+        near[E_T_FREE]  = 1'b1;
         near[E_T_ALLOC] = 1'b0;
         near[E_T_WAIT]  = 1'b0;
         near[E_T_PARK]  = 1'b0;
@@ -452,6 +594,11 @@ module rw_csr_tb
     end
     expect_tbl_stat(1'b1, first);
     expect_read(A_ERR_CNT, 32'd1, 0, 1'b0);
+
+    // Each other kind of the rule, refused, and a row just outside it
+    refused_kinds(second, near);
+    expect_tbl_stat(1'b1, first);
+    expect_read(A_ERR_CNT, 32'(1 + N_KINDS), 0, 1'b0);
 
     // The engine stays stopped and the window open, with the interrupt
     expect_write(A_CTRL, V_CTRL_RUN, 1'b0);
