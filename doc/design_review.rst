@@ -469,13 +469,22 @@ following table.
      - A loaded row that keeps a new event's tracker and saves under t_hold
        needs two tracker entry writes in one commit, which has one write
        port. The event's own entry is not written and nothing records it,
-       although a later table load may hold such a row.
+       although a later table load may hold such a row. The row-class
+       proofs also assumed away other encodable rows (two messages on one
+       queue, ``frel`` 3, opcodes and variants a queue does not carry, and
+       rows whose meaning depends on the event), which were neither refused
+       nor checked.
      - Data corruption if loaded
-     - The row is refused at load. The register block does not write it,
-       reports the first refused index in TBL_STAT with a table error, and
-       keeps the engine stopped until TBL_STAT is cleared. The assembler
-       rejects the same rows from the same package function
-       (microarchitecture specification, section 4.5).
-     - csr.refuse (unit bench, seeds 1 to 3), make test-table, and
-       pe_row/req_known, snp_known and evict_known with the rule as an
-       assumption (formal verification document, section 7.4)
+     - Every row that the entry alone shows to be undefined is refused at
+       load (ten kinds, microarchitecture specification, section 4.5). The
+       register block does not write it, reports the first refused index in
+       TBL_STAT with a table error, and keeps the engine stopped until
+       TBL_STAT is cleared. The assembler rejects the same rows from the
+       same package functions. Rows that depend on the event are given a
+       defined result, except four groups that stay open: no shipped row
+       uses them, and they need an engine change or a rule that reads the
+       index.
+     - csr.refuse (unit bench, seeds 1 to 3, a row of each kind and one
+       just outside it), make test-table, and the pe_row tasks with the
+       rule and the four open groups as the only row assumptions (formal
+       verification document, sections 7.2 to 7.4)

@@ -251,16 +251,18 @@ a_bad_loaded                 index, from a shadow of the table window writes
 a_row_state          both    A state write of the record's tracker (the holder
                              under t_hold) writes ``nxt``, or ``nxt_vic`` when
                              SF_ALLOC took a victim, and the row's ``frel``
-a_row_hold           both    A t_hold row writes the holder's state
+a_row_hold           both    A t_hold row whose event has a holder writes the
+                             holder's state
 a_row_free           both    A t_free row frees or returns its tracker
 a_row_queues         both    Exactly the row's queues are pushed, less a parked
                              CompAck, plus the link snoop queue for a victim
 a_row_msgs           both    Each message has the row's opcode, and a fixed
                              state or poison where the row gives one
-a_row_sf,            both    The filter is written exactly when the row has an
-a_row_sf_set,                operation, and SF_SET_I to SF_SET_E write the
-a_row_sf_alloc               line's tag and set, the state, ``sf_pin`` and no
-                             pending bit. SF_ALLOC pins its way.
+a_row_sf,            both    A row without a filter operation writes no filter,
+a_row_sf_set,                and SF_SET_I to SF_SET_E write the line's tag and
+a_row_sf_alloc               set, the state, ``sf_pin`` and no pending bit.
+                             SF_ALLOC pins its way. Whether a row with an
+                             operation writes is checked by a_ev_sf_vld.
 a_row_err,           both    A row with an error code is logged with it, and an
 a_bad_err                    invalid row with code 15
 a_trc_sf,            both    The record's filter and free fields match the
@@ -277,12 +279,12 @@ a_ev_free, a_ev_ret  proof   Free of an existing tracker exactly under t_free,
                              return of a new tracker that the row does not keep
 a_ev_wr              proof   Store of a new kept event's message, and a save
                              that keeps the line, code and requester
-a_ev_wr_hold         proof   A new event that saves under t_hold writes the
-                             holder's entry
+a_ev_wr_hold         proof   A new event that saves under t_hold and finds a
+                             holder writes the holder's entry
 a_ev_wake            proof   Parked entries woken exactly under ``wake`` or
                              SF_VICDONE
-a_ev_sf_vld,         proof   Filter set, way and entry for every operation of
-a_ev_sf_ent                  section 4.3
+a_ev_sf_vld,         proof   Filter written exactly as sections 4.3 and 4.5
+a_ev_sf_ent                  define, with its set, way and entry
 a_ev_err             proof   Error code, key and tracker logged
 a_ev_retired         proof   The record leaves within five cycles of the take,
                              unless the event is a stale timeout
@@ -325,9 +327,10 @@ Tracker entry read              The holder's entry for a read of the holder,
 CAM and filter                  Hit, holder, hit way and entry, and allocation
                                 results are symbolic constants. A hit is
                                 returned only for a lookup of the event's
-                                line. Never woken or stale, filter always
-                                ready. A victim offered is valid, unpinned and
-                                not pending.
+                                line, and the filter is read for new link
+                                requests and fabric snoops only. Never woken
+                                or stale, filter always ready. A victim
+                                offered is valid, unpinned and not pending.
 Fast release                    None armed and none offered
 Hardware cases                  None of section 3.4: no idle or woken holder
                                 for a request, no holder with its response
@@ -338,26 +341,33 @@ Key                             The key of section 3.2 is the symbolic index
 Load rule                       No row that the load rule refuses
                                 (microarchitecture specification, section
                                 4.5), because the register block never writes
-                                one
-Row                             Reserved bits zero. Opcodes and variants valid
-                                for their queue, two messages on two queues.
-                                At most one of t_alloc, t_wait and t_park, and
-                                those and t_hold on new events only, with a
-                                holder for t_wait, t_park and t_hold. Filter
-                                operations on agent-side trackers only, an
-                                SF_SET on a new event only with a hit,
-                                SF_ALLOC on a new allocating inbound request
-                                and never with a link snoop in the row, and
-                                SF_VICDONE on an existing inbound request. No
-                                ``frel`` of 3, no fast release with t_free,
-                                no FREL_ON_TX with the CompAck in msg0, and
-                                victim slots used by inbound requests only.
+                                one. Every other row is checked, with the
+                                exception of the open rows below.
+Open rows                       The four groups of rows that the
+                                microarchitecture specification, section 4.5,
+                                lists as not yet carried out: victim slot
+                                messages and SLOT_VFREE for trackers other
+                                than inbound requests, t_wait and t_park
+                                other than on a new event with a holder
+                                (t_wait on requests, t_park not on fabric
+                                requests), SF_ALLOC other than on a new
+                                allocating link request, and SF_SET or
+                                SF_VICDONE on an existing home-side tracker
+                                and SF_VICDONE on an existing snoop-to-peer
+                                entry.
 ==============================  ===============================================
 
-The filter holds local lines only, so home-side rows carry no filter
-operation. An SF_SET on a new event that misses has no way to write, and a
-CompAck parked under FREL_ON_TX is msg1 (convention 7). Rows outside these
-rules are not defined by the specifications and are not checked.
+The rule reads the entry alone, so the rows whose meaning depends on the
+event stay in the proof. Those that the engine carries out as defined (a
+t_hold row without a holder, a filter operation on a new event without a
+filter hit, t_alloc on an existing tracker) were assumed away before and
+are now checked. The open rows cannot be refused by the entry alone and
+are not carried out as defined, so they stay assumed until the engine
+ignores or handles them. The conflict unit's operations are not checked by
+these proofs, so t_wait and t_park would show no failure here even if the
+engine mishandled them. The eviction task further narrows its link events
+to the rows that take a victim or finish one, which the request and
+response tasks also check.
 
 7.3 Tasks and depth
 -------------------
@@ -374,33 +384,32 @@ timeout five cycles after its take, when its record would have left. All
 six pass.
 
 The results below are from ``make formal FORMAL_PROOFS=pe_row
-FORMAL_JOBS=2`` with the load rule and the stale-timeout checks. Each time
-is the task's end, counted by sby from the start of the run, with two tasks
-running at once. The machine was shared with other jobs during the run
-(load average about 16 on eight cores), so the times are longer than on an
-idle machine. The whole file, with the ``_known`` and cover tasks, took
-1,185 s, which ``make formal`` reports as 15 passed. The SVA twins passed
-in ``make test TB_SETS=reduced TB_JOBS=2``, which ran 86 of 86 top-level
+FORMAL_JOBS=3`` with the ten kinds of the load rule and the four open
+groups as the only assumptions on the row. Each time is the task's end,
+counted by sby from the start of the run, with three tasks running at once
+on a machine shared with other jobs. The whole file took 913 s, which
+``make formal`` reports as 15 passed and 0 failed. The cover twins, at
+depth 12 as well, ended between 530 s and 803 s. The SVA twins passed in
+``make test TB_SETS=reduced TB_JOBS=2``, which ran 87 of 87 top-level
 tests, 55 of 55 unit runs, the table check and the register header check.
-``make test-top TB_SETS=reduced_s3`` passed 20 of 20. The full-size sets
-were not run for this change.
+The full-size sets were not run for this change.
 
 ===========  ========================================  ======  =============
 Task         Events                                    Depth   Result, s
 ===========  ========================================  ======  =============
-req          New fabric and link requests              12      PASS, 235
-snp          New fabric and link snoops, not BackInv   12      PASS, 200
-rsp          Fabric responses and data, link           12      PASS, 483
+req          New fabric and link requests              12      PASS, 376
+snp          New fabric and link snoops, not BackInv   12      PASS, 364
+rsp          Fabric responses and data, link           12      PASS, 324
              responses and data headers
-evict        BackInv from the peer, link requests      12      PASS, 707
+evict        BackInv from the peer, link requests      12      PASS, 760
              whose SF_ALLOC takes a victim,
              SF_VICDONE rows
-timeout      Timeouts of both sides, current and       12      PASS, 652
+timeout      Timeouts of both sides, current and       12      PASS, 522
              stale
-peerlost     Peer-lost events of both sides            12      PASS, 781
-req_known    As req, with a_ev_wr_known                12      PASS, 1,051
-snp_known    As snp, with a_ev_wr_known                12      PASS, 891
-evict_known  As evict, with a_ev_wr_known              12      PASS, 1,185
+peerlost     Peer-lost events of both sides            12      PASS, 520
+req_known    As req, with a_ev_wr_known                12      PASS, 913
+snp_known    As snp, with a_ev_wr_known                12      PASS, 759
+evict_known  As evict, with a_ev_wr_known              12      PASS, 871
 ===========  ========================================  ======  =============
 
 7.4 Differences from the specification
@@ -414,11 +423,13 @@ H_RU_LO, H_RU_D and H_OL, and the directed case ``d1_dirty_grant`` reaches
 two of them. The testbench flags every fabric data message from the bridge
 in state M or O with ``dirty`` clear. The kept case of D3 is closed by the
 load rule of the microarchitecture specification, section 4.5, which
-refuses every row that would need two tracker entry writes. The ``_known``
-tasks assume the rule and add check ``a_ev_wr_known``, that a kept new
-event that saves under t_hold also writes its own entry. It holds because
-the rule leaves no such row. On a copy whose rule leaves out t_park,
-``snp_known`` fails it at step 11.
+refuses every t_hold row that does not free its own tracker. The
+``_known`` tasks assume the rule and add check ``a_ev_wr_known``, that a
+kept new event that saves under t_hold also writes its own entry. It holds
+because the rule leaves no such row. With the earlier rule, which refused
+only t_hold rows with save and a kept tracker, a copy whose rule left out
+t_park failed ``snp_known`` at step 11. That run was not repeated for the
+present rule.
 
 ===  ========  ===========================================  ==================
 No.  Class     Case                                         Outcome
@@ -504,10 +515,12 @@ not read for this work. The protocol correctness of the shipped table stays
 with the rumur model and the simulations. The load rule is assumed here,
 not proved, and is read from the engine package, so a rule that refused
 more rows than it must would hide them from these proofs. Its breadth is
-checked only by ``make test-table`` and the register bench, which load
-rows just outside the rule and expect them accepted. The register block's refusal is checked by the register bench
-(test ``refuse``) and by its assertions ``a_refused_not_written`` and
-``a_refused_stops_engine`` in every testbench build.
+checked only by ``make test-table`` and the register bench, which load a
+row of each kind and a row just outside it, and expect the first refused
+and the second accepted. The register block's refusal is checked by the
+register bench (test ``refuse``) and by its assertions
+``a_refused_not_written`` and ``a_refused_stops_engine`` in every
+testbench build. The open rows of section 7.2 are not checked at all.
 
 8. Consistency and Bounded Response
 ===================================

@@ -7,7 +7,9 @@
 # key. The record leaves five cycles after the event is taken, so depth 12
 # checks every take from the enable at step 4 to step 6. The _known tasks
 # add the own entry write of a kept new event that saves under t_hold,
-# which holds only because the load rule refuses every such row. The
+# which holds only because the load rule refuses every such row. The row
+# is assumed only to pass the load rule, less four groups of event
+# dependent rows that the engine does not yet carry out. The
 # _cover tasks show that each class reaches a checked record of a valid row
 # and of an invalid one, and the timeout class a stale timeout.
 [tasks]

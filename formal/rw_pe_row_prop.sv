@@ -226,8 +226,8 @@ module rw_pe_row_prop
 
   a_row_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(rec_row && row.t_hold) ||
-      (o_trc.holder_vld && o_trk_st_vld && (o_trk_st_trk == o_trc.holder)));
+    !(rec_row && row.t_hold && o_trc.holder_vld) ||
+      (o_trk_st_vld && (o_trk_st_trk == o_trc.holder)));
 
   a_row_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -245,11 +245,10 @@ module rw_pe_row_prop
       row.msg1, ack_parked
   )));
 
-  // Filter written exactly when the row has an operation, with its state
+  // No filter write without an operation, and the state of a set
   a_row_sf :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(rec_row) ||
-      (o_sf_wr_vld == (row.sf_op != SF_NONE)));
+    !(rec_row && (row.sf_op == SF_NONE)) || !o_sf_wr_vld);
 
   a_row_sf_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -506,6 +505,11 @@ module rw_pe_row_prop
 
   assign is_new = src_is_new(src_r);
 
+  // Lookup reads the filter for new link requests and fabric snoops only
+  logic sf_read;
+
+  assign sf_read = (src_r == SRC_LNK_REQ) || (src_r == SRC_FAB_SNP);
+
   always_comb begin
     case (src_r)
       SRC_FAB_REQ: new_kind = KIND_OTRK;
@@ -568,7 +572,7 @@ module rw_pe_row_prop
     .i_holder      (fv_holder),
     .i_hstate      (fv_trk_state[fv_holder]),
     .i_hent        (fv_hent),
-    .i_sf_hit      (is_new && fv_sf_hit),
+    .i_sf_hit      (sf_read && fv_sf_hit),
     .i_sf_hit_way  (fv_sf_hit_way),
     .i_sf_hit_ent  (fv_sf_hit_ent),
     .i_sf_alloc_way(fv_alloc_way),
@@ -734,100 +738,51 @@ module rw_pe_row_prop
   end
 
   // ---------------------------------------------------------------------------
-  // Rows the specification defines
+  // Rows the load rule admits
   // ---------------------------------------------------------------------------
-
-  function automatic logic var_ok(rw_tmsg_t tm);
-    case (tm.dst)
-      OQ_NONE:                                        var_ok = 1'b1;
-      OQ_FAB_REQ, OQ_FAB_SNP, OQ_LNK_REQ, OQ_LNK_RSP: var_ok = (tm.var_ <= 2'd1);
-      OQ_LNK_SNP:                                     var_ok = (tm.var_ == 2'd0);
-      OQ_LNK_DAT:                                     var_ok = (tm.var_ <= 2'd2);
-      OQ_FAB_RSP, OQ_FAB_DAT:                         var_ok = 1'b1;
-      default:                                        var_ok = 1'b0;
-    endcase
-  endfunction
-
-  // Opcodes each queue carries
-  function automatic logic op_ok(rw_tmsg_t tm);
-    case (tm.dst)
-      OQ_NONE: op_ok = 1'b1;
-      OQ_FAB_REQ: op_ok = tm.op inside {OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_WRITE_BACK};
-      OQ_FAB_SNP: op_ok = tm.op inside {OP_SNP_SHARED, OP_SNP_UNIQUE};
-      OQ_FAB_RSP: op_ok = tm.op inside {OP_COMP, OP_WR_GO, OP_SNP_RSP, OP_COMP_ACK, OP_ERR_RSP};
-      OQ_LNK_REQ:
-      op_ok = tm.op inside {OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_WRITE_BACK, OP_EVICT};
-      OQ_LNK_SNP: op_ok = tm.op inside {OP_SNP_SHARED, OP_SNP_UNIQUE};
-      OQ_LNK_RSP:
-      op_ok = tm.op inside {OP_COMP, OP_WR_GO, OP_SNP_RSP, OP_COMP_ACK, OP_OWNED_LOCAL,
-                                        OP_STALE, OP_ERR_RSP};
-      default: op_ok = tm.op inside {OP_COMP_DATA, OP_SNP_RSP_DATA, OP_WR_DATA};
-    endcase
-  endfunction
-
-  function automatic logic vslot_msg(rw_tmsg_t tm);
-    vslot_msg = ((tm.dst == OQ_FAB_REQ) || (tm.dst == OQ_FAB_DAT)) &&
-                (tm.var_ == ((tm.dst == OQ_FAB_REQ) ? 2'd1 : 2'd3));
-  endfunction
-
-  logic row_ok;
-  logic itrk;
-
-  assign itrk = (trk_kind(ev_trk) == KIND_ITRK);
-
-  logic row_msgs_ok;
-  logic row_trk_ok;
-  logic row_sf_ok;
-  logic row_frel_ok;
-
-  assign row_msgs_ok = (fv_row.rsvd == '0) && var_ok(
-      fv_row.msg0
-  ) && var_ok(
-      fv_row.msg1
-  ) && op_ok(
-      fv_row.msg0
-  ) && op_ok(
-      fv_row.msg1
-  ) && ((fv_row.msg0.dst == OQ_NONE) || (fv_row.msg0.dst != fv_row.msg1.dst)) &&
-      (itrk || !(vslot_msg(
-      fv_row.msg0
-  ) || vslot_msg(
-      fv_row.msg1
-  ) || (fv_row.slot_op == SLOT_VFREE)));
-
-  assign row_trk_ok = ($countones(
-      {fv_row.t_alloc, fv_row.t_wait, fv_row.t_park}
-  ) <= 1) && (is_new || !(fv_row.t_alloc || fv_row.t_wait || fv_row.t_park || fv_row.t_hold)) &&
-      (!(fv_row.t_wait || fv_row.t_park || fv_row.t_hold) || fv_cmp_hit) &&
-      (!fv_row.t_wait || (src_r inside {SRC_FAB_REQ, SRC_LNK_REQ})) &&
-      (!fv_row.t_park || (new_kind != KIND_OTRK));
-
-  assign row_sf_ok = ((fv_row.sf_op == SF_NONE) || kind_is_agent(
-      trk_kind(ev_trk)
-  )) && (!is_new || fv_sf_hit || (fv_row.sf_op inside {SF_NONE, SF_ALLOC})) &&
-      ((fv_row.sf_op != SF_ALLOC) || (is_new && itrk && code_allocates(
-      fv_evt.code
-  ))) && ((fv_row.sf_op != SF_VICDONE) || (!is_new && itrk)) &&
-      !((fv_row.sf_op == SF_ALLOC) &&
-        ((fv_row.msg0.dst == OQ_LNK_SNP) || (fv_row.msg1.dst == OQ_LNK_SNP)));
-
-  assign row_frel_ok = (fv_row.frel != 2'd3) && ((fv_row.frel == FREL_NONE) || !fv_row.t_free) &&
-                       !((fv_row.frel == FREL_ON_TX) && (fv_row.msg0.dst == OQ_FAB_RSP) &&
-                         (fv_row.msg0.var_ == 2'd2));
-
-  assign row_ok = row_msgs_ok && row_trk_ok && row_sf_ok && row_frel_ok;
-
-  always_comb begin
-    if (i_rst_n && taken_r && fv_row.vld) begin
-      assume (row_ok);
-    end
-  end
 
   // The register block writes no row that the load rule refuses
   // (microarchitecture specification, section 4.5)
   always_comb begin
     if (i_rst_n) begin
       assume (!row_refused(fv_row));
+    end
+  end
+
+  // Row features that depend on the event and that the engine does not
+  // carry out as the specification defines them. The load rule reads the
+  // row alone and cannot refuse them, so they stay assumed (formal
+  // verification document, section 7.2).
+  function automatic logic vslot_msg(rw_tmsg_t tm);
+    vslot_msg = ((tm.dst == OQ_FAB_REQ) || (tm.dst == OQ_FAB_DAT)) &&
+                (tm.var_ == ((tm.dst == OQ_FAB_REQ) ? 2'd1 : 2'd3));
+  endfunction
+
+  logic itrk;
+  logic open_vslot_ok;
+  logic open_queue_ok;
+  logic open_alloc_ok;
+  logic open_sf_trk_ok;
+
+  assign itrk = (trk_kind(ev_trk) == KIND_ITRK);
+  assign open_vslot_ok = itrk || !(vslot_msg(fv_row.msg0) || vslot_msg(fv_row.msg1) ||
+                                   (fv_row.slot_op == SLOT_VFREE));
+  assign open_queue_ok = !(fv_row.t_wait || fv_row.t_park) ||
+                         (is_new && fv_cmp_hit &&
+                          (!fv_row.t_wait || (src_r inside {SRC_FAB_REQ, SRC_LNK_REQ})) &&
+                          (!fv_row.t_park || (new_kind != KIND_OTRK)));
+  assign open_alloc_ok = (fv_row.sf_op != SF_ALLOC) ||
+                         (is_new && itrk && code_allocates(fv_evt.code));
+  assign open_sf_trk_ok = is_new || (fv_row.sf_op inside {SF_NONE, SF_ALLOC}) ||
+                          (kind_is_agent(trk_kind(ev_trk)) &&
+                           ((fv_row.sf_op != SF_VICDONE) || itrk));
+
+  always_comb begin
+    if (i_rst_n && taken_r && fv_row.vld) begin
+      assume (open_vslot_ok);
+      assume (open_queue_ok);
+      assume (open_alloc_ok);
+      assume (open_sf_trk_ok);
     end
   end
 

@@ -147,8 +147,12 @@ module rw_pe_spec
     end
   end
 
-  assign use_ent = i_row.t_hold ? i_hent : own;
-  assign subj    = i_row.t_hold ? i_holder : i_trk;
+  // Under t_hold an event that finds no holder works on its own entry
+  logic hold_on;
+
+  assign hold_on = i_row.t_hold && i_holder_vld;
+  assign use_ent = hold_on ? i_hent : own;
+  assign subj    = hold_on ? i_holder : i_trk;
   assign slot    = use_ent.slot;
   assign vslot   = use_ent.vslot;
   assign line    = own.addr;
@@ -168,7 +172,7 @@ module rw_pe_spec
                     (!o_new || i_row.t_alloc || i_row.t_wait || i_row.t_park);
 
   always_comb begin
-    o_st_vld   = !bad && !o_drop && (i_row.t_hold || o_kept);
+    o_st_vld   = !bad && !o_drop && (i_row.t_hold ? hold_on : o_kept);
     o_st_trk   = subj;
     o_st_state = nxt;
     o_st_frel  = i_row.frel;
@@ -178,12 +182,11 @@ module rw_pe_spec
 
   // A new kept event stores its message. A save never changes the line, the
   // code or the requester, and is lost with a tracker that is not kept. A
-  // new event that saves under t_hold writes the holder's entry, and its
-  // own as well when it is kept.
+  // new event that saves under t_hold writes the holder's entry.
   always_comb begin
-    o_wr2_vld = !bad && o_new && i_row.save && i_row.t_hold;
+    o_wr2_vld = !bad && o_new && i_row.save && hold_on;
     o_wr_vld  = !bad && !o_drop && !o_wr2_vld &&
-                (o_new ? o_kept : (i_row.save && (!i_row.t_free || i_row.t_hold)));
+                (o_new ? o_kept : (i_row.save && (!i_row.t_free || hold_on)));
     o_wr_trk = o_new ? i_trk : subj;
     o_wr_ent = '0;
     o_wr_mask = '0;
@@ -230,7 +233,9 @@ module rw_pe_spec
   end
 
   always_comb begin
-    o_sf_vld       = !bad && !o_drop && (i_row.sf_op != SF_NONE);
+    o_sf_vld       = !bad && !o_drop && (i_row.sf_op != SF_NONE) &&
+                     (!o_new || i_sf_hit || (i_row.sf_op == SF_ALLOC)) &&
+                     !(o_new && (i_row.sf_op == SF_VICDONE));
     o_sf_set       = addr_set(line);
     o_sf_way       = i_sf_hit ? i_sf_hit_way : use_ent.way;
     o_sf_way_known = i_sf_hit || !o_new;
