@@ -404,7 +404,7 @@ class rw_tb_trace;
         latest = longint'(to_bank_size(trk)) * (longint'(TO_OFFER_CYCLES) + 1) +
             longint'(TO_COMMIT_CYCLES);
         // A pass longer than the stamp range can pass a wrapped age by once
-        if (longint'(to_epoch) * longint'(TO_STAMP_WRAP - to_limit) <= latest) begin
+        if (longint'(to_epoch) * (longint'(TO_STAMP_WRAP) - longint'(to_limit)) <= latest) begin
           latest += longint'(TO_STAMP_WRAP) * longint'(to_epoch);
         end
         latest += longint'(to_limit) * longint'(to_epoch);
