@@ -12,6 +12,15 @@ SEED       ?= 1
 
 export BUILD VERILATOR SLANG YOSYS SEED
 
+# Verilator's C++ objects go through ccache when it is installed. The cache
+# sits in the build folder, so it works with an empty HOME, and a mutant copy
+# inherits the absolute path and shares the objects of the base build.
+OBJCACHE          ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+CCACHE_SLOPPINESS ?= pch_defines,time_macros
+
+export OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
+
 .PHONY: all lint elab test model synth pnr gate mutants regress eqy coverage clean
 
 all: lint elab test

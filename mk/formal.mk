@@ -20,24 +20,31 @@ $(foreach set,reduced full reduced_s3 full_s3,$(TB_BUILD)/$(set)/Vrw_tb_top): $(
 
 # Every task must end in PASS. An undecided proof, a tool error or a time-out
 # is a failure, and one listed in the known failures is reported as such.
+# Tasks of all proofs share one queue of FORMAL_JOBS solvers, so a proof
+# with a single task does not leave the other solvers idle.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
+	@for proof in $(FORMAL_PROOFS); do \
+	  for task in $$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' formal/$$proof.sby); do \
+	    echo "$$proof $$task"; \
+	  done; \
+	done > $(FORMAL_BUILD)/tasks.txt
+	@xargs -P $(FORMAL_JOBS) -L 1 sh -c \
+	  'TMPDIR=/tmp sby -f -j 1 -d $(FORMAL_BUILD)/$$0_$$1 formal/$$0.sby $$1 > $(FORMAL_BUILD)/$$0.$$1.log 2>&1' \
+	  < $(FORMAL_BUILD)/tasks.txt; true
 	@pass=0; fail=0; bad=0; \
 	known() { [ -f $(FORMAL_KNOWN) ] && awk -v t="$$1" '$$1 == t { found = 1 } END { exit !found }' $(FORMAL_KNOWN); }; \
-	for proof in $(FORMAL_PROOFS); do \
-	  log=$(FORMAL_BUILD)/$$proof.log; \
-	  TMPDIR=/tmp sby -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/$$proof formal/$$proof.sby > $$log 2>&1; \
-	  for task in $$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' formal/$$proof.sby); do \
-	    status=$$(sed -n "s/.*_$$task\] DONE (\([A-Z]*\).*/\1/p" $$log); \
-	    secs=$$(sed -n "s/.*_$$task\] summary: Elapsed clock time .*(\([0-9]*\))/\1/p" $$log); \
-	    if [ "$$status" = PASS ]; then pass=$$((pass + 1)); echo "PASS $$proof/$$task ($${secs}s)"; \
-	    else fail=$$((fail + 1)); \
-	      if known "$$proof/$$task"; then echo "FAIL $$proof/$$task $${status:-NONE} (known)"; \
-	      else echo "FAIL $$proof/$$task $${status:-NONE}"; bad=$$((bad + 1)); fi; \
-	      grep "_$$task\].*failed assertion" $$log | sed 's/.*summary: *//' | head -n 3; \
-	    fi; \
-	  done; \
-	done; \
+	while read -r proof task; do \
+	  log=$(FORMAL_BUILD)/$$proof.$$task.log; \
+	  status=$$(sed -n "s/.*_$$task\] DONE (\([A-Z]*\).*/\1/p" $$log); \
+	  secs=$$(sed -n "s/.*_$$task\] summary: Elapsed clock time .*(\([0-9]*\))/\1/p" $$log); \
+	  if [ "$$status" = PASS ]; then pass=$$((pass + 1)); echo "PASS $$proof/$$task ($${secs}s)"; \
+	  else fail=$$((fail + 1)); \
+	    if known "$$proof/$$task"; then echo "FAIL $$proof/$$task $${status:-NONE} (known)"; \
+	    else echo "FAIL $$proof/$$task $${status:-NONE}"; bad=$$((bad + 1)); fi; \
+	    grep "_$$task\].*failed assertion" $$log | sed 's/.*summary: *//' | head -n 3; \
+	  fi; \
+	done < $(FORMAL_BUILD)/tasks.txt; \
 	echo "formal: $$pass passed, $$fail failed"; \
 	[ $$bad -eq 0 ]
 

@@ -16,7 +16,8 @@ tb_jobs=${MUT_TB_JOBS:-1}
 export table work base_build limit tb_jobs
 
 # A mutated copy builds once and runs a few short tests, so its simulator
-# is compiled without optimization
+# is compiled without optimization. The baseline builds the same way, so the
+# copies take its unchanged objects from the object cache.
 mut_opt=${MUT_TB_OPT:--O0}
 export mut_opt
 
@@ -86,11 +87,19 @@ export -f copy_tree split_tests run_cmd base_log failed_names failed_counts \
 # -----------------------------------------------------------------------------
 
 # The baseline runs every distinct command once, in the working tree, so a
-# test binary that the suite has already built is reused
+# test binary that the suite has already built is reused by a top-level
+# test, and a unit bench is built by its first command only. Later commands
+# on the same bench skip the build (UNIT_BENCHES empty) and run its binary.
 run_base() {
-  local cmd
+  local cmd bench built=" "
   while IFS= read -r cmd; do
-    run_cmd . "$base_build" "$cmd" "$(base_log "$cmd")"
+    bench=$(sed -nE 's/.*test-unit-([a-z]+).*/\1/p' <<< "$cmd")
+    if [[ -n $bench && $built == *" $bench "* ]]; then
+      run_cmd . "$base_build" "$cmd UNIT_BENCHES=" "$(base_log "$cmd")" "$mut_opt"
+    else
+      run_cmd . "$base_build" "$cmd" "$(base_log "$cmd")" "$mut_opt"
+    fi
+    [[ -n $bench ]] && built+="$bench "
   done < "$work/base.cmds"
 }
 
@@ -137,11 +146,14 @@ printf '%s\n' "${rows[@]}" | cut -f8 | while IFS= read -r test; do
   split_tests "$test"
 done | sort -u > "$work/base.cmds"
 
-# The baseline goes first in the queue and runs beside the mutants
+# The baseline goes first in the queue and runs beside the mutants. Rows on
+# the unit benches come next, so the baseline's top-level build has filled
+# the object cache before the first top-level row builds.
 start=$SECONDS
 {
   echo base
-  printf '%s\n' "${rows[@]}"
+  printf '%s\n' "${rows[@]}" | awk -F'\t' '$8 !~ /test-top/'
+  printf '%s\n' "${rows[@]}" | awk -F'\t' '$8 ~ /test-top/'
 } | xargs -d '\n' -P "$jobs" -I{} bash -c \
   '[[ "$1" == base ]] && run_base || run_row "$1"' _ {}
 

@@ -15,7 +15,9 @@ TB_RAM_F   := $(if $(wildcard rtl/ram_models.f),-f rtl/ram_models.f)
 TB_SRCS   := dv/tb/rw_tb.vlt $(TB_CSR_PKG) dv/tb/rw_tb_pkg.sv dv/tb/rw_tb_top.sv
 TB_DEPS   := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.vlt rtl/*.f rtl/*/*.sv)
 
-TB_FLAGS  := --binary --timing --assert -Wall -j $(TB_JOBS) -O2 \
+# Output files are never merged, so that a one-line RTL change recompiles
+# only the few files it touches and the rest come from the object cache
+TB_FLAGS  := --binary --timing --assert -Wall -j $(TB_JOBS) --output-groups 0 -O2 \
              --timescale 1ns/1ns --top-module rw_tb_top -Idv/tb \
              -CFLAGS $(TB_OPT)
 

@@ -103,10 +103,14 @@ make lint elab test
 combinational loop, or an undriven or multiply driven net. `make test` runs
 the table check, the register header check, the unit benches, the RAM
 wrapper tests and the top-level tests in three sets (reduced and full with two
-sockets, reduced with three). CI (`.ci/run`) runs these, then the proofs
-(`make formal`) and every row of the mutant table (`make mutants`), each of
-which is killed or waived. `make coverage` is not in CI, because one cover
-point is not reached (see known issues).
+sockets, reduced with three). CI (`.ci/run`) runs lint and elab, `make
+test` with the full set only, `make coverage` (the tests of both reduced sets
+with every check on, on coverage builds), the proofs (`make formal`) and every
+row of the mutant table (`make mutants`), each of which is killed or waived.
+Its job counts follow `nproc`, and a stage that fails does not stop the
+later ones, so the run ends with every result. Verilator's objects go through
+ccache (kept in `build/ccache`), so a mutant copy compiles only the files its
+change touches.
 
 The following targets run outside CI.
 
@@ -122,7 +126,7 @@ The following targets run outside CI.
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
 | `make formal` | Runs every SymbiYosys proof (formal verification document); CI runs it too |
 | `make formal-cal` | Applies each known bug of `formal/rw_fv_bugs.tsv` to a copy of the RTL and checks that its proof fails |
-| `make coverage` | Runs the tests of the reduced two- and three-socket sets on a build with line and cover point coverage, and prints line, branch and cover point figures per unit against 90% (exclusions in `mk/coverage_exclusions.tsv`) |
+| `make coverage` | Runs the tests of the reduced two- and three-socket sets on a build with line and cover point coverage, and prints line, branch and cover point figures per unit against 90% (exclusions in `mk/coverage_exclusions.tsv`); CI runs it too |
 | `make table` | Assembles `table/rw_table.hex` and the model image `model/rw_table.m` from `table/rw_table.src` |
 | `make regress` | Runs every random, hammer, reset and reload test on many seeds (`REGRESS_SEEDS`, `REGRESS_SEEDS_FULL`) in both size sets, two-socket and three-socket, and counts passes and failures per test |
 
@@ -259,7 +263,7 @@ every build without failing it.
   `c_dr2_snoop_behind_response` (a snoop taken in lookup and parked on a
   tracker whose response has arrived, review finding DR-2), which no test
   of the reduced sets reached on the final RTL, although `dr2_dat_credits`
-  passes. It is therefore not in CI. Lines and branches pass in every unit
+  passes, so CI fails on it. Lines and branches pass in every unit
   (lowest: link branches, 92.1%).
 - CI's time with coverage was not measured whole. One run on this machine
   (8 cores, shared with a formal run and a mutant run) took 20 minutes for
