@@ -265,8 +265,22 @@ every build without failing it.
   of the reduced sets reached on the final RTL, although `dr2_dat_credits`
   passes, so CI fails on it. Lines and branches pass in every unit
   (lowest: link branches, 92.1%).
-- CI's time with coverage was not measured whole. One run on this machine
-  (8 cores, shared with a formal run and a mutant run) took 20 minutes for
-  lint, elab, the three testbench builds, the unit benches and the full set,
-  and about 20 minutes more for the two coverage builds and the reduced
-  sets' tests. The time on a two-core machine has not been measured.
+- CI is over its 90-minute target on two cores. `.ci/run` on a clean clone
+  with an empty HOME, held to two cores of this machine with `taskset`, took
+  100 min 34 s on 2026-12-21 and failed only on the cover point above. Other
+  jobs kept the machine's load between 5 and 25 on its 8 cores, so the run
+  had 1.2 cores on average and used 121 CPU minutes, and the figure is
+  pessimistic. The eight-core time was not measured. The stage times follow.
+
+  | Stage | Time | What takes it |
+  |---|---|---|
+  | Lint and elab | 0 min 27 s | |
+  | Test | 50 min 26 s | Full and two coverage testbench builds 38 min, unit benches 10 min, 38 full-set tests 2 min |
+  | Coverage | 6 min 23 s | 106 tests of both reduced sets |
+  | Formal | 17 min 18 s | 34 tasks, the 4 listed ones fail |
+  | Mutants | 26 min 0 s | 30 rows, 29 killed and M25 waived |
+
+  The next cut is the conflict-unit bench. Verilator inlines its `tick` task
+  at each of 112 calls, so the bench takes about 5.5 CPU minutes to build, and
+  CI builds it six times (the unit tests, the mutant baseline and the rows
+  M10, M31, M40 and M41), about a quarter of the run.
