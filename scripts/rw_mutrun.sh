@@ -91,9 +91,14 @@ export -f copy_tree split_tests run_cmd base_log failed_names failed_counts \
 # test, and a unit bench is built by its first command only. Later commands
 # on the same bench skip the build (UNIT_BENCHES empty) and run its binary.
 run_base() {
-  local cmd bench built=" "
+  local cmd bench bin built=" "
   while IFS= read -r cmd; do
+    # A bench that make test built from the current sources is not built again
     bench=$(sed -nE 's/.*test-unit-([a-z]+).*/\1/p' <<< "$cmd")
+    bin="$base_build/unit/$bench/obj/Vrw_${bench}_tb"
+    if [[ -n $bench && -x $bin && -z $(find rtl dv/unit -newer "$bin" -print -quit) ]]; then
+      built+="$bench "
+    fi
     if [[ -n $bench && $built == *" $bench "* ]]; then
       run_cmd . "$base_build" "$cmd UNIT_BENCHES=" "$(base_log "$cmd")" "$mut_opt"
     else
