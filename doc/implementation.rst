@@ -209,36 +209,36 @@ takes 531 ps before placement. Placement buffers such a net. A unit layout
 splits the path at the port of rw_sf and times each part against the port
 budget of section 3, so the whole path is timed only by ``make pnr``.
 
-Three units have been laid out at the reduced size with ``make pnr-unit
+Four units have been laid out at the reduced size with ``make pnr-unit
 UNIT=<name>``, on a machine shared with other builds, which lengthened every
-run. rw_vca was laid out with the constraints of section 3 (4 threads).
-rw_csr and rw_otrk were laid out one revision earlier, with the port delays
+run. rw_vca and rw_lnk_if were laid out with the constraints of section 3
+(4 threads). rw_csr and rw_otrk were laid out one revision earlier, with the port delays
 counted from a virtual clock that arrived 100 ps late and the same hold
 uncertainty (2 threads). Their RTL has not changed since in a way that
 touches these units' logic, except that the load rule of the table was
-added to rw_csr later. All three pass every sign-off check. Their figures,
+added to rw_csr later. All four pass every sign-off check. Their figures,
 as printed by the sign-off report and the flow's time log, are given in the
 following table.
 
-=====================================  ============  ============  ============
-Figure                                 rw_csr        rw_otrk       rw_vca
-=====================================  ============  ============  ============
-Signal nets                            1,948         4,982         14,732
-Unrouted nets                          0             0             0
-Router DRC violations                  0             0             0
-Logic cells after layout               1,764         4,559         14,451
-Logic cell area                        235.9 um2     530.6 um2     1,920.4 um2
-Utilization                            45.0 %        43.0 %        46.0 %
-Macros                                 0             4             0
-Worst setup slack, WC                  +336.5 ps     +532.5 ps     +289.8 ps
-Worst setup slack, BC                  +542.0 ps     +881.9 ps     +586.6 ps
-Worst hold slack, WC                   +19.4 ps      +24.0 ps      +25.6 ps
-Worst hold slack, BC                   +32.9 ps      +12.2 ps      +6.0 ps
-Flow wall time                         19 min 54 s   51 min 58 s   81 min 51 s
-Peak memory                            1.5 GB        2.3 GB        5.3 GB
-=====================================  ============  ============  ============
+=====================================  ============  ============  ============  ============
+Figure                                 rw_csr        rw_otrk       rw_vca        rw_lnk_if
+=====================================  ============  ============  ============  ============
+Signal nets                            1,948         4,982         14,732        16,989
+Unrouted nets                          0             0             0             0
+Router DRC violations                  0             0             0             0
+Logic cells after layout               1,764         4,559         14,451        15,655
+Logic cell area                        235.9 um2     530.6 um2     1,920.4 um2   2,114.5 um2
+Utilization                            45.0 %        43.0 %        46.0 %        43.0 %
+Macros                                 0             4             0             8
+Worst setup slack, WC                  +336.5 ps     +532.5 ps     +289.8 ps     +151.9 ps
+Worst setup slack, BC                  +542.0 ps     +881.9 ps     +586.6 ps     +423.2 ps
+Worst hold slack, WC                   +19.4 ps      +24.0 ps      +25.6 ps      +16.3 ps
+Worst hold slack, BC                   +32.9 ps      +12.2 ps      +6.0 ps       +7.6 ps
+Flow wall time                         19 min 54 s   51 min 58 s   81 min 51 s   42 min 51 s
+Peak memory                            1.5 GB        2.3 GB        5.3 GB        7.4 GB
+=====================================  ============  ============  ============  ============
 
-The other seven units have not been laid out. At the wall times measured
+The other six units have not been laid out. At the wall times measured
 here, laying out every unit in turn takes longer than the time the build
 machine was given for it.
 

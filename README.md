@@ -157,10 +157,10 @@ with the RAM macros as black boxes.
 | Test plan cover points hit, same run | 23 of 24; `c_dr2_snoop_behind_response` is not reached | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 1,228,512 and 344,982 states, no error, every cover hit by one of the runs, 98 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 26 tasks pass and 8 fail: the three D3 tasks and `pe_row/timeout` (listed), and four tasks whose file lists lacked files the tracker bank and allocator now read, since corrected (`trk_cons`, `dbuf_cons`: 4 of 4 pass alone) | every task | `make formal` |
-| Logic area, full set, macros excluded | 172,338 cells | 150,000 cells | `make synth` |
+| Logic area, full set, macros excluded | 161,448 cells | 150,000 cells | `make synth` |
 | Logic area, reduced set, macros excluded | 106,316 cells and 64 macros, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
-| Worst setup slack, slow corner, 533 MHz | +135.7 ps (register paths), +483.2 ps (port paths) | 0 ps | `make synth` |
-| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +208.8 ps (macro pins), +386.9 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | +97.5 ps (register paths), +530.6 ps (port paths) | 0 ps | `make synth` |
+| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +170.7 ps (macro pins, short of the target), +405.3 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
 
 The cells per unit from the same run are given below against the budget of
 the microarchitecture specification.
@@ -168,15 +168,15 @@ the microarchitecture specification.
 | Unit | Cells | Budget |
 |---|---|---|
 | rw_cfl | 50,097 | 44,000 |
-| rw_pe | 23,561 | 13,500 |
-| rw_dbuf | 20,425 | 12,000 |
-| rw_fab_if | 16,463 | 17,000 |
+| rw_pe | 23,349 | 13,500 |
+| rw_fab_if | 16,441 | 17,000 |
 | rw_itrk | 13,546 | 8,000 |
-| rw_lnk_if | 13,356 | 14,000 |
-| rw_vca | 12,549 | 14,500 |
-| rw_otrk | 11,117 | 7,000 |
-| rw_sf | 9,202 | 8,000 |
-| rw_csr | 1,601 | 2,000 |
+| rw_lnk_if | 13,181 | 14,000 |
+| rw_vca | 12,617 | 14,500 |
+| rw_otrk | 11,049 | 7,000 |
+| rw_dbuf | 10,916 | 12,000 |
+| rw_sf | 8,156 | 8,000 |
+| rw_csr | 1,675 | 2,000 |
 | glue logic at the top | 421 | none |
 
 The reduced cells per unit, with an estimate of each unit's layout time and
@@ -193,33 +193,53 @@ every build without failing it.
 - The seed sweep (`make regress`) has not been run on the current RTL. The
   last sweep, 3,476 of 3,480 runs passing, was taken before the engine's
   skid entry, the clock-gated conflict unit, the tracker stamps, the link
-  release queues and the row-class fixes. The issue of each of those changes
-  is covered by the fixed seeds of `make test` and `make coverage` only.
-- Logic area is 172,338 cells against 150,000 (`make synth`), missed after
+  release queues, the row-class fixes, the data buffer's write buses and
+  the reads issued for select's pick. Those changes are covered by the fixed
+  seeds of `make test` and `make coverage` only.
+- Logic area is 161,448 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. rw_cfl keeps
   10,880 CAM address flops and as many compare gates, which the clock gates
-  leave in place. The tracker units keep the valid, state, response-arrived
-  and release fields of every entry in flops, because lookup reads them by
-  a tracker index known only in that cycle (microarchitecture
-  specification, section 7.5). About 9,700 cells of rw_dbuf are the slot
-  allocator and most of the rest the 256-bit RAM multiplexers. rw_pe grew
-  with the lookup skid entry. In rw_sf the forwarded way registers (about
-  3,200 cells), the result selection (3,100) and the write buffer (2,100)
-  take most of the unit.
-- Layout has been run on one unit, rw_cfl at the reduced size with its 72
-  clock gates (`make pnr-unit UNIT=rw_cfl`), on a revision before the park
-  records were gated. Every net is routed with no router DRC violation, the clock tree is built
-  through the gates, and hold is met at both corners, but setup fails at
-  the slow corner by 9.7 ps, on the port path from `i_cmp_addr` into the
-  compare result flops, whose margin the hold buffers of the gated entries
-  took (implementation document, section 6). This is the first layout
-  attempt. The whole reduced block
-  synthesizes to 106,316 cells (`make synth-unit UNIT=rw_ccb RW_SIZE=reduced`)
-  and would need about 44 GB against the 24 GB of the build machine, so it is
-  laid out unit by unit with `make pnr-units`. On this revision rw_csr and
-  rw_otrk have been laid out (`make pnr-unit UNIT=<name>`), and both pass
-  every sign-off check (implementation document, section 6). The other
-  eight units have not been laid out yet.
+  leave in place. The tracker units keep the valid, state, response-arrived,
+  release and sweep flags of every entry in flops (about 1,500 of the 1,600
+  flops of rw_otrk, with their reset gates and about ten 128-entry decodes),
+  because lookup reads them by a tracker index known only in that cycle
+  (microarchitecture specification, section 7.5). rw_pe grew with the lookup
+  skid entry and the per-entry address copies of the read ports. rw_sf is
+  156 cells over.
+- `make synth` reports +170.7 ps into RAM macro pins against the 188 ps
+  margin of the microarchitecture specification, section 3.6, on the path
+  from the head of the fabric response queue through select's take to the
+  inbound stamp file's read address. Most of it is one unbuffered net from
+  rw_pe with a fanout of 12 into the tracker banks (347 ps before
+  placement). The read address and chip enable of the tracker stamp files
+  and the table RAM are still formed from select's grants and lookup's
+  results, not from a flop through one two-way select.
+- The whole reduced block synthesizes to 106,316 cells and 64 macros
+  (`make synth-unit UNIT=rw_ccb RW_SIZE=reduced`, before the data buffer's
+  write buses) and would need about 44 GB against the 24 GB of the build
+  machine, so it is laid out unit by unit (`make pnr-units`). rw_csr, rw_otrk,
+  rw_vca and rw_lnk_if have been laid out (`make pnr-unit UNIT=<name>`), and
+  all four pass every sign-off check (implementation document, section 6).
+  The other six units have not been laid out, because the runs take longer than the
+  time the build machine was given for them (rw_vca took 82 min). rw_cfl
+  was laid out earlier, before the park records were gated and under the
+  earlier port constraints, and failed setup by 9.7 ps.
+- Units are laid out one at a time, so a path between two units is timed
+  only by `make synth` before placement. Each unit run allows its own side
+  of such a path 1,266 ps.
+- Four groups of table rows are neither refused at load nor carried out as
+  their fields say, because whether they are undefined depends on the event
+  and not on the entry alone: victim-slot messages or SLOT_VFREE on a
+  tracker that holds no victim slot, t_wait or t_park on an existing tracker,
+  a snoop or a fabric request, SF_ALLOC outside a new link request, and
+  SF_SET or SF_VICDONE on an existing home-side or snoop-to-peer tracker. No
+  row of the shipped table uses them, and the row-class proofs assume them
+  away (formal verification document, section 7.2).
+- TBL_STAT names the first refused row of a load only. The load procedure
+  of the interface specification, section 6.2, therefore writes the whole
+  corrected table again after a refusal. The procedure of section 6.3 and
+  the reload after a reset in mid-load (section 8) are software's, and no
+  test runs them.
 - `make model-pipe` checks the pipeline in two cut-down runs, because no
   single size that reaches every cover is decided within 300 s. The run
   park on a woken holder is checked on one line only, and victims and
@@ -237,13 +257,6 @@ every build without failing it.
   reach select in the few cycles before the entry's timeout is taken. A
   change of engine or link timing can move that window. The case then
   still passes, but `make coverage` reports the cover point as missed.
-- A hold or stall of a case file applies only while the case timeline
-  runs, and the timeline ends with the last step or state check, so a
-  later hold end is cut short without a message. `dr2_dat_credits` holds
-  the fabric data credits to 700 but ends its timeline at 200, so its
-  CompData is taken before the peer snoop arrives. It no longer reaches
-  the DR-2 situation, and it passes on a copy of the RTL without the
-  response-arrived park. `dr2_snoop_parked_arrived` covers the finding.
 - On three sockets a reset of one bridge alone is tested with its link
   idle (`s3_reset_alone`), because the socket models cannot finish a
   transaction that the bridge held at its reset.
