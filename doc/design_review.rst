@@ -488,6 +488,27 @@ following table.
        just outside it), make test-table, and the pe_row tasks with the
        rule and the four open groups as the only row assumptions (formal
        verification document, sections 7.2 to 7.4)
+   * - DR-41
+     - With socket 1's fabric request credit held back while socket 0
+       reads 44 of its lines, new snoops in both directions waited from
+       the hold's start to its end. Trackers and slots were free, but
+       every snoop needed room in every output queue, and the fabric
+       request queue stayed almost full for lack of request credit. A home
+       that holds back request credit until its snoops are answered then
+       deadlocks.
+     - Deadlock
+     - A snoop needs room only in the queues it can reach, which leave out
+       the fabric and link request queues. A parked inbound request woken
+       on the snoop source still needs room in every queue. The rule, the
+       slot minimums that keep a slot for every snoop entry, and the
+       credit the fabric may hold back are stated in the
+       microarchitecture specification, section 3.3, and the interface
+       specification, section 3.1. Still open: a parked inbound request
+       that waits for request-queue room in the offer register of the
+       parked wake port holds back the parked snoops behind it (section
+       7.4), and no test reaches that case.
+     - trk_full_snoops and s3_trk_full_snoops with the hold kept to its
+       end, pe.admit_snp_class (unit bench)
    * - DR-42
      - Started from random flop and memory contents, the netlist fails
        ``a_hdr_hold`` at the first clock edge (seeds 1, 7 and 8), and the

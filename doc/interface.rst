@@ -185,6 +185,11 @@ interleaved with the beats of another message on the same channel. The
 beats need not be in consecutive cycles. Messages on different channels have
 no order relative to each other.
 
+The fabric may hold back request credits for any time, also while its home
+waits for the bridge's answer to a snoop. The bridge takes and answers
+snoops without any request credit, its own or the peer's, so a snoop never
+waits for a request message to be sent.
+
 3.2 Message formats
 -------------------
 

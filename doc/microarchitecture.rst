@@ -147,8 +147,10 @@ An event is admitted only when the following hold.
   ``OUT_Q_AFULL`` free entries, which covers one message a queue for every
   event in flight). A response-class event can reach the response and data queues
   of both ports and the fabric snoop queue. It never needs request-queue
-  space, so responses always sink. Snoop and request classes can reach every
-  queue.
+  space, so responses always sink. A snoop can reach every queue except the
+  fabric and link request queues. A request, and an inbound request tracker
+  woken from its park (which replays its request on the snoop source), can
+  reach every queue.
 * A new request or snoop has a free tracker of its kind and the slots its
   kind can need: one for an outbound request, a snoop to or from the peer,
   and two for an inbound request (its own data and a dirty victim).
@@ -163,6 +165,29 @@ Trackers and slots are taken at select and given back at commit when the
 row does not keep them. The availability flags of the trackers and the data
 buffer come from flops, so a freed slot counts as available one cycle after
 its free.
+
+A snoop never waits for a resource that a request can hold while it waits
+for request credit, because a home may hold back that credit until its
+snoops are answered (interface specification, section 3.1). The fabric and
+link request queues drain only on request credit, so snoop admission leaves
+them out. The data buffer is one pool, but each class keeps the minimum
+given in the following table, and a class takes slots only while the free
+slots still cover the unused minimums of the other classes. The snoop
+minimums equal the snoop entries, so a snoop that finds a free entry also
+finds its slot.
+
+==================  ===============  ====  =======
+Class               Minimum          Full  Reduced
+==================  ===============  ====  =======
+Outbound request    ``N_SLOT`` / 6   32    8
+Inbound request     ``N_SLOT`` / 6   32    8
+Snoop to peer       ``N_SNP_OUT``    8     4
+Snoop from peer     ``N_SNP_IN``     8     4
+==================  ===============  ====  =======
+
+Neither a response row nor a snoop row sends a request message. The shipped
+table keeps this, but the load rule cannot check it, because it does not
+see the event (section 4.5).
 
 3.4 Interlocks
 --------------

@@ -88,6 +88,10 @@ module rw_pe_sel
     end
   endfunction
 
+  function automatic logic snp_kind(rw_kind_e kind);
+    snp_kind = (kind == KIND_SNP_OUT) || (kind == KIND_SNP_IN);
+  endfunction
+
   function automatic logic [2:0] onehot_idx(logic [7:0] vec);
     onehot_idx = '0;
     for (int i = 0; i < 8; i++) begin
@@ -106,12 +110,24 @@ module rw_pe_sel
   assign unused_avail2 = ^{i_slot_avail2[KIND_SNP_IN], i_slot_avail2[KIND_SNP_OUT],
                            i_slot_avail2[KIND_OTRK]};
 
+  // Queues a snoop can reach, all but the two request queues
+  localparam logic [N_OQ-1:0] OQ_SNP_REACH = 8'b1110_1110;
+
   logic             room_rsp;
+  logic             room_snp;
   logic             room_all;
+  logic             wake_snp_room;
   logic [N_SRC-1:0] elig;
 
   assign room_rsp = ~|(i_oq_afull & OQ_RSP_REACH);
+  assign room_snp = ~|(i_oq_afull & OQ_SNP_REACH);
   assign room_all = ~|i_oq_afull;
+
+  // Snoops never wait for request-queue room, which drains only on request
+  // credit that a home may withhold until the snoop is answered. A parked
+  // inbound request is woken on the snoop source but replays its request, so
+  // it still needs room in every queue.
+  assign wake_snp_room = snp_kind(trk_kind(i_src_evt[SRC_WAKE_SNP].trk)) ? room_snp : room_all;
 
   always_comb begin
     elig = '0;
@@ -122,12 +138,12 @@ module rw_pe_sel
     elig[SRC_LNK_REQ] = i_src_vld[SRC_LNK_REQ] && room_all && !i_esc_agent &&
                         (i_qsc_step < 2'd2) && i_trk_avail[KIND_ITRK] &&
                         i_slot_avail2[KIND_ITRK];
-    elig[SRC_FAB_SNP] = i_src_vld[SRC_FAB_SNP] && room_all && (i_qsc_step < 2'd3) &&
+    elig[SRC_FAB_SNP] = i_src_vld[SRC_FAB_SNP] && room_snp && (i_qsc_step < 2'd3) &&
                         i_trk_avail[KIND_SNP_OUT] && i_slot_avail1[KIND_SNP_OUT];
-    elig[SRC_LNK_SNP] = i_src_vld[SRC_LNK_SNP] && room_all && (i_qsc_step < 2'd3) &&
+    elig[SRC_LNK_SNP] = i_src_vld[SRC_LNK_SNP] && room_snp && (i_qsc_step < 2'd3) &&
                         i_trk_avail[KIND_SNP_IN] && i_slot_avail1[KIND_SNP_IN];
 
-    elig[SRC_WAKE_SNP] = i_src_vld[SRC_WAKE_SNP] && room_all;
+    elig[SRC_WAKE_SNP] = i_src_vld[SRC_WAKE_SNP] && wake_snp_room;
     elig[SRC_WAKE_REQ] = i_src_vld[SRC_WAKE_REQ] && room_all;
 
     // An armed CompAck at the head belongs to fast release
@@ -354,9 +370,20 @@ module rw_pe_sel
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_trk_alloc));
 
   // No push can be admitted into an almost-full queue it may reach
+  logic cand_room;
+
+  always_comb begin
+    if (o_cand.cls == CLS_RSP) begin
+      cand_room = room_rsp;
+    end else if ((o_cand.cls == CLS_SNP) && snp_kind(o_cand.kind)) begin
+      cand_room = room_snp;
+    end else begin
+      cand_room = room_all;
+    end
+  end
+
   a_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_take |-> (o_cand.cls == CLS_RSP ? room_rsp : room_all));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> cand_room);
 
   a_new_resources :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

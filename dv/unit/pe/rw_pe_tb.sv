@@ -1206,6 +1206,25 @@ module rw_pe_tb
     expect_no_error();
   endtask
 
+  // Snoops wait on every queue but the two request queues, which drain only
+  // on request credit
+  task automatic test_admit_snp_class();
+    for (int q = 0; q < N_OQ; q++) begin
+      oq_afull    = '0;
+      oq_afull[q] = 1'b1;
+      push(SRC_FAB_SNP, new_evt(rw_ecode_e'(EV_A_F_SNPS), line_at(450 + q, 3)));
+      if (q inside {oq_index(OQ_FAB_REQ), oq_index(OQ_LNK_REQ)}) begin
+        expect_taken(SRC_FAB_SNP, $sformatf("request queue %0d almost full", q));
+      end else begin
+        expect_held(SRC_FAB_SNP, $sformatf("queue %0d almost full", q));
+        oq_afull = '0;
+        expect_taken(SRC_FAB_SNP, "no queue almost full");
+      end
+      oq_afull = '0;
+    end
+    expect_no_error();
+  endtask
+
   // A new request needs a tracker of its kind
   task automatic test_admit_trk();
     kind_block[KIND_OTRK] = 1'b1;
@@ -1650,6 +1669,7 @@ module rw_pe_tb
       "stall_line":      test_stall_line();
       "admit_afull":     test_admit_afull();
       "admit_rsp_class": test_admit_rsp_class();
+      "admit_snp_class": test_admit_snp_class();
       "admit_trk":       test_admit_trk();
       "admit_slot":      test_admit_slot();
       "admit_esc":       test_admit_esc();
