@@ -153,8 +153,8 @@ with the RAM macros as black boxes.
 | Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 2,028 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build), on the table before the row-class fixes, which changed no row | within 300 s | `make model` |
-| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 98.9% of lines, 96.8% of branches, every unit at 90% or more | 90% | `make coverage` |
-| Test plan cover points hit, same run | 23 of 24; `c_dr2_snoop_behind_response` is not reached | every point | `make coverage` |
+| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 98.6% of lines, 97.9% of branches, every unit at 90% or more (lowest: register block branches, 92.3%) | 90% | `make coverage` |
+| Test plan cover points hit, same run | 25 of 25 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 1,228,512 and 344,982 states, no error, every cover hit by one of the runs, 98 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 26 tasks pass and 8 fail: the three D3 tasks and `pe_row/timeout` (listed), and four tasks whose file lists lacked files the tracker bank and allocator now read, since corrected (`trk_cons`, `dbuf_cons`: 4 of 4 pass alone) | every task | `make formal` |
 | Logic area, full set, macros excluded | 161,448 cells | 150,000 cells | `make synth` |
@@ -284,10 +284,9 @@ every build without failing it.
   drawn to keep 30 rows. See `dv/mutants/results.md`.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
-- `make coverage` passes (108 tests, 25 of 25 cover points, every unit at
-  90% of lines and of branches or more, lowest link branches at 92.1%), and CI runs it. `c_dr2_snoop_behind_response` and
-  `c_dr34_realloc_drop` are each reached once a run, by one directed case
-  (`dr2_snoop_parked_arrived`, `dr34_timeout_realloc`).
+- `c_dr2_snoop_behind_response` is reached once a run, by one directed
+  case (`dr2_snoop_parked_arrived`), and `c_dr34_realloc_drop` likewise by
+  `dr34_timeout_realloc`.
 - CI is over its 90-minute target on two cores. `.ci/run` on a clean clone
   with an empty HOME, held to two cores of this machine with `taskset`, took
   100 min 34 s on 2026-12-21 and failed only on the cover point above. Other
