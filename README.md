@@ -156,7 +156,7 @@ with the RAM macros as black boxes.
 | Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 98.6% of lines, 97.9% of branches, every unit at 90% or more (lowest: register block branches, 92.3%) | 90% | `make coverage` |
 | Test plan cover points hit, same run | 25 of 25 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 1,228,512 and 344,982 states, no error, every cover hit by one of the runs, 98 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
-| Proofs at small sizes (formal verification document) | 26 tasks pass and 8 fail: the three D3 tasks and `pe_row/timeout` (listed), and four tasks whose file lists lacked files the tracker bank and allocator now read, since corrected (`trk_cons`, `dbuf_cons`: 4 of 4 pass alone) | every task | `make formal` |
+| Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12 | every task | `make formal` |
 | Logic area, full set, macros excluded | 161,448 cells | 150,000 cells | `make synth` |
 | Logic area, reduced set, macros excluded | 106,316 cells and 64 macros, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
 | Worst setup slack, slow corner, 533 MHz | +97.5 ps (register paths), +530.6 ps (port paths) | 0 ps | `make synth` |
