@@ -151,7 +151,7 @@ with the RAM macros as black boxes.
 | Inbound response latency, link to fabric | 8 cycles | 8 cycles | `make test` (test `latency`) |
 | Streaming remote reads, full set, 200-cycle round trip, 20-cycle home | 94.34% of the data lane | 90% | `make test` (test `stream`) |
 | Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
-| Worst completion, all agents on one line, reduced set | 2,028 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
+| Worst completion, all agents on one line, reduced set | 1,709 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build), on the table before the row-class fixes, which changed no row | within 300 s | `make model` |
 | Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 98.6% of lines, 97.9% of branches, every unit at 90% or more (lowest: register block branches, 92.3%) | 90% | `make coverage` |
 | Test plan cover points hit, same run | 25 of 25 | every point | `make coverage` |
