@@ -329,8 +329,12 @@ module rw_csr_tb
   task automatic test_reset_access();
     logic [63:0] old_entry;
     logic [63:0] new_entry;
+    // Both rows pass the load rule, so only reset can keep the new one out
     old_entry = plain_row();
-    new_entry = ~old_entry;
+    new_entry = plain_row();
+    while (new_entry == old_entry) begin
+      new_entry = plain_row();
+    end
     write_entry(37, old_entry);
     expect_write(A_TBL_ADDR, 32'd37, 1'b0);
     expect_write(A_TBL_DATA_LO, new_entry[31:0], 1'b0);
@@ -364,11 +368,11 @@ module rw_csr_tb
     penable = 1'b1;
     #4;
     if (pready !== 1'b0)
-      fail("PREADY in the first cycle new_entry reset", "0", $sformatf("%b", pready));
+      fail("PREADY in the first cycle after reset", "0", $sformatf("%b", pready));
     @(negedge clk);
     #4;
     if (pready !== 1'b1 || prdata !== V_ID) begin
-      fail("read of ID in the second cycle new_entry reset", $sformatf("ready, %h", V_ID),
+      fail("read of ID in the second cycle after reset", $sformatf("ready, %h", V_ID),
            $sformatf("ready %b, %h", pready, prdata));
     end
     expect_entry(37, old_entry);
