@@ -34,6 +34,8 @@ rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 | L | 57e5510 | the new rows M42 and M43 against the directed suite (M43 also against `hammer`) | both survived | 428 s on 2 jobs |
 | M | 57e5510 | M42 against `err_peer_loss` | killed | 137 s on 1 job |
 | N | 7a31c43 | M43 against `esc_slow_home`, with the escalation check of the trace monitor | killed | one run |
+| O | d75ab28 | every row, as CI runs it (`.ci/run` on a clean clone) | 26 killed, M25 survived (waived), M29 survived, M16 and M33 not run because their lines had moved down by one | 480 s on 6 jobs |
+| P | 6143e86 | M16 and M33 at their lines, M29 against `csr.reset_access` writing a row that the load rule accepts | all killed | 167 s on 3 jobs |
 
 In run E1 every test of the directed suite ran on each row. The first test
 that killed a row is now named as its test, and in every case it was
