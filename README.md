@@ -120,6 +120,26 @@ later ones, so the run ends with every result. Verilator's objects go through
 ccache (kept in `build/ccache`), so a mutant copy compiles only the files its
 change touches.
 
+`.ci/run` on a clean clone with an empty HOME took 68 min 26 s held to two
+cores of the build machine (`taskset -c 0,1`) and 35 min 10 s held to six,
+both measured on 2026-12-21 while the other run shared the machine. Its
+stages are given in the following table.
+
+| Stage | Two cores | Six cores |
+|---|---|---|
+| Lint and elab | 0 min 13 s | 0 min 10 s |
+| Test (full and two coverage testbench builds, unit benches, full set) | 26 min 13 s | 20 min 8 s |
+| Coverage (tests of both reduced sets) | 3 min 7 s | 1 min 28 s |
+| Formal (34 tasks) | 14 min 24 s | 5 min 23 s |
+| Mutants (30 rows) | 24 min 29 s | 8 min 1 s |
+
+Both runs failed only on three mutant rows, M16 and M33, whose lines had
+moved down by one, and M29, whose test wrote a row that the load rule
+refuses. The table and the test were corrected and the three rows are
+killed (run P of `dv/mutants/results.md`). The conflict-unit bench takes
+about 5.5 CPU minutes to build, because Verilator inlines its `tick` task at
+each of 112 calls, and CI builds it five times.
+
 The following targets run outside CI.
 
 | Target | What it does |
@@ -287,22 +307,3 @@ every build without failing it.
 - `c_dr2_snoop_behind_response` is reached once a run, by one directed
   case (`dr2_snoop_parked_arrived`), and `c_dr34_realloc_drop` likewise by
   `dr34_timeout_realloc`.
-- CI is over its 90-minute target on two cores. `.ci/run` on a clean clone
-  with an empty HOME, held to two cores of this machine with `taskset`, took
-  100 min 34 s on 2026-12-21 and failed only on the cover point above. Other
-  jobs kept the machine's load between 5 and 25 on its 8 cores, so the run
-  had 1.2 cores on average and used 121 CPU minutes, and the figure is
-  pessimistic. The eight-core time was not measured. The stage times follow.
-
-  | Stage | Time | What takes it |
-  |---|---|---|
-  | Lint and elab | 0 min 27 s | |
-  | Test | 50 min 26 s | Full and two coverage testbench builds 38 min, unit benches 10 min, 38 full-set tests 2 min |
-  | Coverage | 6 min 23 s | 106 tests of both reduced sets |
-  | Formal | 17 min 18 s | 34 tasks, the 4 listed ones fail |
-  | Mutants | 26 min 0 s | 30 rows, 29 killed and M25 waived |
-
-  The next cut is the conflict-unit bench. Verilator inlines its `tick` task
-  at each of 112 calls, so the bench takes about 5.5 CPU minutes to build, and
-  CI builds it six times (the unit tests, the mutant baseline and the rows
-  M10, M31, M40 and M41), about a quarter of the run.
