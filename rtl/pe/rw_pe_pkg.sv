@@ -26,6 +26,9 @@ package rw_pe_pkg;
   // Queues a response-class event can reach (index is rw_oq_e minus one)
   localparam logic [N_OQ-1:0] OQ_RSP_REACH = 8'b1100_1110;
 
+  // Queues a snoop can reach, all but the two request queues
+  localparam logic [N_OQ-1:0] OQ_SNP_REACH = 8'b1110_1110;
+
   localparam int OQ_IDX_LNK_SNP = 5;
 
   // ---------------------------------------------------------------------------

@@ -110,9 +110,6 @@ module rw_pe_sel
   assign unused_avail2 = ^{i_slot_avail2[KIND_SNP_IN], i_slot_avail2[KIND_SNP_OUT],
                            i_slot_avail2[KIND_OTRK]};
 
-  // Queues a snoop can reach, all but the two request queues
-  localparam logic [N_OQ-1:0] OQ_SNP_REACH = 8'b1110_1110;
-
   logic             room_rsp;
   logic             room_snp;
   logic             room_all;
