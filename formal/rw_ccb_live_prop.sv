@@ -77,6 +77,18 @@ module rw_ccb_live_prop
   assign armed = en_r && tbl_vld_r && (epoch_r != '0) && (limit_r != '0);
   assign limit_wait = age_t'(limit_r) * age_t'(epoch_r);
 
+  // Each tracker's bound, which its wait count saturates just past
+  age_t bound[N_TRK];
+
+  for (genvar t = 0; t < N_TRK; t++) begin : g_bound
+    localparam int SLACK = (t < ITRK_BASE) ? OTRK_SLACK : ITRK_SLACK;
+    age_t wrap_wait;
+
+    assign wrap_wait = (age_t'(epoch_r) * age_t'(STAMP_WRAP - int'(limit_r)) <= age_t'(SLACK)) ?
+        age_t'(STAMP_WRAP) * age_t'(epoch_r) : '0;
+    assign bound[t] = limit_wait + wrap_wait + age_t'(SLACK);
+  end
+
   // ---------------------------------------------------------------------------
   // Waits
   // ---------------------------------------------------------------------------
@@ -111,7 +123,7 @@ module rw_ccb_live_prop
         hold  = commit && o_trc.tent.t_hold && o_trc.holder_vld && (int'(o_trc.holder) == t);
         if (restart || !armed || moved || hold || !held_r[t]) begin
           wait_r[t] <= '0;
-        end else if (wait_r[t] <= limit_wait + age_t'(STAMP_WRAP) * age_t'(epoch_r) + age_t'(ITRK_SLACK)) begin
+        end else if (wait_r[t] <= bound[t]) begin
           wait_r[t] <= wait_r[t] + 1'b1;
         end
         if (moved) begin
@@ -136,17 +148,9 @@ module rw_ccb_live_prop
   // ---------------------------------------------------------------------------
 
   for (genvar t = 0; t < N_TRK; t++) begin : g_live
-    localparam int SLACK = (t < ITRK_BASE) ? OTRK_SLACK : ITRK_SLACK;
-    age_t wrap_wait;
-    age_t bound;
-
-    assign wrap_wait = (age_t'(epoch_r) * age_t'(STAMP_WRAP - int'(limit_r)) <= age_t'(SLACK)) ?
-        age_t'(STAMP_WRAP) * age_t'(epoch_r) : '0;
-    assign bound = limit_wait + wrap_wait + age_t'(SLACK);
-
     a_live_trk :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (excused_r[t] || (wait_r[t] <= bound)));
+      (excused_r[t] || (wait_r[t] <= bound[t])));
   end
 
 endmodule
