@@ -23,13 +23,10 @@ module rw_ccb_live_prop
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Timeout window past the limit, per entry of the bank and for the last
-  // commit (interface specification, section 7.2)
-  localparam int TO_ENTRY_CYCLES = 191;
-  localparam int TO_COMMIT_CYCLES = 19;
+  // Timeout window past the limit (interface specification, section 7.2)
   localparam int OTRK_SLACK = N_OTRK * TO_ENTRY_CYCLES + TO_COMMIT_CYCLES;
   // A pass longer than the stamp range can pass a wrapped age by once
-  localparam int STAMP_WRAP = 256;
+  localparam int STAMP_WRAP = 2 ** EPOCH_W;
   localparam int ITRK_SLACK = (N_ITRK + N_SNP_OUT + N_SNP_IN) * TO_ENTRY_CYCLES + TO_COMMIT_CYCLES;
   localparam int AGE_W = 32;
 

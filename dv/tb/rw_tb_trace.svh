@@ -67,17 +67,9 @@ class rw_tb_trace;
 
   // Timeout settings that the test writes, or their reset values, and the
   // cycle of every active tracker's last transition. A timeout retires
-  // within the window of the interface specification, section 7.2: its age
-  // reaches the limit within to_limit ticks, the sweep finds it due within
-  // one pass of its bank, it waits for the offers of every other entry of
-  // the bank, and each offer is taken within TO_OFFER_CYCLES of the one
-  // before. Select serves the offer within TO_TURN selections and makes a
-  // selection at least every TO_COMMIT_CYCLES, the longest time from a take
-  // to its commit, which the last timeout then needs as well.
-  localparam int TO_TURN = 10;
-  localparam int TO_COMMIT_CYCLES = 19;
-  localparam int TO_STAMP_WRAP = 256;
-  localparam int TO_OFFER_CYCLES = TO_TURN * TO_COMMIT_CYCLES;
+  // within the window of the interface specification, section 7.2, which
+  // grows by TO_ENTRY_CYCLES for every entry of the tracker's bank and by
+  // TO_COMMIT_CYCLES for the last commit.
   int to_epoch;
   int to_limit;
   longint last_at[int];
@@ -401,11 +393,11 @@ class rw_tb_trace;
         longint latest;
         age = ref_m.now - last_at[trk];
         earliest = (longint'(to_limit) - 1) * longint'(to_epoch);
-        latest = longint'(to_bank_size(trk)) * (longint'(TO_OFFER_CYCLES) + 1) +
+        latest = longint'(to_bank_size(trk)) * longint'(TO_ENTRY_CYCLES) +
             longint'(TO_COMMIT_CYCLES);
         // A pass longer than the stamp range can pass a wrapped age by once
-        if (longint'(to_epoch) * (longint'(TO_STAMP_WRAP) - longint'(to_limit)) <= latest) begin
-          latest += longint'(TO_STAMP_WRAP) * longint'(to_epoch);
+        if (longint'(to_epoch) * (longint'(2 ** EPOCH_W) - longint'(to_limit)) <= latest) begin
+          latest += longint'(2 ** EPOCH_W) * longint'(to_epoch);
         end
         latest += longint'(to_limit) * longint'(to_epoch);
         if (age < earliest || age > latest) begin

@@ -32,6 +32,10 @@ package rw_pkg;
   localparam int TIDX_W    = STATE_W + ECODE_W;
   localparam int EPOCH_W   = 8;
 
+  // Timeout window beyond L x E, per entry of a bank and for the last commit
+  localparam int TO_ENTRY_CYCLES  = 191;
+  localparam int TO_COMMIT_CYCLES = 19;
+
   typedef logic [ADDR_W-1:0]     rw_addr_t;
   typedef logic [NODE_W-1:0]     rw_node_t;
   typedef logic [FID_W-1:0]      rw_fid_t;
