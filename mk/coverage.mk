@@ -16,7 +16,7 @@ cov-build: $(foreach set,$(COV_SETS),$(COV_BUILD)/$(set)/Vrw_tb_top)
 $(COV_BUILD)/%/Vrw_tb_top: $(TB_DEPS) dv/tb/rw_tb_cover.sv
 	@mkdir -p $(COV_BUILD)/$*
 	$(VERILATOR) $(TB_FLAGS) --coverage-line --coverage-user --Mdir $(COV_BUILD)/$* \
-	  -o Vrw_tb_top $(TB_DEFS_$*) -f rtl/rw_ccb_trace.f $(TB_RAM_F) $(COV_SRCS) \
+	  -o Vrw_tb_top $(TB_DEFS_$*) -f rtl/rw_ccb_trace.f -f rtl/ram_models.f $(COV_SRCS) \
 	  > $(COV_BUILD)/$*/build.log 2>&1 || { tail -n 40 $(COV_BUILD)/$*/build.log; exit 1; }
 
 # The tests run as in make test, each writing its own data file. A failing

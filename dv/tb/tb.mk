@@ -8,11 +8,7 @@ TB_SETS   ?= reduced full reduced_s3
 TB_JOBS   ?= 2
 TB_OPT    ?= -O1
 
-# The CSR package is compiled here until the design file list carries it
-TB_CSR_PKG := $(if $(shell grep -s rw_csr_pkg rtl/rw_ccb.f),,rtl/pkg/rw_csr_pkg.sv)
-TB_RAM_F   := $(if $(wildcard rtl/ram_models.f),-f rtl/ram_models.f)
-
-TB_SRCS   := dv/tb/rw_tb.vlt $(TB_CSR_PKG) dv/tb/rw_tb_pkg.sv dv/tb/rw_tb_top.sv
+TB_SRCS   := dv/tb/rw_tb.vlt dv/tb/rw_tb_pkg.sv dv/tb/rw_tb_top.sv
 TB_DEPS   := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.vlt rtl/*.f rtl/*/*.sv)
 
 # Every flop and memory starts from zero, or from random values with
@@ -37,7 +33,7 @@ tb-build: $(foreach set,$(TB_SETS),$(TB_BUILD)/$(set)/Vrw_tb_top)
 $(TB_BUILD)/%/Vrw_tb_top: $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)/$*
 	$(VERILATOR) $(TB_FLAGS) --Mdir $(TB_BUILD)/$* -o Vrw_tb_top \
-	  $(TB_DEFS_$*) -f rtl/rw_ccb_trace.f $(TB_RAM_F) $(TB_SRCS) \
+	  $(TB_DEFS_$*) -f rtl/rw_ccb_trace.f -f rtl/ram_models.f $(TB_SRCS) \
 	  > $(TB_BUILD)/$*/build.log 2>&1 || { tail -n 40 $(TB_BUILD)/$*/build.log; exit 1; }
 
 test-top: tb-build
