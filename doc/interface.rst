@@ -595,7 +595,7 @@ ERR_IRQ_EN     3:0        Enables for ERR_STAT bits 3:0
 ERR_INFO       2:0        TYPE: 0 none, 1 protocol, 2 timeout, 3 peer loss,
                           4 table entry refused
 ERR_INFO       7:4        CODE, the row's err field, or 15 for a row that is
-                          not valid
+                          not valid or not defined for its event
 ERR_INFO       17:8       TIDX, table index of the transition or of the
                           refused entry
 ERR_INFO       28:20      TRK, tracker
@@ -731,7 +731,11 @@ requests would wait at peers held at step 2 and could time out there.
 -------------
 
 Four kinds of error are logged. A protocol error is reported by the engine
-for a transition whose row is not valid or carries a nonzero error code. A
+for a transition whose row is not valid, is not defined for its event, or
+carries a nonzero error code. A valid row is not defined for an event when
+it uses a tracker action, filter operation, victim slot message or queue
+that the event does not support (Rockwood-CCB Microarchitecture
+Specification, section 4.5). A
 timeout is reported when the engine takes a tracker's timeout event. Peer
 loss is reported once, when it is detected. A table error is reported for
 each entry refused at load (section 6.2). Each sets its ERR_STAT bit.
@@ -750,11 +754,12 @@ LOG_VLD clears ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI and ERR_CNT. A status bit
 set and cleared in the same cycle stays set, and an error in the cycle
 LOG_VLD is cleared is captured.
 
-A row that is not valid completes its event with the class's error
-response, so that no requester or home waits forever. A request gets an
+A row that is not valid, or not defined for its event, completes its event
+with the class's error response, so that no requester or home waits
+forever. A request gets an
 error completion with poisoned data. A snoop gets a poisoned response if it
 hits an owned or exclusive filter entry and an invalid response otherwise.
-A response on an invalid row is dropped and its tracker is left to its
+A response on such a row is dropped and its tracker is left to its
 timeout.
 
 7.2 Timeouts and escalation
@@ -993,7 +998,7 @@ vslot           8      Victim slot allocated
 vslot_free      1      Victim slot freed
 vslot_freed     8      Victim slot freed
 frel            1      Record of a fast release alone, no transition
-bad_row         1      Row was not valid
+bad_row         1      Row was not valid, or not defined for its event
 rel_vld         1      A fast release is applied in this record's cycle
 rel_trk         9      Tracker released
 rel_slot_free   1      The release frees ``rel_slot``

@@ -185,9 +185,10 @@ Snoop to peer       ``N_SNP_OUT``    8     4
 Snoop from peer     ``N_SNP_IN``     8     4
 ==================  ===============  ====  =======
 
-Neither a response row nor a snoop row sends a request message. The shipped
-table keeps this, but the load rule cannot check it, because it does not
-see the event (section 4.5).
+A snoop-class row that sends a request message, and a response-class row
+that sends a link snoop, are executed as rows that are not valid (section
+4.5). A response-class row that sends a request message is still carried
+out, and section 4.5 gives the hazard.
 
 3.4 Interlocks
 --------------
@@ -485,8 +486,9 @@ not by LRU, so no replacement array is needed.
 4.4 Errors
 ----------
 
-A row that is not valid is logged with code 15 and its key and line
-address, and raises the interrupt. A valid row with a non-zero error field
+A row that is not valid, or that is not defined for its event (section
+4.5), is logged with code 15 and its key and line address, and raises the
+interrupt. A valid row with a non-zero error field
 is logged too. The event is completed by its class as follows.
 
 * A new fabric read or upgrade gets CompData with state I and poison. Its
@@ -507,8 +509,9 @@ without a log entry.
 4.5 Load rule
 -------------
 
-Every row that the entry format can hold is either carried out by the
-engine or refused when it is loaded. The rule reads the 64-bit entry alone,
+Every row that the entry format can hold is carried out by the engine,
+refused when it is loaded, or executed as a row that is not valid for the
+events that do not define it. The rule reads the 64-bit entry alone,
 never its index, so it can be checked in the cycle that the entry is
 written. An invalid entry (``vld`` clear) is never refused, because the
 engine only gives it the error completion of section 4.4. A valid entry is
@@ -576,23 +579,61 @@ defined result for every event.
   writes nothing and still wakes the parked entries.
 * ``t_alloc`` on the event of an existing tracker allocates nothing.
 
-Four groups of rows that depend on the event are neither refused nor
-carried out as defined yet, and no shipped row uses them. They are listed
-below. Refusing them needs the index as well as the entry, and carrying
-them out needs the engine to ignore or handle them, so they stay open items
-(formal verification document, section 7.2).
+Some fields are defined for some events only. The engine executes a valid
+row that uses such a field for an event that does not define it exactly as
+a row that is not valid (section 4.4): the key is logged with code 15, a
+new event gets the error completion of its class, and an existing tracker
+is left unchanged to its timeout. No state, entry, filter, conflict unit or
+slot action of the row is carried out. The fields and the events that
+define them are given in the following table.
 
-* A victim slot message (FAB_REQ variant 1, FAB_DAT variant 3) or
-  SLOT_VFREE for a tracker that is not an inbound request tracker, which
-  holds no victim slot.
-* ``t_wait`` or ``t_park`` on the event of an existing tracker or of a new
-  event without a holder, ``t_wait`` on a snoop, and ``t_park`` on a fabric
-  request. These reach the conflict unit's lists with no defined holder or
-  outside the classes of sections 7.2 and 7.3.
-* SF_ALLOC on an event other than a new link request whose code allocates.
-* SF_SET or SF_VICDONE on the event of an existing home-side tracker, whose
-  line the filter does not hold, and SF_VICDONE on an existing
-  snoop-to-peer entry, which has no pending way.
+=========================  ===================================================
+Field                      Defined for
+=========================  ===================================================
+``t_wait``                 An event whose line has a holder other than its
+                           own tracker, on an outbound or inbound request
+                           tracker (a new request, or an inbound request
+                           woken from its park)
+``t_park``                 An event whose line has a holder other than its
+                           own tracker, of any tracker kind but an outbound
+                           request tracker
+SF_ALLOC                   An event for which lookup read the filter with a
+                           code that allocates (a new or replayed link
+                           request), when the filter found the line or a way
+SF_SET_I to SF_SET_EV      A new event, or an event of an inbound request
+                           tracker or a snoop-to-peer entry
+SF_VICDONE                 A new event, or an event of an inbound request
+                           tracker
+FAB_REQ variant 1,         An inbound request tracker, which alone holds a
+FAB_DAT variant 3          victim slot. Under ``t_hold`` with a holder whose
+                           entry was read, the holder must be one.
+FAB_REQ or LNK_REQ         Any event but a snoop-class one whose tracker is a
+message                    snoop entry
+LNK_SNP message            Any event but a response-class one
+=========================  ===================================================
+
+The last two rows follow the queues that select checks for each class
+(section 3.3), so a snoop never pushes into a request queue and a response
+never into the link snoop queue. ``SLOT_VFREE`` frees the victim slot only when the tracker
+holds one, so on any other tracker it frees nothing and the row is carried
+out.
+
+The check reads the event register of the table read stage and the table
+data, and its result is registered beside the entry. Execute therefore adds
+one flop input to its valid-row term and nothing to its other paths.
+These rows cannot be refused at load, because the entry alone does not
+show the event, and carrying them out was not chosen, because each
+would need the conflict unit, the filter or the data buffer to accept an
+operation that it does not define.
+
+One combination is carried out although it is unsafe. A response-class row
+that sends a request message pushes into a request queue that select did
+not check, so with the queue full for lack of request credit it would
+overflow. The shipped table has one such row, the late CompData of an
+outbound tracker that has timed out (state H_DONE), which writes the line
+back on the link request queue. Executing it as invalid would lose that
+write-back, so the combination is carried out, and the hazard stays open
+until the table sends that WriteBack from a resend instead.
 
 The rule is written once, as the function ``row_refused`` of the engine
 package. The register block applies it to each entry written through the

@@ -263,12 +263,16 @@ a_row_sf_set,                and SF_SET_I to SF_SET_E write the line's tag and
 a_row_sf_alloc               set, the state, ``sf_pin`` and no pending bit.
                              SF_ALLOC pins its way. Whether a row with an
                              operation writes is checked by a_ev_sf_vld.
-a_row_err,           both    A row with an error code is logged with it, and an
-a_bad_err                    invalid row with code 15
+a_row_err,           both    A row with an error code is logged with it, and a
+a_bad_err                    row executed as not valid with code 15
 a_trc_sf,            both    The record's filter and free fields match the
 a_trc_free                   ports
 a_ev_key, a_ev_row   proof   The key is ``{state, code}`` from section 3.2, and
                              the record carries the symbolic row
+a_ev_bad             proof   The record is marked as an invalid row exactly
+                             when the row is not valid or not defined for the
+                             event (microarchitecture specification, section
+                             4.5)
 a_ev_trk, a_ev_addr  proof   The record names the event's tracker and line
 a_ev_oq_vld,         proof   Queues, and every field of section 4.2 and
 a_ev_oq_fields               conventions 5, 7, 18 and 21 of the protocol
@@ -341,33 +345,23 @@ Key                             The key of section 3.2 is the symbolic index
 Load rule                       No row that the load rule refuses
                                 (microarchitecture specification, section
                                 4.5), because the register block never writes
-                                one. Every other row is checked, with the
-                                exception of the open rows below.
-Open rows                       The four groups of rows that the
-                                microarchitecture specification, section 4.5,
-                                lists as not yet carried out: victim slot
-                                messages and SLOT_VFREE for trackers other
-                                than inbound requests, t_wait and t_park
-                                other than on a new event with a holder
-                                (t_wait on requests, t_park not on fabric
-                                requests), SF_ALLOC other than on a new
-                                allocating link request, and SF_SET or
-                                SF_VICDONE on an existing home-side tracker
-                                and SF_VICDONE on an existing snoop-to-peer
-                                entry.
+                                one. Every other row is checked.
 ==============================  ===============================================
 
 The rule reads the entry alone, so the rows whose meaning depends on the
 event stay in the proof. Those that the engine carries out as defined (a
 t_hold row without a holder, a filter operation on a new event without a
-filter hit, t_alloc on an existing tracker) were assumed away before and
-are now checked. The open rows cannot be refused by the entry alone and
-are not carried out as defined, so they stay assumed until the engine
-ignores or handles them. The conflict unit's operations are not checked by
-these proofs, so t_wait and t_park would show no failure here even if the
-engine mishandled them. The eviction task further narrows its link events
-to the rows that take a victim or finish one, which the request and
-response tasks also check.
+filter hit, t_alloc on an existing tracker, SLOT_VFREE on a tracker
+without a victim slot) are checked against their defined result, and those
+that are not defined for the event against the transition of an invalid
+row. The specification model states the second set in its own terms, from
+the event's source, tracker kind and holder, and does not share the
+engine's check. The harness has no wake or replay, so the cases of that
+table which only a woken event reaches are not checked here. The conflict
+unit's operations are not checked by these proofs, so t_wait and t_park
+would show no failure here even if the engine mishandled them. The
+eviction task further narrows its link events to the rows that take a
+victim or finish one, which the request and response tasks also check.
 
 7.3 Tasks and depth
 -------------------
@@ -379,37 +373,36 @@ at step 4, so the depth checks every take from step 4 to step 6. The engine
 holds no other event, so no interlock or replay can lengthen the path. A
 stale timeout is checked for no record and no write in every step after its
 take. Each task has a ``_cover`` twin that must reach a checked record of a
-valid and of an invalid row, and ``timeout_cover`` must also reach a stale
-timeout five cycles after its take, when its record would have left. All
-six pass.
+row carried out, of an invalid row and of a valid row that is not defined
+for its event, and ``timeout_cover`` must also reach a stale timeout five
+cycles after its take, when its record would have left. All six pass.
 
-The results below are from ``make formal FORMAL_PROOFS=pe_row
-FORMAL_JOBS=3`` with the ten kinds of the load rule and the four open
-groups as the only assumptions on the row. Each time is the task's end,
-counted by sby from the start of the run, with three tasks running at once
-on a machine shared with other jobs. The whole file took 913 s, which
-``make formal`` reports as 15 passed and 0 failed. The cover twins, at
-depth 12 as well, ended between 530 s and 803 s. The SVA twins passed in
-``make test TB_SETS=reduced TB_JOBS=2``, which ran 87 of 87 top-level
-tests, 55 of 55 unit runs, the table check and the register header check.
-The full-size sets were not run for this change.
+The results below are from the fifteen tasks of ``formal/pe_row.sby``, run
+with the sby command of ``make formal`` two at a time on a machine shared
+with other jobs, with the ten kinds of the load rule as the only
+assumption on the row. Each time is the task's own elapsed time as sby
+reports it. All fifteen passed, and the cover twins, at depth 12 as well,
+took between 77 s and 118 s. The SVA twins passed in the 101 reduced
+top-level runs (every test listed for the reduced set and every model
+case), and the engine bench passed its 22 tests. The full-size and
+three-socket sets were not run for this change.
 
 ===========  ========================================  ======  =============
 Task         Events                                    Depth   Result, s
 ===========  ========================================  ======  =============
-req          New fabric and link requests              12      PASS, 376
-snp          New fabric and link snoops, not BackInv   12      PASS, 364
-rsp          Fabric responses and data, link           12      PASS, 324
+req          New fabric and link requests              12      PASS, 756
+snp          New fabric and link snoops, not BackInv   12      PASS, 608
+rsp          Fabric responses and data, link           12      PASS, 422
              responses and data headers
-evict        BackInv from the peer, link requests      12      PASS, 760
+evict        BackInv from the peer, link requests      12      PASS, 831
              whose SF_ALLOC takes a victim,
              SF_VICDONE rows
-timeout      Timeouts of both sides, current and       12      PASS, 522
+timeout      Timeouts of both sides, current and       12      PASS, 426
              stale
-peerlost     Peer-lost events of both sides            12      PASS, 520
-req_known    As req, with a_ev_wr_known                12      PASS, 913
-snp_known    As snp, with a_ev_wr_known                12      PASS, 759
-evict_known  As evict, with a_ev_wr_known              12      PASS, 871
+peerlost     Peer-lost events of both sides            12      PASS, 343
+req_known    As req, with a_ev_wr_known                12      PASS, 497
+snp_known    As snp, with a_ev_wr_known                12      PASS, 388
+evict_known  As evict, with a_ev_wr_known              12      PASS, 950
 ===========  ========================================  ======  =============
 
 7.4 Differences from the specification
@@ -520,7 +513,12 @@ row of each kind and a row just outside it, and expect the first refused
 and the second accepted. The register block's refusal is checked by the
 register bench (test ``refuse``) and by its assertions
 ``a_refused_not_written`` and ``a_refused_stops_engine`` in every
-testbench build. The open rows of section 7.2 are not checked at all.
+testbench build. Rows that are undefined only for a woken or replayed
+event are not checked, because the harness takes no wake and the engine
+bench (test ``undef_rows``) loads such rows for new events and responses
+only. A response-class row that sends a request message is carried out
+without a check of its queue (microarchitecture specification, section
+4.5).
 
 8. Consistency and Bounded Response
 ===================================

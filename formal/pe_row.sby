@@ -8,10 +8,10 @@
 # checks every take from the enable at step 4 to step 6. The _known tasks
 # add the own entry write of a kept new event that saves under t_hold,
 # which holds only because the load rule refuses every such row. The row
-# is assumed only to pass the load rule, less four groups of event
-# dependent rows that the engine does not yet carry out. The
-# _cover tasks show that each class reaches a checked record of a valid row
-# and of an invalid one, and the timeout class a stale timeout.
+# is assumed only to pass the load rule. The _cover tasks show that each
+# class reaches a checked record of a valid row, of an invalid one and of a
+# valid row that is undefined for its event, and the timeout class a stale
+# timeout.
 [tasks]
 req
 snp

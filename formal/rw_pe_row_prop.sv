@@ -139,7 +139,7 @@ module rw_pe_row_prop
 
   assign row = o_trc.tent;
   assign rec = o_trc_vld && !o_trc.frel;
-  assign rec_row = rec && row.vld;
+  assign rec_row = rec && row.vld && !o_trc.bad_row;
   assign rec_bad = rec && o_trc.bad_row;
   assign victim = (row.sf_op == SF_ALLOC) && o_sf_wr_vld && o_sf_wr_ent.pend;
   assign target = row.t_hold ? o_trc.holder : o_trc.trk;
@@ -211,7 +211,7 @@ module rw_pe_row_prop
   a_bad_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(rec_bad && loaded_r[o_trc.tidx]) ||
-      !shadow_r[o_trc.tidx][TBL_W-1]);
+      (row == shadow_r[o_trc.tidx]));
 `endif
 
   // ---------------------------------------------------------------------------
@@ -273,7 +273,7 @@ module rw_pe_row_prop
   a_bad_err :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(rec_bad) ||
-      (!row.vld && o_err_vld && (o_err_code == ERR_BAD_ROW) && (o_err_tidx == o_trc.tidx)));
+      (o_err_vld && (o_err_code == ERR_BAD_ROW) && (o_err_tidx == o_trc.tidx)));
 
   // The record agrees with the filter and tracker ports
   a_trc_sf :
@@ -536,6 +536,7 @@ module rw_pe_row_prop
 
   rw_tidx_t               exp_tidx;
   logic                   exp_drop;
+  logic                   exp_bad;
   logic                   exp_new;
   logic                   exp_kept;
   logic                   exp_victim;
@@ -584,6 +585,7 @@ module rw_pe_row_prop
     .i_row         (fv_row),
     .o_tidx        (exp_tidx),
     .o_drop        (exp_drop),
+    .o_bad         (exp_bad),
     .o_new         (exp_new),
     .o_kept        (exp_kept),
     .o_victim      (exp_victim),
@@ -749,43 +751,6 @@ module rw_pe_row_prop
     end
   end
 
-  // Row features that depend on the event and that the engine does not
-  // carry out as the specification defines them. The load rule reads the
-  // row alone and cannot refuse them, so they stay assumed (formal
-  // verification document, section 7.2).
-  function automatic logic vslot_msg(rw_tmsg_t tm);
-    vslot_msg = ((tm.dst == OQ_FAB_REQ) || (tm.dst == OQ_FAB_DAT)) &&
-                (tm.var_ == ((tm.dst == OQ_FAB_REQ) ? 2'd1 : 2'd3));
-  endfunction
-
-  logic itrk;
-  logic open_vslot_ok;
-  logic open_queue_ok;
-  logic open_alloc_ok;
-  logic open_sf_trk_ok;
-
-  assign itrk = (trk_kind(ev_trk) == KIND_ITRK);
-  assign open_vslot_ok = itrk || !(vslot_msg(fv_row.msg0) || vslot_msg(fv_row.msg1) ||
-                                   (fv_row.slot_op == SLOT_VFREE));
-  assign open_queue_ok = !(fv_row.t_wait || fv_row.t_park) ||
-                         (is_new && fv_cmp_hit &&
-                          (!fv_row.t_wait || (src_r inside {SRC_FAB_REQ, SRC_LNK_REQ})) &&
-                          (!fv_row.t_park || (new_kind != KIND_OTRK)));
-  assign open_alloc_ok = (fv_row.sf_op != SF_ALLOC) ||
-                         (is_new && itrk && code_allocates(fv_evt.code));
-  assign open_sf_trk_ok = is_new || (fv_row.sf_op inside {SF_NONE, SF_ALLOC}) ||
-                          (kind_is_agent(trk_kind(ev_trk)) &&
-                           ((fv_row.sf_op != SF_VICDONE) || itrk));
-
-  always_comb begin
-    if (i_rst_n && taken_r && fv_row.vld) begin
-      assume (open_vslot_ok);
-      assume (open_queue_ok);
-      assume (open_alloc_ok);
-      assume (open_sf_trk_ok);
-    end
-  end
-
 `ifdef PE_ROW_EVICT
   // The eviction task takes the rows that allocate a way with a victim or
   // finish one, and the back-invalidations from the peer
@@ -820,8 +785,9 @@ module rw_pe_row_prop
   // and the timeout task a stale timeout past its retirement
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      c_ev_row : cover (chk && fv_row.vld);
+      c_ev_row : cover (chk && !exp_bad);
       c_ev_bad : cover (chk && !fv_row.vld);
+      c_ev_undef : cover (chk && fv_row.vld && exp_bad);
 `ifdef PE_ROW_TO
       c_ev_drop : cover (taken_r && exp_drop && (age_r == 4'd5));
 `endif
@@ -843,6 +809,7 @@ module rw_pe_row_prop
       if (chk) begin
         a_ev_key : assert (o_trc.tidx == exp_tidx);
         a_ev_row : assert (o_trc.tent == fv_row);
+        a_ev_bad : assert (o_trc.bad_row == exp_bad);
         a_ev_trk : assert (o_trc.trk == ev_trk);
         a_ev_addr : assert (o_trc.addr == fv_line);
 
@@ -859,11 +826,11 @@ module rw_pe_row_prop
         assert (!exp_st_vld || (o_trk_st_vld && (o_trk_st_trk == exp_st_trk) &&
                                           (o_trk_st_state == exp_st_state) &&
                                           (fv_row.t_hold || (o_trk_st_frel == exp_st_frel))));
-        a_ev_st_none : assert (exp_st_vld || !o_trk_st_vld || fv_row.t_hold || !fv_row.vld);
+        a_ev_st_none : assert (exp_st_vld || !o_trk_st_vld || fv_row.t_hold || exp_bad);
         a_ev_free :
-        assert (fv_row.vld ? (exp_free_vld == (o_trk_free_vld && (o_trk_free_trk == ev_trk))) : 1'b1);
+        assert (exp_bad || (exp_free_vld == (o_trk_free_vld && (o_trk_free_trk == ev_trk))));
         a_ev_ret :
-        assert (!(fv_row.vld && exp_ret_vld) ||
+        assert (!(!exp_bad && exp_ret_vld) ||
                            ((o_trk_ret_vld && (o_trk_ret_trk == ev_trk)) || (o_trk_free_vld && (o_trk_free_trk == ev_trk))));
         a_ev_wr :
         assert (!exp_wr_vld || (o_trk_wr_vld && (o_trk_wr_trk == exp_wr_trk) &&
@@ -871,7 +838,7 @@ module rw_pe_row_prop
 
         a_ev_wake :
         assert ((o_cfl_vld && o_cfl_wkp) ==
-                            (fv_row.vld && (fv_row.wake || (fv_row.sf_op == SF_VICDONE))));
+                            (!exp_bad && (fv_row.wake || (fv_row.sf_op == SF_VICDONE))));
 
         a_ev_sf_vld : assert (o_sf_wr_vld == exp_sf_vld);
         a_ev_sf_ent :

@@ -36,6 +36,7 @@ module rw_pe_spec
   // ---------------------------------------------------------------------------
   output rw_tidx_t               o_tidx,
   output logic                   o_drop,
+  output logic                   o_bad,
   output logic                   o_new,
   output logic                   o_kept,
   output logic                   o_victim,
@@ -162,10 +163,54 @@ module rw_pe_spec
   // Tracker actions
   // ---------------------------------------------------------------------------
 
+  // A valid row is undefined for its event when it waits or parks without
+  // a holder or from the wrong kind, allocates a filter way for anything but
+  // an allocating link request, sets the filter for an existing tracker
+  // without a way, reads a victim slot of a tracker that has none, or sends
+  // on a queue that the event's class did not check at admission
+  // (microarchitecture specification, section 4.5). It is executed as an
+  // invalid row.
+  function automatic logic vslot_read(rw_tmsg_t tm);
+    vslot_read = ((tm.dst == OQ_FAB_REQ) && (tm.var_ == 2'd1)) ||
+                 ((tm.dst == OQ_FAB_DAT) && (tm.var_ == 2'd3));
+  endfunction
+
+  function automatic logic to_queue(rw_tent_t row, rw_oq_e q);
+    to_queue = (row.msg0.dst == q) || (row.msg1.dst == q);
+  endfunction
+
+  rw_kind_e kind;
+  rw_kind_e slot_kind;
+  logic     other_holder;
+  logic     snp_cls;
+  logic     rsp_cls;
+  logic     undef;
+
+  assign kind         = trk_kind(i_trk);
+  assign slot_kind    = (i_row.t_hold && i_holder_vld) ? trk_kind(i_holder) : kind;
+  assign other_holder = i_holder_vld && (i_holder != i_trk);
+  assign snp_cls      = (i_src == SRC_FAB_SNP) || (i_src == SRC_LNK_SNP);
+  assign rsp_cls      = (i_src == SRC_FAB_RSP) || (i_src == SRC_FAB_DAT) ||
+                        (i_src == SRC_LNK_RSP) || (i_src == SRC_LNK_DAT) ||
+                        (i_src == SRC_OTRK_TO) || (i_src == SRC_ITRK_TO) ||
+                        (i_src == SRC_OTRK_PL) || (i_src == SRC_ITRK_PL);
+
+  assign undef = (i_row.t_wait && !(other_holder && ((kind == KIND_OTRK) || (kind == KIND_ITRK)))) ||
+                 (i_row.t_park && !(other_holder && (kind != KIND_OTRK))) ||
+                 ((i_row.sf_op == SF_ALLOC) &&
+                  !(o_new && (i_src == SRC_LNK_REQ) && code_allocates(i_evt.code))) ||
+                 ((i_row.sf_op inside {SF_SET_I, SF_SET_S, SF_SET_O, SF_SET_E, SF_SET_EV,
+                                       SF_VICDONE}) && !o_new && !agent_side) ||
+                 ((i_row.sf_op == SF_VICDONE) && !o_new && (kind != KIND_ITRK)) ||
+                 ((vslot_read(i_row.msg0) || vslot_read(i_row.msg1)) && (slot_kind != KIND_ITRK)) ||
+                 (snp_cls && (to_queue(i_row, OQ_FAB_REQ) || to_queue(i_row, OQ_LNK_REQ))) ||
+                 (rsp_cls && to_queue(i_row, OQ_LNK_SNP));
+
   logic      bad;
   rw_state_t nxt;
 
-  assign bad = !i_row.vld && !o_drop;
+  assign bad   = (!i_row.vld || undef) && !o_drop;
+  assign o_bad = bad;
   assign o_victim = (i_row.sf_op == SF_ALLOC) && !i_sf_hit && i_sf_alloc_vic;
   assign nxt = o_victim ? i_row.nxt_vic : i_row.nxt;
   assign o_kept   = !bad && !o_drop && !i_row.t_free &&

@@ -45,10 +45,14 @@ module rw_pe_exe
     end
   end
 
+  logic row_undef;
+  logic row_undef_r;
+
   always_ff @(posedge i_clk) begin
-    tread_r <= i_lkp;
-    exec_r  <= tread_r;
-    tent_r  <= rw_tent_t'(i_tbl_rdata);
+    tread_r     <= i_lkp;
+    exec_r      <= tread_r;
+    tent_r      <= rw_tent_t'(i_tbl_rdata);
+    row_undef_r <= row_undef;
   end
 
   assign o_tread_tag.vld        = tread_vld_r;
@@ -66,6 +70,56 @@ module rw_pe_exe
   assign o_exec_tag.agent       = exec_r.agent;
   assign o_exec_tag.holder_vld  = exec_r.holder_vld;
   assign o_exec_tag.holder      = exec_r.holder;
+
+  // ---------------------------------------------------------------------------
+  // Rows undefined for their event
+  // ---------------------------------------------------------------------------
+
+  // A valid row that the load rule admits can still use a field that the
+  // event does not support. Such a row is executed as an invalid one. The
+  // check is made in the table read cycle, from the event register and the
+  // table data, so execute sees it as one flop.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rw_tent_t tbl_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     own_holder;
+  logic     hold_itrk;
+  logic     snp_src;
+  logic     rsp_src;
+  logic     vslot_msg;
+  logic     req_msg;
+  logic     lnk_snp_msg;
+
+  assign tbl_row    = rw_tent_t'(i_tbl_rdata);
+  assign own_holder = tread_r.holder_vld && (tread_r.holder != tread_r.trk);
+
+  // Under t_hold the messages read the holder's slots when its entry was read
+  assign hold_itrk = (tread_r.holder_vld && tread_r.hent_vld) ?
+                     (trk_kind(tread_r.holder) == KIND_ITRK) : (tread_r.kind == KIND_ITRK);
+
+  // Classes by the queues select checked, as in the admission rule
+  assign snp_src = (tread_r.src == SRC_FAB_SNP) || (tread_r.src == SRC_LNK_SNP) ||
+                   ((tread_r.src == SRC_WAKE_SNP) && kind_is_snoop(tread_r.kind));
+  assign rsp_src = !((tread_r.src == SRC_FAB_REQ) || (tread_r.src == SRC_LNK_REQ) ||
+                     (tread_r.src == SRC_WAKE_REQ) || (tread_r.src == SRC_FAB_SNP) ||
+                     (tread_r.src == SRC_LNK_SNP) || (tread_r.src == SRC_WAKE_SNP));
+
+  assign vslot_msg   = msg_reads_vslot(tbl_row.msg0) || msg_reads_vslot(tbl_row.msg1);
+  assign req_msg     = (tbl_row.msg0.dst == OQ_FAB_REQ) || (tbl_row.msg0.dst == OQ_LNK_REQ) ||
+                       (tbl_row.msg1.dst == OQ_FAB_REQ) || (tbl_row.msg1.dst == OQ_LNK_REQ);
+  assign lnk_snp_msg = (tbl_row.msg0.dst == OQ_LNK_SNP) || (tbl_row.msg1.dst == OQ_LNK_SNP);
+
+  assign row_undef =
+      (tbl_row.t_wait && !(own_holder && !kind_is_snoop(tread_r.kind))) ||
+      (tbl_row.t_park && !(own_holder && (tread_r.kind != KIND_OTRK))) ||
+      ((tbl_row.sf_op == SF_ALLOC) &&
+       !(tread_r.sf_vld && code_allocates(tread_r.evt.code) &&
+         (tread_r.sf_hit || tread_r.sf_alloc_ok))) ||
+      ((tbl_row.sf_op >= SF_SET_I) && !tread_r.is_new && !kind_is_agent(tread_r.kind)) ||
+      ((tbl_row.sf_op == SF_VICDONE) && !tread_r.is_new && (tread_r.kind != KIND_ITRK)) ||
+      (vslot_msg && !(tbl_row.t_hold ? hold_itrk : (tread_r.kind == KIND_ITRK))) ||
+      (req_msg && snp_src) ||
+      (lnk_snp_msg && rsp_src);
 
   // ---------------------------------------------------------------------------
   // Row and event classification
@@ -87,8 +141,8 @@ module rw_pe_exe
   assign ev = exec_r;
   assign tent = tent_r;
 
-  assign row_ok = exec_vld_r && (ev.hw == HW_NONE) && tent.vld;
-  assign bad_row = exec_vld_r && (ev.hw == HW_NONE) && !tent.vld;
+  assign row_ok = exec_vld_r && (ev.hw == HW_NONE) && tent.vld && !row_undef_r;
+  assign bad_row = exec_vld_r && (ev.hw == HW_NONE) && (!tent.vld || row_undef_r);
   assign hw_park = exec_vld_r && (ev.hw == HW_PARK);
   assign hw_resend = exec_vld_r && (ev.hw == HW_RESEND);
   assign hw_wait = exec_vld_r && (ev.hw == HW_WAIT);
@@ -160,8 +214,7 @@ module rw_pe_exe
   rw_slot_t msg_slot;
   rw_slot_t msg_vslot;
 
-  assign hold_msg = exec_vld_r && (ev.hw == HW_NONE) && tent.vld && tent.t_hold &&
-                    ev.holder_vld && ev.hent_vld;
+  assign hold_msg = row_ok && tent.t_hold && ev.holder_vld && ev.hent_vld;
 
   always_comb begin
     if (hold_msg) begin
@@ -447,12 +500,10 @@ module rw_pe_exe
 
   // A snoop woken from a victim owner that finds its line free and is kept
   // takes the lock, so later events of the line find it
-  logic snp_kind;
   logic wake_lock;
 
-  assign snp_kind = (ev.kind == KIND_SNP_OUT) || (ev.kind == KIND_SNP_IN);
-  assign wake_lock = t_alloc && !t_free && !t_park && !ev.is_new && ev.replay && snp_kind &&
-                     !ev.holder_vld;
+  assign wake_lock = t_alloc && !t_free && !t_park && !ev.is_new && ev.replay &&
+                     kind_is_snoop(ev.kind) && !ev.holder_vld;
 
   // A request that waits, parks or resends keeps both of its slots, because
   // its replay needs no new slot and may still take a victim. A tracker armed
@@ -669,7 +720,7 @@ module rw_pe_exe
                            !(park_any && snoop_src);
     o_cmt.cfl_wait = t_wait || hw_wait;
     o_cmt.cfl_park = park_any;
-    o_cmt.cfl_park_line = hw_park ? ev.hw_line : (t_park && snp_kind && ev.holder_line);
+    o_cmt.cfl_park_line = hw_park ? ev.hw_line : (t_park && kind_is_snoop(ev.kind) && ev.holder_line);
     o_cmt.cfl_park_run = hw_park && ev.hw_run;
     o_cmt.cfl_lock = wake_lock;
     o_cmt.cfl_on = hw_park ? ev.hw_on : ev.holder;

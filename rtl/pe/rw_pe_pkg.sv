@@ -197,6 +197,10 @@ package rw_pe_pkg;
     kind_is_agent = (kind == KIND_ITRK) || (kind == KIND_SNP_OUT);
   endfunction
 
+  function automatic logic kind_is_snoop(rw_kind_e kind);
+    kind_is_snoop = (kind == KIND_SNP_OUT) || (kind == KIND_SNP_IN);
+  endfunction
+
   // Agent-side request and snoop codes that the filter state is added to
   function automatic logic code_folds(rw_ecode_e code);
     case (code)
@@ -231,6 +235,14 @@ package rw_pe_pkg;
       default:      cst_to_fst = FST_I;
     endcase
   endfunction
+
+  // Messages that read the victim slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic msg_reads_vslot(rw_tmsg_t msg);
+    msg_reads_vslot = ((msg.dst == OQ_FAB_REQ) && (msg.var_ == 2'd1)) ||
+                      ((msg.dst == OQ_FAB_DAT) && (msg.var_ == 2'd3));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Load rule

@@ -19,6 +19,9 @@ module rw_pe_tb
   localparam int N_SRC = 8;
   localparam rw_node_t NODE = 6'd17;
 
+  // Error code of a row executed as not valid
+  localparam logic [3:0] BAD_ROW_CODE = 4'd15;
+
   // Pipeline depth from select to commit, and the starvation limit
   localparam int COMMIT_LAT = 4;
   localparam int STARVE_LIMIT = 8;
@@ -379,6 +382,7 @@ module rw_pe_tb
   frel_rec_t frels         [$];
   int        n_err;
   rw_tidx_t  last_err_tidx;
+  logic      [3:0] last_err_code;
   int        last_err_trk;
   rw_addr_t  last_err_addr;
   int        n_park;
@@ -729,6 +733,7 @@ module rw_pe_tb
       if (err_vld) begin
         n_err++;
         last_err_tidx = err_tidx;
+        last_err_code = err_code;
         last_err_trk  = int'(err_trk);
         last_err_addr = err_addr;
       end
@@ -1624,6 +1629,172 @@ module rw_pe_tb
     if (n_err != 1) fail("error reports after the CompAck", "1", $sformatf("%0d", n_err));
   endtask
 
+  // One row written through the table port, engine stopped
+  task automatic write_row(rw_state_t st, rw_ecode_e code, rw_tent_t r);
+    en        = 1'b0;
+    tbl_we    = 1'b1;
+    tbl_waddr = tidx(st, code);
+    tbl_wdata = r;
+    tick();
+    tbl_we = 1'b0;
+    tick();
+    en = 1'b1;
+  endtask
+
+  // A row that passes the load rule but is undefined for the event that
+  // finds it runs as an invalid row: code 15 with its key, the error
+  // completion for a new event, and nothing else. Each case names the key,
+  // the tracker an existing event is for and the completion a new one gets.
+  task automatic expect_undef(string what, int src, rw_evt_t e, rw_tidx_t key, int t,
+                              rw_oq_e cpl_q, rw_op_e cpl_op);
+    int        err0 = n_err;
+    int        trc0 = trcs.size();
+    int        msg0 = msgs.size();
+    rw_state_t st0  = (t == NO_TRK) ? ST_IDLE : t_state[t];
+    push(src, e);
+    run(SETTLE);
+    if (n_err != err0 + 1 || last_err_code != BAD_ROW_CODE || last_err_tidx != key) begin
+      fail({what, ": error report"}, $sformatf("one, code 15, index %03h", key), $sformatf(
+           "%0d, code %0d, index %03h", n_err - err0, last_err_code, last_err_tidx));
+    end
+    if (trcs.size() != trc0 + 1) begin
+      fail({what, ": transitions"}, "1", $sformatf("%0d", trcs.size() - trc0));
+      return;
+    end
+    if (!trcs[trc0].rec.bad_row || trcs[trc0].rec.sf_wr || trcs[trc0].rec.trk_free ||
+        trcs[trc0].rec.vslot_free)
+      fail({what, ": trace"}, "bad_row, no filter write, no tracker or victim slot free", $sformatf(
+           "bad_row %b sf_wr %b trk_free %b vslot_free %b", trcs[trc0].rec.bad_row,
+           trcs[trc0].rec.sf_wr, trcs[trc0].rec.trk_free, trcs[trc0].rec.vslot_free));
+    if (t != NO_TRK) begin
+      if (msgs.size() != msg0) fail({what, ": messages"}, "none", $sformatf("%0d", msgs.size() - msg0));
+      if (!t_vld[t] || t_state[t] != st0)
+        fail({what, ": tracker"}, $sformatf("valid in state %0d", st0), $sformatf(
+             "valid %b state %0d", t_vld[t], t_state[t]));
+      if (c_queue[t].size() != 0 || c_on[t] != NO_TRK)
+        fail({what, ": conflict lists"}, "untouched", "entered");
+    end else if (msgs.size() != msg0 + 1 || msgs[msg0].queue != oq_index(cpl_q) ||
+                 msgs[msg0].msg.op != cpl_op) begin
+      fail({what, ": completion"}, $sformatf("op %0d on queue %0d", cpl_op, oq_index(cpl_q)),
+           msgs.size() == msg0 + 1 ? $sformatf("op %0d on queue %0d", msgs[msg0].msg.op,
+           msgs[msg0].queue) : $sformatf("%0d messages", msgs.size() - msg0));
+    end
+  endtask
+
+  // Each group of rows that only the event makes undefined, and beside them
+  // the same fields where the event defines them
+  task automatic test_undef_rows();
+    int       h  = 2;
+    int       o  = 5;
+    int       so = SNP_OUT_BASE + 1;
+    int       n;
+    rw_tent_t r;
+    rw_addr_t xh = line_at(2000, 3);
+
+    // Tracker actions: wait without a holder, wait on a snoop, park on a
+    // fabric request, park on an existing tracker
+    r        = row(ST_IDLE);
+    r.t_wait = 1'b1;
+    write_row(ST_IDLE, EV_H_F_WB_M, r);
+    expect_undef("t_wait without a holder", SRC_FAB_REQ, new_evt(EV_H_F_WB_M, line_at(2001, 3)),
+                 tidx(ST_IDLE, EV_H_F_WB_M), NO_TRK, OQ_FAB_RSP, OP_ERR_RSP);
+
+    preset_trk(h, 4'd6, xh, 1'b1);
+    drive_inputs();
+    write_row(4'd6, EV_H_L_SNPU, r);
+    expect_undef("t_wait on a snoop", SRC_LNK_SNP, new_evt(EV_H_L_SNPU, xh),
+                 tidx(4'd6, EV_H_L_SNPU), NO_TRK, OQ_LNK_RSP, OP_SNP_RSP);
+
+    r        = row(ST_IDLE);
+    r.t_park = 1'b1;
+    write_row(4'd6, EV_H_F_WB_O, r);
+    expect_undef("t_park on a fabric request", SRC_FAB_REQ, new_evt(EV_H_F_WB_O, xh),
+                 tidx(4'd6, EV_H_F_WB_O), NO_TRK, OQ_FAB_RSP, OP_ERR_RSP);
+
+    // An outbound tracker holds no victim slot, which is the all-ones value
+    preset_trk(o, 4'd7, line_at(2002, 3), 1'b1);
+    t_ent[o].vslot = '1;
+    drive_inputs();
+    write_row(4'd7, EV_H_L_COMP, r);
+    expect_undef("t_park on an existing tracker", SRC_LNK_RSP, trk_evt(EV_H_L_COMP, o),
+                 tidx(4'd7, EV_H_L_COMP), o, OQ_NONE, OP_COMP);
+
+    // Filter: a way allocated for a fabric Evict, a set on an outbound
+    // tracker, and the end of a victim on a snoop-to-peer entry
+    r         = row(4'd1);
+    r.t_alloc = 1'b1;
+    r.sf_op   = SF_ALLOC;
+    r.msg0    = tmsg(OQ_FAB_RSP, OP_COMP, MST_I, 0);
+    write_row(ST_IDLE, EV_H_F_EVICT, r);
+    expect_undef("SF_ALLOC on a fabric request", SRC_FAB_REQ,
+                 new_evt(EV_H_F_EVICT, line_at(2003, 3)), tidx(ST_IDLE, EV_H_F_EVICT), NO_TRK,
+                 OQ_FAB_RSP, OP_COMP);
+
+    r       = row(4'd8);
+    r.sf_op = SF_SET_S;
+    write_row(4'd7, EV_H_L_OWNED, r);
+    expect_undef("SF_SET_S on an outbound tracker", SRC_LNK_RSP, trk_evt(EV_H_L_OWNED, o),
+                 tidx(4'd7, EV_H_L_OWNED), o, OQ_NONE, OP_COMP);
+
+    preset_trk(so, 4'd9, line_at(2004, 3), 1'b1);
+    drive_inputs();
+    r       = row(4'd10);
+    r.sf_op = SF_VICDONE;
+    write_row(4'd9, EV_A_L_SNPRSP, r);
+    expect_undef("SF_VICDONE on a snoop-to-peer entry", SRC_LNK_RSP, trk_evt(EV_A_L_SNPRSP, so),
+                 tidx(4'd9, EV_A_L_SNPRSP), so, OQ_NONE, OP_COMP);
+
+    // Victim slot data from an outbound tracker
+    r      = row(4'd8);
+    r.msg0 = tmsg(OQ_FAB_DAT, OP_COMP_DATA, MST_EVT, 3);
+    write_row(4'd7, EV_H_L_COMPDATA, r);
+    expect_undef("victim slot data from an outbound tracker", SRC_LNK_DAT,
+                 trk_evt(EV_H_L_COMPDATA, o), tidx(4'd7, EV_H_L_COMPDATA), o, OQ_NONE, OP_COMP);
+
+    // Queues outside the class: a request from a snoop, a link snoop from a
+    // response
+    r      = row(ST_IDLE);
+    r.msg0 = tmsg(OQ_LNK_REQ, OP_RD_SHARED, MST_EVT, 0);
+    write_row(ST_IDLE, EV_H_L_SNPU, r);
+    expect_undef("link request from a snoop", SRC_LNK_SNP, new_evt(EV_H_L_SNPU, line_at(2005, 3)),
+                 tidx(ST_IDLE, EV_H_L_SNPU), NO_TRK, OQ_LNK_RSP, OP_SNP_RSP);
+
+    r      = row(4'd8);
+    r.msg0 = tmsg(OQ_LNK_SNP, OP_SNP_SHARED, MST_I, 0);
+    write_row(4'd7, EV_H_L_ERR, r);
+    expect_undef("link snoop from a response", SRC_LNK_RSP, trk_evt(EV_H_L_ERR, o),
+                 tidx(4'd7, EV_H_L_ERR), o, OQ_NONE, OP_COMP);
+
+    // Defined uses: SLOT_VFREE on a tracker without a victim slot frees
+    // nothing, and a new request waits on a holder
+    r         = row(4'd11);
+    r.slot_op = SLOT_VFREE;
+    write_row(4'd7, EV_H_L_STALE, r);
+    n = trcs.size();
+    push(SRC_LNK_RSP, trk_evt(EV_H_L_STALE, o));
+    run(SETTLE);
+    if (trcs.size() != n + 1) begin
+      fail("SLOT_VFREE without a victim slot: transitions", "1", $sformatf("%0d", trcs.size() - n));
+    end else if (trcs[n].rec.bad_row || trcs[n].rec.vslot_free || trcs[n].rec.slot_free ||
+                 t_state[o] != 4'd11) begin
+      fail("SLOT_VFREE without a victim slot", "row carried out to state 11, no slot freed",
+           $sformatf("bad_row %b vslot_free %b slot_free %b state %0d", trcs[n].rec.bad_row,
+           trcs[n].rec.vslot_free, trcs[n].rec.slot_free, t_state[o]));
+    end
+
+    r        = row(ST_IDLE);
+    r.t_wait = 1'b1;
+    r.save   = 1'b1;
+    write_row(4'd6, EV_H_F_RDS, r);
+    n = trcs.size();
+    push(SRC_FAB_REQ, new_evt(EV_H_F_RDS, xh));
+    run(SETTLE);
+    if (trcs.size() != n + 1 || trcs[n].rec.bad_row || c_queue[h].size() != 1)
+      fail("t_wait with a holder", "one waiter on the holder", $sformatf(
+           "%0d waiters", c_queue[h].size()));
+    if (n_err != 10) fail("error reports", "10", $sformatf("%0d", n_err));
+  endtask
+
   // Reset in mid-stream, then an event in the first cycle after reset
   task automatic test_reset();
     for (int t = 0; t < 8; t++) preset_trk(t, 4'd1, line_at(1900 + t, 1), 1'b1);
@@ -1682,6 +1853,7 @@ module rw_pe_tb
       "frel_own":        test_frel_own();
       "woke_key":        test_woke_key();
       "bad_row":         test_bad_row();
+      "undef_rows":      test_undef_rows();
       "reset":           test_reset();
       default:           fail("test name", "a known test", test_name);
     endcase

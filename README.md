@@ -247,21 +247,20 @@ every build without failing it.
 - Units are laid out one at a time, so a path between two units is timed
   only by `make synth` before placement. Each unit run allows its own side
   of such a path 1,266 ps.
-- Four groups of table rows are neither refused at load nor carried out as
-  their fields say, because whether they are undefined depends on the event
-  and not on the entry alone: victim-slot messages or SLOT_VFREE on a
-  tracker that holds no victim slot, t_wait or t_park on an existing tracker,
-  a snoop or a fabric request, SF_ALLOC outside a new link request, and
-  SF_SET or SF_VICDONE on an existing home-side or snoop-to-peer tracker. No
-  row of the shipped table uses them, and the row-class proofs assume them
-  away (formal verification document, section 7.2).
+- A response-class row that sends a request message is carried out
+  although select does not check the request queues for a response, so it
+  can overflow a request queue that is full for lack of credit. The
+  shipped table has one such row, the link WriteBack of late CompData to a
+  timed-out outbound tracker (microarchitecture specification, section
+  4.5). Rows that are undefined only for a woken or replayed event are not
+  tested, because the row-class proofs take no wake and the engine bench
+  (`undef_rows`) loads such rows for new events and responses only.
 - A parked inbound request that is woken waits for room in the request
   queues, and the parked wake port offers the lowest tracker ID first, so
   such a request holds back woken snoop entries behind it until the fabric
   returns request credit (review finding DR-41). New snoops never wait on
-  request credit. A loaded table must also never let a response or snoop
-  row send a request message, which the load rule cannot check because it
-  does not see the event.
+  request credit, and a snoop row that sends a request message is executed
+  as an invalid row.
 - TBL_STAT names the first refused row of a load only. The load procedure
   of the interface specification, section 6.2, therefore writes the whole
   corrected table again after a refusal. The procedure of section 6.3 and
