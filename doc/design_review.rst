@@ -480,14 +480,19 @@ following table.
        register block does not write it, reports the first refused index in
        TBL_STAT with a table error, and keeps the engine stopped until
        TBL_STAT is cleared. The assembler rejects the same rows from the
-       same package functions. Rows that depend on the event are given a
-       defined result, except four groups that stay open: no shipped row
-       uses them, and they need an engine change or a rule that reads the
-       index.
+       same package functions. A row that is undefined only for the event
+       that reads it (t_wait or t_park without another holder, SF_ALLOC,
+       SF_SET or SF_VICDONE where the event has no filter work, a
+       victim-slot message without an inbound request tracker, a request
+       message from a snoop, a link snoop from a response) is executed as
+       an invalid row, with the check registered in the table read stage
+       (microarchitecture specification, section 4.5). SLOT_VFREE frees
+       nothing on a tracker without a victim slot.
      - csr.refuse (unit bench, seeds 1 to 3, a row of each kind and one
-       just outside it), make test-table, and the pe_row tasks with the
-       rule and the four open groups as the only row assumptions (formal
-       verification document, sections 7.2 to 7.4)
+       just outside it), make test-table, pe.undef_rows (unit bench, ten
+       undefined cases and two defined ones), and the pe_row tasks with
+       the load rule as the only row assumption (formal verification
+       document, sections 7.2 to 7.4)
    * - DR-41
      - With socket 1's fabric request credit held back while socket 0
        reads 44 of its lines, new snoops in both directions waited from
