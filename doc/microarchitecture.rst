@@ -185,10 +185,9 @@ Snoop to peer       ``N_SNP_OUT``    8     4
 Snoop from peer     ``N_SNP_IN``     8     4
 ==================  ===============  ====  =======
 
-A snoop-class row that sends a request message, and a response-class row
-that sends a link snoop, are executed as rows that are not valid (section
-4.5). A response-class row that sends a request message is still carried
-out, and section 4.5 gives the hazard.
+A snoop-class or response-class row that sends a request message, and a
+response-class row that sends a link snoop, are executed as rows that are
+not valid (section 4.5).
 
 3.4 Interlocks
 --------------
@@ -607,14 +606,17 @@ SF_VICDONE                 A new event, or an event of an inbound request
 FAB_REQ variant 1,         An inbound request tracker, which alone holds a
 FAB_DAT variant 3          victim slot. Under ``t_hold`` with a holder whose
                            entry was read, the holder must be one.
-FAB_REQ or LNK_REQ         Any event but a snoop-class one whose tracker is a
-message                    snoop entry
+FAB_REQ or LNK_REQ         A request-class event, or an inbound request
+message                    tracker woken from its park
 LNK_SNP message            Any event but a response-class one
 =========================  ===================================================
 
 The last two rows follow the queues that select checks for each class
-(section 3.3), so a snoop never pushes into a request queue and a response
-never into the link snoop queue. ``SLOT_VFREE`` frees the victim slot only when the tracker
+(section 3.3), so neither a snoop nor a response ever pushes into a request
+queue, and a response never into the link snoop queue. A response that
+needs a request sent raises a resend, whose request-class event sends it
+(the late CompData of a timed-out outbound tracker saves its state and
+sends its WriteBack that way). ``SLOT_VFREE`` frees the victim slot only when the tracker
 holds one, so on any other tracker it frees nothing and the row is carried
 out.
 
@@ -625,15 +627,6 @@ These rows cannot be refused at load, because the entry alone does not
 show the event, and carrying them out was not chosen, because each
 would need the conflict unit, the filter or the data buffer to accept an
 operation that it does not define.
-
-One combination is carried out although it is unsafe. A response-class row
-that sends a request message pushes into a request queue that select did
-not check, so with the queue full for lack of request credit it would
-overflow. The shipped table has one such row, the late CompData of an
-outbound tracker that has timed out (state H_DONE), which writes the line
-back on the link request queue. Executing it as invalid would lose that
-write-back, so the combination is carried out, and the hazard stays open
-until the table sends that WriteBack from a resend instead.
 
 The rule is written once, as the function ``row_refused`` of the engine
 package. The register block applies it to each entry written through the

@@ -326,6 +326,8 @@ requester with a poisoned ErrRsp and moves to H_DONE, keeping its ID and
 slot. A late Comp, OwnedLocal or ErrRsp then frees both. A late CompData is
 written back from the slot (H_WBL), because the peer's home has recorded
 this socket as a holder and the data may be the line's only current copy.
+As for a local writeback, the WriteBack is sent by a resend of the tracker,
+so the response itself never needs request-queue room.
 The peer answers the WriteBack with WrGo if its filter shows the line
 exclusive or owned, and with Stale otherwise. A tracker that still waits on
 its local fabric, or a writeback whose writer is already complete, logs the

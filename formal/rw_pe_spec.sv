@@ -203,7 +203,7 @@ module rw_pe_spec
                                        SF_VICDONE}) && !o_new && !agent_side) ||
                  ((i_row.sf_op == SF_VICDONE) && !o_new && (kind != KIND_ITRK)) ||
                  ((vslot_read(i_row.msg0) || vslot_read(i_row.msg1)) && (slot_kind != KIND_ITRK)) ||
-                 (snp_cls && (to_queue(i_row, OQ_FAB_REQ) || to_queue(i_row, OQ_LNK_REQ))) ||
+                 ((snp_cls || rsp_cls) && (to_queue(i_row, OQ_FAB_REQ) || to_queue(i_row, OQ_LNK_REQ))) ||
                  (rsp_cls && to_queue(i_row, OQ_LNK_SNP));
 
   logic      bad;

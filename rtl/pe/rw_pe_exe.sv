@@ -118,7 +118,7 @@ module rw_pe_exe
       ((tbl_row.sf_op >= SF_SET_I) && !tread_r.is_new && !kind_is_agent(tread_r.kind)) ||
       ((tbl_row.sf_op == SF_VICDONE) && !tread_r.is_new && (tread_r.kind != KIND_ITRK)) ||
       (vslot_msg && !(tbl_row.t_hold ? hold_itrk : (tread_r.kind == KIND_ITRK))) ||
-      (req_msg && snp_src) ||
+      (req_msg && (snp_src || rsp_src)) ||
       (lnk_snp_msg && rsp_src);
 
   // ---------------------------------------------------------------------------

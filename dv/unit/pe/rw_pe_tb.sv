@@ -1751,8 +1751,8 @@ module rw_pe_tb
     expect_undef("victim slot data from an outbound tracker", SRC_LNK_DAT,
                  trk_evt(EV_H_L_COMPDATA, o), tidx(4'd7, EV_H_L_COMPDATA), o, OQ_NONE, OP_COMP);
 
-    // Queues outside the class: a request from a snoop, a link snoop from a
-    // response
+    // Queues outside the class: a request from a snoop or a response, a link
+    // snoop from a response
     r      = row(ST_IDLE);
     r.msg0 = tmsg(OQ_LNK_REQ, OP_RD_SHARED, MST_EVT, 0);
     write_row(ST_IDLE, EV_H_L_SNPU, r);
@@ -1764,6 +1764,12 @@ module rw_pe_tb
     write_row(4'd7, EV_H_L_ERR, r);
     expect_undef("link snoop from a response", SRC_LNK_RSP, trk_evt(EV_H_L_ERR, o),
                  tidx(4'd7, EV_H_L_ERR), o, OQ_NONE, OP_COMP);
+
+    r      = row(4'd8);
+    r.msg0 = tmsg(OQ_LNK_REQ, OP_WRITE_BACK, MST_EVT, 0);
+    write_row(4'd7, EV_H_L_OWNED, r);
+    expect_undef("link request from a response", SRC_LNK_RSP, trk_evt(EV_H_L_OWNED, o),
+                 tidx(4'd7, EV_H_L_OWNED), o, OQ_NONE, OP_COMP);
 
     // Defined uses: SLOT_VFREE on a tracker without a victim slot frees
     // nothing, and a new request waits on a holder
@@ -1792,7 +1798,7 @@ module rw_pe_tb
     if (trcs.size() != n + 1 || trcs[n].rec.bad_row || c_queue[h].size() != 1)
       fail("t_wait with a holder", "one waiter on the holder", $sformatf(
            "%0d waiters", c_queue[h].size()));
-    if (n_err != 10) fail("error reports", "10", $sformatf("%0d", n_err));
+    if (n_err != 11) fail("error reports", "11", $sformatf("%0d", n_err));
   endtask
 
   // Reset in mid-stream, then an event in the first cycle after reset

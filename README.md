@@ -247,12 +247,7 @@ every build without failing it.
 - Units are laid out one at a time, so a path between two units is timed
   only by `make synth` before placement. Each unit run allows its own side
   of such a path 1,266 ps.
-- A response-class row that sends a request message is carried out
-  although select does not check the request queues for a response, so it
-  can overflow a request queue that is full for lack of credit. The
-  shipped table has one such row, the link WriteBack of late CompData to a
-  timed-out outbound tracker (microarchitecture specification, section
-  4.5). Rows that are undefined only for a woken or replayed event are not
+- Rows that are undefined only for a woken or replayed event are not
   tested, because the row-class proofs take no wake and the engine bench
   (`undef_rows`) loads such rows for new events and responses only.
 - A parked inbound request that is woken waits for room in the request
