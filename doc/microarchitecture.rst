@@ -281,10 +281,11 @@ lookup reads, and lookup corrects both from the skid entry.
   whenever the skid entry holds a new event with the same tracker, because
   that allocation shows that the tracker was freed while the event waited.
 
-The stamp of a timeout is read with its tracker entry, at the address that
-the read port chooses for its own event (section 7.5). The skid entry can
-hold a second timeout of the same bank, so no address is taken from the
-bank's offer register.
+The stamp of a timeout is read with its tracker entry, for the event that
+the read port serves (section 7.5). The skid entry can hold a second
+timeout of the same bank, so a timeout in the lookup or skid entry is read
+at its own tracker. Only the read for select's candidate, which is the
+offer itself, takes its address from the bank's offer register.
 
 The costs of this structure are given in the following table, in cycles
 beyond those of a pipeline without a skid entry.
@@ -320,7 +321,12 @@ reports the worst path of each of these two endpoint classes apart from
 the other register and port paths, and fails when a class is below the
 margin or missing from the report.
 
-The read ports are built to that margin as given in the following table.
+The rule that keeps this margin is that a read address, chip enable or
+compare operand comes from flops through no more than one two-way select.
+A port that cannot meet the rule takes its late signal from select's
+arbitration as a grant or a value decoded ahead of the grant, never from
+a compare or decode placed after it. The read ports are built as given in
+the following table.
 
 ==============  ======================================  ===========================
 Port            Address or operand                      Valid
@@ -329,9 +335,14 @@ CAM compare     Address copy of the lookup or skid      Lookup entry's needs, th
                 entry, or the address of select's pick  skid entry's kind, or the
                 among the four new-event sources        pick's source
 Filter read     Same as the CAM compare                 Same as the CAM compare
-Tracker entry   Own tracker of the lookup or skid       Lookup entry's needs, the
-                entry, the registered holder, or the    skid entry's kind, or the
-                tracker of select's pick                candidate's source
+Tracker entry   Own tracker of the lookup or skid       Per bank, from the tracker
+                entry, the registered holder, or the    of the lookup or skid
+                tracker of select's pick                entry, or from the pick's
+                                                        bank decoded per source
+Tracker stamp   Bank's offer register for the           Every cycle outside reset
+                candidate's timeout, otherwise the
+                lookup or skid entry's own tracker for
+                its timeout, otherwise the sweep
 Table read      Index formed in lookup (section 3.5)    Lookup valid, or the window
 ==============  ======================================  ===========================
 
@@ -361,6 +372,35 @@ itself, and the pick's tracker from the other ten. The tracker read of the
 candidate is still issued only for an event that can be taken, because a
 timeout's read takes the stamp port of its tracker bank from the sweep
 (section 7.5).
+
+The pick's tracker ID is the late net of the tracker ports, because it
+leaves the arbitration and reaches both tracker banks. It drives only the
+entry address, which is the ID less the bank's first ID. Select decodes the bank of
+every source's tracker ahead of the grant, so each bank's entry read
+enable is an AND-OR of the grants. The stamp read of the candidate is
+always for the timeout in its bank's offer register, and select flags a
+timeout pick per bank, so the stamp address is that register or the
+lookup-side address, chosen by the flag. A timeout in the lookup or skid
+entry was taken earlier and is no longer in the offer register, so its
+stamp is read at its own tracker, which passes the choice of the register
+that the port serves.
+
+The following ports do not meet the rule in full, and each keeps the
+margin with its late signal placed as described.
+
+* The CAM operand and the filter address of the candidate are the pick's
+  address, an AND-OR of the four new-event sources by their grants. The
+  candidate is read in the cycle it is picked, and a registered pick would
+  add a cycle to every event.
+* The tracker entry address of the candidate is the pick's tracker, an
+  AND-OR of ten sources by their grants, for the same reason. On the
+  lookup side the address passes the choice of the holder as well as the
+  choice of the register.
+* The stamp address on the lookup side passes the choice of the register,
+  the choice against the sweep and the choice against the offer register.
+  All three start at flops, and only the last select depends on the grants.
+* The table read index is formed in lookup from the CAM, filter and tracker
+  results, as described below.
 
 A hold, kill or replay decided in lookup, a fast release and a read result
 never reach a read address, chip enable or compare operand of the read port
@@ -937,10 +977,14 @@ number has wrapped in the meantime.
 The engine applies one rule to a stale timeout. A timeout event carries its
 age epoch (in the ``id`` field), and lookup drops it when the entry's epoch
 has moved on. The entry read that select and lookup issue for the event
-also reads the stamp, at the same address and with priority over the sweep,
-and the stamp arrives with the entry. The engine marks a read as a timeout
-read from the event that its read port serves, so the stamp read always
-belongs to that event, whatever the bank offers or was last taken from it.
+also reads the stamp of the same entry, with priority over the sweep, and
+the stamp arrives with the entry. The engine flags a timeout read from the
+event that its read port serves. For select's candidate the flag is given
+per bank and the stamp address is the bank's offer register, which holds
+the candidate's tracker. For an event in the lookup or skid entry the
+address is that entry's own tracker. The stamp read therefore always
+belongs to the event served, whatever the bank offers or was last taken
+from it.
 Lookup drops the event when that stamp differs from the carried epoch, or
 when a state write of the tracker committed in the cycle of the read, which
 returns the old word. The interlock of section 3.4 holds the

@@ -21,6 +21,8 @@ module rw_trk_bank_prop
   input logic      [KINDS-1:0] o_avail,
   input rw_trk_t   [KINDS-1:0] o_free_id,
   input logic      [KINDS-1:0] i_alloc,
+  input logic                  i_rd_vld,
+  input rw_trk_t               i_rd_trk,
   input logic                  i_wr_vld,
   input rw_trk_t               i_wr_trk,
   input logic                  i_st_vld,
@@ -169,6 +171,12 @@ module rw_trk_bank_prop
   ) & hot(
       i_frel_vld, i_frel_trk
   )) == '0)));
+
+  // The engine raises a bank's entry read only for a tracker of that bank
+  m_rd_mine :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) (!i_rd_vld || (hot(
+      1'b1, i_rd_trk
+  ) != '0)));
 
   m_to_pop :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) (!i_to_pop || o_to_vld));

@@ -16,9 +16,12 @@ module rw_pe_lkp
   input  logic       i_pick_vld,
   input  logic       i_pick_new,
   input  logic       i_pick_sf,
-  input  logic       i_pick_to,
+  input  logic       i_pick_to_otrk,
+  input  logic       i_pick_to_itrk,
   input  rw_addr_t   i_pick_addr,
   input  rw_trk_t    i_pick_trk,
+  input  logic       i_pick_otrk,
+  input  logic       i_pick_itrk,
   input  logic       i_cand_vld,
   input  rw_pe_sel_t i_cand,
   input  logic       i_take,
@@ -33,7 +36,12 @@ module rw_pe_lkp
   input  logic        i_cmp_stale,
   output logic        o_trk_rd_vld,
   output rw_trk_t     o_trk_rd_trk,
+  output logic        o_otrk_rd_vld,
+  output logic        o_itrk_rd_vld,
   output logic        o_trk_rd_to,
+  output rw_trk_t     o_trk_rd_to_trk,
+  output logic        o_otrk_rd_offer,
+  output logic        o_itrk_rd_offer,
   input  rw_trk_ent_t i_trk_rd_ent,
   input  rw_epoch_t   i_trk_rd_epoch,
   output logic        o_sf_rd_vld,
@@ -244,6 +252,8 @@ module rw_pe_lkp
   assign iss_reg = port_r ? head_r : (vld_r ? !head_r : head_r);
 
   always_comb begin
+    o_otrk_rd_offer = 1'b0;
+    o_itrk_rd_offer = 1'b0;
     if (port_r) begin
       o_trk_rd_vld = vld_r && (need_trk || rd_hent);
       o_trk_rd_trk = rd_hent ? want_trk : lkp.trk;
@@ -257,13 +267,45 @@ module rw_pe_lkp
       o_cmp_vld    = rd_new;
       o_sf_rd_vld  = (rd_src == SRC_LNK_REQ) || (rd_src == SRC_FAB_SNP);
     end else begin
-      o_trk_rd_vld = i_cand_vld && !i_pick_new;
-      o_trk_rd_trk = i_pick_trk;
-      o_trk_rd_to  = i_cand_vld && i_pick_to;
-      o_cmp_vld    = i_pick_vld && i_pick_new;
-      o_sf_rd_vld  = i_pick_vld && i_pick_sf;
+      o_trk_rd_vld    = i_cand_vld && !i_pick_new;
+      o_trk_rd_trk    = i_pick_trk;
+      o_trk_rd_to     = 1'b0;
+      o_otrk_rd_offer = i_cand_vld && i_pick_to_otrk;
+      o_itrk_rd_offer = i_cand_vld && i_pick_to_itrk;
+      o_cmp_vld       = i_pick_vld && i_pick_new;
+      o_sf_rd_vld     = i_pick_vld && i_pick_sf;
     end
   end
+
+  // Each bank's entry read enable and stamp address avoid the pick's
+  // tracker ID. For a lookup register the bank is decoded from that
+  // register's tracker, and for the candidate select gives it per bank. A
+  // timeout read for the candidate is always for the entry in its bank's
+  // offer register. One for a lookup register, which was taken earlier and
+  // may be held or replayed, names the register that the port serves.
+  logic    reg_rd;
+  logic    reg_vld;
+  rw_trk_t reg_trk;
+  logic    reg_otrk;
+  logic    reg_itrk;
+
+  assign reg_rd   = port_r || both;
+  assign reg_vld  = port_r ? (vld_r && (need_trk || rd_hent)) : !rd_new;
+  assign reg_trk  = (port_r && rd_hent) ? want_trk : rd_trk;
+  assign reg_otrk = int'(reg_trk) < ITRK_BASE;
+  assign reg_itrk = (int'(reg_trk) >= ITRK_BASE) && (int'(reg_trk) < N_TRK);
+
+  always_comb begin
+    if (reg_rd) begin
+      o_otrk_rd_vld = reg_vld && reg_otrk;
+      o_itrk_rd_vld = reg_vld && reg_itrk;
+    end else begin
+      o_otrk_rd_vld = i_cand_vld && !i_pick_new && i_pick_otrk;
+      o_itrk_rd_vld = i_cand_vld && !i_pick_new && i_pick_itrk;
+    end
+  end
+
+  assign o_trk_rd_to_trk = rd_trk;
 
   // Each entry keeps a copy of its line address, loaded when the event is
   // taken and again when its own tracker entry arrives. The CAM operand and
@@ -703,6 +745,22 @@ module rw_pe_lkp
 
   a_rd_ent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_ent_r == (port_r ? head_r : !head_r));
+
+  // A timeout read of a lookup register names the tracker of the entry read
+  a_rd_to_trk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_trk_rd_to |-> o_trk_rd_vld && (o_trk_rd_to_trk == o_trk_rd_trk));
+
+  a_rd_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_otrk_rd_vld == (o_trk_rd_vld && (int'(o_trk_rd_trk) < ITRK_BASE))) &&
+    (o_itrk_rd_vld == (o_trk_rd_vld && (int'(o_trk_rd_trk) >= ITRK_BASE) &&
+                       (int'(o_trk_rd_trk) < N_TRK))));
+
+  a_rd_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_otrk_rd_offer || o_itrk_rd_offer) |-> o_trk_rd_vld && !o_trk_rd_to &&
+                                             !(o_otrk_rd_offer && o_itrk_rd_offer));
 
   a_cur_trk_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_trk_r |-> vld_r);

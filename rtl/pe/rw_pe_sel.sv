@@ -44,9 +44,12 @@ module rw_pe_sel
   output logic       o_pick_vld,
   output logic       o_pick_new,
   output logic       o_pick_sf,
-  output logic       o_pick_to,
+  output logic       o_pick_to_otrk,
+  output logic       o_pick_to_itrk,
   output rw_addr_t   o_pick_addr,
   output rw_trk_t    o_pick_trk,
+  output logic       o_pick_otrk,
+  output logic       o_pick_itrk,
   output logic       o_cand_vld,
   output rw_pe_sel_t o_cand,
   output logic       o_take
@@ -287,23 +290,38 @@ module rw_pe_sel
   // The read ports take the pick's kind, address and tracker straight from
   // the grants rather than through the encoded source of the candidate.
   // Only the new-event sources compare and read the filter, and only the
-  // others read their tracker.
-  assign o_pick_new = gnt[SRC_FAB_REQ] || gnt[SRC_FAB_SNP] || gnt[SRC_LNK_REQ] ||
-                      gnt[SRC_LNK_SNP];
-  assign o_pick_sf  = gnt[SRC_LNK_REQ] || gnt[SRC_FAB_SNP];
-  assign o_pick_to  = gnt[SRC_OTRK_TO] || gnt[SRC_ITRK_TO];
+  // others read their tracker. A timeout is flagged per bank, because its
+  // stamp is read from the bank's offer register and not by tracker ID.
+  assign o_pick_new     = gnt[SRC_FAB_REQ] || gnt[SRC_FAB_SNP] || gnt[SRC_LNK_REQ] ||
+                          gnt[SRC_LNK_SNP];
+  assign o_pick_sf      = gnt[SRC_LNK_REQ] || gnt[SRC_FAB_SNP];
+  assign o_pick_to_otrk = gnt[SRC_OTRK_TO];
+  assign o_pick_to_itrk = gnt[SRC_ITRK_TO];
+
+  // The bank of each source's tracker is decoded ahead of the grant, so a
+  // bank's entry read enable is one AND-OR of the grants and never waits for
+  // the pick's tracker ID and its range compare.
+  logic [N_SRC-1:0] src_otrk;
+  logic [N_SRC-1:0] src_itrk;
 
   always_comb begin
     o_pick_addr = '0;
     o_pick_trk  = '0;
+    src_otrk    = '0;
+    src_itrk    = '0;
     for (int s = 0; s < N_SRC; s++) begin
       if (src_is_new(rw_pe_src_e'(s))) begin
         o_pick_addr |= gnt[s] ? i_src_evt[s].addr : '0;
       end else begin
         o_pick_trk |= gnt[s] ? i_src_evt[s].trk : '0;
+        src_otrk[s] = int'(i_src_evt[s].trk) < ITRK_BASE;
+        src_itrk[s] = (int'(i_src_evt[s].trk) >= ITRK_BASE) && (int'(i_src_evt[s].trk) < N_TRK);
       end
     end
   end
+
+  assign o_pick_otrk = |(gnt & src_otrk);
+  assign o_pick_itrk = |(gnt & src_itrk);
 
   // ---------------------------------------------------------------------------
   // Preallocation
@@ -394,9 +412,17 @@ module rw_pe_sel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pick_vld && !o_cand.is_new |-> o_pick_trk == o_cand.trk);
 
+  a_pick_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pick_vld && !o_cand.is_new |->
+      (o_pick_otrk == (int'(o_pick_trk) < ITRK_BASE)) &&
+      (o_pick_itrk == ((int'(o_pick_trk) >= ITRK_BASE) && (int'(o_pick_trk) < N_TRK))));
+
   a_pick_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pick_vld |-> (o_pick_new == o_cand.is_new) && (o_pick_to == src_is_timeout(o_cand.src)) &&
+    o_pick_vld |-> (o_pick_new == o_cand.is_new) &&
+                   (o_pick_to_otrk == (o_cand.src == SRC_OTRK_TO)) &&
+                   (o_pick_to_itrk == (o_cand.src == SRC_ITRK_TO)) &&
                    (o_pick_sf == ((o_cand.src == SRC_LNK_REQ) || (o_cand.src == SRC_FAB_SNP))));
 
   a_starve_bound :

@@ -29,10 +29,12 @@ module rw_trk_bank
   output rw_trk_t [KINDS-1:0] o_free_id,
   input  logic    [KINDS-1:0] i_alloc,
 
-  // Entry read
+  // Entry read, raised only for a tracker of this bank
   input  logic        i_rd_vld,
   input  rw_trk_t     i_rd_trk,
   input  logic        i_rd_to,
+  input  rw_trk_t     i_rd_to_trk,
+  input  logic        i_rd_to_offer,
   output rw_trk_ent_t o_rd_ent,
   output rw_epoch_t   o_rd_epoch,
 
@@ -301,16 +303,22 @@ module rw_trk_bank
   // Stamp file and sweep
   // ---------------------------------------------------------------------------
 
-  // The engine reads the stamp with the entry read of a timeout event, at
-  // the address its own read port chose. Its read takes the port from the
-  // sweep, which then repeats its word. Nothing is read in reset, while the
-  // sweep pointer is still undefined.
-  idx_t      rd_idx;
+  // The engine reads the stamp with the entry read of a timeout event. Its
+  // read takes the port from the sweep, which then repeats its word. The
+  // candidate's read always names the offer register, so its address comes
+  // from that flop through one select, and the pick's tracker ID, which
+  // reaches both banks late in the cycle, stays off the macro pins. Nothing
+  // is read in reset, while the sweep pointer is still undefined.
+  logic      eng_reg;
   logic      eng_rd;
+  idx_t      reg_or_sweep;
+  idx_t      stamp_raddr;
   rw_epoch_t stamp_rd;
 
-  assign rd_idx = to_idx(i_rd_trk);
-  assign eng_rd = i_rd_vld && i_rd_to && is_mine(i_rd_trk);
+  assign eng_reg      = i_rd_to && is_mine(i_rd_to_trk);
+  assign eng_rd       = i_rd_to_offer || eng_reg;
+  assign reg_or_sweep = eng_reg ? to_idx(i_rd_to_trk) : sweep_r;
+  assign stamp_raddr  = i_rd_to_offer ? to_idx_r : reg_or_sweep;
 
   // The stamp file is small, but in flops every word pays a hold multiplexer
   // and a read multiplexer, so it takes a register file
@@ -322,7 +330,7 @@ module rw_trk_bank
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_re   (i_rst_n),
-    .i_raddr(eng_rd ? rd_idx : sweep_r),
+    .i_raddr(stamp_raddr),
     .o_rdata(stamp_rd),
     .i_we   (i_st_vld && is_mine(i_st_trk)),
     .i_waddr(to_idx(i_st_trk)),
@@ -586,7 +594,7 @@ module rw_trk_bank
   ) u_ent (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_re   (i_rd_vld & is_mine(i_rd_trk)),
+    .i_re   (i_rd_vld),
     .i_raddr(to_idx(i_rd_trk)),
     .o_rdata(rd_data),
     .i_we   (i_wr_vld & is_mine(i_wr_trk)),
