@@ -412,8 +412,11 @@ table. The other cases worked without a finding.
        dropped wrongly, and as its take marked it spent, the tracker is
        never timed out.
      - Hang
-     - The engine flags the read of a timeout on its own read port, and the
-       bank reads the stamp at that read's address (section 7.5).
+     - The engine flags the read of a timeout on its own read port. The
+       bank reads the stamp at its offer register only for the timeout
+       that select takes in that cycle, which the register still names,
+       and a held or replayed timeout at the tracker of its own lookup
+       register (sections 3.6 and 7.5).
      - err_timeout_rand, timeout_answer_window, timeout_answer_late,
        timeout_full_bank with assertion a_live_trk (section 8 of the formal
        verification document)
