@@ -99,7 +99,7 @@ module rw_sf
   // ---------------------------------------------------------------------------
 
   logic      [SF_WAYS-1:0]            fwd_vld;
-  rw_sfway_t [SF_WAYS-1:0]            fwd_ent;
+  rw_sfway_t [SF_WAYS-1:0]            buf_ways;
   logic      [  BANKS-1:0]            drain_vld;
   rw_way_t   [  BANKS-1:0]            drain_way;
   logic      [  BANKS-1:0][ROW_W-1:0] drain_row;
@@ -118,7 +118,7 @@ module rw_sf
       .i_rd_vld   (rd_acc),
       .i_rd_set   (rd_set),
       .o_fwd_vld  (fwd_vld),
-      .o_fwd_ent  (fwd_ent),
+      .o_res_ent  (buf_ways),
       .i_hold     (init_busy_r),
       .o_drain_vld(drain_vld),
       .o_drain_way(drain_way),
@@ -177,11 +177,9 @@ module rw_sf
   // Result stage
   // ---------------------------------------------------------------------------
 
-  logic                                 res_vld_r;
-  logic      [  BANKS-1:0][SF_WAYS-1:0] res_ram_r;
-  rw_tag_t                              res_tag_r;
-  logic      [SF_WAYS-1:0]              fwd_vld_r;
-  rw_sfway_t [SF_WAYS-1:0]              fwd_ent_r;
+  logic                             res_vld_r;
+  logic    [BANKS-1:0][SF_WAYS-1:0] res_ram_r;
+  rw_tag_t                          res_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -201,8 +199,6 @@ module rw_sf
         end
       end
       res_tag_r <= addr_tag(i_rd_addr);
-      fwd_vld_r <= fwd_vld;
-      fwd_ent_r <= fwd_ent;
     end
   end
 
@@ -214,7 +210,7 @@ module rw_sf
 
   always_comb begin
     for (int w = 0; w < SF_WAYS; w++) begin
-      ways[w] = fwd_vld_r[w] ? fwd_ent_r[w] : '0;
+      ways[w] = buf_ways[w];
       for (int b = 0; b < BANKS; b++) begin
         ways[w] |= res_ram_r[b][w] ? ram_rdata[b][w] : '0;
       end

@@ -21,11 +21,12 @@ module rw_sf_wbuf
     input rw_way_t   i_wr_way,
     input rw_sfway_t i_wr_ent,
 
-    // Set read in this cycle, which owns its bank
+    // Set read in this cycle, which owns its bank, and its buffered ways in
+    // the result cycle (zero where not forwarded)
     input  logic                    i_rd_vld,
     input  rw_set_t                 i_rd_set,
     output logic      [SF_WAYS-1:0] o_fwd_vld,
-    output rw_sfway_t [SF_WAYS-1:0] o_fwd_ent,
+    output rw_sfway_t [SF_WAYS-1:0] o_res_ent,
 
     // Drain, one way write in every bank without a read
     input  logic                             i_hold,
@@ -108,13 +109,17 @@ module rw_sf_wbuf
   end
 
   // ---------------------------------------------------------------------------
-  // Forwarding to the read of this cycle
+  // Forwarding to the lookup
   // ---------------------------------------------------------------------------
 
-  // At most one entry per way matches, so the entries are combined by AND-OR
-  // rather than a priority chain. The write of this cycle is younger.
+  // Only the entries that hold the read set are flopped, and the result
+  // cycle takes the ways from those entries. A write of the read cycle lands
+  // in its entry at the same edge, so it is forwarded and stays the younger.
+  // None of them drains or is reused before the result, because the read
+  // blocks the drain of its bank.
   logic [DEPTH-1:0] set_hit;
   logic             wr_same;
+  logic [DEPTH-1:0] res_hit_r;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
@@ -126,20 +131,31 @@ module rw_sf_wbuf
 
   always_comb begin
     for (int w = 0; w < SF_WAYS; w++) begin
-      logic      buf_vld;
-      rw_sfway_t buf_ent;
-      logic      wr_here;
+      logic buf_vld;
+      logic wr_here;
       buf_vld = 1'b0;
-      buf_ent = '0;
       for (int e = 0; e < DEPTH; e++) begin
         if (set_hit[e] && (way_r[e] == rw_way_t'(w))) begin
           buf_vld = 1'b1;
         end
-        buf_ent = buf_ent | (set_hit[e] && (way_r[e] == rw_way_t'(w)) ? ent_r[e] : '0);
       end
       wr_here      = wr_same && (i_wr_way == rw_way_t'(w));
       o_fwd_vld[w] = buf_vld || wr_here;
-      o_fwd_ent[w] = wr_here ? i_wr_ent : buf_ent;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    res_hit_r <= set_hit | (wr_same ? wr_alloc : '0);
+  end
+
+  // At most one marked entry per way, so the entries are combined by AND-OR
+  // rather than a priority chain
+  always_comb begin
+    for (int w = 0; w < SF_WAYS; w++) begin
+      o_res_ent[w] = '0;
+      for (int e = 0; e < DEPTH; e++) begin
+        o_res_ent[w] |= (res_hit_r[e] && (way_r[e] == rw_way_t'(w))) ? ent_r[e] : '0;
+      end
     end
   end
 
@@ -215,6 +231,12 @@ module rw_sf_wbuf
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_rd_vld || ((way_hit & (way_hit - 1'b1)) == '0)))
     else $error("rw_sf_wbuf: two entries for way %0d of the read set", w);
   end
+
+  // Entries kept for a result are still held in the result cycle
+  a_res_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!$past(i_rd_vld) || ((res_hit_r & ~vld_r) == '0)))
+  else $error("rw_sf_wbuf: forwarded entry left before its result");
 
   // Nothing drains while the sweep owns the banks
   a_hold :
