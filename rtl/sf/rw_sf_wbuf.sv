@@ -112,14 +112,17 @@ module rw_sf_wbuf
   // Forwarding to the lookup
   // ---------------------------------------------------------------------------
 
-  // Only the entries that hold the read set are flopped, and the result
-  // cycle takes the ways from those entries. A write of the read cycle lands
-  // in its entry at the same edge, so it is forwarded and stays the younger.
-  // None of them drains or is reused before the result, because the read
-  // blocks the drain of its bank.
-  logic [DEPTH-1:0] set_hit;
-  logic             wr_same;
-  logic [DEPTH-1:0] res_hit_r;
+  // Each way of the read set flops which entry holds it, and the result cycle
+  // reads the way from that entry. A write of the read cycle lands in its
+  // entry at the same edge, so it is forwarded and stays the younger. None of
+  // the entries drains or is reused before the result, because the read
+  // blocks the drain of its bank. The selects are kept per way, like the RAM
+  // selects of rw_sf, so that no decode sits ahead of the way compare.
+  logic [  DEPTH-1:0]            set_hit;
+  logic                          wr_same;
+  logic [SF_WAYS-1:0][DEPTH-1:0] way_hit;
+  logic [SF_WAYS-1:0][DEPTH-1:0] res_sel_nxt;
+  logic [SF_WAYS-1:0][DEPTH-1:0] res_sel_r;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
@@ -131,30 +134,27 @@ module rw_sf_wbuf
 
   always_comb begin
     for (int w = 0; w < SF_WAYS; w++) begin
-      logic buf_vld;
       logic wr_here;
-      buf_vld = 1'b0;
       for (int e = 0; e < DEPTH; e++) begin
-        if (set_hit[e] && (way_r[e] == rw_way_t'(w))) begin
-          buf_vld = 1'b1;
-        end
+        way_hit[w][e] = set_hit[e] && (way_r[e] == rw_way_t'(w));
       end
-      wr_here      = wr_same && (i_wr_way == rw_way_t'(w));
-      o_fwd_vld[w] = buf_vld || wr_here;
+      wr_here        = wr_same && (i_wr_way == rw_way_t'(w));
+      o_fwd_vld[w]   = (way_hit[w] != '0) || wr_here;
+      res_sel_nxt[w] = way_hit[w] | (wr_here ? wr_alloc : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    res_hit_r <= set_hit | (wr_same ? wr_alloc : '0);
+    res_sel_r <= res_sel_nxt;
   end
 
-  // At most one marked entry per way, so the entries are combined by AND-OR
-  // rather than a priority chain
+  // At most one entry per way is selected, so the entries are combined by
+  // AND-OR rather than a priority chain
   always_comb begin
     for (int w = 0; w < SF_WAYS; w++) begin
       o_res_ent[w] = '0;
       for (int e = 0; e < DEPTH; e++) begin
-        o_res_ent[w] |= (res_hit_r[e] && (way_r[e] == rw_way_t'(w))) ? ent_r[e] : '0;
+        o_res_ent[w] |= res_sel_r[w][e] ? ent_r[e] : '0;
       end
     end
   end
@@ -217,26 +217,19 @@ module rw_sf_wbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((wr_hit & (wr_hit - 1'b1)) == '0))
   else $error("rw_sf_wbuf: two entries for one way");
 
-  // The AND-OR forwarding needs at most one entry per way of the read set
+  // The AND-OR forwarding needs at most one entry per way of the read set,
+  // and the entries it selects must still be held in the result cycle
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_fwd_chk
-    logic [DEPTH-1:0] way_hit;
-
-    always_comb begin
-      for (int e = 0; e < DEPTH; e++) begin
-        way_hit[e] = set_hit[e] && (way_r[e] == rw_way_t'(w));
-      end
-    end
-
     a_fwd_one :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_rd_vld || ((way_hit & (way_hit - 1'b1)) == '0)))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_rd_vld || ((res_sel_nxt[w] & (res_sel_nxt[w] - 1'b1)) == '0)))
     else $error("rw_sf_wbuf: two entries for way %0d of the read set", w);
-  end
 
-  // Entries kept for a result are still held in the result cycle
-  a_res_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!$past(i_rd_vld) || ((res_hit_r & ~vld_r) == '0)))
-  else $error("rw_sf_wbuf: forwarded entry left before its result");
+    a_res_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!$past(i_rd_vld) || ((res_sel_r[w] & ~vld_r) == '0)))
+    else $error("rw_sf_wbuf: entry of way %0d left before its result", w);
+  end
 
   // Nothing drains while the sweep owns the banks
   a_hold :
