@@ -252,6 +252,9 @@ module rw_sf
 
   rw_way_t               vic_ptr_r;
   logic    [SF_WAYS-1:0] vic_rot;
+  logic    [SF_WAYS-1:0] vic_rot_hot;
+  logic    [SF_WAYS-1:0] vic_hot;
+  logic    [SF_WAYS-1:0] alloc_hot;
   rw_way_t               vic_way;
   logic                  free_any;
   logic                  vic_any;
@@ -270,7 +273,24 @@ module rw_sf
   assign o_alloc_ok = res_vld_r && (free_any || vic_any);
   assign o_alloc_vic = res_vld_r && !free_any && vic_any;
   assign o_alloc_way = free_any ? first_way(way_free) : vic_way;
-  assign o_alloc_ent = ways[o_alloc_way];
+
+  // The entry is selected one-hot, in parallel with the way encode. Without
+  // a victim the choice is the pointer's way, which is the encoded way then.
+  assign vic_rot_hot = vic_any ? (vic_rot & (~vic_rot + 1'b1)) : SF_WAYS'(1);
+  assign alloc_hot   = free_any ? (way_free & (~way_free + 1'b1)) : vic_hot;
+
+  always_comb begin
+    for (int w = 0; w < SF_WAYS; w++) begin
+      vic_hot[w] = vic_rot_hot[rw_way_t'(w)-vic_ptr_r];
+    end
+  end
+
+  always_comb begin
+    o_alloc_ent = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      o_alloc_ent |= alloc_hot[w] ? ways[w] : '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
