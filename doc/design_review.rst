@@ -642,3 +642,92 @@ following table. The other cases worked without a finding.
      - Joined unit paths are timed only by make synth at full size before
        placement. Stated in the implementation document, section 3.
      - make synth (register paths +135.7 ps)
+
+8. Tracker Read Ports, Undefined Rows and the Late WriteBack
+============================================================
+
+The tracker read ports that take the candidate's stamp address from the
+bank's offer register and each bank's entry read enable from select's
+grants (sections 3.5, 3.6 and 7.5 of the microarchitecture specification),
+the execution of a response row that sends a request as an invalid row
+(section 4.5), and the WriteBack of late CompData sent from a resend
+(protocol specification, section 7.1) were reviewed from the changed
+specifications by a reviewer who had no part in them. The cases worked were
+a timeout offered while an event of its tracker is held in lookup, waits in
+the skid entry or commits, two timeouts of one bank taken back to back with
+a hold between them, a hold on a snoop that meets a holder in mid-handoff,
+a release and a new waiter on one line in one cycle, a reset in the middle
+of a timeout take and of a resend, and the late WriteBack met by a peer
+snoop, by peer loss and by its own timeout. The read port cases were worked
+through the RTL, and the existing timeout tests were run on the reduced
+set with the new read port assertions in place. The findings are listed in
+the following table. The other cases worked without a finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-52
+     - A read is answered OwnedLocal and its local snoop finds no data, so
+       the tracker returns to H_RD with a not-held resend. The resend waits
+       for request-queue room past the read's timeout, and the tracker
+       moves to H_DONE with the resend still pending. The resend then runs
+       the H_DONE row meant for a writeback that crossed a snoop and sends
+       a WriteBack for a line that was never granted. The peer answers
+       WrGo, and the tracker sends WrData from a slot that no data reached
+       (``a_gnt_beat``, cycle 7245). The peer's agent-side rows would then
+       set its filter entry invalid while a local agent still holds the
+       line shared. A RdUnique whose not-held resend waits in H_RU_S takes
+       the same path. The H_DONE rows involved are older than the late
+       WriteBack change, which now also relies on them.
+     - Data corruption
+     - Open. The table cannot tell the two resends apart in H_DONE. The
+       writeback that crossed a snoop can wait in a state of its own, so
+       that a resend in H_DONE, which then has no link request
+       outstanding, frees the tracker. The choice is left to the table
+       owner.
+     - resend_nh_timeout (fails, listed in ``dv/tb/known_failures.txt``)
+   * - DR-53
+     - The late CompData row saves the CompData's state into the entry,
+       but the H_WBL resend row builds the WriteBack from the event, and a
+       resend event carries no state. The WriteBack now goes out in state
+       I with dirty clear, where the replaced row gave it the CompData's
+       state and dirty bit. No receiver reads these fields of a WriteBack,
+       and the local writeback's resend already sends the same values.
+     - Minor
+     - Open. Either the resend row builds from the entry (``TRK``) or the
+       late CompData row drops ``save``. The interface specification
+       defines no state for a link WriteBack.
+     - late_wb_timeout reaches the row (pass). The header fields are not
+       checked, because no specification value exists for them.
+   * - DR-54
+     - The read port change exists to keep the margin at the tracker macro
+       pins, but ``make synth`` was not run on it. The README still gives
+       +170.7 ps against 188 ps and says that the stamp file address is
+       formed from select's grants.
+     - Timing
+     - Open until ``make synth`` is run on the change and the README
+       figures follow it.
+     - make synth (not run in this review)
+   * - DR-55
+     - Rows that are undefined only for a woken or resent event were not
+       tested. A resend that sends a request or a link snoop, a woken
+       snoop entry that sends a request, and an inbound request woken on
+       the snoop port that replays its request were each loaded and run.
+     - Coverage gap
+     - None needed in the RTL. The four rows behave as section 4.5 gives.
+     - pe.undef_wakes (unit bench)
+   * - DR-56
+     - The late WriteBack waits in H_WBL for request-queue room while a
+       peer snoop arrives, while the link goes down, and for longer than
+       its tracker's timeout. No test reached these cases.
+     - Coverage gap
+     - None needed. The snoop is answered from the slot and the WriteBack
+       then ends from H_DONE, peer loss frees the tracker without a
+       WriteBack, and the expiry in H_WBL is logged only.
+     - late_wb_snoop, late_wb_peer_lost, late_wb_timeout (pass)

@@ -1827,6 +1827,86 @@ module rw_pe_tb
     expect_no_error();
   endtask
 
+  // A woken or resent event against the queue rule of the class that select
+  // checked. The wake is raised on the snoop port or as a resend, and the
+  // row either runs with its one message or runs as an invalid row.
+  task automatic expect_wake_row(string what, int t, bit snp_port, rw_tidx_t key, bit undef,
+                                 rw_oq_e q, rw_op_e op);
+    int err0 = n_err;
+    int trc0 = trcs.size();
+    int msg0 = msgs.size();
+    if (snp_port) c_wsnp[t] = 1'b1;
+    else c_wrsd[t] = 1'b1;
+    drive_inputs();
+    run(SETTLE);
+    if (trcs.size() != trc0 + 1) begin
+      fail({what, ": transitions"}, "1", $sformatf("%0d", trcs.size() - trc0));
+      return;
+    end
+    if (trcs[trc0].rec.tidx != key)
+      fail({what, ": key"}, $sformatf("%03h", key), $sformatf("%03h", trcs[trc0].rec.tidx));
+    if (undef) begin
+      if (n_err != err0 + 1 || last_err_code != BAD_ROW_CODE || last_err_tidx != key)
+        fail({what, ": error report"}, $sformatf("one, code 15, index %03h", key), $sformatf(
+             "%0d, code %0d, index %03h", n_err - err0, last_err_code, last_err_tidx));
+      if (!trcs[trc0].rec.bad_row || msgs.size() != msg0)
+        fail({what, ": execution"}, "invalid row, no message", $sformatf(
+             "bad_row %b, %0d messages", trcs[trc0].rec.bad_row, msgs.size() - msg0));
+    end else begin
+      if (n_err != err0 || trcs[trc0].rec.bad_row)
+        fail({what, ": execution"}, "row carried out, no error", $sformatf(
+             "bad_row %b, %0d errors", trcs[trc0].rec.bad_row, n_err - err0));
+      if (msgs.size() != msg0 + 1 || msgs[msg0].queue != oq_index(q) || msgs[msg0].msg.op != op)
+        fail({what, ": message"}, $sformatf("op %0d on queue %0d", op, oq_index(q)),
+             msgs.size() == msg0 + 1 ? $sformatf("op %0d on queue %0d", msgs[msg0].msg.op,
+             msgs[msg0].queue) : $sformatf("%0d messages", msgs.size() - msg0));
+    end
+  endtask
+
+  // Rows whose messages are undefined only for a woken or resent event
+  task automatic test_undef_wakes();
+    int       o  = 5;
+    int       o2 = 6;
+    int       si = SNP_IN_BASE + 1;
+    int       it = ITRK_BASE + 1;
+    rw_tent_t r;
+
+    // Resends are request-class, so a request and a link snoop are defined
+    preset_trk(o, 4'd7, line_at(2100, 3), 1'b1);
+    r      = row(4'd7);
+    r.msg0 = tmsg(OQ_LNK_REQ, OP_RD_SHARED, MST_EVT, 1);
+    write_row(4'd7, EV_H_RESEND, r);
+    expect_wake_row("link request from a resend", o, 1'b0, tidx(4'd7, EV_H_RESEND), 1'b0,
+                    OQ_LNK_REQ, OP_RD_SHARED);
+
+    preset_trk(o2, 4'd8, line_at(2101, 3), 1'b1);
+    r      = row(4'd8);
+    r.msg0 = tmsg(OQ_LNK_SNP, OP_SNP_SHARED, MST_I, 0);
+    write_row(4'd8, EV_H_RESEND, r);
+    expect_wake_row("link snoop from a resend", o2, 1'b0, tidx(4'd8, EV_H_RESEND), 1'b0,
+                    OQ_LNK_SNP, OP_SNP_SHARED);
+
+    // A woken snoop entry is snoop-class and may not push a request
+    preset_trk(si, ST_IDLE, line_at(2102, 3), 1'b1);
+    t_ent[si].code = EV_H_L_SNPU;
+    r      = row(ST_IDLE);
+    r.msg0 = tmsg(OQ_LNK_REQ, OP_RD_SHARED, MST_EVT, 0);
+    write_row(ST_IDLE, EV_H_L_SNPU, r);
+    expect_wake_row("link request from a woken snoop entry", si, 1'b1,
+                    tidx(ST_IDLE, EV_H_L_SNPU), 1'b1, OQ_NONE, OP_COMP);
+
+    // An inbound request woken on the snoop port replays its request
+    preset_trk(it, ST_IDLE, line_at(2103, 3), 1'b1);
+    t_ent[it].code = EV_A_L_RDS_NH;
+    r      = row(ST_IDLE);
+    r.msg0 = tmsg(OQ_FAB_REQ, OP_RD_SHARED, MST_EVT, 0);
+    write_row(ST_IDLE, EV_A_L_RDS_NH, r);
+    expect_wake_row("fabric request from a woken inbound request", it, 1'b1,
+                    tidx(ST_IDLE, EV_A_L_RDS_NH), 1'b0, OQ_FAB_REQ, OP_RD_SHARED);
+
+    if (n_err != 1) fail("error reports", "1", $sformatf("%0d", n_err));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -1866,6 +1946,7 @@ module rw_pe_tb
       "bad_row":         test_bad_row();
       "undef_rows":      test_undef_rows();
       "reset":           test_reset();
+      "undef_wakes":     test_undef_wakes();
       default:           fail("test name", "a known test", test_name);
     endcase
 

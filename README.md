@@ -296,6 +296,13 @@ every build without failing it.
   change, but the tests with random initial values now kill it.
   M13 and M37 left the table with their lines, and M42 and M43 were
   drawn to keep 30 rows. See `dv/mutants/results.md`.
+- A home-side read that expires while its not-held resend waits for
+  request-queue room moves to H_DONE with the resend still pending. The
+  resend then sends a WriteBack from H_DONE, the peer answers WrGo, and the
+  tracker sends WrData from a slot that no data reached, so
+  `resend_nh_timeout` fails on `a_gnt_beat` (review finding DR-52). Past
+  that check, the peer's agent-side rows would set its filter entry invalid
+  on that WrData while a local agent still holds the line shared.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
 - `c_dr2_snoop_behind_response` is reached once a run, by one directed
