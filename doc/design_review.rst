@@ -691,7 +691,8 @@ the following table. The other cases worked without a finding.
        that a resend in H_DONE, which then has no link request
        outstanding, frees the tracker. The choice is left to the table
        owner.
-     - resend_nh_timeout (fails, listed in ``dv/tb/known_failures.txt``)
+     - resend_nh_timeout and resend_nh_timeout_rdu (both fail, listed in
+       ``dv/tb/known_failures.txt``)
    * - DR-53
      - The late CompData row saves the CompData's state into the entry,
        but the H_WBL resend row builds the WriteBack from the event, and a

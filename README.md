@@ -300,7 +300,8 @@ every build without failing it.
   request-queue room moves to H_DONE with the resend still pending. The
   resend then sends a WriteBack from H_DONE, the peer answers WrGo, and the
   tracker sends WrData from a slot that no data reached, so
-  `resend_nh_timeout` fails on `a_gnt_beat` (review finding DR-52). Past
+  `resend_nh_timeout` and `resend_nh_timeout_rdu` fail on `a_gnt_beat`
+  (review finding DR-52). Past
   that check, the peer's agent-side rows would set its filter entry invalid
   on that WrData while a local agent still holds the line shared.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
