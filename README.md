@@ -301,9 +301,9 @@ every build without failing it.
   resend then sends a WriteBack from H_DONE, the peer answers WrGo, and the
   tracker sends WrData from a slot that no data reached, so
   `resend_nh_timeout` and `resend_nh_timeout_rdu` fail on `a_gnt_beat`
-  (review finding DR-52). Past
-  that check, the peer's agent-side rows would set its filter entry invalid
-  on that WrData while a local agent still holds the line shared.
+  (review finding DR-52). For a RdShared, the peer's agent-side rows would
+  then set its filter entry invalid while a local agent still holds the
+  line shared.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
 - `c_dr2_snoop_behind_response` is reached once a run, by one directed
