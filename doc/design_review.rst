@@ -660,8 +660,10 @@ a release and a new waiter on one line in one cycle, a reset in the middle
 of a timeout take and of a resend, and the late WriteBack met by a peer
 snoop, by peer loss and by its own timeout. The read port cases were worked
 through the RTL, and the existing timeout tests were run on the reduced
-set with the new read port assertions in place. The findings are listed in
-the following table. The other cases worked without a finding.
+set with the new read port assertions in place. The reset cases were also
+run as the random reset test with the home slower than the timeout (seeds
+7 and 8), which passed. The findings are listed in the following table.
+The other cases worked without a finding.
 
 .. list-table::
    :header-rows: 1
