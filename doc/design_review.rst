@@ -662,7 +662,8 @@ snoop, by peer loss and by its own timeout. The read port cases were worked
 through the RTL, and the existing timeout tests were run on the reduced
 set with the new read port assertions in place. The reset cases were also
 run as the random reset test with the home slower than the timeout (seeds
-7 and 8), which passed. The findings are listed in the following table.
+7 and 8), which passed, although its reset is not aimed at a take or a
+resend. The findings are listed in the following table.
 The other cases worked without a finding.
 
 .. list-table::
