@@ -296,6 +296,14 @@ every build without failing it.
   change, but the tests with random initial values now kill it.
   M13 and M37 left the table with their lines, and M42 and M43 were
   drawn to keep 30 rows. See `dv/mutants/results.md`.
+- A home-side read that expires while its not-held resend waits for
+  request-queue room moves to H_DONE with the resend still pending. The
+  resend then sends a WriteBack from H_DONE, the peer answers WrGo, and the
+  tracker sends WrData from a slot that no data reached, so
+  `resend_nh_timeout` and `resend_nh_timeout_rdu` fail on `a_gnt_beat`
+  (review finding DR-52). For a RdShared, the peer's agent-side rows would
+  then set its filter entry invalid while a local agent still holds the
+  line shared.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
 - `c_dr2_snoop_behind_response` is reached once a run, by one directed
