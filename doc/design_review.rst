@@ -503,12 +503,14 @@ following table.
        slot minimums that keep a slot for every snoop entry, and the
        credit the fabric may hold back are stated in the
        microarchitecture specification, section 3.3, and the interface
-       specification, section 3.1. Still open: a parked inbound request
-       that waits for request-queue room in the offer register of the
-       parked wake port holds back the parked snoops behind it (section
-       7.4), and no test reaches that case.
+       specification, section 3.1. A woken inbound request no longer holds
+       back the parked snoops behind it. While the output queues had no
+       room in the previous cycle, the parked wake port passes over
+       inbound requests and gives up one that it offers, which stays woken
+       and is offered ahead of the snoops once room returns (section 7.4).
      - trk_full_snoops and s3_trk_full_snoops with the hold kept to its
-       end, pe.admit_snp_class (unit bench)
+       end, pe.admit_snp_class and cfl.wake_room (unit benches),
+       dr41_parked_wake_room
    * - DR-42
      - Started from random flop and memory contents, the netlist fails
        ``a_hdr_hold`` at the first clock edge (seeds 1, 7 and 8), and the

@@ -707,7 +707,8 @@ Inbound park  128      7 target            Gated flops    Park of the entry
 Lock state    272      Holder, handing,    Flops          Insert, release, lock
                        queued                             pass, wait, list job
 Parked flag   144      1                   Flops          Park, wake, release
-Parked wake   144      1                   Flops          Wake, offer, release
+Parked wake   144      1                   Flops          Wake, offer, give-up,
+                                                          release
 Request wake  272      Pending, resend     Flops          List job, resend,
                                                           offer, release
 List words    272      Next 9, tail 9      Register file  List jobs (7.2)
@@ -841,7 +842,32 @@ request wake port. Each port has one offer register, which holds its offer
 until select takes it or the offered tracker is released. The register
 then loads the pending entry with the lowest ID in the same clock edge. The
 pending bit of an offered entry is cleared at the end of its first offered
-cycle, and the picker skips the entry that the register holds.
+cycle, and the picker skips the entry that the register holds. The parked
+port also gives up an inbound request for lack of queue room, as described
+below, and no offer changes for any other reason.
+
+A woken inbound request replays its request, so select admits it only when
+no output queue is almost full (section 3.3). The fabric request queue
+drains only on request credit, which a home may hold back until its snoops
+are answered. An inbound request in the parked offer register would then
+hold back every woken snoop behind it. rw_cfl therefore registers a room
+flag, set when no output queue was almost full in the previous cycle, and
+while the flag is clear the following rules apply.
+
+* The picker of the parked port passes over inbound request entries.
+* An inbound request in the parked offer register that select does not
+  take is given up. Its parked wake bit is set again, so the tracker stays
+  woken, and the register loads the next pending snoop in the same edge, or
+  is loaded empty.
+
+The flag is a flop fed from the almost-full flags of the output queues, so
+select's arbitration does not reach the picker. It is set at reset. An
+inbound request can stay on offer for one cycle after the room goes, which
+select covers with its own room check. Once the room returns, the request
+is a candidate again from the next cycle and is offered when the register
+is next loaded, from the second cycle at the earliest. Inbound request IDs
+are below those of the snoop entries, so the request is picked ahead of
+every pending snoop and later snoop wakes cannot starve it.
 
 The picker reads only flops, so that the release decode of the cycle is not
 on its path. When the entry it picks is released in the same cycle, the

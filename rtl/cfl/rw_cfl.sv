@@ -46,7 +46,10 @@ module rw_cfl
   output logic    o_wake_req_vld,
   output rw_trk_t o_wake_req_trk,
   output logic    o_wake_req_resend,
-  input  logic    i_wake_req_pop
+  input  logic    i_wake_req_pop,
+
+  // No output queue is almost full
+  input logic i_oq_room
 );
 
   // ---------------------------------------------------------------------------
@@ -131,6 +134,7 @@ module rw_cfl
   rw_trk_t               take_snp_trk_r;
   logic                  take_req_r;
   rw_trk_t               take_req_trk_r;
+  logic                  room_r;
 
   // ---------------------------------------------------------------------------
   // Wake state per entry
@@ -466,9 +470,19 @@ module rw_cfl
   logic                     req_cand_vld;
   rw_trk_t                  req_cand_trk;
 
+  // A woken inbound request replays its request and is admitted only with
+  // room in every output queue. While the registered room flag is low the
+  // picker passes over inbound requests, and one on offer is given back to
+  // its pending bit, so that it does not hold back the snoops behind it.
+  logic    [    N_PARK-1:0] in_skip;
+  logic                     snp_yield;
+
+  assign in_skip      = room_r ? '0 : N_PARK'({N_IN{1'b1}});
+  assign snp_yield    = snp_vld_r & is_in(snp_trk_r) & ~room_r & ~i_wake_snp_pop & ~snp_drop;
+
   // The picker skips the entry on offer, whose pending bit is cleared one
   // cycle after it is loaded
-  assign snp_cand_vec = pend_snp_r & ~snp_off_hot[N-1:PARK_FIRST];
+  assign snp_cand_vec = pend_snp_r & ~snp_off_hot[N-1:PARK_FIRST] & ~in_skip;
 
   rw_prio_enc #(
     .W(N_PARK)
@@ -504,7 +518,7 @@ module rw_cfl
 
   // Only the offer registers see the takes of this cycle
   assign snp_drop     = snp_vld_r & released(snp_trk_r);
-  assign snp_load     = ~snp_vld_r | i_wake_snp_pop | snp_drop;
+  assign snp_load     = ~snp_vld_r | i_wake_snp_pop | snp_drop | snp_yield;
   assign req_drop     = req_vld_r & released(req_trk_r);
   assign req_load     = ~req_vld_r | i_wake_req_pop | req_drop;
 
@@ -531,6 +545,9 @@ module rw_cfl
 
   logic [N-1:0] rel_now;
   logic [N-1:0] defer_hot;
+  logic [N-1:0] yield_hot;
+
+  assign yield_hot = hot(snp_yield, snp_trk_r);
 
   assign defer_hot = hot(op_defer, i_op_trk) | hot(fr_defer, i_frel_trk);
   assign rel_now   = rel_hot & ~defer_hot;
@@ -568,7 +585,7 @@ module rw_cfl
 
     for (int k = 0; k < N_PARK; k++) begin
       pend_snp_nxt[k] = (pend_snp_r[k] & ~rel_hot[PARK_FIRST+k] & ~snp_off_hot[PARK_FIRST+k]) |
-                        unpark[PARK_FIRST+k] | now_hot[PARK_FIRST+k];
+                        unpark[PARK_FIRST+k] | now_hot[PARK_FIRST+k] | yield_hot[PARK_FIRST+k];
     end
 
     for (int s = 0; s < N_SNP; s++) begin
@@ -669,6 +686,7 @@ module rw_cfl
       req_resend_r <= 1'b0;
       take_snp_r   <= 1'b0;
       take_req_r   <= 1'b0;
+      room_r       <= 1'b1;
     end else begin
       hold_r       <= hold_nxt;
       hand_r       <= hand_nxt;
@@ -685,6 +703,7 @@ module rw_cfl
       req_resend_r <= req_resend_nxt;
       take_snp_r   <= i_wake_snp_pop;
       take_req_r   <= i_wake_req_pop;
+      room_r       <= i_oq_room;
     end
   end
 
@@ -820,7 +839,7 @@ module rw_cfl
 
   a_snp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      o_wake_snp_vld && !i_wake_snp_pop && !snp_drop
+      o_wake_snp_vld && !i_wake_snp_pop && !snp_drop && !snp_yield
   ) || (o_wake_snp_vld && (o_wake_snp_trk == $past(
       o_wake_snp_trk
   ))));
@@ -833,6 +852,18 @@ module rw_cfl
   )) && (o_wake_req_resend == $past(
       o_wake_req_resend
   ))));
+
+  // An inbound request is offered on the parked port only after a cycle
+  // with room, and one given back stays woken
+  a_snp_in_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wake_snp_vld && is_in(
+      o_wake_snp_trk
+  ) |-> $past(
+      room_r
+  ));
+
+  a_snp_yield_woke :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_yield |=> woke[$past(snp_trk_r)]);
 
   a_holder_vld :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_r & ~vld_r & ~hand_r) == '0);

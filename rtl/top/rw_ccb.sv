@@ -695,6 +695,10 @@ module rw_ccb
   // Conflict unit
   // ---------------------------------------------------------------------------
 
+  logic oq_room;
+
+  assign oq_room = ~|oq_afull;
+
   rw_cfl u_cfl (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -726,7 +730,8 @@ module rw_ccb
     .o_wake_req_vld   (wake_req_vld),
     .o_wake_req_trk   (wake_req_trk),
     .o_wake_req_resend(wake_req_resend),
-    .i_wake_req_pop   (wake_req_pop)
+    .i_wake_req_pop   (wake_req_pop),
+    .i_oq_room        (oq_room)
   );
 
   // ---------------------------------------------------------------------------

@@ -70,6 +70,7 @@ module rw_cfl_tb
   rw_trk_t  wake_req_trk;
   logic     wake_req_resend;
   logic     wake_req_pop;
+  logic     oq_room;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -105,7 +106,8 @@ module rw_cfl_tb
     .o_wake_req_vld   (wake_req_vld),
     .o_wake_req_trk   (wake_req_trk),
     .o_wake_req_resend(wake_req_resend),
-    .i_wake_req_pop   (wake_req_pop)
+    .i_wake_req_pop   (wake_req_pop),
+    .i_oq_room        (oq_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -157,6 +159,12 @@ module rw_cfl_tb
   bit       s_req_pop;
   int       s_req_trk;
 
+  // Output queue room as registered by the design after this edge and
+  // after the edge before
+  bit       s_room;
+  bit       room_now;
+  bit       room_prev;
+
   // Takes of the previous edge, and the edge each park was made
   bit       d_snp_pop;
   int       d_snp_trk;
@@ -170,6 +178,15 @@ module rw_cfl_tb
 
   function automatic bit can_wait(int t);
     return trk_kind(rw_trk_t'(t)) inside {KIND_OTRK, KIND_ITRK};
+  endfunction
+
+  function automatic bit is_in_kind(int t);
+    return trk_kind(rw_trk_t'(t)) == KIND_ITRK;
+  endfunction
+
+  // A parked inbound request is offered only when the picker saw room
+  function automatic bit snp_offerable(int t);
+    return pend_snp[t] && (!is_in_kind(t) || room_prev);
   endfunction
 
   function automatic bit can_park(int t);
@@ -252,6 +269,8 @@ module rw_cfl_tb
     d_req_pop    = 1'b0;
     snp_idle_run = 0;
     req_idle_run = 0;
+    room_now     = 1'b1;
+    room_prev    = 1'b1;
   endfunction
 
   // Parked entries, requests included, wake on the parked port, and lock
@@ -400,15 +419,19 @@ module rw_cfl_tb
     bit any_snp = 1'b0;
     bit any_req = 1'b0;
     for (int t = 0; t < N_TRK; t++) begin
-      any_snp |= pend_snp[t];
+      any_snp |= snp_offerable(t);
       any_req |= pend_req[t] || pend_rsd[t];
     end
 
-    // Parked wakes
+    // Parked wakes. An inbound request must not hold the port while the
+    // request queues have no room.
     if (wake_snp_vld) begin
       int t = int'(wake_snp_trk);
       if (!pend_snp[t]) begin
         fail("o_wake_snp_trk", "a pending snoop wake", $sformatf("tracker %0d", t));
+      end else if (!snp_offerable(t)) begin
+        fail("o_wake_snp_trk", "no inbound request while the queues have no room", $sformatf(
+             "tracker %0d", t));
       end
       snp_idle_run = 0;
     end else if (any_snp) begin
@@ -488,6 +511,7 @@ module rw_cfl_tb
     s_snp_trk = int'(wake_snp_trk);
     s_req_pop = wake_req_pop && wake_req_vld;
     s_req_trk = int'(wake_req_trk);
+    s_room    = oq_room;
     if (rst_n) begin
       cmp_prev        = cmp_vld;
       cmp_prev_addr   = cmp_addr;
@@ -497,6 +521,8 @@ module rw_cfl_tb
     @(posedge clk);
     if (rst_n) begin
       model_step();
+      room_prev = room_now;
+      room_now  = s_room;
     end
     #1;
     cycle++;
@@ -568,6 +594,7 @@ module rw_cfl_tb
 
   // Take every offered wake until none is left
   task automatic drain(int max_cycles);
+    oq_room = 1'b1;
     for (int i = 0; i < max_cycles; i++) begin
       if (!wake_snp_vld && !wake_req_vld) begin
         bit any = 1'b0;
@@ -1174,6 +1201,99 @@ module rw_cfl_tb
     expect_holder(lines[3], h);
   endtask
 
+  // Take every snoop offer for the given cycles while the queues have no
+  // room. The inbound request must never be offered, and the given number
+  // of snoops must be taken.
+  task automatic take_snoops_without_room(int v, int count);
+    int n = 0;
+    for (int i = 0; i < 12; i++) begin
+      if (wake_snp_vld && int'(wake_snp_trk) == v) begin
+        fail("parked offer without room", "a snoop", $sformatf("inbound request %0d", v));
+      end
+      wake_snp_pop = wake_snp_vld && int'(wake_snp_trk) != v;
+      n += int'(wake_snp_pop);
+      tick();
+    end
+    if (n != count) fail("snoops taken without room", $sformatf("%0d", count), $sformatf("%0d", n));
+    if (!pend_snp[v]) fail($sformatf("inbound request %0d wake", v), "pending", "taken");
+    if (wake_snp_vld) fail("parked offer", "none", $sformatf("tracker %0d", wake_snp_trk));
+  endtask
+
+  // Once room returns the inbound request is offered within the slack of
+  // the idle check and taken
+  task automatic take_in_with_room(int v);
+    int n = 0;
+    oq_room = 1'b1;
+    while (!wake_snp_vld && n < SNP_WAKE_SLACK + 2) begin
+      tick();
+      n++;
+    end
+    if (!wake_snp_vld || int'(wake_snp_trk) != v) begin
+      fail("parked offer after room returns", $sformatf("tracker %0d", v), wake_snp_vld ? $sformatf(
+           "tracker %0d", wake_snp_trk) : "none");
+    end
+    wake_snp_pop = wake_snp_vld;
+    tick();
+    if (pend_snp[v]) fail($sformatf("inbound request %0d wake", v), "taken", "pending");
+  endtask
+
+  // An inbound request and snoops parked on one owner are woken together
+  // while the request queues have no room. The snoops are offered and
+  // taken, and the request follows once room returns, both when the room
+  // goes with the request already on offer and when it is gone at the wake.
+  task automatic test_wake_room();
+    int h = trk_of(KIND_ITRK, 12);
+    int v                         [2];
+    int s                         [2] [2];
+    v[0]    = trk_of(KIND_ITRK, 0);
+    v[1]    = trk_of(KIND_ITRK, 1);
+    s[0][0] = trk_of(KIND_SNP_OUT, 0);
+    s[0][1] = trk_of(KIND_SNP_IN, 0);
+    s[1][0] = trk_of(KIND_SNP_OUT, 1);
+    s[1][1] = trk_of(KIND_SNP_IN, N_SNP_IN - 1);
+
+    set_ins(h, lines[0], 1'b1);
+    tick();
+
+    // Room goes while the request is on offer
+    set_park(v[0], lines[1], h);
+    tick();
+    for (int i = 0; i < 2; i++) begin
+      set_park(s[0][i], lines[1], h);
+      tick();
+    end
+    op_vld  = 1'b1;
+    op_trk  = rw_trk_t'(h);
+    op_addr = lines[0];
+    op_wkp  = 1'b1;
+    tick();
+    tick();
+    if (!wake_snp_vld || int'(wake_snp_trk) != v[0]) begin
+      fail("parked offer with room", $sformatf("tracker %0d", v[0]), wake_snp_vld ? $sformatf(
+           "tracker %0d", wake_snp_trk) : "none");
+    end
+    // The room flag is registered, so the offer is given up one cycle after
+    // the room goes
+    oq_room = 1'b0;
+    repeat (2) tick();
+    take_snoops_without_room(v[0], 2);
+    take_in_with_room(v[0]);
+
+    // Room is gone before the wake, which here is the release of the owner
+    oq_room = 1'b0;
+    set_park(s[1][0], lines[2], h);
+    tick();
+    set_park(v[1], lines[2], h);
+    tick();
+    set_park(s[1][1], lines[2], h);
+    tick();
+    set_rel(h);
+    tick();
+    take_snoops_without_room(v[1], 2);
+    take_in_with_room(v[1]);
+    expect_holder(lines[0], NO_TRK);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random operations
   // ---------------------------------------------------------------------------
@@ -1269,7 +1389,10 @@ module rw_cfl_tb
     if (!(op_vld && lines[l] == op_addr) && !(frel_vld && lines[l] == line[int'(frel_trk)])) begin
       set_cmp(lines[l]);
     end
-    wake_snp_pop = wake_snp_vld && ($urandom_range(3) != 0);
+    // Select takes a woken inbound request only with room in every queue
+    if ($urandom_range(15) == 0) oq_room = !oq_room;
+    wake_snp_pop = wake_snp_vld && ($urandom_range(3) != 0) &&
+        (oq_room || !is_in_kind(int'(wake_snp_trk)));
     wake_req_pop = wake_req_vld && ($urandom_range(3) != 0);
     tick();
   endtask
@@ -1302,6 +1425,7 @@ module rw_cfl_tb
     lines[6] = 40'h00_0000_0000;
     lines[7] = 40'h7f_ffff_fffe;
 
+    oq_room  = 1'b1;
     model_reset();
     do_reset();
 
@@ -1321,6 +1445,7 @@ module rw_cfl_tb
       "rel_new_waiter": test_rel_new_waiter();
       "full_queues":    test_full_queues();
       "reset_mid":      test_reset_mid();
+      "wake_room":      test_wake_room();
       "random":         test_random();
       default:          fail("test name", "a known test", test_name);
     endcase

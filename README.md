@@ -255,13 +255,9 @@ every build without failing it.
   SF_SET or SF_VICDONE on an existing home-side or snoop-to-peer tracker. No
   row of the shipped table uses them, and the row-class proofs assume them
   away (formal verification document, section 7.2).
-- A parked inbound request that is woken waits for room in the request
-  queues, and the parked wake port offers the lowest tracker ID first, so
-  such a request holds back woken snoop entries behind it until the fabric
-  returns request credit (review finding DR-41). New snoops never wait on
-  request credit. A loaded table must also never let a response or snoop
-  row send a request message, which the load rule cannot check because it
-  does not see the event.
+- A loaded table must never let a response or snoop row send a request
+  message, which the load rule cannot check because it does not see the
+  event.
 - TBL_STAT names the first refused row of a load only. The load procedure
   of the interface specification, section 6.2, therefore writes the whole
   corrected table again after a refusal. The procedure of section 6.3 and
