@@ -502,7 +502,24 @@ module rw_cfl_tb
     wake_req_pop  = 1'b0;
   endtask
 
+  // The stimulus hands each cycle to one process that samples, steps the
+  // model and checks. A tick is only that handshake, because the tests call
+  // it in over a hundred places and Verilator compiles a task body into
+  // every caller.
+  bit step_req;
+
   task automatic tick();
+    step_req = 1'b1;
+    wait (!step_req);
+  endtask
+
+  always begin
+    wait (step_req);
+    step_cycle();
+    step_req = 1'b0;
+  end
+
+  task automatic step_cycle();
     #3;
     if (frel_vld && list_busy) begin
       fail("stimulus", "no fast release while the list port is busy", "a fast release");
