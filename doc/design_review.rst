@@ -508,9 +508,14 @@ following table.
        room in the previous cycle, the parked wake port passes over
        inbound requests and gives up one that it offers, which stays woken
        and is offered ahead of the snoops once room returns (section 7.4).
+       Still open: a snoop woken together with the request for its own
+       line finds that request as its line holder with the wake pending,
+       makes a run park on it (section 7.3) and so still waits for the
+       request credit.
      - trk_full_snoops and s3_trk_full_snoops with the hold kept to its
        end, pe.admit_snp_class and cfl.wake_room (unit benches),
-       dr41_parked_wake_room
+       dr41_snoop_past_woken_request (pass), dr41_parked_wake_room (fails,
+       the open case)
    * - DR-42
      - Started from random flop and memory contents, the netlist fails
        ``a_hdr_hold`` at the first clock edge (seeds 1, 7 and 8), and the

@@ -255,6 +255,13 @@ every build without failing it.
   SF_SET or SF_VICDONE on an existing home-side or snoop-to-peer tracker. No
   row of the shipped table uses them, and the row-class proofs assume them
   away (formal verification document, section 7.2).
+- `dr41_parked_wake_room` fails. A parked inbound request and a snoop of
+  the same line that are woken together no longer queue in that order on
+  the parked wake port, but the snoop finds the request as the holder of
+  its line with its wake still pending and makes a run park on it, so it
+  still waits until the fabric returns request credit (review finding
+  DR-41). A snoop of another line is no longer held back
+  (`dr41_snoop_past_woken_request`).
 - A loaded table must never let a response or snoop row send a request
   message, which the load rule cannot check because it does not see the
   event.
