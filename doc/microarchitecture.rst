@@ -867,7 +867,10 @@ select covers with its own room check. Once the room returns, the request
 is a candidate again from the next cycle and is offered when the register
 is next loaded, from the second cycle at the earliest. Inbound request IDs
 are below those of the snoop entries, so the request is picked ahead of
-every pending snoop and later snoop wakes cannot starve it.
+every pending snoop and later snoop wakes cannot starve it. A snoop of the
+request's own line is not helped by this. It finds the request as the
+holder of its line with the wake pending, and its run park (section 7.3)
+ends only when select takes the request.
 
 The picker reads only flops, so that the release decode of the cycle is not
 on its path. When the entry it picks is released in the same cycle, the
