@@ -136,9 +136,12 @@ stages are given in the following table.
 Both runs failed only on three mutant rows, M16 and M33, whose lines had
 moved down by one, and M29, whose test wrote a row that the load rule
 refuses. The table and the test were corrected and the three rows are
-killed (run P of `dv/mutants/results.md`). The conflict-unit bench takes
-about 5.5 CPU minutes to build, because Verilator inlines its `tick` task at
-each of 112 calls, and CI builds it five times.
+killed (run P of `dv/mutants/results.md`). In those runs the conflict-unit
+bench took about 5.5 CPU minutes to build, because Verilator inlined its
+`tick` task at each of 112 calls, and CI builds it five times. The
+per-cycle work of the bench now runs in one process and `tick` only hands
+the cycle to it, so the bench builds in about 45 CPU seconds
+(`make test-unit-cfl`).
 
 The following targets run outside CI.
 
@@ -255,13 +258,13 @@ every build without failing it.
   SF_SET or SF_VICDONE on an existing home-side or snoop-to-peer tracker. No
   row of the shipped table uses them, and the row-class proofs assume them
   away (formal verification document, section 7.2).
-- `dr41_parked_wake_room` fails. A parked inbound request and a snoop of
-  the same line that are woken together no longer queue in that order on
-  the parked wake port, but the snoop finds the request as the holder of
-  its line with its wake still pending and makes a run park on it, so it
-  still waits until the fabric returns request credit (review finding
-  DR-41). A snoop of another line is no longer held back
-  (`dr41_snoop_past_woken_request`).
+- `dr41_parked_wake_room` fails (review finding DR-41). When a parked
+  inbound request and a snoop of the same line are woken together while the
+  request queues have no room, the parked wake port offers the snoop first,
+  but the snoop finds the request as the holder of its line with its wake
+  still pending. It makes a run park on the request and so still waits
+  until the fabric returns request credit. A snoop of another line is no
+  longer held back (`dr41_snoop_past_woken_request`).
 - A loaded table must never let a response or snoop row send a request
   message, which the load rule cannot check because it does not see the
   event.
