@@ -136,9 +136,12 @@ stages are given in the following table.
 Both runs failed only on three mutant rows, M16 and M33, whose lines had
 moved down by one, and M29, whose test wrote a row that the load rule
 refuses. The table and the test were corrected and the three rows are
-killed (run P of `dv/mutants/results.md`). The conflict-unit bench takes
-about 5.5 CPU minutes to build, because Verilator inlines its `tick` task at
-each of 112 calls, and CI builds it five times.
+killed (run P of `dv/mutants/results.md`). In those runs the conflict-unit
+bench took about 5.5 CPU minutes to build, because Verilator inlined its
+`tick` task at each of 112 calls, and CI builds it five times. The
+per-cycle work of the bench now runs in one process and `tick` only hands
+the cycle to it, so the bench builds in about 45 CPU seconds
+(`make test-unit-cfl`).
 
 The following targets run outside CI.
 
@@ -247,15 +250,13 @@ every build without failing it.
 - Units are laid out one at a time, so a path between two units is timed
   only by `make synth` before placement. Each unit run allows its own side
   of such a path 1,266 ps.
-- Rows that are undefined only for a woken or replayed event are not
-  tested, because the row-class proofs take no wake and the engine bench
-  (`undef_rows`) loads such rows for new events and responses only.
-- A parked inbound request that is woken waits for room in the request
-  queues, and the parked wake port offers the lowest tracker ID first, so
-  such a request holds back woken snoop entries behind it until the fabric
-  returns request credit (review finding DR-41). New snoops never wait on
-  request credit, and a snoop row that sends a request message is executed
-  as an invalid row.
+- `dr41_parked_wake_room` fails (review finding DR-41). When a parked
+  inbound request and a snoop of the same line are woken together while the
+  request queues have no room, the parked wake port offers the snoop first,
+  but the snoop finds the request as the holder of its line with its wake
+  still pending. It makes a run park on the request and so still waits
+  until the fabric returns request credit. A snoop of another line is no
+  longer held back (`dr41_snoop_past_woken_request`).
 - TBL_STAT names the first refused row of a load only. The load procedure
   of the interface specification, section 6.2, therefore writes the whole
   corrected table again after a refusal. The procedure of section 6.3 and
