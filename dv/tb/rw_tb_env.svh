@@ -39,9 +39,20 @@ class rw_tb_env;
   int link_bp_pct;
   int link_starve_pct;
   int link_starve_len;
+  int link_stall_per_mille;
+  int link_stall_len;
+  int fab_hold_per_mille;
+  int fab_hold_len;
+  int req_hold_per_mille;
+  int req_hold_len;
   bit snoop_all;
   bit allow_poison;
   int pass_owned_pct;
+
+  // Weights of the random operations, in the order of tb_aop_e up to
+  // AOP_DROP, used in place of the default mix when set
+  int mix[AOP_COUNT];
+  bit mix_vld;
 
   // ---------------------------------------------------------------------------
   // Run state
@@ -88,33 +99,40 @@ class rw_tb_env;
   int victim_snoops[BRIDGES];
 
   function new();
-    ref_m           = new();
-    test            = "random";
-    ops_target      = 1000;
-    pool            = 16;
-    rate_pct        = 20;
-    init_random     = 1'b0;
-    both_ways       = 1'b1;
-    local_only      = 1'b0;
-    stream_lines    = 1000;
-    stall_limit     = 8000;
-    trace_on        = 1'b0;
-    trace_print     = 1'b0;
-    home_lat        = 20;
-    fab_lat         = 2;
-    jitter          = 0;
-    ack_delay       = 0;
-    fab_starve_pct  = 0;
-    fab_starve_len  = 0;
-    service_max     = 0;
-    send_gap_pct    = 0;
-    link_delay      = 100;
-    link_bp_pct     = 0;
-    link_starve_pct = 0;
-    link_starve_len = 0;
-    snoop_all       = 1'b0;
-    allow_poison    = 1'b0;
-    pass_owned_pct  = 0;
+    ref_m                = new();
+    test                 = "random";
+    ops_target           = 1000;
+    pool                 = 16;
+    rate_pct             = 20;
+    init_random          = 1'b0;
+    both_ways            = 1'b1;
+    local_only           = 1'b0;
+    stream_lines         = 1000;
+    stall_limit          = 8000;
+    trace_on             = 1'b0;
+    trace_print          = 1'b0;
+    home_lat             = 20;
+    fab_lat              = 2;
+    jitter               = 0;
+    ack_delay            = 0;
+    fab_starve_pct       = 0;
+    fab_starve_len       = 0;
+    service_max          = 0;
+    send_gap_pct         = 0;
+    link_delay           = 100;
+    link_bp_pct          = 0;
+    link_starve_pct      = 0;
+    link_starve_len      = 0;
+    link_stall_per_mille = 0;
+    link_stall_len       = 0;
+    fab_hold_per_mille   = 0;
+    fab_hold_len         = 0;
+    req_hold_per_mille   = 0;
+    req_hold_len         = 0;
+    mix_vld              = 1'b0;
+    snoop_all            = 1'b0;
+    allow_poison         = 1'b0;
+    pass_owned_pct       = 0;
     build();
   endfunction
 
@@ -159,6 +177,17 @@ class rw_tb_env;
     end
   endfunction
 
+  // A message sent after the models went quiet can meet a fabric hold, a
+  // request hold and a link stall on its way out and again on its answer
+  function int hold_slack();
+    int slack;
+    slack = 0;
+    if (fab_hold_per_mille > 0) slack += fab_hold_len;
+    if (req_hold_per_mille > 0) slack += req_hold_len;
+    if (link_stall_per_mille > 0) slack += link_stall_len;
+    return 2 * slack;
+  endfunction
+
   // Every trace record is printed, for debug
   function void set_trace_print(bit on);
     trace_print = on;
@@ -169,15 +198,19 @@ class rw_tb_env;
 
   function void apply_knobs();
     for (int s = 0; s < SOCKETS; s++) begin
-      sock[s].fab_lat           = (fab_lat < 1) ? 1 : fab_lat;
-      sock[s].jitter            = jitter;
-      sock[s].starve_pct        = fab_starve_pct;
-      sock[s].starve_len        = fab_starve_len;
-      sock[s].service_max       = service_max;
-      sock[s].send_gap_pct      = send_gap_pct;
-      sock[s].home.latency      = home_lat;
-      sock[s].home.snoop_all    = snoop_all;
-      sock[s].home.allow_poison = allow_poison || cs.poison[s];
+      sock[s].fab_lat            = (fab_lat < 1) ? 1 : fab_lat;
+      sock[s].jitter             = jitter;
+      sock[s].starve_pct         = fab_starve_pct;
+      sock[s].starve_len         = fab_starve_len;
+      sock[s].service_max        = service_max;
+      sock[s].send_gap_pct       = send_gap_pct;
+      sock[s].hold_per_mille     = fab_hold_per_mille;
+      sock[s].hold_len           = fab_hold_len;
+      sock[s].req_hold_per_mille = req_hold_per_mille;
+      sock[s].req_hold_len       = req_hold_len;
+      sock[s].home.latency       = home_lat;
+      sock[s].home.snoop_all     = snoop_all;
+      sock[s].home.allow_poison  = allow_poison || cs.poison[s];
       foreach (sock[s].agents[a]) begin
         sock[s].agents[a].ack_delay_max  = ack_delay;
         sock[s].agents[a].allow_poison   = allow_poison || cs.poison[s];
@@ -196,6 +229,8 @@ class rw_tb_env;
       link[k].backpressure_pct = link_bp_pct;
       link[k].starve_pct       = link_starve_pct;
       link[k].starve_len       = link_starve_len;
+      link[k].stall_per_mille  = link_stall_per_mille;
+      link[k].stall_len        = link_stall_len;
     end
   endfunction
 
@@ -357,6 +392,9 @@ class rw_tb_env;
 
   function tb_aop_e random_op();
     int unsigned pick;
+    if (mix_vld) begin
+      return mixed_op();
+    end
     pick = $urandom % 100;
     if (pick < 28) return AOP_RDS;
     if (pick < 40) return AOP_RDU;
@@ -365,6 +403,23 @@ class rw_tb_env;
     if (pick < 84) return AOP_WB;
     if (pick < 93) return AOP_EVICT;
     return AOP_DROP;
+  endfunction
+
+  function tb_aop_e mixed_op();
+    int unsigned total;
+    int unsigned pick;
+    total = 0;
+    foreach (mix[op]) begin
+      total += int'(mix[op]);
+    end
+    pick = $urandom % total;
+    foreach (mix[op]) begin
+      if (pick < int'(mix[op])) begin
+        return tb_aop_e'(op);
+      end
+      pick -= int'(mix[op]);
+    end
+    return AOP_RDS;
   endfunction
 
   function void stim_random();

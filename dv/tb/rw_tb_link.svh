@@ -21,6 +21,12 @@ class rw_tb_link;
   int backpressure_pct;
   int starve_pct;
   int starve_len;
+  int stall_per_mille;
+  int stall_len;
+
+  // Whole-link stall window: neither lane of either direction is taken or
+  // delivered, and no credit is returned
+  int stall_left;
 
   // Credit holds per receiving socket and VC, and data lanes stalled per
   // transmitting socket, set by the environment
@@ -85,6 +91,9 @@ class rw_tb_link;
     backpressure_pct = 0;
     starve_pct       = 0;
     starve_len       = 0;
+    stall_per_mille  = 0;
+    stall_len        = 0;
+    stall_left       = 0;
     down             = 1'b0;
     discarded        = 0;
     owed_both_max    = 0;
@@ -307,7 +316,8 @@ class rw_tb_link;
     bit        sent;
     rw_hflit_t flit;
     src               = (sock == 0) ? 1 : 0;
-    have              = (pipe[src].size() > 0) && (pipe[src][0].due <= ref_m.now);
+    have              = (pipe[src].size() > 0) && (pipe[src][0].due <= ref_m.now) &&
+        (stall_left == 0);
     flit              = '0;
     sent              = 1'b0;
     in.lnk_rx_hdr_vld = 1'b0;
@@ -355,7 +365,7 @@ class rw_tb_link;
       end else if (starve_pct > 0 && chance(starve_pct)) begin
         starve_left[sock][vc] = int'(urand_range(1, starve_len));
       end
-      give = (held[sock][vc] || starve_left[sock][vc] > 0) ? 0 : count;
+      give = (held[sock][vc] || starve_left[sock][vc] > 0 || stall_left > 0) ? 0 : count;
       if (give > (1 << LCRD_W) - 1) begin
         give = (1 << LCRD_W) - 1;
       end
@@ -377,10 +387,15 @@ class rw_tb_link;
     for (int sock = 0; sock < N_SOCK; sock++) begin
       transmit(sock, out[sock]);
     end
+    if (stall_left > 0) begin
+      stall_left--;
+    end else if (stall_per_mille > 0 && chance_per_mille(stall_per_mille)) begin
+      stall_left = int'(urand_range(stall_len / 2, stall_len));
+    end
     for (int sock = 0; sock < N_SOCK; sock++) begin
       deliver(sock, in[sock]);
-      hdr_rdy[sock] = !chance(backpressure_pct);
-      dat_rdy[sock] = !chance(backpressure_pct) && !dat_stall[sock];
+      hdr_rdy[sock] = !chance(backpressure_pct) && stall_left == 0;
+      dat_rdy[sock] = !chance(backpressure_pct) && !dat_stall[sock] && stall_left == 0;
       // With backpressure on, the header lane is also held alone for windows
       // long enough for the data lane to reach its largest lead
       if (hdr_stall_left[sock] > 0) begin

@@ -65,6 +65,8 @@ package rw_tb_pkg;
     AOP_DROP  = 6
   } tb_aop_e;
 
+  localparam int AOP_COUNT = 7;
+
   // One fabric message. Data travels as the version it encodes and is
   // expanded into beats only at the bridge ports.
   typedef struct {
@@ -294,6 +296,10 @@ package rw_tb_pkg;
 
   function automatic bit chance(int unsigned pct);
     return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic bit chance_per_mille(int unsigned rate);
+    return ($urandom % 1000) < rate;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -35,6 +35,15 @@ class rw_tb_socket;
   int starve_len;
   int service_max;
   int send_gap_pct;
+  int hold_per_mille;
+  int hold_len;
+  int req_hold_per_mille;
+  int req_hold_len;
+
+  // Fabric-wide stall windows, in which no credit is returned and nothing is
+  // sent to any bridge port, and long holds of request credits alone
+  int hold_left;
+  int req_hold_left[N_PORT];
 
   // Credit holds set by the environment for this cycle
   bit held[N_CH];
@@ -81,21 +90,27 @@ class rw_tb_socket;
     for (int agent = 0; agent < N_AGENT; agent++) begin
       agents[agent] = new(this, ref_m, sid, agent);
     end
-    home           = new(this, ref_m, sid);
-    fab_lat        = 2;
-    jitter         = 0;
-    starve_pct     = 0;
-    starve_len     = 0;
-    service_max    = 0;
-    send_gap_pct   = 0;
-    data_beats_out = 0;
-    comb_next      = 0;
+    home               = new(this, ref_m, sid);
+    fab_lat            = 2;
+    jitter             = 0;
+    starve_pct         = 0;
+    starve_len         = 0;
+    service_max        = 0;
+    send_gap_pct       = 0;
+    hold_per_mille     = 0;
+    hold_len           = 0;
+    req_hold_per_mille = 0;
+    req_hold_len       = 0;
+    hold_left          = 0;
+    data_beats_out     = 0;
+    comb_next          = 0;
     for (int ch = 0; ch < N_CH; ch++) begin
       held[ch] = 1'b0;
     end
     for (int port = 0; port < N_PORT; port++) begin
-      beat1_next[port] = 1'b0;
-      beat0_vld[port]  = 1'b0;
+      beat1_next[port]    = 1'b0;
+      beat0_vld[port]     = 1'b0;
+      req_hold_left[port] = 0;
       for (int ch = 0; ch < N_CH; ch++) begin
         bridge_crd[port][ch]        = 0;
         bridge_crd_total[port][ch]  = 0;
@@ -478,7 +493,7 @@ class rw_tb_socket;
     in.fab_rx_dat_vld = 1'b0;
     for (int ch = 0; ch < N_CH; ch++) begin
       go[ch] = (to_bridge[port][ch].size() > 0) && (bridge_crd[port][ch] > 0) &&
-          !chance(send_gap_pct);
+          !chance(send_gap_pct) && hold_left == 0;
       if (go[ch]) begin
         bridge_crd[port][ch]--;
         bridge_sent_total[port][ch]++;
@@ -560,10 +575,28 @@ class rw_tb_socket;
       end else if (starve_pct > 0 && chance(starve_pct)) begin
         starve_left[port][ch] = int'(urand_range(1, starve_len));
       end
-      if (tb_crd_pend[port][ch] > 0 && !held[ch] && starve_left[port][ch] == 0) begin
+      if (tb_crd_pend[port][ch] > 0 && !held[ch] && starve_left[port][ch] == 0 &&
+          hold_left == 0 && !(ch == int'(CH_REQ) && req_hold_left[port] > 0)) begin
         in.fab_tx_crd[ch] = 1'b1;
         tb_crd_pend[port][ch]--;
         tb_crd_avail[port][ch]++;
+      end
+    end
+  endfunction
+
+  // Window lengths are drawn from the upper half of their range, so that a
+  // hold outlasts the bridge's own queues
+  function void update_holds();
+    if (hold_left > 0) begin
+      hold_left--;
+    end else if (hold_per_mille > 0 && chance_per_mille(hold_per_mille)) begin
+      hold_left = int'(urand_range(hold_len / 2, hold_len));
+    end
+    for (int port = 0; port < ports; port++) begin
+      if (req_hold_left[port] > 0) begin
+        req_hold_left[port]--;
+      end else if (req_hold_per_mille > 0 && chance_per_mille(req_hold_per_mille)) begin
+        req_hold_left[port] = int'(urand_range(req_hold_len / 2, req_hold_len));
       end
     end
   endfunction
@@ -597,6 +630,7 @@ class rw_tb_socket;
       agents[agent].step();
     end
 
+    update_holds();
     for (int port = 0; port < ports; port++) begin
       credit_drive(port, in[bridge[port]]);
       to_bridge_drive(port, in[bridge[port]]);

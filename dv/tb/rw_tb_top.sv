@@ -544,7 +544,7 @@ module rw_tb_top;
   // A bridge can still hold a link message when the models go quiet, such
   // as a writeback sent late, and its answer needs the peer's home. The
   // models therefore run on until every bridge reports idle in one pass,
-  // each bridge waiting up to two link round trips.
+  // each bridge waiting up to two link round trips and the longest holds.
   task automatic drain_settle();
     logic [31:0] word;
     bit          settled;
@@ -560,7 +560,7 @@ module rw_tb_top;
         apb_idle(b);
         if (!word[STATUS_ALL_IDLE_LSB]) begin
           settled = 1'b0;
-          wait_status(b, STATUS_ALL_IDLE_LSB, 4 * env.link_delay + 200,
+          wait_status(b, STATUS_ALL_IDLE_LSB, 4 * env.link_delay + 200 + env.hold_slack(),
                       "idle after the traffic drained", idle);
           stuck |= !idle;
         end
@@ -573,8 +573,8 @@ module rw_tb_top;
   task automatic drain_check(input int s);
     logic [31:0] word;
     bit          idle;
-    wait_status(s, STATUS_ALL_IDLE_LSB, 4 * env.link_delay + 200, "idle after the traffic drained",
-                idle);
+    wait_status(s, STATUS_ALL_IDLE_LSB, 4 * env.link_delay + 200 + env.hold_slack(),
+                "idle after the traffic drained", idle);
     if (!idle) begin
       apb_read(s, REG_STATUS, word);
       $display("s%0d STATUS %h after the traffic drained", s, word);
@@ -1433,6 +1433,9 @@ module rw_tb_top;
     penable[0] = 1'b0;
 
     boot_all(1'b0);
+
+    // Limits given as plusargs are written again, as the reset cleared them
+    limits_all();
     while (!env.finished && cyc < max_cycles && !env.failed_stall) begin
       @(posedge clk);
     end
@@ -1441,12 +1444,14 @@ module rw_tb_top;
       env.ref_m.dump_open(8);
     end
     env_on = 1'b0;
+    error_checks();
   endtask
 
   initial begin
     int    seed;
     int    init_seed;
     int    value;
+    string mix;
     string records;
 
     // A run from random initial values gets its initial-value seed as the
@@ -1497,6 +1502,31 @@ module rw_tb_top;
     if ($value$plusargs("link_bp=%d", value)) env.link_bp_pct = value;
     if ($value$plusargs("link_starve=%d", value)) env.link_starve_pct = value;
     if ($value$plusargs("link_starve_len=%d", value)) env.link_starve_len = value;
+    if ($value$plusargs("link_stall=%d", value)) env.link_stall_per_mille = value;
+    if ($value$plusargs("link_stall_len=%d", value)) env.link_stall_len = value;
+    if ($value$plusargs("fab_hold=%d", value)) env.fab_hold_per_mille = value;
+    if ($value$plusargs("fab_hold_len=%d", value)) env.fab_hold_len = value;
+    if ($value$plusargs("req_hold=%d", value)) env.req_hold_per_mille = value;
+    if ($value$plusargs("req_hold_len=%d", value)) env.req_hold_len = value;
+    if ($value$plusargs("mix=%s", mix)) begin
+      int total;
+      total = 0;
+      if ($sscanf(mix, "%d,%d,%d,%d,%d,%d,%d", env.mix[AOP_RDS], env.mix[AOP_RDU],
+                  env.mix[AOP_CLU], env.mix[AOP_WB], env.mix[AOP_EVICT], env.mix[AOP_STORE],
+                  env.mix[AOP_DROP]) != AOP_COUNT) begin
+        env.ref_m.error($sformatf("+mix=%s: expected seven weights", mix));
+      end
+      foreach (env.mix[op]) begin
+        total += (env.mix[op] > 0) ? env.mix[op] : 0;
+        if (env.mix[op] < 0) begin
+          env.ref_m.error($sformatf("+mix=%s: negative weight", mix));
+        end
+      end
+      if (total == 0) begin
+        env.ref_m.error($sformatf("+mix=%s: every weight is zero", mix));
+      end
+      env.mix_vld = (total > 0);
+    end
     if ($value$plusargs("snoop_all=%d", value)) env.snoop_all = (value != 0);
     if ($value$plusargs("poison=%d", value)) env.allow_poison = (value != 0);
     if ($value$plusargs("stall=%d", value)) env.stall_limit = longint'(value);
