@@ -704,16 +704,18 @@ The other cases worked without a finding.
      - resend_nh_timeout and resend_nh_timeout_rdu (both fail, listed in
        ``dv/tb/known_failures.txt``)
    * - DR-53
-     - The late CompData row saves the CompData's state into the entry,
+     - The late CompData row saved the CompData's state into the entry,
        but the H_WBL resend row builds the WriteBack from the event, and a
        resend event carries no state. The WriteBack now goes out in state
        I with dirty clear, where the replaced row gave it the CompData's
        state and dirty bit. No receiver reads these fields of a WriteBack,
        and the local writeback's resend already sends the same values.
      - Minor
-     - Open. Either the resend row builds from the entry (``TRK``) or the
-       late CompData row drops ``save``. The interface specification
-       defines no state for a link WriteBack.
+     - The late CompData row no longer saves, so the entry keeps the
+       fields of the read, and the WriteBack is built as the local
+       writeback's resend builds it. The interface specification defines
+       no state for a link WriteBack, and the peer's home answers it from
+       its filter.
      - late_wb_timeout reaches the row (pass). The header fields are not
        checked, because no specification value exists for them.
    * - DR-54
