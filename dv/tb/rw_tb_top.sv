@@ -1465,9 +1465,12 @@ module rw_tb_top;
     apb_idle(s);
   endtask
 
+  // Every entry against an image. The refused rows of the refused image are
+  // left out, as they keep what the entry held before.
   task automatic verify_table(input int s, input image_e image);
     logic [TBL_W-1:0] entry;
     int               mismatches;
+    bit               skip;
     mismatches = 0;
     apb_write(s, REG_TBL_ADDR, '0);
     for (int index = 0; index < TBL_DEPTH && !apb_dead[s]; index++) begin
@@ -1476,7 +1479,11 @@ module rw_tb_top;
       apb_read(s, REG_TBL_DATA_LO, low);
       apb_read(s, REG_TBL_DATA_HI, high);
       entry = image_entry(image, index);
-      if ({high, low} != entry) begin
+      skip  = 1'b0;
+      for (int row = 0; row < REFUSED_ROWS; row++) begin
+        skip |= (image == IMG_REFUSED) && (index == int'(REFUSED_INDEX[row]));
+      end
+      if ({high, low} != entry && !skip) begin
         mismatches++;
         if (mismatches <= 5) begin
           env.ref_m.error($sformatf("s%0d table entry %0d reads %h, expected %h", s, index,
@@ -1586,6 +1593,7 @@ module rw_tb_top;
     for (int index = 0; index < REFUSED_ROWS; index++) begin
       expect_entry(s, int'(REFUSED_INDEX[index]), kept_entry[s][index], "refused at load");
     end
+    verify_table(s, IMG_REFUSED);
 
     apb_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1));
     expect_reg(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1), "CTRL");
@@ -1618,6 +1626,7 @@ module rw_tb_top;
   // retires. The table is then corrected and the traffic must complete.
   task automatic refused_boot_test();
     int uid[BRIDGES];
+    make_refused_image(IMG_BOOT);
     all_bridges(JOB_REFUSED_BOOT, 0);
     limits_all();
 
