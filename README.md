@@ -265,9 +265,10 @@ every build without failing it.
 - TBL_STAT names the first refused row of a load only, so software writes
   the whole corrected table again after a refusal (interface specification,
   section 6.2). The load procedures are software's. The tests
-  `load_refused_boot`, `load_refused_step3`, `load_reset_mid` and
-  `load_reset_kept` run those of sections 6.2, 6.3 and 8 through the APB
-  port under traffic, on the reduced two-socket set only.
+  `load_refused_boot`, `load_refused_swept`, `load_refused_step3`,
+  `load_reset_mid` and `load_reset_kept` run those of sections 6.2, 6.3 and
+  8 through the APB port under traffic, on the reduced two-socket set only,
+  and have not yet been run in the seed sweep.
 - `make model-pipe` checks the pipeline in two cut-down runs, because no
   single size that reaches every cover is decided within 300 s. The run
   park on a woken holder is checked on one line only, and victims and
