@@ -724,9 +724,11 @@ The other cases worked without a finding.
        +170.7 ps against 188 ps and says that the stamp file address is
        formed from select's grants.
      - Timing
-     - Open until ``make synth`` is run on the change and the README
-       figures follow it.
-     - make synth (not run in this review)
+     - ``make synth`` on the change gave +265.6 ps into macro pins and
+       +346.8 ps into the compare flops. On the final RTL, with the
+       filter's write-buffer change as well, the macro pins keep +184.3 ps,
+       3.7 ps short, on the table read address (README, known issues).
+     - make synth
    * - DR-55
      - Rows that are undefined only for a woken or resent event were not
        tested. A resend that sends a request or a link snoop, a woken

@@ -180,27 +180,27 @@ with the RAM macros as black boxes.
 | Test plan cover points hit, same run | 25 of 25 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 1,228,512 and 344,982 states, no error, every cover hit by one of the runs, 98 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12 | every task | `make formal` |
-| Logic area, full set, macros excluded | 161,448 cells | 150,000 cells | `make synth` |
+| Logic area, full set, macros excluded | 161,089 cells | 150,000 cells | `make synth` |
 | Logic area, reduced set, macros excluded | 106,316 cells and 64 macros, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
-| Worst setup slack, slow corner, 533 MHz | +97.5 ps (register paths), +530.6 ps (port paths) | 0 ps | `make synth` |
-| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +170.7 ps (macro pins, short of the target), +405.3 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | +184.3 ps (register paths), +486.8 ps (port paths) | 0 ps | `make synth` |
+| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +184.3 ps (macro pins, short of the target), +327.7 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
 
 The cells per unit from the same run are given below against the budget of
 the microarchitecture specification.
 
 | Unit | Cells | Budget |
 |---|---|---|
-| rw_cfl | 50,097 | 44,000 |
-| rw_pe | 23,349 | 13,500 |
-| rw_fab_if | 16,441 | 17,000 |
-| rw_itrk | 13,546 | 8,000 |
-| rw_lnk_if | 13,181 | 14,000 |
-| rw_vca | 12,617 | 14,500 |
-| rw_otrk | 11,049 | 7,000 |
+| rw_cfl | 50,042 | 44,000 |
+| rw_pe | 23,912 | 13,500 |
+| rw_fab_if | 16,446 | 17,000 |
+| rw_itrk | 13,377 | 8,000 |
+| rw_lnk_if | 13,125 | 14,000 |
+| rw_vca | 12,675 | 14,500 |
+| rw_otrk | 11,294 | 7,000 |
 | rw_dbuf | 10,916 | 12,000 |
-| rw_sf | 8,156 | 8,000 |
+| rw_sf | 7,203 | 8,000 |
 | rw_csr | 1,675 | 2,000 |
-| glue logic at the top | 421 | none |
+| glue logic at the top | 424 | none |
 
 The reduced cells per unit, with an estimate of each unit's layout time and
 memory, and the layout figures of the units laid out so far are given in the
@@ -219,7 +219,7 @@ every build without failing it.
   release queues, the row-class fixes, the data buffer's write buses and
   the reads issued for select's pick. Those changes are covered by the fixed
   seeds of `make test` and `make coverage` only.
-- Logic area is 161,448 cells against 150,000 (`make synth`), missed after
+- Logic area is 161,089 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. rw_cfl keeps
   10,880 CAM address flops and as many compare gates, which the clock gates
   leave in place. The tracker units keep the valid, state, response-arrived,
@@ -227,16 +227,20 @@ every build without failing it.
   flops of rw_otrk, with their reset gates and about ten 128-entry decodes),
   because lookup reads them by a tracker index known only in that cycle
   (microarchitecture specification, section 7.5). rw_pe grew with the lookup
-  skid entry and the per-entry address copies of the read ports. rw_sf is
-  156 cells over.
-- `make synth` reports +170.7 ps into RAM macro pins against the 188 ps
-  margin of the microarchitecture specification, section 3.6, on the path
-  from the head of the fabric response queue through select's take to the
-  inbound stamp file's read address. Most of it is one unbuffered net from
-  rw_pe with a fanout of 12 into the tracker banks (347 ps before
-  placement). The read address and chip enable of the tracker stamp files
-  and the table RAM are still formed from select's grants and lookup's
-  results, not from a flop through one two-way select.
+  skid entry, the per-entry address copies of the read ports and the
+  per-bank read enables. rw_sf came within its budget when its write buffer
+  stopped keeping a flopped copy of every forwarded way.
+- `make synth` reports +184.3 ps into RAM macro pins against the 188 ps
+  margin of the microarchitecture specification, section 3.6, 3.7 ps short,
+  on the path from a filter RAM's read data through the way compare and
+  lookup's table index to the table RAM's read address. Its last net is the
+  unbuffered address bit that reaches all eight table macros (289 ps before
+  placement). `make synth` on the tracker read ports that take their
+  address from flops of their own bank, before the filter's write-buffer
+  change, gave +265.6 ps into macro pins. The write buffer now reads a forwarded way
+  from its entry in the result cycle, which saves about 950 cells and puts
+  an entry select into this path. The table index is the one read address
+  that section 3.6 allows to be formed from RAM and CAM results.
 - The whole reduced block synthesizes to 106,316 cells and 64 macros
   (`make synth-unit UNIT=rw_ccb RW_SIZE=reduced`, before the data buffer's
   write buses) and would need about 44 GB against the 24 GB of the build
