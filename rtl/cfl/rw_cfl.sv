@@ -49,7 +49,7 @@ module rw_cfl
   input  logic    i_wake_req_pop,
 
   // No output queue is almost full
-  input logic i_oq_room
+  input  logic    i_oq_room
 );
 
   // ---------------------------------------------------------------------------
