@@ -495,10 +495,7 @@ module rw_tb_top;
     JOB_BOOT,
     JOB_LIMITS,
     JOB_QUIESCE,
-    JOB_LOAD,
-    JOB_REFUSED_BOOT,
-    JOB_BOOT_CORRECT,
-    JOB_ENABLE_KEPT
+    JOB_LOAD
   } job_e;
 
   bit job_ok[BRIDGES];
@@ -516,9 +513,6 @@ module rw_tb_top;
           env.trc[b].quiesce_idle();
         end
       end
-      JOB_REFUSED_BOOT: boot_refused(b);
-      JOB_BOOT_CORRECT: boot_correct(b);
-      JOB_ENABLE_KEPT:  enable_kept(b);
       default: begin
         load_table(b, 1'b1, 1'b1);
         apb_idle(b);
@@ -974,55 +968,14 @@ module rw_tb_top;
     return addr + rw_addr_t'(offset);
   endfunction
 
-  // One read of a free line through each bridge runs the changed row: on
-  // its home-proxy side for the error change, on its agent-proxy side for
-  // the shared change. Without the change loaded the row must log nothing.
-  task automatic changed_row_reads(input bit shared_change, input bit loaded);
-    int       uid   [BRIDGES];
-    int       reader[BRIDGES];
-    rw_addr_t line  [BRIDGES];
-    bit       open;
-    longint   start;
-
-    for (int b = 0; b < BRIDGES; b++) begin
-      reader[b] = shared_change ? bridge_peer(b) : bridge_sock(b);
-      line[b]   = reload_line(b, shared_change ? bridge_sock(b) : bridge_peer(b));
-      uid[b]    = env.push(reader[b], 0, AOP_RDS, line[b]);
-    end
-    start = cyc;
-    open  = 1'b1;
-    while (open && cyc - start < 20000) begin
-      @(posedge clk);
-      open = 1'b0;
-      for (int b = 0; b < BRIDGES; b++) begin
-        open |= !env.ref_m.closed_at.exists(uid[b]);
-      end
-    end
-    for (int b = 0; b < BRIDGES; b++) begin
-      if (!env.ref_m.closed_at.exists(uid[b])) begin
-        env.ref_m.error($sformatf("s%0d read after the reload did not complete", b));
-      end else if (loaded && shared_change &&
-                   env.sock[reader[b]].agents[0].state(line[b]) != CST_S) begin
-        env.ref_m.error($sformatf(
-                        "s%0d line %h granted %s after the reload, expected S",
-                        b,
-                        line[b],
-                        cst_name(
-                            env.sock[reader[b]].agents[0].state(line[b])
-                        )
-                        ));
-      end
-      if (loaded && !shared_change) begin
-        error_check(b, 3'b001, 3'b000, 1'b1, {RELOAD_ERR_INDEX, RELOAD_ERR_CODE, 4'd1}, 1'b1);
-      end else begin
-        error_check(b, 3'b000, 3'b000, 1'b0, '0);
-      end
-    end
-  endtask
-
   task automatic reload_sequence(input bit shared_change);
-    logic [31:0] word;
-    bit          seen;
+    logic     [31:0] word;
+    bit              seen;
+    int              uid   [BRIDGES];
+    int              reader[BRIDGES];
+    rw_addr_t        line  [BRIDGES];
+    bit              open;
+    longint          start;
 
     for (int index = 0; index < TBL_DEPTH; index++) begin
       reload_image[index] = table_image[index];
@@ -1062,7 +1015,42 @@ module rw_tb_top;
     end
     $display("[%0d] quiesce released", cyc);
 
-    changed_row_reads(shared_change, 1'b1);
+    // One read of a free line through each bridge runs the changed row: on
+    // its home-proxy side for the error change, on its agent-proxy side for
+    // the shared change
+    for (int b = 0; b < BRIDGES; b++) begin
+      reader[b] = shared_change ? bridge_peer(b) : bridge_sock(b);
+      line[b]   = reload_line(b, shared_change ? bridge_sock(b) : bridge_peer(b));
+      uid[b]    = env.push(reader[b], 0, AOP_RDS, line[b]);
+    end
+    start = cyc;
+    open  = 1'b1;
+    while (open && cyc - start < 20000) begin
+      @(posedge clk);
+      open = 1'b0;
+      for (int b = 0; b < BRIDGES; b++) begin
+        open |= !env.ref_m.closed_at.exists(uid[b]);
+      end
+    end
+    for (int b = 0; b < BRIDGES; b++) begin
+      if (!env.ref_m.closed_at.exists(uid[b])) begin
+        env.ref_m.error($sformatf("s%0d read after the reload did not complete", b));
+      end else if (shared_change && env.sock[reader[b]].agents[0].state(line[b]) != CST_S) begin
+        env.ref_m.error($sformatf(
+                        "s%0d line %h granted %s after the reload, expected S",
+                        b,
+                        line[b],
+                        cst_name(
+                            env.sock[reader[b]].agents[0].state(line[b])
+                        )
+                        ));
+      end
+      if (shared_change) begin
+        error_check(b, 3'b000, 3'b000, 1'b0, '0);
+      end else begin
+        error_check(b, 3'b001, 3'b000, 1'b1, {RELOAD_ERR_INDEX, RELOAD_ERR_CODE, 4'd1}, 1'b1);
+      end
+    end
     reload_logs = !shared_change;
   endtask
 
@@ -1366,503 +1354,6 @@ module rw_tb_top;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Software table procedures
-  // ---------------------------------------------------------------------------
-
-  // Rows that the load rule refuses, each made from the shipped row at its
-  // index: two messages on one queue, a tracker allocated and parked, and a
-  // reserved bit set. The first refused index lies in the first half of the
-  // table and is not zero, so TBL_STAT.INDEX tells it from a cleared field.
-  localparam int REFUSED_ROWS = 3;
-  localparam logic [TIDX_W-1:0] REFUSED_INDEX[REFUSED_ROWS] = '{
-      {ST_IDLE, EV_H_F_RDU},
-      {ST_IDLE, EV_A_L_RDS},
-      {4'd7, EV_H_F_RDS}
-  };
-
-  // Cycles for which a request must stay unanswered while a refusal stops
-  // the engine, counted from the end of the filter sweep
-  localparam int STOPPED_CYCLES = 4000;
-
-  typedef enum int {
-    IMG_BOOT,
-    IMG_CHANGED,
-    IMG_REFUSED
-  } image_e;
-
-  logic [TBL_W-1:0] refused_image[TBL_DEPTH];
-  logic [TBL_W-1:0] kept_entry   [BRIDGES][REFUSED_ROWS];
-
-  function automatic logic [TBL_W-1:0] image_entry(image_e image, int index);
-    case (image)
-      IMG_CHANGED: return reload_image[index];
-      IMG_REFUSED: return refused_image[index];
-      default:     return table_image[index];
-    endcase
-  endfunction
-
-  // The refused image is the given one with the refused rows written over
-  function automatic void make_refused_image(image_e base);
-    rw_tent_t row;
-    for (int index = 0; index < TBL_DEPTH; index++) begin
-      refused_image[index] = image_entry(base, index);
-    end
-    for (int index = 0; index < REFUSED_ROWS; index++) begin
-      row = rw_tent_t'(table_image[REFUSED_INDEX[index]]);
-      case (index)
-        0: row.msg1 = row.msg0;
-        1: begin
-          row.t_alloc = 1'b1;
-          row.t_park  = 1'b1;
-        end
-        default: row.rsvd[0] = 1'b1;
-      endcase
-      if (!rw_pe_pkg::row_refused(row)) begin
-        env.ref_m.error($sformatf("load rule accepts the refused row at index %0d",
-                                  REFUSED_INDEX[index]));
-      end
-      refused_image[REFUSED_INDEX[index]] = row;
-    end
-  endfunction
-
-  task automatic expect_reg(input int s, input logic [11:0] addr, input logic [31:0] value,
-                            input string what);
-    logic [31:0] word;
-    apb_read(s, addr, word);
-    if (word != value) begin
-      env.ref_m.error($sformatf("s%0d %s reads %h, expected %h", s, what, word, value));
-    end
-  endtask
-
-  task automatic read_entry(input int s, input int index, output logic [TBL_W-1:0] entry);
-    logic [31:0] low;
-    logic [31:0] high;
-    apb_write(s, REG_TBL_ADDR, 32'(index));
-    apb_read(s, REG_TBL_DATA_LO, low);
-    apb_read(s, REG_TBL_DATA_HI, high);
-    entry = {high, low};
-  endtask
-
-  task automatic expect_entry(input int s, input int index, input logic [TBL_W-1:0] value,
-                              input string what);
-    logic [TBL_W-1:0] entry;
-    read_entry(s, index, entry);
-    if (entry != value) begin
-      env.ref_m.error($sformatf("s%0d table entry %0d reads %h, expected %h (%s)", s, index, entry,
-                                value, what));
-    end
-  endtask
-
-  // Entries 0 to count - 1 of an image, without read back
-  task automatic load_part(input int s, input image_e image, input int count);
-    logic [TBL_W-1:0] entry;
-    apb_write(s, REG_TBL_ADDR, '0);
-    for (int index = 0; index < count && !apb_dead[s]; index++) begin
-      entry = image_entry(image, index);
-      apb_write(s, REG_TBL_DATA_LO, entry[31:0]);
-      apb_write(s, REG_TBL_DATA_HI, entry[63:32]);
-    end
-    apb_idle(s);
-  endtask
-
-  // Every entry against an image. The refused rows of the refused image are
-  // left out, as they keep what the entry held before.
-  task automatic verify_table(input int s, input image_e image);
-    logic [TBL_W-1:0] entry;
-    int               mismatches;
-    bit               skip;
-    mismatches = 0;
-    apb_write(s, REG_TBL_ADDR, '0);
-    for (int index = 0; index < TBL_DEPTH && !apb_dead[s]; index++) begin
-      logic [31:0] low;
-      logic [31:0] high;
-      apb_read(s, REG_TBL_DATA_LO, low);
-      apb_read(s, REG_TBL_DATA_HI, high);
-      entry = image_entry(image, index);
-      skip  = 1'b0;
-      for (int row = 0; row < REFUSED_ROWS; row++) begin
-        skip |= (image == IMG_REFUSED) && (index == int'(REFUSED_INDEX[row]));
-      end
-      if ({high, low} != entry && !skip) begin
-        mismatches++;
-        if (mismatches <= 5) begin
-          env.ref_m.error($sformatf("s%0d table entry %0d reads %h, expected %h", s, index,
-                                    {high, low}, entry));
-        end
-      end
-    end
-    apb_idle(s);
-    $display("s%0d table read back: %0d entries, %0d mismatches", s, TBL_DEPTH, mismatches);
-  endtask
-
-  // Registers after a load of the refused image into a bridge whose error
-  // log was clear: the first refused index in TBL_STAT and ERR_INFO, every
-  // later refusal counted, and the engine stopped with the window open
-  task automatic check_refused(input int s);
-    logic [31:0] word;
-    logic [31:0] value;
-    int          first;
-    first = int'(REFUSED_INDEX[0]);
-
-    value                                            = '0;
-    value[TBL_STAT_REFUSED_LSB]                      = 1'b1;
-    value[TBL_STAT_INDEX_LSB+:TBL_STAT_INDEX_W]      = TBL_STAT_INDEX_W'(first);
-    expect_reg(s, REG_TBL_STAT, value, "TBL_STAT after a load with refused rows");
-    value                                            = '0;
-    value[ERR_STAT_TBL_LSB]                          = 1'b1;
-    value[ERR_STAT_LOG_VLD_LSB]                      = 1'b1;
-    expect_reg(s, REG_ERR_STAT, value, "ERR_STAT after a load with refused rows");
-    value                                            = '0;
-    value[ERR_INFO_TYPE_LSB+:ERR_INFO_TYPE_W]        = ERR_INFO_TYPE_W'(ERR_TYPE_TBL);
-    value[ERR_INFO_TIDX_LSB+:ERR_INFO_TIDX_W]        = ERR_INFO_TIDX_W'(first);
-    expect_reg(s, REG_ERR_INFO, value, "ERR_INFO after a load with refused rows");
-    expect_reg(s, REG_ERR_CNT, 32'(REFUSED_ROWS - 1), "ERR_CNT after a load with refused rows");
-    expect_reg(s, REG_ERR_ADDR_LO, '0, "ERR_ADDR_LO after a table error");
-    expect_reg(s, REG_ERR_ADDR_HI, '0, "ERR_ADDR_HI after a table error");
-
-    apb_read(s, REG_ERR_IRQ_EN, word);
-    if (irq[s] !== word[ERR_IRQ_EN_TBL_LSB]) begin
-      env.ref_m.error($sformatf("s%0d interrupt %0b after a table error with enables %h", s,
-                                irq[s], word));
-    end
-    apb_read(s, REG_STATUS, word);
-    apb_idle(s);
-    if (word[STATUS_EN_LSB] || !word[STATUS_TBL_WIN_LSB]) begin
-      env.ref_m.error($sformatf("s%0d STATUS %h with a refused row, expected EN clear, TBL_WIN set",
-                                s, word));
-    end
-  endtask
-
-  // Clear TBL_STAT and the table error log, which must then read zero
-  task automatic clear_refused(input int s);
-    logic [31:0] value;
-    value                       = '0;
-    value[TBL_STAT_REFUSED_LSB] = 1'b1;
-    apb_write(s, REG_TBL_STAT, value);
-    expect_reg(s, REG_TBL_STAT, '0, "TBL_STAT after its clear");
-    value                       = '0;
-    value[ERR_STAT_TBL_LSB]     = 1'b1;
-    value[ERR_STAT_LOG_VLD_LSB] = 1'b1;
-    apb_write(s, REG_ERR_STAT, value);
-    expect_reg(s, REG_ERR_STAT, '0, "ERR_STAT after its clear");
-    expect_reg(s, REG_ERR_INFO, '0, "ERR_INFO after the log clear");
-    expect_reg(s, REG_ERR_CNT, '0, "ERR_CNT after the log clear");
-    apb_idle(s);
-    if (irq[s] !== 1'b0) begin
-      env.ref_m.error($sformatf("s%0d interrupt still high after the table error clear", s));
-    end
-  endtask
-
-  task automatic wait_sweep(input int s);
-    logic [31:0] word;
-    for (int poll = 0; poll < 64; poll++) begin
-      apb_read(s, REG_STATUS, word);
-      apb_idle(s);
-      if (!word[STATUS_SF_INIT_BUSY_LSB]) begin
-        break;
-      end
-      repeat (SF_SETS / 8) @(negedge clk);
-    end
-    if (word[STATUS_SF_INIT_BUSY_LSB]) begin
-      env.ref_m.error($sformatf("s%0d filter sweep did not finish", s));
-    end
-  endtask
-
-  bit refused_swept;
-
-  // Boot with refused rows, and CTRL.EN and CTRL.TBL_VLD set regardless.
-  // The refused entries must keep the power-up contents read before the
-  // load. With refused_swept the load starts after the filter sweep.
-  task automatic boot_refused(input int s);
-    logic [31:0] value;
-    expect_reg(s, REG_ID, ID_VALUE, "ID");
-    apb_write(s, REG_CTRL, ctrl_word(s, 1'b0, 1'b0));
-    value                     = '0;
-    value[ERR_IRQ_EN_TBL_LSB] = 1'b1;
-    apb_write(s, REG_ERR_IRQ_EN, value);
-    for (int index = 0; index < REFUSED_ROWS; index++) begin
-      read_entry(s, int'(REFUSED_INDEX[index]), kept_entry[s][index]);
-    end
-    if (refused_swept) begin
-      wait_sweep(s);
-    end
-
-    load_part(s, IMG_REFUSED, TBL_DEPTH);
-    expect_reg(s, REG_TBL_ADDR, '0, "TBL_ADDR after a whole load");
-    check_refused(s);
-    for (int index = 0; index < REFUSED_ROWS; index++) begin
-      expect_entry(s, int'(REFUSED_INDEX[index]), kept_entry[s][index], "refused at load");
-    end
-    verify_table(s, IMG_REFUSED);
-
-    apb_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1));
-    expect_reg(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1), "CTRL");
-    apb_idle(s);
-    wait_sweep(s);
-    check_refused(s);
-  endtask
-
-  // The procedure of interface specification section 6.2 after a refused
-  // boot load. CTRL is cleared first, because a clear of TBL_STAT with
-  // CTRL.EN and CTRL.TBL_VLD set would start the engine on the refused load
-  // and close the window.
-  task automatic boot_correct(input int s);
-    bit seen;
-    apb_write(s, REG_CTRL, ctrl_word(s, 1'b0, 1'b0));
-    clear_refused(s);
-    load_table(s, 1'b1, 1'b0);
-    expect_reg(s, REG_TBL_STAT, '0, "TBL_STAT after the corrected load");
-    expect_reg(s, REG_ERR_STAT, '0, "ERR_STAT after the corrected load");
-    apb_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1));
-    apb_idle(s);
-    wait_status(s, STATUS_EN_LSB, 200, "engine running after the corrected load", seen);
-    if (seen) begin
-      $display("[%0d] s%0d running on the corrected table", cyc, s);
-    end
-  endtask
-
-  // Requests through every bridge while the refusal stops the engines. No
-  // event may be admitted: every request stays open and no transition
-  // retires. The table is then corrected and the traffic must complete.
-  task automatic refused_boot_test();
-    int uid[BRIDGES];
-    make_refused_image(IMG_BOOT);
-    all_bridges(JOB_REFUSED_BOOT, 0);
-    limits_all();
-
-    @(posedge clk);
-    env.start(cyc);
-    env.hold_finish = 1'b1;
-    env_on          = 1'b1;
-    for (int b = 0; b < BRIDGES; b++) begin
-      uid[b] = env.push(bridge_sock(b), 0, AOP_RDS, reload_line(b, bridge_peer(b)));
-    end
-    repeat (STOPPED_CYCLES) @(posedge clk);
-    for (int b = 0; b < BRIDGES; b++) begin
-      $display("[%0d] s%0d engine stopped: %0d transitions retired, read %s", cyc, b,
-               env.trc[b].records, env.ref_m.closed_at.exists(uid[b]) ? "answered" : "open");
-      if (env.ref_m.closed_at.exists(uid[b])) begin
-        env.ref_m.error($sformatf("s%0d read answered while a refused row stops the engine", b));
-      end
-      if (env.trc[b].records != 0) begin
-        env.ref_m.error($sformatf("s%0d retired %0d transitions with the engine stopped", b,
-                                  env.trc[b].records));
-      end
-    end
-    all_bridges(JOB_BOOT_CORRECT, 0);
-
-    env.hold_finish = 1'b0;
-    wait_finished("traffic after the corrected load");
-    env_on = 1'b0;
-  endtask
-
-  // Step 3 of a reload under traffic whose first load has refused rows. The
-  // previous table is written again, TBL_STAT is cleared, and step 3 must
-  // end before the earliest timeout of a snoop that waits on the bridge.
-  task automatic reload_refused_one(input int b, input longint limit, output bit done);
-    logic   [31:0] word;
-    longint        start;
-    longint        took;
-    $display("[%0d] s%0d quiesce step 3", cyc, b);
-    start = cyc;
-    bridge_job(JOB_QUIESCE, b, 3);
-    done = job_ok[b];
-    if (!done) begin
-      return;
-    end
-
-    load_part(b, IMG_REFUSED, TBL_DEPTH);
-    expect_reg(b, REG_TBL_ADDR, '0, "TBL_ADDR after a whole load");
-    check_refused(b);
-    for (int index = 0; index < REFUSED_ROWS; index++) begin
-      expect_entry(b, int'(REFUSED_INDEX[index]), table_image[REFUSED_INDEX[index]],
-                   "refused at load");
-    end
-    expect_entry(b, int'(RELOAD_ERR_INDEX), reload_image[RELOAD_ERR_INDEX], "accepted at load");
-
-    load_table(b, 1'b1, 1'b0);
-    clear_refused(b);
-    apb_read(b, REG_STATUS, word);
-    if (!word[STATUS_ALL_IDLE_LSB] || !word[STATUS_TBL_WIN_LSB] || !word[STATUS_EN_LSB]) begin
-      env.ref_m.error($sformatf("s%0d STATUS %h at the end of step 3, expected idle, open, enabled",
-                                b, word));
-    end
-    apb_write(b, REG_QSC, 32'd2);
-    env.trc[b].quiesce(2);
-    apb_idle(b);
-    took = cyc - start;
-    $display("[%0d] s%0d left step 3 after %0d cycles, limit %0d", cyc, b, took, limit);
-    if (took >= limit) begin
-      env.ref_m.error($sformatf("s%0d step 3 took %0d cycles, limit %0d", b, took, limit));
-    end
-  endtask
-
-  task automatic reload_refused_sequence();
-    logic   [31:0] word;
-    bit            seen;
-    longint        epoch;
-    longint        timeout;
-    longint        limit;
-
-    for (int index = 0; index < TBL_DEPTH; index++) begin
-      reload_image[index] = table_image[index];
-    end
-    reload_image[RELOAD_ERR_INDEX][10:7] = RELOAD_ERR_CODE;
-    make_refused_image(IMG_CHANGED);
-
-    for (int b = 0; b < BRIDGES; b++) begin
-      expect_reg(b, REG_ERR_STAT, '0, "ERR_STAT before the reload");
-      apb_idle(b);
-    end
-
-    // A timeout comes no earlier than (TO_LIMIT.TO - 1) ticks after the last
-    // transition of its tracker
-    apb_read(0, REG_TO_EPOCH, word);
-    epoch = longint'(word[TO_EPOCH_CYCLES_LSB+:TO_EPOCH_CYCLES_W]);
-    apb_read(0, REG_TO_LIMIT, word);
-    apb_idle(0);
-    timeout = longint'(word[TO_LIMIT_TO_LSB+:TO_LIMIT_TO_W]);
-    limit   = (timeout - 1) * epoch;
-
-    for (int step = 1; step <= 2; step++) begin
-      quiesce_step(step, seen);
-      if (!seen) begin
-        return;
-      end
-    end
-    for (int b = 0; b < BRIDGES; b++) begin
-      reload_refused_one(b, limit, seen);
-      if (!seen) begin
-        return;
-      end
-    end
-    for (int b = 0; b < BRIDGES; b++) begin
-      apb_write(b, REG_QSC, '0);
-      env.trc[b].quiesce(0);
-      apb_idle(b);
-    end
-    $display("[%0d] quiesce released", cyc);
-    changed_row_reads(1'b0, 1'b0);
-  endtask
-
-  task automatic reload_refused_test();
-    int reload_at;
-    if (!$value$plusargs("reload_at=%d", reload_at)) reload_at = 2000;
-    env.hold_finish = 1'b1;
-    fork
-      run_traffic();
-      begin
-        repeat (reload_at) @(posedge clk);
-        reload_refused_sequence();
-        env.hold_finish = 1'b0;
-      end
-    join
-  endtask
-
-  // Registers after a reset of every bridge, from the register map
-  task automatic check_reset_registers(input int s);
-    logic [31:0] word;
-    expect_reg(s, REG_CTRL, '0, "CTRL after reset");
-    expect_reg(s, REG_QSC, '0, "QSC after reset");
-    expect_reg(s, REG_TBL_STAT, '0, "TBL_STAT after reset");
-    expect_reg(s, REG_ERR_STAT, '0, "ERR_STAT after reset");
-    expect_reg(s, REG_ERR_INFO, '0, "ERR_INFO after reset");
-    expect_reg(s, REG_ERR_CNT, '0, "ERR_CNT after reset");
-    apb_read(s, REG_STATUS, word);
-    apb_idle(s);
-    if (word[STATUS_EN_LSB] || word[STATUS_PEER_LOST_LSB]) begin
-      env.ref_m.error($sformatf("s%0d STATUS %h after reset, expected engine off, no peer loss", s,
-                                word));
-    end
-  endtask
-
-  // Enable without a load after a reset, on the table loaded before it
-  task automatic enable_kept(input int s);
-    bit seen;
-    check_reset_registers(s);
-    verify_table(s, IMG_CHANGED);
-    apb_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1));
-    apb_idle(s);
-    wait_sweep(s);
-    wait_status(s, STATUS_EN_LSB, 200, "engine running on the table kept through reset", seen);
-    if (seen) begin
-      $display("[%0d] s%0d running on the table loaded before the reset", cyc, s);
-    end
-  endtask
-
-  // Reset of every bridge while bridge 0 is half way through a load at step
-  // 3 with a refused row behind it (reset_table=half), or after a complete
-  // reload under traffic (reset_table=kept). After the first every bridge
-  // loads the whole table again. After the second every bridge is enabled
-  // on the table that it kept, and the changed row must run.
-  task automatic reset_table_test(input bit kept);
-    int          reload_at;
-    bit          seen;
-    logic [31:0] word;
-    if (!$value$plusargs("reload_at=%d", reload_at)) reload_at = 2000;
-    @(posedge clk);
-    env.start(cyc);
-    env.hold_finish = 1'b1;
-    env_on          = 1'b1;
-    repeat (reload_at) @(posedge clk);
-
-    if (kept) begin
-      reload_sequence(1'b1);
-      repeat (reset_at) @(posedge clk);
-    end else begin
-      for (int index = 0; index < TBL_DEPTH; index++) begin
-        reload_image[index] = table_image[index];
-      end
-      reload_image[RELOAD_ERR_INDEX][10:7] = RELOAD_ERR_CODE;
-      make_refused_image(IMG_CHANGED);
-      for (int step = 1; step <= 2; step++) begin
-        quiesce_step(step, seen);
-        if (!seen) begin
-          return;
-        end
-      end
-      bridge_job(JOB_QUIESCE, 0, 3);
-      if (!job_ok[0]) begin
-        return;
-      end
-      load_part(0, IMG_REFUSED, TBL_DEPTH / 2);
-      apb_read(0, REG_TBL_STAT, word);
-      apb_idle(0);
-      if (!word[TBL_STAT_REFUSED_LSB]) begin
-        env.ref_m.error($sformatf("s0 TBL_STAT %h half way through the load, expected REFUSED",
-                                  word));
-      end
-    end
-    if (env.ref_m.errors != 0) begin
-      return;
-    end
-
-    $display("[%0d] reset of every bridge %s", cyc, kept ? "after a complete reload" :
-                                                        "half way through a load");
-    reset_all();
-    env.hold_finish = 1'b1;
-    if (kept) begin
-      all_bridges(JOB_ENABLE_KEPT, 0);
-      limits_all();
-      changed_row_reads(1'b1, 1'b1);
-    end else begin
-      for (int b = 0; b < BRIDGES; b++) begin
-        check_reset_registers(b);
-      end
-      expect_entry(0, int'(RELOAD_ERR_INDEX), reload_image[RELOAD_ERR_INDEX],
-                   "written before the reset");
-      expect_entry(0, int'(REFUSED_INDEX[0]), table_image[REFUSED_INDEX[0]],
-                   "refused before the reset");
-      apb_idle(0);
-      boot_all(1'b1);
-      limits_all();
-    end
-    env.hold_finish = 1'b0;
-    wait_finished("traffic after the reset");
-    env_on = 1'b0;
-  endtask
-
-  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
 
@@ -1872,9 +1363,6 @@ module rw_tb_top;
   int     no_boot;
   longint max_cycles;
   int     reset_at;
-  bit     refused_boot;
-  bit     reload_refused;
-  string  reset_table;
 
   task automatic run_traffic();
     @(posedge clk);
@@ -1891,13 +1379,17 @@ module rw_tb_top;
     env_on = 1'b0;
   endtask
 
-  // Reset of every bridge at once. The APB access and the first link flit
-  // fall in the first cycle after reset ends, and fabric requests wait only
-  // for the first credits.
-  task automatic reset_all();
+  // Reset in mid-traffic. The APB access and the first link flit fall in
+  // the first cycle after reset ends, and fabric requests wait only for the
+  // first credits.
+  task automatic reset_test();
     logic               [31:0] word;
     rw_tb_link::entry_t        first;
 
+    @(posedge clk);
+    env.start(cyc);
+    env_on = 1'b1;
+    repeat (reset_at) @(posedge clk);
     env_on   = 1'b0;
     rst_want = '{default: 1'b1};
     for (int b = 0; b < BRIDGES; b++) begin
@@ -1939,15 +1431,7 @@ module rw_tb_top;
     @(negedge clk);
     psel[0]    = 1'b0;
     penable[0] = 1'b0;
-  endtask
 
-  // Reset in mid-traffic, after which every bridge is booted again
-  task automatic reset_test();
-    @(posedge clk);
-    env.start(cyc);
-    env_on = 1'b1;
-    repeat (reset_at) @(posedge clk);
-    reset_all();
     boot_all(1'b0);
 
     // Limits given as plusargs are written again, as the reset cleared them
@@ -2051,10 +1535,6 @@ module rw_tb_top;
     if ($value$plusargs("watch=%h", env.ref_m.watch)) env.ref_m.watch_vld = 1'b1;
     if ($value$plusargs("max_print=%d", value)) env.ref_m.max_print = value;
     if (!$value$plusargs("no_boot=%d", no_boot)) no_boot = 0;
-    if ($value$plusargs("refused_boot=%d", value)) refused_boot = (value != 0);
-    if ($value$plusargs("refused_swept=%d", value)) refused_swept = (value != 0);
-    if ($value$plusargs("reload_refused=%d", value)) reload_refused = (value != 0);
-    if (!$value$plusargs("reset_table=%s", reset_table)) reset_table = "boot";
     if ($test$plusargs("trace_print")) env.set_trace_print(1'b1);
 `ifdef RW_TRACE
     env.trace_on = 1'b1;
@@ -2090,14 +1570,12 @@ module rw_tb_top;
           env.trc[b].allow_bad_row = 1'b1;
         end
       end
-      if (no_boot == 0 && !refused_boot) begin
+      if (no_boot == 0) begin
         boot_all(test == "table_rd");
         limits_all();
       end
       if (env.ref_m.errors != 0) begin
         $display("boot failed, traffic not started");
-      end else if (test == "reset" && reset_table != "boot") begin
-        reset_table_test(reset_table == "kept");
       end else if (test == "reset") begin
         reset_test();
       end else if (test == "reset_alone") begin
@@ -2107,8 +1585,6 @@ module rw_tb_top;
         end else begin
           reset_alone_s3_test(value);
         end
-      end else if (test == "reload" && reload_refused) begin
-        reload_refused_test();
       end else if (test == "reload") begin
         reload_test();
       end else if (test != "table_rd") begin
@@ -2118,8 +1594,6 @@ module rw_tb_top;
             run_traffic();
             quiesce_timeline();
           join
-        end else if (refused_boot) begin
-          refused_boot_test();
         end else begin
           run_traffic();
         end

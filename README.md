@@ -261,13 +261,15 @@ every build without failing it.
   still pending. It makes a run park on the request and so still waits
   until the fabric returns request credit. A snoop of another line is no
   longer held back (`dr41_snoop_past_woken_request`).
-- TBL_STAT names the first refused row of a load only, so software writes
-  the whole corrected table again after a refusal (interface specification,
-  section 6.2). The load procedures are software's. The tests
-  `load_refused_boot`, `load_refused_swept`, `load_refused_step3`,
-  `load_reset_mid` and `load_reset_kept` run those of sections 6.2, 6.3 and
-  8 through the APB port under traffic, on the reduced two-socket set only,
-  and have not yet been run in the seed sweep.
+- TBL_STAT names the first refused row of a load only. The load procedure
+  of the interface specification, section 6.2, therefore writes the whole
+  corrected table again after a refusal. The procedure of section 6.3 and
+  the reload after a reset in mid-load (section 8) are software's, and no
+  test in the suite runs them. Top-level tests of the three procedures
+  through the APB port were written and passed on the reduced set, but
+  their tasks took Verilator's conversion of the testbench from about half
+  a minute to 14 minutes, which every testbench build and every top-level
+  mutant would pay, so they were taken out until they are restructured.
 - `make model-pipe` checks the pipeline in two cut-down runs, because no
   single size that reaches every cover is decided within 300 s. The run
   park on a woken holder is checked on one line only, and victims and
