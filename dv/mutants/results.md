@@ -36,6 +36,7 @@ rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 | N | 7a31c43 | M43 against `esc_slow_home`, with the escalation check of the trace monitor | killed | one run |
 | O | d75ab28 | every row, as CI runs it (`.ci/run` on a clean clone) | 26 killed, M25 survived (waived), M29 survived, M16 and M33 not run because their lines had moved down by one | 480 s on 6 jobs |
 | P | 6143e86 | M16 and M33 at their lines, M29 against `csr.reset_access` writing a row that the load rule accepts | all killed | 167 s on 3 jobs |
+| Q | fbd5c28 | every row, as CI runs it (`.ci/run` on a clean clone), with M01, M02, M04, M06, M10, M12, M31 to M34 and M40 to M43 moved to their new lines | 28 killed, M25 and M33 survived (waived) | 762 s on 4 jobs |
 
 In run E1 every test of the directed suite ran on each row. The first test
 that killed a row is now named as its test, and in every case it was
