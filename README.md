@@ -311,8 +311,8 @@ every build without failing it.
   moves a line of data (protocol specification, section 4.1).
 - `model_owned_resend_park` reaches its OwnedLocal row, but its peer snoop
   arrives after the OwnedLocal has been taken, so the snoop is not parked.
-- Mutants: M25 survives and is waived. M33 is waived too, as an equivalent
-  change, but the tests with random initial values now kill it.
+- Mutants: M25 and M33 survive and are waived, M33 as an equivalent
+  change.
   M13 and M37 left the table with their lines, and M42 and M43 were
   drawn to keep 30 rows. See `dv/mutants/results.md`.
 - A home-side read that expires while its not-held resend waits for
