@@ -220,12 +220,14 @@ reason. Failing tests stay in the suite and are listed in
 `dv/tb/known_failures.txt` and `formal/known_failures.txt`, so they run on
 every build without failing it.
 
-- The seed sweep (`make regress`) has not been run on the current RTL. The
-  last sweep, 3,476 of 3,480 runs passing, was taken before the engine's
-  skid entry, the clock-gated conflict unit, the tracker stamps, the link
-  release queues, the row-class fixes, the data buffer's write buses and
-  the reads issued for select's pick. Those changes are covered by the fixed
-  seeds of `make test` and `make coverage` only.
+- The seed sweep has not been run at its default counts (`make regress`,
+  100 seeds a line in the reduced sets and 20 in the full sets) on the
+  final RTL. At the per-run times measured here (about 4 s of CPU time for
+  a reduced two-socket run and 28 s for a full one) it needs about 15 CPU
+  hours, more than the build machine had left. `make regress
+  REGRESS_SEEDS=20 REGRESS_SEEDS_FULL=4` passed on the final RTL, 888 of
+  888 runs of the 24 two-socket and 13 three-socket random, hammer, reset
+  and reload lines at both sizes, in 56 min 41 s on four jobs.
 - Logic area is 161,089 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. rw_cfl keeps
   10,880 CAM address flops and as many compare gates, which the clock gates
