@@ -227,7 +227,11 @@ every build without failing it.
   hours, more than the build machine had left. `make regress
   REGRESS_SEEDS=20 REGRESS_SEEDS_FULL=4` passed on the final RTL, 888 of
   888 runs of the 24 two-socket and 13 three-socket random, hammer, reset
-  and reload lines at both sizes, in 56 min 41 s on four jobs.
+  and reload lines at both sizes, in 56 min 41 s on four jobs. The reduced
+  two-socket set alone then passed at its default count, 2,400 of 2,400
+  runs (24 lines at 100 seeds, `dv/tb/rw_tb_run.sh` with `TB_SEEDS=100`,
+  the seeds that `make regress` gives them), in 22 min on eight jobs. The
+  full and three-socket sets have not been run at their default counts.
 - Logic area is 161,089 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. rw_cfl keeps
   10,880 CAM address flops and as many compare gates, which the clock gates
