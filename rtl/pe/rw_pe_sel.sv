@@ -91,10 +91,6 @@ module rw_pe_sel
     end
   endfunction
 
-  function automatic logic snp_kind(rw_kind_e kind);
-    snp_kind = (kind == KIND_SNP_OUT) || (kind == KIND_SNP_IN);
-  endfunction
-
   function automatic logic [2:0] onehot_idx(logic [7:0] vec);
     onehot_idx = '0;
     for (int i = 0; i < 8; i++) begin
@@ -127,7 +123,7 @@ module rw_pe_sel
   // credit that a home may withhold until the snoop is answered. A parked
   // inbound request is woken on the snoop source but replays its request, so
   // it still needs room in every queue.
-  assign wake_snp_room = snp_kind(trk_kind(i_src_evt[SRC_WAKE_SNP].trk)) ? room_snp : room_all;
+  assign wake_snp_room = kind_is_snoop(trk_kind(i_src_evt[SRC_WAKE_SNP].trk)) ? room_snp : room_all;
 
   always_comb begin
     elig = '0;
@@ -390,7 +386,7 @@ module rw_pe_sel
   always_comb begin
     if (o_cand.cls == CLS_RSP) begin
       cand_room = room_rsp;
-    end else if ((o_cand.cls == CLS_SNP) && snp_kind(o_cand.kind)) begin
+    end else if ((o_cand.cls == CLS_SNP) && kind_is_snoop(o_cand.kind)) begin
       cand_room = room_snp;
     end else begin
       cand_room = room_all;
