@@ -292,8 +292,8 @@ module rw_pe_lkp
   assign reg_rd   = port_r || both;
   assign reg_vld  = port_r ? (vld_r && (need_trk || rd_hent)) : !rd_new;
   assign reg_trk  = (port_r && rd_hent) ? want_trk : rd_trk;
-  assign reg_otrk = int'(reg_trk) < ITRK_BASE;
-  assign reg_itrk = (int'(reg_trk) >= ITRK_BASE) && (int'(reg_trk) < N_TRK);
+  assign reg_otrk = trk_in_otrk(reg_trk);
+  assign reg_itrk = trk_in_itrk(reg_trk);
 
   always_comb begin
     if (reg_rd) begin
@@ -753,9 +753,8 @@ module rw_pe_lkp
 
   a_rd_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_otrk_rd_vld == (o_trk_rd_vld && (int'(o_trk_rd_trk) < ITRK_BASE))) &&
-    (o_itrk_rd_vld == (o_trk_rd_vld && (int'(o_trk_rd_trk) >= ITRK_BASE) &&
-                       (int'(o_trk_rd_trk) < N_TRK))));
+    (o_otrk_rd_vld == (o_trk_rd_vld && trk_in_otrk(o_trk_rd_trk))) &&
+    (o_itrk_rd_vld == (o_trk_rd_vld && trk_in_itrk(o_trk_rd_trk))));
 
   a_rd_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

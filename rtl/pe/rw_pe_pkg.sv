@@ -201,6 +201,16 @@ package rw_pe_pkg;
     kind_is_snoop = (kind == KIND_SNP_OUT) || (kind == KIND_SNP_IN);
   endfunction
 
+  // Tracker banks: the outbound bank, and the inbound bank of inbound
+  // requests and both kinds of snoop entry
+  function automatic logic trk_in_otrk(rw_trk_t trk);
+    trk_in_otrk = int'(trk) < ITRK_BASE;
+  endfunction
+
+  function automatic logic trk_in_itrk(rw_trk_t trk);
+    trk_in_itrk = (int'(trk) >= ITRK_BASE) && (int'(trk) < N_TRK);
+  endfunction
+
   // Agent-side request and snoop codes that the filter state is added to
   function automatic logic code_folds(rw_ecode_e code);
     case (code)

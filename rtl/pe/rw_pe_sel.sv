@@ -310,8 +310,8 @@ module rw_pe_sel
         o_pick_addr |= gnt[s] ? i_src_evt[s].addr : '0;
       end else begin
         o_pick_trk |= gnt[s] ? i_src_evt[s].trk : '0;
-        src_otrk[s] = int'(i_src_evt[s].trk) < ITRK_BASE;
-        src_itrk[s] = (int'(i_src_evt[s].trk) >= ITRK_BASE) && (int'(i_src_evt[s].trk) < N_TRK);
+        src_otrk[s] = trk_in_otrk(i_src_evt[s].trk);
+        src_itrk[s] = trk_in_itrk(i_src_evt[s].trk);
       end
     end
   end
@@ -411,8 +411,7 @@ module rw_pe_sel
   a_pick_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pick_vld && !o_cand.is_new |->
-      (o_pick_otrk == (int'(o_pick_trk) < ITRK_BASE)) &&
-      (o_pick_itrk == ((int'(o_pick_trk) >= ITRK_BASE) && (int'(o_pick_trk) < N_TRK))));
+      (o_pick_otrk == trk_in_otrk(o_pick_trk)) && (o_pick_itrk == trk_in_itrk(o_pick_trk)));
 
   a_pick_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
