@@ -148,8 +148,8 @@ described in section 10.
 Port                    Dir  Type (bits)          Description
 ======================  ===  ===================  =============================
 ``o_trc_vld``           out  logic                One retired transition
-``o_trc``               out  rw_trc_t             Trace record, 280 bits full,
-                                                  271 reduced
+``o_trc``               out  rw_trc_t             Trace record, 328 bits full,
+                                                  309 reduced
 ======================  ===  ===================  =============================
 
 3. Local Fabric
