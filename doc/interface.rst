@@ -322,7 +322,7 @@ The fabric models must keep the following rules, which the bridge relies on.
 
 The message flows (RdShared, RdUnique, CleanUnique, WriteBack, Evict, plain
 and forwarding snoops) are specified in the Rockwood-CCB Protocol
-Specification, section Local Fabric Flows.
+Specification, section 4.
 
 4. Link
 =======
@@ -334,7 +334,7 @@ The transmitter uses valid and ready on each lane. A flit is taken in a
 cycle in which both are high. Once valid is raised, the flit and valid are
 held until it is taken, except that peer loss withdraws valid. The receiver
 has no ready, because credits guarantee space. The link layer must deliver
-the flits of both lanes in the order in which they were taken: a flit taken
+the flits of both lanes in the order in which they were taken. A flit taken
 on either lane is delivered no earlier than any flit taken in an earlier
 cycle on either lane, and flits taken in the same cycle are delivered in the
 same cycle.
@@ -422,7 +422,7 @@ carries the victim line, the evicting tracker and its victim slot. Responses
 and data headers carry the receiver's tracker in ``dst_trk`` and the
 sender's in ``src_trk``. A dirty BackInv victim is returned as SnpRspData
 with the BackInv response. The link flows are specified in the Rockwood-CCB
-Protocol Specification, section Link Flows.
+Protocol Specification, section 4.
 
 4.3 Data flit
 -------------
@@ -618,8 +618,8 @@ before it is read.
 
 A table entry (``rw_tent_t``) is 64 bits and indexed by ``{state[3:0],
 code[5:0]}``. Its fields are given in the following table. The meaning of
-each field is given in the Rockwood-CCB Protocol Specification, section
-Table Encoding.
+each field is given in the Rockwood-CCB Microarchitecture Specification,
+section 4.
 
 =========  =====  ==================================
 Field      Bits   Content
@@ -703,22 +703,23 @@ step, and every bridge must report it, before any bridge is taken to the
 next. Snoops keep running at step 2, because a home in any socket can be
 waiting on one.
 
-Step 3 is then taken by one bridge at a time. Software writes QSC.STEP = 3,
-waits for STATUS.ALL_IDLE, loads and checks the table (entries and
+Step 3 is then taken by one bridge at a time. Software writes QSC.STEP =
+3, waits for STATUS.ALL_IDLE, loads and checks the table (entries and
 TBL_STAT), and writes QSC.STEP = 2 before the next bridge is taken to
 step 3. Software never leaves step 3 with TBL_STAT.REFUSED set, because a
-bridge with it set stays stopped after that write and its snoops would then
-wait without a bound. If the corrected table is not at hand, software writes
-the previous table again, clears TBL_STAT and then leaves step 3, all within
-the time limit of this step. A
-bridge at step 3 drains, because the only bridge it can wait on is its peer,
-which is at step 2 and admits the snoops that it forwarded. The broadcast of
-a link snoop reaches the agents of its socket only (section 3.3). The two
+bridge with it set stays stopped after that write and its snoops would
+then wait without a bound. If the corrected table is not at hand,
+software writes the previous table again, clears TBL_STAT and then leaves
+step 3, all within the time limit of this step. A bridge at step 3
+drains, because the only bridge it can wait on is its peer, which is at
+step 2 and admits the snoops that it forwarded. The broadcast of a link
+snoop reaches the agents of its socket only (section 3.3). The two
 bridges of one link at step 3 together would each hold a snoop that the
-other must admit, so neither would drain. Snoops that reach a bridge at step
-3 wait in its receive queues, so its window stays open for the whole load.
-Such a snoop ages in the bridge that sent it, so one bridge's step 3 must
-end well within the timeout (TO_LIMIT.TO ticks of TO_EPOCH.CYCLES cycles).
+other must admit, so neither would drain. Snoops that reach a bridge at
+step 3 wait in its receive queues, so its window stays open for the whole
+load. Such a snoop ages in the bridge that sent it, so one bridge's step
+3 must end well within the timeout (TO_LIMIT.TO ticks of TO_EPOCH.CYCLES
+cycles).
 
 When every bridge has been loaded, software writes QSC.STEP = 0 to every
 bridge, in any order. No bridge is released earlier, because its new
@@ -735,14 +736,13 @@ for a transition whose row is not valid, is not defined for its event, or
 carries a nonzero error code. A valid row is not defined for an event when
 it uses a tracker action, filter operation, victim slot message or queue
 that the event does not support (Rockwood-CCB Microarchitecture
-Specification, section 4.5). A
-timeout is reported when the engine takes a tracker's timeout event. Peer
-loss is reported once, when it is detected. A table error is reported for
-each entry refused at load (section 6.2). Each sets its ERR_STAT bit.
-The timeout and peer-lost transitions of the table carry no error code, so
-neither sets ERR_STAT.PROTO or counts again in ERR_CNT. A late answer to a
-tracker that has timed out is a protocol error (Rockwood-CCB Protocol
-Specification, section Timeouts).
+Specification, section 4.5). A timeout is reported when the engine takes a
+tracker's timeout event. Peer loss is reported once, when it is detected. A
+table error is reported for each entry refused at load (section 6.2). Each
+sets its ERR_STAT bit. The timeout and peer-lost transitions of the table
+carry no error code, so neither sets ERR_STAT.PROTO or counts again in
+ERR_CNT. A late answer to a tracker that has timed out is a protocol error
+(Rockwood-CCB Protocol Specification, section 7.1).
 
 The first error after reset, or after LOG_VLD is cleared, is captured in
 ERR_INFO and ERR_ADDR and sets LOG_VLD. For a timeout only TYPE and TRK are
@@ -755,12 +755,11 @@ set and cleared in the same cycle stays set, and an error in the cycle
 LOG_VLD is cleared is captured.
 
 A row that is not valid, or not defined for its event, completes its event
-with the class's error response, so that no requester or home waits
-forever. A request gets an
-error completion with poisoned data. A snoop gets a poisoned response if it
-hits an owned or exclusive filter entry and an invalid response otherwise.
-A response on such a row is dropped and its tracker is left to its
-timeout.
+with the class's error response, so that no requester or home waits forever.
+A request gets an error completion with poisoned data. A snoop gets a
+poisoned response if it hits an owned or exclusive filter entry and an
+invalid response otherwise. A response on such a row is dropped and its
+tracker is left to its timeout.
 
 7.2 Timeouts and escalation
 ---------------------------
@@ -851,7 +850,7 @@ exclusive filter entry are answered with poisoned data, and other hits with
 a clean invalid response. Poisoned data sent on the fabric after the loss
 carries two zero beats, because the peer's data may never have reached the
 slot. The messages used in each case are given in the Rockwood-CCB Protocol
-Specification, section Errors and Modes.
+Specification, section 7.2.
 
 Once every transaction of the local socket has completed, STATUS.ALL_IDLE
 is set. Link flits received after the loss are discarded.
@@ -890,13 +889,13 @@ resets the partner.
 9.1 Requests on one line
 ------------------------
 
-A bridge receives requests for a line from one source only: the fabric for
-peer-homed lines and the link for local lines. Requests for one line are
-served in the order in which they arrive at the bridge. A request that finds
-the line locked waits in the line's retry queue, and the lock passes to the
-oldest waiter. Requests for different lines, and messages of different
-classes, are served in any order. Between sockets, the order of requests
-for one line is set by its home.
+A bridge receives requests for a line from one source only, which is the
+fabric for peer-homed lines and the link for local lines. Requests for one
+line are served in the order in which they arrive at the bridge. A request
+that finds the line locked waits in the line's retry queue, and the lock
+passes to the oldest waiter. Requests for different lines, and messages of
+different classes, are served in any order. Between sockets, the order of
+requests for one line is set by its home.
 
 9.2 Snoop and request on one line
 ---------------------------------
