@@ -36,7 +36,7 @@ RdShared        REQ     Read, shared or exclusive grant
 RdUnique        REQ     Read for ownership
 CleanUnique     REQ     Upgrade of a shared copy
 WriteBack       REQ     Dirty line returned to the peer's home
-Evict           REQ     Clean exclusive line dropped; has no answer
+Evict           REQ     Clean exclusive line dropped, never answered
 not held (nh)   REQ     RdShared or RdUnique sent again after OwnedLocal
 SnpShared       SNP     Forwarded local snoop, shared
 SnpUnique       SNP     Forwarded local snoop, invalidating
@@ -45,7 +45,7 @@ CompData        DAT     Grant with data and granted state
 Comp            RSP     Dataless grant (CleanUnique)
 WrGo            RSP     WriteBack accepted, data into the named slot
 OwnedLocal      RSP     The requesting socket holds the line itself
-Stale           RSP     WriteBack of a line no longer held; no data moves
+Stale           RSP     WriteBack of a line no longer held, no data moved
 SnpRsp          RSP     Snoop answer without data, with final state
 SnpRspData      DAT     Snoop answer with dirty data and final state
 WrData          DAT     WriteBack data
@@ -78,8 +78,8 @@ No.    State     Meaning
 5      H_RU_LO   OwnedLocal in, local answer outstanding
 6      H_RU_S    Local answer clean, link answer outstanding
 7      H_RU_D    Local dirty data in the slot, link answer outstanding
-8      H_RU_DX   As H_RU_D after a peer snoop took the data; the requester's
-                 copy is being invalidated before the peer gets it
+8      H_RU_DX   As H_RU_D after a peer snoop took the data. The requester's
+                 copy is being invalidated before the peer gets it.
 9      H_OL      RdShared answered OwnedLocal, local SnpShared outstanding
 10     H_ACK     Granted, waiting for CompAck or for transmission (fast
                  release armed)
@@ -127,10 +127,10 @@ L-P and goes on the link. At P-L a filter miss allocates a way (pinned) and
 the request is issued to P's home. P-L passes CompData on with the granted
 state, records that state in the filter, and arms fast release on
 transmission with the home CompAck parked, so the CompAck leaves only after
-the data flit has been sent. When the filter already shows L shared, an
-E grant is passed on as S and an M grant as O, because other copies in L
-must not be overtaken by an exclusive grant. An O grant is passed on as O,
-so the dirty data keeps an owner. L-P sends CompData to the requester and frees the
+the data flit has been sent. When the filter already shows L shared, an E
+grant is passed on as S and an M grant as O, because other copies in L must
+not be overtaken by an exclusive grant. An O grant is passed on as O, so the
+dirty data keeps an owner. L-P sends CompData to the requester and frees the
 tracker on its CompAck by fast release.
 
 A RdUnique goes on the link together with a local SnpUnique that names the
@@ -197,7 +197,7 @@ way, and goes on the link. P-L broadcasts it on P's fabric from a
 snoop-from-peer entry and returns the combined answer, with the data when
 it is dirty. L-P answers the local home, writes the final state into the
 filter, and unpins the way unless a request still holds it. Forwarding
-snoops are answered in their plain form: the data goes to the home with
+snoops are answered in their plain form. The data goes to the home with
 fwded clear, and the home serves the requester.
 
 4.5 Back-invalidation
@@ -325,14 +325,14 @@ An expired home-side tracker that waits only on the link completes its
 requester with a poisoned ErrRsp and moves to H_DONE, keeping its ID and
 slot. A late Comp, OwnedLocal or ErrRsp then frees both. A late CompData is
 written back from the slot (H_WBL), because the peer's home has recorded
-this socket as a holder and the data may be the line's only current copy.
-As for a local writeback, the WriteBack is sent by a resend of the tracker,
-so the response itself never needs request-queue room.
-The peer answers the WriteBack with WrGo if its filter shows the line
-exclusive or owned, and with Stale otherwise. A tracker that still waits on
-its local fabric, or a writeback whose writer is already complete, logs the
-expiry and keeps waiting. Agent-side trackers wait on the local fabric or
-on the peer's own local fabric and only log.
+this socket as a holder and the data may be the line's only current copy. As
+for a local writeback, the WriteBack is sent by a resend of the tracker, so
+the response itself never needs request-queue room. The peer answers the
+WriteBack with WrGo if its filter shows the line exclusive or owned, and
+with Stale otherwise. A tracker that still waits on its local fabric, or a
+writeback whose writer is already complete, logs the expiry and keeps
+waiting. Agent-side trackers wait on the local fabric or on the peer's own
+local fabric and only log.
 
 Timeout rows carry no error code, as the timeout is logged when the engine
 takes the event. A late CompData, Comp, OwnedLocal or ErrRsp in H_DONE is
@@ -413,7 +413,7 @@ name plus the filter state (``EV_A_L_RDS+O``). Pairs without a row are
 invalid and take the error completion.
 
 The engine conventions that the rows rely on are listed in the following
-table. Each is a reading of the unit contract that the engine must adopt.
+table. The engine must keep every one of them.
 
 ===  ======================================================================
 No.  Convention
@@ -578,17 +578,18 @@ with a line in S, current table        states, undecided           stopped
 =====================================  ==========================  =========
 
 The third run gives the agent a writeback. The home serves a RdShared of
-socket 0 and snoops the bridge, while the peer's WriteBack waits at the
-home behind it. The snoop was parked on the WriteBack's tracker in A_WB
-(row A_WB EV_A_F_SNPS+E), so neither completed (case
-``model_peer_wb_snoop_rds``, the RdShared form of ``race_peer_wb_snoop``).
-The current table forwards that snoop to the peer. The case then passes in
-both size sets, and the fourth run finds no error before it is stopped. The last run reaches upgrades from S.
+socket 0 and snoops the bridge, while the peer's WriteBack waits at the home
+behind it. The snoop was parked on the WriteBack's tracker in A_WB (row A_WB
+EV_A_F_SNPS+E), so neither completed (case ``model_peer_wb_snoop_rds``, the
+RdShared form of ``race_peer_wb_snoop``). The current table forwards that
+snoop to the peer. The case then passes in both size sets, and the fourth run
+finds no error before it is stopped. The last run reaches upgrades from S.
 
 All runs used two threads, the earlier ones on a machine shared with other
 jobs (a load of about 17 on 8 cores). For the first run, which models link
 data variant 2 (E sent as S and M as O, with the filter written from the
-state sent), ``make model`` took 152 s in all against its 300 s limit. A run past the limit fails as undecided. The reached pairs in
+state sent), ``make model`` took 152 s in all against its 300 s limit. A run
+past the limit fails as undecided. The reached pairs in
 ``model/reached_pairs.txt`` (110) come from that run. The state count of a
 deadlock run depends on the thread schedule.
 
@@ -712,16 +713,16 @@ in the following table, with the change each one caused and its directed
 case.
 
 =========================  ===============================================  ============================
-Counterexample             Change                                            Case
+Counterexample             Change                                           Case
 =========================  ===============================================  ============================
-CompAck overtakes the      Home takes CompAck first; forwarded CompData     model_fwd_ack_overtake
-forwarder's SnpRsp         carries the requester's ID (section 6)
+CompAck overtakes the      Home takes CompAck first, and forwarded          model_fwd_ack_overtake
+forwarder's SnpRsp         CompData carries the requester's ID (section 6)
 BackInv broadcast while    Response-arrived flag cleared only by its own    model_binv_arrived
 the victim's grant waits   header (convention 17)
 Victim WrData overtaken    Home judges ownership at WrGo and waits for      model_victim_wrdata_race
 by the victim's SnpRsp     outstanding WrData before reading memory
-Snoop keyed idle on a      Lock passes to parked snoops first; no new       model_woken_waiter_snoop
-woken waiter               event while a wake is pending (R1)
+Snoop keyed idle on a      Lock passes to parked snoops first, and no new   model_woken_waiter_snoop
+woken waiter               event is taken while a wake is pending (R1)
 Dirty data lost on         Granted in O (4.2)                               model_ol_rdshared_dirty
 OwnedLocal RdShared
 =========================  ===============================================  ============================
