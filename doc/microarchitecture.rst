@@ -5,7 +5,8 @@ Rockwood-CCB Microarchitecture
 1. Units and Connections
 ========================
 
-The bridge is built from eleven units around the protocol engine (rw_pe).
+The bridge is built from eleven units, with the protocol engine (rw_pe) at
+the center.
 Every message that enters the bridge is decoded by rw_fab_if or rw_lnk_if
 into one engine event (``rw_evt_t``). The engine looks up the transition,
 writes the trackers, the filter and the CAM, and pushes up to two outgoing
@@ -145,12 +146,12 @@ An event is admitted only when the following hold.
 
 * No output queue that its class can reach is almost full (fewer than
   ``OUT_Q_AFULL`` free entries, which covers one message a queue for every
-  event in flight). A response-class event can reach the response and data queues
-  of both ports and the fabric snoop queue. It never needs request-queue
-  space, so responses always sink. A snoop can reach every queue except the
-  fabric and link request queues. A request, and an inbound request tracker
-  woken from its park (which replays its request on the snoop source), can
-  reach every queue.
+  event in flight). A response-class event can reach the response and data
+  queues of both ports and the fabric snoop queue. It never needs
+  request-queue space, so responses always sink. A snoop can reach every
+  queue except the fabric and link request queues. A request, and an inbound
+  request tracker woken from its park (which replays its request on the
+  snoop source), can reach every queue.
 * A new request or snoop has a free tracker of its kind and the slots its
   kind can need: one for an outbound request, a snoop to or from the peer,
   and two for an inbound request (its own data and a dirty victim).
@@ -375,15 +376,14 @@ timeout's read takes the stamp port of its tracker bank from the sweep
 
 The pick's tracker ID is the late net of the tracker ports, because it
 leaves the arbitration and reaches both tracker banks. It drives only the
-entry address, which is the ID less the bank's first ID. Select decodes the bank of
-every source's tracker ahead of the grant, so each bank's entry read
-enable is an AND-OR of the grants. The stamp read of the candidate is
-always for the timeout in its bank's offer register, and select flags a
-timeout pick per bank, so the stamp address is that register or the
-lookup-side address, chosen by the flag. A timeout in the lookup or skid
-entry was taken earlier and is no longer in the offer register, so its
-stamp is read at its own tracker, which passes the choice of the register
-that the port serves.
+entry address, which is the ID less the bank's first ID. Select decodes the
+bank of every source's tracker ahead of the grant, so each bank's entry read
+enable is an AND-OR of the grants. The stamp read of the candidate is always
+for the timeout in its bank's offer register, and select flags a timeout
+pick per bank, so the stamp address is that register or the lookup-side
+address, chosen by the flag. A timeout in the lookup or skid entry was taken
+earlier and is no longer in the offer register, so its stamp is read at its
+own tracker, which passes the choice of the register that the port serves.
 
 The following ports do not meet the rule in full, and each keeps the
 margin with its late signal placed as described.
@@ -620,7 +620,7 @@ defined result for every event.
 
 Some fields are defined for some events only. The engine executes a valid
 row that uses such a field for an event that does not define it exactly as
-a row that is not valid (section 4.4): the key is logged with code 15, a
+a row that is not valid (section 4.4). The key is logged with code 15, a
 new event gets the error completion of its class, and an existing tracker
 is left unchanged to its timeout. No state, entry, filter, conflict unit or
 slot action of the row is carried out. The fields and the events that
@@ -653,12 +653,12 @@ LNK_SNP message            Any event but a response-class one
 
 The last two rows follow the queues that select checks for each class
 (section 3.3), so neither a snoop nor a response ever pushes into a request
-queue, and a response never into the link snoop queue. A response that
-needs a request sent raises a resend, whose request-class event sends it
-(the late CompData of a timed-out outbound tracker saves its state and
-sends its WriteBack that way). ``SLOT_VFREE`` frees the victim slot only when the tracker
-holds one, so on any other tracker it frees nothing and the row is carried
-out.
+queue, and a response never into the link snoop queue. A response that needs
+a request sent raises a resend, whose request-class event sends it (the late
+CompData of a timed-out outbound tracker saves its state and sends its
+WriteBack that way). ``SLOT_VFREE`` frees the victim slot only when the
+tracker holds one, so on any other tracker it frees nothing and the row is
+carried out.
 
 The check reads the event register of the table read stage and the table
 data, and its result is registered beside the entry. Execute therefore adds
@@ -717,15 +717,15 @@ read. That message must be a response or data message (section 9.3), which
 the table assembler checks.
 
 One release is applied a cycle, alternating between CompAcks and link
-releases. A link release is first taken from the transmitter into a
-register of the engine, and is checked and applied from there, because
-the transmitter reads it out of its queue late in the cycle. A CompAck at
-the head of the fabric response source is checked against its tracker's
-arming from a register, one cycle after it reaches the head, and neither
-select nor the release takes it before then. The check is repeated when the
-tracker is written or freed in that cycle. A release fires only when no event from lookup to commit names its
-tracker as given in section 3.5, and while the conflict unit has no list
-job queued (section 7.2). While a release waits,
+releases. A link release is first taken from the transmitter into a register
+of the engine, and is checked and applied from there, because the
+transmitter reads it out of its queue late in the cycle. A CompAck at the
+head of the fabric response source is checked against its tracker's arming
+from a register, one cycle after it reaches the head, and neither select nor
+the release takes it before then. The check is repeated when the tracker is
+written or freed in that cycle. A release fires only when no event from
+lookup to commit names its tracker as given in section 3.5, and while the
+conflict unit has no list job queued (section 7.2). While a release waits,
 select takes no event, because the line of the released tracker is not known
 without a tracker read. Every release is traced. It rides in the record of
 the commit of its cycle (``rel_vld`` and ``rel_trk``) and is applied after
@@ -758,12 +758,11 @@ finishes the encode.
 An entry is entered at commit with its line address, as holder or as
 non-holder. A request that waits is entered as a non-holder, so that it has
 its line address when the lock reaches it. A new snoop that parks is entered
-as a non-holder in the same commit, because its row keeps the tracker, so the
-line address is in its flops when a release makes it the holder. A tracker
-is entered once. A
-woken snoop that finds its line free and is kept by its row is entered
-again as holder. Only request trackers can wait. Only inbound request and
-snoop entries can park.
+as a non-holder in the same commit, because its row keeps the tracker, so
+the line address is in its flops when a release makes it the holder. A
+tracker is entered once. A woken snoop that finds its line free and is kept
+by its row is entered again as holder. Only request trackers can wait. Only
+inbound request and snoop entries can park.
 
 The state kept for every entry is given in the following table, at full
 size. Fields written only by the operation on their own entry are clocked
@@ -998,15 +997,15 @@ following cycle. An entry is due when it is valid, stamped and not spent,
 its age is at least the timeout limit, and it was neither written nor freed
 in the cycle of the read or of the judgement. The read port belongs to the
 sweep except when the engine issues the entry read of a timeout event (see
-below), and the sweep then repeats its word. A due entry that
-finds the offer register full stops the sweep, which reads the entry again
-until the register takes it. The entry held in the offer register is never
-due. Its spent bit is set only at the edge that ends its take, so without
-this rule the register could load it again in the cycle of the take and
-raise the timeout twice. A full pass takes one cycle per entry (32 cycles
-for the reduced outbound bank, 144 for the full inbound bank), so a timeout
-is raised at most one pass after its age reaches the limit, plus the time
-that earlier due entries wait for select.
+below), and the sweep then repeats its word. A due entry that finds the
+offer register full stops the sweep, which reads the entry again until the
+register takes it. The entry held in the offer register is never due. Its
+spent bit is set only at the edge that ends its take, so without this rule
+the register could load it again in the cycle of the take and raise the
+timeout twice. A full pass takes one cycle per entry (32 cycles for the
+reduced outbound bank, 144 for the full inbound bank), so a timeout is
+raised at most one pass after its age reaches the limit, plus the time that
+earlier due entries wait for select.
 
 An age of 15 or more counts as 15. The sweep sets the entry's old bit when
 it judges an age of 15 or more, and a state write clears it, so a stamp
@@ -1039,22 +1038,20 @@ number has wrapped in the meantime.
 
 The engine applies one rule to a stale timeout. A timeout event carries its
 age epoch (in the ``id`` field), and lookup drops it when the entry's epoch
-has moved on. The entry read that select and lookup issue for the event
-also reads the stamp of the same entry, with priority over the sweep, and
-the stamp arrives with the entry. The engine flags a timeout read from the
-event that its read port serves. For select's candidate the flag is given
-per bank and the stamp address is the bank's offer register, which holds
-the candidate's tracker. For an event in the lookup or skid entry the
-address is that entry's own tracker. The stamp read therefore always
-belongs to the event served, whatever the bank offers or was last taken
-from it.
-Lookup drops the event when that stamp differs from the carried epoch, or
-when a state write of the tracker committed in the cycle of the read, which
-returns the old word. The interlock of section 3.4 holds the
-event while an older event of its tracker is in table read, execute or
-commit, so every write before the decision is seen. A dropped timeout
-retires without a transition. It was logged when select took it, and it
-stays logged.
+has moved on. The entry read that select and lookup issue for the event also
+reads the stamp of the same entry, with priority over the sweep, and the
+stamp arrives with the entry. The engine flags a timeout read from the event
+that its read port serves. For select's candidate the flag is given per bank
+and the stamp address is the bank's offer register, which holds the
+candidate's tracker. For an event in the lookup or skid entry the address is
+that entry's own tracker. The stamp read therefore always belongs to the
+event served, whatever the bank offers or was last taken from it. Lookup
+drops the event when that stamp differs from the carried epoch, or when a
+state write of the tracker committed in the cycle of the read, which returns
+the old word. The interlock of section 3.4 holds the event while an older
+event of its tracker is in table read, execute or commit, so every write
+before the decision is seen. A dropped timeout retires without a transition.
+It was logged when select took it, and it stays logged.
 
 The sweep also decides escalation. A request tracker (outbound, or inbound
 request) that is valid and stamped with an age at or above the escalation
@@ -1153,18 +1150,18 @@ The filter has two banks chosen by the parity of the set index, with every
 way in its own RAM, so a way write touches one RAM and no read-modify-write
 is needed. The parity spreads lines that share their low set bit, which
 homes interleave on. An 8-entry write buffer merges writes to one way,
-forwards to lookups and drains into an idle bank. After reset a sweep writes every way invalid, and
-the engine admits nothing until it ends.
+forwards to lookups and drains into an idle bank. After reset a sweep writes
+every way invalid, and the engine admits nothing until it ends.
 
 8.1 Data buffer
 ---------------
 
 The data buffer holds every slot as two beats in six single-port RAMs: three
 banks of consecutive slots, each with one RAM for beat 0 and one for beat 1.
-In the reduced set a bank holds 16 slots, a quarter of each
-fakeram7_64x256. The buffer keeps no valid bit for a beat. A read is granted without a
-check of the beat, because the write ports have fixed timing and every read
-is issued well after the write of its beat, as shown below.
+In the reduced set a bank holds 16 slots, a quarter of each fakeram7_64x256.
+The buffer keeps no valid bit for a beat. A read is granted without a check
+of the beat, because the write ports have fixed timing and every read is
+issued well after the write of its beat, as shown below.
 
 Four streams use the RAMs, each at most one beat a cycle. They are listed in
 the following table.
@@ -1195,21 +1192,20 @@ enables are formed from the grants.
 5. Reads, taking turns between the two read ports when both want one RAM.
 
 A write port sends beat 0 and beat 1 of a message in order and never puts
-another message's beat between them, so its beats alternate between the beat 0
-and the beat 1 RAMs. A fabric beat is staged when a link beat of the same
+another message's beat between them, so its beats alternate between the beat
+0 and the beat 1 RAMs. A fabric beat is staged when a link beat of the same
 beat number is written in that cycle, in any bank, when a waiting read takes
-its RAM, or when the staged beat ahead of it is written in that cycle. In the
-next cycle the link beat has the other beat number, so the staged beat is
-written. After a read took its
-RAM it can lose once more to a link beat and is written one cycle later. The
-staging register therefore never holds more than one beat, and a fabric beat is
-written at most two cycles after it is presented. At most one fabric beat
-is written a cycle, staged or fresh, and never with the beat number of the
-link beat written beside it. The three beat 0 RAMs therefore share one write
-bus and the three beat 1 RAMs another, and each bus carries the link beat or
-the fabric beat. The staging register is loaded only when a beat is staged,
-through a clock gate of its own (section 8.3), so its flops need no hold
-multiplexer.
+its RAM, or when the staged beat ahead of it is written in that cycle. In
+the next cycle the link beat has the other beat number, so the staged beat
+is written. After a read took its RAM it can lose once more to a link beat
+and is written one cycle later. The staging register therefore never holds
+more than one beat, and a fabric beat is written at most two cycles after it
+is presented. At most one fabric beat is written a cycle, staged or fresh,
+and never with the beat number of the link beat written beside it. The three
+beat 0 RAMs therefore share one write bus and the three beat 1 RAMs another,
+and each bus carries the link beat or the fabric beat. The staging register
+is loaded only when a beat is staged, through a clock gate of its own
+(section 8.3), so its flops need no hold multiplexer.
 
 The read of a beat is safe from the following bounds on its write.
 
@@ -1231,15 +1227,14 @@ left out of synthesis.
 
 A read beat is returned one cycle after its grant, and only in that cycle.
 Each read port keeps the RAM of its grant as a one-hot register loaded in
-every cycle, which picks the returned beat out of the six RAM outputs through
-one AND-OR level. The fabric egress port
-is busy from the grant of beat 0 until beat 1 has been read, and frees the
-slot after beat 1 when the message asks for it. The link transmitter has one
-output register and no beat queue. It reads the next beat while the output
-register is still full and drops the returned beat when the link has not
-taken the register by then. A dropped beat is read again, so its slot is
-freed by the transmitter once beat 1 has been loaded into the output
-register.
+every cycle, which picks the returned beat out of the six RAM outputs
+through one AND-OR level. The fabric egress port is busy from the grant of
+beat 0 until beat 1 has been read, and frees the slot after beat 1 when the
+message asks for it. The link transmitter has one output register and no
+beat queue. It reads the next beat while the output register is still full
+and drops the returned beat when the link has not taken the register by
+then. A dropped beat is read again, so its slot is freed by the transmitter
+once beat 1 has been loaded into the output register.
 
 8.2 Link transmit order
 -----------------------
@@ -1379,14 +1374,14 @@ through the fabric write port of rw_dbuf in the next cycle. The port takes
 one beat a cycle and must never refuse one, because the staging register is
 the only beat storage. The event of a message is queued once its beat 1 has
 left the staging register, in a head-register queue of FAB_DAT_Q / 2
-entries. The data buffer may hold a beat in its own write staging for two cycles,
-which ends before the event's commit, so an event that reaches select first
-never reads stale data (section 8.1). Both credits of a message
+entries. The data buffer may hold a beat in its own write staging for two
+cycles, which ends before the event's commit, so an event that reaches
+select first never reads stale data (section 8.1). Both credits of a message
 are returned when select takes its event. The loop of a beat 1 is 4 cycles
-(staging, write and event queue, pop, credit) plus one for the second
-credit pulse, and that of beat 0 one cycle more. With one cycle of fabric
-delay a beat holds its credit for at most 7 cycles, so 8 beat credits keep
-one beat a cycle flowing.
+(staging, write and event queue, pop, credit) plus one for the second credit
+pulse, and that of beat 0 one cycle more. With one cycle of fabric delay a
+beat holds its credit for at most 7 cycles, so 8 beat credits keep one beat
+a cycle flowing.
 
 9.3 Output queues
 -----------------
@@ -1494,9 +1489,9 @@ are given in the following table.
 ==========  =======  ========================================================
 Unit        Budget   Main content
 ==========  =======  ========================================================
-rw_cfl      44,000   Address CAM over every tracker (272 x 40 address flops
-                     with their hold multiplexers alone take 21,760), holder,
-                     queued, wake and park bits
+rw_cfl      44,000   Address CAM over every tracker (272 x 40 gated address
+                     flops and their compare gates alone take 21,760),
+                     holder, queued, wake and park bits
 rw_fab_if   17,000   Fabric queues of section 9, staging and credits
 rw_vca      14,500   Four VC queues, credits and arbitration
 rw_lnk_if   14,000   Flit packing and unpacking
