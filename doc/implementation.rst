@@ -9,9 +9,9 @@ The bridge is implemented with the stock OpenROAD flow for ASAP7. One flow
 configuration (``syn/config.mk``) and one constraint file
 (``syn/rw_ccb.sdc``) serve synthesis, layout and the gate-level checks.
 Synthesis times the full size set before placement. Layout runs the reduced
-size set (32 trackers of each kind, a 4K-entry filter and 48 data buffer
-slots), selected with ``RW_SIZE=reduced``, which defines ``RW_REDUCED`` for
-the whole build.
+size set (32 outbound and 32 inbound request trackers, a 4K-entry filter and
+48 data buffer slots), selected with ``RW_SIZE=reduced``, which defines
+``RW_REDUCED`` for the whole build.
 
 Every RAM wrapper instance states its storage, and an array that is a macro
 at full size is a macro at reduced size too (microarchitecture
@@ -210,17 +210,17 @@ splits the path at the port of rw_sf and times each part against the port
 budget of section 3, so the whole path is timed only by ``make pnr``.
 
 Five units have been laid out at the reduced size with ``make pnr-unit
-UNIT=<name>``, on a machine shared with other builds, which lengthened every
-run. rw_vca and rw_lnk_if were laid out with the constraints of section 3
-(4 threads), and rw_sf with the same constraints on 3 threads, from the
-revision before its write buffer stopped keeping a flopped copy of every
-forwarded way. rw_csr and rw_otrk were laid out one revision earlier, with the port delays
-counted from a virtual clock that arrived 100 ps late and the same hold
-uncertainty (2 threads). Their RTL has not changed since in a way that
-touches these units' logic, except that the load rule of the table was
-added to rw_csr later. All five pass every sign-off check. Their figures,
-as printed by the sign-off report and the flow's time log, are given in the
-following table.
+UNIT=<name>``, on a machine shared with other builds, which lengthened
+every run. rw_vca and rw_lnk_if were laid out with the constraints of
+section 3 (4 threads), and rw_sf with the same constraints on 3 threads,
+from the revision before its write buffer stopped keeping a flopped copy
+of every forwarded way. rw_csr and rw_otrk were laid out one revision
+earlier, with the port delays counted from a virtual clock that arrived
+100 ps late and the same hold uncertainty (2 threads). Their RTL has not
+changed since in a way that touches these units' logic, except that the
+load rule of the table was added to rw_csr later. All five pass every
+sign-off check. Their figures, as printed by the sign-off report and the
+flow's time log, are given in the following table.
 
 =====================================  ============  ============  ============  ============  ============
 Figure                                 rw_csr        rw_otrk       rw_vca        rw_lnk_if     rw_sf
@@ -266,12 +266,12 @@ Signal nets                            22,722                 Sign-off report
 Unrouted nets                          0                      Sign-off report
 Router DRC violations                  0                      Sign-off report
 Logic cells after layout               22,908                 Sign-off report
-Logic cell area                        3,809.6 um2                                             Sign-off report
+Logic cell area                        3,809.6 um2            Sign-off report
 Clock gates (ICGx1_ASAP7_75t_R)        72                     Sign-off report
-Worst setup slack, WC                  -9.7 ps                                                 Sign-off report
-Worst setup slack, BC                  +702.9 ps                                               Sign-off report
-Worst hold slack, WC                   +69.6 ps                                                Sign-off report
-Worst hold slack, BC                   +8.3 ps                                                 Sign-off report
+Worst setup slack, WC                  -9.7 ps                Sign-off report
+Worst setup slack, BC                  +702.9 ps              Sign-off report
+Worst hold slack, WC                   +69.6 ps               Sign-off report
+Worst hold slack, BC                   +8.3 ps                Sign-off report
 Logic cells after synthesis            19,872                 Flow log
 Gated clock nets built by CTS          72, 40 flops each      Flow log
 Hold buffers inserted after CTS        1,864                  Flow log
