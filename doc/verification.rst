@@ -32,7 +32,8 @@ The FIFO and credit proofs set the unit parameters directly, at depths that
 the design instantiates. The FIFO data width is 4 bits, because the FIFOs
 never look at their data. The proofs of rw_dbuf_alloc, rw_trk_bank, rw_vca
 and rw_sf compile rw_cfg_pkg with ``RW_SMALL`` defined, which selects the
-counts in the following table. Every value derived from them is computed as in the design package.
+counts in the following table. Every value derived from them is computed as
+in the design package.
 
 ==============  =======  =========================================
 Parameter       Proof    Note
@@ -206,8 +207,8 @@ formal folder, so it is reported as known and does not fail the target.
 Bugs B12 and B21 are listed as misses. The unit proofs take about four
 minutes. The engine row-class file took 446 s on two jobs before the load
 rule and the stale-timeout checks, and 1,185 s with them on a loaded
-machine (section 7.3).
-``make formal-cal`` reports a listed miss in the same way.
+machine (section 7.3). ``make formal-cal`` reports a listed miss in the
+same way.
 
 6. Open Items
 =============
@@ -267,16 +268,18 @@ a_row_err,           both    A row with an error code is logged with it, and a
 a_bad_err                    row executed as not valid with code 15
 a_trc_sf,            both    The record's filter and free fields match the
 a_trc_free                   ports
-a_ev_key, a_ev_row   proof   The key is ``{state, code}`` from section 3.2, and
-                             the record carries the symbolic row
+a_ev_key, a_ev_row   proof   The key is ``{state, code}`` from
+                             microarchitecture section 3.2, and the record
+                             carries the symbolic row
 a_ev_bad             proof   The record is marked as an invalid row exactly
                              when the row is not valid or not defined for the
                              event (microarchitecture specification, section
                              4.5)
 a_ev_trk, a_ev_addr  proof   The record names the event's tracker and line
-a_ev_oq_vld,         proof   Queues, and every field of section 4.2 and
-a_ev_oq_fields               conventions 5, 7, 18 and 21 of the protocol
-                             specification that is defined for the row
+a_ev_oq_vld,         proof   Queues, and every field of microarchitecture
+a_ev_oq_fields               section 4.2 and conventions 5, 7, 18 and 21 of
+                             the protocol specification that is defined for
+                             the row
 a_ev_st,             proof   Next state, its target and ``frel``, and no other
 a_ev_st_none                 state write
 a_ev_free, a_ev_ret  proof   Free of an existing tracker exactly under t_free,
@@ -287,8 +290,9 @@ a_ev_wr_hold         proof   A new event that saves under t_hold and finds a
                              holder writes the holder's entry
 a_ev_wake            proof   Parked entries woken exactly under ``wake`` or
                              SF_VICDONE
-a_ev_sf_vld,         proof   Filter written exactly as sections 4.3 and 4.5
-a_ev_sf_ent                  define, with its set, way and entry
+a_ev_sf_vld,         proof   Filter written exactly as microarchitecture
+a_ev_sf_ent                  sections 4.3 and 4.5 define, with its set, way
+                             and entry
 a_ev_err             proof   Error code, key and tracker logged
 a_ev_retired         proof   The record leaves within five cycles of the take,
                              unless the event is a stale timeout
@@ -336,12 +340,13 @@ CAM and filter                  Hit, holder, hit way and entry, and allocation
                                 or stale, filter always ready. A victim
                                 offered is valid, unpinned and not pending.
 Fast release                    None armed and none offered
-Hardware cases                  None of section 3.4: no idle or woken holder
-                                for a request, no holder with its response
-                                flag for a snoop, no pending way, a way for
-                                every allocating request, no peer loss for
-                                new events
-Key                             The key of section 3.2 is the symbolic index
+Hardware cases                  None of microarchitecture section 3.4. No
+                                idle or woken holder for a request, no holder
+                                with its response flag for a snoop, no
+                                pending way, a way for every allocating
+                                request, no peer loss for new events
+Key                             The key of microarchitecture section 3.2 is
+                                the symbolic index
 Load rule                       No row that the load rule refuses
                                 (microarchitecture specification, section
                                 4.5), because the register block never writes
@@ -351,17 +356,17 @@ Load rule                       No row that the load rule refuses
 The rule reads the entry alone, so the rows whose meaning depends on the
 event stay in the proof. Those that the engine carries out as defined (a
 t_hold row without a holder, a filter operation on a new event without a
-filter hit, t_alloc on an existing tracker, SLOT_VFREE on a tracker
-without a victim slot) are checked against their defined result, and those
-that are not defined for the event against the transition of an invalid
-row. The specification model states the second set in its own terms, from
-the event's source, tracker kind and holder, and does not share the
-engine's check. The harness has no wake or replay, so the cases of that
-table which only a woken event reaches are not checked here. The conflict
-unit's operations are not checked by these proofs, so t_wait and t_park
-would show no failure here even if the engine mishandled them. The
-eviction task further narrows its link events to the rows that take a
-victim or finish one, which the request and response tasks also check.
+filter hit, t_alloc on an existing tracker, SLOT_VFREE on a tracker without
+a victim slot) are checked against their defined result, and those that are
+not defined for the event against the transition of an invalid row. The
+specification model states the second set in its own terms, from the event's
+source, tracker kind and holder, and does not share the engine's check. The
+harness has no wake or replay, so the rows of the table of microarchitecture
+section 4.5 that only a woken event reaches are not checked here. The
+conflict unit's operations are not checked by these proofs, so t_wait and
+t_park would show no failure here even if the engine mishandled them. The
+eviction task further narrows its link events to the rows that take a victim
+or finish one, which the request and response tasks also check.
 
 7.3 Tasks and depth
 -------------------
@@ -372,20 +377,21 @@ take (select, lookup, table read, execute and commit), and the enable comes
 at step 4, so the depth checks every take from step 4 to step 6. The engine
 holds no other event, so no interlock or replay can lengthen the path. A
 stale timeout is checked for no record and no write in every step after its
-take. Each task has a ``_cover`` twin that must reach a checked record of a
-row carried out, of an invalid row and of a valid row that is not defined
-for its event, and ``timeout_cover`` must also reach a stale timeout five
-cycles after its take, when its record would have left. All six pass.
+take. Each of the six tasks req, snp, rsp, evict, timeout and peerlost has a
+``_cover`` twin that must reach a checked record of a row carried out, of an
+invalid row and of a valid row that is not defined for its event, and
+``timeout_cover`` must also reach a stale timeout five cycles after its
+take, when its record would have left. All six cover twins pass.
 
 The results below are from the fifteen tasks of ``formal/pe_row.sby``, run
 with the sby command of ``make formal`` two at a time on a machine shared
-with other jobs, with the ten kinds of the load rule as the only
-assumption on the row. Each time is the task's own elapsed time as sby
-reports it. All fifteen passed, and the cover twins, at depth 12 as well,
-took between 77 s and 118 s. The SVA twins passed in the 101 reduced
-top-level runs (every test listed for the reduced set and every model
-case), and the engine bench passed its 22 tests. The full-size and
-three-socket sets were not run for this change.
+with other jobs, with the ten kinds of the load rule as the only assumption
+on the row. Each time is the task's own elapsed time as sby reports it. All
+fifteen passed, and the cover twins, at depth 12 as well, took between 77 s
+and 118 s. The SVA twins passed in the 101 reduced top-level runs (every
+test listed for the reduced set and every model case), and the engine bench
+passed the 22 tests that it had then. The full-size and three-socket sets
+were not run for this change.
 
 ===========  ========================================  ======  =============
 Task         Events                                    Depth   Result, s
@@ -624,11 +630,12 @@ allows every entry of the bank to come due in one tick and to wait for the
 sweep and the offers of all the others. The slack is 24,467 cycles for an
 outbound tracker and 27,523 for the others at full size, 6,131 and 7,659
 reduced. Where TO_EPOCH.CYCLES is below the stamp-wrap condition of that
-section, the bound grows by 256 epochs, as the window does. With the reset values of the registers the limit is 61,440 cycles.
-The check shadows the settings from APB writes to TO_EPOCH, TO_LIMIT and
-CTRL. A write to any of them restarts every count, and nothing is counted
-while the engine is stopped or either setting is zero, because no timeout
-is raised then.
+section, the bound grows by 256 epochs, as the window does. With the reset
+values of the registers, TO_LIMIT.TO x TO_EPOCH.CYCLES is 61,440 cycles. The
+check shadows the settings from APB writes to TO_EPOCH, TO_LIMIT and CTRL. A
+write to any of them restarts every count, and nothing is counted while the
+engine is stopped or either setting is zero, because no timeout is raised
+then.
 
 A tracker whose timeout was taken waits for its late answer or for peer
 loss, which only the peer or a home can bound. It is excused until its next
