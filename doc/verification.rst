@@ -505,26 +505,28 @@ yet a row of the calibration table.
 
 The row-class proofs take one event at a time, so interlocks, holds and the
 order of transitions are left to the simulations and to the consistency
-checks. Wakes, resends, fast release, the hardware cases of section 3.4 and
-the completions after peer loss are assumed away. The error completions of
-invalid rows are checked for queue, opcode, state and poison only. No
-next-state or tracker-action fault of the commit stage is in the
-calibration, because the mutation list holds none and the stage bodies are
-not read for this work. The protocol correctness of the shipped table stays
-with the rumur model and the simulations. The load rule is assumed here,
-not proved, and is read from the engine package, so a rule that refused
-more rows than it must would hide them from these proofs. Its breadth is
-checked only by ``make test-table`` and the register bench, which load a
-row of each kind and a row just outside it, and expect the first refused
-and the second accepted. The register block's refusal is checked by the
-register bench (test ``refuse``) and by its assertions
-``a_refused_not_written`` and ``a_refused_stops_engine`` in every
-testbench build. Rows that are undefined only for a woken or replayed
-event are not checked, because the harness takes no wake and the engine
-bench (test ``undef_rows``) loads such rows for new events and responses
-only. A response-class row that sends a request message is carried out
-without a check of its queue (microarchitecture specification, section
-4.5).
+checks. Wakes, resends, fast release, the hardware cases of
+microarchitecture section 3.4 and the completions after peer loss are
+assumed away. The error completions of invalid rows are checked for queue,
+opcode, state and poison only. No next-state or tracker-action fault of the
+commit stage is in the calibration, because the mutation list holds none and
+the stage bodies are not read for this work. The protocol correctness of the
+shipped table stays with the rumur model and the simulations. The load rule
+is assumed here, not proved, and is read from the engine package, so a rule
+that refused more rows than it must would hide them from these proofs. Its
+breadth is checked only by ``make test-table`` and the register bench, which
+load a row of each kind and a row just outside it, and expect the first
+refused and the second accepted. The register block's refusal is checked by
+the register bench (test ``refuse``) and by its assertions
+``a_refused_not_written`` and ``a_refused_stops_engine`` in every testbench
+build. Rows that are undefined only for a woken or replayed event are not
+checked by the proofs, because the harness takes no wake. The engine bench
+loads undefined rows for new events and responses (test ``undef_rows``), and
+for a resend, a woken snoop entry and an inbound request woken on the snoop
+port (test ``undef_wakes``). The specification module checks a
+response-class row that sends a request message as a row that is not defined
+for its event, as the engine executes it (microarchitecture specification,
+section 4.5).
 
 8. Consistency and Bounded Response
 ===================================
