@@ -51,7 +51,7 @@ The following are built and in the repository.
 - A conflict unit whose CAM address entries and park records are clocked
   through one ASAP7 integrated clock gate per entry (`rw_cg`).
 - Tracker ages kept as epoch stamps in a register file, and one rule for a
-  stale timeout: lookup drops it when its tracker's epoch has moved on. A
+  stale timeout, which lookup drops when its tracker's epoch has moved on. A
   timeout is raised within a window after its limit that the interface
   specification states (section 7.2) and the trace check applies to every
   timeout of the tests.
@@ -74,12 +74,12 @@ The following are built and in the repository.
   retired transition through the trace port.
 - Unit benches of the engine, the conflict unit, the link interface with the
   VC arbiter, the register block, the RAM wrappers and the clock gate.
-- SymbiYosys proofs at small sizes: port FIFOs, credits, slot allocator,
-  tracker banks, VC arbiter and filter; the engine checked row class by row
-  class against a specification module with a symbolic table row; filter
-  write-then-read, tracker offers and bounded response. Every property also
-  runs as SVA in every testbench build, and known bugs put back into copies
-  of the RTL calibrate the proofs.
+- SymbiYosys proofs at small sizes of the port FIFOs, credits, slot
+  allocator, tracker banks, VC arbiter and filter, of the engine row class
+  by row class against a specification module with a symbolic table row,
+  and of filter write-then-read, tracker offers and bounded response. Every
+  property also runs as SVA in every testbench build, and known bugs put
+  back into copies of the RTL calibrate the proofs.
 - Line, branch and cover point coverage of the reduced two- and
   three-socket tests.
 - Mutation runs of one-line RTL faults (`dv/mutants/mutants.tsv`, deliberate
@@ -161,7 +161,7 @@ The following targets run outside CI.
 | `make pnr`, `make pnr-unit UNIT=<module>` | Lays out the reduced set, whole or one unit, through the stock OpenROAD flow and prints the sign-off figures (implementation document, section 4) |
 | `make pnr-units` | Lays out every unit in turn at the reduced size, resuming after the last finished unit, and prints the sign-off figures, wall time and peak memory of all units in one table (`make pnr-summary` prints the table alone) |
 | `make gate` | Synthesizes the reduced set, checks from X in Icarus that every control output is known after reset, and runs two top-level tests on the netlist from random initial values at three seeds |
-| `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture section 10.3) |
+| `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture specification, section 10.3) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
 | `make formal` | Runs every SymbiYosys proof (formal verification document); CI runs it too |
 | `make formal-cal` | Applies each known bug of `formal/rw_fv_bugs.tsv` to a copy of the RTL and checks that its proof fails |
@@ -248,9 +248,9 @@ every build without failing it.
   on the path from a filter RAM's read data through the way compare and
   lookup's table index to the table RAM's read address. Its last net is the
   unbuffered address bit that reaches all eight table macros (289 ps before
-  placement). `make synth` on the tracker read ports that take their
-  address from flops of their own bank, before the filter's write-buffer
-  change, gave +265.6 ps into macro pins. The write buffer now reads a forwarded way
+  placement). `make synth` on the tracker read ports that take their address
+  from flops of their own bank, before the filter's write-buffer change,
+  gave +265.6 ps into macro pins. The write buffer now reads a forwarded way
   from its entry in the result cycle, which saves about 950 cells and puts
   an entry select into this path. The table index is the one read address
   that section 3.6 allows to be formed from RAM and CAM results.
