@@ -141,8 +141,7 @@ Port                    Dir  Type (bits)          Description
 ---------
 
 The trace port exists only when ``RW_TRACE`` is defined (the verification
-build). It is listed in the following table and
-described in section 10.
+build). It is listed in the following table and described in section 10.
 
 ======================  ===  ===================  =============================
 Port                    Dir  Type (bits)          Description
