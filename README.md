@@ -122,7 +122,7 @@ change touches.
 
 `.ci/run` on a clean clone with an empty HOME took 68 min 26 s held to two
 cores of the build machine (`taskset -c 0,1`) and 35 min 10 s held to six,
-both measured on 2026-12-21 while the other run shared the machine. Its
+both measured on 2026-12-21 while another run shared the machine. Its
 stages are given in the following table.
 
 | Stage | Two cores | Six cores |
