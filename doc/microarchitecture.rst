@@ -588,8 +588,8 @@ The opcodes that each queue carries are given in the following table.
 ====================  ========================================================
 Queue                 Opcodes
 ====================  ========================================================
-FAB_REQ               ReadShared, ReadUnique, CleanUnique, WriteBack
-LNK_REQ               ReadShared, ReadUnique, CleanUnique, WriteBack, Evict
+FAB_REQ               RdShared, RdUnique, CleanUnique, WriteBack
+LNK_REQ               RdShared, RdUnique, CleanUnique, WriteBack, Evict
 FAB_SNP, LNK_SNP      SnpShared, SnpUnique
 FAB_RSP               Comp, WrGo, SnpRsp, CompAck, ErrRsp
 LNK_RSP               Comp, WrGo, SnpRsp, CompAck, OwnedLocal, Stale, ErrRsp
