@@ -6,13 +6,12 @@ Rockwood-CCB Microarchitecture
 ========================
 
 The bridge is built from eleven units, with the protocol engine (rw_pe) at
-the center.
-Every message that enters the bridge is decoded by rw_fab_if or rw_lnk_if
-into one engine event (``rw_evt_t``). The engine looks up the transition,
-writes the trackers, the filter and the CAM, and pushes up to two outgoing
-messages (``rw_omsg_t``) into the output queues. Data never passes through
-the engine. It is written into data buffer slots by the receivers and read
-out by the transmitters.
+the center. Every message that enters the bridge is decoded by rw_fab_if or
+rw_lnk_if into one engine event (``rw_evt_t``). The engine looks up the
+transition, writes the trackers, the filter and the CAM, and pushes up to
+two outgoing messages (``rw_omsg_t``) into the output queues. Data never
+passes through the engine. It is written into data buffer slots by the
+receivers and read out by the transmitters.
 
 The connections between the units are listed in the following table.
 
