@@ -292,11 +292,13 @@ every build without failing it.
   resends with two request trackers only (protocol specification, section
   10.2). Select takes the sources of a class in any order there, with a
   starvation limit of 1, and neither run queues two list jobs at once.
-- The row-class proofs take one event at a time with no wake, resend or
-  fast release, so known bug B21 is missed. The filter proofs are bounded
-  (depths 8 and 10) and miss B12 at depth 8, and the slot offer proof is
-  bounded at depth 8. Slots are not checked on the trace, because the slot
-  freed by the read of link data is not in the trace record.
+- The row-class proofs take one event at a time with no wake, resend or fast
+  release, so known bug B21 is missed. The filter proofs are bounded (depths
+  8 and 10) and miss B12 at depth 8, the slot offer proof is bounded at
+  depth 8, and the VC arbiter's properties are proved to depth 16 only (its
+  bounded-response property is proved by PDR). Slots are not checked on the
+  trace, because the slot freed by the read of link data is not in the trace
+  record.
 - `dr34_timeout_realloc` reaches the DR-34 drop (`c_dr34_realloc_drop`)
   only with the end of its credit hold placed to the cycle (669 to 673 of
   its timeline), because the answer that frees the snoop-to-peer entry must
