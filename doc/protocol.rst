@@ -237,9 +237,9 @@ never answered.
 5. Races
 ========
 
-The rules below decide what happens when events meet on one line. They
-take rules R1 to R5 of the architecture and add what the protocol model and
-the random tests required.
+The rules below decide what happens when events meet on one line. The
+first five were set with the architecture, and the protocol model and the
+random tests added the rest.
 
 * R1. Requests wait for the line lock. A snoop never waits for a request to
   be granted. It is parked only on events that arrive without any request
