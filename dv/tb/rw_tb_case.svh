@@ -59,6 +59,16 @@ class rw_tb_case;
     int     step;
   } quiesce_t;
 
+  // A response or data header that the faulty peer sends to one bridge,
+  // naming a free tracker of the given kind
+  typedef struct {
+    longint   at;
+    int       bridge;
+    rw_kind_e kind;
+    rw_op_e   op;
+    rw_addr_t addr;
+  } fault_t;
+
   // A (state, event) pair that the trace of one socket must show, or must
   // never show
   typedef struct {
@@ -75,6 +85,7 @@ class rw_tb_case;
   hold_t holds[$];
   hold_t stalls[$];
   quiesce_t quiesces[$];
+  fault_t faults[$];
   delay_t delays[$];
   deadline_t deadlines[$];
   state_t states[$];
@@ -192,6 +203,36 @@ class rw_tb_case;
       "evict": op = AOP_EVICT;
       "store": op = AOP_STORE;
       default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  static function bit tracker_kind(string word, output rw_kind_e kind);
+    kind = KIND_OTRK;
+    case (word)
+      "out":     kind = KIND_OTRK;
+      "in":      kind = KIND_ITRK;
+      "snp_out": kind = KIND_SNP_OUT;
+      "snp_in":  kind = KIND_SNP_IN;
+      default:   return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Opcodes of the link response and data VCs
+  static function bit answer_op(string word, output rw_op_e op);
+    op = OP_COMP;
+    case (word)
+      "comp":       op = OP_COMP;
+      "wrgo":       op = OP_WR_GO;
+      "snprsp":     op = OP_SNP_RSP;
+      "owned":      op = OP_OWNED_LOCAL;
+      "stale":      op = OP_STALE;
+      "errrsp":     op = OP_ERR_RSP;
+      "compdata":   op = OP_COMP_DATA;
+      "snprspdata": op = OP_SNP_RSP_DATA;
+      "wrdata":     op = OP_WR_DATA;
+      default:      return 1'b0;
     endcase
     return 1'b1;
   endfunction
@@ -442,6 +483,25 @@ class rw_tb_case;
         quiesces.push_back(entry);
         return 1'b1;
       end
+      "fault": begin
+        fault_t entry;
+        if (words.size() != 6) begin
+          return 1'b0;
+        end
+        return number(
+            words[1], entry.at
+        ) && field(
+            words[2], "s", BRIDGES, entry.bridge
+        ) && tracker_kind(
+            words[3], entry.kind
+        ) && answer_op(
+            words[4], entry.op
+        ) && line_addr(
+            words[5], entry.addr
+        ) && push_fault(
+            entry
+        );
+      end
       "homedelay": begin
         delay_t entry;
         longint value;
@@ -633,6 +693,11 @@ class rw_tb_case;
     return 1'b1;
   endfunction
 
+  function bit push_fault(fault_t entry);
+    faults.push_back(entry);
+    return 1'b1;
+  endfunction
+
   function bit push_hold(hold_t entry);
     holds.push_back(entry);
     return 1'b1;
@@ -685,6 +750,7 @@ class rw_tb_case;
     $fclose(fd);
     steps.sort() with (item.at);
     states.sort() with (item.at);
+    faults.sort() with (item.at);
     return 1'b1;
   endfunction
 

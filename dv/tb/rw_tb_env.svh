@@ -71,6 +71,7 @@ class rw_tb_env;
   longint issued;
   int case_next;
   int state_next;
+  int fault_next;
   int stream_next;
   bit finished;
   bit failed_stall;
@@ -161,6 +162,7 @@ class rw_tb_env;
     issued       = 0;
     case_next    = 0;
     state_next   = 0;
+    fault_next   = 0;
     stream_next  = 0;
     finished     = 1'b0;
     failed_stall = 1'b0;
@@ -366,6 +368,10 @@ class rw_tb_env;
       );
       case_next++;
     end
+    while (fault_next < cs.faults.size() && cs.faults[fault_next].at <= ref_m.now - t0 &&
+           send_fault(cs.faults[fault_next])) begin
+      fault_next++;
+    end
     while (state_next < cs.states.size() && cs.states[state_next].at <= ref_m.now - t0) begin
       rw_tb_case::state_t want;
       rw_cst_e            got;
@@ -388,6 +394,82 @@ class rw_tb_env;
       end
       state_next++;
     end
+  endfunction
+
+  // The faulty peer names the highest free tracker of the kind that no
+  // earlier header of its own still waits on. Every record of every bridge
+  // is checked for its side from then on. A data message waits until no
+  // flit is in flight toward the bridge, and then writes the slot of an
+  // outbound tracker that still waits for its link data, which overwrites
+  // it later. The case keeps such trackers waiting for a read only, so no
+  // fabric data reaches the slot in between.
+  function bit send_fault(rw_tb_case::fault_t fault);
+    int       base [4];
+    int       size [4];
+    int       trk;
+    int       slot;
+    int       b;
+    rw_kind_e kind;
+    rw_op_e   op;
+    rw_lhdr_t hdr;
+    base[KIND_OTRK]    = OTRK_BASE;
+    base[KIND_ITRK]    = ITRK_BASE;
+    base[KIND_SNP_OUT] = SNP_OUT_BASE;
+    base[KIND_SNP_IN]  = SNP_IN_BASE;
+    size[KIND_OTRK]    = N_OTRK;
+    size[KIND_ITRK]    = N_ITRK;
+    size[KIND_SNP_OUT] = N_SNP_OUT;
+    size[KIND_SNP_IN]  = N_SNP_IN;
+    b                  = fault.bridge;
+    trk                = -1;
+    slot               = -1;
+    for (int index = size[fault.kind] - 1; index >= 0 && trk < 0; index--) begin
+      int id;
+      id = base[fault.kind] + index;
+      if (!trc[b].trk_active.exists(id) && !trc[b].fault_op.exists(id) &&
+          !trc[b].timed_out.exists(id)) begin
+        trk = id;
+      end
+    end
+    kind               = fault.kind;
+    op                 = fault.op;
+    if (trk < 0) begin
+      ref_m.error($sformatf("s%0d: no free tracker of kind %s for the faulty peer", b, kind.name()));
+      return 1'b1;
+    end
+    if (op >= OP_COMP_DATA) begin
+      if (link[b/2].pipe[(b%2 == 0) ? 1 : 0].size() > 0 || !link[b/2].idle_toward(b % 2)) begin
+        return 1'b0;
+      end
+      foreach (trc[b].slot_trk[index]) begin
+        if (!trc[b].slot_victim[index] && !trc[b].sunk.exists(index) &&
+            trk_kind(rw_trk_t'(trc[b].slot_trk[index])) == KIND_OTRK) begin
+          slot = index;
+        end
+      end
+      if (slot < 0) begin
+        ref_m.error($sformatf("s%0d: no slot waits for link data to take the faulty peer's data", b
+                    ));
+        return 1'b1;
+      end
+    end
+
+    hdr         = '0;
+    hdr.vld     = 1'b1;
+    hdr.vc      = (op >= OP_COMP_DATA) ? VC_DAT : VC_RSP;
+    hdr.op      = op;
+    hdr.addr    = fault.addr;
+    hdr.dst_trk = LTRK_W'(trk);
+    hdr.slot    = (slot < 0) ? '1 : LSLOT_W'(slot);
+    hdr.cst     = CST_I;
+    $display("[%0d] s%0d link: the peer sends %s to free tracker %0d (%s), slot %0d", ref_m.now,
+             b, op.name(), trk, kind.name(), slot);
+    for (int each = 0; each < BRIDGES; each++) begin
+      trc[each].side_check = 1'b1;
+    end
+    trc[b].expect_fault(trk, op);
+    link[b/2].inject(b % 2, ref_m.now, hdr);
+    return 1'b1;
   endfunction
 
   function tb_aop_e random_op();
@@ -469,6 +551,7 @@ class rw_tb_env;
     case (test)
       "case":
       return case_next >= cs.steps.size() && state_next >= cs.states.size() &&
+          fault_next >= cs.faults.size() &&
           (cs.link_down_at < 0 || link[0].down) && ref_m.now - t0 >= cs.holds_end();
       "stream": return stream_next >= stream_lines;
       "latency": return issued >= 2;
@@ -789,6 +872,22 @@ class rw_tb_env;
     end
     if (test != "case") begin
       return;
+    end
+
+    // Every header of the faulty peer raised one transition
+    for (int b = 0; b < BRIDGES; b++) begin
+      if (link[b/2].faults_sent[b%2] == 0 && trc[b].fault_records == 0) begin
+        continue;
+      end
+      $display("s%0d headers from the faulty peer: %0d sent, %0d transitions", b,
+               link[b/2].faults_sent[b%2], trc[b].fault_records);
+      if (trc[b].faults_open() != 0) begin
+        ref_m.error($sformatf(
+                    "s%0d: %0d headers from the faulty peer raised no transition",
+                    b,
+                    trc[b].faults_open()
+                    ));
+      end
     end
 
     // WrGo owed by both ends of one link at once

@@ -85,6 +85,20 @@ class rw_tb_link;
   // Header lane held back alone, which drives the data lead to its limit
   int hdr_stall_left[N_SOCK];
 
+  // Faulty peer: messages that the link adds on its own toward a side, and
+  // the credits that side returns for them. Those credits belong to the
+  // faulty peer, so they are kept from the other bridge. A data message
+  // sends its beat 0 first and its header with beat 1 (fault_beat set).
+  typedef struct {
+    longint   at;
+    rw_lhdr_t hdr;
+  } fault_t;
+
+  fault_t faults[N_SOCK][$];
+  bit fault_beat[N_SOCK];
+  int fault_crd[N_SOCK][N_VC];
+  longint faults_sent[N_SOCK];
+
   function new(rw_tb_ref model);
     ref_m            = model;
     delay            = 100;
@@ -106,12 +120,15 @@ class rw_tb_link;
       hdr_stall_left[sock] = 0;
       dat_stall[sock]      = 1'b0;
       wb_in[sock]          = 0;
+      faults_sent[sock]    = 0;
+      fault_beat[sock]     = 1'b0;
       go_out[sock]         = 0;
       clear_order(sock);
       for (int vc = 0; vc < N_VC; vc++) begin
         held[sock][vc]        = 1'b0;
         crd_avail[sock][vc]   = capacity(vc);
         crd_kept[sock][vc]    = 0;
+        fault_crd[sock][vc]   = 0;
         starve_left[sock][vc] = 0;
         hdr_count[sock][vc]   = 0;
       end
@@ -133,7 +150,8 @@ class rw_tb_link;
   endfunction
 
   function bit idle();
-    return (pipe[0].size() == 0) && (pipe[1].size() == 0);
+    return (pipe[0].size() == 0) && (pipe[1].size() == 0) && (faults[0].size() == 0) &&
+        (faults[1].size() == 0);
   endfunction
 
   function void clear_order(int sock);
@@ -148,8 +166,10 @@ class rw_tb_link;
   function void go_down();
     down = 1'b1;
     for (int sock = 0; sock < N_SOCK; sock++) begin
-      discarded += longint'(pipe[sock].size());
+      discarded += longint'(pipe[sock].size()) + longint'(faults[sock].size());
       pipe[sock].delete();
+      faults[sock].delete();
+      fault_beat[sock] = 1'b0;
       flit_slot[sock].delete();
       clear_order(sock);
     end
@@ -305,6 +325,87 @@ class rw_tb_link;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Faulty peer
+  // ---------------------------------------------------------------------------
+
+  // A response header reaches the side in the first flit from the given
+  // cycle on that has a free slot and no header of its VC. A data message
+  // writes the slot named in its header and waits until no flit is in
+  // flight toward the side, so that it keeps the order of both lanes.
+  function void inject(int sock, longint at, rw_lhdr_t hdr);
+    fault_t entry;
+    entry.at  = at;
+    entry.hdr = hdr;
+    faults[sock].push_back(entry);
+  endfunction
+
+  function bit idle_toward(int sock);
+    return faults[sock].size() == 0;
+  endfunction
+
+  function bit fault_due(int sock);
+    return faults[sock].size() > 0 && faults[sock][0].at <= ref_m.now && stall_left == 0;
+  endfunction
+
+  // Returns the slot of the flit that can take a header of the VC, or -1
+  static function int spare_slot(rw_hflit_t flit, rw_vc_e vc);
+    int spare;
+    spare = -1;
+    for (int slot = LHDR_SLOTS - 1; slot >= 0; slot--) begin
+      if (!flit.hdr[slot].vld) begin
+        spare = slot;
+      end else if (flit.hdr[slot].vc == vc) begin
+        return -1;
+      end
+    end
+    return spare;
+  endfunction
+
+  function void add_header(int sock, ref rw_hflit_t flit, input int spare);
+    fault_t entry;
+    entry           = faults[sock].pop_front();
+    flit.hdr[spare] = entry.hdr;
+    fault_crd[(sock == 0) ? 1 : 0][int'(entry.hdr.vc)]++;
+    faults_sent[sock]++;
+  endfunction
+
+  function bit add_fault(int sock, bit have, ref rw_hflit_t flit, ref tb_bin_t in);
+    rw_lhdr_t hdr;
+    int       src;
+    int       spare;
+    if (!fault_due(sock)) begin
+      return 1'b0;
+    end
+    hdr   = faults[sock][0].hdr;
+    src   = (sock == 0) ? 1 : 0;
+    spare = spare_slot(flit, hdr.vc);
+    if (hdr.vc != VC_DAT) begin
+      if (spare < 0) begin
+        return 1'b0;
+      end
+      add_header(sock, flit, spare);
+      return 1'b1;
+    end
+
+    // Data lane: beat 0 alone, then beat 1 with the header
+    if (have || (!fault_beat[sock] && pipe[src].size() > 0)) begin
+      return 1'b0;
+    end
+    in.lnk_rx_dat_vld     = 1'b1;
+    in.lnk_rx_dat         = {8{32'hFA17_0000 | 32'(hdr.dst_trk)}};
+    in.lnk_rx_dtag.slot   = hdr.slot;
+    in.lnk_rx_dtag.beat   = fault_beat[sock];
+    in.lnk_rx_dtag.poison = 1'b0;
+    if (!fault_beat[sock]) begin
+      fault_beat[sock] = 1'b1;
+      return 1'b0;
+    end
+    fault_beat[sock] = 1'b0;
+    add_header(sock, flit, spare);
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Receive side
   // ---------------------------------------------------------------------------
 
@@ -356,10 +457,18 @@ class rw_tb_link;
       end
     end
 
+    if (add_fault(sock, have, flit, in)) begin
+      sent = 1'b1;
+    end
+
     for (int vc = 0; vc < N_VC; vc++) begin
       int count;
       int give;
-      count = crd_get(flit.crd, vc) + crd_kept[sock][vc];
+      int own;
+      count = crd_get(flit.crd, vc);
+      own   = (count < fault_crd[sock][vc]) ? count : fault_crd[sock][vc];
+      fault_crd[sock][vc] -= own;
+      count += crd_kept[sock][vc] - own;
       if (starve_left[sock][vc] > 0) begin
         starve_left[sock][vc]--;
       end else if (starve_pct > 0 && chance(starve_pct)) begin

@@ -676,6 +676,58 @@ module rw_tb_top;
     end
   endtask
 
+  // After headers from a faulty peer the log holds the first record that
+  // logged a protocol error, and ERR_CNT counts the later ones
+  task automatic fault_log_check(input int s);
+    logic [31:0] stat;
+    logic [31:0] info;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    logic [31:0] count;
+    logic [31:0] want;
+    rw_trc_t     first;
+    apb_read(s, REG_ERR_STAT, stat);
+    apb_read(s, REG_ERR_INFO, info);
+    apb_read(s, REG_ERR_ADDR_LO, addr_lo);
+    apb_read(s, REG_ERR_ADDR_HI, addr_hi);
+    apb_read(s, REG_ERR_CNT, count);
+    apb_idle(s);
+    $display("s%0d after the faulty peer: ERR_STAT %h ERR_INFO %h ERR_ADDR %h_%h ERR_CNT %0d, %0d records logged",
+             s, stat, info, addr_hi[7:0], addr_lo, count, env.trc[s].err_records);
+    if (env.trc[s].timeouts != 0) begin
+      env.ref_m.error($sformatf("s%0d: a timeout in the test leaves the error log unchecked", s));
+      return;
+    end
+    if (env.trc[s].err_records == 0) begin
+      if (stat[ERR_STAT_PROTO_LSB] || stat[ERR_STAT_LOG_VLD_LSB]) begin
+        env.ref_m.error($sformatf("s%0d ERR_STAT %h with no record that logs an error", s, stat));
+      end
+      return;
+    end
+    first                                           = env.trc[s].err_first;
+    want                                            = '0;
+    want[ERR_INFO_TYPE_LSB+:ERR_INFO_TYPE_W]        = ERR_INFO_TYPE_W'(1);
+    want[ERR_INFO_CODE_LSB+:ERR_INFO_CODE_W]        = first.bad_row ? 4'hF : first.tent.err;
+    want[ERR_INFO_TIDX_LSB+:ERR_INFO_TIDX_W]        = first.tidx;
+    want[ERR_INFO_TRK_LSB+:ERR_INFO_TRK_W]          = ERR_INFO_TRK_W'(first.trk);
+    if (!stat[ERR_STAT_PROTO_LSB] || !stat[ERR_STAT_LOG_VLD_LSB] || info != want ||
+        {addr_hi[7:0], addr_lo} != first.addr ||
+        count != 32'(env.trc[s].err_records - 1)) begin
+      env.ref_m.error($sformatf(
+                      "s%0d error log %h %h %h_%h count %0d, expected ERR_INFO %h, line %h, count %0d",
+                      s,
+                      stat,
+                      info,
+                      addr_hi[7:0],
+                      addr_lo,
+                      count,
+                      want,
+                      first.addr,
+                      env.trc[s].err_records - 1
+                      ));
+    end
+  endtask
+
   // Error expectations from plusargs, per bridge (err_s<index>)
   task automatic error_checks();
     for (int s = 0; s < BRIDGES; s++) begin
@@ -1598,6 +1650,11 @@ module rw_tb_top;
           run_traffic();
         end
         env.check_case_deadline();
+        if (test == "case" && env.cs.faults.size() > 0) begin
+          for (int b = 0; b < BRIDGES; b++) begin
+            fault_log_check(b);
+          end
+        end
         error_checks();
         if (test == "hammer") begin
           if (!$value$plusargs("hammer_bound=%d", value)) value = 0;

@@ -24,6 +24,9 @@ class rw_tb_trace;
   int slot_trk[int];
   bit slot_victim[int];
 
+  // Slots that link data has reached since their allocation
+  bit sunk[int];
+
   // Filter image, by set and way
   rw_sfway_t filter[int];
 
@@ -85,6 +88,18 @@ class rw_tb_trace;
   localparam int ESC_SLACK = 64;
   int esc_limit;
 
+  // Headers of a faulty peer that name a free tracker, by tracker, and the
+  // records they raised. In a test with such headers every record is also
+  // checked for a code of its tracker's side.
+  bit side_check;
+  rw_op_e fault_op[int];
+  int fault_records;
+
+  // Records that log a protocol error, and the first of them, for the
+  // error log check
+  int err_records;
+  rw_trc_t err_first;
+
   function new(rw_tb_ref model, int socket);
     ref_m         = model;
     sid           = socket;
@@ -102,6 +117,10 @@ class rw_tb_trace;
     probe_vld     = 1'b0;
     probe         = '0;
     probe_records = 0;
+    side_check    = 1'b0;
+    fault_records = 0;
+    err_records   = 0;
+    err_first     = '0;
     if (!$value$plusargs("to_epoch=%d", to_epoch)) to_epoch = 'h1000;
     if (!$value$plusargs("to_limit=%d", to_limit)) to_limit = 'hF;
     if (!$value$plusargs("esc_limit=%d", esc_limit)) begin
@@ -181,6 +200,7 @@ class rw_tb_trace;
     end
     slot_trk[slot]    = trk;
     slot_victim[slot] = vic;
+    sunk.delete(slot);
   endfunction
 
   function void free_slot(int slot, int trk, bit vic);
@@ -476,10 +496,93 @@ class rw_tb_trace;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Faulty peer
+  // ---------------------------------------------------------------------------
+
+  static function bit home_side(rw_kind_e kind);
+    return kind == KIND_OTRK || kind == KIND_SNP_IN;
+  endfunction
+
+  function void expect_fault(int trk, rw_op_e op);
+    if (fault_op.exists(trk)) begin
+      ref_m.error($sformatf("s%0d: two faulty headers name free tracker %0d at once", sid, trk));
+    end
+    fault_op[trk] = op;
+  endfunction
+
+  // The event of a response or data header is keyed on its tracker's side
+  function void check_side(rw_trc_t rec);
+    rw_ecode_e code;
+    rw_kind_e  kind;
+    code = rw_ecode_e'(rec.tidx[ECODE_W-1:0]);
+    kind = trk_kind(rec.trk);
+    if ((code < EV_A_L_RDS) != home_side(kind)) begin
+      ref_m.error($sformatf(
+                  "s%0d trace: tracker %0d (%s) keyed with code %0d, a code of the %s side",
+                  sid,
+                  rec.trk,
+                  kind.name(),
+                  code,
+                  home_side(
+                      kind
+                  ) ? "agent" : "home"
+                  ));
+    end
+  endfunction
+
+  // A free tracker is idle, and a row executed as not valid for a response
+  // drops it with no tracker, slot or filter action
+  function void fault_record(rw_trc_t rec);
+    int        trk;
+    rw_kind_e  kind;
+    rw_state_t st;
+    trk  = int'(rec.trk);
+    kind = trk_kind(rec.trk);
+    st   = rec.tidx[TIDX_W-1:ECODE_W];
+    fault_records++;
+    $display("[%0d] s%0d trace: %s from the peer to free tracker %0d (%s) took index %h%s",
+             ref_m.now, sid, fault_op[trk].name(), trk, kind.name(), rec.tidx,
+             rec.bad_row ? ", row not valid" : "");
+    fault_op.delete(trk);
+    check_side(rec);
+    if (st != ST_IDLE) begin
+      ref_m.error($sformatf("s%0d trace: free tracker %0d keyed in state %0d", sid, trk, st));
+    end
+    if (rec.bad_row && (rec.trk_free || rec.slot_alloc || rec.slot_free || rec.vslot_alloc ||
+                        rec.vslot_free || rec.sf_wr)) begin
+      ref_m.error($sformatf(
+                  "s%0d trace: dropped answer to tracker %0d changes a tracker, slot or way",
+                  sid,
+                  trk
+                  ));
+    end
+  endfunction
+
+  function void note_error(rw_trc_t rec);
+    if (!rec.bad_row && rec.tent.err == '0) begin
+      return;
+    end
+    if (err_records == 0) begin
+      err_first = rec;
+    end
+    err_records++;
+  endfunction
+
+  function int faults_open();
+    return fault_op.num();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Record and commit
+  // ---------------------------------------------------------------------------
+
   function void record(rw_trc_t rec);
     int trk;
+    bit fault;
     records++;
-    trk = int'(rec.trk);
+    trk   = int'(rec.trk);
+    fault = !rec.frel && !rec.trk_alloc && fault_op.exists(trk) && !trk_active.exists(trk);
     if (print) begin
       show(rec);
     end
@@ -493,7 +596,7 @@ class rw_tb_trace;
       probe_records++;
     end
 
-    if (rec.bad_row && !allow_bad_row) begin
+    if (rec.bad_row && !allow_bad_row && !fault) begin
       ref_m.error(
           $sformatf(
           "s%0d trace: invalid row at index %h, tracker %0d, line %h", sid, rec.tidx, trk, rec.addr
@@ -513,6 +616,12 @@ class rw_tb_trace;
                     ));
       end
     end else begin
+      if (fault) begin
+        fault_record(rec);
+      end else if (side_check) begin
+        check_side(rec);
+      end
+      note_error(rec);
       commit(rec);
     end
 
@@ -661,6 +770,7 @@ class rw_tb_trace;
 
   // Data arriving from the link lands in a slot reserved before the request
   function void check_sink(int slot);
+    sunk[slot] = 1'b1;
     if (!slot_trk.exists(slot)) begin
       ref_m.error($sformatf("s%0d link data for slot %0d, which is not reserved", sid, slot));
     end
