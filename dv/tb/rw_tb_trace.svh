@@ -515,8 +515,10 @@ class rw_tb_trace;
   function void check_side(rw_trc_t rec);
     rw_ecode_e code;
     rw_kind_e  kind;
+    string     side;
     code = rw_ecode_e'(rec.tidx[ECODE_W-1:0]);
     kind = trk_kind(rec.trk);
+    side = (code < EV_A_L_RDS) ? "home" : "agent";
     if ((code < EV_A_L_RDS) != home_side(kind)) begin
       ref_m.error($sformatf(
                   "s%0d trace: tracker %0d (%s) keyed with code %0d, a code of the %s side",
@@ -524,9 +526,7 @@ class rw_tb_trace;
                   rec.trk,
                   kind.name(),
                   code,
-                  home_side(
-                      kind
-                  ) ? "agent" : "home"
+                  side
                   ));
     end
   endfunction
