@@ -317,10 +317,12 @@ every build without failing it.
   moves a line of data (protocol specification, section 4.1).
 - `model_owned_resend_park` reaches its OwnedLocal row, but its peer snoop
   arrives after the OwnedLocal has been taken, so the snoop is not parked.
-- Mutants: M25 and M33 survive and are waived, M33 as an equivalent
-  change.
-  M13 and M37 left the table with their lines, and M42 and M43 were
-  drawn to keep 30 rows. See `dv/mutants/results.md`.
+- Mutants: M33 survives and is waived as an equivalent change. M25 is
+  killed by `mut_link_misfit`, whose faulty peer names free trackers only,
+  because the specifications do not say which event a header with an
+  opcode that does not fit its tracker raises, nor what it does to an
+  active tracker. M13 and M37 left the table with their lines, and M42 and
+  M43 were drawn to keep 30 rows. See `dv/mutants/results.md`.
 - A home-side read that expires while its not-held resend waits for
   request-queue room moves to H_DONE with the resend still pending. The
   resend then sends a WriteBack from H_DONE, the peer answers WrGo, and the

@@ -9,8 +9,8 @@ kill are listed with their reason in `waivers.tsv` (at most two).
 
 ## 1. Runs
 
-Every run below used `scripts/rw_mutrun.sh` on a machine shared with other
-builds (load 6 to 20 on 8 cores). The runs are listed in the following
+Every run below but R used `scripts/rw_mutrun.sh` on a machine shared with
+other builds (load 6 to 20 on 8 cores). The runs are listed in the following
 table, each with the main revision whose RTL it ran on. The RTL of rw_csr,
 rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 
@@ -37,6 +37,16 @@ rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 | O | d75ab28 | every row, as CI runs it (`.ci/run` on a clean clone) | 26 killed, M25 survived (waived), M29 survived, M16 and M33 not run because their lines had moved down by one | 480 s on 6 jobs |
 | P | 6143e86 | M16 and M33 at their lines, M29 against `csr.reset_access` writing a row that the load rule accepts | all killed | 167 s on 3 jobs |
 | Q | fbd5c28 | every row, as CI runs it (`.ci/run` on a clean clone), with M01, M02, M04, M06, M10, M12, M31 to M34 and M40 to M43 moved to their new lines | 28 killed, M25 and M33 survived (waived) | 762 s on 4 jobs |
+| R | cdf996c | M25 against `mut_link_misfit`, the testbench of 8f61984 | killed | 150 s on 1 job |
+
+Run R applied M25 to a copy by the steps of `scripts/rw_mutrun.sh`, run by
+hand, and ran its test there at `-O0`. The same test passes on the
+unmutated tree. `make mutants MUT_ONLY=M25` was tried first, and its copy
+failed the test in the same way, but the script reported the row as not
+run. When every selected row names a top-level test, the loop of its
+baseline job ends on a false test, so the job is also run as a row named
+base, which deletes `base.cmds` before the verdicts read it. CI selects
+every row, and its baseline ends on a unit bench.
 
 In run E1 every test of the directed suite ran on each row. The first test
 that killed a row is now named as its test, and in every case it was
@@ -80,7 +90,7 @@ The last result of every live row is given in the following table.
 | M20 | fab | control | `flow_rds` (rw_fab_tx_chan assertion a_crd_no_wrap) | E1, F | killed |
 | M23 | fab | data | `flow_rds` (invalid row reached) | E1, F | killed |
 | M24 | lnk | control | `flow_wb` (invalid row reached) | E1, F | killed |
-| M25 | lnk | control | none, `mut_link_err_rsp` and the directed suite pass | E1, E2, F | survived, waived |
+| M25 | lnk | control | `mut_link_misfit` (outbound, inbound and snoop-to-peer trackers keyed with a code of the other side) | R | killed |
 | M26 | lnk | data | `flow_rds` (idle header lane pushed into the VC queues) | E2, F | killed |
 | M27 | lnk | data | `flow_rds` (rw_dbuf assertion a_lw_alloc) | E1, F | killed |
 | M28 | csr | control | `csr.window` | D1, F, G | killed |
@@ -99,15 +109,17 @@ The last result of every live row is given in the following table.
 | M42 | trk | control | `err_peer_loss` | L, M | killed |
 | M43 | trk | data | `esc_slow_home` (trace escalation check) | L, N | killed |
 
-Two rows are waived. M33 sets the filter's result flag in the first cycle
+One row is waived. M33 sets the filter's result flag in the first cycle
 after reset, when the engine has no lookup in flight and ignores it, and its
 one lasting effect is the start of the victim pointer after a reset that
-follows traffic, which the specification leaves open. M25 changes the event
-code that the link receiver gives a response or data header whose opcode
-does not fit the kind of tracker it names. Every message that a table row
-sends to the peer is decoded ahead of that code, and the ErrRsp rows answer
-a home-side tracker, whose own opcode decode takes precedence, so only a
-faulty peer can reach the change.
+follows traffic, which the specification leaves open.
+
+M25 changes the event code that the link receiver gives a response or data
+header whose opcode does not fit the kind of tracker it names. Only a faulty
+peer reaches it, so it survived the directed suite and was waived until
+`mut_link_misfit` gave the link model such a peer. The specifications give
+the side of every code but not which code such a header raises, so the test
+checks the side and the state, not the code itself.
 
 ## 3. Tests added for survivors
 
@@ -124,6 +136,7 @@ testbench changes, each checking a rule of the specification.
 | Idle header lane with every bit set, in every top-level test | A header flit is taken only while its valid is high (Interface specification, section 2.2) | M26 |
 | `stream` on the full set | Streaming remote reads reach 90% of the data lane with a 200-cycle link round trip (Interface specification, section 11) | M38 |
 | `mut_link_err_rsp` | A request on an invalid row is completed with its class's error response and poisoned data (Interface specification, section 7.1) | none, written for M25 |
+| `mut_link_misfit` | A response or data header of the faulty peer, named to a free tracker of each kind with an opcode that does not fit it, raises one transition keyed on that tracker's side in the idle state, a row executed as not valid drops it, and the error log holds the first logged transition (Microarchitecture, Sides and codes; Interface specification, section 7.1) | M25 |
 
 M38 sets the fabric data queue almost full one entry early. No directed
 test sees it, because it costs only throughput. The stream test names the
