@@ -423,18 +423,19 @@ class rw_tb_env;
     b                  = fault.bridge;
     trk                = -1;
     slot               = -1;
-    for (int index = size[fault.kind] - 1; index >= 0 && trk < 0; index--) begin
+    kind               = fault.kind;
+    op                 = fault.op;
+    for (int index = size[kind] - 1; index >= 0 && trk < 0; index--) begin
       int id;
-      id = base[fault.kind] + index;
+      id = base[kind] + index;
       if (!trc[b].trk_active.exists(id) && !trc[b].fault_op.exists(id) &&
           !trc[b].timed_out.exists(id)) begin
         trk = id;
       end
     end
-    kind               = fault.kind;
-    op                 = fault.op;
     if (trk < 0) begin
-      ref_m.error($sformatf("s%0d: no free tracker of kind %s for the faulty peer", b, kind.name()));
+      ref_m.error($sformatf("s%0d: no free tracker of kind %s for the faulty peer", b, kind.name()
+                  ));
       return 1'b1;
     end
     if (op >= OP_COMP_DATA) begin

@@ -692,8 +692,9 @@ module rw_tb_top;
     apb_read(s, REG_ERR_ADDR_HI, addr_hi);
     apb_read(s, REG_ERR_CNT, count);
     apb_idle(s);
-    $display("s%0d after the faulty peer: ERR_STAT %h ERR_INFO %h ERR_ADDR %h_%h ERR_CNT %0d, %0d records logged",
-             s, stat, info, addr_hi[7:0], addr_lo, count, env.trc[s].err_records);
+    $display("s%0d after the faulty peer: ERR_STAT %h ERR_INFO %h ERR_ADDR %h_%h ERR_CNT %0d", s,
+             stat, info, addr_hi[7:0], addr_lo, count);
+    $display("s%0d records that logged an error: %0d", s, env.trc[s].err_records);
     if (env.trc[s].timeouts != 0) begin
       env.ref_m.error($sformatf("s%0d: a timeout in the test leaves the error log unchecked", s));
       return;
@@ -704,17 +705,17 @@ module rw_tb_top;
       end
       return;
     end
-    first                                           = env.trc[s].err_first;
-    want                                            = '0;
-    want[ERR_INFO_TYPE_LSB+:ERR_INFO_TYPE_W]        = ERR_INFO_TYPE_W'(1);
-    want[ERR_INFO_CODE_LSB+:ERR_INFO_CODE_W]        = first.bad_row ? 4'hF : first.tent.err;
-    want[ERR_INFO_TIDX_LSB+:ERR_INFO_TIDX_W]        = first.tidx;
-    want[ERR_INFO_TRK_LSB+:ERR_INFO_TRK_W]          = ERR_INFO_TRK_W'(first.trk);
+    first                                    = env.trc[s].err_first;
+    want                                     = '0;
+    want[ERR_INFO_TYPE_LSB+:ERR_INFO_TYPE_W] = ERR_INFO_TYPE_W'(1);
+    want[ERR_INFO_CODE_LSB+:ERR_INFO_CODE_W] = first.bad_row ? 4'hF : first.tent.err;
+    want[ERR_INFO_TIDX_LSB+:ERR_INFO_TIDX_W] = first.tidx;
+    want[ERR_INFO_TRK_LSB+:ERR_INFO_TRK_W]   = ERR_INFO_TRK_W'(first.trk);
     if (!stat[ERR_STAT_PROTO_LSB] || !stat[ERR_STAT_LOG_VLD_LSB] || info != want ||
         {addr_hi[7:0], addr_lo} != first.addr ||
         count != 32'(env.trc[s].err_records - 1)) begin
       env.ref_m.error($sformatf(
-                      "s%0d error log %h %h %h_%h count %0d, expected ERR_INFO %h, line %h, count %0d",
+                      "s%0d log %h %h %h_%h count %0d, expected ERR_INFO %h, line %h, count %0d",
                       s,
                       stat,
                       info,

@@ -511,7 +511,7 @@ class rw_tb_trace;
     fault_op[trk] = op;
   endfunction
 
-  // The event of a response or data header is keyed on its tracker's side
+  // Every event is keyed with a code of its tracker's side
   function void check_side(rw_trc_t rec);
     rw_ecode_e code;
     rw_kind_e  kind;
