@@ -37,7 +37,7 @@ rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 | O | d75ab28 | every row, as CI runs it (`.ci/run` on a clean clone) | 26 killed, M25 survived (waived), M29 survived, M16 and M33 not run because their lines had moved down by one | 480 s on 6 jobs |
 | P | 6143e86 | M16 and M33 at their lines, M29 against `csr.reset_access` writing a row that the load rule accepts | all killed | 167 s on 3 jobs |
 | Q | fbd5c28 | every row, as CI runs it (`.ci/run` on a clean clone), with M01, M02, M04, M06, M10, M12, M31 to M34 and M40 to M43 moved to their new lines | 28 killed, M25 and M33 survived (waived) | 762 s on 4 jobs |
-| R | cdf996c | M25 against `mut_link_misfit`, the testbench of 8f61984 | killed | 150 s on 1 job |
+| R | cdf996c | M25 against `mut_link_misfit`, the testbench of 89bba45 | killed | 135 s on 1 job |
 
 Run R applied M25 to a copy by the steps of `scripts/rw_mutrun.sh`, run by
 hand, and ran its test there at `-O0`. The same test passes on the
