@@ -160,7 +160,7 @@ start=$SECONDS
   printf '%s\n' "${rows[@]}" | awk -F'\t' '$8 !~ /test-top/'
   printf '%s\n' "${rows[@]}" | awk -F'\t' '$8 ~ /test-top/'
 } | xargs -d '\n' -P "$jobs" -I{} bash -c \
-  '[[ "$1" == base ]] && run_base || run_row "$1"' _ {}
+  'if [[ "$1" == base ]]; then run_base; else run_row "$1"; fi' _ {}
 
 # -----------------------------------------------------------------------------
 # Verdicts
