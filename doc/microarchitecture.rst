@@ -114,6 +114,15 @@ carry ``fwd`` in the event. WrData is split by its state before select, into
 ``EV_H_F_WRDATA`` when dirty, ``EV_H_F_WRDATA_O`` when dirty in state O and
 ``EV_H_F_WRDATA_C`` when clean.
 
+A link response or data header is keyed by its opcode and by the kind of
+tracker that ``dst_trk`` names. A header that only a faulty peer sends takes
+the error code of a side. A request with an undefined opcode takes
+``EV_A_F_ERR`` and a snoop with an undefined opcode ``EV_H_L_ERR``. A
+response or data header whose opcode does not fit its tracker takes
+``EV_H_L_ERR`` for an outbound tracker or snoop-from-peer entry and
+``EV_A_F_ERR`` for an inbound tracker or snoop-to-peer entry. The row of that
+code in the tracker's state decides the outcome.
+
 The state field is chosen as follows.
 
 * An event for an existing tracker uses that tracker's state.

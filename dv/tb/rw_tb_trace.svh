@@ -546,6 +546,14 @@ class rw_tb_trace;
              rec.bad_row ? ", row not valid" : "");
     fault_op.delete(trk);
     check_side(rec);
+    if (rw_ecode_e'(rec.tidx[ECODE_W-1:0]) != (home_side(kind) ? EV_H_L_ERR : EV_A_F_ERR)) begin
+      ref_m.error($sformatf(
+                  "s%0d trace: faulty header to tracker %0d keyed with code %0d, not its side's error code",
+                  sid,
+                  trk,
+                  rec.tidx[ECODE_W-1:0]
+                  ));
+    end
     if (st != ST_IDLE) begin
       ref_m.error($sformatf("s%0d trace: free tracker %0d keyed in state %0d", sid, trk, st));
     end
