@@ -421,7 +421,7 @@ module rw_tb_top;
   endfunction
 
   // The window index advances after every high word, written or read
-  task automatic load_table(input int s, input bit read_back, input bit changed);
+  task automatic load_table(input int s, input bit read_back);
     logic [     31:0] word;
     logic [     31:0] high;
     logic [TBL_W-1:0] entry;
@@ -429,7 +429,7 @@ module rw_tb_top;
 
     apb_write(s, REG_TBL_ADDR, '0);
     for (int index = 0; index < TBL_DEPTH && !apb_dead[s]; index++) begin
-      entry = changed ? reload_image[index] : table_image[index];
+      entry = table_image[index];
       apb_write(s, REG_TBL_DATA_LO, entry[31:0]);
       apb_write(s, REG_TBL_DATA_HI, entry[63:32]);
     end
@@ -438,7 +438,7 @@ module rw_tb_top;
       mismatches = 0;
       apb_write(s, REG_TBL_ADDR, '0);
       for (int index = 0; index < TBL_DEPTH && !apb_dead[s]; index++) begin
-        entry = changed ? reload_image[index] : table_image[index];
+        entry = table_image[index];
         apb_read(s, REG_TBL_DATA_LO, word);
         apb_read(s, REG_TBL_DATA_HI, high);
         if ({high, word} != entry) begin
@@ -467,7 +467,7 @@ module rw_tb_top;
       env.ref_m.error($sformatf("s%0d table window closed with the engine disabled", s));
     end
 
-    load_table(s, read_back, 1'b0);
+    load_table(s, read_back);
     apb_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1));
     for (int poll = 0; poll < 64; poll++) begin
       apb_read(s, REG_STATUS, word);
@@ -484,6 +484,649 @@ module rw_tb_top;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Register sequencer
+  // ---------------------------------------------------------------------------
+
+  // A task with timing controls is inlined at each of its calls, and the
+  // copies of the APB tasks made the conversion of this testbench slow. The
+  // software procedures below therefore queue their accesses with
+  // functions, and one process per bridge carries the queue out.
+  typedef enum int {
+    SEQ_WRITE,
+    SEQ_READ,
+    SEQ_ENTRY_WRITE,
+    SEQ_ENTRY_READ,
+    SEQ_POLL,
+    SEQ_IRQ,
+    SEQ_IDLE,
+    SEQ_QSC,
+    SEQ_QUIESCED,
+    SEQ_SUMMARY
+  } seq_kind_e;
+
+  // A read checks the bits set in mask against value. An entry read checks
+  // against saved slot from instead when from is not negative, and save
+  // names the slot that keeps what was read. A poll reads STATUS until bit
+  // lsb equals value[0].
+  typedef struct {
+    seq_kind_e        kind;
+    logic [11:0]      addr;
+    logic [TBL_W-1:0] value;
+    logic [TBL_W-1:0] mask;
+    int               index;
+    int               save;
+    int               from;
+    bit               bulk;
+    int               lsb;
+    int               polls;
+    int               cycles;
+    int               gap;
+    bit               stop;
+    string            what;
+    string            note;
+  } seq_op_t;
+
+  localparam int SEQ_SLOTS = 4;
+
+  seq_op_t          seq_q      [BRIDGES][$];
+  logic [TBL_W-1:0] seq_saved  [BRIDGES][SEQ_SLOTS];
+  bit               seq_ok     [BRIDGES];
+  bit               seq_req    [BRIDGES];
+  int               seq_entries[BRIDGES];
+  int               seq_misses [BRIDGES];
+  int               seq_busy;
+
+  function automatic seq_op_t seq_op(seq_kind_e kind, logic [11:0] addr, logic [TBL_W-1:0] value,
+                                     logic [TBL_W-1:0] mask, string what);
+    seq_op_t op;
+    op.kind   = kind;
+    op.addr   = addr;
+    op.value  = value;
+    op.mask   = mask;
+    op.index  = 0;
+    op.save   = -1;
+    op.from   = -1;
+    op.bulk   = 1'b0;
+    op.lsb    = 0;
+    op.polls  = 0;
+    op.cycles = 0;
+    op.gap    = 0;
+    op.stop   = 1'b0;
+    op.what   = what;
+    op.note   = "";
+    return op;
+  endfunction
+
+  // Queue builders
+  function automatic void seq_write(int s, logic [11:0] addr, logic [31:0] data);
+    seq_q[s].push_back(seq_op(SEQ_WRITE, addr, TBL_W'(data), '0, ""));
+  endfunction
+
+  function automatic void seq_expect(int s, logic [11:0] addr, logic [31:0] value, string what,
+                                     logic [31:0] mask = '1);
+    seq_q[s].push_back(seq_op(SEQ_READ, addr, TBL_W'(value), TBL_W'(mask), what));
+  endfunction
+
+  function automatic void seq_save(int s, logic [11:0] addr, int slot);
+    seq_op_t op;
+    op      = seq_op(SEQ_READ, addr, '0, '0, "");
+    op.save = slot;
+    seq_q[s].push_back(op);
+  endfunction
+
+  function automatic void seq_idle(int s);
+    seq_q[s].push_back(seq_op(SEQ_IDLE, '0, '0, '0, ""));
+  endfunction
+
+  // The interrupt against ERR_IRQ_EN.TBL, or against level when follow is
+  // clear
+  function automatic void seq_irq(int s, bit follow, bit level, string what);
+    seq_q[s].push_back(seq_op(SEQ_IRQ, REG_ERR_IRQ_EN, TBL_W'(level),
+                              follow ? TBL_W'(1) << ERR_IRQ_EN_TBL_LSB : '0, what));
+  endfunction
+
+  function automatic void seq_poll(int s, int lsb, bit value, int polls, int cycles, int gap,
+                                   string what, string note = "", bit stop = 1'b0);
+    seq_op_t op;
+    op        = seq_op(SEQ_POLL, REG_STATUS, TBL_W'(value), '0, what);
+    op.lsb    = lsb;
+    op.polls  = polls;
+    op.cycles = cycles;
+    op.gap    = gap;
+    op.note   = note;
+    op.stop   = stop;
+    seq_q[s].push_back(op);
+  endfunction
+
+  // Entry reads and writes go through the window at the current TBL_ADDR
+  function automatic void seq_entry_write(int s, logic [TBL_W-1:0] entry);
+    seq_q[s].push_back(seq_op(SEQ_ENTRY_WRITE, REG_TBL_DATA_LO, entry, '0, ""));
+  endfunction
+
+  function automatic void seq_entry_read(int s, int index, logic [TBL_W-1:0] value, bit check,
+                                         bit bulk, string what, int save = -1, int from = -1);
+    seq_op_t op;
+    op       = seq_op(SEQ_ENTRY_READ, REG_TBL_DATA_LO, value, check ? '1 : '0, what);
+    op.index = index;
+    op.bulk  = bulk;
+    op.save  = save;
+    op.from  = from;
+    seq_q[s].push_back(op);
+  endfunction
+
+  // Entry at index, read alone, against a value or a saved slot
+  function automatic void seq_entry_at(int s, int index, logic [TBL_W-1:0] value, string what,
+                                       int from = -1);
+    seq_write(s, REG_TBL_ADDR, 32'(index));
+    seq_entry_read(s, index, value, 1'b1, 1'b0, what, -1, from);
+  endfunction
+
+  function automatic void seq_entry_save(int s, int index, int slot);
+    seq_write(s, REG_TBL_ADDR, 32'(index));
+    seq_entry_read(s, index, '0, 1'b0, 1'b0, "", slot);
+  endfunction
+
+  function automatic void seq_qsc(int s, int step);
+    seq_q[s].push_back(seq_op(SEQ_QSC, REG_QSC, TBL_W'(step), '0, ""));
+  endfunction
+
+  function automatic void seq_summary(int s);
+    seq_q[s].push_back(seq_op(SEQ_SUMMARY, '0, '0, '0, ""));
+  endfunction
+
+  // Sequencer
+  function automatic bit seq_writes(seq_kind_e kind);
+    return kind inside {SEQ_WRITE, SEQ_ENTRY_WRITE, SEQ_QSC};
+  endfunction
+
+  // APB accesses of one operation
+  function automatic int seq_parts(seq_op_t op);
+    case (op.kind)
+      SEQ_WRITE, SEQ_READ, SEQ_QSC, SEQ_POLL: return 1;
+      SEQ_ENTRY_WRITE, SEQ_ENTRY_READ:        return 2;
+      SEQ_IRQ:                                return (op.mask != 0) ? 1 : 0;
+      default:                                return 0;
+    endcase
+  endfunction
+
+  // Checks once the accesses of an operation are done
+  function automatic void seq_finish(int s, seq_op_t op, logic [TBL_W-1:0] data, bit seen);
+    logic [TBL_W-1:0] expected;
+    bit               level;
+    if (op.save >= 0) begin
+      seq_saved[s][op.save] = data;
+    end
+    case (op.kind)
+      // Register read
+      SEQ_READ: begin
+        if ((data[31:0] & op.mask[31:0]) != (op.value[31:0] & op.mask[31:0])) begin
+          env.ref_m.error($sformatf("s%0d %s reads %h, expected %h (bits %h)", s, op.what,
+                                    data[31:0], op.value[31:0], op.mask[31:0]));
+        end
+      end
+
+      // A bulk read reports its first five mismatches and counts the rest
+      SEQ_ENTRY_READ: begin
+        expected = (op.from >= 0) ? seq_saved[s][op.from] : op.value;
+        if (op.bulk) begin
+          seq_entries[s]++;
+        end
+        if (op.mask != 0 && data != expected) begin
+          if (op.bulk) begin
+            seq_misses[s]++;
+          end
+          if (!op.bulk || seq_misses[s] <= 5) begin
+            env.ref_m.error($sformatf("s%0d table entry %0d reads %h, expected %h (%s)", s,
+                                      op.index, data, expected, op.what));
+          end
+        end
+      end
+
+      // Read back totals
+      SEQ_SUMMARY: begin
+        $display("s%0d table read back: %0d entries, %0d mismatches", s, seq_entries[s],
+                 seq_misses[s]);
+        seq_entries[s] = 0;
+        seq_misses[s]  = 0;
+      end
+
+      // Interrupt level
+      SEQ_IRQ: begin
+        level = (op.mask != 0) ? ((data & op.mask) != 0) : op.value[0];
+        if (irq[s] !== level) begin
+          env.ref_m.error($sformatf("s%0d interrupt %0b, expected %0b %s", s, irq[s], level,
+                                    op.what));
+        end
+      end
+
+      // A failed poll with stop set drops the rest of the queue
+      SEQ_POLL: begin
+        if (!seen) begin
+          env.ref_m.error($sformatf("s%0d %s", s, op.what));
+          if (op.stop) begin
+            seq_ok[s] = 1'b0;
+            seq_q[s].delete();
+          end
+        end else if (op.note != "") begin
+          $display("[%0d] s%0d %s", cyc, s, op.note);
+        end
+      end
+
+      SEQ_QSC:      env.trc[s].quiesce(int'(op.value));
+      SEQ_QUIESCED: env.trc[s].quiesce_idle();
+      default:      ;
+    endcase
+  endfunction
+
+  task automatic seq_run(input int s);
+    seq_op_t                op;
+    logic    [     31:0]    word;
+    logic    [TBL_W-1:0]    data;
+    logic    [     11:0]    addr;
+    logic    [     31:0]    wdata;
+    longint                 start;
+    bit                     seen;
+    bit                     done;
+
+    while (seq_q[s].size() != 0 && !apb_dead[s]) begin
+      op    = seq_q[s].pop_front();
+      data  = '0;
+      seen  = 1'b0;
+      start = cyc;
+      done  = (op.kind == SEQ_IDLE);
+
+      // Accesses, repeated while a poll waits
+      for (int poll = 0; !done; poll++) begin
+        for (int part = 0; part < seq_parts(op); part++) begin
+          addr  = (part == 0) ? op.addr : REG_TBL_DATA_HI;
+          wdata = (part == 0) ? op.value[31:0] : op.value[63:32];
+          apb_xfer(s, seq_writes(op.kind), addr, wdata, word);
+          data[32*part+:32] = word;
+        end
+        if (op.kind == SEQ_POLL) begin
+          apb_idle(s);
+          seen = (word[op.lsb] == op.value[0]);
+          if (!seen) begin
+            repeat (op.gap) @(negedge clk);
+          end
+          done = seen || poll + 1 >= op.polls || apb_dead[s] ||
+                 (op.cycles > 0 && cyc - start >= longint'(op.cycles));
+        end else begin
+          done = 1'b1;
+        end
+      end
+      if (op.kind == SEQ_IDLE) begin
+        apb_idle(s);
+      end
+      seq_finish(s, op, data, seen);
+    end
+
+    // The rest of the queue of a dead register port is dropped
+    seq_q[s].delete();
+  endtask
+
+  // One sequencer process per bridge
+  for (genvar s = 0; s < BRIDGES; s++) begin : g_seq
+    initial begin
+      forever begin
+        wait (seq_req[s]);
+        seq_run(s);
+        seq_req[s] = 1'b0;
+        seq_busy--;
+      end
+    end
+  end
+
+  // Every queue carried out, the bridges in parallel
+  task automatic seq_go();
+    for (int b = 0; b < BRIDGES; b++) begin
+      seq_ok[b] = 1'b1;
+      if (seq_q[b].size() != 0) begin
+        seq_busy++;
+        seq_req[b] = 1'b1;
+      end
+    end
+    wait (seq_busy == 0);
+  endtask
+
+  function automatic bit seq_all_ok();
+    for (int b = 0; b < BRIDGES; b++) begin
+      if (!seq_ok[b]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Table images and procedures
+  // ---------------------------------------------------------------------------
+
+  // The error change gives the remote RdShared of a free line error code 9,
+  // a code the table does not use, so each bridge logs it once the new
+  // table runs and the read itself completes as before. The shared change
+  // sends a peer RdShared that misses the filter to state A_RDS (grant
+  // passed on as shared) in place of A_RD, so a line held nowhere is
+  // granted S where it was granted E, and nothing is logged.
+  localparam logic [TIDX_W-1:0] RELOAD_ERR_INDEX = {ST_IDLE, EV_H_F_RDS};
+  localparam logic [3:0] RELOAD_ERR_CODE = 4'd9;
+  localparam logic [TIDX_W-1:0] RELOAD_SHARED_INDEX = {ST_IDLE, 6'(EV_A_L_RDS) + 6'(FST_I)};
+  localparam rw_state_t RELOAD_SHARED_STATE = 4'd2;
+  localparam int TENT_NXT_LSB = 59;
+
+  // Rows that the load rule refuses, each made from the shipped row at its
+  // index: two messages on one queue, a tracker allocated and parked, and a
+  // reserved bit set. The first refused index lies in the first half of the
+  // table and is not zero, so TBL_STAT.INDEX tells it from a cleared field.
+  localparam int REFUSED_ROWS = 3;
+  localparam logic [TIDX_W-1:0] REFUSED_INDEX[REFUSED_ROWS] = '{
+      {ST_IDLE, EV_H_F_RDU},
+      {ST_IDLE, EV_A_L_RDS},
+      {4'd7, EV_H_F_RDS}
+  };
+
+  typedef enum int {
+    IMG_BOOT,
+    IMG_CHANGED,
+    IMG_REFUSED
+  } image_e;
+
+  logic [TBL_W-1:0] refused_image[TBL_DEPTH];
+  bit               refused_boot;
+  bit               refused_swept;
+  string            reset_table;
+
+  function automatic logic [TBL_W-1:0] image_entry(image_e image, int index);
+    case (image)
+      IMG_CHANGED: return reload_image[index];
+      IMG_REFUSED: return refused_image[index];
+      default:     return table_image[index];
+    endcase
+  endfunction
+
+  function automatic bit refused_at(int index);
+    for (int row = 0; row < REFUSED_ROWS; row++) begin
+      if (index == int'(REFUSED_INDEX[row])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The reload image is the shipped one with the error change or the
+  // shared change
+  function automatic void make_reload_image(bit shared_change);
+    for (int index = 0; index < TBL_DEPTH; index++) begin
+      reload_image[index] = table_image[index];
+    end
+    if (shared_change) begin
+      reload_image[RELOAD_SHARED_INDEX][TENT_NXT_LSB+:STATE_W] = RELOAD_SHARED_STATE;
+    end else begin
+      reload_image[RELOAD_ERR_INDEX][10:7] = RELOAD_ERR_CODE;
+    end
+  endfunction
+
+  // The refused image is the given one with the refused rows written over
+  function automatic void make_refused_image(image_e base);
+    rw_tent_t row;
+    for (int index = 0; index < TBL_DEPTH; index++) begin
+      refused_image[index] = image_entry(base, index);
+    end
+    for (int index = 0; index < REFUSED_ROWS; index++) begin
+      row = rw_tent_t'(table_image[REFUSED_INDEX[index]]);
+      case (index)
+        0: row.msg1 = row.msg0;
+        1: begin
+          row.t_alloc = 1'b1;
+          row.t_park  = 1'b1;
+        end
+        default: row.rsvd[0] = 1'b1;
+      endcase
+      if (!rw_pe_pkg::row_refused(row)) begin
+        env.ref_m.error($sformatf("load rule accepts the refused row at index %0d",
+                                  REFUSED_INDEX[index]));
+      end
+      refused_image[REFUSED_INDEX[index]] = row;
+    end
+  endfunction
+
+  // Entries 0 to count - 1 of an image, without read back
+  function automatic void seq_load(int s, image_e image, int count);
+    seq_write(s, REG_TBL_ADDR, '0);
+    for (int index = 0; index < count; index++) begin
+      seq_entry_write(s, image_entry(image, index));
+    end
+  endfunction
+
+  // Every entry against an image. The refused rows of the refused image are
+  // left out, as they keep what the entry held before.
+  function automatic void seq_verify(int s, image_e image);
+    seq_write(s, REG_TBL_ADDR, '0);
+    for (int index = 0; index < TBL_DEPTH; index++) begin
+      seq_entry_read(s, index, image_entry(image, index),
+                     !(image == IMG_REFUSED && refused_at(index)), 1'b1, "read back");
+    end
+    seq_summary(s);
+  endfunction
+
+  // Registers after a load of the refused image into a bridge whose error
+  // log was clear: the first refused index in TBL_STAT and ERR_INFO, every
+  // later refusal counted, and the engine stopped with the window open
+  function automatic void seq_check_refused(int s);
+    logic [31:0] value;
+    int          first;
+    first = int'(REFUSED_INDEX[0]);
+
+    value                                       = '0;
+    value[TBL_STAT_REFUSED_LSB]                 = 1'b1;
+    value[TBL_STAT_INDEX_LSB+:TBL_STAT_INDEX_W] = TBL_STAT_INDEX_W'(first);
+    seq_expect(s, REG_TBL_STAT, value, "TBL_STAT after a load with refused rows");
+    value                                       = '0;
+    value[ERR_STAT_TBL_LSB]                     = 1'b1;
+    value[ERR_STAT_LOG_VLD_LSB]                 = 1'b1;
+    seq_expect(s, REG_ERR_STAT, value, "ERR_STAT after a load with refused rows");
+    value                                       = '0;
+    value[ERR_INFO_TYPE_LSB+:ERR_INFO_TYPE_W]   = ERR_INFO_TYPE_W'(ERR_TYPE_TBL);
+    value[ERR_INFO_TIDX_LSB+:ERR_INFO_TIDX_W]   = ERR_INFO_TIDX_W'(first);
+    seq_expect(s, REG_ERR_INFO, value, "ERR_INFO after a load with refused rows");
+    seq_expect(s, REG_ERR_CNT, 32'(REFUSED_ROWS - 1), "ERR_CNT after a load with refused rows");
+    seq_expect(s, REG_ERR_ADDR_LO, '0, "ERR_ADDR_LO after a table error");
+    seq_expect(s, REG_ERR_ADDR_HI, '0, "ERR_ADDR_HI after a table error");
+    seq_irq(s, 1'b1, 1'b0, "after a table error");
+
+    value                     = '0;
+    value[STATUS_TBL_WIN_LSB] = 1'b1;
+    seq_expect(s, REG_STATUS, value, "STATUS with a refused row (EN clear, TBL_WIN set)",
+               value | (32'd1 << STATUS_EN_LSB));
+    seq_idle(s);
+  endfunction
+
+  // Clear TBL_STAT and the table error log, which must then read zero
+  function automatic void seq_clear_refused(int s);
+    logic [31:0] value;
+    value                       = '0;
+    value[TBL_STAT_REFUSED_LSB] = 1'b1;
+    seq_write(s, REG_TBL_STAT, value);
+    seq_expect(s, REG_TBL_STAT, '0, "TBL_STAT after its clear");
+    value                       = '0;
+    value[ERR_STAT_TBL_LSB]     = 1'b1;
+    value[ERR_STAT_LOG_VLD_LSB] = 1'b1;
+    seq_write(s, REG_ERR_STAT, value);
+    seq_expect(s, REG_ERR_STAT, '0, "ERR_STAT after its clear");
+    seq_expect(s, REG_ERR_INFO, '0, "ERR_INFO after the log clear");
+    seq_expect(s, REG_ERR_CNT, '0, "ERR_CNT after the log clear");
+    seq_idle(s);
+    seq_irq(s, 1'b0, 1'b0, "after the table error clear");
+  endfunction
+
+  function automatic void seq_sweep(int s);
+    seq_poll(s, STATUS_SF_INIT_BUSY_LSB, 1'b0, 64, 0, SF_SETS / 8, "filter sweep did not finish");
+  endfunction
+
+  function automatic void seq_wait_status(int s, int lsb, int limit, string what, string note);
+    seq_poll(s, lsb, 1'b1, 32'h7fff_ffff, limit, 16,
+             $sformatf("%s not reported within %0d cycles", what, limit), note);
+  endfunction
+
+  // A quiesce step, and for steps above 0 its idle bit
+  function automatic void seq_quiesce(int s, int step);
+    seq_qsc(s, step);
+    seq_idle(s);
+    if (step != 0) begin
+      seq_poll(s, quiesce_bit(step), 1'b1, 32'h7fff_ffff, 20000, 16,
+               $sformatf("quiesce step %0d not reported within 20000 cycles", step), "", 1'b1);
+      seq_q[s].push_back(seq_op(SEQ_QUIESCED, '0, '0, '0, ""));
+    end
+  endfunction
+
+  // Timeout, escalation and interrupt settings from plusargs
+  function automatic void seq_limits(int s);
+    int          epoch;
+    int          timeout;
+    int          escalate;
+    int          enable;
+    logic [31:0] word;
+    if ($value$plusargs("to_epoch=%d", epoch)) begin
+      seq_write(s, REG_TO_EPOCH, 32'(epoch));
+    end
+    if ($value$plusargs("to_limit=%d", timeout) || $value$plusargs("esc_limit=%d", escalate)) begin
+      if (!$value$plusargs("to_limit=%d", timeout)) timeout = 0;
+      if (!$value$plusargs("esc_limit=%d", escalate)) escalate = 0;
+      word                                   = '0;
+      word[TO_LIMIT_TO_LSB+:TO_LIMIT_TO_W]   = TO_LIMIT_TO_W'(timeout);
+      word[TO_LIMIT_ESC_LSB+:TO_LIMIT_ESC_W] = TO_LIMIT_ESC_W'(escalate);
+      seq_write(s, REG_TO_LIMIT, word);
+    end
+    if ($value$plusargs("irq_en=%h", enable)) begin
+      seq_write(s, REG_ERR_IRQ_EN, 32'(enable));
+    end
+    seq_idle(s);
+  endfunction
+
+  // The boot procedure of interface specification section 6.3
+  function automatic void seq_boot(int s);
+    seq_expect(s, REG_ID, ID_VALUE, "ID");
+    seq_write(s, REG_CTRL, ctrl_word(s, 1'b0, 1'b0));
+    seq_expect(s, REG_STATUS, 32'd1 << STATUS_TBL_WIN_LSB,
+               "STATUS with the engine disabled (TBL_WIN set)", 32'd1 << STATUS_TBL_WIN_LSB);
+    seq_load(s, IMG_BOOT, TBL_DEPTH);
+    seq_verify(s, IMG_BOOT);
+    seq_expect(s, REG_TBL_STAT, '0, "TBL_STAT after the load");
+    seq_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1));
+    seq_idle(s);
+    seq_sweep(s);
+  endfunction
+
+  // Registers after a reset of every bridge, from the register map
+  function automatic void seq_reset_registers(int s);
+    seq_expect(s, REG_CTRL, '0, "CTRL after reset");
+    seq_expect(s, REG_QSC, '0, "QSC after reset");
+    seq_expect(s, REG_TBL_STAT, '0, "TBL_STAT after reset");
+    seq_expect(s, REG_ERR_STAT, '0, "ERR_STAT after reset");
+    seq_expect(s, REG_ERR_INFO, '0, "ERR_INFO after reset");
+    seq_expect(s, REG_ERR_CNT, '0, "ERR_CNT after reset");
+    seq_expect(s, REG_STATUS, '0, "STATUS after reset (EN and PEER_LOST clear)",
+               (32'd1 << STATUS_EN_LSB) | (32'd1 << STATUS_PEER_LOST_LSB));
+    seq_idle(s);
+  endfunction
+
+  // Boot with refused rows, and CTRL.EN and CTRL.TBL_VLD set regardless.
+  // The refused entries must keep the power-up contents read before the
+  // load. With refused_swept the load starts after the filter sweep.
+  function automatic void seq_boot_refused(int s);
+    logic [31:0] value;
+    seq_expect(s, REG_ID, ID_VALUE, "ID");
+    seq_write(s, REG_CTRL, ctrl_word(s, 1'b0, 1'b0));
+    value                     = '0;
+    value[ERR_IRQ_EN_TBL_LSB] = 1'b1;
+    seq_write(s, REG_ERR_IRQ_EN, value);
+    for (int row = 0; row < REFUSED_ROWS; row++) begin
+      seq_entry_save(s, int'(REFUSED_INDEX[row]), row);
+    end
+    if (refused_swept) begin
+      seq_idle(s);
+      seq_sweep(s);
+    end
+
+    seq_load(s, IMG_REFUSED, TBL_DEPTH);
+    seq_idle(s);
+    seq_expect(s, REG_TBL_ADDR, '0, "TBL_ADDR after a whole load");
+    seq_check_refused(s);
+    for (int row = 0; row < REFUSED_ROWS; row++) begin
+      seq_entry_at(s, int'(REFUSED_INDEX[row]), '0, "refused at load", row);
+    end
+    seq_verify(s, IMG_REFUSED);
+    seq_idle(s);
+
+    seq_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1));
+    seq_expect(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1), "CTRL");
+    seq_idle(s);
+    seq_sweep(s);
+    seq_check_refused(s);
+  endfunction
+
+  // The procedure of interface specification section 6.2 after a refused
+  // boot load. CTRL is cleared first, because a clear of TBL_STAT with
+  // CTRL.EN and CTRL.TBL_VLD set would start the engine on the refused load
+  // and close the window.
+  function automatic void seq_boot_correct(int s);
+    seq_write(s, REG_CTRL, ctrl_word(s, 1'b0, 1'b0));
+    seq_clear_refused(s);
+    seq_load(s, IMG_BOOT, TBL_DEPTH);
+    seq_verify(s, IMG_BOOT);
+    seq_expect(s, REG_TBL_STAT, '0, "TBL_STAT after the corrected load");
+    seq_expect(s, REG_ERR_STAT, '0, "ERR_STAT after the corrected load");
+    seq_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1));
+    seq_idle(s);
+    seq_wait_status(s, STATUS_EN_LSB, 200, "engine running after the corrected load",
+                    "running on the corrected table");
+  endfunction
+
+  // Step 3 of one bridge whose first load has refused rows. The previous
+  // table is written again and TBL_STAT is cleared before the bridge
+  // returns to step 2.
+  function automatic void seq_step3_refused(int s);
+    logic [31:0] value;
+    seq_load(s, IMG_REFUSED, TBL_DEPTH);
+    seq_idle(s);
+    seq_expect(s, REG_TBL_ADDR, '0, "TBL_ADDR after a whole load");
+    seq_check_refused(s);
+    for (int row = 0; row < REFUSED_ROWS; row++) begin
+      seq_entry_at(s, int'(REFUSED_INDEX[row]), table_image[REFUSED_INDEX[row]],
+                   "refused at load");
+    end
+    seq_entry_at(s, int'(RELOAD_ERR_INDEX), reload_image[RELOAD_ERR_INDEX], "accepted at load");
+
+    seq_load(s, IMG_BOOT, TBL_DEPTH);
+    seq_verify(s, IMG_BOOT);
+    seq_clear_refused(s);
+    value                      = '0;
+    value[STATUS_ALL_IDLE_LSB] = 1'b1;
+    value[STATUS_TBL_WIN_LSB]  = 1'b1;
+    value[STATUS_EN_LSB]       = 1'b1;
+    seq_expect(s, REG_STATUS, value, "STATUS at the end of step 3 (idle, open, enabled)", value);
+    seq_qsc(s, 2);
+    seq_idle(s);
+  endfunction
+
+  // Step 3 of one bridge with the reload image. Nothing may run during the
+  // load.
+  function automatic void seq_step3_load(int s);
+    logic [31:0] value;
+    value = 32'd1 << STATUS_TBL_WIN_LSB;
+    seq_expect(s, REG_STATUS, value, "STATUS at quiesce step 3 (TBL_WIN set)", value);
+    seq_idle(s);
+    seq_load(s, IMG_CHANGED, TBL_DEPTH);
+    seq_verify(s, IMG_CHANGED);
+    seq_idle(s);
+    value[STATUS_ALL_IDLE_LSB] = 1'b1;
+    seq_expect(s, REG_STATUS, value, "STATUS at the end of the load (TBL_WIN and ALL_IDLE set)",
+               value);
+    seq_qsc(s, 2);
+    seq_idle(s);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // One job on every bridge at once
   // ---------------------------------------------------------------------------
 
@@ -494,8 +1137,7 @@ module rw_tb_top;
   typedef enum int {
     JOB_BOOT,
     JOB_LIMITS,
-    JOB_QUIESCE,
-    JOB_LOAD
+    JOB_QUIESCE
   } job_e;
 
   bit job_ok[BRIDGES];
@@ -504,7 +1146,7 @@ module rw_tb_top;
     case (job)
       JOB_BOOT:   boot(b, arg != 0);
       JOB_LIMITS: limits(b);
-      JOB_QUIESCE: begin
+      default: begin
         apb_write(b, REG_QSC, 32'(arg));
         env.trc[b].quiesce(arg);
         apb_idle(b);
@@ -512,10 +1154,6 @@ module rw_tb_top;
         if (job_ok[b]) begin
           env.trc[b].quiesce_idle();
         end
-      end
-      default: begin
-        load_table(b, 1'b1, 1'b1);
-        apb_idle(b);
       end
     endcase
   endtask
@@ -878,18 +1516,6 @@ module rw_tb_top;
   // Table reload under traffic
   // ---------------------------------------------------------------------------
 
-  // The error change gives the remote RdShared of a free line error code 9,
-  // a code the table does not use, so each bridge logs it once the new
-  // table runs and the read itself completes as before. The shared change
-  // sends a peer RdShared that misses the filter to state A_RDS (grant
-  // passed on as shared) in place of A_RD, so a line held nowhere is
-  // granted S where it was granted E, and nothing is logged.
-  localparam logic [TIDX_W-1:0] RELOAD_ERR_INDEX = {ST_IDLE, EV_H_F_RDS};
-  localparam logic [3:0] RELOAD_ERR_CODE = 4'd9;
-  localparam logic [TIDX_W-1:0] RELOAD_SHARED_INDEX = {ST_IDLE, 6'(EV_A_L_RDS) + 6'(FST_I)};
-  localparam rw_state_t RELOAD_SHARED_STATE = 4'd2;
-  localparam int TENT_NXT_LSB = 59;
-
   function automatic int quiesce_bit(int step);
     case (step)
       1:       return STATUS_OTRK_IDLE_LSB;
@@ -898,47 +1524,14 @@ module rw_tb_top;
     endcase
   endfunction
 
-  // Every bridge is taken to a quiesce step, and every one must report it
-  task automatic quiesce_step(input int step, output bit all_seen);
-    $display("[%0d] quiesce step %0d", cyc, step);
-    all_bridges(JOB_QUIESCE, step);
-    all_seen = 1'b1;
-    for (int b = 0; b < BRIDGES; b++) begin
-      all_seen &= job_ok[b];
-    end
-  endtask
-
-  // Step 3, load and check of one bridge, which then returns to step 2
-  task automatic reload_one(input int b, output bit done);
-    logic [31:0] word;
-    $display("[%0d] s%0d quiesce step 3", cyc, b);
-    bridge_job(JOB_QUIESCE, b, 3);
-    done = job_ok[b];
-    if (!done) begin
-      return;
-    end
-
-    apb_read(b, REG_STATUS, word);
-    apb_idle(b);
-    if (!word[STATUS_TBL_WIN_LSB]) begin
-      env.ref_m.error($sformatf("s%0d table window closed at quiesce step 3 (STATUS %h)", b, word));
-    end
-    bridge_job(JOB_LOAD, b, 0);
-
-    // Nothing may have run during the load
-    apb_read(b, REG_STATUS, word);
-    if (!word[STATUS_TBL_WIN_LSB] || !word[STATUS_ALL_IDLE_LSB]) begin
-      env.ref_m.error($sformatf("s%0d not idle at the end of its load (STATUS %h)", b, word));
-    end
-    apb_write(b, REG_QSC, 32'd2);
-    env.trc[b].quiesce(2);
-    apb_idle(b);
-  endtask
-
   // With the error change loaded every later transition on the changed row
   // logs it again, so a protocol error of that row alone is expected at the
   // end of the test
   bit reload_logs = 1'b0;
+
+  // With reload_refused the first load at step 3 has refused rows, and the
+  // previous table is written again in its place
+  bit reload_refused;
 
   task automatic end_error_check(input int s, input logic [31:0] stat);
     logic [31:0] info;
@@ -968,56 +1561,17 @@ module rw_tb_top;
     return addr + rw_addr_t'(offset);
   endfunction
 
-  task automatic reload_sequence(input bit shared_change);
-    logic     [31:0] word;
-    bit              seen;
-    int              uid   [BRIDGES];
-    int              reader[BRIDGES];
-    rw_addr_t        line  [BRIDGES];
-    bit              open;
-    longint          start;
+  // One read of a free line through each bridge runs the changed row: on
+  // its home-proxy side for the error change, on its agent-proxy side for
+  // the shared change. Without the change loaded the row must log nothing.
+  task automatic changed_row_reads(input bit shared_change, input bit loaded);
+    int       uid   [BRIDGES];
+    int       reader[BRIDGES];
+    rw_addr_t line  [BRIDGES];
+    bit       open;
+    bit       logged;
+    longint   start;
 
-    for (int index = 0; index < TBL_DEPTH; index++) begin
-      reload_image[index] = table_image[index];
-    end
-    if (shared_change) begin
-      reload_image[RELOAD_SHARED_INDEX][TENT_NXT_LSB+:STATE_W] = RELOAD_SHARED_STATE;
-    end else begin
-      reload_image[RELOAD_ERR_INDEX][10:7] = RELOAD_ERR_CODE;
-    end
-
-    for (int b = 0; b < BRIDGES; b++) begin
-      apb_read(b, REG_ERR_STAT, word);
-      apb_idle(b);
-      if (word != 0) begin
-        env.ref_m.error($sformatf("s%0d ERR_STAT %h before the reload", b, word));
-      end
-    end
-
-    // Every bridge reaches steps 1 and 2 before any is taken further, and
-    // step 3 is taken by one bridge at a time
-    for (int step = 1; step <= 2; step++) begin
-      quiesce_step(step, seen);
-      if (!seen) begin
-        return;
-      end
-    end
-    for (int b = 0; b < BRIDGES; b++) begin
-      reload_one(b, seen);
-      if (!seen) begin
-        return;
-      end
-    end
-    for (int b = 0; b < BRIDGES; b++) begin
-      apb_write(b, REG_QSC, '0);
-      env.trc[b].quiesce(0);
-      apb_idle(b);
-    end
-    $display("[%0d] quiesce released", cyc);
-
-    // One read of a free line through each bridge runs the changed row: on
-    // its home-proxy side for the error change, on its agent-proxy side for
-    // the shared change
     for (int b = 0; b < BRIDGES; b++) begin
       reader[b] = shared_change ? bridge_peer(b) : bridge_sock(b);
       line[b]   = reload_line(b, shared_change ? bridge_sock(b) : bridge_peer(b));
@@ -1032,10 +1586,12 @@ module rw_tb_top;
         open |= !env.ref_m.closed_at.exists(uid[b]);
       end
     end
+    logged = loaded && !shared_change;
     for (int b = 0; b < BRIDGES; b++) begin
       if (!env.ref_m.closed_at.exists(uid[b])) begin
         env.ref_m.error($sformatf("s%0d read after the reload did not complete", b));
-      end else if (shared_change && env.sock[reader[b]].agents[0].state(line[b]) != CST_S) begin
+      end else if (loaded && shared_change &&
+                   env.sock[reader[b]].agents[0].state(line[b]) != CST_S) begin
         env.ref_m.error($sformatf(
                         "s%0d line %h granted %s after the reload, expected S",
                         b,
@@ -1045,13 +1601,86 @@ module rw_tb_top;
                         )
                         ));
       end
-      if (shared_change) begin
-        error_check(b, 3'b000, 3'b000, 1'b0, '0);
+      error_check(b, {2'b00, logged}, 3'b000, logged,
+                  logged ? {RELOAD_ERR_INDEX, RELOAD_ERR_CODE, 4'd1} : '0, logged);
+    end
+  endtask
+
+  // Steps 1 and 2 on every bridge, each step reported by all before the next
+  task automatic quiesce_steps(output bit all_seen);
+    all_seen = 1'b1;
+    for (int step = 1; step <= 2 && all_seen; step++) begin
+      $display("[%0d] quiesce step %0d", cyc, step);
+      for (int b = 0; b < BRIDGES; b++) begin
+        seq_quiesce(b, step);
+      end
+      seq_go();
+      all_seen = seq_all_ok();
+    end
+  endtask
+
+  // Every bridge reaches steps 1 and 2 before any is taken further, and step
+  // 3 is taken by one bridge at a time. With refused the first load at step
+  // 3 has refused rows, and the previous table is written again. Step 3 must
+  // then end before the earliest timeout of a snoop that waits on the
+  // bridge, which comes no earlier than (TO_LIMIT.TO - 1) ticks after the
+  // last transition of its tracker.
+  task automatic reload_sequence(input bit shared_change, input bit refused);
+    bit     seen;
+    longint limit;
+    longint start;
+    longint took;
+
+    make_reload_image(shared_change);
+    if (refused) begin
+      make_refused_image(IMG_CHANGED);
+    end
+    for (int b = 0; b < BRIDGES; b++) begin
+      seq_expect(b, REG_ERR_STAT, '0, "ERR_STAT before the reload");
+      seq_idle(b);
+      seq_go();
+    end
+    limit = 0;
+    if (refused) begin
+      seq_save(0, REG_TO_EPOCH, 0);
+      seq_save(0, REG_TO_LIMIT, 1);
+      seq_idle(0);
+      seq_go();
+      limit = (longint'(seq_saved[0][1][TO_LIMIT_TO_LSB+:TO_LIMIT_TO_W]) - 1) *
+          longint'(seq_saved[0][0][TO_EPOCH_CYCLES_LSB+:TO_EPOCH_CYCLES_W]);
+    end
+
+    quiesce_steps(seen);
+    for (int b = 0; b < BRIDGES && seen; b++) begin
+      $display("[%0d] s%0d quiesce step 3", cyc, b);
+      start = cyc;
+      seq_quiesce(b, 3);
+      if (refused) begin
+        seq_step3_refused(b);
       end else begin
-        error_check(b, 3'b001, 3'b000, 1'b1, {RELOAD_ERR_INDEX, RELOAD_ERR_CODE, 4'd1}, 1'b1);
+        seq_step3_load(b);
+      end
+      seq_go();
+      seen = seq_ok[b];
+      took = cyc - start;
+      if (refused && seen) begin
+        $display("[%0d] s%0d left step 3 after %0d cycles, limit %0d", cyc, b, took, limit);
+        if (took >= limit) begin
+          env.ref_m.error($sformatf("s%0d step 3 took %0d cycles, limit %0d", b, took, limit));
+        end
       end
     end
-    reload_logs = !shared_change;
+    if (!seen) begin
+      return;
+    end
+    for (int b = 0; b < BRIDGES; b++) begin
+      seq_quiesce(b, 0);
+      seq_go();
+    end
+    $display("[%0d] quiesce released", cyc);
+
+    changed_row_reads(shared_change, !refused);
+    reload_logs = !shared_change && !refused;
   endtask
 
   // Quiesce steps of a case run in file order, each once its time on the
@@ -1088,7 +1717,7 @@ module rw_tb_top;
       run_traffic();
       begin
         repeat (reload_at) @(posedge clk);
-        reload_sequence(reload_change == "shared");
+        reload_sequence(reload_change == "shared", reload_refused);
         env.hold_finish = 1'b0;
       end
     join
@@ -1354,6 +1983,131 @@ module rw_tb_top;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Software table procedures
+  // ---------------------------------------------------------------------------
+
+  // Cycles for which a request must stay unanswered while a refusal stops
+  // the engine, counted from the end of the filter sweep
+  localparam int STOPPED_CYCLES = 4000;
+
+  // Requests through every bridge while the refusal stops the engines. No
+  // event may be admitted: every request stays open and no transition
+  // retires. The table is then corrected and the traffic must complete.
+  task automatic refused_boot_test();
+    int uid[BRIDGES];
+    make_refused_image(IMG_BOOT);
+    for (int b = 0; b < BRIDGES; b++) begin
+      seq_boot_refused(b);
+      seq_limits(b);
+    end
+    seq_go();
+
+    @(posedge clk);
+    env.start(cyc);
+    env.hold_finish = 1'b1;
+    env_on          = 1'b1;
+    for (int b = 0; b < BRIDGES; b++) begin
+      uid[b] = env.push(bridge_sock(b), 0, AOP_RDS, reload_line(b, bridge_peer(b)));
+    end
+    repeat (STOPPED_CYCLES) @(posedge clk);
+    for (int b = 0; b < BRIDGES; b++) begin
+      $display("[%0d] s%0d engine stopped: %0d transitions retired, read answered %0b", cyc, b,
+               env.trc[b].records, env.ref_m.closed_at.exists(uid[b]));
+      if (env.ref_m.closed_at.exists(uid[b])) begin
+        env.ref_m.error($sformatf("s%0d read answered while a refused row stops the engine", b));
+      end
+      if (env.trc[b].records != 0) begin
+        env.ref_m.error($sformatf("s%0d retired %0d transitions with the engine stopped", b,
+                                  env.trc[b].records));
+      end
+    end
+    for (int b = 0; b < BRIDGES; b++) begin
+      seq_boot_correct(b);
+    end
+    seq_go();
+
+    env.hold_finish = 1'b0;
+    wait_finished("traffic after the corrected load");
+    env_on = 1'b0;
+  endtask
+
+  // Reset of every bridge while bridge 0 is half way through a load at step
+  // 3 with a refused row behind it (reset_table=half), or after a complete
+  // reload under traffic (reset_table=kept). After the first every bridge
+  // loads the whole table again. After the second every bridge is enabled
+  // on the table that it kept, and the changed row must run.
+  task automatic reset_table_test(input bit kept);
+    int reload_at;
+    bit seen;
+    if (!$value$plusargs("reload_at=%d", reload_at)) reload_at = 2000;
+    @(posedge clk);
+    env.start(cyc);
+    env.hold_finish = 1'b1;
+    env_on          = 1'b1;
+    repeat (reload_at) @(posedge clk);
+
+    if (kept) begin
+      reload_sequence(1'b1, 1'b0);
+      repeat (reset_at) @(posedge clk);
+    end else begin
+      make_reload_image(1'b0);
+      make_refused_image(IMG_CHANGED);
+      quiesce_steps(seen);
+      if (!seen) begin
+        return;
+      end
+      $display("[%0d] s0 quiesce step 3", cyc);
+      seq_quiesce(0, 3);
+      seq_load(0, IMG_REFUSED, TBL_DEPTH / 2);
+      seq_idle(0);
+      seq_expect(0, REG_TBL_STAT, 32'd1 << TBL_STAT_REFUSED_LSB,
+                 "TBL_STAT half way through the load (REFUSED set)",
+                 32'd1 << TBL_STAT_REFUSED_LSB);
+      seq_idle(0);
+      seq_go();
+    end
+    if (env.ref_m.errors != 0) begin
+      return;
+    end
+
+    $display("[%0d] reset of every bridge %s", cyc, kept ? "after a complete reload" :
+                                                        "half way through a load");
+    reset_all();
+    env.hold_finish = 1'b1;
+    for (int b = 0; b < BRIDGES; b++) begin
+      seq_reset_registers(b);
+    end
+    if (kept) begin
+      for (int b = 0; b < BRIDGES; b++) begin
+        seq_verify(b, IMG_CHANGED);
+        seq_idle(b);
+        seq_write(b, REG_CTRL, ctrl_word(b, 1'b1, 1'b1));
+        seq_idle(b);
+        seq_sweep(b);
+        seq_wait_status(b, STATUS_EN_LSB, 200, "engine running on the table kept through reset",
+                        "running on the table loaded before the reset");
+        seq_limits(b);
+      end
+      seq_go();
+      changed_row_reads(1'b1, 1'b1);
+    end else begin
+      seq_entry_at(0, int'(RELOAD_ERR_INDEX), reload_image[RELOAD_ERR_INDEX],
+                   "written before the reset");
+      seq_entry_at(0, int'(REFUSED_INDEX[0]), table_image[REFUSED_INDEX[0]],
+                   "refused before the reset");
+      seq_idle(0);
+      for (int b = 0; b < BRIDGES; b++) begin
+        seq_boot(b);
+        seq_limits(b);
+      end
+      seq_go();
+    end
+    env.hold_finish = 1'b0;
+    wait_finished("traffic after the reset");
+    env_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
 
@@ -1379,17 +2133,13 @@ module rw_tb_top;
     env_on = 1'b0;
   endtask
 
-  // Reset in mid-traffic. The APB access and the first link flit fall in
-  // the first cycle after reset ends, and fabric requests wait only for the
-  // first credits.
-  task automatic reset_test();
+  // Reset of every bridge at once. The APB access and the first link flit
+  // fall in the first cycle after reset ends, and fabric requests wait only
+  // for the first credits.
+  task automatic reset_all();
     logic               [31:0] word;
     rw_tb_link::entry_t        first;
 
-    @(posedge clk);
-    env.start(cyc);
-    env_on = 1'b1;
-    repeat (reset_at) @(posedge clk);
     env_on   = 1'b0;
     rst_want = '{default: 1'b1};
     for (int b = 0; b < BRIDGES; b++) begin
@@ -1431,7 +2181,15 @@ module rw_tb_top;
     @(negedge clk);
     psel[0]    = 1'b0;
     penable[0] = 1'b0;
+  endtask
 
+  // Reset in mid-traffic, after which every bridge is booted again
+  task automatic reset_test();
+    @(posedge clk);
+    env.start(cyc);
+    env_on = 1'b1;
+    repeat (reset_at) @(posedge clk);
+    reset_all();
     boot_all(1'b0);
 
     // Limits given as plusargs are written again, as the reset cleared them
@@ -1535,6 +2293,10 @@ module rw_tb_top;
     if ($value$plusargs("watch=%h", env.ref_m.watch)) env.ref_m.watch_vld = 1'b1;
     if ($value$plusargs("max_print=%d", value)) env.ref_m.max_print = value;
     if (!$value$plusargs("no_boot=%d", no_boot)) no_boot = 0;
+    if ($value$plusargs("refused_boot=%d", value)) refused_boot = (value != 0);
+    if ($value$plusargs("refused_swept=%d", value)) refused_swept = (value != 0);
+    if ($value$plusargs("reload_refused=%d", value)) reload_refused = (value != 0);
+    if (!$value$plusargs("reset_table=%s", reset_table)) reset_table = "boot";
     if ($test$plusargs("trace_print")) env.set_trace_print(1'b1);
 `ifdef RW_TRACE
     env.trace_on = 1'b1;
@@ -1570,12 +2332,14 @@ module rw_tb_top;
           env.trc[b].allow_bad_row = 1'b1;
         end
       end
-      if (no_boot == 0) begin
+      if (no_boot == 0 && !refused_boot) begin
         boot_all(test == "table_rd");
         limits_all();
       end
       if (env.ref_m.errors != 0) begin
         $display("boot failed, traffic not started");
+      end else if (test == "reset" && reset_table != "boot") begin
+        reset_table_test(reset_table == "kept");
       end else if (test == "reset") begin
         reset_test();
       end else if (test == "reset_alone") begin
@@ -1594,6 +2358,8 @@ module rw_tb_top;
             run_traffic();
             quiesce_timeline();
           join
+        end else if (refused_boot) begin
+          refused_boot_test();
         end else begin
           run_traffic();
         end
