@@ -277,15 +277,25 @@ every build without failing it.
   still pending. It makes a run park on the request and so still waits
   until the fabric returns request credit. A snoop of another line is no
   longer held back (`dr41_snoop_past_woken_request`).
-- TBL_STAT names the first refused row of a load only. The load procedure
-  of the interface specification, section 6.2, therefore writes the whole
-  corrected table again after a refusal. The procedure of section 6.3 and
-  the reload after a reset in mid-load (section 8) are software's, and no
-  test in the suite runs them. Top-level tests of the three procedures
-  through the APB port were written and passed on the reduced set, but
-  their tasks took Verilator's conversion of the testbench from about half
-  a minute to 14 minutes, which every testbench build and every top-level
-  mutant would pay, so they were taken out until they are restructured.
+- TBL_STAT names the first refused row of a load only, so software writes
+  the whole corrected table again after a refusal (interface specification,
+  section 6.2). The load procedures are software's. The tests
+  `load_refused_boot`, `load_refused_swept`, `load_refused_step3`,
+  `load_reset_mid` and `load_reset_kept` run those of sections 6.2, 6.3 and
+  8 through the APB port under traffic. They are listed for the reduced
+  two-socket set only, where they pass, and have not yet been run in the
+  seed sweep. Their first version, written as nested APB tasks, took
+  Verilator's conversion of the reduced testbench (the `verilator` step of
+  `make tb-build`, before the C++ compile) from about 20 s to 853 s, 739 s
+  of it in the gate pass, because every call of a task with timing controls
+  is inlined (11,835 task and function calls inlined, against 2,092 without
+  the tests and 2,390 now). The tests now queue their register accesses with
+  functions, and one sequencer process per bridge carries the queue out. The
+  table reload under traffic uses the same sequencer. The conversion takes
+  22.8 s of CPU time against 21.1 s without the tests, each the median of
+  three alternated runs of the `verilator` command of `make tb-build` with
+  the C++ build left out, while the seed sweep and a layout shared the
+  machine.
 - `make model-pipe` checks the pipeline in two cut-down runs, because no
   single size that reaches every cover is decided within 300 s. The run
   park on a woken holder is checked on one line only, and victims and
