@@ -1473,17 +1473,31 @@ Link response receive        264     68       80     Register file, two
 10.1 Latency
 ------------
 
-The latency budget counts from the cycle a message is valid at the input
-port to the cycle the first flit or beat is valid at the output port, with
-no contention. The stages are given in the following table.
+The latency budget counts the cycles from the cycle a message is valid at the
+input port to the cycle its first flit or beat is valid at the output port,
+both included, with no contention and with credits in hand. A path therefore
+takes one cycle more than the number of registers the message passes. The
+stages are given in the following table.
 
-===================================  ========================================
-Path                                 Stages
-===================================  ========================================
-Outbound request, fabric to link     Capture 1, engine 5, header register 1
-Inbound response, link to fabric     Capture 1, engine 5, data read 1,
-                                     transmit register 1
-===================================  ========================================
+=================================  =====================================  ======
+Path                               Stages                                 Cycles
+=================================  =====================================  ======
+Outbound request, fabric to link   Capture 1, engine 5, VC queue head 1,  8
+                                   header register 1
+Inbound response, link to fabric   Capture 1, engine 5, data read 1,      8
+                                   transmit register 1
+=================================  =====================================  ======
+
+Capture is the port cycle, at the end of which the message is written into
+the head register of its receive queue (section 9.2) or into the prefetch
+stage of its link queue. The engine stages are those of section 3.1, and
+select reads that register. Commit pushes an outbound request into its VC
+queue of rw_vca, whose head register offers it to the flit packer in the
+next cycle, and the header register of the link transmitter follows. An
+inbound data message is read from its slot in the commit cycle, because its
+fabric data queue is empty (section 9.3). The data buffer returns beat 0 in
+the next cycle, and the output register of the fabric data channel drives
+the port one cycle later.
 
 10.2 Area
 ---------
