@@ -843,7 +843,8 @@ is active at the loss, or becomes active later, then receives exactly one
 peer-lost event and completes its local side, so that no local home or
 requester is left waiting (CompAck sent, data dropped). A request that
 waits behind another transaction of its line receives its event once it
-has started. New local requests for peer-homed lines are completed with
+has started. A link response or data header received before the loss is
+taken by its tracker ahead of the tracker's peer-lost event. New local requests for peer-homed lines are completed with
 poisoned data or an error response. Local snoops that hit an owned or
 exclusive filter entry are answered with poisoned data, and other hits with
 a clean invalid response. Poisoned data sent on the fabric after the loss

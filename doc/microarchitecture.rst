@@ -1069,8 +1069,11 @@ one pass after an age reaches the limit and ends at most two passes after
 the last such tracker is written or freed.
 
 On peer loss every entry valid at that time is offered once as a peer-lost
-event, in ID order. When a response arrives in the same cycle as a clear of
-its flag, the arrival wins.
+event, in ID order. An entry whose response-arrived flag is set is passed
+over until the engine has taken the header that set it, because a
+peer-lost row that ran first would free the entry and leave the header to
+run on a free entry. When a response arrives in the same cycle as a clear
+of its flag, the arrival wins.
 
 The per-entry fields of a tracker and their storage are given in the
 following table. A field stays in flops when a unit reads it by a tracker

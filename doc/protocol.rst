@@ -345,7 +345,9 @@ granted the line to a requester that never received it.
 Every tracker that is, or later becomes, non-idle receives one peer-lost
 event. A tracker in state 0 receives it only after it has left state 0,
 because a request woken behind a holder after the loss still starts its
-transaction. Home-side trackers complete their requester with a poisoned
+transaction. A link response or data header received before the loss is
+taken first, and the event follows only if the tracker is still non-idle.
+Home-side trackers complete their requester with a poisoned
 ErrRsp, after any local answer still outstanding, and drop link data.
 Agent-side reads and upgrades finish at the local home, and their link
 messages are discarded by the transmitter, which still completes their

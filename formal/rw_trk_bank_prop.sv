@@ -39,7 +39,9 @@ module rw_trk_bank_prop
   input logic                  i_peer_lost,
   input logic                  o_pl_vld,
   input rw_trk_t               o_pl_trk,
-  input logic                  i_pl_pop
+  input logic                  i_pl_pop,
+  input logic      [      1:0] i_arr_vld,
+  input logic      [    N-1:0] o_rsp_arr
 );
 
   localparam int OFS_W = TRK_IDX_W + 1;
@@ -125,7 +127,7 @@ module rw_trk_bank_prop
       end else begin
         owed_r <= (owed_r & ~freed & ~popped) | (i_peer_lost ? taken : '0);
       end
-      if (!o_pl_vld && ((owed_r & started & ~freed) != '0)) begin
+      if (!o_pl_vld && ((owed_r & started & ~freed & ~o_rsp_arr) != '0)) begin
         pl_wait_r <= pl_wait_r + 1'b1;
       end else begin
         pl_wait_r <= '0;
@@ -187,6 +189,10 @@ module rw_trk_bank_prop
   // Peer loss is sticky until reset
   m_lost_sticky :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) (!lost_r || i_peer_lost));
+
+  // Link headers are discarded once the peer is lost
+  m_arr_lost :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) (!i_peer_lost || (i_arr_vld == '0)));
 
   // ---------------------------------------------------------------------------
   // Ownership
@@ -261,7 +267,8 @@ module rw_trk_bank_prop
       1'b1, o_pl_trk
   ) & owed_r & held_r) != '0)));
 
-  // A started tracker that is owed is offered within one cycle
+  // A started tracker that is owed, with no received header waiting, is
+  // offered within one cycle
   a_pl_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pl_wait_r <= 2'd1));
 

@@ -38,7 +38,9 @@ module rw_trk_cons_prop
   input logic                  i_peer_lost,
   input logic                  o_pl_vld,
   input rw_trk_t               o_pl_trk,
-  input logic                  i_pl_pop
+  input logic                  i_pl_pop,
+  input logic      [      1:0] i_arr_vld,
+  input logic      [    N-1:0] o_rsp_arr
 );
 
   localparam int OFS_W = TRK_IDX_W + 1;
@@ -100,10 +102,12 @@ module rw_trk_cons_prop
   // Trackers valid and started when the peer is lost are all due at once, so
   // the sweep takes them in ID order. Later allocations and starts may fall
   // in between, and a tracker that returns to idle waits for its restart.
+  // A tracker with a received header since the loss may be passed over.
   logic         lost_r;
   logic [N-1:0] started;
   logic [N-1:0] due_r;
   logic [N-1:0] popped;
+  logic [N-1:0] waited_r;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
@@ -115,10 +119,12 @@ module rw_trk_cons_prop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lost_r <= 1'b0;
-      due_r  <= '0;
+      lost_r   <= 1'b0;
+      due_r    <= '0;
+      waited_r <= '0;
     end else begin
-      lost_r <= i_peer_lost;
+      lost_r   <= i_peer_lost;
+      waited_r <= waited_r | (o_rsp_arr & {N{i_peer_lost}});
       if (i_peer_lost && !lost_r) begin
         due_r <= held_r & started & ~freed;
       end else begin
@@ -161,6 +167,10 @@ module rw_trk_cons_prop
   m_cons_pl_pop :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) (!i_pl_pop || o_pl_vld));
 
+  // Link headers are discarded once the peer is lost
+  m_cons_arr_lost :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) (!i_peer_lost || (i_arr_vld == '0)));
+
   m_cons_lost_sticky :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) (!lost_r || i_peer_lost));
 
@@ -189,7 +199,7 @@ module rw_trk_cons_prop
   a_cons_pl_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_pl_pop || ((below(
       o_pl_trk
-  ) & due_r & held_r) == '0)));
+  ) & due_r & held_r & ~waited_r) == '0)));
 
 `ifdef FORMAL
   // The sweep takes a due tracker while a higher one is still due

@@ -437,6 +437,10 @@ module rw_trk_bank
   // An entry in state 0 is offered only once it leaves that state, because
   // a waiting request woken after the loss still starts its transaction and
   // needs its event then. Entries allocated after the loss are pended too.
+  // An entry whose link response or data header was received before the
+  // loss is offered only after the engine has taken that header. Offered
+  // first, its event would free the entry and the header would then run on
+  // the freed entry and answer the local side a second time.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       busy[i] = state_r[i] != ST_IDLE;
@@ -444,7 +448,7 @@ module rw_trk_bank
   end
 
   assign pl_start = i_peer_lost & ~pl_prev_r;
-  assign pl_due   = pl_pend_r & busy & ~free_hot;
+  assign pl_due   = pl_pend_r & busy & ~arr_r & ~free_hot;
 
   rw_prio_enc #(
     .W(N)
@@ -716,6 +720,15 @@ module rw_trk_bank
 
   a_pl_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pl_pop || o_pl_vld);
+
+  // Nothing is pended before the loss, so the sweep stays idle until then
+  a_pl_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_peer_lost || ((pl_pend_r == '0) && !pl_vld_r));
+
+  // A received header is taken before its entry's peer-lost event
+  a_pl_after_arr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pl_pop || !arr_r[pl_idx_r]);
 
   a_pl_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
