@@ -17,6 +17,7 @@ class rw_tb_home;
     bit       ack_seen;
     bit       wait_ack;
     bit       wait_data;
+    bit       orphan;
   } txn_t;
 
   int sid;
@@ -101,6 +102,7 @@ class rw_tb_home;
     t.ack_seen   = 1'b0;
     t.wait_ack   = 1'b0;
     t.wait_data  = 1'b0;
+    t.orphan     = 1'b0;
     active[addr] = t;
     delay        = latency + (extra.exists(addr) ? extra[addr] : 0);
     starts[ref_m.now+longint'(delay)].push_back(addr);
@@ -138,6 +140,10 @@ class rw_tb_home;
     txn_t    t;
     int      owner;
     int      targets[$];
+    if (queue[addr].size() == 0) begin
+      active.delete(addr);
+      return;
+    end
     req             = queue[addr].pop_front();
     t               = active[addr];
     t.op            = req.op;
@@ -272,6 +278,11 @@ class rw_tb_home;
     txn_t t;
     bit   others;
     t      = active[addr];
+    if (t.orphan) begin
+      dir[addr][int'(t.req)] = CST_I;
+      finish(addr);
+      return;
+    end
     others = 1'b0;
     foreach (dir[addr][node]) begin
       if (node != int'(t.req) && cst_valid(dir[addr][node])) begin
@@ -303,6 +314,69 @@ class rw_tb_home;
     if (t.ack_seen) begin
       finish(addr);
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset of a bridge alone
+  // ---------------------------------------------------------------------------
+
+  // The bridge's requests that wait here are withdrawn. A transaction that
+  // it requested ends at once when it waits only for the bridge, and
+  // otherwise once its snoops are answered, without a grant. An owner that
+  // would forward to the bridge is snooped plainly, so its data reaches
+  // memory.
+  function int drop_requester(rw_node_t bridge_id);
+    rw_addr_t lines[$];
+    int       closed;
+    closed = 0;
+    foreach (queue[addr]) begin
+      for (int index = queue[addr].size() - 1; index >= 0; index--) begin
+        if (queue[addr][index].src == bridge_id) begin
+          queue[addr].delete(index);
+          ref_m.mark_unchecked(addr, "request withdrawn at the reset of its bridge");
+          closed++;
+        end
+      end
+    end
+    foreach (active[addr]) begin
+      if (active[addr].op != OP_NOP && active[addr].req == bridge_id) begin
+        lines.push_back(addr);
+      end
+    end
+    foreach (lines[index]) begin
+      txn_t t;
+      t                    = active[lines[index]];
+      t.orphan             = 1'b1;
+      active[lines[index]] = t;
+      ref_m.mark_unchecked(lines[index], "transaction ended at the reset of its bridge");
+      closed++;
+      if (t.pending == 0) begin
+        dir[lines[index]][int'(bridge_id)] = CST_I;
+        finish(lines[index]);
+      end
+    end
+    return closed;
+  endfunction
+
+  // A snoop that the bridge took is never answered, and counts as answered
+  // invalid without data
+  function void snoop_lost(rw_fid_t id, rw_node_t bridge_id);
+    tb_msg_t rsp;
+    if (!tid_line.exists(id)) begin
+      ref_m.error($sformatf("s%0d home: snoop %h of node %0d lost at its reset is unknown", sid,
+                            id, bridge_id));
+      return;
+    end
+    rsp      = empty_msg();
+    rsp.ch   = CH_RSP;
+    rsp.op   = OP_SNP_RSP;
+    rsp.addr = tid_line[id];
+    rsp.src  = bridge_id;
+    rsp.tgt  = HOME_NODE;
+    rsp.id   = id;
+    rsp.cst  = CST_I;
+    ref_m.mark_unchecked(rsp.addr, "snoop answer lost in the reset of its bridge");
+    response(rsp);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -358,7 +432,7 @@ class rw_tb_home;
         t.fwded |= msg.fwded;
         t.pending--;
         if (t.pending == 0 && t.owner >= 0) begin
-          snoop(addr, t, t.owner, OP_SNP_FWD_UNIQUE);
+          snoop(addr, t, t.owner, t.orphan ? OP_SNP_UNIQUE : OP_SNP_FWD_UNIQUE);
           t.owner   = -1;
           t.pending = 1;
         end

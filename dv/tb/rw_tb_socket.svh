@@ -15,6 +15,7 @@ class rw_tb_socket;
     rw_cst_e  cst;
     bit       have_data;
     tb_msg_t  data;
+    bit       dead;
   } comb_t;
 
   int sid;
@@ -70,6 +71,17 @@ class rw_tb_socket;
   comb_t comb[rw_fid_t];
   int unsigned comb_next;
 
+  // Requests and snoops that each bridge took and has not yet answered, by
+  // requester node and ID or by snoop ID
+  rw_addr_t taken_req[N_PORT][bit [25:0]];
+  rw_addr_t taken_snp[N_PORT][rw_fid_t];
+
+  // Reset of a bridge alone: the port is in reset, or the bridge is out of
+  // reset and waits for its partner's reset to bring the link up again
+  bit in_reset[N_PORT];
+  bit parked[N_PORT];
+  int dropped[N_PORT];
+
   // Measurement stamps
   longint req_drive_at[rw_addr_t];
   longint fab_out_at[rw_addr_t];
@@ -111,6 +123,9 @@ class rw_tb_socket;
       beat1_next[port]    = 1'b0;
       beat0_vld[port]     = 1'b0;
       req_hold_left[port] = 0;
+      in_reset[port]      = 1'b0;
+      parked[port]        = 1'b0;
+      dropped[port]       = 0;
       for (int ch = 0; ch < N_CH; ch++) begin
         bridge_crd[port][ch]        = 0;
         bridge_crd_total[port][ch]  = 0;
@@ -156,9 +171,76 @@ class rw_tb_socket;
     return quiet;
   endfunction
 
-  // The port of a bridge in reset starts again with no credit on either side.
-  // Messages queued toward the bridge wait for its new credits.
+  // ---------------------------------------------------------------------------
+  // Reset of one bridge alone
+  // ---------------------------------------------------------------------------
+
+  // Called as the reset starts. Nothing more is offered to the bridge, and
+  // what it sent in its last cycle before the reset is still taken.
   function void reset_port(int port);
+    in_reset[port] = 1'b1;
+    for (int ch = 0; ch < N_CH; ch++) begin
+      bridge_crd[port][ch] = 0;
+    end
+  endfunction
+
+  // Called as the reset ends. The bridge has kept none of its transactions
+  // (interface specification, section 8), so the fabric settles each one
+  // here. A request the bridge took and never answered gets an error
+  // response of the fabric's own at once, and a snoop it took counts as
+  // answered invalid without data. The home withdraws the bridge's requests and
+  // ends those it was serving. Answers still on their way to the bridge are
+  // dropped, and so are its broadcasts being combined. Messages the bridge
+  // sent before its reset are delivered at once, except its requests,
+  // which nothing would answer. Requests and snoops queued for the bridge
+  // wait for its new credits. With wait_link set, requests wait on until
+  // link_up, because the bridge cannot serve them before its link is up.
+  function void restart_port(int port, bit wait_link);
+    rw_node_t bridge_id;
+    int       lost_req;
+    int       lost_snp;
+    int       closed;
+    int       late;
+    bridge_id = node[port];
+    late      = flush_from(bridge_id);
+
+    lost_req  = 0;
+    foreach (taken_req[port][key]) begin
+      tb_msg_t msg;
+      msg        = empty_msg();
+      msg.ch     = CH_RSP;
+      msg.op     = OP_ERR_RSP;
+      msg.addr   = taken_req[port][key];
+      msg.src    = bridge_id;
+      msg.tgt    = key[25:20];
+      msg.id     = key[19:0];
+      msg.poison = 1'b1;
+      ref_m.mark_unchecked(msg.addr, $sformatf("request lost in the reset of bridge %0d",
+                                               bridge[port]));
+      deliver(msg);
+      lost_req++;
+    end
+    taken_req[port].delete();
+
+    closed   = home.drop_requester(bridge_id);
+    lost_snp = 0;
+    foreach (taken_snp[port][id]) begin
+      home.snoop_lost(id, bridge_id);
+      lost_snp++;
+    end
+    taken_snp[port].delete();
+
+    foreach (comb[tag]) begin
+      if (comb[tag].port == port) begin
+        comb[tag].dead = 1'b1;
+        ref_m.mark_unchecked(comb[tag].addr, $sformatf("broadcast of bridge %0d cut by its reset",
+                                                       bridge[port]));
+      end
+    end
+    dropped[port] += to_bridge[port][CH_RSP].size() + to_bridge[port][CH_DAT].size();
+    to_bridge[port][CH_RSP].delete();
+    to_bridge[port][CH_DAT].delete();
+
     for (int ch = 0; ch < N_CH; ch++) begin
       bridge_crd[port][ch]        = 0;
       bridge_crd_total[port][ch]  = 0;
@@ -170,6 +252,68 @@ class rw_tb_socket;
     end
     beat1_next[port] = 1'b0;
     beat0_vld[port]  = 1'b0;
+    in_reset[port]   = 1'b0;
+    parked[port]     = wait_link;
+    $display("[%0d] s%0d fabric after the reset of bridge %0d: %0d requests, %0d snoops lost",
+             ref_m.now, sid, bridge[port], lost_req, lost_snp);
+    $display("[%0d] s%0d fabric: %0d home transactions ended, %0d messages delivered early",
+             ref_m.now, sid, closed, late);
+  endfunction
+
+  // The link is up again after the resets of both its bridges. Their
+  // filters are empty, so a copy of a line homed across the link that an
+  // agent kept from before the loss would be held outside them, which the
+  // protocol never allows (protocol specification, section 5, rule R5).
+  // Such copies are dropped, and the requests held for the bridge go on.
+  function void link_up(int port);
+    int count;
+    count = 0;
+    foreach (agents[agent]) begin
+      rw_addr_t lines[$];
+      foreach (agents[agent].st[addr]) begin
+        if (home_of(addr) == peer[port] && cst_valid(agents[agent].st[addr])) begin
+          lines.push_back(addr);
+        end
+      end
+      foreach (lines[index]) begin
+        ref_m.mark_unchecked(lines[index], $sformatf("copy dropped as bridge %0d came up",
+                                                     bridge[port]));
+        agents[agent].set(lines[index], CST_I);
+        count++;
+      end
+    end
+    parked[port] = 1'b0;
+    $display("[%0d] s%0d fabric: link of bridge %0d up, %0d copies dropped, %0d answers dropped",
+             ref_m.now, sid, bridge[port], count, dropped[port]);
+  endfunction
+
+  function int flush_from(rw_node_t bridge_id);
+    tb_msg_t now_due[$];
+    longint  keys   [$];
+    foreach (flight[due]) begin
+      keys.push_back(due);
+    end
+    foreach (keys[index]) begin
+      tb_msg_t keep[$];
+      foreach (flight[keys[index]][entry]) begin
+        tb_msg_t msg;
+        msg = flight[keys[index]][entry];
+        if (msg.src != bridge_id) begin
+          keep.push_back(msg);
+        end else if (msg.ch != CH_REQ) begin
+          now_due.push_back(msg);
+        end
+      end
+      if (keep.size() == 0) begin
+        flight.delete(keys[index]);
+      end else begin
+        flight[keys[index]] = keep;
+      end
+    end
+    foreach (now_due[index]) begin
+      deliver(now_due[index]);
+    end
+    return now_due.size();
   endfunction
 
   // A socket model built again while its bridge runs on takes over the
@@ -218,7 +362,10 @@ class rw_tb_socket;
                  ));
     end
     port = port_of(msg.tgt);
-    if (port >= 0) begin
+    if (port >= 0 && (in_reset[port] || parked[port]) &&
+        (msg.ch == CH_RSP || msg.ch == CH_DAT)) begin
+      dropped[port]++;
+    end else if (port >= 0) begin
       to_bridge[port][msg.ch].push_back(msg);
     end else if (msg.tgt == HOME_NODE) begin
       home.receive(msg);
@@ -249,7 +396,7 @@ class rw_tb_socket;
       ref_m.error($sformatf("s%0d bridge snooped local line %h", sid, snp.addr));
     end
     foreach (comb[key]) begin
-      if (comb[key].port == port && comb[key].id == snp.id) begin
+      if (comb[key].port == port && comb[key].id == snp.id && !comb[key].dead) begin
         ref_m.error($sformatf("s%0d bridge reused snoop id %h in flight", sid, snp.id));
         return;
       end
@@ -263,6 +410,7 @@ class rw_tb_socket;
     entry.cst       = CST_I;
     entry.have_data = 1'b0;
     entry.data      = empty_msg();
+    entry.dead      = 1'b0;
     for (int agent = 0; agent < N_AGENT; agent++) begin
       if (!(snp.req_vld && int'(snp.req_node) == agent)) begin
         tb_msg_t copy;
@@ -305,7 +453,11 @@ class rw_tb_socket;
   function void combine_done(rw_fid_t tag);
     tb_msg_t rsp;
     comb_t   entry;
-    entry     = comb[tag];
+    entry = comb[tag];
+    if (entry.dead) begin
+      comb.delete(tag);
+      return;
+    end
     rsp       = empty_msg();
     rsp.ch    = CH_RSP;
     rsp.op    = OP_SNP_RSP;
@@ -356,6 +508,17 @@ class rw_tb_socket;
       if (!fab_out_at.exists(addr)) begin
         fab_out_at[addr] = ref_m.now;
       end
+    end
+  endfunction
+
+  // A request or snoop that the bridge has answered is no longer its own
+  function void answered(int port, tb_msg_t msg);
+    if (msg.tgt == HOME_NODE) begin
+      if (msg.op == OP_SNP_RSP_DATA || (msg.op == OP_SNP_RSP && !msg.dirty)) begin
+        taken_snp[port].delete(msg.id);
+      end
+    end else if (int'(msg.tgt) < N_AGENT) begin
+      taken_req[port].delete({msg.tgt, msg.id});
     end
   endfunction
 
@@ -412,6 +575,7 @@ class rw_tb_socket;
       msg.fwded  = out.fab_tx_rsp.fwded;
       take(port, CH_RSP, msg);
       stamp_out(msg);
+      answered(port, msg);
       send(msg);
     end
 
@@ -455,6 +619,7 @@ class rw_tb_socket;
         msg             = beat0_msg[port];
         msg.beat1       = out.fab_tx_dat.data;
         beat0_vld[port] = 1'b0;
+        answered(port, msg);
         send(msg);
       end
     end
@@ -493,7 +658,8 @@ class rw_tb_socket;
     in.fab_rx_dat_vld = 1'b0;
     for (int ch = 0; ch < N_CH; ch++) begin
       go[ch] = (to_bridge[port][ch].size() > 0) && (bridge_crd[port][ch] > 0) &&
-          !chance(send_gap_pct) && hold_left == 0;
+          !chance(send_gap_pct) && hold_left == 0 && !in_reset[port] &&
+          !(ch == int'(CH_REQ) && parked[port]);
       if (go[ch]) begin
         bridge_crd[port][ch]--;
         bridge_sent_total[port][ch]++;
@@ -508,6 +674,7 @@ class rw_tb_socket;
       in.fab_rx_req.src   = msg.src;
       in.fab_rx_req.id    = msg.id;
       in.fab_rx_req.owned = msg.owned;
+      taken_req[port][{msg.src, msg.id}] = msg.addr;
       if (!req_drive_at.exists(msg.addr)) begin
         req_drive_at[msg.addr] = ref_m.now;
       end
@@ -523,6 +690,7 @@ class rw_tb_socket;
       in.fab_rx_snp.req_vld  = msg.req_vld;
       in.fab_rx_snp.req_node = msg.req_node;
       in.fab_rx_snp.req_id   = msg.req_id;
+      taken_snp[port][msg.id] = msg.addr;
     end
 
     if (go[CH_RSP]) begin
@@ -576,7 +744,8 @@ class rw_tb_socket;
         starve_left[port][ch] = int'(urand_range(1, starve_len));
       end
       if (tb_crd_pend[port][ch] > 0 && !held[ch] && starve_left[port][ch] == 0 &&
-          hold_left == 0 && !(ch == int'(CH_REQ) && req_hold_left[port] > 0)) begin
+          !in_reset[port] && hold_left == 0 &&
+          !(ch == int'(CH_REQ) && req_hold_left[port] > 0)) begin
         in.fab_tx_crd[ch] = 1'b1;
         tb_crd_pend[port][ch]--;
         tb_crd_avail[port][ch]++;

@@ -1230,15 +1230,32 @@ module rw_tb_top;
   endtask
 
   // Three sockets: bridge k is reset alone in mid-traffic while the links of
-  // both its sockets to the third socket keep working. The case keeps the
-  // lost link idle and sends no broadcast to a bridge around its reset,
-  // because a fabric snoop taken before the reset is never answered. The
-  // partner is reset alone later, after which the link is up again and the
-  // case crosses it. Both times are on the case timeline.
+  // both its sockets to the third socket keep working. The socket model
+  // settles every transaction that the bridge held at its reset, and holds
+  // its socket's requests for the lost link until the link is up again.
+  // The partner is reset alone later, after which the link is up again.
+  // Both times are on the timeline of the case or the random run.
   function automatic void reset_port(int b);
     rw_tb_socket fabric;
     fabric = env.sock[bridge_sock(b)];
     fabric.reset_port(fabric.port_of(bridge_node(b)));
+  endfunction
+
+  // The lines of the transactions that bridge b held lose their order
+  function automatic void restart_port(int b, bit wait_link);
+    rw_tb_socket fabric;
+    fabric = env.sock[bridge_sock(b)];
+    foreach (env.trc[b].trk_addr[trk]) begin
+      env.ref_m.mark_unchecked(env.trc[b].trk_addr[trk],
+                               $sformatf("open at bridge %0d at its reset", b));
+    end
+    fabric.restart_port(fabric.port_of(bridge_node(b)), wait_link);
+  endfunction
+
+  function automatic void link_up(int b);
+    rw_tb_socket fabric;
+    fabric = env.sock[bridge_sock(b)];
+    fabric.link_up(fabric.port_of(bridge_node(b)));
   endfunction
 
   function automatic void renew_trace(int b);
@@ -1253,6 +1270,7 @@ module rw_tb_top;
     int                        lost;
     int                        port;
     int                        reset2_at;
+    bit                        seen;
     logic               [31:0] word;
     rw_tb_socket               fabric;
     rw_tb_link::entry_t        first;
@@ -1272,7 +1290,11 @@ module rw_tb_top;
 
     // Reset of bridge k, seen by its partner as peer loss
     $display("[%0d] reset of bridge %0d alone", cyc, k);
-    env.link[lost].go_down();
+    if (lost == 0) begin
+      env.lose_link();
+    end else begin
+      env.link[lost].go_down();
+    end
     reset_port(k);
     rst_want[k]  = 1'b1;
     probe_bridge = k;
@@ -1281,7 +1303,7 @@ module rw_tb_top;
     pwrite[k]    = 1'b0;
     paddr[k]     = REG_ID;
     repeat (RESET_CYCLES) @(posedge clk);
-    reset_port(k);
+    restart_port(k, 1'b1);
     renew_trace(k);
     rst_want[k] = 1'b0;
     rejoin(k);
@@ -1294,10 +1316,14 @@ module rw_tb_top;
       @(posedge clk);
     end
     probe_check(k);
+
+    // Requests of the partner's socket keep arriving and are completed with
+    // errors, so its idle bit is polled for
+    wait_status(p, STATUS_ALL_IDLE_LSB, 4000, "all idle after peer loss", seen);
     apb_read(p, REG_STATUS, word);
     apb_idle(p);
     $display("s%0d STATUS %h after peer loss", p, word);
-    if (!word[STATUS_PEER_LOST_LSB] || !word[STATUS_ALL_IDLE_LSB]) begin
+    if (!word[STATUS_PEER_LOST_LSB] || !seen) begin
       env.ref_m.error($sformatf("s%0d STATUS %h, expected peer lost and all idle", p, word));
     end
     apb_read(k, REG_STATUS, word);
@@ -1308,6 +1334,21 @@ module rw_tb_top;
     error_check(p, 3'b100, 3'b000, 1'b1, 18'h00003);
     fabric = env.sock[bridge_sock(k)];
     port   = fabric.port_of(bridge_node(k));
+
+    // Under random traffic a snoop taken by bridge k holds its credit for a
+    // few cycles, so the credits are read once every one is back
+    for (int waited = 0; waited < 1000; waited++) begin
+      bit back;
+      back = 1'b1;
+      for (int ch = 0; ch < N_CH; ch++) begin
+        back &= fabric.bridge_crd_total[port][ch] - fabric.bridge_sent_total[port][ch] ==
+            longint'(FAB_RX_CRD[ch]);
+      end
+      if (back) begin
+        break;
+      end
+      @(posedge clk);
+    end
     for (int ch = 0; ch < N_CH; ch++) begin
       longint held;
       held = fabric.bridge_crd_total[port][ch] - fabric.bridge_sent_total[port][ch];
@@ -1331,10 +1372,12 @@ module rw_tb_top;
     psel[p]      = 1'b0;
     penable[p]   = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
-    reset_port(p);
+    restart_port(p, 1'b0);
     renew_trace(p);
     env.link[lost] = new(env.ref_m);
     env.apply_knobs();
+    link_up(k);
+    link_up(p);
     first         = '{default: '0};
     first.due     = cyc + 1;
     first.hdr_vld = 1'b1;

@@ -304,8 +304,19 @@ every build without failing it.
   change of engine or link timing can move that window. The case then
   still passes, but `make coverage` reports the cover point as missed.
 - On three sockets a reset of one bridge alone is tested with its link
-  idle (`s3_reset_alone`), because the socket models cannot finish a
-  transaction that the bridge held at its reset.
+  idle (`s3_reset_alone`, `s3_reset_alone_far`) and under random traffic on
+  every link (`s3_reset_alone_mid`). The interface specification (section
+  8) has the reset bridge keep none of its transactions, but says neither
+  how its own fabric ends them nor what becomes of the copies held across
+  the lost link, so the socket models settle both. A request that the
+  bridge took and never answered ends with an error response from the
+  fabric, a snoop that it took counts as answered invalid without data, and
+  the home withdraws the bridge's own requests and ends those it was
+  serving. Requests of its socket for the lost link wait in the fabric
+  until the partner's reset brings the link up again, and the agents of
+  both sockets then drop the copies that they kept across the link, because
+  neither filter holds them. The lines of these transactions and copies are
+  no longer checked for order.
 - A timeout answer that arrives late with dirty data is written back to
   the peer's home as modified even when the late grant was clean, which
   rewrites memory with the same value.
