@@ -316,7 +316,11 @@ every build without failing it.
   until the partner's reset brings the link up again, and the agents of
   both sockets then drop the copies that they kept across the link, because
   neither filter holds them. The lines of these transactions and copies are
-  no longer checked for order.
+  no longer checked for order. `s3_reset_alone_mid_56` fails. The partner,
+  in peer loss, completes a new read with poisoned data while a read woken
+  behind the holder that peer loss freed still owns the line, and the woken
+  read's SnpUnique then reaches the first reader between its data and its
+  CompAck (interface specification, sections 3.4 and 9.1).
 - A timeout answer that arrives late with dirty data is written back to
   the peer's home as modified even when the late grant was clean, which
   rewrites memory with the same value.
