@@ -15,7 +15,9 @@
 # runs instead on TB_SEEDS seeds in the reduced sets and TB_SEEDS_FULL seeds
 # in the full sets, whatever sets it is listed for. The n-th such line of
 # the list takes seeds from TB_SEED_BASE + 1000 n + 1 up, so that tests with
-# the same stimulus do not share their seeds.
+# the same stimulus do not share their seeds. TB_ONLY, a regular expression,
+# keeps only the lines whose names match, each with the seeds it takes in the
+# whole sweep.
 #
 # A line with +init_seed=N starts every flop and memory from random values
 # drawn from seed N. The testbench then reseeds its stimulus from +seed, so
@@ -34,6 +36,7 @@ jobs=${TB_JOBS:-2}
 seeds=${TB_SEEDS:-}
 seeds_full=${TB_SEEDS_FULL:-$seeds}
 seed_base=${TB_SEED_BASE:-1000}
+only=${TB_ONLY:-}
 
 # -----------------------------------------------------------------------------
 # Test table
@@ -53,6 +56,7 @@ for set in "${sets[@]}"; do
       [[ " $args " =~ \ \+test=(random|hammer|reset|reset_alone|reload)\  ]] || continue
       [[ " $args " == *" +init_seed="* ]] && continue
       line=$((line + 1))
+      [[ -n "$only" && ! "$name" =~ $only ]] && continue
       count=$seeds
       [[ "$set" == full* ]] && count=$seeds_full
       for ((index = 1; index <= count; index++)); do
