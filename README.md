@@ -334,3 +334,12 @@ every build without failing it.
 - `c_dr2_snoop_behind_response` is reached once a run, by one directed
   case (`dr2_snoop_parked_arrived`), and `c_dr34_realloc_drop` likewise by
   `dr34_timeout_realloc`.
+- `err_peer_loss_new_req` fails, and so do 21 of the 100 sweep seeds of
+  `rand_peer_loss_hot`. After peer loss, a new local request for a
+  peer-homed line is taken while the line's holder is an older request that
+  has not yet started, and is completed at once with poisoned CompData.
+  When the older request starts, its local SnpUnique reaches the new
+  requester between that data and its CompAck. The bridge is the home of
+  the line in its socket, so this breaks the home rule of the interface
+  specification, section 3.4, as well as the order of section 9.1 and rule
+  R1 of the protocol specification, section 5.
