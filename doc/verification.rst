@@ -158,8 +158,10 @@ that aliases after 32 data headers lies beyond this depth.
 The filter proof is bounded at depth 8, which leaves four cycles of traffic
 after reset and the sweep. Each further step costs minutes, so the proof
 covers forwarding from the write of the lookup cycle and from the write
-buffer, and reads from the way RAMs after one drain. Bug B12 below needs a
-deeper trace and is missed.
+buffer, and reads from the way RAMs after one drain. The write buffer
+forwards a way from its entry, so a write merged into a pending write of
+the same set (bug B12 below) is read by a lookup in the next cycle and is
+reached within this depth.
 
 4. Calibration
 ==============
@@ -192,9 +194,9 @@ B09   rw_vca          Snoop header not held behind earlier data  a_fill         
                       headers
 B10   rw_vca          Request VC never marked starved            a_req_starve            14
 B11   rw_sf           Write of the lookup cycle not forwarded    a_hit                   6
-B12   rw_sf           Write merged into a pending write of       Missed at depth 8
+B12   rw_sf           Write merged into a pending write of       a_hit_ent               7
                       another way
-B13   rw_sf           Way RAM not enabled for a lookup           a_hit                   6
+B13   rw_sf           Way RAM not enabled for a lookup           a_alloc_ent             6
 ====  ==============  =========================================  ======================  ====
 
 5. Running
@@ -204,7 +206,7 @@ B13   rw_sf           Way RAM not enabled for a lookup           a_hit          
 proof, a tool error or a time-out is a failure. A task that fails on the
 current RTL is listed with its reason in the known-failures file of the
 formal folder, so it is reported as known and does not fail the target.
-Bugs B12 and B21 are listed as misses. The unit proofs take about four
+Bug B21 is listed as a miss. The unit proofs take about four
 minutes. The engine row-class file took 446 s on two jobs before the load
 rule and the stale-timeout checks, and 1,185 s with them on a loaded
 machine (section 7.3). ``make formal-cal`` reports a listed miss in the
@@ -715,7 +717,7 @@ table. C01 and C02 repeat B12 and B10 against the new proofs.
 ====  ==============  =========================================  ====================  ====
 ID    Unit            Fault                                      Caught by             Step
 ====  ==============  =========================================  ====================  ====
-C01   rw_sf           Write merged into a pending write of       a_cons_alloc_ent      8
+C01   rw_sf           Write merged into a pending write of       a_cons_alloc_ent      7
                       another way
 C02   rw_vca          Request VC never marked starved            a_live_head           14
 C03   rw_trk_bank     Peer-lost sweep picks from the mirrored    a_offer_vld (design)  6

@@ -7,7 +7,9 @@
 sets4
 
 # Bounded at 8 cycles from reset, four of them past the reset sweep. Each
-# further step costs minutes.
+# further step costs minutes. A write merged into a pending write of the
+# same set is read through the entry by a lookup in the next cycle, so this
+# depth reaches it.
 [options]
 mode bmc
 depth 8

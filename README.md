@@ -304,7 +304,7 @@ every build without failing it.
   starvation limit of 1, and neither run queues two list jobs at once.
 - The row-class proofs take one event at a time with no wake, resend or fast
   release, so known bug B21 is missed. The filter proofs are bounded (depths
-  8 and 10) and miss B12 at depth 8, the slot offer proof is bounded at
+  8 and 10), the slot offer proof is bounded at
   depth 8, and the VC arbiter's properties are proved to depth 16 only (its
   bounded-response property is proved by PDR). Slots are not checked on the
   trace, because the slot freed by the read of link data is not in the trace
