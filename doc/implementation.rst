@@ -209,38 +209,42 @@ takes 531 ps before placement. Placement buffers such a net. A unit layout
 splits the path at the port of rw_sf and times each part against the port
 budget of section 3, so the whole path is timed only by ``make pnr``.
 
-Five units have been laid out at the reduced size with ``make pnr-unit
+Six units have been laid out at the reduced size with ``make pnr-unit
 UNIT=<name>``, on a machine shared with other builds, which lengthened
 every run. rw_vca and rw_lnk_if were laid out with the constraints of
 section 3 (4 threads), and rw_sf with the same constraints on 3 threads,
 from the revision before its write buffer stopped keeping a flopped copy
-of every forwarded way. rw_csr and rw_otrk were laid out one revision
+of every forwarded way. rw_itrk was laid out with the same constraints on
+2 threads, from the revision before the peer-lost sweep of its tracker
+bank passed over entries with a received link header, a change of one
+AND term per entry. rw_csr and rw_otrk were laid out one revision
 earlier, with the port delays counted from a virtual clock that arrived
 100 ps late and the same hold uncertainty (2 threads). Their RTL has not
 changed since in a way that touches these units' logic, except that the
-load rule of the table was added to rw_csr later. All five pass every
+load rule of the table was added to rw_csr later and that the peer-lost
+sweep change touches rw_otrk as it does rw_itrk. All six pass every
 sign-off check. Their figures, as printed by the sign-off report and the
 flow's time log, are given in the following table.
 
-=====================================  ============  ============  ============  ============  ============
-Figure                                 rw_csr        rw_otrk       rw_vca        rw_lnk_if     rw_sf
-=====================================  ============  ============  ============  ============  ============
-Signal nets                            1,948         4,982         14,732        16,989        11,791
-Unrouted nets                          0             0             0             0             0
-Router DRC violations                  0             0             0             0             0
-Logic cells after layout               1,764         4,559         14,451        15,655        10,468
-Logic cell area                        235.9 um2     530.6 um2     1,920.4 um2   2,114.5 um2   1,363.9 um2
-Utilization                            45.0 %        43.0 %        46.0 %        43.0 %        41.0 %
-Macros                                 0             4             0             8             32
-Worst setup slack, WC                  +336.5 ps     +532.5 ps     +289.8 ps     +151.9 ps     +9.3 ps
-Worst setup slack, BC                  +542.0 ps     +881.9 ps     +586.6 ps     +423.2 ps     +512.2 ps
-Worst hold slack, WC                   +19.4 ps      +24.0 ps      +25.6 ps      +16.3 ps      +78.2 ps
-Worst hold slack, BC                   +32.9 ps      +12.2 ps      +6.0 ps       +7.6 ps       +15.3 ps
-Flow wall time                         19 min 54 s   51 min 58 s   81 min 51 s   42 min 51 s   3 h 42 min
-Peak memory                            1.5 GB        2.3 GB        5.3 GB        7.4 GB        10.8 GB
-=====================================  ============  ============  ============  ============  ============
+=====================================  ============  ============  ============  ============  ============  ============
+Figure                                 rw_csr        rw_otrk       rw_vca        rw_lnk_if     rw_sf         rw_itrk
+=====================================  ============  ============  ============  ============  ============  ============
+Signal nets                            1,948         4,982         14,732        16,989        11,791        5,991
+Unrouted nets                          0             0             0             0             0             0
+Router DRC violations                  0             0             0             0             0             0
+Logic cells after layout               1,764         4,559         14,451        15,655        10,468        5,565
+Logic cell area                        235.9 um2     530.6 um2     1,920.4 um2   2,114.5 um2   1,363.9 um2   654.6 um2
+Utilization                            45.0 %        43.0 %        46.0 %        43.0 %        41.0 %        43.0 %
+Macros                                 0             4             0             8             32            4
+Worst setup slack, WC                  +336.5 ps     +532.5 ps     +289.8 ps     +151.9 ps     +9.3 ps       +378.9 ps
+Worst setup slack, BC                  +542.0 ps     +881.9 ps     +586.6 ps     +423.2 ps     +512.2 ps     +865.5 ps
+Worst hold slack, WC                   +19.4 ps      +24.0 ps      +25.6 ps      +16.3 ps      +78.2 ps      +51.2 ps
+Worst hold slack, BC                   +32.9 ps      +12.2 ps      +6.0 ps       +7.6 ps       +15.3 ps      +5.6 ps
+Flow wall time                         19 min 54 s   51 min 58 s   81 min 51 s   42 min 51 s   3 h 42 min    1 h 41 min
+Peak memory                            1.5 GB        2.3 GB        5.3 GB        7.4 GB        10.8 GB       2.7 GB
+=====================================  ============  ============  ============  ============  ============  ============
 
-The other five units have not been laid out. At the wall times measured
+The other four units have not been laid out. At the wall times measured
 here, laying out every unit in turn takes longer than the time the build
 machine was given for it. The rw_dbuf layout was started after rw_sf and
 stopped in synthesis to free the machine for the seed sweep.

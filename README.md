@@ -258,12 +258,13 @@ every build without failing it.
   (`make synth-unit UNIT=rw_ccb RW_SIZE=reduced`, before the data buffer's
   write buses) and would need about 44 GB against the 24 GB of the build
   machine, so it is laid out unit by unit (`make pnr-units`). rw_csr, rw_otrk,
-  rw_vca, rw_lnk_if and rw_sf have been laid out (`make pnr-unit
-  UNIT=<name>`), and all five pass every sign-off check (implementation
+  rw_vca, rw_lnk_if, rw_sf and rw_itrk have been laid out (`make pnr-unit
+  UNIT=<name>`), and all six pass every sign-off check (implementation
   document, section 6). rw_sf was laid out before its write-buffer change
   and took 3 h 42 min on a shared machine, with +9.3 ps of setup slack at
-  the slow corner. rw_fab_if, rw_cfl, rw_itrk, rw_dbuf and rw_pe have not
-  been laid out, because the runs take longer than the time the build
+  the slow corner. rw_itrk was laid out before the peer-lost sweep change
+  of its tracker bank, with +378.9 ps of setup slack at the slow corner.
+  rw_fab_if, rw_cfl, rw_dbuf and rw_pe have not been laid out, because the runs take longer than the time the build
   machine was given for them. rw_cfl was laid out earlier, before the park
   records were gated and under the earlier port constraints, and failed
   setup by 9.7 ps.
