@@ -280,23 +280,9 @@ every build without failing it.
   longer held back (`dr41_snoop_past_woken_request`).
 - TBL_STAT names the first refused row of a load only, so software writes
   the whole corrected table again after a refusal (interface specification,
-  section 6.2). The load procedures are software's. The tests
-  `load_refused_boot`, `load_refused_swept`, `load_refused_step3`,
-  `load_reset_mid` and `load_reset_kept` run those of sections 6.2, 6.3 and
-  8 through the APB port under traffic. They are listed for the reduced
-  two-socket set only, where they pass, and have not yet been run in the
-  seed sweep. Their first version, written as nested APB tasks, took
-  Verilator's conversion of the reduced testbench (the `verilator` step of
-  `make tb-build`, before the C++ compile) from about 20 s to 853 s, 739 s
-  of it in the gate pass, because every call of a task with timing controls
-  is inlined (11,835 task and function calls inlined, against 2,092 without
-  the tests and 2,390 now). The tests now queue their register accesses with
-  functions, and one sequencer process per bridge carries the queue out. The
-  table reload under traffic uses the same sequencer. The conversion takes
-  22.8 s of CPU time against 21.1 s without the tests, each the median of
-  three alternated runs of the `verilator` command of `make tb-build` with
-  the C++ build left out, while the seed sweep and a layout shared the
-  machine.
+  section 6.2). The tests `load_refused_boot`, `load_refused_swept`,
+  `load_refused_step3`, `load_reset_mid` and `load_reset_kept` run the load
+  procedures of sections 6.2, 6.3 and 8 through the APB port under traffic.
 - `make model-pipe` checks the pipeline in two cut-down runs, because no
   single size that reaches every cover is decided within 300 s. The run
   park on a woken holder is checked on one line only, and victims and
@@ -333,7 +319,15 @@ every build without failing it.
   in peer loss, completes a new read with poisoned data while a read woken
   behind the holder that peer loss freed still owns the line, and the woken
   read's SnpUnique then reaches the first reader between its data and its
-  CompAck (interface specification, sections 3.4 and 9.1).
+  CompAck (interface specification, sections 3.4 and 9.1). This is the
+  fault of `err_peer_loss_new_req` below, and `s3_reset_alone_mid` can
+  fail on it at other seeds of the sweep.
+- A link response or data header that meets a row that is not valid is
+  dropped without a state write, so its tracker's response-arrived flag
+  stays set. After peer loss the sweep passes over that tracker, which
+  then never receives its peer-lost event and stays busy. With the shipped
+  table only a faulty peer sends a header to such a row. This was found by
+  reading the RTL and has no test.
 - A timeout answer that arrives late with dirty data is written back to
   the peer's home as modified even when the late grant was clean, which
   rewrites memory with the same value.
@@ -346,10 +340,10 @@ every build without failing it.
 - `model_owned_resend_park` reaches its OwnedLocal row, but its peer snoop
   arrives after the OwnedLocal has been taken, so the snoop is not parked.
 - Mutants: M33 survives and is waived as an equivalent change. M25 is
-  killed by `mut_link_misfit`, whose faulty peer names free trackers only,
-  because the specifications do not say which event a header with an
-  opcode that does not fit its tracker raises, nor what it does to an
-  active tracker. M13 and M37 left the table with their lines, and M42 and
+  killed by `mut_link_misfit`, whose faulty peer names free trackers only
+  and checks the error code that such a header takes (microarchitecture
+  specification, section 3.2). What the header then does to an active
+  tracker follows the table row of that code and is not tested. M13 and M37 left the table with their lines, and M42 and
   M43 were drawn to keep 30 rows. See `dv/mutants/results.md`.
 - A home-side read that expires while its not-held resend waits for
   request-queue room moves to H_DONE with the resend still pending. The
