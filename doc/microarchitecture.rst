@@ -219,6 +219,11 @@ tracker commits.
 The following cases are decided by hardware before the table is read, in
 this order.
 
+* After peer loss, a new fabric request whose line has no holder, and every
+  new fabric snoop, is completed at once (section 4.4). A request of a held
+  line takes the cases below and waits for the line lock, so that it is
+  never answered while an older request of the line can still snoop the
+  local agents.
 * A new request whose line holder is in state 0 or has a pending wake is
   entered in the holder's retry queue, because the table reads state 0 as a
   free line. A pending wake is a lock handoff or a parked wake that select
@@ -550,8 +555,9 @@ is logged too. The event is completed by its class as follows.
 * An event for an existing tracker is dropped, and the tracker is left to
   its timeout.
 
-After peer loss, new fabric requests and snoops get the same completion
-without a log entry.
+After peer loss, new fabric requests of a free line and new fabric snoops
+get the same completion without a log entry. A request of a held line waits
+for the lock, starts its transaction and then takes its peer-lost event.
 
 4.5 Load rule
 -------------

@@ -509,7 +509,10 @@ module rw_pe_lkp
                                   ((skid.src == SRC_WAKE_REQ) && !skid.resend));
   assign cmp_woke  = i_cmp_woke || (skid_wake && (skid.trk == i_cmp_holder));
 
-  assign plost = i_peer_lost && ((lkp.src == SRC_FAB_REQ) || (lkp.src == SRC_FAB_SNP));
+  // A request of a held line queues behind its holder even after peer loss,
+  // or it would be answered inside the window of an older requester
+  assign plost = i_peer_lost && (((lkp.src == SRC_FAB_REQ) && !holder_vld) ||
+                                 (lkp.src == SRC_FAB_SNP));
 
   // Parked requests are woken on the snoop port too, so the kind decides
   assign snoop_kind = lkp.is_new ? snoop :
@@ -770,10 +773,11 @@ module rw_pe_lkp
     o_adv && snp_pend |-> (i_trk_state[way_owner] != ST_IDLE) && hent_ok);
 
   // No new event, and no woken snoop, is keyed on a holder whose wake is
-  // pending
+  // pending, and no request of such a line is completed for peer loss
   a_no_key_on_woke :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_adv && holder_woke && (lkp.is_new || snoop_kind) |-> (hw != HW_NONE));
+    o_adv && holder_woke && (lkp.is_new || snoop_kind) |->
+      (hw != HW_NONE) && ((hw != HW_PLOST) || snoop_kind));
 `endif
 
 endmodule
