@@ -315,13 +315,10 @@ every build without failing it.
   until the partner's reset brings the link up again, and the agents of
   both sockets then drop the copies that they kept across the link, because
   neither filter holds them. The lines of these transactions and copies are
-  no longer checked for order. `s3_reset_alone_mid_56` fails. The partner,
-  in peer loss, completes a new read with poisoned data while a read woken
-  behind the holder that peer loss freed still owns the line, and the woken
-  read's SnpUnique then reaches the first reader between its data and its
-  CompAck (interface specification, sections 3.4 and 9.1). This is the
-  fault of `err_peer_loss_new_req` below, and `s3_reset_alone_mid` can
-  fail on it at other seeds of the sweep.
+  no longer checked for order. `s3_reset_alone_mid` fails in the
+  coverage build at its own seed, where bridge 1 takes a CompAck for a line
+  on which it holds no tracker as its first event after its own reset (not
+  yet analyzed).
 - A link response or data header that meets a row that is not valid is
   dropped without a state write, so its tracker's response-arrived flag
   stays set. After peer loss the sweep passes over that tracker, which
@@ -358,13 +355,3 @@ every build without failing it.
 - `c_dr2_snoop_behind_response` is reached once a run, by one directed
   case (`dr2_snoop_parked_arrived`), and `c_dr34_realloc_drop` likewise by
   `dr34_timeout_realloc`.
-- `err_peer_loss_new_req` fails, and so did 21 of 100 seeds of
-  `rand_peer_loss_hot` (`+seed=26001` to `26100`), and
-  `s3_reset_alone_mid_56` on three sockets. After peer loss, a new local request for a
-  peer-homed line is taken while the line's holder is an older request that
-  has not yet started, and is completed at once with poisoned CompData.
-  When the older request starts, its local SnpUnique reaches the new
-  requester between that data and its CompAck. The bridge is the home of
-  the line in its socket, so this breaks the home rule of the interface
-  specification, section 3.4, as well as the order of section 9.1 and rule
-  R1 of the protocol specification, section 5.
