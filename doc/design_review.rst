@@ -746,3 +746,77 @@ The other cases worked without a finding.
        then ends from H_DONE, peer loss frees the tracker without a
        WriteBack, and the expiry in H_WBL is logged only.
      - late_wb_snoop, late_wb_peer_lost, late_wb_timeout (pass)
+
+9. Peer-Loss Order
+==================
+
+Two rules of peer loss were changed after the seed sweep and the random
+stimulus probe found a fault each. A tracker whose link response or data
+header was received before the loss now takes its peer-lost event only
+after the engine has taken that header (interface specification, section
+7.3), and after the loss a new fabric request of a held line waits for the
+line lock instead of being completed at once (microarchitecture
+specification, sections 3.4 and 4.4). Both rules were reviewed from the
+changed specifications and the RTL by a reviewer who had no part in them,
+as a reading review with no run. The cases worked were a header received in
+the last cycle before the loss, a header that meets a row that is not
+valid, a tracker freed by its header's row while its event is pending, two
+headers for one tracker, a held line whose holder waits for request-queue
+room while the link drains, a chain of waiters on one line, a snoop of a
+held line, a reset of the block in mid-sweep and all trackers full at the
+loss. The two faults that led to the changes and the findings of the review
+are listed in the following table. The other cases worked without a
+finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-57
+     - A SnpRspData received just before the loss waits in the link data
+       queue while the peer-lost event of its snoop-to-peer entry runs
+       first and frees the entry. The header then runs on the freed entry
+       and answers the local home a second time (reset_alone_s0 at full
+       size, seed 13016, found by the seed sweep).
+     - Protocol error
+     - The peer-lost sweep passes over an entry whose response-arrived flag
+       is set until the engine has taken the header.
+     - seed_reset_alone_s0_13016, and the peer-loss lines of the sweep at
+       their default counts (pass)
+   * - DR-58
+     - After the loss, a new fabric request of a line whose holder is an
+       older request woken behind a freed holder is completed at once with
+       poisoned data. The older request then starts and its SnpUnique
+       reaches the new requester between its data and its CompAck.
+     - Protocol error
+     - The peer-lost completion of a new fabric request is taken only when
+       its line has no holder.
+     - err_peer_loss_new_req, rand_peer_loss_hot, s3_reset_alone_mid_56
+       (pass)
+   * - DR-59
+     - A link header that meets a row that is not valid is dropped without
+       a state write, so its tracker's response-arrived flag stays set.
+       After the loss the sweep passes over that tracker for good. It ages
+       past the escalation limit, so the home side takes no new fabric
+       request, and after its timeout it holds its line lock in H_DONE, so
+       every waiter of that line hangs.
+     - Hang with a faulty peer
+     - Open. The flag is to be cleared whenever the engine commits a link
+       response or data event for a valid tracker, whatever its row.
+     - None (README, known issues)
+   * - DR-60
+     - The interface specification said that every new local request after
+       the loss is completed with poisoned data or an error response. A
+       request of a held line instead starts its transaction once it has
+       the lock, so a WriteBack gets WrGo and its data is dropped by the
+       peer-lost rows, and an upgrade snoops the local agents first.
+     - Specification
+     - The interface specification, section 7.3, now says that such a
+       request starts its transaction and is completed by its peer-lost
+       event.
+     - err_peer_loss_new_req (pass)

@@ -845,9 +845,11 @@ requester is left waiting (CompAck sent, data dropped). A request that
 waits behind another transaction of its line receives its event once it
 has started. A link response or data header received before the loss is
 taken by its tracker ahead of the tracker's peer-lost event. New local
-requests for peer-homed lines are completed with poisoned data or an error
-response, those of a line held by an older transaction only after they
-have waited for the line lock (section 9.1). Local snoops that hit an owned or
+requests for free peer-homed lines are completed with poisoned data or an
+error response. A request of a line held by an older transaction waits for
+the line lock (section 9.1), then starts its transaction and is completed
+by its peer-lost event, so a WriteBack gets WrGo and its data is dropped.
+Local snoops that hit an owned or
 exclusive filter entry are answered with poisoned data, and other hits with
 a clean invalid response. Poisoned data sent on the fabric after the loss
 carries two zero beats, because the peer's data may never have reached the
