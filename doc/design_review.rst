@@ -568,7 +568,7 @@ following table.
        macros)
 
 7. Data Buffer Write Buses, Table Load Rule and Timeout Window
-=============================================================
+==============================================================
 
 The data buffer's shared write buses and one-hot read selects (sections 8.1
 and 8.3 of the microarchitecture specification), the table load rule
