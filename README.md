@@ -254,20 +254,20 @@ every build without failing it.
   from its entry in the result cycle, which saves about 950 cells and puts
   an entry select into this path. The table index is the one read address
   that section 3.6 allows to be formed from RAM and CAM results.
-- The whole reduced block synthesizes to 106,316 cells and 64 macros
-  (`make synth-unit UNIT=rw_ccb RW_SIZE=reduced`, before the data buffer's
-  write buses) and would need about 44 GB against the 24 GB of the build
-  machine, so it is laid out unit by unit (`make pnr-units`). rw_csr, rw_otrk,
+- The whole reduced block synthesizes to 106,316 cells and 64 macros (`make
+  synth-unit UNIT=rw_ccb RW_SIZE=reduced`, before the data buffer's write
+  buses) and would need about 44 GB against the 24 GB of the build machine,
+  so it is laid out unit by unit (`make pnr-units`). rw_csr, rw_otrk,
   rw_vca, rw_lnk_if, rw_sf and rw_itrk have been laid out (`make pnr-unit
   UNIT=<name>`), and all six pass every sign-off check (implementation
   document, section 6). rw_sf was laid out before its write-buffer change
   and took 3 h 42 min on a shared machine, with +9.3 ps of setup slack at
-  the slow corner. rw_itrk was laid out before the peer-lost sweep change
-  of its tracker bank, with +378.9 ps of setup slack at the slow corner.
-  rw_fab_if, rw_cfl, rw_dbuf and rw_pe have not been laid out, because the runs take longer than the time the build
-  machine was given for them. rw_cfl was laid out earlier, before the park
-  records were gated and under the earlier port constraints, and failed
-  setup by 9.7 ps.
+  the slow corner. rw_itrk was laid out before the peer-lost sweep change of
+  its tracker bank, with +378.9 ps of setup slack at the slow corner.
+  rw_fab_if, rw_cfl, rw_dbuf and rw_pe have not been laid out, because the
+  runs take longer than the time the build machine was given for them.
+  rw_cfl was laid out earlier, before the park records were gated and under
+  the earlier port constraints, and failed setup by 9.7 ps.
 - Units are laid out one at a time, so a path between two units is timed
   only by `make synth` before placement. Each unit run allows its own side
   of such a path 1,266 ps.
@@ -291,11 +291,10 @@ every build without failing it.
   starvation limit of 1, and neither run queues two list jobs at once.
 - The row-class proofs take one event at a time with no wake, resend or fast
   release, so known bug B21 is missed. The filter proofs are bounded (depths
-  8 and 10), the slot offer proof is bounded at
-  depth 8, and the VC arbiter's properties are proved to depth 16 only (its
-  bounded-response property is proved by PDR). Slots are not checked on the
-  trace, because the slot freed by the read of link data is not in the trace
-  record.
+  8 and 10), the slot offer proof is bounded at depth 8, and the VC
+  arbiter's properties are proved to depth 16 only (its bounded-response
+  property is proved by PDR). Slots are not checked on the trace, because
+  the slot freed by the read of link data is not in the trace record.
 - `dr34_timeout_realloc` reaches the DR-34 drop (`c_dr34_realloc_drop`)
   only with the end of its credit hold placed to the cycle (669 to 673 of
   its timeline), because the answer that frees the snoop-to-peer entry must
@@ -338,12 +337,13 @@ every build without failing it.
   moves a line of data (protocol specification, section 4.1).
 - `model_owned_resend_park` reaches its OwnedLocal row, but its peer snoop
   arrives after the OwnedLocal has been taken, so the snoop is not parked.
-- Mutants: M33 survives and is waived as an equivalent change. M25 is
-  killed by `mut_link_misfit`, whose faulty peer names free trackers only
-  and checks the error code that such a header takes (microarchitecture
+- Mutants: M33 survives and is waived as an equivalent change. M25 is killed
+  by `mut_link_misfit`, whose faulty peer names free trackers only and
+  checks the error code that such a header takes (microarchitecture
   specification, section 3.2). What the header then does to an active
-  tracker follows the table row of that code and is not tested. M13 and M37 left the table with their lines, and M42 and
-  M43 were drawn to keep 30 rows. See `dv/mutants/results.md`.
+  tracker follows the table row of that code and is not tested. M13 and M37
+  left the table with their lines, and M42 and M43 were drawn to keep 30
+  rows. See `dv/mutants/results.md`.
 - A home-side read that expires while its not-held resend waits for
   request-queue room moves to H_DONE with the resend still pending. The
   resend then sends a WriteBack from H_DONE, the peer answers WrGo, and the
