@@ -38,6 +38,8 @@ rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 | P | 6143e86 | M16 and M33 at their lines, M29 against `csr.reset_access` writing a row that the load rule accepts | all killed | 167 s on 3 jobs |
 | Q | fbd5c28 | every row, as CI runs it (`.ci/run` on a clean clone), with M01, M02, M04, M06, M10, M12, M31 to M34 and M40 to M43 moved to their new lines | 28 killed, M25 and M33 survived (waived) | 762 s on 4 jobs |
 | R | cdf996c | M25 against `mut_link_misfit`, the testbench of 89bba45 | killed | 135 s on 1 job |
+| S | 8bd01e0 | every row, as CI runs it (`.ci/run` on a clean clone) | 27 killed, M33 survived (waived), M42 and M43 not run because their lines had moved down by four | 662 s on 4 jobs |
+| T | 004a385 | M04, M42 and M43 at their new lines | all killed | 318 s on 3 jobs |
 
 Run R applied M25 to a copy by the steps of `scripts/rw_mutrun.sh`, run by
 hand, and ran its test there at `-O0`. The same test passes on the
@@ -46,7 +48,9 @@ failed the test in the same way, but the script reported the row as not
 run. When every selected row names a top-level test, the loop of its
 baseline job ends on a false test, so the job is also run as a row named
 base, which deletes `base.cmds` before the verdicts read it. CI selects
-every row, and its baseline ends on a unit bench.
+every row, and its baseline ends on a unit bench. The script now runs the
+baseline job alone whatever its last test gives, and run T selected three
+rows with `make mutants MUT_ONLY`.
 
 In run E1 every test of the directed suite ran on each row. The first test
 that killed a row is now named as its test, and in every case it was
