@@ -214,18 +214,27 @@ reason. Failing tests stay in the suite and are listed in
 `dv/tb/known_failures.txt` and `formal/known_failures.txt`, so they run on
 every build without failing it.
 
-- The seed sweep has not been run at its default counts (`make regress`,
-  100 seeds a line in the reduced sets and 20 in the full sets) on the
-  final RTL. At the per-run times measured here (about 4 s of CPU time for
-  a reduced two-socket run and 28 s for a full one) it needs about 15 CPU
-  hours, more than the build machine had left. `make regress
-  REGRESS_SEEDS=20 REGRESS_SEEDS_FULL=4` passed on the final RTL, 888 of
-  888 runs of the 24 two-socket and 13 three-socket random, hammer, reset
-  and reload lines at both sizes, in 56 min 41 s on four jobs. The reduced
-  two-socket set alone then passed at its default count, 2,400 of 2,400
-  runs (24 lines at 100 seeds, `dv/tb/rw_tb_run.sh` with `TB_SEEDS=100`,
-  the seeds that `make regress` gives them), in 22 min on eight jobs. The
-  full and three-socket sets have not been run at their default counts.
+- The seed sweep (`make regress`, 100 seeds a line in the reduced sets and
+  20 in the full sets) has not been run whole on the final RTL. The final
+  RTL differs from cdf996c in two rules that act only after peer loss, so a
+  run without peer loss is the same on both. On cdf996c the two-socket
+  sets passed 2,400 of 2,400 reduced runs and 479 of 480 full runs, and the
+  failure (`reset_alone_s0`, seed 13016) led to the first of the two rules
+  (review finding DR-57). On the final RTL every two-socket line that
+  reaches peer loss passed at its default counts (8 lines, 800 of 800
+  reduced and 160 of 160 full runs), and so did the four three-socket
+  reset lines in the reduced set (398 of 400, the two failures being the
+  listed ones of `s3_reset_alone_mid_56`). The lines added since, which
+  reach no peer loss (the five table load lines, `reload_link_stall` and
+  `rand_one_way_bad_row`), passed 700 of 700 reduced and 140 of 140 full
+  runs before the second rule. In the reduced three-socket set
+  `s3_rand_s1`, `s3_rand_cycle`, `s3_rand_hot` and `s3_reload` passed 400
+  of 400 runs. The testbench changes since cdf996c were checked on 74 runs
+  of the unchanged two-socket lines, whose logs are the same as on cdf996c.
+  The other 10 lines of the reduced three-socket set and the whole full
+  three-socket set have not been run at their default counts on this RTL.
+  `make regress REGRESS_ONLY=<regex>` sweeps chosen lines alone on the
+  seeds that the whole sweep gives them.
 - Logic area is 161,089 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. rw_cfl keeps
   10,880 CAM address flops and as many compare gates, which the clock gates
@@ -309,9 +318,10 @@ every build without failing it.
   both sockets then drop the copies that they kept across the link, because
   neither filter holds them. The lines of these transactions and copies are
   no longer checked for order. `s3_reset_alone_mid` fails in the
-  coverage build at its own seed, where bridge 1 takes a CompAck for a line
-  on which it holds no tracker as its first event after its own reset (not
-  yet analyzed).
+  coverage build at its own seed, and `s3_reset_alone_mid_56` at 2 of its
+  100 sweep seeds, where bridge 1 takes a CompAck for a line on which it
+  holds no tracker as its first event after its own reset. The CompAck may
+  be one that the socket model held across that reset (not yet analyzed).
 - A link response or data header that meets a row that is not valid is
   dropped without a state write, so its tracker's response-arrived flag
   stays set. After peer loss the sweep passes over that tracker, which
