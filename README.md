@@ -317,8 +317,7 @@ every build without failing it.
   until the partner's reset brings the link up again, and the agents of
   both sockets then drop the copies that they kept across the link, because
   neither filter holds them. The lines of these transactions and copies are
-  no longer checked for order. `s3_reset_alone_mid` fails in the
-  coverage build at its own seed, and `s3_reset_alone_mid_56` at 2 of its
+  no longer checked for order. `s3_reset_alone_mid_56` fails at 2 of its
   100 sweep seeds, where bridge 1 takes a CompAck for a line on which it
   holds no tracker as its first event after its own reset. The CompAck may
   be one that the socket model held across that reset (not yet analyzed).
