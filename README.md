@@ -136,13 +136,20 @@ stages are given in the following table.
 `.ci/run` on a clean clone with an empty HOME, on the tree before the
 last peer-loss fix (8bd01e0), held to four cores (`taskset -c 4-7`) while
 seed sweeps ran on the others, took 62 min 14 s. Test passed (59 unit
-tests, 39 full-set tests), coverage passed (149 tests, 5 known failures,
-99.1% of lines, 98.0% of branches, 25 of 25 cover points), formal passed
-(34 of 34), and mutants failed only on M42 and M43, whose lines had moved
-down by four (27 killed, M33 waived). The table was corrected, and M04,
-M42 and M43 are killed on the final RTL (run T of
-`dv/mutants/results.md`). `.ci/run` was not run again on the final tree,
-and it was not timed on two cores.
+tests, 39 full-set tests), coverage passed, formal passed (34 of 34), and
+mutants failed only on M42 and M43, whose lines had moved down by four (27
+killed, M33 waived). The table was corrected, and M04, M42 and M43 are
+killed on the final RTL (run T of `dv/mutants/results.md`).
+
+`.ci/run` was started again on the final RTL (2eca289) on all eight cores.
+Lint, elab, test (59 unit tests, 39 full-set tests) and coverage (149
+tests, 3 known failures, 99.1% of lines, 98.0% of branches, 25 of 25
+cover points) passed, and 33 of the 34 proof tasks passed. The
+`vca_live/small` task was still in its PDR run after 30 minutes when this
+was written, against 300 s in the run above on the same model. ABC's PDR
+with per-output time-outs (`pdr -l`) retries outputs in anytime passes,
+so its run time depends on the machine's speed and load. The mutant stage
+had not started. The run was not timed on two cores.
 
 The following targets run outside CI.
 
@@ -177,7 +184,7 @@ with the RAM macros as black boxes.
 | Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,709 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build), on the table before the row-class fixes, which changed no row | within 300 s | `make model` |
-| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.1% of lines, 98.0% of branches, every unit at 90% or more (lowest: link unit branches, 94.3%), on the tree before the last peer-loss fix | 90% | `make coverage` |
+| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.1% of lines, 98.0% of branches, every unit at 90% or more (lowest: link unit branches, 94.3%) | 90% | `make coverage` |
 | Test plan cover points hit, same run | 25 of 25 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 1,228,512 and 344,982 states, no error, every cover hit by one of the runs, 98 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12 | every task | `make formal` |
