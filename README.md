@@ -362,6 +362,11 @@ every build without failing it.
   (review finding DR-52). For a RdShared, the peer's agent-side rows would
   then set its filter entry invalid while a local agent still holds the
   line shared.
+- The VC arbiter's bounded-response proof (`vca_live/small`, ABC `pdr -l`)
+  has no time limit, and its run time varies from run to run on the same
+  model: 300 s in one CI run, more than 30 minutes in the next, because
+  the per-output time-outs of its anytime passes depend on machine speed
+  and load. A slow run lengthens `make formal` and CI.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
 - `c_dr2_snoop_behind_response` is reached once a run, by one directed
