@@ -231,13 +231,25 @@ this order.
 * A new snoop, or a woken snoop, whose line holder has a pending wake is
   parked on the holder until select takes that wake (rule R1). It is then
   woken again and keyed on the state that the holder's event has written.
+  An agent-side snoop is not parked when the holder is an inbound request
+  tracker in state 0 and the filter shows the line invalid and not
+  pending. Such a holder has not yet run, and the peer holds no copy of
+  the line (rule R5), so the snoop goes to the table keyed on state 0,
+  whose rows answer an invalid line at once without keeping the snoop's
+  tracker. The woken request needs room in every output queue (section
+  3.3), and a park on it would make the snoop wait for request credit. The
+  request replays after the snoop, because the line interlock holds it.
 * A new snoop whose line holder has its response-arrived flag set is parked
   on the holder (rule R2).
 * A new agent-side request whose line is in a pending way (a
   back-invalidation victim) is parked on the way's owner and woken when the
   back-invalidation completes. A parked request takes the line lock when
-  the line has no holder. A snoop of such a line is not parked here. It
-  goes to the table with the way's owner as its holder.
+  the line has no holder, so that later requests of the line wait behind
+  it in arrival order and it replays as the holder of its line. A snoop of
+  such a line is not parked here. It goes to the table with the way's
+  owner as its holder. The back-invalidation takes the line out of the
+  filter, so a snoop that meets the woken request is keyed past it as
+  described above.
 * A new RdShared, RdUnique or CleanUnique (plain or not held) on a filter
   miss whose set has no unpinned way is given its tracker in the idle state,
   with the event saved, and marked for a resend, so it is retried without
@@ -916,7 +928,9 @@ holder before any waiting request (rule R1).
 
 A run park whose target has no pending wake when the park is committed is
 woken at once, because the target's event has already passed select and the
-interlock orders the two.
+interlock orders the two. Lookup makes no run park for an agent-side snoop
+on an inbound request in state 0 whose line the filter shows invalid
+(section 3.4), so a snoop never waits for the admission of such a request.
 
 7.4 Wakes
 ---------
@@ -955,9 +969,11 @@ is a candidate again from the next cycle and is offered when the register
 is next loaded, from the second cycle at the earliest. Inbound request IDs
 are below those of the snoop entries, so the request is picked ahead of
 every pending snoop and later snoop wakes cannot starve it. A snoop of the
-request's own line is not helped by this. It finds the request as the
-holder of its line with the wake pending, and its run park (section 7.3)
-ends only when select takes the request.
+request's own line that was parked on the same way owner is woken with the
+request. It finds the request as the holder of its line with the wake
+pending, but the back-invalidation has taken the line out of the filter,
+so it is keyed past the request (section 3.4) and answered while the
+request waits for room.
 
 The picker reads only flops, so that the release decode of the cycle is not
 on its path. When the entry it picks is released in the same cycle, the
