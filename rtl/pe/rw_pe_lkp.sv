@@ -488,11 +488,16 @@ module rw_pe_lkp
   // Hardware cases
   // ---------------------------------------------------------------------------
 
+  function automatic logic is_in_req(rw_trk_t trk);
+    is_in_req = (int'(trk) >= ITRK_BASE) && (int'(trk) < SNP_OUT_BASE);
+  endfunction
+
   logic      plost;
   logic      skid_wake;
   logic      cmp_woke;
   logic      snoop_kind;
   logic      holder_woke;
+  logic      woke_past;
   logic      park_run;
   logic      park_arr;
   logic      park_pend;
@@ -524,7 +529,15 @@ module rw_pe_lkp
   // The woken flag is the CAM holder's, so a snoop keyed on a victim's way
   // owner does not use it
   assign holder_woke = cam_vld && !snp_pend && (i_cmp_holder != lkp.trk) && cmp_woke;
-  assign park_run = snoop_kind && holder_woke;
+
+  // An inbound request in state 0 has not run, and with its line invalid in
+  // the filter the peer holds no copy. An agent-side snoop is keyed past it
+  // and answered at once, because the request replays only with room in
+  // every output queue and a run park would make the snoop wait for request
+  // credit.
+  assign woke_past = snoop_kind && need_sf && is_in_req(i_cmp_holder) &&
+                     (cam_state == ST_IDLE) && (fst == FST_I);
+  assign park_run = snoop_kind && holder_woke && !woke_past;
 
   assign park_arr = snoop && holder_vld && (holder != lkp.trk) && i_trk_rsp_arr[holder];
 
@@ -776,8 +789,16 @@ module rw_pe_lkp
   // pending, and no request of such a line is completed for peer loss
   a_no_key_on_woke :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_adv && holder_woke && (lkp.is_new || snoop_kind) |->
+    o_adv && holder_woke && (lkp.is_new || snoop_kind) && !(snoop_kind && woke_past) |->
       (hw != HW_NONE) && ((hw != HW_PLOST) || snoop_kind));
+
+  // A snoop keyed past a woken request reads state 0 and an invalid line,
+  // and is never parked on that request
+  a_woke_past_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adv && holder_woke && woke_past |->
+      (hw != HW_PARK) && (hw != HW_WAIT) && (key_state == ST_IDLE) && (fst == FST_I) &&
+      agent && is_in_req(holder));
 `endif
 
 endmodule

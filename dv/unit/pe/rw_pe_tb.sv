@@ -1586,6 +1586,99 @@ module rw_pe_tb
     expect_no_error();
   endtask
 
+  // A woken inbound request in state 0 has not run, and while the fabric
+  // request queue is almost full it cannot replay. A new snoop of its line,
+  // which the filter shows invalid, is keyed past it on state 0 and answered.
+  // A snoop of a line that the filter shows shared still parks on its woken
+  // holder, and is keyed again once the room returns and the holder has run.
+  task automatic test_woke_past();
+    int        h = ITRK_BASE + 1;
+    int        g = ITRK_BASE + 2;
+    rw_addr_t  x = line_at(1760, 2);
+    rw_addr_t  y = line_at(1770, 3);
+    rw_sfway_t w;
+    rw_tidx_t  key_x;
+    rw_tent_t  r;
+    int        own_h                  [$];
+    int        own_g                  [$];
+    int        snp_x                  [$];
+    int        snp_y                  [$];
+
+    key_x = tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I));
+
+    // Replay of the read on a shared line, and the snoop keyed behind it
+    r         = row(4'd1);
+    r.t_alloc = 1'b1;
+    r.save    = 1'b1;
+    r.slot_op = SLOT_KEEP;
+    r.msg0    = tmsg(OQ_FAB_REQ, OP_RD_SHARED, MST_EVT, 0);
+    set_row(ST_IDLE, rw_ecode_e'(EV_A_L_RDS + FST_S), r);
+    r      = row(ST_IDLE);
+    r.msg0 = tmsg(OQ_FAB_RSP, OP_SNP_RSP, MST_I, 1);
+    set_row(4'd1, rw_ecode_e'(EV_A_F_SNPS + FST_S), r);
+    load_table();
+
+    preset_trk(h, ST_IDLE, x, 1'b1);
+    t_ent[h].code = EV_A_L_RDS;
+    preset_trk(g, ST_IDLE, y, 1'b1);
+    t_ent[g].code = EV_A_L_RDS;
+    sf_touch(addr_set(x));
+    sf_touch(addr_set(y));
+    w                      = none_way;
+    w.tag                  = addr_tag(y);
+    w.st                   = FST_S;
+    sf_set[addr_set(y)][1] = w;
+    c_wsnp[h]              = 1'b1;
+    c_wsnp[g]              = 1'b1;
+    oq_afull               = '0;
+    oq_afull[oq_index(OQ_FAB_REQ)] = 1'b1;
+    drive_inputs();
+
+    push(SRC_FAB_SNP, new_evt(rw_ecode_e'(EV_A_F_SNPS), x));
+    push(SRC_FAB_SNP, new_evt(rw_ecode_e'(EV_A_F_SNPS), y));
+    run(4 * SETTLE);
+
+    // Without room
+    foreach (trcs[i]) begin
+      if (int'(trcs[i].rec.trk) == h) own_h.push_back(i);
+      else if (int'(trcs[i].rec.trk) == g) own_g.push_back(i);
+      else if (trcs[i].rec.addr == x) snp_x.push_back(i);
+      else if (trcs[i].rec.addr == y) snp_y.push_back(i);
+    end
+    if (own_h.size() != 0 || own_g.size() != 0)
+      fail("woken requests without room", "no transition", $sformatf(
+           "%0d and %0d", own_h.size(), own_g.size()));
+    if (snp_x.size() != 1) begin
+      fail("snoop of the invalid line", "one transition", $sformatf("%0d", snp_x.size()));
+    end else if (trcs[snp_x[0]].rec.tidx != key_x || trcs[snp_x[0]].rec.bad_row ||
+                 !trcs[snp_x[0]].rec.holder_vld || int'(trcs[snp_x[0]].rec.holder) != h) begin
+      fail("snoop of the invalid line", $sformatf("row %03h keyed past %0d", key_x, h),
+           $sformatf("key %03h, row %0b", trcs[snp_x[0]].rec.tidx, trcs[snp_x[0]].rec.tent != '0));
+    end
+    if (snp_y.size() != 1 || trcs[snp_y[0]].rec.tent != '0 || !trcs[snp_y[0]].rec.holder_vld ||
+        int'(trcs[snp_y[0]].rec.holder) != g)
+      fail("snoop of the shared line", $sformatf("hardware park on %0d", g), $sformatf(
+           "%0d transitions", snp_y.size()));
+
+    // With room again
+    oq_afull = '0;
+    drive_inputs();
+    run(6 * SETTLE);
+    own_g.delete();
+    snp_y.delete();
+    foreach (trcs[i]) begin
+      if (int'(trcs[i].rec.trk) == g) own_g.push_back(i);
+      else if (int'(trcs[i].rec.trk) != h && trcs[i].rec.addr == y) snp_y.push_back(i);
+    end
+    if (own_g.size() == 0) begin
+      fail("woken request of the shared line", "a transition", "none");
+    end else if (snp_y.size() != 2 || snp_y[1] < own_g[0] || trcs[snp_y[1]].rec.tent == '0) begin
+      fail("snoop of the shared line after its holder ran", "a table row", $sformatf(
+           "%0d transitions", snp_y.size()));
+    end
+    expect_no_error();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests: errors and reset
   // ---------------------------------------------------------------------------
@@ -1943,6 +2036,7 @@ module rw_pe_tb
       "frel_interlock":  test_frel_interlock();
       "frel_own":        test_frel_own();
       "woke_key":        test_woke_key();
+      "woke_past":       test_woke_past();
       "bad_row":         test_bad_row();
       "undef_rows":      test_undef_rows();
       "reset":           test_reset();
