@@ -516,14 +516,22 @@ following table.
        room in the previous cycle, the parked wake port passes over
        inbound requests and gives up one that it offers, which stays woken
        and is offered ahead of the snoops once room returns (section 7.4).
-       Still open: a snoop woken together with the request for its own
-       line finds that request as its line holder with the wake pending,
-       makes a run park on it (section 7.3) and so still waits for the
-       request credit.
+       A snoop woken together with the request of its own line finds that
+       request as its line holder with the wake pending. The
+       back-invalidation that woke both has taken the line out of the
+       filter, so an agent-side snoop whose holder is an inbound request in
+       state 0 and whose line is invalid in the filter makes no run park.
+       It is keyed on state 0 and answered invalid, and the request replays
+       behind it (section 3.4). Still open: a snoop still makes a run
+       park on a waiter given the lock whose handoff select has not taken
+       when the filter shows the line valid, and on the home-proxy side
+       for every such waiter, so it waits while the request queues have no
+       room.
      - trk_full_snoops and s3_trk_full_snoops with the hold kept to its
-       end, pe.admit_snp_class and cfl.wake_room (unit benches),
-       dr41_snoop_past_woken_request (pass), dr41_parked_wake_room (fails,
-       the open case)
+       end, pe.admit_snp_class, pe.woke_past and cfl.wake_room (unit
+       benches), dr41_snoop_past_woken_request and dr41_parked_wake_room
+       (pass), dr41_snoop_handoff_room (fails, the open case on the agent
+       side). The home-proxy side of the open case has no test.
    * - DR-42
      - Started from random flop and memory contents, the netlist fails
        ``a_hdr_hold`` at the first clock edge (seeds 1, 7 and 8), and the
