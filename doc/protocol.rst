@@ -250,7 +250,11 @@ random tests added the rest.
   snoop. At a release the lock passes to a snoop parked on the holder
   before any waiting request, and the snoop then runs as holder. No new
   request or snoop is taken for a line whose holder has a wake pending, so
-  a snoop is never keyed on a woken request that has not yet run.
+  a snoop is never keyed on a woken request that has not yet run. The one
+  exception is a local snoop whose holder is a peer request that has not
+  yet run, on a line that the filter shows invalid. The peer then holds no
+  copy (R5), so the snoop is answered invalid ahead of the request, which
+  may be waiting for request credit.
 * R2. A snoop that finds a home-proxy tracker without its link answer is
   answered from the local socket's state. The response-arrived flag, set as
   a response or data header is unpacked, parks a new snoop on its holder.
@@ -629,6 +633,7 @@ Holder counted as woken while its wake is in the skid entry     3.5
 Hold on a stale compare while a lock passes to a waiter         3.4, 7.2
 Extra lookup cycles of a wake or resend                         3.1
 Hardware cases of lookup, in their order, with run parks        3.4
+Snoop keyed past a request that has not run, line invalid       3.4
 Class priority and starvation limit                             3.3
 Select stopped while a fast release waits                       6
 Fast release held by an own tracker, or a holder past lookup    3.5, 6
@@ -646,7 +651,10 @@ one holder per line, the lock with every active transaction, every waiter
 and parked entry reachable by a wake, and a pending way with its owner. A
 waiter must not run ahead of a snoop that was line parked on the holder it
 follows (rule R1), and a snoop must not be keyed on a holder with a wake
-pending or stay run parked on a target that has none. The pipeline clocks
+pending or stay run parked on a target that has none. The one exception is
+a request holder that has not run, on a line that the filter shows invalid
+and not pending, which a snoop is keyed past. A parked request that has
+been woken must find its line out of the filter. The pipeline clocks
 forever, so its deadlock is rumur's stuttering check, a state whose only
 move is an idle clock.
 
@@ -692,20 +700,25 @@ limit, counted from the first build, with no assertion, invariant or
 deadlock failing, and when every cover is hit by at least one run. Each run
 reaches only some of the covers, so a cover that one run does not hit is
 not an error of that run. The results of one run on two threads, with the
-machine under a load of about 14, are given in the following table.
+machine under a load of about 17, are given in the following table.
 
 ======================  ==========  ====  ===================================
 Size file               States      Run   Covers not hit
 ======================  ==========  ====  ===================================
-``rw_pipe_lines.m``     1,228,512   43 s  Two snoops line parked on one
+``rw_pipe_lines.m``     1,192,448   37 s  Two snoops line parked on one
                                           holder, snoop run parked on a woken
                                           holder
-``rw_pipe_trackers.m``  344,982     22 s  Request parked on a victim owner,
-                                          resend offered
+``rw_pipe_trackers.m``  300,032     19 s  Request parked on a victim owner,
+                                          resend offered, snoop keyed past a
+                                          woken parked request
 ======================  ==========  ====  ===================================
 
 The whole target took 98 s with both builds. No assertion or invariant
-fails, and each of the 13 covers is hit by at least one run.
+fails, and each of the 15 covers is hit by at least one run. The model
+does not hold output-queue room, so it checks that keying a snoop past a
+woken request keeps every read current and every invariant, but not that
+the snoop is answered while the request waits for room. The top-level case
+``dr41_parked_wake_room`` checks that.
 
 10.3 Counterexamples
 --------------------

@@ -239,6 +239,15 @@ begin
   return N_TRK;
 end;
 
+-- A request holder that has not run, on a line that the filter shows
+-- invalid and not pending, does not hold back a snoop
+function past_woken(h : trko_t; hst : tst_t; w : way_r; l : line_t) : boolean;
+begin
+  return h != N_TRK & !is_snp(h)
+         & (hst = T_PARK | hst = T_WAIT | hst = T_RSV)
+         & !(tag_is(w, l) & (w.st = F_V | w.pend));
+end;
+
 -- A wake taken in the cycle its tracker was released is retired in lookup,
 -- and so is a wake whose tracker select gave to a new event in the skid
 -- entry while the wake was held
@@ -586,7 +595,7 @@ begin
   if h = t then h := N_TRK; endif;
   if trk[t].hold then trk[t].owed := false; endif;
 
-  if h != N_TRK & s.r_wk then
+  if h != N_TRK & s.r_wk & !past_woken(h, s.r_hst, w, l) then
     -- Hardware: holder has a wake pending, run park
     park(t, h, true, true);
     if !woken(h) then wake(t); endif;
@@ -605,7 +614,8 @@ begin
       free_snp(t);
     endif;
   else
-    assert !woken(h) & !wake_behind(h) "snoop keyed on a holder with a wake pending";
+    assert (!woken(h) & !wake_behind(h)) | past_woken(h, s.r_hst, w, l)
+      "snoop keyed on a holder with a wake pending";
     switch s.r_hst
     case T_PEND, T_PENDS :
       trk[h].st := T_PENDS;
@@ -615,6 +625,10 @@ begin
     case T_GOT, T_GOTS, T_SNP :
       park(t, h, true, false);
     case T_RSV, T_PARK :
+      free_snp(t);
+    case T_WAIT :
+      -- Hardware: keyed past a woken waiter of an invalid line
+      assert past_woken(h, s.r_hst, w, l) "snoop keyed on a waiting holder";
       free_snp(t);
     else
       error "snoop keyed on an idle or waiting holder";
@@ -1110,6 +1124,14 @@ invariant "a run park ends with its target's wake"
     -> (woken(trk[t].on) | took = trk[t].on)
   endforall;
 
+-- The back-invalidation that wakes a parked request takes its line out of
+-- the filter, and no other request of the line runs ahead of it
+invariant "a woken parked request's line is out of the filter"
+  forall t : trk_t do
+    (trk[t].vld & !is_snp(t) & trk[t].st = T_PARK & trk[t].on = N_TRK)
+    -> !tag_is(way[set_of(trk[t].line)], trk[t].line)
+  endforall;
+
 invariant "offers name live trackers"
   (off_park.trk != N_TRK -> trk[off_park.trk].vld)
   & (off_req.trk != N_TRK -> trk[off_req.trk].vld);
@@ -1156,6 +1178,19 @@ cover "two snoops line parked on one holder"
 
 cover "snoop run parked on a woken holder"
   exists t : trk_t do is_snp(t) & trk[t].on != N_TRK & trk[t].on_run endexists;
+
+cover "snoop keyed past a woken request"
+  exists s : stage_t do
+    s > 1 & pipe[s].vld & is_snp(pipe[s].trk) & pipe[s].r_wk
+    & past_woken(pipe[s].r_hld, pipe[s].r_hst, pipe[s].r_way, pipe[s].line)
+  endexists;
+
+cover "snoop keyed past a woken parked request"
+  exists s : stage_t do
+    s > 1 & pipe[s].vld & is_snp(pipe[s].trk) & pipe[s].r_wk
+    & past_woken(pipe[s].r_hld, pipe[s].r_hst, pipe[s].r_way, pipe[s].line)
+    & pipe[s].r_hst = T_PARK
+  endexists;
 
 cover "request parked on a victim owner"
   exists t : trk_t do !is_snp(t) & trk[t].st = T_PARK & trk[t].on != N_TRK endexists;
