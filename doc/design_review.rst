@@ -522,11 +522,10 @@ following table.
        filter, so an agent-side snoop whose holder is an inbound request in
        state 0 and whose line is invalid in the filter makes no run park.
        It is keyed on state 0 and answered invalid, and the request replays
-       behind it (section 3.4). Still open: a snoop still makes a run
-       park on a waiter given the lock whose handoff select has not taken
-       when the filter shows the line valid, and on the home-proxy side
-       for every such waiter, so it waits while the request queues have no
-       room.
+       behind it (section 3.4). Still open: a snoop makes a run park on a
+       waiter given the lock whose handoff select has not taken when the
+       filter shows the line valid, and on the home-proxy side on every
+       such waiter, so it waits while the request queues have no room.
      - trk_full_snoops and s3_trk_full_snoops with the hold kept to its
        end, pe.admit_snp_class, pe.woke_past and cfl.wake_room (unit
        benches), dr41_snoop_past_woken_request and dr41_parked_wake_room

@@ -973,7 +973,11 @@ request's own line that was parked on the same way owner is woken with the
 request. It finds the request as the holder of its line with the wake
 pending, but the back-invalidation has taken the line out of the filter,
 so it is keyed past the request (section 3.4) and answered while the
-request waits for room.
+request waits for room. A snoop that meets a waiter given the lock, whose
+handoff is pending on the request wake port, is not helped when the filter
+shows the line valid or the line is homed in the peer. Its run park ends
+only when select takes the handoff, which needs room in every output queue
+(design review record, finding DR-41).
 
 The picker reads only flops, so that the release decode of the cycle is not
 on its path. When the entry it picks is released in the same cycle, the
