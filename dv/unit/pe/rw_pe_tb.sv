@@ -1650,7 +1650,8 @@ module rw_pe_tb
            "%0d and %0d", own_h.size(), own_g.size()));
     if (snp_x.size() != 1) begin
       fail("snoop of the invalid line", "one transition", $sformatf("%0d", snp_x.size()));
-    end else if (trcs[snp_x[0]].rec.tidx != key_x || trcs[snp_x[0]].rec.bad_row ||
+    end else if (trcs[snp_x[0]].rec.tidx != key_x || trcs[snp_x[0]].rec.tent == '0 ||
+                 trcs[snp_x[0]].rec.bad_row ||
                  !trcs[snp_x[0]].rec.holder_vld || int'(trcs[snp_x[0]].rec.holder) != h) begin
       fail("snoop of the invalid line", $sformatf("row %03h keyed past %0d", key_x, h),
            $sformatf("key %03h, row %0b", trcs[snp_x[0]].rec.tidx, trcs[snp_x[0]].rec.tent != '0));
