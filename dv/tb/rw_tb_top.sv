@@ -1373,10 +1373,23 @@ module rw_tb_top;
       int must;
       int may;
       int info;
+      int count;
       bit info_vld;
       if (!$value$plusargs($sformatf("err_s%0d=%%h", s), must)) must = 0;
       if (!$value$plusargs($sformatf("err_may_s%0d=%%h", s), may)) may = 0;
       info_vld = $value$plusargs($sformatf("err_info_s%0d=%%h", s), info);
+
+      // Errors after the first, read before the log is cleared
+      if ($value$plusargs($sformatf("err_cnt_s%0d=%%d", s), count)) begin
+        logic [31:0] word;
+        apb_read(s, REG_ERR_CNT, word);
+        apb_idle(s);
+        $display("s%0d ERR_CNT %0d", s, word);
+        if (word != 32'(count)) begin
+          env.ref_m.error($sformatf("s%0d ERR_CNT %0d, expected %0d", s, word, count));
+        end
+      end
+
       if (must != 0 || may != 0 || info_vld) begin
         error_check(s, 3'(must), 3'(may), info_vld, 18'(info));
       end
