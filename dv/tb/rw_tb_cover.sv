@@ -14,6 +14,13 @@ module rw_tb_cover
   input logic     i_trc_vld,
   input rw_tidx_t i_trc_tidx,
   input logic     i_trc_bad_row,
+  input logic     i_trc_frel,
+  input rw_trk_t  i_trc_trk,
+  input rw_trk_t  i_trc_holder,
+  input logic     i_trc_holder_vld,
+  input logic     i_trc_row_vld,
+  input logic     i_trc_park,
+  input logic     i_trc_resend,
 
   // Trackers and event sources
   input logic      [N_TRK-1:0] i_trk_vld,
@@ -102,6 +109,51 @@ module rw_tb_cover
   end
 
   // ---------------------------------------------------------------------------
+  // Peer snoops parked on a holder, and pending not-held resends
+  // ---------------------------------------------------------------------------
+
+  // A peer snoop retired without a transition, or on a parking row, is parked
+  // on its holder until its own next record. An OwnedLocal taken in H_RU_S
+  // with a resend leaves the tracker's not-held resend pending until the
+  // tracker's next record, which is the resend unless a release comes first.
+  logic                trc_commit;
+  logic                snoop_parks;
+  logic                owned_resend;
+  logic                snoop_behind_resend;
+  logic    [N_TRK-1:0] park_vld_r;
+  rw_trk_t [N_TRK-1:0] park_on_r;
+  logic    [N_TRK-1:0] resend_vld_r;
+
+  assign trc_commit = i_trc_vld && !i_trc_frel;
+
+  assign snoop_parks = trc_commit && snoop_in && i_trc_holder_vld && !i_trc_bad_row &&
+      (!i_trc_row_vld || i_trc_park);
+
+  assign owned_resend = trc_commit && (state == H_RU_S) && (code == EV_H_L_OWNED) &&
+      i_trc_resend;
+
+  assign snoop_behind_resend = trc_commit && snoop_in && i_trc_holder_vld &&
+      park_vld_r[i_trc_trk] && (park_on_r[i_trc_trk] == i_trc_holder) &&
+      resend_vld_r[i_trc_holder];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_vld_r   <= '0;
+      resend_vld_r <= '0;
+    end else if (trc_commit) begin
+      park_vld_r[i_trc_trk]   <= snoop_parks;
+      resend_vld_r[i_trc_trk] <= owned_resend;
+    end
+  end
+
+  // Park targets, read only under park_vld_r
+  always_ff @(posedge i_clk) begin
+    if (snoop_parks) begin
+      park_on_r[i_trc_trk] <= i_trc_holder;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Corner cases
   // ---------------------------------------------------------------------------
 
@@ -125,6 +177,10 @@ module rw_tb_cover
 
   c_reload_quiesced :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_we && (i_qsc_step == 2'd3));
+
+  // The parked snoop runs while its holder's not-held resend is pending
+  c_owned_resend_park :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) snoop_behind_resend);
 
   c_timeout_poison :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -203,29 +259,36 @@ module rw_tb_cover
 endmodule
 
 bind rw_ccb rw_tb_cover u_cover (
-  .i_clk        (i_clk),
-  .i_rst_n      (i_rst_n),
-  .i_trc_vld    (eng_trc_vld),
-  .i_trc_tidx   (eng_trc.tidx),
-  .i_trc_bad_row(eng_trc.bad_row),
-  .i_trk_vld    (trk_vld),
-  .i_trk_state  (trk_state),
-  .i_otrk_avail (trk_avail[KIND_OTRK]),
-  .i_itrk_avail (trk_avail[KIND_ITRK]),
-  .i_itrk_slots (slot_avail2[KIND_ITRK]),
-  .i_fab_snp_pop(fab_snp_pop),
-  .i_lnk_snp_vld(lnk_snp_vld),
-  .i_lnk_snp_pop(lnk_snp_pop),
-  .i_lnk_req_pop(lnk_req_pop),
-  .i_esc_home   (otrk_esc),
-  .i_tbl_we     (tbl_we),
-  .i_qsc_step   (qsc_step),
-  .i_lkp_adv    (u_pe.u_lkp.o_adv),
-  .i_lkp_drop   (u_pe.u_lkp.drop),
-  .i_lkp_realloc(u_pe.u_lkp.realloc),
-  .i_park_arr   (u_pe.u_lkp.park_arr),
-  .i_no_way     (u_pe.u_lkp.no_way),
-  .i_rel_block  (u_pe.u_rel.o_block),
-  .i_park_vld   (park_vld),
-  .i_snp_held   (u_vca.q_vld[VC_SNP] && !u_vca.snp_clear)
+  .i_clk           (i_clk),
+  .i_rst_n         (i_rst_n),
+  .i_trc_vld       (eng_trc_vld),
+  .i_trc_tidx      (eng_trc.tidx),
+  .i_trc_bad_row   (eng_trc.bad_row),
+  .i_trc_frel      (eng_trc.frel),
+  .i_trc_trk       (eng_trc.trk),
+  .i_trc_holder    (eng_trc.holder),
+  .i_trc_holder_vld(eng_trc.holder_vld),
+  .i_trc_row_vld   (eng_trc.tent.vld),
+  .i_trc_park      (eng_trc.tent.t_park),
+  .i_trc_resend    (eng_trc.tent.resend),
+  .i_trk_vld       (trk_vld),
+  .i_trk_state     (trk_state),
+  .i_otrk_avail    (trk_avail[KIND_OTRK]),
+  .i_itrk_avail    (trk_avail[KIND_ITRK]),
+  .i_itrk_slots    (slot_avail2[KIND_ITRK]),
+  .i_fab_snp_pop   (fab_snp_pop),
+  .i_lnk_snp_vld   (lnk_snp_vld),
+  .i_lnk_snp_pop   (lnk_snp_pop),
+  .i_lnk_req_pop   (lnk_req_pop),
+  .i_esc_home      (otrk_esc),
+  .i_tbl_we        (tbl_we),
+  .i_qsc_step      (qsc_step),
+  .i_lkp_adv       (u_pe.u_lkp.o_adv),
+  .i_lkp_drop      (u_pe.u_lkp.drop),
+  .i_lkp_realloc   (u_pe.u_lkp.realloc),
+  .i_park_arr      (u_pe.u_lkp.park_arr),
+  .i_no_way        (u_pe.u_lkp.no_way),
+  .i_rel_block     (u_pe.u_rel.o_block),
+  .i_park_vld      (park_vld),
+  .i_snp_held      (u_vca.q_vld[VC_SNP] && !u_vca.snp_clear)
 );
