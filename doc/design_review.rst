@@ -808,7 +808,10 @@ finding.
      - Hang with a faulty peer
      - Open. The flag is to be cleared whenever the engine commits a link
        response or data event for a valid tracker, whatever its row.
-     - None (README, known issues)
+     - err_bad_row_data_loss, err_bad_row_owned_loss,
+       err_bad_row_snprsp_loss, err_bad_row_parked_loss and
+       err_misfit_snp_out_loss (all fail until the fix, listed in
+       ``dv/tb/known_failures.txt``)
    * - DR-60
      - The interface specification said that every new local request after
        the loss is completed with poisoned data or an error response. A

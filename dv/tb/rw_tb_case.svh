@@ -59,14 +59,19 @@ class rw_tb_case;
     int     step;
   } quiesce_t;
 
-  // A response or data header that the faulty peer sends to one bridge,
-  // naming a free tracker of the given kind
+  // A header that the faulty peer sends to one bridge. A response or data
+  // header names a free tracker of the given kind, or with active set the
+  // active tracker of that kind that holds the line. A new request or snoop
+  // (fresh set) carries any opcode on its VC.
   typedef struct {
     longint   at;
     int       bridge;
     rw_kind_e kind;
     rw_op_e   op;
     rw_addr_t addr;
+    bit       active;
+    bit       fresh;
+    rw_vc_e   vc;
   } fault_t;
 
   // A (state, event) pair that the trace of one socket must show, or must
@@ -216,6 +221,45 @@ class rw_tb_case;
       "snp_in":  kind = KIND_SNP_IN;
       default:   return 1'b0;
     endcase
+    return 1'b1;
+  endfunction
+
+  // Free tracker (out), active tracker holding the line (out_active), or a
+  // new request or snoop (req, snp)
+  static function bit fault_kind(string word, ref fault_t entry);
+    string base;
+    entry.active = 1'b0;
+    entry.fresh  = 1'b0;
+    entry.vc     = VC_RSP;
+    case (word)
+      "req": begin
+        entry.fresh = 1'b1;
+        entry.vc    = VC_REQ;
+        return 1'b1;
+      end
+      "snp": begin
+        entry.fresh = 1'b1;
+        entry.vc    = VC_SNP;
+        return 1'b1;
+      end
+      default: ;
+    endcase
+    base = word;
+    if (word.len() > 7 && word.substr(word.len() - 7, word.len() - 1) == "_active") begin
+      entry.active = 1'b1;
+      base         = word.substr(0, word.len() - 8);
+    end
+    return tracker_kind(base, entry.kind);
+  endfunction
+
+  // Any opcode, for a new request or snoop of the faulty peer
+  static function bit raw_op(string word, output rw_op_e op);
+    longint value;
+    op = OP_NOP;
+    if (!number(word, value) || value > 31) begin
+      return 1'b0;
+    end
+    op = rw_op_e'(5'(value));
     return 1'b1;
   endfunction
 
@@ -488,19 +532,21 @@ class rw_tb_case;
         if (words.size() != 6) begin
           return 1'b0;
         end
-        return number(
-            words[1], entry.at
-        ) && field(
-            words[2], "s", BRIDGES, entry.bridge
-        ) && tracker_kind(
-            words[3], entry.kind
-        ) && answer_op(
-            words[4], entry.op
-        ) && line_addr(
-            words[5], entry.addr
-        ) && push_fault(
-            entry
-        );
+        if (!number(
+                words[1], entry.at
+            ) || !field(
+                words[2], "s", BRIDGES, entry.bridge
+            ) || !fault_kind(
+                words[3], entry
+            ) || !line_addr(
+                words[5], entry.addr
+            )) begin
+          return 1'b0;
+        end
+        if (entry.fresh) begin
+          return raw_op(words[4], entry.op) && push_fault(entry);
+        end
+        return answer_op(words[4], entry.op) && push_fault(entry);
       end
       "homedelay": begin
         delay_t entry;

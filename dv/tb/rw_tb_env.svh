@@ -425,6 +425,12 @@ class rw_tb_env;
     slot               = -1;
     kind               = fault.kind;
     op                 = fault.op;
+    if (fault.fresh) begin
+      return send_ask(fault);
+    end
+    if (fault.active) begin
+      return send_to_active(fault);
+    end
     for (int index = size[kind] - 1; index >= 0 && trk < 0; index--) begin
       int id;
       id = base[kind] + index;
@@ -469,6 +475,82 @@ class rw_tb_env;
       trc[each].side_check = 1'b1;
     end
     trc[b].expect_fault(trk, op);
+    link[b/2].inject(b % 2, ref_m.now, hdr);
+    return 1'b1;
+  endfunction
+
+  // A new request or snoop of the faulty peer names its own top tracker of
+  // the kind that would send it, and for the returned data the top slot
+  // that the other bridge does not hold, since the data flits are taken off
+  // the link by that slot. It waits until no flit is in flight toward the
+  // bridge. The link model takes the answer off the link, so the other
+  // bridge never sees it. The row of the new event may be one that is not
+  // valid, so the trace allows those rows from then on.
+  function bit send_ask(rw_tb_case::fault_t fault);
+    int       b;
+    int       partner;
+    int       slot;
+    rw_lhdr_t hdr;
+    b       = fault.bridge;
+    partner = (b % 2 == 0) ? b + 1 : b - 1;
+    slot    = -1;
+    if (link[b/2].pipe[(b%2 == 0) ? 1 : 0].size() > 0 || !link[b/2].idle_toward(b % 2)) begin
+      return 1'b0;
+    end
+    for (int index = N_SLOT - 1; index >= 0 && slot < 0; index--) begin
+      if (!trc[partner].slot_trk.exists(index)) begin
+        slot = index;
+      end
+    end
+    hdr         = '0;
+    hdr.vld     = 1'b1;
+    hdr.vc      = fault.vc;
+    hdr.op      = fault.op;
+    hdr.addr    = fault.addr;
+    hdr.src_trk = LTRK_W'((fault.vc == VC_REQ) ? OTRK_BASE + N_OTRK - 1 : SNP_OUT_BASE + N_SNP_OUT - 1);
+    hdr.slot    = LSLOT_W'(slot);
+    hdr.cst     = CST_I;
+    $display("[%0d] s%0d link: the peer sends %s opcode %0d for line %h, slot %0d", ref_m.now, b,
+             (fault.vc == VC_REQ) ? "request" : "snoop", fault.op, fault.addr, slot);
+    trc[b].allow_bad_row = 1'b1;
+    link[b/2].inject_ask(b % 2, ref_m.now, hdr);
+    return 1'b1;
+  endfunction
+
+  // A response header to the active tracker of the kind that holds the line.
+  // Its row may be one that is not valid, so the trace allows those rows
+  // from then on.
+  function bit send_to_active(rw_tb_case::fault_t fault);
+    int       b;
+    int       trk;
+    rw_lhdr_t hdr;
+    b   = fault.bridge;
+    trk = -1;
+    foreach (trc[b].trk_active[id]) begin
+      if (trk_kind(rw_trk_t'(id)) == fault.kind && trc[b].trk_addr.exists(id) &&
+          trc[b].trk_addr[id] == fault.addr) begin
+        trk = id;
+      end
+    end
+    if (trk < 0 || fault.op >= OP_COMP_DATA) begin
+      ref_m.error($sformatf("s%0d: no active tracker of kind %s holds line %h for a %s header", b,
+                            fault.kind.name(), fault.addr, fault.op.name()));
+      return 1'b1;
+    end
+    hdr         = '0;
+    hdr.vld     = 1'b1;
+    hdr.vc      = VC_RSP;
+    hdr.op      = fault.op;
+    hdr.addr    = fault.addr;
+    hdr.dst_trk = LTRK_W'(trk);
+    hdr.slot    = '1;
+    hdr.cst     = CST_I;
+    $display("[%0d] s%0d link: the peer sends %s to active tracker %0d (%s)", ref_m.now, b,
+             fault.op.name(), trk, fault.kind.name());
+    for (int each = 0; each < BRIDGES; each++) begin
+      trc[each].side_check = 1'b1;
+    end
+    trc[b].allow_bad_row = 1'b1;
     link[b/2].inject(b % 2, ref_m.now, hdr);
     return 1'b1;
   endfunction
@@ -873,6 +955,14 @@ class rw_tb_env;
     end
     if (test != "case") begin
       return;
+    end
+
+    // Every request and snoop of the faulty peer was answered
+    for (int k = 0; k < LINKS; k++) begin
+      if (link[k].answers_open() != 0) begin
+        ref_m.error($sformatf("link %0d: %0d requests or snoops of the faulty peer not answered", k,
+                              link[k].answers_open()));
+      end
     end
 
     // Every header of the faulty peer raised one transition

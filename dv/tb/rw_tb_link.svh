@@ -99,6 +99,27 @@ class rw_tb_link;
   int fault_crd[N_SOCK][N_VC];
   longint faults_sent[N_SOCK];
 
+  // Answers that a side owes the faulty peer for its requests and snoops.
+  // They are taken off the link at the transmitter, so the other bridge
+  // never sees them, and their credits are given back to the side.
+  typedef struct {
+    rw_lhdr_t ask;
+    longint   at;
+    bit       hdr_seen;
+    bit       err_rsp;
+    int       beats;
+  } owed_t;
+
+  owed_t owed[N_SOCK][$];
+  longint answers[N_SOCK];
+
+  // An ask still unanswered when the link goes down counts as unanswered
+  // once it is older than this. A side answers within a few engine passes,
+  // or after the line lock when the line is held, which the cases keep
+  // shorter.
+  localparam int ASK_WAIT = 1000;
+  int overdue;
+
   function new(rw_tb_ref model);
     ref_m            = model;
     delay            = 100;
@@ -110,6 +131,7 @@ class rw_tb_link;
     stall_left       = 0;
     down             = 1'b0;
     discarded        = 0;
+    overdue          = 0;
     owed_both_max    = 0;
     for (int sock = 0; sock < N_SOCK; sock++) begin
       hdr_rdy[sock]        = 1'b1;
@@ -121,6 +143,7 @@ class rw_tb_link;
       dat_stall[sock]      = 1'b0;
       wb_in[sock]          = 0;
       faults_sent[sock]    = 0;
+      answers[sock]        = 0;
       fault_beat[sock]     = 1'b0;
       go_out[sock]         = 0;
       clear_order(sock);
@@ -169,6 +192,14 @@ class rw_tb_link;
       discarded += longint'(pipe[sock].size()) + longint'(faults[sock].size());
       pipe[sock].delete();
       faults[sock].delete();
+      foreach (owed[sock][index]) begin
+        if (ref_m.now - owed[sock][index].at > longint'(ASK_WAIT)) begin
+          $display("[%0d] s%0d link: opcode %0d of the faulty peer on line %h unanswered at the loss",
+                   ref_m.now, sock, owed[sock][index].ask.op, owed[sock][index].ask.addr);
+          overdue++;
+        end
+      end
+      owed[sock].delete();
       fault_beat[sock] = 1'b0;
       flit_slot[sock].delete();
       clear_order(sock);
@@ -320,7 +351,10 @@ class rw_tb_link;
         dat_flits[sock]++;
         dat_flit_at[sock].push_back(ref_m.now);
       end
-      pipe[sock].push_back(entry);
+      take_answers(sock, entry);
+      if (entry.hdr_vld || entry.dat_vld) begin
+        pipe[sock].push_back(entry);
+      end
     end
   endfunction
 
@@ -403,6 +437,107 @@ class rw_tb_link;
     fault_beat[sock] = 1'b0;
     add_header(sock, flit, spare);
     return 1'b1;
+  endfunction
+
+  // A new request or snoop of the faulty peer, which the side must answer
+  function void inject_ask(int sock, longint at, rw_lhdr_t hdr);
+    owed_t entry;
+    entry.ask      = hdr;
+    entry.at       = at;
+    entry.hdr_seen = 1'b0;
+    entry.err_rsp  = 1'b0;
+    entry.beats    = 0;
+    owed[sock].push_back(entry);
+    inject(sock, at, hdr);
+  endfunction
+
+  function int answers_open();
+    return owed[0].size() + owed[1].size() + overdue;
+  endfunction
+
+  // Error completions of the Microarchitecture Specification, section 4.4:
+  // a request gets CompData with two zero beats that carry poison, and a
+  // snoop gets SnpRsp in state I. A request keyed on the state of its
+  // line's holder takes the row of that state, which may complete it with
+  // ErrRsp instead. An answer is matched on its line and on the faulty
+  // peer's tracker, and its beats on the slot the ask named.
+  function void take_answers(int sock, ref entry_t entry);
+    for (int index = 0; index < owed[sock].size(); index++) begin
+      rw_lhdr_t ask;
+      bit       data;
+      ask  = owed[sock][index].ask;
+      data = (ask.vc == VC_REQ) && !owed[sock][index].err_rsp;
+
+      // Header
+      for (int slot = 0; slot < LHDR_SLOTS; slot++) begin
+        rw_lhdr_t hdr;
+        hdr = entry.hdr.hdr[slot];
+        if (!entry.hdr_vld || !hdr.vld || hdr.vc == VC_REQ || hdr.vc == VC_SNP ||
+            hdr.addr != ask.addr || hdr.dst_trk != ask.src_trk || owed[sock][index].hdr_seen) begin
+          continue;
+        end
+        $display("[%0d] s%0d link: answer %s to the faulty peer's %0d on line %h", ref_m.now, sock,
+                 hdr.op.name(), ask.op, ask.addr);
+        if (ask.vc == VC_REQ && hdr.op == OP_ERR_RSP && hdr.vc == VC_RSP && owed[sock][index].beats == 0) begin
+          owed[sock][index].err_rsp = 1'b1;
+          data                      = 1'b0;
+        end
+        if (data && (hdr.op != OP_COMP_DATA || hdr.vc != VC_DAT || !hdr.poison)) begin
+          ref_m.error($sformatf(
+                      "s%0d link: %s (VC %0d, poison %0b) for a request of opcode %0d, expected poisoned CompData or ErrRsp",
+                      sock,
+                      hdr.op.name(),
+                      hdr.vc,
+                      hdr.poison,
+                      ask.op
+                      ));
+        end
+        if (ask.vc == VC_SNP && (hdr.op != OP_SNP_RSP || hdr.vc != VC_RSP || hdr.cst != CST_I)) begin
+          ref_m.error($sformatf(
+                      "s%0d link: %s (VC %0d, state %s) for a snoop of opcode %0d, expected SnpRsp I",
+                      sock,
+                      hdr.op.name(),
+                      hdr.vc,
+                      hdr.cst.name(),
+                      ask.op
+                      ));
+        end
+        owed[sock][index].hdr_seen = 1'b1;
+        crd_kept[sock][int'(hdr.vc)]++;
+        entry.hdr.hdr[slot] = '0;
+      end
+
+      // Data beats
+      if (data && entry.dat_vld && entry.dtag.slot == ask.slot && owed[sock][index].beats < 2) begin
+        if (!entry.dtag.poison || entry.dat != '0) begin
+          ref_m.error($sformatf(
+                      "s%0d link: beat %0d of the answer to the faulty peer's request, poison %0b, data %s",
+                      sock,
+                      entry.dtag.beat,
+                      entry.dtag.poison,
+                      (entry.dat == '0) ? "zero" : "not zero"
+                      ));
+        end
+        owed[sock][index].beats++;
+        entry.dat_vld = 1'b0;
+      end
+
+      if (owed[sock][index].hdr_seen && (!data || owed[sock][index].beats == 2)) begin
+        answers[sock]++;
+        owed[sock].delete(index);
+        index--;
+      end
+    end
+
+    // A flit left with no header still carries its credits
+    if (entry.hdr_vld) begin
+      bit any;
+      any = 1'b0;
+      for (int slot = 0; slot < LHDR_SLOTS; slot++) begin
+        any |= entry.hdr.hdr[slot].vld;
+      end
+      entry.hdr_vld = any || (entry.hdr.crd != '0);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -1324,6 +1324,7 @@ module rw_tb_top;
     logic [31:0] count;
     logic [31:0] want;
     rw_trc_t     first;
+    int          lost;
     apb_read(s, REG_ERR_STAT, stat);
     apb_read(s, REG_ERR_INFO, info);
     apb_read(s, REG_ERR_ADDR_LO, addr_lo);
@@ -1337,8 +1338,10 @@ module rw_tb_top;
       env.ref_m.error($sformatf("s%0d: a timeout in the test leaves the error log unchecked", s));
       return;
     end
+    // Peer loss after the faulty headers is logged once, after them
+    lost = env.link[s/2].down ? 1 : 0;
     if (env.trc[s].err_records == 0) begin
-      if (stat[ERR_STAT_PROTO_LSB] || stat[ERR_STAT_LOG_VLD_LSB]) begin
+      if (stat[ERR_STAT_PROTO_LSB] || stat[ERR_STAT_LOG_VLD_LSB] != 1'(lost)) begin
         env.ref_m.error($sformatf("s%0d ERR_STAT %h with no record that logs an error", s, stat));
       end
       return;
@@ -1351,7 +1354,7 @@ module rw_tb_top;
     want[ERR_INFO_TRK_LSB+:ERR_INFO_TRK_W]   = ERR_INFO_TRK_W'(first.trk);
     if (!stat[ERR_STAT_PROTO_LSB] || !stat[ERR_STAT_LOG_VLD_LSB] || info != want ||
         {addr_hi[7:0], addr_lo} != first.addr ||
-        count != 32'(env.trc[s].err_records - 1)) begin
+        count != 32'(env.trc[s].err_records - 1 + lost)) begin
       env.ref_m.error($sformatf(
                       "s%0d log %h %h %h_%h count %0d, expected ERR_INFO %h, line %h, count %0d",
                       s,
@@ -1362,7 +1365,7 @@ module rw_tb_top;
                       count,
                       want,
                       first.addr,
-                      env.trc[s].err_records - 1
+                      env.trc[s].err_records - 1 + lost
                       ));
     end
   endtask
