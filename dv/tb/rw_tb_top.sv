@@ -1324,6 +1324,7 @@ module rw_tb_top;
     logic [31:0] count;
     logic [31:0] want;
     rw_trc_t     first;
+    int          lost;
     apb_read(s, REG_ERR_STAT, stat);
     apb_read(s, REG_ERR_INFO, info);
     apb_read(s, REG_ERR_ADDR_LO, addr_lo);
@@ -1337,8 +1338,10 @@ module rw_tb_top;
       env.ref_m.error($sformatf("s%0d: a timeout in the test leaves the error log unchecked", s));
       return;
     end
+    // Peer loss after the faulty headers is logged once, after them
+    lost = env.link[s/2].down ? 1 : 0;
     if (env.trc[s].err_records == 0) begin
-      if (stat[ERR_STAT_PROTO_LSB] || stat[ERR_STAT_LOG_VLD_LSB]) begin
+      if (stat[ERR_STAT_PROTO_LSB] || stat[ERR_STAT_LOG_VLD_LSB] != 1'(lost)) begin
         env.ref_m.error($sformatf("s%0d ERR_STAT %h with no record that logs an error", s, stat));
       end
       return;
@@ -1351,7 +1354,7 @@ module rw_tb_top;
     want[ERR_INFO_TRK_LSB+:ERR_INFO_TRK_W]   = ERR_INFO_TRK_W'(first.trk);
     if (!stat[ERR_STAT_PROTO_LSB] || !stat[ERR_STAT_LOG_VLD_LSB] || info != want ||
         {addr_hi[7:0], addr_lo} != first.addr ||
-        count != 32'(env.trc[s].err_records - 1)) begin
+        count != 32'(env.trc[s].err_records - 1 + lost)) begin
       env.ref_m.error($sformatf(
                       "s%0d log %h %h %h_%h count %0d, expected ERR_INFO %h, line %h, count %0d",
                       s,
@@ -1362,7 +1365,7 @@ module rw_tb_top;
                       count,
                       want,
                       first.addr,
-                      env.trc[s].err_records - 1
+                      env.trc[s].err_records - 1 + lost
                       ));
     end
   endtask
@@ -1373,10 +1376,23 @@ module rw_tb_top;
       int must;
       int may;
       int info;
+      int count;
       bit info_vld;
       if (!$value$plusargs($sformatf("err_s%0d=%%h", s), must)) must = 0;
       if (!$value$plusargs($sformatf("err_may_s%0d=%%h", s), may)) may = 0;
       info_vld = $value$plusargs($sformatf("err_info_s%0d=%%h", s), info);
+
+      // Errors after the first, read before the log is cleared
+      if ($value$plusargs($sformatf("err_cnt_s%0d=%%d", s), count)) begin
+        logic [31:0] word;
+        apb_read(s, REG_ERR_CNT, word);
+        apb_idle(s);
+        $display("s%0d ERR_CNT %0d", s, word);
+        if (word != 32'(count)) begin
+          env.ref_m.error($sformatf("s%0d ERR_CNT %0d, expected %0d", s, word, count));
+        end
+      end
+
       if (must != 0 || may != 0 || info_vld) begin
         error_check(s, 3'(must), 3'(may), info_vld, 18'(info));
       end
