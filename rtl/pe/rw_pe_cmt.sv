@@ -29,11 +29,12 @@ module rw_pe_cmt
   output rw_trk_t     o_trk_st_trk,
   output rw_state_t   o_trk_st_state,
   output rw_frel_e    o_trk_st_frel,
-  output logic        o_trk_st_arr_clr,
   output logic        o_trk_free_vld,
   output rw_trk_t     o_trk_free_trk,
   output logic        o_trk_ret_vld,
   output rw_trk_t     o_trk_ret_trk,
+  output logic        o_arr_clr_vld,
+  output rw_trk_t     o_arr_clr_trk,
 
   // Conflict unit
   output logic     o_cfl_vld,
@@ -136,11 +137,15 @@ module rw_pe_cmt
   assign o_trk_st_trk         = cmt_r.st_trk;
   assign o_trk_st_state       = cmt_r.st_state;
   assign o_trk_st_frel        = cmt_r.st_frel;
-  assign o_trk_st_arr_clr     = cmt_r.st_arr_clr;
   assign o_trk_free_vld       = cmt_vld_r && cmt_r.trk_free;
   assign o_trk_free_trk       = cmt_r.trk;
   assign o_trk_ret_vld        = cmt_vld_r && cmt_r.trk_ret;
   assign o_trk_ret_trk        = cmt_r.trk;
+
+  // Every link response or data header that the engine takes clears its
+  // tracker's flag, also on a row that is not valid or writes no state
+  assign o_arr_clr_vld        = cmt_vld_r && cmt_r.arr_clr;
+  assign o_arr_clr_trk        = cmt_r.trk;
 
   // ---------------------------------------------------------------------------
   // Conflict unit and filter

@@ -710,7 +710,7 @@ module rw_pe_exe
     o_cmt.st_trk = hold_st ? ev.holder : ev.trk;
     o_cmt.st_state = row_ok ? nxt_state : ST_IDLE;
     o_cmt.st_frel = row_ok ? tent.frel : (err_cpl ? FREL_ON_ACK : FREL_NONE);
-    o_cmt.st_arr_clr = src_lnk && !hold_st;
+    o_cmt.arr_clr = src_lnk;
     o_cmt.trk_free = row_ok && !ev.is_new && tent.t_free;
     o_cmt.trk_ret = exec_vld_r && ev.is_new && !keep_trk;
 

@@ -141,7 +141,7 @@ package rw_pe_pkg;
     rw_trk_t        st_trk;
     rw_state_t      st_state;
     rw_frel_e       st_frel;
-    logic           st_arr_clr;
+    logic           arr_clr;
     logic           trk_free;
     logic           trk_ret;
     logic           cfl_vld;

@@ -184,7 +184,6 @@ module rw_ccb
   rw_trk_t                trk_st_trk;
   rw_state_t              trk_st_state;
   rw_frel_e               trk_st_frel;
-  logic                   trk_st_arr_clr;
   logic                   trk_free_vld;
   rw_trk_t                trk_free_trk;
   logic                   trk_ret_vld;
@@ -193,6 +192,8 @@ module rw_ccb
   rw_trk_t                trk_frel_trk;
   logic [1:0]             arr_vld;
   rw_trk_t [1:0]          arr_trk;
+  logic                   arr_clr_vld;
+  rw_trk_t                arr_clr_trk;
   logic [0:0]             otrk_idle;
   logic [2:0]             itrk_idle;
 
@@ -536,11 +537,12 @@ module rw_ccb
     .o_trk_st_trk     (trk_st_trk),
     .o_trk_st_state   (trk_st_state),
     .o_trk_st_frel    (trk_st_frel),
-    .o_trk_st_arr_clr (trk_st_arr_clr),
     .o_trk_free_vld   (trk_free_vld),
     .o_trk_free_trk   (trk_free_trk),
     .o_trk_ret_vld    (trk_ret_vld),
     .o_trk_ret_trk    (trk_ret_trk),
+    .o_arr_clr_vld    (arr_clr_vld),
+    .o_arr_clr_trk    (arr_clr_trk),
     .o_trk_frel_vld   (trk_frel_vld),
     .o_trk_frel_trk   (trk_frel_trk),
     .o_cmp_vld        (cmp_vld),
@@ -633,7 +635,6 @@ module rw_ccb
     .i_st_trk     (trk_st_trk),
     .i_st_state   (trk_st_state),
     .i_st_frel    (trk_st_frel),
-    .i_st_arr_clr (trk_st_arr_clr),
     .i_free_vld   (trk_free_vld),
     .i_free_trk   (trk_free_trk),
     .i_ret_vld    (trk_ret_vld),
@@ -642,6 +643,8 @@ module rw_ccb
     .i_frel_trk   (trk_frel_trk),
     .i_arr_vld    (arr_vld),
     .i_arr_trk    (arr_trk),
+    .i_arr_clr_vld(arr_clr_vld),
+    .i_arr_clr_trk(arr_clr_trk),
     .i_to_epoch   (to_epoch),
     .i_to_limit   (to_limit),
     .i_esc_limit  (esc_limit),
@@ -681,7 +684,6 @@ module rw_ccb
     .i_st_trk     (trk_st_trk),
     .i_st_state   (trk_st_state),
     .i_st_frel    (trk_st_frel),
-    .i_st_arr_clr (trk_st_arr_clr),
     .i_free_vld   (trk_free_vld),
     .i_free_trk   (trk_free_trk),
     .i_ret_vld    (trk_ret_vld),
@@ -690,6 +692,8 @@ module rw_ccb
     .i_frel_trk   (trk_frel_trk),
     .i_arr_vld    (arr_vld),
     .i_arr_trk    (arr_trk),
+    .i_arr_clr_vld(arr_clr_vld),
+    .i_arr_clr_trk(arr_clr_trk),
     .i_to_epoch   (to_epoch),
     .i_to_limit   (to_limit),
     .i_esc_limit  (esc_limit),

@@ -41,7 +41,6 @@ module rw_itrk
   input rw_trk_t     i_st_trk,
   input rw_state_t   i_st_state,
   input rw_frel_e    i_st_frel,
-  input logic        i_st_arr_clr,
   input logic        i_free_vld,
   input rw_trk_t     i_free_trk,
   input logic        i_ret_vld,
@@ -49,9 +48,11 @@ module rw_itrk
   input logic        i_frel_vld,
   input rw_trk_t     i_frel_trk,
 
-  // Response-arrived flag, set at link unpack
+  // Response-arrived flag, set at link unpack and cleared at commit
   input logic    [1:0] i_arr_vld,
   input rw_trk_t [1:0] i_arr_trk,
+  input logic          i_arr_clr_vld,
+  input rw_trk_t       i_arr_clr_trk,
 
   // Ages, timeouts and escalation
   input  logic      [15:0] i_to_epoch,
@@ -102,7 +103,6 @@ module rw_itrk
     .i_st_trk     (i_st_trk),
     .i_st_state   (i_st_state),
     .i_st_frel    (i_st_frel),
-    .i_st_arr_clr (i_st_arr_clr),
     .i_free_vld   (i_free_vld),
     .i_free_trk   (i_free_trk),
     .i_ret_vld    (i_ret_vld),
@@ -111,6 +111,8 @@ module rw_itrk
     .i_frel_trk   (i_frel_trk),
     .i_arr_vld    (i_arr_vld),
     .i_arr_trk    (i_arr_trk),
+    .i_arr_clr_vld(i_arr_clr_vld),
+    .i_arr_clr_trk(i_arr_clr_trk),
     .i_to_epoch   (i_to_epoch),
     .i_to_limit   (i_to_limit),
     .i_esc_limit  (i_esc_limit),

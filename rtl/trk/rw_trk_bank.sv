@@ -46,7 +46,6 @@ module rw_trk_bank
   input rw_trk_t     i_st_trk,
   input rw_state_t   i_st_state,
   input rw_frel_e    i_st_frel,
-  input logic        i_st_arr_clr,
   input logic        i_free_vld,
   input rw_trk_t     i_free_trk,
   input logic        i_ret_vld,
@@ -57,6 +56,8 @@ module rw_trk_bank
   // Response-arrived flag
   input logic    [1:0] i_arr_vld,
   input rw_trk_t [1:0] i_arr_trk,
+  input logic          i_arr_clr_vld,
+  input rw_trk_t       i_arr_clr_trk,
 
   // Ages, timeouts and escalation
   input  logic      [15:0] i_to_epoch,
@@ -192,6 +193,7 @@ module rw_trk_bank
   logic      [         N-1:0] st_hot;
   logic      [         N-1:0] free_hot;
   logic      [         N-1:0] arr_set;
+  logic      [         N-1:0] arr_clr;
   idx_t      [     KINDS-1:0] kind_free;
 
   assign st_hot = hot(i_st_vld, i_st_trk);
@@ -203,6 +205,7 @@ module rw_trk_bank
       i_frel_vld, i_frel_trk
   );
   assign arr_set = hot(i_arr_vld[0], i_arr_trk[0]) | hot(i_arr_vld[1], i_arr_trk[1]);
+  assign arr_clr = hot(i_arr_clr_vld, i_arr_clr_trk);
 
   // A state write or a free of one entry, compared by index
   function automatic logic touched(idx_t idx);
@@ -484,18 +487,22 @@ module rw_trk_bank
       restart      = alloc_hot[i] || st_hot[i];
       vld_nxt[i]   = (vld_r[i] & ~free_hot[i]) | alloc_hot[i];
 
+      // A free entry is idle and unarmed. A link header that names it is
+      // then keyed in state 0, and a stray CompAck finds no arming.
       state_nxt[i] = state_r[i];
       frel_nxt[i]  = frel_r[i];
-      if (alloc_hot[i]) begin
+      if (alloc_hot[i] || free_hot[i]) begin
         state_nxt[i] = ST_IDLE;
         frel_nxt[i]  = FREL_NONE;
-      end else if (st_hot[i]) begin
+      end else if (st_hot[i] && vld_r[i]) begin
         state_nxt[i] = i_st_state;
         frel_nxt[i]  = i_st_frel;
       end
 
-      // A new arrival wins over the clear of an older one
-      arr_nxt[i] = (arr_r[i] & ~alloc_hot[i] & ~(st_hot[i] & i_st_arr_clr)) | arr_set[i];
+      // The flag follows the headers, not the entry. An allocation or a free
+      // leaves it alone, because a header that names a free entry is still
+      // queued and clears it when the engine takes it. A new arrival wins.
+      arr_nxt[i] = (arr_r[i] & ~arr_clr[i]) | arr_set[i];
 
       stamped_nxt[i] = !alloc_hot[i] && (stamped_r[i] || st_hot[i]);
       spent_nxt[i] = !restart && (spent_r[i] || (to_spend && (to_idx_r == idx_t'(i))));
@@ -740,5 +747,30 @@ module rw_trk_bank
   a_offer_vld :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!o_to_vld || vld_r[to_idx_r]) && (!o_pl_vld || vld_r[pl_idx_r]));
+
+  // The flag is clear one cycle after the engine takes a header for its
+  // entry, whatever the row did, unless another header arrived then
+  a_arr_clr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ($past(arr_clr & ~arr_set) & arr_r) == '0);
+
+  a_arr_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(arr_set) & ~arr_r) == '0);
+
+  a_arr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ($past(~arr_clr & ~arr_set) & (arr_r ^ $past(arr_r))) == '0);
+
+  // Free entries
+  logic [N-1:0] free_busy;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      free_busy[i] = !vld_r[i] && ((state_r[i] != ST_IDLE) || (frel_r[i] != FREL_NONE));
+    end
+  end
+
+  a_free_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_busy == '0);
 
 endmodule

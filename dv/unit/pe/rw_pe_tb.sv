@@ -90,7 +90,8 @@ module rw_pe_tb
   rw_trk_t                  trk_st_trk;
   rw_state_t                trk_st_state;
   rw_frel_e                 trk_st_frel;
-  logic                     trk_st_arr_clr;
+  logic                     arr_clr_vld;
+  rw_trk_t                  arr_clr_trk;
   logic                     trk_free_vld;
   rw_trk_t                  trk_free_trk;
   logic                     trk_ret_vld;
@@ -250,11 +251,12 @@ module rw_pe_tb
     .o_trk_st_trk     (trk_st_trk),
     .o_trk_st_state   (trk_st_state),
     .o_trk_st_frel    (trk_st_frel),
-    .o_trk_st_arr_clr (trk_st_arr_clr),
     .o_trk_free_vld   (trk_free_vld),
     .o_trk_free_trk   (trk_free_trk),
     .o_trk_ret_vld    (trk_ret_vld),
     .o_trk_ret_trk    (trk_ret_trk),
+    .o_arr_clr_vld    (arr_clr_vld),
+    .o_arr_clr_trk    (arr_clr_trk),
     .o_trk_frel_vld   (trk_frel_vld),
     .o_trk_frel_trk   (trk_frel_trk),
     .o_cmp_vld        (cmp_vld),
@@ -502,7 +504,6 @@ module rw_pe_tb
   function automatic void free_tracker(int t);
     t_vld[t]   = 1'b0;
     t_state[t] = ST_IDLE;
-    t_arr[t]   = 1'b0;
     t_frel[t]  = FREL_NONE;
   endfunction
 
@@ -520,7 +521,6 @@ module rw_pe_tb
         int t = int'(trk_free_id[k]);
         t_vld[t]   = 1'b1;
         t_state[t] = ST_IDLE;
-        t_arr[t]   = 1'b0;
         t_frel[t]  = FREL_NONE;
       end
     end
@@ -528,8 +528,8 @@ module rw_pe_tb
     if (trk_st_vld) begin
       t_state[int'(trk_st_trk)] = trk_st_state;
       t_frel[int'(trk_st_trk)]  = trk_st_frel;
-      if (trk_st_arr_clr) t_arr[int'(trk_st_trk)] = 1'b0;
     end
+    if (arr_clr_vld) t_arr[int'(arr_clr_trk)] = 1'b0;
     if (trk_free_vld) free_tracker(int'(trk_free_trk));
     if (trk_ret_vld) free_tracker(int'(trk_ret_trk));
     if (trk_frel_vld) begin
@@ -1907,6 +1907,72 @@ module rw_pe_tb
     if (n_err != 1) fail("error reports", "1", $sformatf("%0d", n_err));
   endtask
 
+  // A link response or data header clears its tracker's response-arrived
+  // flag whatever its row does, on a free tracker too. A fabric response
+  // leaves the flag alone.
+  task automatic expect_arr(string what, int t, bit arr, bit vld, rw_state_t st);
+    if (t_arr[t] != arr) fail({what, ": response-arrived flag"}, $sformatf("%0d", arr), "other");
+    if (t_vld[t] != vld) fail({what, ": tracker valid"}, $sformatf("%0d", vld), "other");
+    if (t_state[t] != st)
+      fail({what, ": tracker state"}, $sformatf("%0d", st), $sformatf("%0d", t_state[t]));
+  endtask
+
+  task automatic test_arr_clear();
+    int o_bad  = 7;
+    int o_st   = 8;
+    int o_free = 9;
+    int o_dat  = 10;
+    int o_fab  = 11;
+    int o_idle = 12;
+
+    // Row not valid, so no state write
+    preset_trk(o_bad, 4'd1, line_at(2200, 3), 1'b1);
+    t_arr[o_bad] = 1'b1;
+    push(SRC_LNK_RSP, trk_evt(EV_H_L_STALE, o_bad));
+    run(SETTLE);
+    expect_arr("Stale on a row that is not valid", o_bad, 1'b0, 1'b1, 4'd1);
+
+    // Row that writes the state
+    preset_trk(o_st, 4'd1, line_at(2201, 3), 1'b1);
+    t_arr[o_st] = 1'b1;
+    push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, o_st));
+    run(SETTLE);
+    expect_arr("Comp on a row that writes the state", o_st, 1'b0, 1'b1, 4'd3);
+
+    // Row that frees the tracker, which then reads idle
+    preset_trk(o_free, 4'd3, line_at(2202, 3), 1'b1);
+    t_arr[o_free] = 1'b1;
+    push(SRC_LNK_RSP, trk_evt(EV_H_L_STALE, o_free));
+    run(SETTLE);
+    expect_arr("Stale on a row that frees", o_free, 1'b0, 1'b0, ST_IDLE);
+
+    // Data header on a row that is not valid
+    preset_trk(o_dat, 4'd1, line_at(2203, 3), 1'b1);
+    t_arr[o_dat] = 1'b1;
+    push(SRC_LNK_DAT, trk_evt(EV_H_L_ERR, o_dat));
+    run(SETTLE);
+    expect_arr("data header on a row that is not valid", o_dat, 1'b0, 1'b1, 4'd1);
+
+    // Fabric response on a row that is not valid
+    preset_trk(o_fab, 4'd1, line_at(2204, 3), 1'b1);
+    t_arr[o_fab] = 1'b1;
+    push(SRC_FAB_RSP, trk_evt(EV_H_F_SNPRSP, o_fab));
+    run(SETTLE);
+    expect_arr("fabric response", o_fab, 1'b1, 1'b1, 4'd1);
+
+    // Header that names a free tracker is keyed in state 0
+    t_arr[o_idle] = 1'b1;
+    push(SRC_LNK_RSP, trk_evt(EV_H_L_COMP, o_idle));
+    run(SETTLE);
+    expect_arr("Comp to a free tracker", o_idle, 1'b0, 1'b0, ST_IDLE);
+    if (last_err_tidx != tidx(ST_IDLE, EV_H_L_COMP)) begin
+      fail("Comp to a free tracker: error index", $sformatf("%03h", tidx(ST_IDLE, EV_H_L_COMP)),
+           $sformatf("%03h", last_err_tidx));
+    end
+
+    if (n_err != 4) fail("error reports", "4", $sformatf("%0d", n_err));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -1947,6 +2013,7 @@ module rw_pe_tb
       "undef_rows":      test_undef_rows();
       "reset":           test_reset();
       "undef_wakes":     test_undef_wakes();
+      "arr_clear":       test_arr_clear();
       default:           fail("test name", "a known test", test_name);
     endcase
 
