@@ -806,9 +806,17 @@ finding.
        request, and after its timeout it holds its line lock in H_DONE, so
        every waiter of that line hangs.
      - Hang with a faulty peer
-     - Open. The flag is to be cleared whenever the engine commits a link
-       response or data event for a valid tracker, whatever its row.
-     - None (README, known issues)
+     - Commit clears the flag for every link response or data event,
+       whatever its row, and an allocation or a free no longer touches it.
+       A free returns the tracker to state 0 with no release armed, so a
+       header that names a free tracker is keyed in state 0 and dropped.
+       The error completions and dropped events are listed with what frees
+       their tracker, slot and line lock (microarchitecture specification,
+       section 4.4).
+     - pe.arr_clear (unit bench), a_arr_flag and a_free_idle (trk_bank
+       proofs), a_arr_clr and a_free_idle in every testbench build. No
+       top-level test of a faulty peer that sends a header to a row that is
+       not valid yet.
    * - DR-60
      - The interface specification said that every new local request after
        the loss is completed with poisoned data or an error response. A

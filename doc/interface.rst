@@ -757,8 +757,12 @@ A row that is not valid, or not defined for its event, completes its event
 with the class's error response, so that no requester or home waits forever.
 A request gets an error completion with poisoned data. A snoop gets a
 poisoned response if it hits an owned or exclusive filter entry and an
-invalid response otherwise. A response on such a row is dropped and its
-tracker is left to its timeout.
+invalid response otherwise. A response on such a row is dropped, and its
+tracker keeps its state and waits for the answer it still needs, for its
+timeout or for peer loss (Rockwood-CCB Microarchitecture Specification,
+section 4.4). A link response or data header on such a row, or one that
+names a free tracker, still counts as taken for the peer-loss order of
+section 7.3.
 
 7.2 Timeouts and escalation
 ---------------------------
@@ -844,7 +848,8 @@ peer-lost event and completes its local side, so that no local home or
 requester is left waiting (CompAck sent, data dropped). A request that
 waits behind another transaction of its line receives its event once it
 has started. A link response or data header received before the loss is
-taken by its tracker ahead of the tracker's peer-lost event. New local
+taken by its tracker ahead of the tracker's peer-lost event, whether or
+not its row is valid. New local
 requests for free peer-homed lines are completed with poisoned data or an
 error response. A request of a line held by an older transaction waits for
 the line lock (section 9.1), then starts its transaction and is completed

@@ -552,12 +552,79 @@ is logged too. The event is completed by its class as follows.
   the reserved slot is freed at commit.
 * A fabric snoop gets poisoned SnpRspData when the filter shows the line
   owned or exclusive, and SnpRsp I otherwise. A link snoop gets SnpRsp I.
-* An event for an existing tracker is dropped, and the tracker is left to
-  its timeout.
+* An event for an existing tracker is dropped without a state, entry,
+  filter, conflict unit or slot action. A link response or data header
+  still clears its tracker's response-arrived flag (section 7.5). The
+  tracker keeps its state, slot and line lock and waits for its next event.
 
 After peer loss, new fabric requests of a free line and new fabric snoops
 get the same completion without a log entry. A request of a held line waits
 for the lock, starts its transaction and then takes its peer-lost event.
+
+A free returns a tracker to state 0, so a link header that names a free
+tracker is keyed in state 0. The shipped table has no valid row for a link
+response or data code in state 0, so such a header is dropped as the event
+of an existing tracker.
+
+Every event that is completed with an error or dropped gives back what it
+holds as listed in the following table. A tracker that is kept goes on as
+described below the table.
+
+=========================  ==============================  ===============  ==================================
+Event                      Tracker and slot                Line lock        After peer loss
+=========================  ==============================  ===============  ==================================
+New fabric read or         Kept in state 0, armed for      Taken, released  The same. The peer-lost sweep
+upgrade, row not valid     fast release on the             by the fast      never offers a tracker in state 0.
+                           requester's CompAck. The slot   release
+                           is freed at commit.
+New WriteBack or Evict,    Returned at commit              Not taken        The same
+row not valid
+New link request or link   Returned at commit              Not taken        The same
+snoop, row not valid
+New fabric snoop, row not  Returned at commit              Not taken        The same, without a log entry
+valid
+Link response or data      Kept, flag cleared at commit    Kept             Peer-lost event once the flag is
+header, row not valid or                                                    clear
+not defined
+Fabric response, wake,     Kept                            Kept             Peer-lost event
+resend or timeout, row
+not valid or not defined
+Link header that names a   Keyed in state 0 and dropped,   None held        The same
+free tracker               flag cleared at commit
+Stale timeout, dropped in  Kept, next timeout follows its  Kept             Peer-lost event
+lookup                     last state write
+Wake, timeout or peer-     Already freed by the event      Already          A tracker allocated after the loss
+lost event of a tracker    that freed it                   released         is pended for an event of its own
+freed while it waited
+=========================  ==============================  ===============  ==================================
+
+A tracker that a dropped event leaves in place ends in one of three ways,
+by its state.
+
+* A tracker that waits for the local fabric or for a resend (H_RU_LD,
+  H_RU_LC, H_RU_LO, H_RU_DX, H_OL, H_ACK, H_WB, H_WBO, the snoop-from-peer
+  entries, and the agent-side states that wait for the local home) is
+  freed by the local answer, which the fabric always gives.
+* A home-side read or upgrade that waits for the peer (H_RD, H_RU_S,
+  H_RU_D, and H_RU once its local snoop is answered) completes its
+  requester with poisoned data at its timeout and moves to H_DONE. A late
+  answer or its peer-lost event frees it there.
+* Every other tracker that waits for the peer (H_WBL, H_DONE, A_RD_V,
+  A_DV, A_WBD and the snoop-to-peer entries) logs its timeout and goes on
+  waiting. The answer frees it, or its peer-lost event, which moves A_RD_V
+  to A_RD to wait for the local home.
+
+Until then such a tracker holds its slot and its line lock, so that late
+data never lands in a slot given to another transaction, and a request
+tracker keeps its side in escalation (interface specification, section
+7.2). A peer that neither answers nor drops the link therefore holds them
+for as long as the link stays up. After peer loss every tracker that has
+left state 0 takes one peer-lost event. A header received before the loss
+clears the flag at its commit whatever its row, and no header is received
+after the loss, so no tracker is passed over. The peer-lost rows free every
+tracker that waits for the peer only. They move every other tracker to a
+state that waits for the local fabric alone (H_DONE, H_WB, A_RD or A_WBD)
+or leave it in its state, and the local answer then frees it.
 
 4.5 Load rule
 -------------
@@ -1074,12 +1141,25 @@ the end of a pass that judged no such tracker, so escalation starts at most
 one pass after an age reaches the limit and ends at most two passes after
 the last such tracker is written or freed.
 
+Each entry has a response-arrived flag. The link receiver sets it when it
+unpacks a response or data header that names the entry, and commit clears
+it for every link response or data event of the entry, whatever the row
+does. A row that is not valid or not defined for its event, a row that
+writes no state and a row that frees the entry all clear it, and no other
+event does. When a response arrives in the same cycle as a clear of its
+flag, the arrival wins. An allocation or a free leaves the flag alone,
+because a header that names a free entry is still in its queue. The flag
+then stays set for the entry's next occupant until that header has been
+taken. A free returns the entry to state 0 with no release armed, and a
+state write to a free entry is ignored.
+
 On peer loss every entry valid at that time is offered once as a peer-lost
 event, in ID order. An entry whose response-arrived flag is set is passed
 over until the engine has taken the header that set it, because a
 peer-lost row that ran first would free the entry and leave the header to
-run on a free entry. When a response arrives in the same cycle as a clear
-of its flag, the arrival wins.
+run on a free entry. No header is received after the loss, and every
+header received before it clears its flag when it is taken, so every entry
+is offered in the end.
 
 The per-entry fields of a tracker and their storage are given in the
 following table. A field stays in flops when a unit reads it by a tracker

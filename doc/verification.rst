@@ -89,6 +89,12 @@ rw_trk_bank     a_pl_owed             The peer-lost sweep offers only
                                       allocated after it, each once
 rw_trk_bank     a_pl_progress         An owed tracker that has left the idle
                                       state is offered within one cycle
+rw_trk_bank     a_arr_flag            The response-arrived flag is set by a
+                                      header and cleared by the commit of a
+                                      header, whatever the tracker's state,
+                                      and an arrival wins over a clear
+rw_trk_bank     a_free_idle           A free tracker reads state 0 with no
+                                      release armed
 rw_vca          a_offer_ready         A header is offered only with a credit,
                                       and a snoop only after the data headers
                                       pushed before it

@@ -328,14 +328,6 @@ every build without failing it.
   100 sweep seeds, where bridge 1 takes a CompAck for a line on which it
   holds no tracker as its first event after its own reset. The CompAck may
   be one that the socket model held across that reset (not yet analyzed).
-- A link response or data header that meets a row that is not valid is
-  dropped without a state write, so its tracker's response-arrived flag
-  stays set. After peer loss the sweep passes over that tracker, which
-  then never receives its peer-lost event. It ages past the escalation
-  limit, so the home side takes no new fabric request, and after its
-  timeout it keeps its line lock, so the waiters of that line hang. With
-  the shipped table only a faulty peer sends a header to such a row. This
-  was found by reading the RTL and has no test (review finding DR-59).
 - A timeout answer that arrives late with dirty data is written back to
   the peer's home as modified even when the late grant was clean, which
   rewrites memory with the same value.
