@@ -813,10 +813,11 @@ finding.
        The error completions and dropped events are listed with what frees
        their tracker, slot and line lock (microarchitecture specification,
        section 4.4).
-     - pe.arr_clear (unit bench), a_arr_flag and a_free_idle (trk_bank
-       proofs), a_arr_clr and a_free_idle in every testbench build. No
-       top-level test of a faulty peer that sends a header to a row that is
-       not valid yet.
+     - pe.arr_clear (unit bench, pass). a_arr_flag and a_free_idle in the
+       trk_bank proofs, which pass with trk_cons (PDR), and known bug B22
+       is caught by a_arr_flag. a_arr_clr and a_free_idle in every
+       testbench build. No top-level test of a faulty peer that sends a
+       header to a row that is not valid yet.
    * - DR-60
      - The interface specification said that every new local request after
        the loss is completed with poisoned data or an error response. A

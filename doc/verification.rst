@@ -203,6 +203,8 @@ B11   rw_sf           Write of the lookup cycle not forwarded    a_hit          
 B12   rw_sf           Write merged into a pending write of       a_hit_ent               7
                       another way
 B13   rw_sf           Way RAM not enabled for a lookup           a_alloc_ent             6
+B22   rw_trk_bank     Response-arrived flag cleared only by a    a_arr_flag              5
+                      header whose row writes the state (DR-59)
 ====  ==============  =========================================  ======================  ====
 
 5. Running

@@ -41,7 +41,11 @@ module rw_trk_bank_prop
   input rw_trk_t               o_pl_trk,
   input logic                  i_pl_pop,
   input logic      [      1:0] i_arr_vld,
-  input logic      [    N-1:0] o_rsp_arr
+  input rw_trk_t   [      1:0] i_arr_trk,
+  input logic                  i_arr_clr_vld,
+  input rw_trk_t               i_arr_clr_trk,
+  input logic      [    N-1:0] o_rsp_arr,
+  input rw_frel_e  [    N-1:0] o_frel
 );
 
   localparam int OFS_W = TRK_IDX_W + 1;
@@ -271,6 +275,44 @@ module rw_trk_bank_prop
   // offered within one cycle
   a_pl_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pl_wait_r <= 2'd1));
+
+  // ---------------------------------------------------------------------------
+  // Response-arrived flag
+  // ---------------------------------------------------------------------------
+
+  // The flag of an entry is set by a header that names it and cleared when
+  // the engine takes a header for it, whatever the entry's state, valid bit
+  // or row. An arrival in the cycle of a clear wins.
+  logic [N-1:0] arr_r;
+  logic [N-1:0] arr_in;
+  logic [N-1:0] arr_out;
+
+  assign arr_in  = hot(i_arr_vld[0], i_arr_trk[0]) | hot(i_arr_vld[1], i_arr_trk[1]);
+  assign arr_out = hot(i_arr_clr_vld, i_arr_clr_trk);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arr_r <= '0;
+    end else begin
+      arr_r <= (arr_r & ~arr_out) | arr_in;
+    end
+  end
+
+  a_arr_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rsp_arr == arr_r));
+
+  // A free entry reads idle and unarmed, so a header that names it is keyed
+  // in state 0
+  logic [N-1:0] free_busy;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      free_busy[i] = !held_r[i] && ((o_state[i] != ST_IDLE) || (o_frel[i] != FREL_NONE));
+    end
+  end
+
+  a_free_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_busy == '0));
 
 `ifdef FORMAL
   rw_fv_reset u_reset (

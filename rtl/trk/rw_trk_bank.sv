@@ -749,17 +749,19 @@ module rw_trk_bank
     (!o_to_vld || vld_r[to_idx_r]) && (!o_pl_vld || vld_r[pl_idx_r]));
 
   // The flag is clear one cycle after the engine takes a header for its
-  // entry, whatever the row did, unless another header arrived then
+  // entry, whatever the row did, unless another header arrived then. The
+  // ports are not looked at in reset, when the flags are forced clear.
   a_arr_clr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ($past(arr_clr & ~arr_set) & arr_r) == '0);
+    !$past(i_rst_n) || (($past(arr_clr & ~arr_set) & arr_r) == '0));
 
   a_arr_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(arr_set) & ~arr_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$past(i_rst_n) || (($past(arr_set) & ~arr_r) == '0));
 
   a_arr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ($past(~arr_clr & ~arr_set) & (arr_r ^ $past(arr_r))) == '0);
+    !$past(i_rst_n) || (($past(~arr_clr & ~arr_set) & (arr_r ^ $past(arr_r))) == '0));
 
   // Free entries
   logic [N-1:0] free_busy;
