@@ -748,20 +748,34 @@ module rw_trk_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!o_to_vld || vld_r[to_idx_r]) && (!o_pl_vld || vld_r[pl_idx_r]));
 
+  // Response-arrived flag, against the ports of the cycle before
+  logic [N-1:0] arr_clr_r;
+  logic [N-1:0] arr_set_r;
+  logic [N-1:0] arr_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arr_clr_r  <= '0;
+      arr_set_r  <= '0;
+      arr_last_r <= '0;
+    end else begin
+      arr_clr_r  <= arr_clr;
+      arr_set_r  <= arr_set;
+      arr_last_r <= arr_r;
+    end
+  end
+
   // The flag is clear one cycle after the engine takes a header for its
-  // entry, whatever the row did, unless another header arrived then. The
-  // ports are not looked at in reset, when the flags are forced clear.
+  // entry, whatever the row did, unless another header arrived then
   a_arr_clr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$past(i_rst_n) || (($past(arr_clr & ~arr_set) & arr_r) == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (arr_clr_r & ~arr_set_r & arr_r) == '0);
 
   a_arr_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$past(i_rst_n) || (($past(arr_set) & ~arr_r) == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (arr_set_r & ~arr_r) == '0);
 
   a_arr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$past(i_rst_n) || (($past(~arr_clr & ~arr_set) & (arr_r ^ $past(arr_r))) == '0));
+    (~arr_clr_r & ~arr_set_r & (arr_r ^ arr_last_r)) == '0);
 
   // Free entries
   logic [N-1:0] free_busy;

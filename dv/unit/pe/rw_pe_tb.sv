@@ -1918,11 +1918,11 @@ module rw_pe_tb
   endtask
 
   task automatic test_arr_clear();
-    int o_bad  = 7;
-    int o_st   = 8;
+    int o_bad = 7;
+    int o_st = 8;
     int o_free = 9;
-    int o_dat  = 10;
-    int o_fab  = 11;
+    int o_dat = 10;
+    int o_fab = 11;
     int o_idle = 12;
 
     // Row not valid, so no state write
