@@ -109,7 +109,17 @@ module rw_pe_exe
                        (tbl_row.msg1.dst == OQ_FAB_REQ) || (tbl_row.msg1.dst == OQ_LNK_REQ);
   assign lnk_snp_msg = (tbl_row.msg0.dst == OQ_LNK_SNP) || (tbl_row.msg1.dst == OQ_LNK_SNP);
 
+  // A link header that does not fit an agent-side tracker shares EV_A_F_ERR
+  // with the local home's error response, whose rows free the tracker. Such
+  // a row would leave the local home's transaction without its tracker, so
+  // the header runs as a row that is not valid.
+  logic lnk_agent_err;
+
+  assign lnk_agent_err = ((tread_r.src == SRC_LNK_RSP) || (tread_r.src == SRC_LNK_DAT)) &&
+                         (tread_r.evt.code == EV_A_F_ERR);
+
   assign row_undef =
+      lnk_agent_err ||
       (tbl_row.t_wait && !(own_holder && !kind_is_snoop(tread_r.kind))) ||
       (tbl_row.t_park && !(own_holder && (tread_r.kind != KIND_OTRK))) ||
       ((tbl_row.sf_op == SF_ALLOC) &&

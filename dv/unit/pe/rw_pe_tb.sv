@@ -1973,6 +1973,36 @@ module rw_pe_tb
     if (n_err != 4) fail("error reports", "4", $sformatf("%0d", n_err));
   endtask
 
+  // EV_A_F_ERR from the local home runs its row, but the same code from a
+  // link header that does not fit an inbound tracker runs as a row that is
+  // not valid and keeps the tracker for the local home's answer
+  task automatic test_lnk_agent_err();
+    int       t_lnk = ITRK_BASE + 2;
+    int       t_fab = ITRK_BASE + 3;
+    rw_tent_t r;
+
+    r         = row(ST_IDLE);
+    r.t_free  = 1'b1;
+    r.slot_op = SLOT_FREE;
+    write_row(4'd1, EV_A_F_ERR, r);
+
+    preset_trk(t_lnk, 4'd1, line_at(2300, 3), 1'b1);
+    t_arr[t_lnk] = 1'b1;
+    push(SRC_LNK_RSP, trk_evt(EV_A_F_ERR, t_lnk));
+    run(SETTLE);
+    expect_arr("link header with the agent error code", t_lnk, 1'b0, 1'b1, 4'd1);
+    if (n_err != 1 || last_err_code != BAD_ROW_CODE) begin
+      fail("link header with the agent error code: error report", "one, code 15", $sformatf(
+           "%0d, code %0d", n_err, last_err_code));
+    end
+
+    preset_trk(t_fab, 4'd1, line_at(2301, 3), 1'b1);
+    push(SRC_FAB_RSP, trk_evt(EV_A_F_ERR, t_fab));
+    run(SETTLE);
+    expect_arr("fabric error response", t_fab, 1'b0, 1'b0, ST_IDLE);
+    if (n_err != 1) fail("error reports", "1", $sformatf("%0d", n_err));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -2014,6 +2044,7 @@ module rw_pe_tb
       "reset":           test_reset();
       "undef_wakes":     test_undef_wakes();
       "arr_clear":       test_arr_clear();
+      "lnk_agent_err":   test_lnk_agent_err();
       default:           fail("test name", "a known test", test_name);
     endcase
 
