@@ -812,8 +812,13 @@ finding.
        header that names a free tracker is keyed in state 0 and dropped.
        The error completions and dropped events are listed with what frees
        their tracker, slot and line lock (microarchitecture specification,
-       section 4.4).
-     - pe.arr_clear (unit bench, pass). a_arr_flag and a_free_idle in the
+       section 4.4). The list showed one that did not end. A link header
+       that does not fit an inbound tracker takes EV_A_F_ERR, whose rows in
+       A_RD, A_RDS and A_WB free the tracker while the local home's
+       transaction is still open, and the home's answer then goes
+       unacknowledged. Such a header now runs as a row that is not valid
+       (section 3.2).
+     - pe.arr_clear and pe.lnk_agent_err (unit bench, pass). a_arr_flag and a_free_idle in the
        trk_bank proofs, which pass with trk_cons (PDR), and known bug B22
        is caught by a_arr_flag. a_arr_clr and a_free_idle in every
        testbench build. No top-level test of a faulty peer that sends a

@@ -121,7 +121,11 @@ the error code of a side. A request with an undefined opcode takes
 response or data header whose opcode does not fit its tracker takes
 ``EV_H_L_ERR`` for an outbound tracker or snoop-from-peer entry and
 ``EV_A_F_ERR`` for an inbound tracker or snoop-to-peer entry. The row of that
-code in the tracker's state decides the outcome.
+code in the tracker's state decides the outcome on the home side. On the
+agent side ``EV_A_F_ERR`` is also the local home's error response, whose
+rows free the tracker while the peer waits, so a link header that takes it
+is executed as a row that is not valid (section 4.4), whatever the row
+holds. Its tracker then stays for the local home's answer.
 
 The state field is chosen as follows.
 
@@ -591,6 +595,10 @@ resend or timeout, row
 not valid or not defined
 Link header that names a   Keyed in state 0 and dropped,   None held        The same
 free tracker               flag cleared at commit
+Link header that does not  Kept, flag cleared at commit.   Kept             Peer-lost event once the flag is
+fit an agent-side tracker  Executed as a row that is not                    clear
+                           valid, so the local home's
+                           answer still finds it.
 Stale timeout, dropped in  Kept, next timeout follows its  Kept             Peer-lost event
 lookup                     last state write
 Wake, timeout or peer-     Already freed by the event      Already          A tracker allocated after the loss
