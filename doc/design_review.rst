@@ -818,10 +818,12 @@ finding.
        transaction is still open, and the home's answer then goes
        unacknowledged. Such a header now runs as a row that is not valid
        (section 3.2).
-     - pe.arr_clear and pe.lnk_agent_err (unit bench, pass). a_arr_flag and a_free_idle in the
-       trk_bank proofs, which pass with trk_cons (PDR), and known bug B22
-       is caught by a_arr_flag. a_arr_clr and a_free_idle in every
-       testbench build. No top-level test of a faulty peer that sends a
+     - pe.arr_clear and pe.lnk_agent_err (unit bench, pass). a_arr_flag
+       and a_free_idle in the trk_bank proofs, which pass with trk_cons
+       (PDR), and known bug B22 is caught by a_arr_flag. a_arr_clr and
+       a_free_idle in every testbench build. The 115 tests of the reduced
+       two-socket set were run one at a time and passed except the three
+       listed failures. No top-level test of a faulty peer that sends a
        header to a row that is not valid yet.
    * - DR-60
      - The interface specification said that every new local request after
