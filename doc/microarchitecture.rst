@@ -613,10 +613,10 @@ by its state.
   H_RU_LC, H_RU_LO, H_RU_DX, H_OL, H_ACK, H_WB, H_WBO, the snoop-from-peer
   entries, and the agent-side states that wait for the local home) is
   freed by the local answer, which the fabric always gives.
-* A home-side read or upgrade that waits for the peer (H_RD, H_RU_S,
-  H_RU_D, and H_RU once its local snoop is answered) completes its
-  requester with poisoned data at its timeout and moves to H_DONE. A late
-  answer or its peer-lost event frees it there.
+* A home-side read or upgrade that waits for the peer alone (H_RD, H_RU_S
+  and H_RU_D, which H_RU becomes once its local snoop is answered)
+  completes its requester with poisoned data at its timeout and moves to
+  H_DONE. A late answer or its peer-lost event frees it there.
 * Every other tracker that waits for the peer (H_WBL, H_DONE, A_RD_V,
   A_DV, A_WBD and the snoop-to-peer entries) logs its timeout and goes on
   waiting. The answer frees it, or its peer-lost event, which moves A_RD_V
@@ -633,6 +633,10 @@ after the loss, so no tracker is passed over. The peer-lost rows free every
 tracker that waits for the peer only. They move every other tracker to a
 state that waits for the local fabric alone (H_DONE, H_WB, A_RD or A_WBD)
 or leave it in its state, and the local answer then frees it.
+
+A snoop that was parked on the tracker by rule R2 (section 3.4) while the
+dropped header waited is not woken by the drop. It stays parked until the
+tracker's next wake or release.
 
 4.5 Load rule
 -------------
