@@ -776,6 +776,13 @@ response, but the tracker keeps its ID and slot until the late response
 arrives or the peer is lost, so that late data never lands in a reused slot.
 Late data is written back to the peer before the tracker is freed.
 
+An event of an existing tracker whose row is not valid or not defined for
+it is dropped without a state write (section 7.1), so it does not restart
+the age, and in this section the last transition of a tracker is the last
+one that wrote its state. A
+peer that keeps sending headers that are dropped therefore cannot hold off
+the timeout.
+
 The timeout transition of a tracker is made within a window after its last
 transition. With E for TO_EPOCH.CYCLES, L for TO_LIMIT.TO and N for the
 number of entries in the tracker's bank, the window runs from (L - 1) x E to
