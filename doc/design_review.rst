@@ -823,8 +823,9 @@ finding.
        (PDR), and known bug B22 is caught by a_arr_flag. a_arr_clr and
        a_free_idle in every testbench build. The 115 tests of the reduced
        two-socket set were run one at a time and passed except the three
-       listed failures. No top-level test of a faulty peer that sends a
-       header to a row that is not valid yet.
+       listed failures, and the 27 of the reduced three-socket set passed.
+       No top-level test of a faulty peer that sends a header to a row
+       that is not valid yet.
    * - DR-60
      - The interface specification said that every new local request after
        the loss is completed with poisoned data or an error response. A
