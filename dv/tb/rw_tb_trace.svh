@@ -654,7 +654,12 @@ class rw_tb_trace;
     if (rec.slot_free) free_slot(int'(rec.slot_freed), trk, 1'b0);
     if (rec.vslot_free) free_slot(int'(rec.vslot_freed), trk, 1'b1);
     check_timeout(rec);
-    last_at[trk] = ref_m.now;
+
+    // An event of an existing tracker dropped on a row that is not valid
+    // writes no state, so it leaves the age running
+    if (!rec.bad_row || rec.trk_alloc) begin
+      last_at[trk] = ref_m.now;
+    end
     if (rec.tent.t_hold && rec.holder_vld) begin
       last_at[int'(rec.holder)] = ref_m.now;
     end
