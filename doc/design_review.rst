@@ -813,12 +813,27 @@ finding.
        request, and after its timeout it holds its line lock in H_DONE, so
        every waiter of that line hangs.
      - Hang with a faulty peer
-     - Open. The flag is to be cleared whenever the engine commits a link
-       response or data event for a valid tracker, whatever its row.
-     - err_bad_row_data_loss, err_bad_row_owned_loss,
+     - Commit clears the flag for every link response or data event,
+       whatever its row, and an allocation or a free no longer touches it.
+       A free returns the tracker to state 0 with no release armed, so a
+       header that names a free tracker is keyed in state 0 and dropped.
+       The error completions and dropped events are listed with what frees
+       their tracker, slot and line lock (microarchitecture specification,
+       section 4.4). The list showed one that did not end. A link header
+       that does not fit an inbound tracker takes EV_A_F_ERR, whose rows in
+       A_RD, A_RDS and A_WB free the tracker while the local home's
+       transaction is still open, and the home's answer then goes
+       unacknowledged. Such a header now runs as a row that is not valid
+       (section 3.2).
+     - pe.arr_clear and pe.lnk_agent_err (unit bench, pass). a_arr_flag
+       and a_free_idle in the trk_bank proofs, which pass with trk_cons
+       (PDR), and known bug B22 is caught by a_arr_flag. a_arr_clr and
+       a_free_idle in every testbench build. The 115 tests of the reduced
+       two-socket set were run one at a time and passed except the three
+       listed failures, and the 27 of the reduced three-socket set passed.
+       err_bad_row_data_loss, err_bad_row_owned_loss,
        err_bad_row_snprsp_loss, err_bad_row_parked_loss and
-       err_misfit_snp_out_loss (all fail until the fix, listed in
-       ``dv/tb/known_failures.txt``)
+       err_misfit_snp_out_loss (faulty-peer cases).
    * - DR-60
      - The interface specification said that every new local request after
        the loss is completed with poisoned data or an error response. A

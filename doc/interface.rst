@@ -757,8 +757,12 @@ A row that is not valid, or not defined for its event, completes its event
 with the class's error response, so that no requester or home waits forever.
 A request gets an error completion with poisoned data. A snoop gets a
 poisoned response if it hits an owned or exclusive filter entry and an
-invalid response otherwise. A response on such a row is dropped and its
-tracker is left to its timeout.
+invalid response otherwise. A response on such a row is dropped, and its
+tracker keeps its state and waits for the answer it still needs, for its
+timeout or for peer loss (Rockwood-CCB Microarchitecture Specification,
+section 4.4). A link response or data header on such a row, or one that
+names a free tracker, still counts as taken for the peer-loss order of
+section 7.3.
 
 7.2 Timeouts and escalation
 ---------------------------
@@ -771,6 +775,13 @@ event. The table completes the local side with poisoned data or an error
 response, but the tracker keeps its ID and slot until the late response
 arrives or the peer is lost, so that late data never lands in a reused slot.
 Late data is written back to the peer before the tracker is freed.
+
+An event of an existing tracker whose row is not valid or not defined for
+it is dropped without a state write (section 7.1), so it does not restart
+the age, and in this section the last transition of a tracker is the last
+one that wrote its state. A
+peer that keeps sending headers that are dropped therefore cannot hold off
+the timeout.
 
 The timeout transition of a tracker is made within a window after its last
 transition. With E for TO_EPOCH.CYCLES, L for TO_LIMIT.TO and N for the
@@ -844,7 +855,8 @@ peer-lost event and completes its local side, so that no local home or
 requester is left waiting (CompAck sent, data dropped). A request that
 waits behind another transaction of its line receives its event once it
 has started. A link response or data header received before the loss is
-taken by its tracker ahead of the tracker's peer-lost event. New local
+taken by its tracker ahead of the tracker's peer-lost event, whether or
+not its row is valid. New local
 requests for free peer-homed lines are completed with poisoned data or an
 error response. A request of a line held by an older transaction waits for
 the line lock (section 9.1), then starts its transaction and is completed

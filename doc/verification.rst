@@ -89,6 +89,12 @@ rw_trk_bank     a_pl_owed             The peer-lost sweep offers only
                                       allocated after it, each once
 rw_trk_bank     a_pl_progress         An owed tracker that has left the idle
                                       state is offered within one cycle
+rw_trk_bank     a_arr_flag            The response-arrived flag is set by a
+                                      header and cleared by the commit of a
+                                      header, whatever the tracker's state,
+                                      and an arrival wins over a clear
+rw_trk_bank     a_free_idle           A free tracker reads state 0 with no
+                                      release armed
 rw_vca          a_offer_ready         A header is offered only with a credit,
                                       and a snoop only after the data headers
                                       pushed before it
@@ -197,6 +203,8 @@ B11   rw_sf           Write of the lookup cycle not forwarded    a_hit          
 B12   rw_sf           Write merged into a pending write of       a_hit_ent               7
                       another way
 B13   rw_sf           Way RAM not enabled for a lookup           a_alloc_ent             6
+B22   rw_trk_bank     Response-arrived flag cleared only by a    a_arr_flag              5
+                      header whose row writes the state (DR-59)
 ====  ==============  =========================================  ======================  ====
 
 5. Running
