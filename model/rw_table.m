@@ -235,6 +235,7 @@ begin
     case    8: return 143873845273592336;  -- H_IDLE EV_H_L_BINV
     case   18: return  72057594037927936;  -- H_IDLE EV_H_TIMEOUT
     case   19: return  72057594037927936;  -- H_IDLE EV_H_PEERLOST
+    case   20: return  72057594037945344;  -- H_IDLE EV_H_RESEND
     case   24: return  77986710490939920;  -- A_IDLE EV_A_L_RDS+I
     case   25: return  81645885188440592;  -- A_IDLE EV_A_L_RDS+S
     case   26: return  72191734456532992;  -- A_IDLE EV_A_L_RDS+O

@@ -33,6 +33,7 @@ module rw_cfl
   input logic     i_op_rel,
   input logic     i_op_wkp,
   input logic     i_op_resend,
+  input logic     i_op_moved,
 
   // Fast release
   input  logic    i_frel_vld,
@@ -46,6 +47,7 @@ module rw_cfl
   output logic    o_wake_req_vld,
   output rw_trk_t o_wake_req_trk,
   output logic    o_wake_req_resend,
+  output logic    o_wake_req_moved,
   input  logic    i_wake_req_pop,
 
   // No output queue is almost full
@@ -69,6 +71,7 @@ module rw_cfl
   localparam int N_SNP = N - SNP_FIRST;
   localparam int N_IN = N_ITRK;
   localparam int IN_W = $clog2(N_IN);
+  localparam int OUT_W = $clog2(N_OTRK);
 
   typedef logic [IN_W-1:0] in_idx_t;
 
@@ -118,6 +121,10 @@ module rw_cfl
   logic     [     N-1:0] pend_req_nxt;
   logic     [     N-1:0] resend_r;
   logic     [     N-1:0] resend_nxt;
+
+  // Outbound resends whose tracker has since changed its own state
+  logic     [N_OTRK-1:0] moved_r;
+  logic     [N_OTRK-1:0] moved_nxt;
 
   // Offers and the takes of the previous cycle
   logic                  snp_vld_r;
@@ -251,6 +258,7 @@ module rw_cfl
   logic op_rel;
   logic op_wake;
   logic op_resend;
+  logic op_moved;
 
   // A waiter is entered as a non-holder so that it already has the line
   // address when the lock reaches it
@@ -261,6 +269,7 @@ module rw_cfl
   assign op_rel    = i_op_vld & i_op_rel;
   assign op_wake   = i_op_vld & (i_op_rel | i_op_wkp);
   assign op_resend = i_op_vld & i_op_resend;
+  assign op_moved  = i_op_vld & i_op_moved;
 
   logic op_holds;
   logic op_queued;
@@ -285,6 +294,7 @@ module rw_cfl
   logic [N-1:0] park_hot;
   logic [N-1:0] now_hot;
   logic [N-1:0] resend_hot;
+  logic [N-1:0] moved_hot;
   logic [N-1:0] on_hot;
   logic [N-1:0] record_hot;
 
@@ -293,6 +303,7 @@ module rw_cfl
   assign park_hot   = hot(op_park & ~run_now, i_op_trk);
   assign now_hot    = hot(run_now, i_op_trk);
   assign resend_hot = hot(op_resend, i_op_trk);
+  assign moved_hot  = hot(op_moved, i_op_trk);
   assign on_hot     = hot(op_wait, i_op_on_trk);
 
   // A park record is written also for a run park that wakes at once, which
@@ -583,6 +594,17 @@ module rw_cfl
       end
     end
 
+    // Only a resend still pending or on offer is marked. One already taken
+    // is marked by lookup, which sees the same commit.
+    for (int o = 0; o < N_OTRK; o++) begin
+      if (resend_hot[o] || pass_hot[o] || rel_hot[o]) begin
+        moved_nxt[o] = 1'b0;
+      end else begin
+        moved_nxt[o] = moved_r[o] |
+                       (moved_hot[o] & resend_r[o] & (pend_req_r[o] | req_off_hot[o]));
+      end
+    end
+
     for (int k = 0; k < N_PARK; k++) begin
       pend_snp_nxt[k] = (pend_snp_r[k] & ~rel_hot[PARK_FIRST+k] & ~snp_off_hot[PARK_FIRST+k]) |
                         unpark[PARK_FIRST+k] | now_hot[PARK_FIRST+k] | yield_hot[PARK_FIRST+k];
@@ -679,6 +701,7 @@ module rw_cfl
       pend_snp_r   <= '0;
       pend_req_r   <= '0;
       resend_r     <= '0;
+      moved_r      <= '0;
       snp_vld_r    <= 1'b0;
       snp_trk_r    <= '0;
       req_vld_r    <= 1'b0;
@@ -696,6 +719,7 @@ module rw_cfl
       pend_snp_r   <= pend_snp_nxt;
       pend_req_r   <= pend_req_nxt;
       resend_r     <= resend_nxt;
+      moved_r      <= moved_nxt;
       snp_vld_r    <= snp_vld_nxt;
       snp_trk_r    <= snp_trk_nxt;
       req_vld_r    <= req_vld_nxt;
@@ -712,6 +736,8 @@ module rw_cfl
   assign o_wake_req_vld    = req_vld_r;
   assign o_wake_req_trk    = req_trk_r;
   assign o_wake_req_resend = req_resend_r;
+  assign o_wake_req_moved  = req_resend_r && (int'(req_trk_r) < N_OTRK) &&
+                             moved_r[OUT_W'(req_trk_r)];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -794,7 +820,12 @@ module rw_cfl
 
   a_op_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !op_rel || !(i_op_ins || i_op_wait || i_op_park || i_op_resend));
+    !op_rel || !(i_op_ins || i_op_wait || i_op_park || i_op_resend || i_op_moved));
+
+  // A moved mark names an outbound tracker and never comes with a new resend
+  a_moved_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !op_moved || ((int'(i_op_trk) < N_OTRK) && !i_op_resend));
 
   a_rel_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

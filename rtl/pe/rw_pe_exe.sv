@@ -629,6 +629,7 @@ module rw_pe_exe
   logic      slot_gone;
   logic      vslot_gone;
   logic      hold_save;
+  logic      moved;
 
   assign hold_st    = row_ok && tent.t_hold && ev.holder_vld;
   assign hold_save  = hold_msg && tent.save;
@@ -636,6 +637,14 @@ module rw_pe_exe
   assign park_any   = t_park || hw_park;
   assign slot_gone  = free0 || read_free;
   assign vslot_gone = free1;
+
+  // An outbound tracker that its own row moves to another state, without a
+  // resend of the row, has its pending resend marked as moved. The resend is
+  // then keyed in state 0, because a resend pending there means that no link
+  // request is outstanding.
+  assign moved = row_ok && !ev.is_new && (ev.kind == KIND_OTRK) && !tent.t_hold &&
+                 !tent.t_free && !tent.resend &&
+                 (nxt_state != rw_state_t'(ev.tidx[TIDX_W-1:ECODE_W]));
 
   always_comb begin
     o_cmt = '0;
@@ -727,8 +736,9 @@ module rw_pe_exe
     o_cmt.cfl_rel = o_cmt.trk_free;
     o_cmt.cfl_wkp = row_ok && (tent.wake || (tent.sf_op == SF_VICDONE));
     o_cmt.cfl_resend = (row_ok && tent.resend) || hw_resend;
+    o_cmt.cfl_moved = moved;
     o_cmt.cfl_vld        = o_cmt.cfl_ins || o_cmt.cfl_lock || o_cmt.cfl_wait || o_cmt.cfl_park ||
-                           o_cmt.cfl_rel || o_cmt.cfl_wkp || o_cmt.cfl_resend;
+                           o_cmt.cfl_rel || o_cmt.cfl_wkp || o_cmt.cfl_resend || o_cmt.cfl_moved;
 
     // Filter
     o_cmt.sf_wr = sf_wr;

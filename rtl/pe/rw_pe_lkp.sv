@@ -61,6 +61,8 @@ module rw_pe_lkp
   input logic      [N_TRK-1:0] i_trk_rsp_arr,
   input logic                  i_trk_st_vld,
   input rw_trk_t               i_trk_st_trk,
+  input logic                  i_moved_vld,
+  input rw_trk_t               i_moved_trk,
 
   // Older events and the last fast release
   input rw_pe_tag_t [3:0] i_older,
@@ -133,6 +135,7 @@ module rw_pe_lkp
   rw_evt_t     evt;
   logic        snoop;
   logic        timeout;
+  logic        moved;
 
   assign ent_now   = cur_trk_r ? i_trk_rd_ent : ent_r;
   assign own_state = i_trk_state[lkp.trk];
@@ -143,7 +146,7 @@ module rw_pe_lkp
 
   // A resend of an idle tracker is the hardware resend of a request that
   // found no way, so it replays the stored request like a wake
-  assign replay    = wake_snp || (wake_req && (!lkp.resend || (own_state == ST_IDLE)));
+  assign replay    = wake_snp || (wake_req && (!lkp.resend || (own_state == ST_IDLE)) && !moved);
 
   always_comb begin
     if (lkp.is_new) begin
@@ -420,6 +423,40 @@ module rw_pe_lkp
     st_seen_trk_r <= i_trk_st_trk;
   end
 
+  // A resend whose tracker was moved to another state by its own row is
+  // keyed in state 0. The conflict unit marks one still pending or on offer,
+  // and lookup marks one taken before that commit, in either entry.
+  logic       moved_seen_vld_r;
+  rw_trk_t    moved_seen_trk_r;
+  logic [1:0] entry_moved;
+  logic [1:0] moved_r;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      entry_moved[e] = moved_r[e] || entry_r[e].moved ||
+                       ((entry_r[e].src == SRC_WAKE_REQ) && entry_r[e].resend &&
+                        moved_seen_vld_r && (moved_seen_trk_r == entry_r[e].trk));
+    end
+  end
+
+  assign moved = entry_moved[head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_seen_vld_r <= 1'b0;
+      moved_r          <= '0;
+    end else begin
+      moved_seen_vld_r <= i_moved_vld;
+      for (int e = 0; e < 2; e++) begin
+        moved_r[e] <= !(i_take && (tgt == 1'(e))) && entry_vld_r[e] && entry_moved[e];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    moved_seen_trk_r <= i_moved_trk;
+  end
+
   // Select gives a freed tracker to a new event one cycle after the free,
   // so it can reach the skid entry while this entry waits for that tracker.
   // The valid bit is then set again, and only the skid entry shows the free.
@@ -462,6 +499,8 @@ module rw_pe_lkp
       key_state = holder_vld ? holder_state : ST_IDLE;
     end else if (wake_snp) begin
       key_state = (holder_vld && (holder != lkp.trk)) ? holder_state : ST_IDLE;
+    end else if (moved) begin
+      key_state = ST_IDLE;
     end else begin
       key_state = own_state;
     end
@@ -733,6 +772,11 @@ module rw_pe_lkp
 
   a_stale_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) to_stale |-> timeout);
+
+  // Only a resend of an outbound tracker is moved, and it is never replayed
+  a_moved_resend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vld_r && moved |-> wake_req && lkp.resend && (lkp.kind == KIND_OTRK) && !replay);
 
   a_port_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_r |-> vld_r);

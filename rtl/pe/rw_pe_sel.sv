@@ -21,6 +21,7 @@ module rw_pe_sel
   input  logic    [N_SRC-1:0] i_src_vld,
   input  rw_evt_t [N_SRC-1:0] i_src_evt,
   input  logic                i_wake_req_resend,
+  input  logic                i_wake_req_moved,
   output logic    [N_SRC-1:0] o_src_pop,
 
   // Fast release
@@ -260,6 +261,7 @@ module rw_pe_sel
     o_cand.is_new = src_is_new(src);
     o_cand.evt    = evt;
     o_cand.resend = (src == SRC_WAKE_REQ) && i_wake_req_resend;
+    o_cand.moved  = (src == SRC_WAKE_REQ) && i_wake_req_resend && i_wake_req_moved;
     o_cand.slot0  = i_slot_free_id[0];
     o_cand.slot1  = i_slot_free_id[1];
     if (src_is_new(src)) begin

@@ -129,6 +129,7 @@ module rw_ccb
   logic                   wake_req_vld;
   rw_trk_t                wake_req_trk;
   logic                   wake_req_resend;
+  logic                   wake_req_moved;
   logic                   wake_req_pop;
   logic                   otrk_to_vld;
   rw_trk_t                otrk_to_trk;
@@ -216,6 +217,7 @@ module rw_ccb
   logic                   cfl_rel;
   logic                   cfl_wkp;
   logic                   cfl_resend;
+  logic                   cfl_moved;
   logic                   cfl_frel_vld;
   rw_trk_t                cfl_frel_trk;
   logic                   cfl_busy;
@@ -490,6 +492,7 @@ module rw_ccb
     .i_wake_req_vld   (wake_req_vld),
     .i_wake_req_trk   (wake_req_trk),
     .i_wake_req_resend(wake_req_resend),
+    .i_wake_req_moved (wake_req_moved),
     .o_wake_req_pop   (wake_req_pop),
     .i_otrk_to_vld    (otrk_to_vld),
     .i_otrk_to_trk    (otrk_to_trk),
@@ -562,6 +565,7 @@ module rw_ccb
     .o_cfl_rel        (cfl_rel),
     .o_cfl_wkp        (cfl_wkp),
     .o_cfl_resend     (cfl_resend),
+    .o_cfl_moved      (cfl_moved),
     .o_cfl_frel_vld   (cfl_frel_vld),
     .o_cfl_frel_trk   (cfl_frel_trk),
     .i_cfl_busy       (cfl_busy),
@@ -735,6 +739,7 @@ module rw_ccb
     .i_op_rel         (cfl_rel),
     .i_op_wkp         (cfl_wkp),
     .i_op_resend      (cfl_resend),
+    .i_op_moved       (cfl_moved),
     .i_frel_vld       (cfl_frel_vld),
     .i_frel_trk       (cfl_frel_trk),
     .o_list_busy      (cfl_busy),
@@ -744,6 +749,7 @@ module rw_ccb
     .o_wake_req_vld   (wake_req_vld),
     .o_wake_req_trk   (wake_req_trk),
     .o_wake_req_resend(wake_req_resend),
+    .o_wake_req_moved (wake_req_moved),
     .i_wake_req_pop   (wake_req_pop),
     .i_oq_room        (oq_room)
   );

@@ -58,6 +58,7 @@ module rw_cfl_tb
   logic     op_rel;
   logic     op_wkp;
   logic     op_resend;
+  logic     op_moved;
 
   logic     frel_vld;
   rw_trk_t  frel_trk;
@@ -69,6 +70,7 @@ module rw_cfl_tb
   logic     wake_req_vld;
   rw_trk_t  wake_req_trk;
   logic     wake_req_resend;
+  logic     wake_req_moved;
   logic     wake_req_pop;
   logic     oq_room;
 
@@ -97,6 +99,7 @@ module rw_cfl_tb
     .i_op_rel         (op_rel),
     .i_op_wkp         (op_wkp),
     .i_op_resend      (op_resend),
+    .i_op_moved       (op_moved),
     .i_frel_vld       (frel_vld),
     .i_frel_trk       (frel_trk),
     .o_list_busy      (list_busy),
@@ -106,6 +109,7 @@ module rw_cfl_tb
     .o_wake_req_vld   (wake_req_vld),
     .o_wake_req_trk   (wake_req_trk),
     .o_wake_req_resend(wake_req_resend),
+    .o_wake_req_moved (wake_req_moved),
     .i_wake_req_pop   (wake_req_pop),
     .i_oq_room        (oq_room)
   );
@@ -130,6 +134,7 @@ module rw_cfl_tb
   bit       pend_snp        [  N_TRK];
   bit       pend_req        [  N_TRK];
   bit       pend_rsd        [  N_TRK];
+  bit       pend_mvd        [  N_TRK];
   int       must_follow     [  N_TRK] [$];
 
   rw_addr_t lines           [N_LINES];
@@ -257,6 +262,7 @@ module rw_cfl_tb
       pend_snp[t]  = 1'b0;
       pend_req[t]  = 1'b0;
       pend_rsd[t]  = 1'b0;
+      pend_mvd[t]  = 1'b0;
       must_follow[t].delete();
       rel_edge[t] = -longint'(REUSE_EDGES) - 1;
     end
@@ -321,6 +327,7 @@ module rw_cfl_tb
     pend_snp[t] = 1'b0;
     pend_req[t] = 1'b0;
     pend_rsd[t] = 1'b0;
+    pend_mvd[t] = 1'b0;
     must_follow[t].delete();
     act[t]      = 1'b0;
     hold[t]     = 1'b0;
@@ -353,6 +360,7 @@ module rw_cfl_tb
     if (s_req_pop) begin
       pend_req[s_req_trk] = 1'b0;
       pend_rsd[s_req_trk] = 1'b0;
+      pend_mvd[s_req_trk] = 1'b0;
       must_follow[s_req_trk].delete();
     end
 
@@ -374,7 +382,11 @@ module rw_cfl_tb
       end
       if (op_rel) model_release(t);
       if (op_wkp) model_wake_parked(t);
-      if (op_resend) pend_rsd[t] = 1'b1;
+      if (op_resend) begin
+        pend_rsd[t] = 1'b1;
+        pend_mvd[t] = 1'b0;
+      end
+      if (op_moved && pend_rsd[t]) pend_mvd[t] = 1'b1;
     end
     if (frel_vld) model_release(int'(frel_trk));
 
@@ -448,6 +460,9 @@ module rw_cfl_tb
       end else if (wake_req_resend !== pend_rsd[t]) begin
         fail($sformatf("o_wake_req_resend for tracker %0d", t), $sformatf("%b", pend_rsd[t]),
              $sformatf("%b", wake_req_resend));
+      end else if (wake_req_moved !== (pend_rsd[t] && pend_mvd[t])) begin
+        fail($sformatf("o_wake_req_moved for tracker %0d", t), $sformatf("%b",
+             pend_rsd[t] && pend_mvd[t]), $sformatf("%b", wake_req_moved));
       end
 
       // While a snoop parked on the same release is pending, the snoop port
@@ -496,6 +511,7 @@ module rw_cfl_tb
     op_rel        = 1'b0;
     op_wkp        = 1'b0;
     op_resend     = 1'b0;
+    op_moved      = 1'b0;
     frel_vld      = 1'b0;
     frel_trk      = '0;
     wake_snp_pop  = 1'b0;
@@ -909,6 +925,82 @@ module rw_cfl_tb
   endtask
 
   // Resend raises a marked request wake and nothing else
+  // A resend pending or on offer is marked when its outbound tracker moves.
+  // A new resend, a take and a release clear the mark, and a move without a
+  // pending resend marks nothing.
+  task automatic set_moved(int t);
+    op_vld   = 1'b1;
+    op_trk   = rw_trk_t'(t);
+    op_addr  = line[t];
+    op_moved = 1'b1;
+  endtask
+
+  task automatic set_resend(int t);
+    op_vld    = 1'b1;
+    op_trk    = rw_trk_t'(t);
+    op_addr   = line[t];
+    op_resend = 1'b1;
+  endtask
+
+  task automatic expect_offer(string what, int t, bit moved);
+    int n = 0;
+    while (!wake_req_vld && n < 4) begin
+      tick();
+      n++;
+    end
+    if (!wake_req_vld || int'(wake_req_trk) != t || !wake_req_resend || wake_req_moved != moved)
+      fail(what, $sformatf("resend of tracker %0d, moved %0d", t, moved), wake_req_vld ?
+           $sformatf("tracker %0d resend %0d moved %0d", wake_req_trk, wake_req_resend,
+           wake_req_moved) : "none");
+  endtask
+
+  task automatic test_resend_moved();
+    int o = trk_of(KIND_OTRK, 10);
+
+    set_ins(o, lines[8], 1'b1);
+    tick();
+
+    // Marked while pending, then while on offer
+    set_resend(o);
+    tick();
+    set_moved(o);
+    tick();
+    expect_offer("resend moved while pending", o, 1'b1);
+    wake_req_pop = 1'b1;
+    tick();
+    set_resend(o);
+    tick();
+    expect_offer("new resend", o, 1'b0);
+    set_moved(o);
+    tick();
+    expect_offer("resend moved on offer", o, 1'b1);
+
+    // Taken in the cycle of the move, so only lookup can mark it
+    wake_req_pop = 1'b1;
+    set_moved(o);
+    tick();
+    set_resend(o);
+    tick();
+    expect_offer("resend after a move in the cycle of the take", o, 1'b0);
+    wake_req_pop = 1'b1;
+    tick();
+
+    // A move with no resend pending marks nothing
+    set_moved(o);
+    tick();
+    set_resend(o);
+    tick();
+    expect_offer("resend after a move without one pending", o, 1'b0);
+
+    // A release drops the resend and its mark
+    set_moved(o);
+    tick();
+    set_rel(o);
+    tick();
+    repeat (4) tick();
+    if (wake_req_vld) fail("offer after release", "none", $sformatf("tracker %0d", wake_req_trk));
+  endtask
+
   task automatic test_resend();
     int r = trk_of(KIND_ITRK, 9);
     int o = trk_of(KIND_OTRK, 9);
@@ -1382,6 +1474,15 @@ module rw_cfl_tb
         op_addr   = line[t];
         op_resend = 1'b1;
       end
+    end else if (choice < 80) begin
+      // An outbound tracker moved to another state by its own row
+      t = pick_trk(1'b0, 4'b0001);
+      if (t != NO_TRK) begin
+        op_vld   = 1'b1;
+        op_trk   = rw_trk_t'(t);
+        op_addr  = line[t];
+        op_moved = 1'b1;
+      end
     end
 
     // Nothing is keyed on a line whose lock is on its way to a waiter
@@ -1455,6 +1556,7 @@ module rw_cfl_tb
       "frel_port":      test_frel_port();
       "woke_offer":     test_woke_offer();
       "resend":         test_resend();
+      "resend_moved":   test_resend_moved();
       "wake_parked":    test_wake_parked();
       "wake_pops":      test_wake_pops();
       "reset":          test_reset();

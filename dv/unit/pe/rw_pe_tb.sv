@@ -60,7 +60,10 @@ module rw_pe_tb
   logic                     wake_req_vld;
   rw_trk_t                  wake_req_trk;
   logic                     wake_req_resend;
+  logic                     wake_req_moved;
   logic                     wake_req_pop;
+  logic                     otrk_to_vld;
+  rw_trk_t                  otrk_to_trk;
   logic                     otrk_to_pop;
   logic                     itrk_to_pop;
   logic                     otrk_pl_pop;
@@ -116,6 +119,7 @@ module rw_pe_tb
   logic                     cfl_rel;
   logic                     cfl_wkp;
   logic                     cfl_resend;
+  logic                     cfl_moved;
   logic                     cfl_frel_vld;
   rw_trk_t                  cfl_frel_trk;
 
@@ -204,9 +208,10 @@ module rw_pe_tb
     .i_wake_req_vld   (wake_req_vld),
     .i_wake_req_trk   (wake_req_trk),
     .i_wake_req_resend(wake_req_resend),
+    .i_wake_req_moved (wake_req_moved),
     .o_wake_req_pop   (wake_req_pop),
-    .i_otrk_to_vld    (1'b0),
-    .i_otrk_to_trk    ('0),
+    .i_otrk_to_vld    (otrk_to_vld),
+    .i_otrk_to_trk    (otrk_to_trk),
     .i_otrk_to_epoch  ('0),
     .o_otrk_to_pop    (otrk_to_pop),
     .i_itrk_to_vld    (1'b0),
@@ -276,6 +281,7 @@ module rw_pe_tb
     .o_cfl_rel        (cfl_rel),
     .o_cfl_wkp        (cfl_wkp),
     .o_cfl_resend     (cfl_resend),
+    .o_cfl_moved      (cfl_moved),
     .o_cfl_frel_vld   (cfl_frel_vld),
     .o_cfl_frel_trk   (cfl_frel_trk),
     .i_cfl_busy       (1'b0),
@@ -342,6 +348,10 @@ module rw_pe_tb
   bit          c_wsnp    [   N_TRK];
   bit          c_wreq    [   N_TRK];
   bit          c_wrsd    [   N_TRK];
+  bit          c_mvd     [   N_TRK];
+
+  // One outbound timeout offer, at the stamp that the tracker reads back
+  int          to_q      [       $];
 
   // Filter, only the sets a test touches
   rw_sfway_t   sf_set    [rw_set_t] [SF_WAYS];
@@ -536,6 +546,7 @@ module rw_pe_tb
       free_tracker(int'(trk_frel_trk));
       frels.push_back('{cycle, int'(trk_frel_trk)});
     end
+    if (otrk_to_pop && otrk_to_vld) void'(to_q.pop_front());
 
     // Conflict unit
     if (wake_snp_pop && wake_snp_vld) begin
@@ -547,6 +558,7 @@ module rw_pe_tb
     if (wake_req_pop && wake_req_vld) begin
       c_wreq[int'(wake_req_trk)] = 1'b0;
       c_wrsd[int'(wake_req_trk)] = 1'b0;
+      c_mvd[int'(wake_req_trk)]  = 1'b0;
       for (int p = 0; p < N_TRK; p++) begin
         if (c_on[p] == int'(wake_req_trk) && c_run[p]) cfl_unpark(p);
       end
@@ -575,7 +587,11 @@ module rw_pe_tb
           if (c_on[p] == t) cfl_unpark(p);
         end
       end
-      if (cfl_resend) c_wrsd[t] = 1'b1;
+      if (cfl_resend) begin
+        c_wrsd[t] = 1'b1;
+        c_mvd[t]  = 1'b0;
+      end
+      if (cfl_moved && c_wrsd[t]) c_mvd[t] = 1'b1;
     end
     if (cfl_frel_vld) cfl_release(int'(cfl_frel_trk));
 
@@ -675,6 +691,7 @@ module rw_pe_tb
     wake_req_vld    = 1'b0;
     wake_req_trk    = '0;
     wake_req_resend = 1'b0;
+    wake_req_moved  = 1'b0;
     for (int t = N_TRK - 1; t >= 0; t--) begin
       if (c_wsnp[t]) begin
         wake_snp_vld = 1'b1;
@@ -684,8 +701,11 @@ module rw_pe_tb
         wake_req_vld    = 1'b1;
         wake_req_trk    = rw_trk_t'(t);
         wake_req_resend = c_wrsd[t];
+        wake_req_moved  = c_wrsd[t] && c_mvd[t];
       end
     end
+    otrk_to_vld = to_q.size() != 0;
+    otrk_to_trk = otrk_to_vld ? rw_trk_t'(to_q[0]) : '0;
 
     // Slots: fresh IDs every cycle
     slot_free_id[0] = rw_slot_t'(next_slot % N_SLOT);
@@ -790,7 +810,9 @@ module rw_pe_tb
       c_wsnp[t] = 1'b0;
       c_wreq[t] = 1'b0;
       c_wrsd[t] = 1'b0;
+      c_mvd[t]  = 1'b0;
     end
+    to_q.delete();
     for (int k = 0; k < 4; k++) kind_block[k] = 1'b0;
     sf_set.delete();
     sf_ptr    = 0;
@@ -1908,6 +1930,135 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: resends after a state change
+  // ---------------------------------------------------------------------------
+
+  // First transition of a tracker at an index
+  function automatic int trc_key_of(int t, rw_tidx_t key);
+    foreach (trcs[i]) begin
+      if (int'(trcs[i].rec.trk) == t && trcs[i].rec.tidx == key) return i;
+    end
+    return NO_TRK;
+  endfunction
+
+  function automatic int count_msgs(rw_oq_e q);
+    int n = 0;
+    foreach (msgs[i]) if (msgs[i].queue == oq_index(q)) n++;
+    return n;
+  endfunction
+
+  task automatic expect_moved_end(string what, int t, rw_state_t from);
+    int i = trc_key_of(t, tidx(ST_IDLE, EV_H_RESEND));
+    if (i == NO_TRK) begin
+      fail({what, ": moved resend"}, $sformatf("index %03h", tidx(ST_IDLE, EV_H_RESEND)), "none");
+      return;
+    end
+    if (trc_key_of(t, tidx(4'd14, EV_H_RESEND)) != NO_TRK || trc_key_of(t, tidx(from, EV_H_RESEND)
+        ) != NO_TRK)
+      fail({what, ": resend row"}, "only the state 0 row", "a row of another state");
+    if (!trcs[i].rec.trk_free || !trcs[i].rec.slot_free)
+      fail({what, ": tracker and slot"}, "both freed", $sformatf(
+           "trk_free %b slot_free %b", trcs[i].rec.trk_free, trcs[i].rec.slot_free));
+    if (t_vld[t] || c_act[t]) fail({what, ": lock"}, "tracker free and lock released", "kept");
+  endtask
+
+  // A timeout moves an outbound tracker to another state while its resend
+  // waits in the conflict unit, or after select took the resend. The
+  // resend then runs the state 0 row and gives the tracker back. A resend
+  // whose tracker keeps its state, and one of an inbound tracker, run in
+  // the state that the tracker then has.
+  task automatic test_resend_moved();
+    int       o1 = 4;
+    int       o2 = 5;
+    int       o3 = 6;
+    int       o4 = 7;
+    int       it = ITRK_BASE + 2;
+    int       wb0;
+    rw_tent_t r;
+
+    r      = row(4'd14);
+    r.msg0 = tmsg(OQ_FAB_RSP, OP_ERR_RSP, MST_PSN, 0);
+    write_row(4'd1, EV_H_TIMEOUT, r);
+    write_row(4'd13, EV_H_TIMEOUT, row(4'd13));
+    r      = row(4'd1);
+    r.msg0 = tmsg(OQ_LNK_REQ, OP_RD_SHARED, MST_EVT, 1);
+    write_row(4'd1, EV_H_RESEND, r);
+    r      = row(4'd14);
+    r.msg0 = tmsg(OQ_LNK_REQ, OP_WRITE_BACK, MST_EVT, 0);
+    write_row(4'd14, EV_H_RESEND, r);
+    write_row(4'd13, EV_H_RESEND, r);
+    r         = row(ST_IDLE);
+    r.t_free  = 1'b1;
+    r.slot_op = SLOT_FREE;
+    write_row(ST_IDLE, EV_H_RESEND, r);
+    r      = row(4'd9);
+    r.save = 1'b1;
+    write_row(4'd6, EV_A_F_COMPDATA, r);
+    r      = row(4'd10);
+    r.msg0 = tmsg(OQ_FAB_REQ, OP_WRITE_BACK, MST_M, 1);
+    write_row(4'd9, EV_A_RESEND, r);
+
+    // Resend waiting for request-queue room when the timeout moves its tracker
+    preset_trk(o1, 4'd1, line_at(2200, 4), 1'b1);
+    c_wrsd[o1] = 1'b1;
+    oq_afull[oq_index(OQ_FAB_REQ)] = 1'b1;
+    to_q.push_back(o1);
+    drive_inputs();
+    run(SETTLE);
+    expect_trc(o1, 0, tidx(4'd1, EV_H_TIMEOUT));
+    if (!c_mvd[o1]) fail("pending resend", "marked moved", "not marked");
+    if (!c_wrsd[o1]) fail("resend", "held for room", "taken");
+    wb0 = count_msgs(OQ_LNK_REQ);
+    oq_afull = '0;
+    drive_inputs();
+    run(SETTLE);
+    expect_moved_end("pending resend", o1, 4'd1);
+
+    // Resend taken in the cycle after the timeout, marked by lookup
+    preset_trk(o2, 4'd1, line_at(2201, 4), 1'b1);
+    c_wrsd[o2] = 1'b1;
+    to_q.push_back(o2);
+    drive_inputs();
+    run(SETTLE);
+    expect_trc(o2, 0, tidx(4'd1, EV_H_TIMEOUT));
+    expect_moved_end("taken resend", o2, 4'd1);
+    if (count_msgs(OQ_LNK_REQ) != wb0) fail("link requests", "none", "sent");
+
+    // A resend of a tracker whose state stays runs in that state
+    preset_trk(o3, 4'd13, line_at(2202, 4), 1'b1);
+    c_wrsd[o3] = 1'b1;
+    to_q.push_back(o3);
+    drive_inputs();
+    run(SETTLE);
+    expect_trc(o3, 0, tidx(4'd13, EV_H_TIMEOUT));
+    expect_trc(o3, 1, tidx(4'd13, EV_H_RESEND));
+    if (count_msgs(OQ_LNK_REQ) != wb0 + 1) fail("link request of state 13", "one", "none");
+
+    // An unmoved resend runs its own state's row
+    preset_trk(o4, 4'd1, line_at(2203, 4), 1'b1);
+    c_wrsd[o4] = 1'b1;
+    drive_inputs();
+    run(SETTLE);
+    expect_trc(o4, 0, tidx(4'd1, EV_H_RESEND));
+
+    // An inbound tracker keeps its resend across a state change
+    preset_trk(it, 4'd6, line_at(2204, 4), 1'b1);
+    t_ent[it].vslot = rw_slot_t'(40 % N_SLOT);
+    c_wrsd[it] = 1'b1;
+    oq_afull[oq_index(OQ_FAB_REQ)] = 1'b1;
+    push(SRC_FAB_DAT, trk_evt(EV_A_F_COMPDATA, it));
+    drive_inputs();
+    run(SETTLE);
+    oq_afull = '0;
+    drive_inputs();
+    run(SETTLE);
+    expect_trc(it, 0, tidx(4'd6, EV_A_F_COMPDATA));
+    expect_trc(it, 1, tidx(4'd9, EV_A_RESEND));
+    if (c_mvd[it]) fail("inbound resend", "not marked moved", "marked");
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -1947,6 +2098,7 @@ module rw_pe_tb
       "undef_rows":      test_undef_rows();
       "reset":           test_reset();
       "undef_wakes":     test_undef_wakes();
+      "resend_moved":    test_resend_moved();
       default:           fail("test name", "a known test", test_name);
     endcase
 
