@@ -696,13 +696,17 @@ The other cases worked without a finding.
        the same path. The H_DONE rows involved are older than the late
        WriteBack change, which now also relies on them.
      - Data corruption
-     - Open. The table cannot tell the two resends apart in H_DONE. The
-       writeback that crossed a snoop can wait in a state of its own, so
-       that a resend in H_DONE, which then has no link request
-       outstanding, frees the tracker. The choice is left to the table
-       owner.
-     - resend_nh_timeout and resend_nh_timeout_rdu (both fail, listed in
-       ``dv/tb/known_failures.txt``)
+     - Fixed. A row that moves an outbound tracker to another state, not
+       under ``t_hold`` and without a resend of its own, marks the
+       tracker's pending resend as moved, in the conflict unit or in
+       lookup for one already taken. A moved resend is keyed as
+       EV_H_RESEND in state 0, whose row frees the tracker, its slot and
+       its line without a message (microarchitecture specification,
+       sections 3.4 and 7.4, protocol specification, rule R8 and section
+       7.1). The H_DONE resend row is then reached only from H_WBL and a
+       peer snoop.
+     - resend_nh_timeout, resend_nh_timeout_rdu, unit cases
+       pe.resend_moved and cfl.resend_moved
    * - DR-53
      - The late CompData row saved the CompData's state into the entry,
        but the H_WBL resend row builds the WriteBack from the event, and a

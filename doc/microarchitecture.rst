@@ -134,7 +134,8 @@ The state field is chosen as follows.
 * A new or woken snoop whose line is in a pending way uses the state of the
   way's owner, which it takes as its holder.
 * A resend of a tracker in the idle state replays its stored request with
-  the filter state added to the code. Any other resend uses the side's
+  the filter state added to the code. A resend marked as moved (section
+  7.4) uses EV_H_RESEND with state 0. Any other resend uses the side's
   resend code with the tracker's own state.
 
 3.3 Classes and admission
@@ -214,7 +215,11 @@ checked until it becomes the lookup entry.
 
 A timeout is checked against the tracker state writes of commit in both
 entries, because the skid entry can wait there while an older event of its
-tracker commits.
+tracker commits. A resend is checked in the same way against the moves that
+commit sends to the conflict unit (section 7.4), and an entry that sees a
+move of its tracker is marked as moved. The interlock holds the resend until
+the last older commit of its tracker has been seen, so the mark is set
+before the table index is formed.
 
 The following cases are decided by hardware before the table is read, in
 this order.
@@ -798,6 +803,8 @@ Parked wake   144      1                   Flops          Wake, offer, give-up,
                                                           release
 Request wake  272      Pending, resend     Flops          List job, resend,
                                                           offer, release
+Moved         128      1                   Flops          Move, resend, lock
+                                                          pass, release
 List words    272      Next 9, tail 9      Register file  List jobs (7.2)
 ============  =======  ==================  =============  =====================
 
@@ -965,6 +972,25 @@ register is loaded empty rather than with the next pending entry, and the
 next entry is offered one cycle later. The pick is matched against the two
 release indices for this, which is a 9-bit compare each rather than a
 272-way selection.
+
+A resend belongs to the state that its row wrote, and it waits for
+request-queue room, so an event of its tracker can run first. When the row
+of an event of an outbound tracker writes that tracker another state,
+without ``t_hold`` and without a resend of its own, commit sends the
+conflict unit a move of the tracker. The unit marks the tracker's resend as
+moved when it is pending or on offer, and the request offer gives the mark
+to select with the resend. A resend that select took before the move is
+marked by lookup (section 3.4). A moved resend is keyed with EV_H_RESEND in
+state 0 and is never replayed, so it never runs a row of the state that the
+tracker has been moved to. A resend of an outbound tracker is pending only
+while its tracker has no link request outstanding, and the row of state 0
+gives back the tracker, its slot and its line (protocol specification,
+section 5, rule R8). A new resend, a lock handoff and a release clear the
+mark, and a move that finds no resend pending or on offer marks nothing.
+A row under ``t_hold`` writes the holder's state and sends no move, and
+inbound trackers send none, because their rows are written to run a resend
+in the state that the row wrote (rule R8). The marks are kept for outbound
+trackers only, one flop each.
 
 A lock handoff or a parked wake is pending from its operation until select
 takes its offer. A tracker counts as woken, for the compare flag of section

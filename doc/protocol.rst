@@ -282,6 +282,50 @@ random tests added the rest.
   fabric queue or for the lock, and the line can then be granted to another
   local agent. Forwarded, the stale Evict would clear the peer's filter
   entry of a line that L still holds, so it is never forwarded.
+* R8. A resend waits for request-queue room, so other events of its tracker
+  can run first and change its state. A resend of a home-side tracker is
+  pending only while the tracker has no link request outstanding. When the
+  tracker's own row moves it to another state and raises no resend, the
+  resend is moved and arrives as EV_H_RESEND in state 0, whose row frees
+  the tracker, its slot and its line without a message. The peer's filter
+  then keeps every copy it recorded, because nothing was sent. Every other
+  pending resend runs in the state that the tracker has when it is taken,
+  and the rows that change such a state are written for it.
+
+Every state in which a resend can be pending, and every event that can
+change that state while it is pending, are given in the following table.
+Events that free the tracker (EV_H_L_ERR, peer loss) drop the resend with
+the tracker's other wakes. Timeouts and peer loss keep every state not
+listed, and a request put back for lack of a filter way waits in state 0
+for its resend alone.
+
+========  =======================  ========================  ========================================
+State     Resend sends             Event, next state         Outcome
+========  =======================  ========================  ========================================
+H_RD      Not-held RdShared        EV_H_TIMEOUT, H_DONE      Requester completed with ErrRsp, resend
+                                                             moved, tracker, slot and line freed in
+                                                             state 0
+H_RU_S    Not-held RdUnique        EV_H_TIMEOUT, H_DONE      As for H_RD
+H_WBL     WriteBack                Peer snoop under t_hold,  Snoop answered from the slot, resend
+                                   H_DONE                    runs in H_DONE and sends the WriteBack
+                                                             late, which ends with Stale or WrData in
+                                                             state I (R3)
+H_DONE    WriteBack after a snoop  None
+A_RD_VR   Victim WriteBack         EV_A_F_COMPDATA, A_DV_R   Resend sends the WriteBack from A_DV_R
+A_RD_VR   Victim WriteBack         Local snoop under         Snoop answered from the victim slot,
+                                   t_hold, A_RD_VX           resend finishes the victim without a
+                                                             WriteBack
+A_RD_VX   Victim finish            EV_A_F_COMPDATA, A_DV_X   Resend grants from A_DV_X, which also
+                                                             finishes the victim
+A_DV_R    Victim WriteBack         Local snoop under         Snoop answered from the victim slot,
+                                   t_hold, A_DV_X            resend grants from A_DV_X
+A_DV_X    Grant                    None
+A_DV2     Grant                    None
+========  =======================  ========================  ========================================
+
+In each case the resend either runs a row written for the state it finds or
+frees the tracker, so no data is lost, nothing is freed twice and the line
+lock is released by the row that ends the tracker.
 
 The home-proxy rows also order a peer snoop against a RdUnique or
 CleanUnique with its local SnpUnique out. The snoop is parked until the
@@ -331,7 +375,13 @@ the response itself never needs request-queue room. The peer answers the
 WriteBack with WrGo if its filter shows the line exclusive or owned, and
 with Stale otherwise. A tracker that still waits on its local fabric, or a
 writeback whose writer is already complete, logs the expiry and keeps
-waiting. Agent-side trackers wait on the local fabric or on the peer's own
+waiting.
+
+A tracker in H_RD or H_RU_S whose not-held resend has not yet run has no
+link request outstanding, and no late answer will come. Its timeout still
+completes the requester with ErrRsp and moves it to H_DONE, and the resend
+is moved (rule R8). It then runs the row of state 0, which frees the
+tracker, its slot and its line without a message. Agent-side trackers wait on the local fabric or on the peer's own
 local fabric and only log.
 
 Timeout rows carry no error code, as the timeout is logged when the engine
@@ -452,6 +502,8 @@ No.  Convention
      state O and EV_H_F_WRDATA_C when clean.
 21   Fabric data built with state PSN names no slot and is sent as zero
      beats.
+22   A resend of an outbound tracker that its own row has moved to another
+     state arrives as EV_H_RESEND in state 0 (R8).
 ===  ======================================================================
 
 10. Model Checking
@@ -639,6 +691,7 @@ Run park ended one cycle after select takes the target's wake   7.4
 One offer register per wake port, lowest ID first               7.4
 Wake taken in the cycle of its tracker's release retired        7.4
 Held wake retired when its tracker is given to the skid entry   3.5
+Resend marked as moved when pending, on offer or taken          3.4, 7.4
 ==============================================================  =======
 
 Every value read in lookup must be unchanged at commit. The invariants keep
@@ -661,6 +714,14 @@ queues and their admission, slots, the data path, escalation, quiesce,
 timeouts, peer loss, invalid rows, the home-proxy side, link releases and a
 data response that overtakes its back-invalidation response. Liveness as a
 reachable drained state is not checked.
+
+A request put back for lack of a way can be moved to another state by a
+response-class event of its own tracker, which stands for the timeout that
+moves an outbound tracker on (rule R8). The move marks the resend where it
+waits, and lookup marks one that select took before the move commits. A
+resend must run in the state that raised it unless it is marked, a marked
+resend must find its tracker moved and gives back the tracker and its line,
+and a moved tracker must keep a marked resend.
 
 The cover of a snoop run parked on a woken holder needs more events than
 ``rw_pipe_lines.m`` can hold. Select can take the holder's wake into the

@@ -439,10 +439,11 @@ class rw_tb_trace;
         timed_out[trk] = 1'b1;
       end
     end else if (timed_out.exists(trk) && (rec.trk_free || late_answer_code(code))) begin
-      // A late grant is written back, so its late answer need not free
+      // A late grant is written back, so its late answer need not free. A
+      // resend that the timeout moved shows that no link request was out.
       if (late_answer_code(code)) begin
         late_answers++;
-      end else begin
+      end else if (code != EV_H_RESEND || rec.tidx[TIDX_W-1:ECODE_W] != ST_IDLE) begin
         ref_m.error($sformatf(
                     "s%0d trace: tracker %0d freed by %s after its timeout, before its late answer",
                     sid,
