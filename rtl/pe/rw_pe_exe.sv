@@ -640,8 +640,8 @@ module rw_pe_exe
 
   // An outbound tracker that its own row moves to another state, without a
   // resend of the row, has its pending resend marked as moved. The resend is
-  // then keyed in state 0, because a resend pending there means that no link
-  // request is outstanding.
+  // then keyed in state 0, because an outbound tracker with a resend pending
+  // has no link request outstanding.
   assign moved = row_ok && !ev.is_new && (ev.kind == KIND_OTRK) && !tent.t_hold &&
                  !tent.t_free && !tent.resend &&
                  (nxt_state != rw_state_t'(ev.tidx[TIDX_W-1:ECODE_W]));

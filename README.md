@@ -354,14 +354,6 @@ every build without failing it.
   tracker follows the table row of that code and is not tested. M13 and M37
   left the table with their lines, and M42 and M43 were drawn to keep 30
   rows. See `dv/mutants/results.md`.
-- A home-side read that expires while its not-held resend waits for
-  request-queue room moves to H_DONE with the resend still pending. The
-  resend then sends a WriteBack from H_DONE, the peer answers WrGo, and the
-  tracker sends WrData from a slot that no data reached, so
-  `resend_nh_timeout` and `resend_nh_timeout_rdu` fail on `a_gnt_beat`
-  (review finding DR-52). For a RdShared, the peer's agent-side rows would
-  then set its filter entry invalid while a local agent still holds the
-  line shared.
 - The VC arbiter's bounded-response proof (`vca_live/small`, ABC `pdr -l`)
   has no time limit, and its run time varies from run to run on the same
   model: 300 s in one CI run, more than 30 minutes in the next, because
