@@ -753,20 +753,24 @@ limit, counted from the first build, with no assertion, invariant or
 deadlock failing, and when every cover is hit by at least one run. Each run
 reaches only some of the covers, so a cover that one run does not hit is
 not an error of that run. The results of one run on two threads, with the
-machine under a load of about 14, are given in the following table.
+machine under a load of about 17, are given in the following table.
 
-======================  ==========  ====  ===================================
-Size file               States      Run   Covers not hit
-======================  ==========  ====  ===================================
-``rw_pipe_lines.m``     1,228,512   43 s  Two snoops line parked on one
-                                          holder, snoop run parked on a woken
-                                          holder
-``rw_pipe_trackers.m``  344,982     22 s  Request parked on a victim owner,
-                                          resend offered
-======================  ==========  ====  ===================================
+======================  ==========  =====  ==================================
+Size file               States      Run    Covers not hit
+======================  ==========  =====  ==================================
+``rw_pipe_lines.m``     2,459,440   135 s  Two snoops line parked on one
+                                           holder
+``rw_pipe_trackers.m``  344,982     28 s   Request parked on a victim owner,
+                                           resend offered, moved resend
+                                           offered, resend taken before its
+                                           move
+======================  ==========  =====  ==================================
 
-The whole target took 98 s with both builds. No assertion or invariant
-fails, and each of the 13 covers is hit by at least one run.
+The whole target took 208 s with both builds. No assertion or invariant
+fails, and each of the 15 covers is hit by at least one run. With the
+marking in lookup removed from a scratch copy of the model,
+``rw_pipe_lines.m`` fails the invariant that a moved tracker keeps a
+marked resend.
 
 10.3 Counterexamples
 --------------------

@@ -8,7 +8,9 @@
 -- are two sets, and every other line shares set 0, whose one way is the
 -- only one that a request can take. Requests arrive only on the lines of
 -- set 0. Output queues, slots, the data path, escalation, quiesce,
--- timeouts, peer loss, the home-proxy side and link releases are left out.
+-- timeouts, peer loss, the home-proxy side and link releases are left out,
+-- except for a move of a tracker that waits for its resend, which stands
+-- for the timeout that moves an outbound tracker on.
 -- Table rows are reduced to their effect on the lock, the filter way and
 -- the tracker state, and a new request that finds a holder always waits.
 -- A held lookup entry takes the read port in every held cycle, and select
@@ -51,12 +53,13 @@ type
     T_PENDV,
     T_GOT,
     T_GOTS,
-    T_SNP
+    T_SNP,
+    T_MVD
   };
 
-  msg_t : enum { M_NONE, M_RSP, M_BIR, M_ACK, M_SRSP };
+  msg_t : enum { M_NONE, M_RSP, M_BIR, M_ACK, M_SRSP, M_MOVE };
 
-  ev_t : enum { E_NREQ, E_NSNP, E_WREQ, E_WPRK, E_RSP, E_BIR, E_ACK, E_SRSP };
+  ev_t : enum { E_NREQ, E_NSNP, E_WREQ, E_WPRK, E_RSP, E_BIR, E_ACK, E_SRSP, E_MOVE };
 
   cls_t : enum { C_RSP, C_SNP, C_REQ };
 
@@ -79,6 +82,7 @@ type
     wk_park : boolean;
     wk_req  : boolean;
     resend  : boolean;
+    moved   : boolean;
     owed    : boolean;
   end;
 
@@ -112,6 +116,7 @@ type
   offer_r : record
     trk    : trko_t;
     resend : boolean;
+    moved  : boolean;
   end;
 
   -- Stage 0 is the skid entry and stage 1 the lookup entry. Values read in
@@ -124,6 +129,8 @@ type
     line  : line_t;
     rep   : rep_t;
     redo  : boolean;
+    mv    : boolean;
+    mv_lk : boolean;
     r_hld : trko_t;
     r_old : boolean;
     r_wk  : boolean;
@@ -152,6 +159,9 @@ var
   jq        : array[jpos_t] of job_r;
   jn        : jcnt_t;
   jex       : job_r;
+
+  -- Tracker moved by the commit of this clock, never set between clocks
+  moved     : trko_t;
 
 -- -----------------------------------------------------------------------------
 -- Helpers
@@ -318,6 +328,7 @@ begin
   trk[t].wk_park := false;
   trk[t].wk_req  := false;
   trk[t].resend  := false;
+  trk[t].moved   := false;
   trk[t].owed    := false;
   undefine trk[t].line;
 
@@ -328,14 +339,17 @@ begin
   if off_req.trk = t then
     off_req.trk    := N_TRK;
     off_req.resend := false;
+    off_req.moved  := false;
   endif;
 end;
 
 procedure clear_stage(s : stage_t);
 begin
-  pipe[s].vld  := false;
-  pipe[s].rep  := 0;
-  pipe[s].redo := false;
+  pipe[s].vld   := false;
+  pipe[s].rep   := 0;
+  pipe[s].redo  := false;
+  pipe[s].mv    := false;
+  pipe[s].mv_lk := false;
   undefine pipe[s].ev;
   undefine pipe[s].wk;
   undefine pipe[s].trk;
@@ -528,6 +542,17 @@ begin
   w := s.r_way;
   h := s.r_hld;
 
+  -- A resend runs in the state that raised it, or is keyed in state 0 once
+  -- its tracker was moved, and that row gives the tracker back
+  if s.ev = E_WREQ & !s.wk then
+    if s.mv then
+      assert s.r_own = T_MVD "moved resend of a tracker that was not moved";
+      release(t);
+      return;
+    endif;
+    assert s.r_own = T_RSV "resend runs in a state other than the one that raised it";
+  endif;
+
   -- Wait on the holder
   if s.ev = E_NREQ & h != N_TRK then
     trk[t].st := T_WAIT;
@@ -614,7 +639,7 @@ begin
       free_snp(t);
     case T_GOT, T_GOTS, T_SNP :
       park(t, h, true, false);
-    case T_RSV, T_PARK :
+    case T_RSV, T_MVD, T_PARK :
       free_snp(t);
     else
       error "snoop keyed on an idle or waiting holder";
@@ -677,6 +702,17 @@ begin
       way[set_of(l)].pin := false;
     endif;
     release(t);
+
+  -- The tracker's own row moves it on. A resend still pending or on offer
+  -- is marked there, and one already taken by lookup in the next cycle. A
+  -- move that finds its resend run already is stale and does nothing.
+  case E_MOVE :
+    if s.r_own = T_RSV then
+      trk[t].st := T_MVD;
+      if trk[t].resend then trk[t].moved := true; endif;
+      if off_req.trk = t & off_req.resend then off_req.moved := true; endif;
+      moved := t;
+    endif;
   endswitch;
 end;
 
@@ -703,6 +739,8 @@ begin
     return trk[t].inq = M_ACK;
   case E_SRSP :
     return trk[t].inq = M_SRSP;
+  case E_MOVE :
+    return trk[t].inq = M_MOVE;
   endswitch;
 end;
 
@@ -779,9 +817,11 @@ begin
     s.line := trk[t].line;
     s.rep  := REPLAY;
     s.wk   := !off_req.resend;
+    s.mv   := off_req.moved;
     if !off_req.resend then took := t; endif;
     off_req.trk    := N_TRK;
     off_req.resend := false;
+    off_req.moved  := false;
   case E_WPRK :
     s.line := trk[t].line;
     s.rep  := REPLAY;
@@ -818,8 +858,10 @@ begin
       if off_req.trk = N_TRK & req_bits[t] & (trk[t].wk_req | trk[t].resend) then
         off_req.trk    := t;
         off_req.resend := !trk[t].wk_req;
+        off_req.moved  := !trk[t].wk_req & trk[t].moved;
         trk[t].wk_req  := false;
         trk[t].resend  := false;
+        trk[t].moved   := false;
       endif;
     endfor;
   endif;
@@ -941,6 +983,17 @@ begin
 
   load_offers(park_bits, req_bits);
 
+  -- Lookup sees the move one cycle after its commit, in both entries
+  if moved != N_TRK then
+    for k : stage_t do
+      if k < 2 & pipe[k].vld & pipe[k].ev = E_WREQ & !pipe[k].wk & pipe[k].trk = moved then
+        if !pipe[k].mv then pipe[k].mv_lk := true; endif;
+        pipe[k].mv := true;
+      endif;
+    endfor;
+    moved := N_TRK;
+  endif;
+
   -- Lookup of the next cycle, with the compare against this cycle's writes
   if pipe[1].vld then
     pipe[1].r_hld := early.r_hld;
@@ -1026,6 +1079,13 @@ ruleset t : trk_t do
     trk[t].sent := M_NONE;
   end;
 
+  rule "tracker moved while its resend waits"
+    trk[t].vld & trk[t].st = T_RSV & trk[t].inq = M_NONE
+  ==>
+  begin
+    trk[t].inq := M_MOVE;
+  end;
+
   rule "CompAck for fast release"
     trk[t].vld & trk[t].sent = M_ACK & trk[t].armed & rel = N_TRK
   ==>
@@ -1045,7 +1105,9 @@ begin
   off_park.resend := false;
   off_req.trk     := N_TRK;
   off_req.resend  := false;
+  off_req.moved   := false;
   took            := N_TRK;
+  moved           := N_TRK;
   for j : jpos_t do clear_job(jq[j]); endfor;
   jn := 0;
   clear_job(jex);
@@ -1083,8 +1145,17 @@ invariant "active transactions hold their line"
   forall t : trk_t do
     (trk[t].vld & (trk[t].st = T_PEND | trk[t].st = T_PENDS | trk[t].st = T_PENDV
                    | trk[t].st = T_GOT | trk[t].st = T_GOTS | trk[t].st = T_SNP
-                   | trk[t].st = T_RSV))
+                   | trk[t].st = T_RSV | trk[t].st = T_MVD))
     -> trk[t].hold
+  endforall;
+
+-- A moved tracker ends with its resend, which is marked wherever it waits
+invariant "no moved tracker lost"
+  forall t : trk_t do
+    (trk[t].vld & trk[t].st = T_MVD)
+    -> ((trk[t].resend & trk[t].moved) | (off_req.trk = t & off_req.moved)
+        | exists k : stage_t do pipe[k].vld & pipe[k].trk = t & pipe[k].ev = E_WREQ
+                                & pipe[k].mv endexists)
   endforall;
 
 invariant "no waiter lost"
@@ -1167,6 +1238,12 @@ cover "stale compare in lookup" pipe[1].vld & pipe[1].r_old;
 
 cover "resend offered"
   off_req.trk != N_TRK & off_req.resend;
+
+cover "moved resend offered"
+  off_req.trk != N_TRK & off_req.moved;
+
+cover "resend taken before its move"
+  exists k : stage_t do pipe[k].vld & pipe[k].mv_lk endexists;
 
 cover "holder state written by a snoop"
   exists t : trk_t do trk[t].st = T_PENDS endexists;
