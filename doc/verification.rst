@@ -530,6 +530,17 @@ response-class row that sends a request message as a row that is not defined
 for its event, as the engine executes it (microarchitecture specification,
 section 4.5).
 
+The marking of a resend whose outbound tracker its own row moved to another
+state (microarchitecture specification, section 7.4) is not in the proofs
+either, because they take no resend. The move that commit sends to the
+conflict unit is not checked by them. The engine bench checks the mark of a
+resend still pending and of one that select took before the move, a resend
+whose tracker keeps its state, and an inbound tracker's resend across a
+state change (test ``resend_moved``). The conflict-unit bench checks the
+mark against its reference model in the test of the same name and in its
+random tests, and the pipeline model checks the race between the move and
+the take (protocol specification, section 10.2).
+
 8. Consistency and Bounded Response
 ===================================
 
