@@ -988,9 +988,9 @@ gives back the tracker, its slot and its line (protocol specification,
 section 5, rule R8). A new resend, a lock handoff and a release clear the
 mark, and a move that finds no resend pending or on offer marks nothing.
 A row under ``t_hold`` writes the holder's state and sends no move, and
-inbound trackers send none, because their rows are written to run a resend
-in the state that the row wrote (rule R8). The marks are kept for outbound
-trackers only, one flop each.
+inbound trackers send none, because the rows that change those states are
+written for the resend to run in the state that it finds (rule R8). The
+marks are kept for outbound trackers only, one flop each.
 
 A lock handoff or a parked wake is pending from its operation until select
 takes its offer. A tracker counts as woken, for the compare flag of section
