@@ -6,7 +6,10 @@
 module rw_vca_live_prop
   import rw_cfg_pkg::*;
   import rw_pkg::*;
-(
+#(
+  parameter int STARVE_W = 4,
+  parameter int SEQ_W    = 5
+) (
   input logic           i_clk,
   input logic           i_rst_n,
   input logic           i_peer_lost,
@@ -14,7 +17,19 @@ module rw_vca_live_prop
   input logic           i_crd_vld,
   input rw_lcrd_t       i_crd,
   input logic     [3:0] o_pk_vld,
-  input logic           i_pk_rdy
+  input logic           i_pk_rdy,
+
+  // Arbiter state for the induction invariants
+  input logic [3:0]                                   q_vld,
+  input logic [3:0][$clog2(OUT_Q + 1)-1:0]            q_count,
+  input logic      [$clog2(LNK_REQ_Q + 1)-1:0]        crd_req_r,
+  input logic      [$clog2(LNK_SNP_Q + 1)-1:0]        crd_snp_r,
+  input logic      [$clog2(LNK_RSP_Q + 1)-1:0]        crd_rsp_r,
+  input logic      [$clog2(LNK_DAT_Q + 1)-1:0]        crd_dat_r,
+  input logic      [                 STARVE_W-1:0]    starve_r,
+  input logic      [                    SEQ_W-1:0]    dat_live,
+  input logic      [                    SEQ_W-1:0]    snp_ahead,
+  input logic                                         snp_clear
 );
 
   localparam int N_VC = 4;
@@ -135,6 +150,69 @@ module rw_vca_live_prop
     a_live_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (int'(wait_r[v]) <= WAIT_LIMIT[v]));
   end
+
+  // ---------------------------------------------------------------------------
+  // Snoop flits lost while clear
+  // ---------------------------------------------------------------------------
+
+  // Set when the head snoop is clear of data, has a fair cycle and still
+  // stays, which the arbiter allows once a wait
+  logic snp_lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snp_lost_r <= 1'b0;
+    end else if ((count_r[VC_SNP] == '0) || pop[VC_SNP]) begin
+      snp_lost_r <= 1'b0;
+    end else if (fair[VC_SNP] && snp_clear) begin
+      snp_lost_r <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Induction invariants
+  // ---------------------------------------------------------------------------
+
+  // The arbiter's queues and credits follow the model
+  crd_t [N_VC-1:0] vca_crd;
+
+  assign vca_crd = {crd_t'(crd_dat_r), crd_t'(crd_rsp_r), crd_t'(crd_snp_r), crd_t'(crd_req_r)};
+
+  for (genvar v = 0; v < N_VC; v++) begin : g_inv
+    a_inv_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((q_count[v] == count_r[v]) && (int'(count_r[v]) <= OUT_Q) && (q_vld[v] == (count_r[v] != '0))));
+
+    a_inv_crd :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((vca_crd[v] == crd_r[v]) && (int'(crd_r[v]) <= VC_CAP[v])));
+
+    // A head waits only once it holds a credit, and credits fall only
+    // when it leaves
+    a_inv_wait_crd :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((wait_r[v] == '0) || ((count_r[v] != '0) && (crd_r[v] != '0))));
+  end
+
+  a_inv_dat_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dat_live == SEQ_W'(count_r[VC_DAT])));
+
+  // Every fair cycle that a request head waits is a flit counted as lost
+  a_inv_req_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((int'(wait_r[VC_REQ]) <= int'(starve_r)) && (int'(starve_r) <= STARVE_LIMIT)));
+
+  // A waiting snoop head takes one data header off its mark in each fair
+  // cycle, so the mark plus the wait stays within the data queue. After a
+  // flit lost while clear the starve count stays zero, so no second flit is
+  // lost. A mark that has aliased past OUT_Q never re-enters the window of
+  // queued data, and any other may be entered again by pushes alone.
+  a_inv_snp_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((wait_r[VC_SNP] == '0) && !snp_lost_r ||
+     !snp_lost_r && (snp_ahead <= dat_live) && (int'(snp_ahead) + int'(wait_r[VC_SNP]) <= OUT_Q) ||
+     snp_lost_r && (wait_r[VC_SNP] != '0) && (starve_r == '0) &&
+     ((int'(snp_ahead) > OUT_Q) || (int'(snp_ahead) + int'(wait_r[VC_SNP]) <= OUT_Q + 1))));
 
 `ifdef FORMAL
   rw_fv_reset u_reset (

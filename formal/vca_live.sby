@@ -6,12 +6,12 @@
 [tasks]
 small
 
-# Unbounded, by PDR
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D RW_SMALL --top rw_vca rw_cfg_pkg.sv rw_pkg.sv rw_port_fifo.sv rw_head_fifo.sv rw_vca.sv rw_vca_live_prop.sv rw_vca_live_bind.sv rw_fv_reset.sv
