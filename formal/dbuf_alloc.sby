@@ -10,6 +10,7 @@ slots6
 [options]
 mode prove
 depth 2
+timeout 600
 
 [engines]
 smtbmc bitwuzla

@@ -11,6 +11,7 @@ slots6
 [options]
 mode bmc
 depth 8
+timeout 300
 
 [engines]
 smtbmc yices

@@ -11,6 +11,7 @@ head6
 
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr

@@ -10,6 +10,7 @@ depth8_free2
 
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr

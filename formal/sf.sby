@@ -13,6 +13,7 @@ sets4
 [options]
 mode bmc
 depth 8
+timeout 300
 
 [engines]
 smtbmc yices

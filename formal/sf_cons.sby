@@ -15,6 +15,8 @@ cover
 cover: mode cover
 ~cover: mode bmc
 depth 10
+cover: timeout 300
+~cover: timeout 600
 
 [engines]
 smtbmc yices

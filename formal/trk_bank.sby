@@ -9,6 +9,7 @@ itrk
 
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr

@@ -12,6 +12,7 @@ cover
 ~cover: mode prove
 cover: mode cover
 cover: depth 12
+timeout 300
 
 [engines]
 ~cover: abc pdr

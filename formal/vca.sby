@@ -11,6 +11,7 @@ small
 [options]
 mode bmc
 depth 16
+timeout 600
 
 [engines]
 smtbmc bitwuzla

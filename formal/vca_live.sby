@@ -9,6 +9,7 @@ small
 [options]
 mode prove
 depth 2
+timeout 300
 
 [engines]
 smtbmc yices

@@ -7,6 +7,7 @@ FORMAL_PROOFS ?= fifo port_credit trk_bank dbuf_alloc vca sf pe_row sf_cons vca_
 FORMAL_JOBS   ?= 2
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_KNOWN  := formal/known_failures.txt
+FORMAL_BUDGET ?= 3600
 
 # The property modules and their binds also go into every testbench build,
 # so each proof property runs in simulation as well. The proof harness parts
@@ -16,12 +17,20 @@ TB_SRCS       += $(FORMAL_SIM)
 
 $(foreach set,reduced full reduced_s3 full_s3,$(TB_BUILD)/$(set)/Vrw_tb_top): $(FORMAL_SIM)
 
+
 .PHONY: formal formal-cal
 
-# Every task must end in PASS. An undecided proof, a tool error or a time-out
-# is a failure, and one listed in the known failures is reported as such.
-# Tasks of all proofs share one queue of FORMAL_JOBS solvers, so a proof
-# with a single task does not leave the other solvers idle.
+# Every task must end in PASS. An undecided proof, a tool error, a time-out
+# or a missing result is a failure. A task listed in the known failures is
+# reported as known only when it ended in FAIL or UNKNOWN, so a time-out or
+# an error fails the target even for a listed task.
+#
+# Each task has its own time limit (timeout in its .sby file), and a proof
+# file without one fails. FORMAL_BUDGET bounds the whole run in seconds, so
+# CI keeps to its time. A task still running when it is spent is stopped, and
+# one not yet started is not run, and both fail. Tasks of all proofs share
+# one queue of FORMAL_JOBS solvers, so a proof with a single task does not
+# leave the other solvers idle.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@for proof in $(FORMAL_PROOFS); do \
@@ -29,8 +38,13 @@ formal:
 	    echo "$$proof $$task"; \
 	  done; \
 	done > $(FORMAL_BUILD)/tasks.txt
+	@date +%s > $(FORMAL_BUILD)/start.txt
 	@xargs -P $(FORMAL_JOBS) -L 1 sh -c \
-	  'TMPDIR=/tmp sby -f -j 1 -d $(FORMAL_BUILD)/$$0_$$1 formal/$$0.sby $$1 > $(FORMAL_BUILD)/$$0.$$1.log 2>&1' \
+	  'log=$(FORMAL_BUILD)/$$0.$$1.log; \
+	   left=$$(( $(FORMAL_BUDGET) - $$(date +%s) + $$(cat $(FORMAL_BUILD)/start.txt) )); \
+	   if [ $$left -le 0 ]; then echo "not started, formal budget spent" > $$log; exit 0; fi; \
+	   TMPDIR=/tmp timeout -k 30 $$left sby -f -j 1 -d $(FORMAL_BUILD)/$$0_$$1 formal/$$0.sby $$1 > $$log 2>&1; \
+	   rc=$$?; [ $$rc -ne 124 ] && [ $$rc -ne 137 ] || echo "stopped at the formal budget" >> $$log' \
 	  < $(FORMAL_BUILD)/tasks.txt; true
 	@pass=0; fail=0; bad=0; \
 	known() { [ -f $(FORMAL_KNOWN) ] && awk -v t="$$1" '$$1 == t { found = 1 } END { exit !found }' $(FORMAL_KNOWN); }; \
@@ -38,10 +52,26 @@ formal:
 	  log=$(FORMAL_BUILD)/$$proof.$$task.log; \
 	  status=$$(sed -n "s/.*_$$task\] DONE (\([A-Z]*\).*/\1/p" $$log); \
 	  secs=$$(sed -n "s/.*_$$task\] summary: Elapsed clock time .*(\([0-9]*\))/\1/p" $$log); \
+	  limit=$$(sed -n "s/.*Reached TIMEOUT (\([0-9]*\) seconds).*/\1/p" $$log | head -n 1); \
+	  case "$$status" in \
+	    PASS)    reason="";; \
+	    FAIL)    reason="counterexample";; \
+	    UNKNOWN) reason="undecided";; \
+	    TIMEOUT) reason="time limit of $${limit}s reached";; \
+	    ERROR)   reason="tool error";; \
+	    *)       status=NONE; reason="no result, see $$log";; \
+	  esac; \
+	  if grep -q "formal budget" $$log; then \
+	    status=NONE; reason="$$(grep -m 1 "formal budget" $$log) (FORMAL_BUDGET $(FORMAL_BUDGET)s)"; \
+	  fi; \
+	  if ! grep -qE "^([a-z_~ ]+: *)?timeout [0-9]+" formal/$$proof.sby; then \
+	    status=NONE; reason="no time limit in formal/$$proof.sby"; \
+	  fi; \
 	  if [ "$$status" = PASS ]; then pass=$$((pass + 1)); echo "PASS $$proof/$$task ($${secs}s)"; \
 	  else fail=$$((fail + 1)); \
-	    if known "$$proof/$$task"; then echo "FAIL $$proof/$$task $${status:-NONE} (known)"; \
-	    else echo "FAIL $$proof/$$task $${status:-NONE}"; bad=$$((bad + 1)); fi; \
+	    if { [ "$$status" = FAIL ] || [ "$$status" = UNKNOWN ]; } && known "$$proof/$$task"; then \
+	      echo "FAIL $$proof/$$task $$status, $$reason ($${secs:-?}s, known)"; \
+	    else echo "FAIL $$proof/$$task $$status, $$reason ($${secs:-?}s)"; bad=$$((bad + 1)); fi; \
 	    grep "_$$task\].*failed assertion" $$log | sed 's/.*summary: *//' | head -n 3; \
 	  fi; \
 	done < $(FORMAL_BUILD)/tasks.txt; \
