@@ -118,31 +118,30 @@ tags are only compared for equality.
 3. Results
 ==========
 
-The results of ``make formal`` on two jobs are given in the following table.
-PDR and k-induction results hold for every cycle. The bounded proof holds
-for the stated number of cycles from reset.
+The unit proofs and their methods are given in the following table. PDR
+and k-induction results hold for every cycle. The bounded proofs hold for
+the stated number of cycles from reset. Run times and time limits are given
+in section 5.
 
-==================  ===================================  ==============  ====
-Task                Unit and size                        Method          s
-==================  ===================================  ==============  ====
-fifo/port3          rw_port_fifo, DEPTH 3                PDR             1
-fifo/port6          rw_port_fifo, DEPTH 6                PDR             5
-fifo/head4          rw_head_fifo, DEPTH 4                PDR             2
-fifo/head6          rw_head_fifo, DEPTH 6                PDR             6
-port_credit/depth4  rw_port_credit, DEPTH 4, FREE_W 1    PDR             1
-port_credit/        rw_port_credit, DEPTH 4, FREE_W 2    PDR             1
+==================  ===================================  ====================
+Task                Unit and size                        Method
+==================  ===================================  ====================
+fifo/port3          rw_port_fifo, DEPTH 3                PDR
+fifo/port6          rw_port_fifo, DEPTH 6                PDR
+fifo/head4          rw_head_fifo, DEPTH 4                PDR
+fifo/head6          rw_head_fifo, DEPTH 6                PDR
+port_credit/depth4  rw_port_credit, DEPTH 4, FREE_W 1    PDR
+port_credit/        rw_port_credit, DEPTH 4, FREE_W 2    PDR
 depth4_free2
-port_credit/        rw_port_credit, DEPTH 8, FREE_W 2    PDR             1
+port_credit/        rw_port_credit, DEPTH 8, FREE_W 2    PDR
 depth8_free2
-trk_bank/otrk       rw_trk_bank, BASE 0, 4 trackers      PDR             2
-trk_bank/itrk       rw_trk_bank, BASE 4, 4 + 1 + 1       PDR             2
-dbuf_alloc/slots6   rw_dbuf_alloc, 6 slots, 4 free       k-induction,    127
-                    ports                                depth 2
-vca/small           rw_vca, proof size set               Bounded,        84
-                                                         depth 16
-sf/sets4            rw_sf, proof size set                Bounded,        20
-                                                         depth 8
-==================  ===================================  ==============  ====
+trk_bank/otrk       rw_trk_bank, BASE 0, 4 trackers      PDR
+trk_bank/itrk       rw_trk_bank, BASE 4, 4 + 1 + 1       PDR
+dbuf_alloc/slots6   rw_dbuf_alloc, 6 slots, 4 free       k-induction, depth 2
+                    ports
+vca/small           rw_vca, proof size set               Bounded, depth 16
+sf/sets4            rw_sf, proof size set                Bounded, depth 8
+==================  ===================================  ====================
 
 The slot allocator closes by induction only with invariants that tie the
 model to the free map, the prefetched slots, the pending frees and the class
@@ -385,33 +384,31 @@ invalid row and of a valid row that is not defined for its event, and
 ``timeout_cover`` must also reach a stale timeout five cycles after its
 take, when its record would have left. All six cover twins pass.
 
-The results below are from the fifteen tasks of ``formal/pe_row.sby``, run
-with the sby command of ``make formal`` two at a time on a machine shared
-with other jobs, with the ten kinds of the load rule as the only assumption
-on the row. Each time is the task's own elapsed time as sby reports it. All
-fifteen passed, and the cover twins, at depth 12 as well, took between 77 s
-and 118 s. The SVA twins passed in the 101 reduced top-level runs (every
-test listed for the reduced set and every model case), and the engine bench
-passed the 22 tests that it had then. The full-size and three-socket sets
-were not run for this change.
+All fifteen tasks pass with the ten kinds of the load rule as the only
+assumption on the row, and their run times are given in section 5.2. The
+SVA twins passed in the 101 reduced top-level runs (every test listed for
+the reduced set and every model case) after the load rule and the
+stale-timeout checks were added, and the engine bench passed the 22 tests
+that it had then. The full-size and three-socket sets were not run for that
+change.
 
-===========  ========================================  ======  =============
-Task         Events                                    Depth   Result, s
-===========  ========================================  ======  =============
-req          New fabric and link requests              12      PASS, 756
-snp          New fabric and link snoops, not BackInv   12      PASS, 608
-rsp          Fabric responses and data, link           12      PASS, 422
+===========  ========================================  ======
+Task         Events                                    Depth
+===========  ========================================  ======
+req          New fabric and link requests              12
+snp          New fabric and link snoops, not BackInv   12
+rsp          Fabric responses and data, link           12
              responses and data headers
-evict        BackInv from the peer, link requests      12      PASS, 831
+evict        BackInv from the peer, link requests      12
              whose SF_ALLOC takes a victim,
              SF_VICDONE rows
-timeout      Timeouts of both sides, current and       12      PASS, 426
+timeout      Timeouts of both sides, current and       12
              stale
-peerlost     Peer-lost events of both sides            12      PASS, 343
-req_known    As req, with a_ev_wr_known                12      PASS, 497
-snp_known    As snp, with a_ev_wr_known                12      PASS, 388
-evict_known  As evict, with a_ev_wr_known              12      PASS, 950
-===========  ========================================  ======  =============
+peerlost     Peer-lost events of both sides            12
+req_known    As req, with a_ev_wr_known                12
+snp_known    As snp, with a_ev_wr_known                12
+evict_known  As evict, with a_ev_wr_known              12
+===========  ========================================  ======
 
 7.4 Differences from the specification
 --------------------------------------
@@ -663,25 +660,85 @@ Response   0             Never left out when it can send
 Data       0             Never left out when it can send
 =========  ============  ==================================================
 
-8.4 Results
+8.4 VC arbiter induction
+------------------------
+
+The bounded-response proof of the VC arbiter is closed by k-induction at
+depth 2 (smtbmc with yices), so its work is fixed by the model and the
+depth and does not depend on the machine. An earlier version was proved by
+ABC's PDR, whose run time on the same model ranged from under a minute to
+more than thirty minutes. a_live_head alone is not inductive, so it is
+strengthened by the invariants in the following table. Each is an
+assertion of rw_vca_live_prop, proved with a_live_head, and each runs as
+concurrent SVA in every testbench build as well. The bind connects the
+arbiter's queue counts, head valid bits, credit counters, starve count,
+data window and the head snoop's mark distance to the property module, so
+the invariants name design signals.
+
+==================  ========================================================
+Property            Check
+==================  ========================================================
+a_inv_count         Each queue count equals the model's and is at most
+                    OUT_Q, and the head is valid exactly when it is not zero
+a_inv_crd           Each credit counter equals the model's and is at most
+                    the capacity of its VC
+a_inv_wait_crd      A head with a nonzero wait is queued and holds a credit
+a_inv_dat_live      The data window (pushes less pops, modulo 32) equals the
+                    data queue count
+a_inv_req_wait      The request head's wait is at most the starve count,
+                    which is at most STARVE_LIMIT
+a_inv_snp_wait      The snoop head's wait plus its mark distance is at most
+                    OUT_Q, or OUT_Q + 1 once it has lost a flit while clear,
+                    after which the starve count is zero
+==================  ========================================================
+
+The argument is as follows. Credits of a VC fall only when its head leaves,
+so a head that has had one fair cycle holds a credit until it leaves. A
+ready request head is left out only when all four VCs are ready and the
+starve count is below STARVE_LIMIT, and that flit raises the count by one.
+The count is cleared by a flit that takes the request, or by one that finds
+it without a credit, and the second happens only before the head's first
+fair cycle. The wait therefore never passes the starve count, and at
+STARVE_LIMIT the request is offered.
+
+A snoop head is blocked while its mark distance is not zero and lies within
+the data window. A fair cycle for it holds a data credit, and data is never
+left out, so every blocked fair cycle takes one data header and lowers the
+distance by one. The distance starts within the data queue, so at most OUT_Q
+fair cycles are blocked. Once the head has had a fair cycle, data leaves
+only in cycles that are fair for it, so a clear snoop is offered in its next
+fair cycle unless all four VCs are ready and the request is starved. That
+flit clears the starve count, which stays zero until the snoop leaves, so
+the snoop loses one flit at most. A mark that has aliased is covered by the
+same count. Pushes of data alone can bring it back into the window after the
+lost flit, but only from a distance of OUT_Q or less, which the second bound
+of a_inv_snp_wait allows for.
+
+Peer loss needs no invariant of its own. Every queued VC is then offered
+and taken in every fair cycle, so no wait grows. Induction closes at depth 2,
+and at depth 1 it fails on a_live_head of the data VC. Bug C02 of section 8.6 fails a_inv_req_wait at step
+14, where the starve count passes STARVE_LIMIT. On a copy of the property
+module without the invariants, the same bug fails a_live_head of the request
+VC at step 14.
+
+8.5 Results
 -----------
 
-The results of ``make formal FORMAL_PROOFS="sf_cons vca_live trk_cons
-dbuf_cons" FORMAL_JOBS=2`` are given in the following table. The run times
-were taken on a loaded machine, where the four proofs took eight minutes.
+The consistency and bounded-response proofs are given in the following
+table, and their run times in section 5.2.
 
-==================  ==========================  ==================  =====
-Task                Unit and size               Method              s
-==================  ==========================  ==================  =====
-sf_cons/sets4       rw_sf, proof size set       Bounded, depth 10   136
-vca_live/small      rw_vca, proof size set      PDR                 349
-trk_cons/otrk       rw_trk_bank, BASE 0, 4      PDR                 2
-trk_cons/itrk       rw_trk_bank, BASE 4,        PDR                 2
+==================  ==========================  ======================
+Task                Unit and size               Method
+==================  ==========================  ======================
+sf_cons/sets4       rw_sf, proof size set       Bounded, depth 10
+vca_live/small      rw_vca, proof size set      k-induction, depth 2
+trk_cons/otrk       rw_trk_bank, BASE 0, 4      PDR
+trk_cons/itrk       rw_trk_bank, BASE 4,        PDR
                     4 + 1 + 1
-trk_cons/cover      rw_trk_bank, BASE 0, 4      Cover, step 8       3
-sf_cons/cover       rw_sf, proof size set       Cover, step 6       9
-dbuf_cons/slots6    rw_dbuf_alloc, 6 slots      Bounded, depth 8    2
-==================  ==========================  ==================  =====
+trk_cons/cover      rw_trk_bank, BASE 0, 4      Cover, step 8
+sf_cons/cover       rw_sf, proof size set       Cover, step 6
+dbuf_cons/slots6    rw_dbuf_alloc, 6 slots      Bounded, depth 8
+==================  ==========================  ======================
 
 The two cover tasks show that the properties are not vacuous. The filter
 cover reads a written entry back through a hit on the watched way, and the
@@ -707,7 +764,7 @@ err_peer_loss, flow_rds, cor_sf_all_pinned, reset_mid and wb_cross_snoop)
 were run on their own and passed. The rest of the full and full_s3 sets was
 not run.
 
-8.5 Calibration
+8.6 Calibration
 ---------------
 
 Each proof was calibrated with one known bug by ``make formal-cal``, as in

@@ -4,6 +4,7 @@
 // =============================================================================
 
 bind rw_vca rw_vca_live_prop #(
+  .CNT_W   (CNT_W),
   .STARVE_W(STARVE_W),
   .SEQ_W   (SEQ_W)
 ) u_vca_live_prop (

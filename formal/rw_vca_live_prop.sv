@@ -7,8 +7,13 @@ module rw_vca_live_prop
   import rw_cfg_pkg::*;
   import rw_pkg::*;
 #(
-  parameter int STARVE_W = 4,
-  parameter int SEQ_W    = 5
+  parameter  int CNT_W     = 3,
+  parameter  int STARVE_W  = 4,
+  parameter  int SEQ_W     = 5,
+  localparam int REQ_CRD_W = $clog2(LNK_REQ_Q + 1),
+  localparam int SNP_CRD_W = $clog2(LNK_SNP_Q + 1),
+  localparam int RSP_CRD_W = $clog2(LNK_RSP_Q + 1),
+  localparam int DAT_CRD_W = $clog2(LNK_DAT_Q + 1)
 ) (
   input logic           i_clk,
   input logic           i_rst_n,
@@ -20,23 +25,22 @@ module rw_vca_live_prop
   input logic           i_pk_rdy,
 
   // Arbiter state for the induction invariants
-  input logic [3:0]                                   q_vld,
-  input logic [3:0][$clog2(OUT_Q + 1)-1:0]            q_count,
-  input logic      [$clog2(LNK_REQ_Q + 1)-1:0]        crd_req_r,
-  input logic      [$clog2(LNK_SNP_Q + 1)-1:0]        crd_snp_r,
-  input logic      [$clog2(LNK_RSP_Q + 1)-1:0]        crd_rsp_r,
-  input logic      [$clog2(LNK_DAT_Q + 1)-1:0]        crd_dat_r,
-  input logic      [                 STARVE_W-1:0]    starve_r,
-  input logic      [                    SEQ_W-1:0]    dat_live,
-  input logic      [                    SEQ_W-1:0]    snp_ahead,
-  input logic                                         snp_clear
+  input logic [          3:0]            q_vld,
+  input logic [          3:0][CNT_W-1:0] q_count,
+  input logic [REQ_CRD_W-1:0]            crd_req_r,
+  input logic [SNP_CRD_W-1:0]            crd_snp_r,
+  input logic [RSP_CRD_W-1:0]            crd_rsp_r,
+  input logic [DAT_CRD_W-1:0]            crd_dat_r,
+  input logic [ STARVE_W-1:0]            starve_r,
+  input logic [    SEQ_W-1:0]            dat_live,
+  input logic [    SEQ_W-1:0]            snp_ahead,
+  input logic                            snp_clear
 );
 
   localparam int N_VC = 4;
   localparam int STARVE_LIMIT = 8;
   localparam int VC_CAP[N_VC] = '{LNK_REQ_Q, LNK_SNP_Q, LNK_RSP_Q, LNK_DAT_Q};
   localparam int CRD_W = $clog2(LNK_Q_MAX + 1) + 1;
-  localparam int CNT_W = $clog2(OUT_Q + 1);
   localparam int WAIT_W = $clog2(STARVE_LIMIT + OUT_Q + 4);
 
   // Fair cycles a head may wait without leaving: none for responses and
@@ -84,6 +88,11 @@ module rw_vca_live_prop
     end
   end
 
+  // Arbiter credits, widened to the model's
+  crd_t [N_VC-1:0] vca_crd;
+
+  assign vca_crd = {crd_t'(crd_dat_r), crd_t'(crd_rsp_r), crd_t'(crd_snp_r), crd_t'(crd_req_r)};
+
   // ---------------------------------------------------------------------------
   // Fair cycles
   // ---------------------------------------------------------------------------
@@ -126,6 +135,24 @@ module rw_vca_live_prop
   end
 
   // ---------------------------------------------------------------------------
+  // Snoop flits lost while clear
+  // ---------------------------------------------------------------------------
+
+  // Set when the head snoop is clear of data, has a fair cycle and still
+  // stays, which the arbiter allows once a wait
+  logic snp_lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snp_lost_r <= 1'b0;
+    end else if ((count_r[VC_SNP] == '0) || pop[VC_SNP]) begin
+      snp_lost_r <= 1'b0;
+    end else if (fair[VC_SNP] && snp_clear) begin
+      snp_lost_r <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Engine and peer rules
   // ---------------------------------------------------------------------------
 
@@ -152,32 +179,10 @@ module rw_vca_live_prop
   end
 
   // ---------------------------------------------------------------------------
-  // Snoop flits lost while clear
-  // ---------------------------------------------------------------------------
-
-  // Set when the head snoop is clear of data, has a fair cycle and still
-  // stays, which the arbiter allows once a wait
-  logic snp_lost_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snp_lost_r <= 1'b0;
-    end else if ((count_r[VC_SNP] == '0) || pop[VC_SNP]) begin
-      snp_lost_r <= 1'b0;
-    end else if (fair[VC_SNP] && snp_clear) begin
-      snp_lost_r <= 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Induction invariants
   // ---------------------------------------------------------------------------
 
   // The arbiter's queues and credits follow the model
-  crd_t [N_VC-1:0] vca_crd;
-
-  assign vca_crd = {crd_t'(crd_dat_r), crd_t'(crd_rsp_r), crd_t'(crd_snp_r), crd_t'(crd_req_r)};
-
   for (genvar v = 0; v < N_VC; v++) begin : g_inv
     a_inv_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
