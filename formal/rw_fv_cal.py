@@ -14,6 +14,7 @@ ROOT = Path(__file__).resolve().parent.parent
 BUGS = ROOT / "formal" / "rw_fv_bugs.tsv"
 KNOWN = ROOT / "formal" / "known_failures.txt"
 DEPTH = 20
+LIMIT = 1800
 
 
 def load(only):
@@ -42,14 +43,16 @@ def run(build, row):
         return f"{bug} {proof}/{task}: STALE, the faulty line matches {text.count(old)} times"
     target.write_text(text.replace(old, new))
 
-    # An unbounded proof reruns as a bounded check of DEPTH, so the step of
-    # the first failure gives the depth that a bounded proof would need. A
-    # bounded proof runs as it stands and must fail within its own depth.
+    # An unbounded proof reruns as a bounded check of DEPTH within LIMIT
+    # seconds, so the step of the first failure gives the depth that a
+    # bounded proof would need. A bounded proof runs as it stands and must
+    # fail within its own depth and time limit.
     script = work / "formal" / f"{proof}.sby"
     text = script.read_text()
     if "mode prove" in text:
         text = re.sub(r"^depth .*\n", "", text, flags=re.M)
-        text = text.replace("mode prove", f"mode bmc\ndepth {DEPTH}")
+        text = re.sub(r"^(\S+: *)?timeout .*\n", "", text, flags=re.M)
+        text = text.replace("mode prove", f"mode bmc\ndepth {DEPTH}\ntimeout {LIMIT}")
         text = re.sub(r"(\[engines\]\n).*\n", r"\1smtbmc bitwuzla\n", text)
         script.write_text(text)
 

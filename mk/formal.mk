@@ -8,6 +8,7 @@ FORMAL_JOBS   ?= 2
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_KNOWN  := formal/known_failures.txt
 FORMAL_BUDGET ?= 3600
+FORMAL_CAL    ?=
 
 # The property modules and their binds also go into every testbench build,
 # so each proof property runs in simulation as well. The proof harness parts
@@ -78,7 +79,8 @@ formal:
 	echo "formal: $$pass passed, $$fail failed"; \
 	[ $$bad -eq 0 ]
 
-# Each known bug of formal/rw_fv_bugs.tsv must make its proof fail
+# Each known bug of formal/rw_fv_bugs.tsv must make its proof fail.
+# FORMAL_CAL limits the run to the bug IDs or proofs that it names.
 formal-cal:
 	@mkdir -p $(FORMAL_BUILD)
-	TMPDIR=/tmp formal/rw_fv_cal.py $(FORMAL_BUILD)/cal
+	TMPDIR=/tmp formal/rw_fv_cal.py $(FORMAL_BUILD)/cal $(FORMAL_CAL)
