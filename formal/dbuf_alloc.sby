@@ -10,7 +10,7 @@ slots6
 [options]
 mode prove
 depth 2
-timeout 600
+timeout 500
 
 [engines]
 smtbmc bitwuzla

@@ -46,21 +46,21 @@ evict_cover: mode cover
 timeout_cover: mode cover
 peerlost_cover: mode cover
 depth 12
-req: timeout 2400
-snp: timeout 2400
-rsp: timeout 2400
-evict: timeout 2400
-timeout: timeout 2400
-peerlost: timeout 2400
-req_known: timeout 2400
-snp_known: timeout 2400
+req: timeout 1900
+snp: timeout 1600
+rsp: timeout 1100
+evict: timeout 2100
+timeout: timeout 1100
+peerlost: timeout 900
+req_known: timeout 1300
+snp_known: timeout 1000
 evict_known: timeout 2400
-req_cover: timeout 600
-snp_cover: timeout 600
-rsp_cover: timeout 600
-evict_cover: timeout 600
-timeout_cover: timeout 600
-peerlost_cover: timeout 600
+req_cover: timeout 300
+snp_cover: timeout 300
+rsp_cover: timeout 300
+evict_cover: timeout 300
+timeout_cover: timeout 300
+peerlost_cover: timeout 300
 
 [engines]
 smtbmc yices

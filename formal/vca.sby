@@ -11,7 +11,7 @@ small
 [options]
 mode bmc
 depth 16
-timeout 600
+timeout 800
 
 [engines]
 smtbmc bitwuzla
