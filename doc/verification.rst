@@ -150,9 +150,11 @@ alone.
 
 The VC arbiter proof is bounded. PDR did not finish in five minutes, and
 k-induction fails because the model's queue counts and the snoop marks
-stored in the queues are not tied to the design. Depth 16 covers the deepest
-known bug below (step 14). Data headers are numbered modulo 32, so a mark
-that aliases after 32 data headers lies beyond this depth.
+stored in the queues are not tied to the design. Ties like those of section
+8.4 would not close it, because a_fill does not hold once a snoop's mark
+aliases (section 6). Depth 16 covers the deepest known bug below (step 14).
+A mark aliases only after 26 data headers have left, which lies beyond
+this depth.
 
 The filter proof is bounded at depth 8, which leaves four cycles of traffic
 after reset and the sweep. Each further step costs minutes, so the proof
@@ -201,15 +203,90 @@ B13   rw_sf           Way RAM not enabled for a lookup           a_alloc_ent    
 5. Running
 ==========
 
-``make formal`` runs every task and prints one line a task. An undecided
-proof, a tool error or a time-out is a failure. A task that fails on the
-current RTL is listed with its reason in the known-failures file of the
-formal folder, so it is reported as known and does not fail the target.
-Bug B21 is listed as a miss. The unit proofs take about four
-minutes. The engine row-class file took 446 s on two jobs before the load
-rule and the stale-timeout checks, and 1,185 s with them on a loaded
-machine (section 7.3). ``make formal-cal`` reports a listed miss in the
-same way.
+``make formal`` runs every task, FORMAL_JOBS at a time, and prints one line
+a task with its result and its elapsed time as sby reports it. A proof file
+runs alone with ``make formal FORMAL_PROOFS=<proof>``. An undecided proof,
+a tool error, a time-out or a missing result is a failure. A task that fails
+on the current RTL is listed with its reason in the known-failures file of
+the formal folder. It is then reported as known and does not fail the
+target, but only when it ended in a counterexample or undecided. Bug B21 is
+listed as a miss, and ``make formal-cal`` reports a listed miss in the same
+way. ``FORMAL_CAL`` limits the calibration to the bug IDs or proofs that it
+names.
+
+5.1 Time limits
+---------------
+
+Every task has a time limit, set by the ``timeout`` option of its proof
+file. sby stops a task that reaches it, and ``make formal`` prints FAIL with
+the status TIMEOUT and the limit, and fails, even for a task listed as a
+known failure. A proof file without a limit fails every one of its tasks.
+The limits are given with the run times in section 5.2. Each is about two
+and a half times the longest time recorded for the task on a loaded
+machine, and at least 300 s, which leaves room for model building. The calibration reruns
+an unbounded proof as a bounded check with a limit of 1,800 s, and a bug
+whose rerun reaches it counts as missed.
+
+``FORMAL_BUDGET`` bounds the whole run, by default 3,600 s. A task still
+running when the budget is spent is stopped, a task not yet started is not
+run, and both are reported as failures. CI runs ``make formal
+FORMAL_JOBS=$(nproc)`` in a run that must finish within 120 minutes on two
+cores, and its other stages took 54 minutes of the 68-minute two-core run
+in the project README. The default budget keeps a slow formal stage within
+that limit, with a few minutes to spare.
+
+5.2 Run times
+-------------
+
+The results of ``make formal FORMAL_JOBS=2`` are given in the following
+table, with the limits set from them. The run was made on a machine of
+eight cores shared with other jobs, at a load average of 12 to 15, so the
+times are longer than on an idle machine and vary from run to run. Each
+time is the task's own elapsed time as sby reports it. All 34 tasks passed,
+and the whole run took 36 minutes, within the default budget.
+
+============  ===============  =====================  =========  ========  ======
+Proof         Task             Method                 Limit, s   Time, s   Result
+============  ===============  =====================  =========  ========  ======
+fifo          port3            PDR                    300        2         PASS
+fifo          port6            PDR                    300        13        PASS
+fifo          head4            PDR                    300        1         PASS
+fifo          head6            PDR                    300        7         PASS
+port_credit   depth4           PDR                    300        1         PASS
+port_credit   depth4_free2     PDR                    300        1         PASS
+port_credit   depth8_free2     PDR                    300        2         PASS
+trk_bank      otrk             PDR                    300        7         PASS
+trk_bank      itrk             PDR                    300        19        PASS
+dbuf_alloc    slots6           k-induction, depth 2   500        174       PASS
+vca           small            Bounded, depth 16      800        299       PASS
+sf            sets4            Bounded, depth 8       300        51        PASS
+pe_row        req              Bounded, depth 12      1,900      430       PASS
+pe_row        snp              Bounded, depth 12      1,600      262       PASS
+pe_row        rsp              Bounded, depth 12      1,100      231       PASS
+pe_row        evict            Bounded, depth 12      2,100      385       PASS
+pe_row        timeout          Bounded, depth 12      1,100      163       PASS
+pe_row        peerlost         Bounded, depth 12      900        227       PASS
+pe_row        req_known        Bounded, depth 12      1,300      435       PASS
+pe_row        snp_known        Bounded, depth 12      1,000      332       PASS
+pe_row        evict_known      Bounded, depth 12      2,400      586       PASS
+pe_row        req_cover        Cover, depth 12        300        51        PASS
+pe_row        snp_cover        Cover, depth 12        300        45        PASS
+pe_row        rsp_cover        Cover, depth 12        300        61        PASS
+pe_row        evict_cover      Cover, depth 12        300        49        PASS
+pe_row        timeout_cover    Cover, depth 12        300        80        PASS
+pe_row        peerlost_cover   Cover, depth 12        300        48        PASS
+sf_cons       sets4            Bounded, depth 10      700        259       PASS
+sf_cons       cover            Cover, depth 10        300        13        PASS
+vca_live      small            k-induction, depth 2   300        4         PASS
+trk_cons      otrk             PDR                    300        7         PASS
+trk_cons      itrk             PDR                    300        13        PASS
+trk_cons      cover            Cover, depth 12        300        4         PASS
+dbuf_cons     slots6           Bounded, depth 8       300        9         PASS
+============  ===============  =====================  =========  ========  ======
+
+The work of every bounded, cover and k-induction task is fixed by its model
+and its depth. The PDR tasks search for as long as they need, but each is
+small and took seconds.
 
 6. Open Items
 =============
@@ -217,7 +294,24 @@ same way.
 The following are not proved yet.
 
 * The snoop filter (rw_sf) beyond depth 8, with its RAMs as free memories.
-* An unbounded proof of the properties of rw_vca in section 2.
+* An unbounded proof of the properties of rw_vca in section 2. Not all of
+  them hold beyond the bounded depth, as described below.
+
+A snoop's mark is a data header number modulo 32. When 26 or more data
+headers leave while a snoop waits without a snoop credit, its mark can
+alias back into the window of queued data, and the arbiter then holds the
+snoop behind data headers pushed after it. rw_vca_prop counts the data
+headers ahead of each snoop exactly, so it takes the snoop as ready and
+a_fill fails. This was shown by hand in a testbench of rw_vca alone at the
+proof size, with both property modules bound and their assumptions met,
+where a_fill failed 41 cycles after reset. a_snp_starve counts the same
+flits as lost and is expected to fail as well, which was not run. The
+snoop is only delayed, never sent ahead of older data, and its delay stays
+within the bound of section 8.4. Neither a_live_head nor its invariants
+failed in that run. The bounded proof of section 3 (depth 16) cannot reach the case. A
+fix needs an RTL change, for example a bit in each queued snoop that is
+set once the data pops reach its mark. The case is not in the testbench
+suite.
 
 7. Engine Row Classes
 =====================
@@ -716,10 +810,8 @@ of a_inv_snp_wait allows for.
 
 Peer loss needs no invariant of its own. Every queued VC is then offered
 and taken in every fair cycle, so no wait grows. Induction closes at depth 2,
-and at depth 1 it fails on a_live_head of the data VC. Bug C02 of section 8.6 fails a_inv_req_wait at step
-14, where the starve count passes STARVE_LIMIT. On a copy of the property
-module without the invariants, the same bug fails a_live_head of the request
-VC at step 14.
+and at depth 1 it fails on a_live_head of the data VC. Bugs C02 and C05 of
+section 8.6 calibrate the proof.
 
 8.5 Results
 -----------
@@ -768,20 +860,29 @@ not run.
 ---------------
 
 Each proof was calibrated with one known bug by ``make formal-cal``, as in
-section 4. The bugs and the first failing step are listed in the following
-table. C01 and C02 repeat B12 and B10 against the new proofs.
+section 4, and the bounded-response proof with two. The bugs and the first
+failing step are listed in the following table. C01 and C02 repeat B12 and
+B10 against the new proofs. C02 and C05 were run against the proof by
+induction of section 8.4.
 
 ====  ==============  =========================================  ====================  ====
 ID    Unit            Fault                                      Caught by             Step
 ====  ==============  =========================================  ====================  ====
 C01   rw_sf           Write merged into a pending write of       a_cons_alloc_ent      7
                       another way
-C02   rw_vca          Request VC never marked starved            a_live_head           14
+C02   rw_vca          Request VC never marked starved            a_inv_req_wait        14
 C03   rw_trk_bank     Peer-lost sweep picks from the mirrored    a_offer_vld (design)  6
                       pending map
 C04   rw_dbuf_alloc   One-slot offers dropped after a cycle      a_cons_avail1         5
                       without allocation
+C05   rw_vca          Snoop held until the data pops wrap round  a_inv_snp_wait        8
+                      to its mark
 ====  ==============  =========================================  ====================  ====
+
+C02 and C05 are caught first by invariants of section 8.4. On a copy of the
+property module without the invariants, C02 fails a_live_head of the request
+VC at step 14 and C05 that of the snoop VC at step 15, so the bound itself
+sees both.
 
 C03 is caught by the tracker bank's own check before a_cons_pl_order
 fails, so the sweep order property has no bug of its own yet. B07 was also
