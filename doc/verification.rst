@@ -223,16 +223,16 @@ the status TIMEOUT and the limit, and fails, even for a task listed as a
 known failure. A proof file without a limit fails every one of its tasks.
 The limits are given with the run times in section 5.2. Each is about two
 and a half times the longest time recorded for the task on a loaded
-machine, and at least 300 s, which leaves room for model building. The calibration reruns
-an unbounded proof as a bounded check with a limit of 1,800 s, and a bug
-whose rerun reaches it counts as missed.
+machine, and at least 300 s, which leaves room for model building. The
+calibration reruns an unbounded proof as a bounded check with a limit of
+1,800 s, and a bug whose rerun reaches it counts as missed.
 
 ``FORMAL_BUDGET`` bounds the whole run, by default 3,600 s. A task still
 running when the budget is spent is stopped, a task not yet started is not
 run, and both are reported as failures. CI runs ``make formal
 FORMAL_JOBS=$(nproc)`` in a run that must finish within 120 minutes on two
 cores, and its other stages took 54 minutes of the 68-minute two-core run
-in the project README. The default budget keeps a slow formal stage within
+given in the project README. The default budget keeps a slow formal stage within
 that limit, with a few minutes to spare.
 
 5.2 Run times
@@ -308,10 +308,10 @@ where a_fill failed 41 cycles after reset. a_snp_starve counts the same
 flits as lost and is expected to fail as well, which was not run. The
 snoop is only delayed, never sent ahead of older data, and its delay stays
 within the bound of section 8.4. Neither a_live_head nor its invariants
-failed in that run. The bounded proof of section 3 (depth 16) cannot reach the case. A
-fix needs an RTL change, for example a bit in each queued snoop that is
-set once the data pops reach its mark. The case is not in the testbench
-suite.
+failed in that run. The bounded proof of section 3 (depth 16) cannot reach
+the case. A fix needs an RTL change, for example a bit in each queued snoop
+that is set once the data pops reach its mark. The case is not in the
+testbench suite.
 
 7. Engine Row Classes
 =====================
@@ -481,10 +481,9 @@ take, when its record would have left. All six cover twins pass.
 All fifteen tasks pass with the ten kinds of the load rule as the only
 assumption on the row, and their run times are given in section 5.2. The
 SVA twins passed in the 101 reduced top-level runs (every test listed for
-the reduced set and every model case) after the load rule and the
-stale-timeout checks were added, and the engine bench passed the 22 tests
-that it had then. The full-size and three-socket sets were not run for that
-change.
+the reduced set and every model case), and the engine bench passed the 22
+tests that it had then. The full-size and three-socket sets were not run for
+this change.
 
 ===========  ========================================  ======
 Task         Events                                    Depth
@@ -759,7 +758,7 @@ Data       0             Never left out when it can send
 
 The bounded-response proof of the VC arbiter is closed by k-induction at
 depth 2 (smtbmc with yices), so its work is fixed by the model and the
-depth and does not depend on the machine. An earlier version was proved by
+depth. An earlier version was proved by
 ABC's PDR, whose run time on the same model ranged from under a minute to
 more than thirty minutes. a_live_head alone is not inductive, so it is
 strengthened by the invariants in the following table. Each is an
@@ -809,9 +808,9 @@ lost flit, but only from a distance of OUT_Q or less, which the second bound
 of a_inv_snp_wait allows for.
 
 Peer loss needs no invariant of its own. Every queued VC is then offered
-and taken in every fair cycle, so no wait grows. Induction closes at depth 2,
-and at depth 1 it fails on a_live_head of the data VC. Bugs C02 and C05 of
-section 8.6 calibrate the proof.
+and taken in every fair cycle, so no wait grows. Induction closes at depth
+2, and at depth 1 it fails on a_live_head of the data VC. Bugs C02 and C05
+of section 8.6 calibrate the proof.
 
 8.5 Results
 -----------
