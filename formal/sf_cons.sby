@@ -16,7 +16,7 @@ cover: mode cover
 ~cover: mode bmc
 depth 10
 cover: timeout 300
-~cover: timeout 700
+sets4: timeout 700
 
 [engines]
 smtbmc yices
