@@ -218,9 +218,12 @@ names.
 ---------------
 
 Every task has a time limit, set by the ``timeout`` option of its proof
-file. sby stops a task that reaches it, and ``make formal`` prints FAIL with
-the status TIMEOUT and the limit, and fails, even for a task listed as a
-known failure. A proof file without a limit fails every one of its tasks.
+file, either for the task by name or for the whole file. sby stops a task
+that reaches it, and ``make formal`` prints FAIL with the status TIMEOUT and
+the limit, and fails, even for a task listed as a known failure. A task
+without a limit is not run and fails. sby was once seen to report TIMEOUT
+and then not exit, so ``make formal`` also stops the sby run itself 60 s
+past its task's limit.
 The limits are given with the run times in section 5.2. Each is about two
 and a half times the longest time recorded for the task on a loaded
 machine, and at least 300 s, which leaves room for model building. The
