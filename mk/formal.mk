@@ -18,7 +18,6 @@ TB_SRCS       += $(FORMAL_SIM)
 
 $(foreach set,reduced full reduced_s3 full_s3,$(TB_BUILD)/$(set)/Vrw_tb_top): $(FORMAL_SIM)
 
-
 .PHONY: formal formal-cal
 
 # Every task must end in PASS. An undecided proof, a tool error, a time-out
@@ -31,9 +30,10 @@ $(foreach set,reduced full reduced_s3 full_s3,$(TB_BUILD)/$(set)/Vrw_tb_top): $(
 # fails. sby has been seen to report a time-out and then not exit, so an sby
 # run is stopped 60 s past its task's limit. FORMAL_BUDGET bounds the whole
 # run in seconds, so CI keeps to its time. A task still running when it is
-# spent is stopped, and one not yet started is not run, and both fail. Tasks of all proofs share
-# one queue of FORMAL_JOBS solvers, so a proof with a single task does not
-# leave the other solvers idle.
+# spent is stopped, and one not yet started is not run, and both fail.
+#
+# Tasks of all proofs share one queue of FORMAL_JOBS solvers, so a proof with
+# a single task does not leave the other solvers idle.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@for proof in $(FORMAL_PROOFS); do \
@@ -60,12 +60,12 @@ formal:
 	  log=$(FORMAL_BUILD)/$$proof.$$task.log; \
 	  status=$$(sed -n "s/.*_$$task\] DONE (\([A-Z]*\).*/\1/p" $$log); \
 	  secs=$$(sed -n "s/.*_$$task\] summary: Elapsed clock time .*(\([0-9]*\))/\1/p" $$log); \
-	  limit=$$(sed -n "s/.*Reached TIMEOUT (\([0-9]*\) seconds).*/\1/p" $$log | head -n 1); \
+	  hit=$$(sed -n "s/.*Reached TIMEOUT (\([0-9]*\) seconds).*/\1/p" $$log | head -n 1); \
 	  case "$$status" in \
 	    PASS)    reason="";; \
 	    FAIL)    reason="counterexample";; \
 	    UNKNOWN) reason="undecided";; \
-	    TIMEOUT) reason="time limit of $${limit}s reached";; \
+	    TIMEOUT) reason="time limit of $${hit:-$$limit}s reached";; \
 	    ERROR)   reason="tool error";; \
 	    *)       status=NONE; reason="$$(grep -m 1 -E "^(not started|stopped)" $$log || echo "no result, see $$log")";; \
 	  esac; \
