@@ -815,6 +815,11 @@ and taken in every fair cycle, so no wait grows. Induction closes at depth
 2, and at depth 1 it fails on a_live_head of the data VC. Bugs C02 and C05
 of section 8.6 calibrate the proof.
 
+The invariants ran as SVA in the reduced top-level set (``make test-top
+TB_SETS=reduced``). 119 tests passed and the three listed known failures
+failed on checks of other units, so no invariant failed. The full-size and
+three-socket sets were not run with them.
+
 8.5 Results
 -----------
 
