@@ -287,6 +287,10 @@ trk_cons      cover            Cover, depth 12        300        4         PASS
 dbuf_cons     slots6           Bounded, depth 8       300        9         PASS
 ============  ===============  =====================  =========  ========  ======
 
+A second run with the final runner, at the same load, also passed all 34
+tasks and took 31 minutes. No task took more than 3 s longer than in the
+table.
+
 The work of every bounded, cover and k-induction task is fixed by its model
 and its depth. The PDR tasks search for as long as they need, but each is
 small and took seconds.
