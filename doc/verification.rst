@@ -124,31 +124,30 @@ tags are only compared for equality.
 3. Results
 ==========
 
-The results of ``make formal`` on two jobs are given in the following table.
-PDR and k-induction results hold for every cycle. The bounded proof holds
-for the stated number of cycles from reset.
+The unit proofs and their methods are given in the following table. PDR
+and k-induction results hold for every cycle. The bounded proofs hold for
+the stated number of cycles from reset. Run times and time limits are given
+in section 5.
 
-==================  ===================================  ==============  ====
-Task                Unit and size                        Method          s
-==================  ===================================  ==============  ====
-fifo/port3          rw_port_fifo, DEPTH 3                PDR             1
-fifo/port6          rw_port_fifo, DEPTH 6                PDR             5
-fifo/head4          rw_head_fifo, DEPTH 4                PDR             2
-fifo/head6          rw_head_fifo, DEPTH 6                PDR             6
-port_credit/depth4  rw_port_credit, DEPTH 4, FREE_W 1    PDR             1
-port_credit/        rw_port_credit, DEPTH 4, FREE_W 2    PDR             1
+==================  ===================================  ====================
+Task                Unit and size                        Method
+==================  ===================================  ====================
+fifo/port3          rw_port_fifo, DEPTH 3                PDR
+fifo/port6          rw_port_fifo, DEPTH 6                PDR
+fifo/head4          rw_head_fifo, DEPTH 4                PDR
+fifo/head6          rw_head_fifo, DEPTH 6                PDR
+port_credit/depth4  rw_port_credit, DEPTH 4, FREE_W 1    PDR
+port_credit/        rw_port_credit, DEPTH 4, FREE_W 2    PDR
 depth4_free2
-port_credit/        rw_port_credit, DEPTH 8, FREE_W 2    PDR             1
+port_credit/        rw_port_credit, DEPTH 8, FREE_W 2    PDR
 depth8_free2
-trk_bank/otrk       rw_trk_bank, BASE 0, 4 trackers      PDR             2
-trk_bank/itrk       rw_trk_bank, BASE 4, 4 + 1 + 1       PDR             2
-dbuf_alloc/slots6   rw_dbuf_alloc, 6 slots, 4 free       k-induction,    127
-                    ports                                depth 2
-vca/small           rw_vca, proof size set               Bounded,        84
-                                                         depth 16
-sf/sets4            rw_sf, proof size set                Bounded,        20
-                                                         depth 8
-==================  ===================================  ==============  ====
+trk_bank/otrk       rw_trk_bank, BASE 0, 4 trackers      PDR
+trk_bank/itrk       rw_trk_bank, BASE 4, 4 + 1 + 1       PDR
+dbuf_alloc/slots6   rw_dbuf_alloc, 6 slots, 4 free       k-induction, depth 2
+                    ports
+vca/small           rw_vca, proof size set               Bounded, depth 16
+sf/sets4            rw_sf, proof size set                Bounded, depth 8
+==================  ===================================  ====================
 
 The slot allocator closes by induction only with invariants that tie the
 model to the free map, the prefetched slots, the pending frees and the class
@@ -157,9 +156,11 @@ alone.
 
 The VC arbiter proof is bounded. PDR did not finish in five minutes, and
 k-induction fails because the model's queue counts and the snoop marks
-stored in the queues are not tied to the design. Depth 16 covers the deepest
-known bug below (step 14). Data headers are numbered modulo 32, so a mark
-that aliases after 32 data headers lies beyond this depth.
+stored in the queues are not tied to the design. Ties like those of section
+8.4 would not close it, because a_fill does not hold once a snoop's mark
+aliases (section 6). Depth 16 covers the deepest known bug below (step 14).
+A mark aliases only after 26 data headers have left, which lies beyond
+this depth.
 
 The filter proof is bounded at depth 8, which leaves four cycles of traffic
 after reset and the sweep. Each further step costs minutes, so the proof
@@ -210,15 +211,97 @@ B22   rw_trk_bank     Response-arrived flag cleared only by a    a_arr_flag     
 5. Running
 ==========
 
-``make formal`` runs every task and prints one line a task. An undecided
-proof, a tool error or a time-out is a failure. A task that fails on the
-current RTL is listed with its reason in the known-failures file of the
-formal folder, so it is reported as known and does not fail the target.
-Bug B21 is listed as a miss. The unit proofs take about four
-minutes. The engine row-class file took 446 s on two jobs before the load
-rule and the stale-timeout checks, and 1,185 s with them on a loaded
-machine (section 7.3). ``make formal-cal`` reports a listed miss in the
-same way.
+``make formal`` runs every task, FORMAL_JOBS at a time, and prints one line
+a task with its result and its elapsed time as sby reports it. A proof file
+runs alone with ``make formal FORMAL_PROOFS=<proof>``. An undecided proof,
+a tool error, a time-out or a missing result is a failure. A task that fails
+on the current RTL is listed with its reason in the known-failures file of
+the formal folder. It is then reported as known and does not fail the
+target, but only when it ended in a counterexample or undecided. Bug B21 is
+listed as a miss, and ``make formal-cal`` reports a listed miss in the same
+way. ``FORMAL_CAL`` limits the calibration to the bug IDs or proofs that it
+names.
+
+5.1 Time limits
+---------------
+
+Every task has a time limit, set by the ``timeout`` option of its proof
+file, either for the task by name or for the whole file. sby stops a task
+that reaches it, and ``make formal`` prints FAIL with the status TIMEOUT and
+the limit, and fails, even for a task listed as a known failure. A task
+without a limit is not run and fails. sby was once seen to report TIMEOUT
+and then not exit, so ``make formal`` also stops the sby run itself 60 s
+past its task's limit.
+The limits are given with the run times in section 5.2. Each is about two
+and a half times the longest time recorded for the task on a loaded
+machine, and at least 300 s, which leaves room for model building. The
+calibration reruns an unbounded proof as a bounded check with a limit of
+1,800 s, and a bug whose rerun reaches it counts as missed.
+
+``FORMAL_BUDGET`` bounds the whole run, by default 3,600 s. A task still
+running when the budget is spent is stopped, a task not yet started is not
+run, and both are reported as failures. CI runs ``make formal
+FORMAL_JOBS=$(nproc)`` in a run that must finish within 120 minutes on two
+cores, and its other stages took 54 minutes of the 68-minute two-core run
+given in the project README. The default budget keeps a slow formal stage within
+that limit, with a few minutes to spare.
+
+5.2 Run times
+-------------
+
+The results of ``make formal FORMAL_JOBS=2`` are given in the following
+table, with the limits set from them. The run was made on a machine of
+eight cores shared with other jobs, at a load average of 12 to 15, so the
+times are longer than on an idle machine and vary from run to run. Each
+time is the task's own elapsed time as sby reports it. All 34 tasks passed,
+and the whole run took 36 minutes, within the default budget.
+
+============  ===============  =====================  =========  ========  ======
+Proof         Task             Method                 Limit, s   Time, s   Result
+============  ===============  =====================  =========  ========  ======
+fifo          port3            PDR                    300        2         PASS
+fifo          port6            PDR                    300        13        PASS
+fifo          head4            PDR                    300        1         PASS
+fifo          head6            PDR                    300        7         PASS
+port_credit   depth4           PDR                    300        1         PASS
+port_credit   depth4_free2     PDR                    300        1         PASS
+port_credit   depth8_free2     PDR                    300        2         PASS
+trk_bank      otrk             PDR                    300        7         PASS
+trk_bank      itrk             PDR                    300        19        PASS
+dbuf_alloc    slots6           k-induction, depth 2   500        174       PASS
+vca           small            Bounded, depth 16      800        299       PASS
+sf            sets4            Bounded, depth 8       300        51        PASS
+pe_row        req              Bounded, depth 12      1,900      430       PASS
+pe_row        snp              Bounded, depth 12      1,600      262       PASS
+pe_row        rsp              Bounded, depth 12      1,100      231       PASS
+pe_row        evict            Bounded, depth 12      2,100      385       PASS
+pe_row        timeout          Bounded, depth 12      1,100      163       PASS
+pe_row        peerlost         Bounded, depth 12      900        227       PASS
+pe_row        req_known        Bounded, depth 12      1,300      435       PASS
+pe_row        snp_known        Bounded, depth 12      1,000      332       PASS
+pe_row        evict_known      Bounded, depth 12      2,400      586       PASS
+pe_row        req_cover        Cover, depth 12        300        51        PASS
+pe_row        snp_cover        Cover, depth 12        300        45        PASS
+pe_row        rsp_cover        Cover, depth 12        300        61        PASS
+pe_row        evict_cover      Cover, depth 12        300        49        PASS
+pe_row        timeout_cover    Cover, depth 12        300        80        PASS
+pe_row        peerlost_cover   Cover, depth 12        300        48        PASS
+sf_cons       sets4            Bounded, depth 10      700        259       PASS
+sf_cons       cover            Cover, depth 10        300        13        PASS
+vca_live      small            k-induction, depth 2   300        4         PASS
+trk_cons      otrk             PDR                    300        7         PASS
+trk_cons      itrk             PDR                    300        13        PASS
+trk_cons      cover            Cover, depth 12        300        4         PASS
+dbuf_cons     slots6           Bounded, depth 8       300        9         PASS
+============  ===============  =====================  =========  ========  ======
+
+A second run with the final runner, at the same load, also passed all 34
+tasks and took 31 minutes. No task took more than 3 s longer than in the
+table.
+
+The work of every bounded, cover and k-induction task is fixed by its model
+and its depth. The PDR tasks search for as long as they need, but each is
+small and took seconds.
 
 6. Open Items
 =============
@@ -226,7 +309,24 @@ same way.
 The following are not proved yet.
 
 * The snoop filter (rw_sf) beyond depth 8, with its RAMs as free memories.
-* An unbounded proof of the properties of rw_vca in section 2.
+* An unbounded proof of the properties of rw_vca in section 2. Not all of
+  them hold beyond the bounded depth, as described below.
+
+A snoop's mark is a data header number modulo 32. When 26 or more data
+headers leave while a snoop waits without a snoop credit, its mark can
+alias back into the window of queued data, and the arbiter then holds the
+snoop behind data headers pushed after it. rw_vca_prop counts the data
+headers ahead of each snoop exactly, so it takes the snoop as ready and
+a_fill fails. This was shown by hand in a testbench of rw_vca alone at the
+proof size, with both property modules bound and their assumptions met,
+where a_fill failed 41 cycles after reset. a_snp_starve counts the same
+flits as lost and is expected to fail as well, which was not run. The
+snoop is only delayed, never sent ahead of older data, and its delay stays
+within the bound of section 8.4. Neither a_live_head nor its invariants
+failed in that run. The bounded proof of section 3 (depth 16) cannot reach
+the case. A fix needs an RTL change, for example a bit in each queued snoop
+that is set once the data pops reach its mark. The case is not in the
+testbench suite.
 
 7. Engine Row Classes
 =====================
@@ -393,33 +493,30 @@ invalid row and of a valid row that is not defined for its event, and
 ``timeout_cover`` must also reach a stale timeout five cycles after its
 take, when its record would have left. All six cover twins pass.
 
-The results below are from the fifteen tasks of ``formal/pe_row.sby``, run
-with the sby command of ``make formal`` two at a time on a machine shared
-with other jobs, with the ten kinds of the load rule as the only assumption
-on the row. Each time is the task's own elapsed time as sby reports it. All
-fifteen passed, and the cover twins, at depth 12 as well, took between 77 s
-and 118 s. The SVA twins passed in the 101 reduced top-level runs (every
-test listed for the reduced set and every model case), and the engine bench
-passed the 22 tests that it had then. The full-size and three-socket sets
-were not run for this change.
+All fifteen tasks pass with the ten kinds of the load rule as the only
+assumption on the row, and their run times are given in section 5.2. The
+SVA twins passed in the 101 reduced top-level runs (every test listed for
+the reduced set and every model case), and the engine bench passed the 22
+tests that it had then. The full-size and three-socket sets were not run for
+this change.
 
-===========  ========================================  ======  =============
-Task         Events                                    Depth   Result, s
-===========  ========================================  ======  =============
-req          New fabric and link requests              12      PASS, 756
-snp          New fabric and link snoops, not BackInv   12      PASS, 608
-rsp          Fabric responses and data, link           12      PASS, 422
+===========  ========================================  ======
+Task         Events                                    Depth
+===========  ========================================  ======
+req          New fabric and link requests              12
+snp          New fabric and link snoops, not BackInv   12
+rsp          Fabric responses and data, link           12
              responses and data headers
-evict        BackInv from the peer, link requests      12      PASS, 831
+evict        BackInv from the peer, link requests      12
              whose SF_ALLOC takes a victim,
              SF_VICDONE rows
-timeout      Timeouts of both sides, current and       12      PASS, 426
+timeout      Timeouts of both sides, current and       12
              stale
-peerlost     Peer-lost events of both sides            12      PASS, 343
-req_known    As req, with a_ev_wr_known                12      PASS, 497
-snp_known    As snp, with a_ev_wr_known                12      PASS, 388
-evict_known  As evict, with a_ev_wr_known              12      PASS, 950
-===========  ========================================  ======  =============
+peerlost     Peer-lost events of both sides            12
+req_known    As req, with a_ev_wr_known                12
+snp_known    As snp, with a_ev_wr_known                12
+evict_known  As evict, with a_ev_wr_known              12
+===========  ========================================  ======
 
 7.4 Differences from the specification
 --------------------------------------
@@ -682,25 +779,88 @@ Response   0             Never left out when it can send
 Data       0             Never left out when it can send
 =========  ============  ==================================================
 
-8.4 Results
+8.4 VC arbiter induction
+------------------------
+
+The bounded-response proof of the VC arbiter is closed by k-induction at
+depth 2 (smtbmc with yices), so its work is fixed by the model and the
+depth. An earlier version was proved by
+ABC's PDR, whose run time on the same model ranged from under a minute to
+more than thirty minutes. a_live_head alone is not inductive, so it is
+strengthened by the invariants in the following table. Each is an
+assertion of rw_vca_live_prop, proved with a_live_head, and each runs as
+concurrent SVA in every testbench build as well. The bind connects the
+arbiter's queue counts, head valid bits, credit counters, starve count,
+data window and the head snoop's mark distance to the property module, so
+the invariants name design signals.
+
+==================  ========================================================
+Property            Check
+==================  ========================================================
+a_inv_count         Each queue count equals the model's and is at most
+                    OUT_Q, and the head is valid exactly when it is not zero
+a_inv_crd           Each credit counter equals the model's and is at most
+                    the capacity of its VC
+a_inv_wait_crd      A head with a nonzero wait is queued and holds a credit
+a_inv_dat_live      The data window (pushes less pops, modulo 32) equals the
+                    data queue count
+a_inv_req_wait      The request head's wait is at most the starve count,
+                    which is at most STARVE_LIMIT
+a_inv_snp_wait      The snoop head's wait plus its mark distance is at most
+                    OUT_Q, or OUT_Q + 1 once it has lost a flit while clear,
+                    after which the starve count is zero
+==================  ========================================================
+
+The argument is as follows. Credits of a VC fall only when its head leaves,
+so a head that has had one fair cycle holds a credit until it leaves. A
+ready request head is left out only when all four VCs are ready and the
+starve count is below STARVE_LIMIT, and that flit raises the count by one.
+The count is cleared by a flit that takes the request, or by one that finds
+it without a credit, and the second happens only before the head's first
+fair cycle. The wait therefore never passes the starve count, and at
+STARVE_LIMIT the request is offered.
+
+A snoop head is blocked while its mark distance is not zero and lies within
+the data window. A fair cycle for it holds a data credit, and data is never
+left out, so every blocked fair cycle takes one data header and lowers the
+distance by one. The distance starts within the data queue, so at most OUT_Q
+fair cycles are blocked. Once the head has had a fair cycle, data leaves
+only in cycles that are fair for it, so a clear snoop is offered in its next
+fair cycle unless all four VCs are ready and the request is starved. That
+flit clears the starve count, which stays zero until the snoop leaves, so
+the snoop loses one flit at most. A mark that has aliased is covered by the
+same count. Pushes of data alone can bring it back into the window after the
+lost flit, but only from a distance of OUT_Q or less, which the second bound
+of a_inv_snp_wait allows for.
+
+Peer loss needs no invariant of its own. Every queued VC is then offered
+and taken in every fair cycle, so no wait grows. Induction closes at depth
+2, and at depth 1 it fails on a_live_head of the data VC. Bugs C02 and C05
+of section 8.6 calibrate the proof.
+
+The invariants ran as SVA in the reduced top-level set (``make test-top
+TB_SETS=reduced``). 119 tests passed and the three listed known failures
+failed on checks of other units, so no invariant failed. The full-size and
+three-socket sets were not run with them.
+
+8.5 Results
 -----------
 
-The results of ``make formal FORMAL_PROOFS="sf_cons vca_live trk_cons
-dbuf_cons" FORMAL_JOBS=2`` are given in the following table. The run times
-were taken on a loaded machine, where the four proofs took eight minutes.
+The consistency and bounded-response proofs are given in the following
+table, and their run times in section 5.2.
 
-==================  ==========================  ==================  =====
-Task                Unit and size               Method              s
-==================  ==========================  ==================  =====
-sf_cons/sets4       rw_sf, proof size set       Bounded, depth 10   136
-vca_live/small      rw_vca, proof size set      PDR                 349
-trk_cons/otrk       rw_trk_bank, BASE 0, 4      PDR                 2
-trk_cons/itrk       rw_trk_bank, BASE 4,        PDR                 2
+==================  ==========================  ======================
+Task                Unit and size               Method
+==================  ==========================  ======================
+sf_cons/sets4       rw_sf, proof size set       Bounded, depth 10
+vca_live/small      rw_vca, proof size set      k-induction, depth 2
+trk_cons/otrk       rw_trk_bank, BASE 0, 4      PDR
+trk_cons/itrk       rw_trk_bank, BASE 4,        PDR
                     4 + 1 + 1
-trk_cons/cover      rw_trk_bank, BASE 0, 4      Cover, step 8       3
-sf_cons/cover       rw_sf, proof size set       Cover, step 6       9
-dbuf_cons/slots6    rw_dbuf_alloc, 6 slots      Bounded, depth 8    2
-==================  ==========================  ==================  =====
+trk_cons/cover      rw_trk_bank, BASE 0, 4      Cover, step 8
+sf_cons/cover       rw_sf, proof size set       Cover, step 6
+dbuf_cons/slots6    rw_dbuf_alloc, 6 slots      Bounded, depth 8
+==================  ==========================  ======================
 
 The two cover tasks show that the properties are not vacuous. The filter
 cover reads a written entry back through a hit on the watched way, and the
@@ -726,24 +886,33 @@ err_peer_loss, flow_rds, cor_sf_all_pinned, reset_mid and wb_cross_snoop)
 were run on their own and passed. The rest of the full and full_s3 sets was
 not run.
 
-8.5 Calibration
+8.6 Calibration
 ---------------
 
 Each proof was calibrated with one known bug by ``make formal-cal``, as in
-section 4. The bugs and the first failing step are listed in the following
-table. C01 and C02 repeat B12 and B10 against the new proofs.
+section 4, and the bounded-response proof with two. The bugs and the first
+failing step are listed in the following table. C01 and C02 repeat B12 and
+B10 against the new proofs. C02 and C05 were run against the proof by
+induction of section 8.4.
 
 ====  ==============  =========================================  ====================  ====
 ID    Unit            Fault                                      Caught by             Step
 ====  ==============  =========================================  ====================  ====
 C01   rw_sf           Write merged into a pending write of       a_cons_alloc_ent      7
                       another way
-C02   rw_vca          Request VC never marked starved            a_live_head           14
+C02   rw_vca          Request VC never marked starved            a_inv_req_wait        14
 C03   rw_trk_bank     Peer-lost sweep picks from the mirrored    a_offer_vld (design)  6
                       pending map
 C04   rw_dbuf_alloc   One-slot offers dropped after a cycle      a_cons_avail1         5
                       without allocation
+C05   rw_vca          Snoop held until the data pops wrap round  a_inv_snp_wait        8
+                      to its mark
 ====  ==============  =========================================  ====================  ====
+
+C02 and C05 are caught first by invariants of section 8.4. On a copy of the
+property module without the invariants, C02 fails a_live_head of the request
+VC at step 14 and C05 that of the snoop VC at step 15, so the bound itself
+sees both.
 
 C03 is caught by the tracker bank's own check before a_cons_pl_order
 fails, so the sweep order property has no bug of its own yet. B07 was also
