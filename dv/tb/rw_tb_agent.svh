@@ -17,10 +17,13 @@ class rw_tb_agent;
     longint   t_start;
   } txn_t;
 
+  // A CompAck to a bridge that was reset since its data came is still
+  // sent when due, and the fabric discards it (lost)
   typedef struct {
     longint   due;
     rw_addr_t addr;
     tb_msg_t  msg;
+    bit       lost;
   } ack_t;
 
   int sid;
@@ -96,7 +99,9 @@ class rw_tb_agent;
     while (acks.size() > 0 && acks[0].due <= ref_m.now) begin
       ack_t ack;
       ack = acks.pop_front();
-      sock.send(ack.msg);
+      if (!ack.lost) begin
+        sock.send(ack.msg);
+      end
       finish(ack.addr);
     end
 
@@ -220,11 +225,26 @@ class rw_tb_agent;
       entry.due          = ref_m.now + longint'(urand_range(0, ack_delay_max));
       entry.addr         = addr;
       entry.msg          = ack;
+      entry.lost         = 1'b0;
       acks.push_back(entry);
     end else begin
       sock.send(ack);
       finish(addr);
     end
+  endfunction
+
+  // Reset of a bridge alone: every CompAck still held for it answers data
+  // it sent before the reset
+  function int drop_acks(rw_node_t target);
+    int count;
+    count = 0;
+    foreach (acks[index]) begin
+      if (acks[index].msg.tgt == target && !acks[index].lost) begin
+        acks[index].lost = 1'b1;
+        count++;
+      end
+    end
+    return count;
   endfunction
 
   // ---------------------------------------------------------------------------

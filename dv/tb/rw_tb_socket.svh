@@ -189,20 +189,22 @@ class rw_tb_socket;
   // here. A request the bridge took and never answered gets an error
   // response of the fabric's own at once, and a snoop it took counts as
   // answered invalid without data. The home withdraws the bridge's requests and
-  // ends those it was serving. Answers still on their way to the bridge are
-  // dropped, and so are its broadcasts being combined. Messages the bridge
-  // sent before its reset are delivered at once, except its requests,
-  // which nothing would answer. Requests and snoops queued for the bridge
-  // wait for its new credits. With wait_link set, requests wait on until
-  // link_up, because the bridge cannot serve them before its link is up.
+  // ends those it was serving. Messages the bridge sent before its reset are
+  // delivered at once, except its requests, which nothing would answer.
+  // Every answer to them is dropped, whether queued for the bridge, in
+  // flight or still held by an agent, and so are its broadcasts being
+  // combined. Requests and snoops queued for the bridge wait for its new
+  // credits. With wait_link set, requests wait on until link_up, because
+  // the bridge cannot serve them before its link is up.
   function void restart_port(int port, bit wait_link);
     rw_node_t bridge_id;
     int       lost_req;
     int       lost_snp;
     int       closed;
     int       late;
-    bridge_id = node[port];
-    late      = flush_from(bridge_id);
+    bridge_id     = node[port];
+    late          = flush_from(bridge_id);
+    dropped[port] += drop_answers(bridge_id);
 
     lost_req  = 0;
     foreach (taken_req[port][key]) begin
@@ -285,6 +287,38 @@ class rw_tb_socket;
     parked[port] = 1'b0;
     $display("[%0d] s%0d fabric: link of bridge %0d up, %0d copies dropped, %0d answers dropped",
              ref_m.now, sid, bridge[port], count, dropped[port]);
+  endfunction
+
+  // Responses and data in flight to a bridge at the end of its reset, and
+  // CompAcks that agents hold for it, answer what it sent before the reset
+  function int drop_answers(rw_node_t bridge_id);
+    longint keys[$];
+    int     count;
+    count = 0;
+    foreach (agents[agent]) begin
+      count += agents[agent].drop_acks(bridge_id);
+    end
+    foreach (flight[due]) begin
+      keys.push_back(due);
+    end
+    foreach (keys[index]) begin
+      tb_msg_t keep[$];
+      foreach (flight[keys[index]][entry]) begin
+        tb_msg_t msg;
+        msg = flight[keys[index]][entry];
+        if (msg.tgt == bridge_id && (msg.ch == CH_RSP || msg.ch == CH_DAT)) begin
+          count++;
+        end else begin
+          keep.push_back(msg);
+        end
+      end
+      if (keep.size() == 0) begin
+        flight.delete(keys[index]);
+      end else begin
+        flight[keys[index]] = keep;
+      end
+    end
+    return count;
   endfunction
 
   function int flush_from(rw_node_t bridge_id);
