@@ -887,6 +887,24 @@ mode until its own reset, so both ends of a link are reset to resume
 traffic. Software should wait for the partner's STATUS.ALL_IDLE before it
 resets the partner.
 
+The bridge keeps none of its transactions through a reset, so the fabric
+settles them. A request or snoop that the bridge took and had not answered
+is ended by the fabric. Every response and data message addressed to the
+bridge that answers a message sent by the bridge before the end of its
+reset is discarded by the fabric. This holds for a message queued for the
+bridge, for one in flight and for one that an agent or home sends after
+the reset ends, such as the CompAck of data that the bridge sent in its
+last cycles before the reset. Requests and snoops that wait for the bridge
+are delivered after the reset with its new credits (section 3.1).
+
+The bridge cannot tell a late answer from a current one, which is why the
+fabric must discard them. A late CompAck or WrGo names a tracker that is
+free or already serves a new transaction under the same ID, and a data
+message is written into the slot that its ID names before its tracker is
+looked up. A response or data message that reaches a free tracker has no
+valid row in the shipped table, so it is dropped as section 7.1 gives and
+logged as a protocol error.
+
 9. Conflicts and Order
 ======================
 
