@@ -17,8 +17,8 @@ class rw_tb_agent;
     longint   t_start;
   } txn_t;
 
-  // A CompAck to a bridge that was reset since its data came is still
-  // sent when due, and the fabric discards it (lost)
+  // A CompAck held for a bridge whose reset has ended since is lost in the
+  // fabric, so the agent finishes when it is due without sending it
   typedef struct {
     longint   due;
     rw_addr_t addr;
