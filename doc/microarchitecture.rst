@@ -582,6 +582,12 @@ After peer loss, new fabric requests of a free line and new fabric snoops
 get the same completion without a log entry. A request of a held line waits
 for the lock, starts its transaction and then takes its peer-lost event.
 
+A fabric response or data message, or a link response or data header,
+whose ID is beyond the last tracker is executed as a row that is not valid.
+The engine reads the tracker at the ID cut to its width, which can be a
+live tracker, so such an event changes no tracker and leaves every
+response-arrived flag as it is.
+
 A free returns a tracker to state 0, so a link header that names a free
 tracker is keyed in state 0. The shipped table has no valid row for a link
 response or data code in state 0, so such a header is dropped as the event

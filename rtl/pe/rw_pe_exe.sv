@@ -118,8 +118,14 @@ module rw_pe_exe
   assign lnk_agent_err = ((tread_r.src == SRC_LNK_RSP) || (tread_r.src == SRC_LNK_DAT)) &&
                          (tread_r.evt.code == EV_A_F_ERR);
 
+  // A fabric or link answer whose ID is beyond the last tracker is read at
+  // a truncated ID, which can be a live tracker, so it changes nothing
+  logic no_trk;
+
+  assign no_trk = !tread_r.is_new && !tread_r.evt.trk_vld;
+
   assign row_undef =
-      lnk_agent_err ||
+      lnk_agent_err || no_trk ||
       (tbl_row.t_wait && !(own_holder && !kind_is_snoop(tread_r.kind))) ||
       (tbl_row.t_park && !(own_holder && (tread_r.kind != KIND_OTRK))) ||
       ((tbl_row.sf_op == SF_ALLOC) &&
@@ -729,7 +735,7 @@ module rw_pe_exe
     o_cmt.st_trk = hold_st ? ev.holder : ev.trk;
     o_cmt.st_state = row_ok ? nxt_state : ST_IDLE;
     o_cmt.st_frel = row_ok ? tent.frel : (err_cpl ? FREL_ON_ACK : FREL_NONE);
-    o_cmt.arr_clr = src_lnk;
+    o_cmt.arr_clr = src_lnk && ev.evt.trk_vld;
     o_cmt.trk_free = row_ok && !ev.is_new && tent.t_free;
     o_cmt.trk_ret = exec_vld_r && ev.is_new && !keep_trk;
 

@@ -272,7 +272,7 @@ module rw_pe_sel
       o_cand.trk  = evt.trk;
     end
     o_cand.evt.trk     = o_cand.trk;
-    o_cand.evt.trk_vld = !src_is_new(src);
+    o_cand.evt.trk_vld = !src_is_new(src) && evt.trk_vld;
   end
 
   // Nothing is taken while disabled, or while a fast release waits on the
