@@ -30,6 +30,13 @@ class rw_tb_home;
   bit allow_poison;
   int extra[rw_addr_t];
 
+  // Request credit toward a bridge is held while a snoop that the home sent
+  // it is unanswered (interface specification, section 3.1), with the
+  // snoops open at each bridge node and the credits so held back
+  bit hold_req_credit;
+  int snoops_open[int];
+  longint held_credits;
+
   int unsigned mem[rw_addr_t];
   rw_cst_e dir[rw_addr_t][int];
   tb_msg_t queue[rw_addr_t][$];
@@ -39,17 +46,30 @@ class rw_tb_home;
   int unsigned tid_next;
 
   function new(rw_tb_socket parent, rw_tb_ref model, int socket);
-    sock         = parent;
-    ref_m        = model;
-    sid          = socket;
-    latency      = 20;
-    snoop_all    = 1'b0;
-    allow_poison = 1'b0;
-    tid_next     = 1;
+    int hold;
+    sock            = parent;
+    ref_m           = model;
+    sid             = socket;
+    latency         = 20;
+    snoop_all       = 1'b0;
+    allow_poison    = 1'b0;
+    tid_next        = 1;
+    held_credits    = 0;
+    hold_req_credit = $value$plusargs("hold_req_credit=%d", hold) && (hold != 0);
   endfunction
 
   function bit idle();
     return (active.num() == 0) && (starts.num() == 0);
+  endfunction
+
+  // Asked once a cycle for each bridge port whose request credit is due
+  function bit req_credit_held(rw_node_t bridge_id);
+    if (!hold_req_credit || !snoops_open.exists(int'(bridge_id)) ||
+        snoops_open[int'(bridge_id)] == 0) begin
+      return 1'b0;
+    end
+    held_credits++;
+    return 1'b1;
   endfunction
 
   function rw_cst_e dir_state(rw_addr_t addr, int node);
@@ -251,6 +271,9 @@ class rw_tb_home;
       msg.req_node = t.req;
       msg.req_id   = t.req_id;
     end
+    if (sock.port_of(rw_node_t'(node)) >= 0) begin
+      snoops_open[node] = snoops_open.exists(node) ? snoops_open[node] + 1 : 1;
+    end
     sock.send(msg);
   endfunction
 
@@ -406,6 +429,12 @@ class rw_tb_home;
     addr = tid_line[msg.id];
     t    = active[addr];
     decode_data(msg, addr);
+
+    // A dirty SnpRsp is completed by the SnpRspData behind it
+    if ((msg.op == OP_SNP_RSP_DATA || (msg.op == OP_SNP_RSP && !msg.dirty)) &&
+        snoops_open.exists(int'(msg.src)) && snoops_open[int'(msg.src)] > 0) begin
+      snoops_open[int'(msg.src)]--;
+    end
     case (msg.op)
       OP_SNP_RSP, OP_SNP_RSP_DATA: begin
         if (t.pending == 0) begin
