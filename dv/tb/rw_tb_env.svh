@@ -698,6 +698,42 @@ class rw_tb_env;
     fabric.count_credits(fabric.port_of(bridge_node(b)), out);
   endfunction
 
+  // Link writebacks for the trace check: headers that the link layer takes
+  // from each bridge, and in the same cycle the ready it was given
+  function void writebacks_sent(tb_bout_t out[BRIDGES]);
+    for (int b = 0; b < BRIDGES; b++) begin
+      if (off[b] || link[b/2].down || !out[b].lnk_tx_hdr_vld || !link[b/2].hdr_rdy[b%2]) begin
+        continue;
+      end
+      for (int slot = 0; slot < LHDR_SLOTS; slot++) begin
+        if (out[b].lnk_tx_hdr.hdr[slot].vld) begin
+          trc[b].link_sent(out[b].lnk_tx_hdr.hdr[slot]);
+        end
+      end
+    end
+  endfunction
+
+  // WrGo and Stale received, and dirty WrData of a local writer. Fabric
+  // data carries no line, so it is read from the message whose beat 0 is
+  // being driven, which the socket keeps queued until beat 1.
+  function void writebacks_received(int b, tb_bin_t in);
+    rw_tb_socket fabric;
+    int          port;
+    if (in.lnk_rx_hdr_vld) begin
+      for (int slot = 0; slot < LHDR_SLOTS; slot++) begin
+        if (in.lnk_rx_hdr.hdr[slot].vld) begin
+          trc[b].link_received(in.lnk_rx_hdr.hdr[slot]);
+        end
+      end
+    end
+    fabric = sock[bridge_sock(b)];
+    port   = fabric.port_of(bridge_node(b));
+    if (in.fab_rx_dat_vld && in.fab_rx_dat.op == OP_WR_DATA && !in.fab_rx_dat.beat &&
+        in.fab_rx_dat.dirty && fabric.to_bridge[port][CH_DAT].size() > 0) begin
+      trc[b].local_wrdata(fabric.to_bridge[port][CH_DAT][0].addr);
+    end
+  endfunction
+
   // Time on the case timeline, which starts once the warm-up is done
   function bit timeline_at(longint at);
     return phase >= PH_RUN && ref_m.now - t0 >= at;
@@ -759,6 +795,9 @@ class rw_tb_env;
     end
 
     holds();
+    if (trace_on) begin
+      writebacks_sent(out);
+    end
     step_links(out, in);
     for (int s = 0; s < SOCKETS; s++) begin
       if (!sock_off(s)) begin
@@ -791,6 +830,7 @@ class rw_tb_env;
         if (in[b].fab_rx_snp_vld && trc[b].victim_pending(in[b].fab_rx_snp.addr)) begin
           victim_snoops[b]++;
         end
+        writebacks_received(b, in[b]);
       end
       // A reset of one bridge alone voids inclusion until both are reset
       if (now % 1024 == 0 && !cut[0] && !cut[1]) begin
@@ -871,6 +911,19 @@ class rw_tb_env;
                   "case finished at %0d, expected by %0d", ref_m.last_done_at - t0, cs.expect_done
                   ));
     end
+    for (int b = 0; b < BRIDGES; b++) begin
+      $display("s%0d peak trackers busy: outbound %0d, inbound %0d, snoop %0d/%0d", b,
+               trc[b].peak[KIND_OTRK], trc[b].peak[KIND_ITRK], trc[b].peak[KIND_SNP_OUT],
+               trc[b].peak[KIND_SNP_IN]);
+      $display("s%0d link WriteBacks checked %0d, late grants %0d", b, trc[b].wb_sent,
+               trc[b].wb_late_grants);
+    end
+    for (int s = 0; s < SOCKETS; s++) begin
+      if (sock[s].home.hold_req_credit) begin
+        $display("s%0d home held back %0d request credits for unanswered snoops", s,
+                 sock[s].home.held_credits);
+      end
+    end
     if (test != "case") begin
       return;
     end
@@ -943,9 +996,6 @@ class rw_tb_env;
       size[KIND_ITRK]    = N_ITRK;
       size[KIND_SNP_OUT] = N_SNP_OUT;
       size[KIND_SNP_IN]  = N_SNP_IN;
-      $display("s%0d peak trackers busy: outbound %0d, inbound %0d, snoop %0d/%0d", b,
-               trc[b].peak[KIND_OTRK], trc[b].peak[KIND_ITRK], trc[b].peak[KIND_SNP_OUT],
-               trc[b].peak[KIND_SNP_IN]);
       for (int kind = 0; kind < 2; kind++) begin
         if (cs.expect_full[s][kind] && trace_on && trc[b].peak[kind] < size[kind]) begin
           ref_m.error($sformatf(

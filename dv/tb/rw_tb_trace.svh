@@ -100,27 +100,41 @@ class rw_tb_trace;
   int err_records;
   rw_trc_t err_first;
 
+  // Link writebacks of the home-proxy side. A line may be written back on
+  // the link once for every dirty WrData that a local writer gave the
+  // bridge and every late CompData that an expired tracker took in H_DONE
+  // (protocol specification, sections 4.3 and 7.1). A writeback that crossed
+  // a snoop still holds its grant, as its data reached the bridge first.
+  // WrData is sent only for a WriteBack so granted that got WrGo.
+  int wb_grants[rw_addr_t];
+  int wb_open[rw_addr_t];
+  int wb_go[rw_addr_t];
+  int wb_sent;
+  int wb_late_grants;
+
   function new(rw_tb_ref model, int socket);
-    ref_m         = model;
-    sid           = socket;
-    allow_bad_row = 1'b0;
-    print         = 1'b0;
-    records       = 0;
-    seq_next      = 0;
-    seq_started   = 1'b0;
-    timeouts      = 0;
-    late_answers  = 0;
-    way_retries   = 0;
-    snoop_held    = 0;
-    qsc_step      = 0;
-    qsc_late      = 0;
-    probe_vld     = 1'b0;
-    probe         = '0;
-    probe_records = 0;
-    side_check    = 1'b0;
-    fault_records = 0;
-    err_records   = 0;
-    err_first     = '0;
+    ref_m          = model;
+    sid            = socket;
+    allow_bad_row  = 1'b0;
+    print          = 1'b0;
+    records        = 0;
+    seq_next       = 0;
+    seq_started    = 1'b0;
+    timeouts       = 0;
+    late_answers   = 0;
+    way_retries    = 0;
+    snoop_held     = 0;
+    qsc_step       = 0;
+    qsc_late       = 0;
+    probe_vld      = 1'b0;
+    probe          = '0;
+    probe_records  = 0;
+    side_check     = 1'b0;
+    fault_records  = 0;
+    err_records    = 0;
+    err_first      = '0;
+    wb_sent        = 0;
+    wb_late_grants = 0;
     if (!$value$plusargs("to_epoch=%d", to_epoch)) to_epoch = 'h1000;
     if (!$value$plusargs("to_limit=%d", to_limit)) to_limit = 'hF;
     if (!$value$plusargs("esc_limit=%d", esc_limit)) begin
@@ -497,6 +511,68 @@ class rw_tb_trace;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Link writebacks
+  // ---------------------------------------------------------------------------
+
+  // Dirty WrData from a local writer reaches the bridge
+  function void local_wrdata(rw_addr_t addr);
+    wb_grants[addr] = wb_grants.exists(addr) ? wb_grants[addr] + 1 : 1;
+  endfunction
+
+  // A timed-out tracker takes its late CompData, which it writes back
+  function void late_grant(rw_trc_t rec);
+    rw_ecode_e code;
+    rw_state_t st;
+    code = rw_ecode_e'(rec.tidx[ECODE_W-1:0]);
+    st   = rec.tidx[TIDX_W-1:ECODE_W];
+    if (code == EV_H_L_COMPDATA && st == H_DONE) begin
+      wb_grants[rec.addr] = wb_grants.exists(rec.addr) ? wb_grants[rec.addr] + 1 : 1;
+      wb_late_grants++;
+    end
+  endfunction
+
+  // A header taken by the link layer from this bridge
+  function void link_sent(rw_lhdr_t hdr);
+    if (hdr.op == OP_WRITE_BACK && hdr.vc == VC_REQ) begin
+      wb_sent++;
+      if (!wb_grants.exists(hdr.addr) || wb_grants[hdr.addr] == 0) begin
+        ref_m.error($sformatf(
+                    "s%0d link: WriteBack of line %h from tracker %0d, which the bridge was never granted",
+                    sid,
+                    hdr.addr,
+                    hdr.src_trk
+                    ));
+        return;
+      end
+      wb_grants[hdr.addr]--;
+      wb_open[hdr.addr] = wb_open.exists(hdr.addr) ? wb_open[hdr.addr] + 1 : 1;
+    end else if (hdr.op == OP_WR_DATA && hdr.vc == VC_DAT) begin
+      if (!wb_go.exists(hdr.addr) || wb_go[hdr.addr] == 0) begin
+        ref_m.error($sformatf(
+                    "s%0d link: WrData of line %h from tracker %0d without a granted WriteBack that got WrGo",
+                    sid,
+                    hdr.addr,
+                    hdr.src_trk
+                    ));
+        return;
+      end
+      wb_go[hdr.addr]--;
+    end
+  endfunction
+
+  // A header that the bridge receives from the link
+  function void link_received(rw_lhdr_t hdr);
+    if ((hdr.op != OP_WR_GO && hdr.op != OP_STALE) || hdr.vc != VC_RSP ||
+        !wb_open.exists(hdr.addr) || wb_open[hdr.addr] == 0) begin
+      return;
+    end
+    wb_open[hdr.addr]--;
+    if (hdr.op == OP_WR_GO) begin
+      wb_go[hdr.addr] = wb_go.exists(hdr.addr) ? wb_go[hdr.addr] + 1 : 1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Faulty peer
   // ---------------------------------------------------------------------------
 
@@ -654,6 +730,7 @@ class rw_tb_trace;
     if (rec.slot_free) free_slot(int'(rec.slot_freed), trk, 1'b0);
     if (rec.vslot_free) free_slot(int'(rec.vslot_freed), trk, 1'b1);
     check_timeout(rec);
+    late_grant(rec);
     last_at[trk] = ref_m.now;
     if (rec.tent.t_hold && rec.holder_vld) begin
       last_at[int'(rec.holder)] = ref_m.now;
