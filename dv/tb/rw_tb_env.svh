@@ -865,6 +865,9 @@ class rw_tb_env;
   endfunction
 
   function void dump_ports();
+    for (int s = 0; s < SOCKETS; s++) begin
+      sock[s].home.dump(8);
+    end
     for (int b = 0; b < BRIDGES; b++) begin
       rw_tb_socket fabric;
       rw_tb_link   side;

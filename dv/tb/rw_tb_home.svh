@@ -87,6 +87,28 @@ class rw_tb_home;
     return mem.exists(addr) ? mem[addr] : 0;
   endfunction
 
+  // Open transactions and snoops, for the watchdog
+  function void dump(int limit);
+    int shown;
+    shown = 0;
+    foreach (snoops_open[node]) begin
+      if (snoops_open[node] > 0) begin
+        $display("  s%0d home: %0d snoops open at node %0d", sid, snoops_open[node], node);
+      end
+    end
+    foreach (active[addr]) begin
+      string due;
+      due = $sformatf("%0d answers", active[addr].pending);
+      if (active[addr].wait_ack) due = {due, ", CompAck"};
+      if (active[addr].wait_data) due = {due, ", WrData"};
+      if (shown < limit) begin
+        $display("  s%0d home: %s from %0d line %h, due %s", sid, active[addr].op.name(),
+                 active[addr].req, addr, due);
+      end
+      shown++;
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Per-line serialization
   // ---------------------------------------------------------------------------
