@@ -64,8 +64,9 @@ class rw_tb_home;
 
   // Asked once a cycle for each bridge port whose request credit is due
   function bit req_credit_held(rw_node_t bridge_id);
-    if (!hold_req_credit || !snoops_open.exists(int'(bridge_id)) ||
-        snoops_open[int'(bridge_id)] == 0) begin
+    if (!hold_req_credit || !snoops_open.exists(
+            int'(bridge_id)
+        ) || snoops_open[int'(bridge_id)] == 0) begin
       return 1'b0;
     end
     held_credits++;
@@ -453,8 +454,9 @@ class rw_tb_home;
     decode_data(msg, addr);
 
     // A dirty SnpRsp is completed by the SnpRspData behind it
-    if ((msg.op == OP_SNP_RSP_DATA || (msg.op == OP_SNP_RSP && !msg.dirty)) &&
-        snoops_open.exists(int'(msg.src)) && snoops_open[int'(msg.src)] > 0) begin
+    if ((msg.op == OP_SNP_RSP_DATA || (msg.op == OP_SNP_RSP && !msg.dirty)) && snoops_open.exists(
+            int'(msg.src)
+        ) && snoops_open[int'(msg.src)] > 0) begin
       snoops_open[int'(msg.src)]--;
     end
     case (msg.op)

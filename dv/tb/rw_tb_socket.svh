@@ -746,7 +746,9 @@ class rw_tb_socket;
       if (tb_crd_pend[port][ch] > 0 && !held[ch] && starve_left[port][ch] == 0 &&
           !in_reset[port] && hold_left == 0 &&
           !(ch == int'(CH_REQ) && req_hold_left[port] > 0) &&
-          !(ch == int'(CH_REQ) && home.req_credit_held(node[port]))) begin
+          !(ch == int'(CH_REQ) && home.req_credit_held(
+              node[port]
+          ))) begin
         in.fab_tx_crd[ch] = 1'b1;
         tb_crd_pend[port][ch]--;
         tb_crd_avail[port][ch]++;

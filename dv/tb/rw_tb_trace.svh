@@ -562,8 +562,9 @@ class rw_tb_trace;
 
   // A header that the bridge receives from the link
   function void link_received(rw_lhdr_t hdr);
-    if ((hdr.op != OP_WR_GO && hdr.op != OP_STALE) || hdr.vc != VC_RSP ||
-        !wb_open.exists(hdr.addr) || wb_open[hdr.addr] == 0) begin
+    if ((hdr.op != OP_WR_GO && hdr.op != OP_STALE) || hdr.vc != VC_RSP || !wb_open.exists(
+            hdr.addr
+        ) || wb_open[hdr.addr] == 0) begin
       return;
     end
     wb_open[hdr.addr]--;
