@@ -61,8 +61,9 @@ class rw_tb_case;
 
   // A header that the faulty peer sends to one bridge. A response or data
   // header names a free tracker of the given kind, or with active set the
-  // active tracker of that kind that holds the line. A new request or snoop
-  // (fresh set) carries any opcode on its VC.
+  // active tracker of that kind that holds the line, or with raw set the
+  // link tracker number trk as written. A new request or snoop (fresh set)
+  // carries any opcode on its VC.
   typedef struct {
     longint   at;
     int       bridge;
@@ -71,6 +72,8 @@ class rw_tb_case;
     rw_addr_t addr;
     bit       active;
     bit       fresh;
+    bit       raw;
+    int       trk;
     rw_vc_e   vc;
   } fault_t;
 
@@ -224,13 +227,19 @@ class rw_tb_case;
     return 1'b1;
   endfunction
 
-  // Free tracker (out), active tracker holding the line (out_active), or a
-  // new request or snoop (req, snp)
+  // Free tracker (out), active tracker holding the line (out_active), link
+  // tracker number as sent (t200), or a new request or snoop (req, snp)
   static function bit fault_kind(string word, ref fault_t entry);
     string base;
     entry.active = 1'b0;
     entry.fresh  = 1'b0;
+    entry.raw    = 1'b0;
+    entry.trk    = -1;
     entry.vc     = VC_RSP;
+    if (field(word, "t", 2 ** LTRK_W, entry.trk)) begin
+      entry.raw = 1'b1;
+      return 1'b1;
+    end
     case (word)
       "req": begin
         entry.fresh = 1'b1;

@@ -73,6 +73,11 @@ class rw_tb_env;
   int state_next;
   int fault_next;
   int stream_next;
+
+  // Headers of the faulty peer sent to a link tracker number beyond the
+  // last tracker, with the line of the first, by bridge
+  int raw_sent[BRIDGES];
+  rw_addr_t raw_first[BRIDGES];
   bit finished;
   bit failed_stall;
 
@@ -164,6 +169,8 @@ class rw_tb_env;
     state_next   = 0;
     fault_next   = 0;
     stream_next  = 0;
+    raw_sent     = '{default: 0};
+    raw_first    = '{default: '0};
     finished     = 1'b0;
     failed_stall = 1'b0;
     hold_finish  = 1'b0;
@@ -431,6 +438,9 @@ class rw_tb_env;
     if (fault.active) begin
       return send_to_active(fault);
     end
+    if (fault.raw) begin
+      return send_raw(fault);
+    end
     for (int index = size[kind] - 1; index >= 0 && trk < 0; index--) begin
       int id;
       id = base[kind] + index;
@@ -550,6 +560,76 @@ class rw_tb_env;
     for (int each = 0; each < BRIDGES; each++) begin
       trc[each].side_check = 1'b1;
     end
+    trc[b].allow_bad_row = 1'b1;
+    link[b/2].inject(b % 2, ref_m.now, hdr);
+    return 1'b1;
+  endfunction
+
+  // A response or data header to a link tracker number beyond the last
+  // tracker. The number cut to TRK_IDX_W bits must name a tracker that is
+  // active on the header's line, or no tracker at all, so that the case
+  // tests what it claims. Data goes to a slot of that tracker that link data
+  // has not yet reached, or else to such a slot of any outbound tracker, and
+  // the tracker's own data overwrites it later. The row is executed as not
+  // valid, so the trace allows those rows from then on.
+  function bit send_raw(rw_tb_case::fault_t fault);
+    int       b;
+    int       named;
+    int       slot;
+    rw_lhdr_t hdr;
+    b     = fault.bridge;
+    named = fault.trk % (2 ** TRK_IDX_W);
+    slot  = -1;
+    if (fault.trk < N_TRK) begin
+      ref_m.error($sformatf("s%0d: link tracker %0d of the faulty peer is not beyond the last", b,
+                            fault.trk));
+      return 1'b1;
+    end
+    if (named < N_TRK && (!trc[b].trk_active.exists(
+            named
+        ) || !trc[b].trk_addr.exists(
+            named
+        ) || trc[b].trk_addr[named] != fault.addr)) begin
+      ref_m.error($sformatf("s%0d: link tracker %0d cuts to tracker %0d, not active on line %h", b,
+                            fault.trk, named, fault.addr));
+      return 1'b1;
+    end
+    if (fault.op >= OP_COMP_DATA) begin
+      if (link[b/2].pipe[(b%2 == 0) ? 1 : 0].size() > 0 || !link[b/2].idle_toward(b % 2)) begin
+        return 1'b0;
+      end
+      foreach (trc[b].slot_trk[index]) begin
+        if (slot < 0 && !trc[b].sunk.exists(index) &&
+            trk_kind(rw_trk_t'(trc[b].slot_trk[index])) == KIND_OTRK) begin
+          slot = index;
+        end
+      end
+      foreach (trc[b].slot_trk[index]) begin
+        if (!trc[b].sunk.exists(index) && trc[b].slot_trk[index] == named) begin
+          slot = index;
+        end
+      end
+      if (slot < 0) begin
+        ref_m.error($sformatf("s%0d: no slot waits for link data to take the faulty peer's data", b
+                    ));
+        return 1'b1;
+      end
+    end
+
+    hdr         = '0;
+    hdr.vld     = 1'b1;
+    hdr.vc      = (fault.op >= OP_COMP_DATA) ? VC_DAT : VC_RSP;
+    hdr.op      = fault.op;
+    hdr.addr    = fault.addr;
+    hdr.dst_trk = LTRK_W'(fault.trk);
+    hdr.slot    = (slot < 0) ? '1 : LSLOT_W'(slot);
+    hdr.cst     = CST_I;
+    $display("[%0d] s%0d link: the peer sends %s to link tracker %0d, cut to %0d, slot %0d",
+             ref_m.now, b, fault.op.name(), fault.trk, named, slot);
+    if (raw_sent[b] == 0) begin
+      raw_first[b] = fault.addr;
+    end
+    raw_sent[b]++;
     trc[b].allow_bad_row = 1'b1;
     link[b/2].inject(b % 2, ref_m.now, hdr);
     return 1'b1;
@@ -977,6 +1057,31 @@ class rw_tb_env;
                     "s%0d: %0d headers from the faulty peer raised no transition",
                     b,
                     trc[b].faults_open()
+                    ));
+      end
+    end
+
+    // Each header to a tracker number beyond the last logs one protocol
+    // error with code 15, the first of them on its own line. Cases that send
+    // them send no other header that logs.
+    for (int b = 0; b < BRIDGES; b++) begin
+      rw_trc_t first;
+      if (raw_sent[b] == 0) begin
+        continue;
+      end
+      first = trc[b].err_first;
+      $display("s%0d headers beyond the last tracker: %0d sent, %0d records that logged", b,
+               raw_sent[b], trc[b].err_records);
+      if (!trace_on || trc[b].err_records != raw_sent[b] || !first.bad_row ||
+          first.addr != raw_first[b]) begin
+        ref_m.error($sformatf(
+                    "s%0d: %0d records logged for %0d headers beyond the last tracker, first on line %h%s, expected one each, the first on line %h with a row not valid",
+                    b,
+                    trc[b].err_records,
+                    raw_sent[b],
+                    first.addr,
+                    first.bad_row ? "" : " with a valid row",
+                    raw_first[b]
                     ));
       end
     end
