@@ -6,12 +6,13 @@
 PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 4
 PNR_STEP  ?= finish
+TCLSH     ?= tclsh
 
 # Units in the order that make pnr-units lays them out, smallest first
 PNR_UNITS ?= rw_csr rw_otrk rw_itrk rw_sf rw_vca rw_lnk_if rw_cfl rw_dbuf \
              rw_fab_if rw_pe
 
-.PHONY: pnr pnr-unit pnr-units pnr-summary
+.PHONY: pnr pnr-unit pnr-units pnr-summary pnr-budget
 
 # -----------------------------------------------------------------------------
 # Flow call
@@ -58,10 +59,17 @@ endef
 # Targets
 # -----------------------------------------------------------------------------
 
-pnr:
+# A unit run times each port against its own share of the path to the next
+# unit, so no layout runs unless the two shares of every such path fit in
+# the cycle
+pnr-budget:
+	@command -v $(TCLSH) > /dev/null || { echo "pnr-budget: $(TCLSH) not found"; exit 1; }
+	@$(TCLSH) syn/rw_budget_check.tcl $(CURDIR)
+
+pnr: pnr-budget
 	$(call pnr_run,rw_ccb)
 
-pnr-unit:
+pnr-unit: pnr-budget
 	@test -n "$(UNIT)" || { echo "pnr-unit: give UNIT=<module>"; exit 1; }
 	$(call pnr_run,$(UNIT))
 
@@ -73,7 +81,7 @@ pnr-unit:
 # sign-off summary has finished and is not run again, so a second call
 # resumes with the next unit, and a unit that stopped midway resumes after
 # its last finished step. A unit that fails does not stop the others.
-pnr-units:
+pnr-units: pnr-budget
 	@failed=; \
 	for unit in $(PNR_UNITS); do \
 	  if [ -s $(PNR_BUILD)/$$unit/summary.txt ]; then \
@@ -117,7 +125,7 @@ pnr_row = awk -v unit=$(1) ' \
     exit result != "pass" }' \
   $(PNR_BUILD)/$(1)/summary.txt $(PNR_BUILD)/$(1)/time.txt
 
-pnr-summary:
+pnr-summary: pnr-budget
 	@bad=0; \
 	echo "Layout per unit, ASAP7, reduced size (slack in ps, time in h, memory in GB)"; \
 	printf "%-10s %7s %5s %5s %7s %6s %9s %9s %9s %9s %6s %6s  %s\n" unit nets unrtd drc \

@@ -3,7 +3,8 @@
 # Clock and port constraints at 533 MHz
 # =============================================================================
 
-set clk_period 1876
+set clk_period        1876
+set setup_uncertainty   50
 
 # -----------------------------------------------------------------------------
 # Clock
@@ -13,15 +14,13 @@ create_clock -name core_clk -period $clk_period [get_ports i_clk]
 
 # Jitter moves the next edge only, so hold keeps a smaller margin for the
 # skew that extraction does not show
-set_clock_uncertainty -setup 50 [get_clocks core_clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clk]
 set_clock_uncertainty -hold  20 [get_clocks core_clk]
 
 # -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------
 
-# The link layer, the fabric and APB each take about 30 % of the cycle
-# outside the block. Unit runs use the same budget on unit ports.
 set in_ports [delete_from_list [all_inputs] [get_ports i_clk]]
 
 # The flops on the far side of a port hang on the same clock tree, so port
@@ -31,13 +30,47 @@ set in_ports [delete_from_list [all_inputs] [get_ports i_clk]]
 # thousands of buffers. Before clock tree synthesis both are the same.
 set clk_ref [lindex [all_registers -edge_triggered -clock_pins] 0]
 
-set_input_delay  -max 560 -clock core_clk -reference_pin $clk_ref $in_ports
-set_input_delay  -min  40 -clock core_clk -reference_pin $clk_ref $in_ports
-set_output_delay -max 560 -clock core_clk -reference_pin $clk_ref [all_outputs]
-set_output_delay -min  40 -clock core_clk -reference_pin $clk_ref [all_outputs]
+# Maximum delays. The link layer, the fabric and APB each take about 30 % of
+# the cycle outside the block. A unit alone leaves each port the cycle less
+# its own share from the budget file, so that the unit on the far side of
+# the port keeps the rest.
+set external_delay 560
+set cycle          [expr {$clk_period - $setup_uncertainty}]
+set design         [lindex [split [current_design] "\$"] 0]
 
-# Port paths are reported apart from register paths, because a unit run
-# only guesses the budget of its ports
+if {$design eq "rw_ccb"} {
+  set_input_delay  -max $external_delay -clock core_clk -reference_pin $clk_ref $in_ports
+  set_output_delay -max $external_delay -clock core_clk -reference_pin $clk_ref [all_outputs]
+} else {
+  source [file join $::env(PROJECT_ROOT) syn rw_budget.tcl]
+  set by_delay [dict create]
+  foreach port [concat $in_ports [all_outputs]] {
+    set name [regsub {\[[0-9]+\]$} [get_name $port] ""]
+    set share [rw_port_share $design $name]
+    if {$share eq "block"} {
+      set delay $external_delay
+    } elseif {[string is integer -strict $share] && $share > 0 && $share <= $cycle} {
+      set delay [expr {$cycle - $share}]
+    } else {
+      error "rw_ccb.sdc: $design $name has no usable share ('$share')"
+    }
+    dict lappend by_delay [list [get_property $port direction] $delay] $port
+  }
+  dict for {key ports} $by_delay {
+    lassign $key direction delay
+    if {$direction eq "input"} {
+      set_input_delay -max $delay -clock core_clk -reference_pin $clk_ref $ports
+    } else {
+      set_output_delay -max $delay -clock core_clk -reference_pin $clk_ref $ports
+    }
+  }
+}
+
+# Minimum delays hold for every port alike
+set_input_delay  -min 40 -clock core_clk -reference_pin $clk_ref $in_ports
+set_output_delay -min 40 -clock core_clk -reference_pin $clk_ref [all_outputs]
+
+# Port paths are reported apart from register paths
 group_path -name ports -from $in_ports
 group_path -name ports -to [all_outputs]
 

@@ -43,11 +43,13 @@ read_sdc $::env(RW_SDC)
 
 # Leaf cells are counted under the top-level instance that holds them. Cells
 # of the top module itself are counted as glue. Macros are listed apart.
-set unit_of [dict create]
+set unit_of     [dict create]
+set unit_module [dict create]
 foreach inst [get_cells *] {
   if {[get_property $inst is_hierarchical]} {
     set module [lindex [split [get_property $inst ref_name] "\$"] 0]
     dict set unit_of [get_full_name $inst] $module
+    dict set unit_module $module [get_property $inst ref_name]
   }
 }
 
@@ -197,6 +199,56 @@ report_checks -path_delay min -sort_by_slack -group_path_count $n_paths \
   -endpoint_path_count 1 -digits 1 > $out_dir/hold.rpt
 
 # -----------------------------------------------------------------------------
+# Units under their port shares
+# -----------------------------------------------------------------------------
+
+# Each unit module of the netlist is linked alone and timed under the unit
+# constraints, as its layout will be. Linking replaces the block, so this
+# comes after every block figure. The worst path of each unit port goes to
+# unit_ports.rpt.
+proc port_name {object} {
+  return [regsub {\[[0-9]+\]$} [get_full_name $object] ""]
+}
+
+set unit_worst [dict create]
+if {$top eq "rw_ccb"} {
+  set rpt [open $out_dir/unit_ports.rpt w]
+  puts $rpt "Worst setup slack of each unit port under its share (ps)"
+  foreach unit [lsort [dict keys $unit_module]] {
+    read_verilog $::env(RW_NETLIST)
+    link_design [dict get $unit_module $unit]
+    read_sdc $::env(RW_SDC)
+    set found [find_timing_paths -path_delay max -path_group ports -sort_by_slack]
+    if {[llength $found] == 0} {
+      puts "sta: no port path found in $unit"
+      exit 1
+    }
+    set path_end [lindex $found 0]
+    dict set unit_worst $unit [list [get_property $path_end slack] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+
+    set ports [dict create]
+    foreach {side objects} [list -from [all_inputs] -to [all_outputs]] {
+      foreach path_end [find_timing_paths -path_delay max $side $objects -sort_by_slack \
+                          -group_path_count 100000 -endpoint_path_count 1 \
+                          -unique_paths_to_endpoint] {
+        set port [port_name [get_property $path_end \
+                               [expr {$side eq "-from" ? "startpoint" : "endpoint"}]]]
+        set slack [get_property $path_end slack]
+        if {![dict exists $ports $port] || $slack < [dict get $ports $port]} {
+          dict set ports $port $slack
+        }
+      }
+    }
+    foreach {port slack} [lsort -stride 2 -index 1 -real $ports] {
+      puts $rpt [format "  %-12s %-20s %9.1f" $unit $port $slack]
+    }
+  }
+  close $rpt
+}
+
+# -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
 
@@ -269,6 +321,14 @@ puts $fh "Worst $n_paths paths, one per bus pair (slack ps, startpoint, endpoint
 foreach path $worst {
   lassign $path slack start end
   puts $fh [format "  %8.1f  %s -> %s" $slack $start $end]
+}
+if {$top eq "rw_ccb"} {
+  puts $fh ""
+  puts $fh "Port paths of each unit under its shares (slack ps, worst path)"
+  dict for {unit found} $unit_worst {
+    lassign $found slack start end
+    puts $fh [format "  %-12s %9.1f  %s -> %s" $unit $slack $start $end]
+  }
 }
 close $fh
 
