@@ -100,23 +100,97 @@ insertion delay of the tree as a hold requirement, about 120 ps in rw_csr and
 150 ps in rw_vca, and the flow stopped in clock-tree synthesis at the
 resizer's limit of hold buffers.
 
-==============  ========  ========  =====================================
-Ports           Maximum   Minimum   Reason
-==============  ========  ========  =====================================
-All inputs      560 ps    40 ps     About 30 % of the cycle outside
-All outputs     560 ps    40 ps     About 30 % of the cycle outside
-==============  ========  ========  =====================================
+======================  ==================  ========  =================================
+Ports                   Maximum             Minimum   Reason
+======================  ==================  ========  =================================
+Block inputs            560 ps              40 ps     About 30 % of the cycle outside
+Block outputs           560 ps              40 ps     About 30 % of the cycle outside
+Unit ports, unit runs   1,826 ps less the   40 ps     The unit on the far side keeps
+                        port's own share              the rest (section 3.1)
+======================  ==================  ========  =================================
 
-Unit runs apply the same budget to the unit's own ports. Port paths are
-reported in a path group of their own, apart from register paths. Two unit
-runs each allow their own side of a joined port path 1,266 ps, so the two
-sides together are checked only by ``make synth``, which times the whole
-block before placement. No layout times a path across two units.
+A unit run keeps the block budget on the unit's ports that are ports of the
+block (the fabric ports of rw_fab_if, the link ports of rw_lnk_if, APB,
+``o_irq`` and ``i_lnk_up`` of rw_csr, and reset). Port paths are reported in
+a path group of their own, apart from register paths.
 
 The only exception is a false path from ``i_rst_n``. It applies only to the
 netlist check of ``make synth``, because reset reaches thousands of flops
 unbuffered before placement. Layout builds the reset tree and times reset
 like any other input.
+
+3.1 Port Shares of the Units
+----------------------------
+
+A path between two units has one cycle less the setup uncertainty
+(1,826 ps). It is split into a share for the driving port and a share for the
+receiving port, and each unit run sets the maximum delay of its port to
+1,826 ps less the port's own share. The two shares of every pair add up to at
+most 1,800 ps, and the remaining 26 ps are kept for the wire between the two
+units. Two units that pass their own runs therefore also meet the path
+between them, apart from that wire and the skew between their clock trees.
+A path through a third unit in the same cycle (an input that reaches an
+output without a flop) is met as well, because the run of the middle unit
+times it against the delays of both of its ports.
+
+The shares are held in ``syn/rw_budget.tcl``, which the constraint file
+reads for every top other than rw_ccb. They were drawn from the reduced top
+(``make synth-unit UNIT=rw_ccb RW_SIZE=reduced``) by the following rules.
+
+* An output takes its slow-corner arrival before placement plus 150 ps for
+  placement, rounded up to 10 ps. Where an input reaches the output in the
+  same cycle, the arrival counts from the share of the unit driving that
+  input.
+* An input takes 1,800 ps less the largest share among its drivers, so the
+  receiving unit keeps all that is left.
+* The filter read address of rw_pe (``o_sf_rd_addr``) keeps a margin of
+  10 ps instead of 150 ps. Behind its port the filter needs 1,029 ps before
+  placement, most of it on one unbuffered address net to 16 macro pins,
+  which placement buffers.
+* The tracker kind register of the top level takes 300 ps on both sides.
+
+The shares of each unit are given in the following table. The first two
+columns give the share of most of the unit's ports, and the file lists the
+others by name. The last column is the worst port path of each unit alone,
+timed under its shares before placement from the same netlist, which
+``make synth`` reports for the full size (section 6).
+
+==========  ===========  ===========  =============  ==============  ===========================
+Unit        Most         Most         Smallest       Largest         Worst port path before
+            outputs      inputs       input share    output share    placement, reduced size
+==========  ===========  ===========  =============  ==============  ===========================
+rw_pe       280 ps       1,540 ps     630 ps         1,280 ps        +7.4 ps
+rw_fab_if   280 ps       680 ps       250 ps         1,010 ps        +4.8 ps
+rw_dbuf     250 ps       1,550 ps     520 ps         1,550 ps        +145.6 ps
+rw_cfl      250 ps       1,550 ps     680 ps         470 ps          +72.3 ps
+rw_lnk_if   250 ps       680 ps       400 ps         1,210 ps        +137.3 ps
+rw_vca      280 ps       1,550 ps     590 ps         690 ps          +137.2 ps
+rw_sf       820 ps       1,520 ps     670 ps         1,170 ps        -158.5 ps
+rw_itrk     260 ps       1,520 ps     570 ps         440 ps          +149.7 ps
+rw_otrk     260 ps       1,520 ps     570 ps         440 ps          +149.9 ps
+rw_csr      260 ps       1,360 ps     720 ps         1,040 ps        +150.7 ps
+==========  ===========  ===========  =============  ==============  ===========================
+
+The tightest paths run through three units in one cycle. The almost-full
+flags of rw_vca and rw_fab_if reach the filter address through the select
+stage of rw_pe (+7.4 ps in rw_pe and -158.5 ps in rw_sf before placement),
+and a data buffer read request of rw_fab_if returns as a grant from rw_dbuf
+in the same cycle (+4.8 ps at ``i_dbr_gnt`` of rw_fab_if). Before placement
+the whole block meets the first of these paths by 46.5 ps, so no split
+leaves both rw_pe and rw_sf their margin, and rw_sf relies on the buffering
+of its address net.
+
+``make pnr-budget`` checks the split and fails with the paths that do not
+fit. It reads the port connections of rw_ccb, traces every unit input back
+through the top-level glue to the unit outputs, block ports and glue
+registers that drive it, and checks that the two shares of each pair add up
+to no more than the period less the setup uncertainty, both taken from the
+constraint file. It also fails when a unit port has no share, when a port
+of the block has a share other than the block budget or the reverse, and
+when a port of a unit module is not connected in rw_ccb. ``make pnr``,
+``make pnr-unit``, ``make pnr-units`` and ``make pnr-summary`` run it first.
+A layout made before a change of the shares has to be laid out again, or
+timed again with ``make pnr-retime`` (section 4).
 
 4. Sign-off Report
 ==================
@@ -139,6 +213,16 @@ Design area and utilization    Reported
 Clock gates and gated pins     Reported
 Macros                         Reported
 =============================  ========================================
+
+``make pnr-retime UNIT=<name>`` signs off a finished layout again under the
+current constraints without running the flow. It copies the routed
+database, the parasitics, the router log, the DRC report and the final
+report of the layout (from ``PNR_FROM``, by default the unit's own work
+folder) into ``build/pnr/<name>_retime`` and runs the same report with the
+project's constraint file in place of the one the flow wrote. Placement,
+clock tree and routing stay as they were built under the earlier
+constraints, so a pass shows that the layout meets the new ones as it
+stands, and a failure does not show what a new layout would reach.
 
 5. Gate-level Checks
 ====================
@@ -205,14 +289,15 @@ The same run reports -167.1 ps on the worst register path, from the lookup
 entry register of rw_pe to the address of a filter macro. At the reduced
 size each filter way is two fakeram7_128x64 macros, so one unbuffered
 address net drives 16 macro pins, against 8 at full size, and that net alone
-takes 531 ps before placement. Placement buffers such a net. A unit layout
-splits the path at the port of rw_sf and times each part against the port
-budget of section 3, so the whole path is timed only by ``make pnr``.
+takes 531 ps before placement. Placement buffers such a net. The unit
+layouts split the path at the ports of rw_pe and rw_sf and time each part
+against its share (section 3.1).
 
 Six units have been laid out at the reduced size with ``make pnr-unit
 UNIT=<name>``, on a machine shared with other builds, which lengthened
-every run. rw_vca and rw_lnk_if were laid out with the constraints of
-section 3 (4 threads), and rw_sf with the same constraints on 3 threads,
+every run. rw_vca and rw_lnk_if were laid out with the port delays of
+section 3 as they stood before the shares of section 3.1, 560 ps on every
+unit port (4 threads), and rw_sf with the same constraints on 3 threads,
 from the revision before its write buffer stopped keeping a flopped copy
 of every forwarded way. rw_itrk was laid out with the same constraints on
 2 threads, from the revision before the peer-lost sweep of its tracker
@@ -223,8 +308,9 @@ earlier, with the port delays counted from a virtual clock that arrived
 changed since in a way that touches these units' logic, except that the
 load rule of the table was added to rw_csr later and that the peer-lost
 sweep change touches rw_otrk as it does rw_itrk. All six pass every
-sign-off check. Their figures, as printed by the sign-off report and the
-flow's time log, are given in the following table.
+sign-off check under those constraints and have not been timed under the
+shares. Their figures, as printed by the sign-off report and the flow's
+time log, are given in the following table.
 
 =====================================  ============  ============  ============  ============  ============  ============
 Figure                                 rw_csr        rw_otrk       rw_vca        rw_lnk_if     rw_sf         rw_itrk

@@ -12,7 +12,7 @@ TCLSH     ?= tclsh
 PNR_UNITS ?= rw_csr rw_otrk rw_itrk rw_sf rw_vca rw_lnk_if rw_cfl rw_dbuf \
              rw_fab_if rw_pe
 
-.PHONY: pnr pnr-unit pnr-units pnr-summary pnr-budget
+.PHONY: pnr pnr-unit pnr-units pnr-summary pnr-budget pnr-retime
 
 # -----------------------------------------------------------------------------
 # Flow call
@@ -72,6 +72,41 @@ pnr: pnr-budget
 pnr-unit: pnr-budget
 	@test -n "$(UNIT)" || { echo "pnr-unit: give UNIT=<module>"; exit 1; }
 	$(call pnr_run,$(UNIT))
+
+# -----------------------------------------------------------------------------
+# Timing a finished layout again
+# -----------------------------------------------------------------------------
+
+# The final database, parasitics and logs of a finished layout (PNR_FROM, by
+# default the unit's own work folder) are copied into <unit>_retime and
+# signed off again under the current constraints, without running the flow
+PNR_FROM ?= $(PNR_BUILD)/$(UNIT)
+
+pnr_files := results/6_final.odb results/6_final.spef logs/5_2_route.log \
+             logs/6_report.log reports/5_route_drc.rpt
+
+pnr-retime: pnr-budget
+	@test -n "$(UNIT)" || { echo "pnr-retime: give UNIT=<module>"; exit 1; }
+	@rm -rf $(PNR_BUILD)/$(UNIT)_retime
+	@for file in $(pnr_files); do \
+	  dir=$${file%%/*}/asap7/$(UNIT)/base; \
+	  test -s $(PNR_FROM)/$$dir/$${file#*/} || \
+	    { echo "pnr-retime: $(PNR_FROM) lacks $$dir/$${file#*/}"; exit 1; }; \
+	  mkdir -p $(PNR_BUILD)/$(UNIT)_retime/$$dir; \
+	  cp $(PNR_FROM)/$$dir/$${file#*/} $(PNR_BUILD)/$(UNIT)_retime/$$dir/; \
+	done
+	@$(call pnr_flow,$(UNIT)) WORK_HOME=$(abspath $(PNR_BUILD)/$(UNIT)_retime) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/rw_pnr_report.tcl RW_RETIME=1 \
+	  RUN_LOG_NAME_STEM=rw_pnr_report \
+	  RW_SUMMARY=$(abspath $(PNR_BUILD)/$(UNIT)_retime)/summary.txt \
+	  > $(PNR_BUILD)/$(UNIT)_retime/report.log 2>&1; \
+	status=$$?; \
+	if [ ! -s $(PNR_BUILD)/$(UNIT)_retime/summary.txt ]; then \
+	  tail -n 30 $(PNR_BUILD)/$(UNIT)_retime/report.log; echo "pnr-retime $(UNIT): no sign-off report"; exit 1; \
+	fi; \
+	cat $(PNR_BUILD)/$(UNIT)_retime/summary.txt; \
+	if [ $$status -ne 0 ]; then echo "pnr-retime $(UNIT): FAIL"; exit 1; fi; \
+	echo "pnr-retime $(UNIT): pass"
 
 # -----------------------------------------------------------------------------
 # Every unit in turn

@@ -75,11 +75,18 @@ if {$area eq ""} {
 
 # The flow writes no 6_final.sdc before its GDS merge, which the layout
 # target skips, so the constraints are those of the fill step, the last
-# step that changes the database
+# step that changes the database. A layout timed again (RW_RETIME set) takes
+# the project's current constraint file instead.
 need $results/6_final.odb
-need $results/6_1_fill.sdc
 need $results/6_final.spef
-load_design 6_final.odb 6_1_fill.sdc
+if {[info exists ::env(RW_RETIME)]} {
+  set constraints [need $::env(SDC_FILE)]
+  set up [lrepeat [llength [file split [file normalize $results]]] ..]
+  load_design 6_final.odb [file join {*}$up {*}[lrange [file split [file normalize $constraints]] 1 end]]
+} else {
+  need $results/6_1_fill.sdc
+  load_design 6_final.odb 6_1_fill.sdc
+}
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 
@@ -161,8 +168,9 @@ if {$unrouted > 0 || $drc > 0} {
 # -----------------------------------------------------------------------------
 
 set fh [open $::env(RW_SUMMARY) w]
-puts $fh [format "Layout of %s, ASAP7, reduced size, clock %.0f ps" \
-  $::env(DESIGN_NAME) [get_property [get_clocks core_clk] period]]
+puts $fh [format "Layout of %s, ASAP7, reduced size, clock %.0f ps%s" \
+  $::env(DESIGN_NAME) [get_property [get_clocks core_clk] period] \
+  [expr {[info exists ::env(RW_RETIME)] ? ", timed again under the current constraints" : ""}]]
 puts $fh ""
 puts $fh [format "  %-24s %12d" "signal nets" $nets]
 puts $fh [format "  %-24s %12d" "unrouted nets" $unrouted]
