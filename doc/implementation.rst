@@ -285,13 +285,50 @@ Glue        414          0
 Total       106,316      64      6.8 h in turn       44 GB as one block
 ==========  ===========  ======  ==================  ====================
 
-The same run reports -167.1 ps on the worst register path, from the lookup
+That run reported -167.1 ps on the worst register path, from the lookup
 entry register of rw_pe to the address of a filter macro. At the reduced
 size each filter way is two fakeram7_128x64 macros, so one unbuffered
 address net drives 16 macro pins, against 8 at full size, and that net alone
 takes 531 ps before placement. Placement buffers such a net. The unit
 layouts split the path at the ports of rw_pe and rw_sf and time each part
 against its share (section 3.1).
+
+At revision 4d2a1c3 the same target gives 96,802 logic cells and 64 macros,
+and the worst register path meets timing by 46.5 ps. It runs from the
+almost-full flag of rw_vca through the select stage of rw_pe to the address
+of a filter macro. The shares of section 3.1 were drawn from this netlist.
+``make synth`` (full size) gives 161,545 logic cells at the same revision,
+and the whole block meets timing by 210.4 ps. It fails its own cell budgets
+(rw_cfl, rw_itrk, rw_otrk, rw_pe and the total), which the shares do not
+change.
+
+Both targets also link every unit module of their netlist alone, time it
+under its shares and report the worst port path of each unit, with the
+worst path of every port in ``unit_ports.rpt``. This report does not fail
+the target. Its figures for both sizes are given in the following table.
+
+==========  ================================  ===========================
+Unit        Worst port path, reduced size     Worst port path, full size
+            (``make synth-unit UNIT=rw_ccb    (``make synth``)
+            RW_SIZE=reduced``)
+==========  ================================  ===========================
+rw_pe       +7.4 ps                           -92.7 ps
+rw_fab_if   +4.8 ps                           +27.5 ps
+rw_dbuf     +145.6 ps                         +81.2 ps
+rw_cfl      +72.3 ps                          -67.4 ps
+rw_lnk_if   +137.3 ps                         +88.1 ps
+rw_vca      +137.2 ps                         +34.3 ps
+rw_sf       -158.5 ps                         +97.6 ps
+rw_itrk     +149.7 ps                         -33.0 ps
+rw_otrk     +149.9 ps                         +22.9 ps
+rw_csr      +150.7 ps                         +138.2 ps
+==========  ================================  ===========================
+
+The layouts run at the reduced size, for which the shares were drawn. At
+the full size the wider trackers and conflict lists need more behind their
+ports than the reduced shares give (``i_frel_trk`` of rw_cfl and rw_itrk,
+and the path from ``i_oq_afull`` to the pop outputs in rw_pe), so a unit
+layout at the full size would need shares of its own.
 
 Six units have been laid out at the reduced size with ``make pnr-unit
 UNIT=<name>``, on a machine shared with other builds, which lengthened
