@@ -241,8 +241,12 @@ foreach module [dict keys $port_map] {
   if {[llength $files] != 1} {
     stop "cannot find the source of $module"
   }
-  set header [lindex [regexp -inline {(?n)^module.*?^\);} [slurp [lindex $files 0]]] 0]
-  foreach {- port} [regexp -all -inline -line {^\s*(?:input|output)\s.*\m([io]_\w+),?\s*$} $header] {
+  set header [lindex [regexp -inline {(?w)^module.*?^\);} [slurp [lindex $files 0]]] 0]
+  set declared [regexp -all -inline -line {^\s*(?:input|output)\s.*\m([io]_\w+),?\s*$} $header]
+  if {[llength $declared] == 0} {
+    stop "cannot read the ports of $module"
+  }
+  foreach {- port} $declared {
     if {$port ne "i_clk" && ![dict exists $port_map $module $port]} {
       puts "budget check: $module $port is not connected in the top level"
       incr errors
