@@ -367,6 +367,15 @@ Flow wall time                         19 min 54 s   51 min 58 s   81 min 51 s  
 Peak memory                            1.5 GB        2.3 GB        5.3 GB        7.4 GB        10.8 GB       2.7 GB
 =====================================  ============  ============  ============  ============  ============  ============
 
+rw_csr was laid out again at revision 4d2a1c3 under the shares of
+section 3.1 (``make pnr-unit UNIT=rw_csr``, 2 threads) and passes every
+sign-off check. It has 2,048 signal nets, none unrouted, no router DRC
+violation and 1,864 logic cells (250.3 um2, 45.0 % utilization). The worst
+slacks are +24.3 ps setup and +32.3 ps hold at WC and +137.1 ps setup and
++25.6 ps hold at BC, against +336.5 ps setup at WC with 560 ps on every
+port. The flow took 18 min 4 s with a peak memory of 1.6 GB. ``make
+pnr-retime UNIT=rw_csr`` on this layout gives the same figures.
+
 The other four units have not been laid out. At the wall times measured
 here, laying out every unit in turn takes longer than the time the build
 machine was given for it. The rw_dbuf layout was started after rw_sf and

@@ -90,7 +90,7 @@ pnr-retime: pnr-budget
 	@rm -rf $(PNR_BUILD)/$(UNIT)_retime
 	@for file in $(pnr_files); do \
 	  dir=$${file%%/*}/asap7/$(UNIT)/base; \
-	  test -s $(PNR_FROM)/$$dir/$${file#*/} || \
+	  test -f $(PNR_FROM)/$$dir/$${file#*/} || \
 	    { echo "pnr-retime: $(PNR_FROM) lacks $$dir/$${file#*/}"; exit 1; }; \
 	  mkdir -p $(PNR_BUILD)/$(UNIT)_retime/$$dir; \
 	  cp $(PNR_FROM)/$$dir/$${file#*/} $(PNR_BUILD)/$(UNIT)_retime/$$dir/; \
