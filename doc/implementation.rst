@@ -330,7 +330,7 @@ ports than the reduced shares give (``i_frel_trk`` of rw_cfl and rw_itrk,
 and the path from ``i_oq_afull`` to the pop outputs in rw_pe), so a unit
 layout at the full size would need shares of its own.
 
-Six units have been laid out at the reduced size with ``make pnr-unit
+Seven units have been laid out at the reduced size with ``make pnr-unit
 UNIT=<name>``, on a machine shared with other builds, which lengthened
 every run. rw_vca and rw_lnk_if were laid out with the port delays of
 section 3 as they stood before the shares of section 3.1, 560 ps on every
@@ -344,28 +344,43 @@ earlier, with the port delays counted from a virtual clock that arrived
 100 ps late and the same hold uncertainty (2 threads). Their RTL has not
 changed since in a way that touches these units' logic, except that the
 load rule of the table was added to rw_csr later and that the peer-lost
-sweep change touches rw_otrk as it does rw_itrk. All six pass every
-sign-off check under those constraints and have not been timed under the
-shares. Their figures, as printed by the sign-off report and the flow's
-time log, are given in the following table.
+sweep change touches rw_otrk as it does rw_itrk. rw_fab_if was laid out
+at revision 4d2a1c3 with the same constraints on 3 threads. All seven pass
+every sign-off check under those constraints. rw_fab_if was then timed
+again under the shares with ``make pnr-retime`` (the last four rows), and
+the other six have not been. Their figures, as printed by the sign-off
+report and the flow's time log, are given in the following table.
 
-=====================================  ============  ============  ============  ============  ============  ============
-Figure                                 rw_csr        rw_otrk       rw_vca        rw_lnk_if     rw_sf         rw_itrk
-=====================================  ============  ============  ============  ============  ============  ============
-Signal nets                            1,948         4,982         14,732        16,989        11,791        5,991
-Unrouted nets                          0             0             0             0             0             0
-Router DRC violations                  0             0             0             0             0             0
-Logic cells after layout               1,764         4,559         14,451        15,655        10,468        5,565
-Logic cell area                        235.9 um2     530.6 um2     1,920.4 um2   2,114.5 um2   1,363.9 um2   654.6 um2
-Utilization                            45.0 %        43.0 %        46.0 %        43.0 %        41.0 %        43.0 %
-Macros                                 0             4             0             8             32            4
-Worst setup slack, WC                  +336.5 ps     +532.5 ps     +289.8 ps     +151.9 ps     +9.3 ps       +378.9 ps
-Worst setup slack, BC                  +542.0 ps     +881.9 ps     +586.6 ps     +423.2 ps     +512.2 ps     +865.5 ps
-Worst hold slack, WC                   +19.4 ps      +24.0 ps      +25.6 ps      +16.3 ps      +78.2 ps      +51.2 ps
-Worst hold slack, BC                   +32.9 ps      +12.2 ps      +6.0 ps       +7.6 ps       +15.3 ps      +5.6 ps
-Flow wall time                         19 min 54 s   51 min 58 s   81 min 51 s   42 min 51 s   3 h 42 min    1 h 41 min
-Peak memory                            1.5 GB        2.3 GB        5.3 GB        7.4 GB        10.8 GB       2.7 GB
-=====================================  ============  ============  ============  ============  ============  ============
+=====================================  ============  ============  ============  ============  ============  ============  ============
+Figure                                 rw_csr        rw_otrk       rw_vca        rw_lnk_if     rw_sf         rw_itrk       rw_fab_if
+=====================================  ============  ============  ============  ============  ============  ============  ============
+Signal nets                            1,948         4,982         14,732        16,989        11,791        5,991         18,792
+Unrouted nets                          0             0             0             0             0             0             0
+Router DRC violations                  0             0             0             0             0             0             0
+Logic cells after layout               1,764         4,559         14,451        15,655        10,468        5,565         17,848
+Logic cell area                        235.9 um2     530.6 um2     1,920.4 um2   2,114.5 um2   1,363.9 um2   654.6 um2     2,613.4 um2
+Utilization                            45.0 %        43.0 %        46.0 %        43.0 %        41.0 %        43.0 %        44.0 %
+Macros                                 0             4             0             8             32            4             0
+Worst setup slack, WC                  +336.5 ps     +532.5 ps     +289.8 ps     +151.9 ps     +9.3 ps       +378.9 ps     +414.9 ps
+Worst setup slack, BC                  +542.0 ps     +881.9 ps     +586.6 ps     +423.2 ps     +512.2 ps     +865.5 ps     +556.2 ps
+Worst hold slack, WC                   +19.4 ps      +24.0 ps      +25.6 ps      +16.3 ps      +78.2 ps      +51.2 ps      +15.4 ps
+Worst hold slack, BC                   +32.9 ps      +12.2 ps      +6.0 ps       +7.6 ps       +15.3 ps      +5.6 ps       +18.4 ps
+Flow wall time                         19 min 54 s   51 min 58 s   81 min 51 s   42 min 51 s   3 h 42 min    1 h 41 min    2 h 9 min
+Peak memory                            1.5 GB        2.3 GB        5.3 GB        7.4 GB        10.8 GB       2.7 GB        6.2 GB
+Revision                               Earlier       Earlier       Earlier       Earlier       Earlier       Earlier       4d2a1c3
+Worst setup slack under shares, WC     Not timed     Not timed     Not timed     Not timed     Not timed     Not timed     -41.5 ps
+Worst setup slack under shares, BC     Not timed     Not timed     Not timed     Not timed     Not timed     Not timed     +111.0 ps
+Worst hold slack under shares, WC      Not timed     Not timed     Not timed     Not timed     Not timed     Not timed     +15.4 ps
+Worst hold slack under shares, BC      Not timed     Not timed     Not timed     Not timed     Not timed     Not timed     +18.4 ps
+=====================================  ============  ============  ============  ============  ============  ============  ============
+
+Under the shares the routed rw_fab_if fails setup at WC by 41.5 ps, while
+hold and the BC corner pass. Its worst paths end at the issue pointer and
+credit flops of the transmit data channel (``u_tx_dat``), behind the data
+buffer grant ``i_dbr_gnt``, whose share is 250 ps and which had 4.8 ps to
+spare before placement (section 3.1). The layout was placed and routed for
+560 ps on that port, so a new layout under the shares is needed to show
+whether the flow closes these paths.
 
 rw_csr was laid out again at revision 4d2a1c3 under the shares of
 section 3.1 (``make pnr-unit UNIT=rw_csr``, 2 threads) and passes every
