@@ -168,7 +168,7 @@ set rw_port_shares {
   rw_itrk    i_rd_vld               570
   rw_itrk    i_ret_trk             1510
   rw_itrk    i_ret_vld             1270
-  rw_itrk    i_st_arr_clr          1550
+  rw_itrk    i_arr_clr_*           1550
   rw_itrk    i_st_vld              1420
   rw_itrk    i_to_epoch            1540
   rw_itrk    i_to_limit            1540
@@ -228,7 +228,7 @@ set rw_port_shares {
   rw_otrk    i_rd_vld               570
   rw_otrk    i_ret_trk             1510
   rw_otrk    i_ret_vld             1270
-  rw_otrk    i_st_arr_clr          1550
+  rw_otrk    i_arr_clr_*           1550
   rw_otrk    i_st_vld              1420
   rw_otrk    i_to_epoch            1540
   rw_otrk    i_to_limit            1540
@@ -246,6 +246,7 @@ set rw_port_shares {
   rw_pe      o_cfl_park_line        250
   rw_pe      o_cfl_park_run         250
   rw_pe      o_cfl_rel              250
+  rw_pe      o_cfl_moved            250
   rw_pe      o_cfl_resend           250
   rw_pe      o_cfl_trk              290
   rw_pe      o_cfl_vld              530
@@ -297,7 +298,7 @@ set rw_port_shares {
   rw_pe      o_trk_rd_vld          1090
   rw_pe      o_trk_ret_trk          290
   rw_pe      o_trk_ret_vld          530
-  rw_pe      o_trk_st_arr_clr       250
+  rw_pe      o_arr_clr_*            250
   rw_pe      o_trk_st_vld           380
   rw_pe      o_trk_wr_vld           530
   rw_pe      o_wake_req_pop        1120
