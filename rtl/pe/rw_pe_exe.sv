@@ -89,6 +89,8 @@ module rw_pe_exe
   logic     vslot_msg;
   logic     req_msg;
   logic     lnk_snp_msg;
+  logic     err_evt;
+  logic     lnk_misfit;
 
   assign tbl_row    = rw_tent_t'(i_tbl_rdata);
   assign own_holder = tread_r.holder_vld && (tread_r.holder != tread_r.trk);
@@ -109,7 +111,16 @@ module rw_pe_exe
                        (tbl_row.msg1.dst == OQ_FAB_REQ) || (tbl_row.msg1.dst == OQ_LNK_REQ);
   assign lnk_snp_msg = (tbl_row.msg0.dst == OQ_LNK_SNP) || (tbl_row.msg1.dst == OQ_LNK_SNP);
 
+  // Every row is undefined for a new event with an undefined opcode, whose
+  // key may name a holder's row, and for a link header that takes the
+  // agent-side error code, whose rows serve the local fabric's error answers
+  assign err_evt    = tread_r.is_new &&
+                      ((tread_r.evt.code == EV_H_L_ERR) || (tread_r.evt.code == EV_A_F_ERR));
+  assign lnk_misfit = ((tread_r.src == SRC_LNK_RSP) || (tread_r.src == SRC_LNK_DAT)) &&
+                      (tread_r.evt.code == EV_A_F_ERR);
+
   assign row_undef =
+      err_evt || lnk_misfit ||
       (tbl_row.t_wait && !(own_holder && !kind_is_snoop(tread_r.kind))) ||
       (tbl_row.t_park && !(own_holder && (tread_r.kind != KIND_OTRK))) ||
       ((tbl_row.sf_op == SF_ALLOC) &&

@@ -555,6 +555,12 @@ module rw_pe_lkp
       evt.code
   ) && !i_sf_hit && !i_sf_alloc_ok && (!lkp.is_new || !holder_vld);
 
+  // A new event with an undefined opcode runs as an invalid row. Its holder
+  // says nothing about it, so it never waits, parks or resends.
+  logic err_new;
+
+  assign err_new = lkp.is_new && ((evt.code == EV_H_L_ERR) || (evt.code == EV_A_F_ERR));
+
   always_comb begin
     hw      = HW_NONE;
     hw_on   = holder;
@@ -562,6 +568,8 @@ module rw_pe_lkp
     hw_run  = 1'b0;
     if (plost) begin
       hw = HW_PLOST;
+    end else if (err_new) begin
+      hw = HW_NONE;
     end else if (idle_wait) begin
       hw = HW_WAIT;
     end else if (park_run) begin
@@ -786,11 +794,17 @@ module rw_pe_lkp
     o_adv && snp_pend |-> (i_trk_state[way_owner] != ST_IDLE) && hent_ok);
 
   // No new event, and no woken snoop, is keyed on a holder whose wake is
-  // pending, and no request of such a line is completed for peer loss
+  // pending, and no request of such a line is completed for peer loss. An
+  // undefined opcode may be, because it runs as an invalid row.
   a_no_key_on_woke :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_adv && holder_woke && (lkp.is_new || snoop_kind) && !(snoop_kind && woke_past) |->
+    o_adv && holder_woke && (lkp.is_new || snoop_kind) && !(snoop_kind && woke_past) && !err_new |->
       (hw != HW_NONE) && ((hw != HW_PLOST) || snoop_kind));
+
+  // An undefined opcode reaches the table or the peer-lost completion only
+  a_err_new_hw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adv && err_new |-> (hw == HW_NONE) || (hw == HW_PLOST));
 
   // A snoop keyed past a woken request reads state 0 and an invalid line,
   // and is never parked on that request
