@@ -120,8 +120,13 @@ the error code of a side. A request with an undefined opcode takes
 ``EV_A_F_ERR`` and a snoop with an undefined opcode ``EV_H_L_ERR``. A
 response or data header whose opcode does not fit its tracker takes
 ``EV_H_L_ERR`` for an outbound tracker or snoop-from-peer entry and
-``EV_A_F_ERR`` for an inbound tracker or snoop-to-peer entry. The row of that
-code in the tracker's state decides the outcome.
+``EV_A_F_ERR`` for an inbound tracker or snoop-to-peer entry. A misfit header
+of the home side runs the row of ``EV_H_L_ERR`` in the tracker's state, as
+the peer's own ErrRsp does. The rows of ``EV_A_F_ERR`` are written for the
+local fabric's error responses, so the engine tells a link header of that
+code apart by its source (link response or data VC) and executes it as a
+row that is not valid. A new event with either error code is executed that
+way too (section 4.4).
 
 The state field is chosen as follows.
 
@@ -567,8 +572,24 @@ is logged too. The event is completed by its class as follows.
 * An event for an existing tracker is dropped, and the tracker is left to
   its timeout.
 
+Two kinds of event are executed as a row that is not valid whatever row their
+key finds. The first is a new request or snoop with an undefined opcode
+(``EV_A_F_ERR`` or ``EV_H_L_ERR``, section 3.2). Its key can name the state of
+its line's holder, whose row of that code is written for the holder's own
+error answers. None of the hardware cases of section 3.4 that depend on the
+holder (the wait in its retry queue, the run park, the arrived park, the
+pending-way park and the resend for a missing way) applies to such an event.
+It therefore never waits, parks or keeps a tracker, and never takes the line
+lock. Its completion is that of its class above, and a new fabric request
+with an undefined opcode gets a poisoned ErrRsp. The second is a link
+response or data header that takes ``EV_A_F_ERR``, whose opcode does not fit
+its inbound request tracker or snoop-to-peer entry. It is dropped as above,
+so the rows of ``EV_A_F_ERR`` see only the error responses of the local
+fabric.
+
 After peer loss, new fabric requests of a free line and new fabric snoops
-get the same completion without a log entry. A request of a held line waits
+get the same completion without a log entry, also when their opcode is
+undefined. A request of a held line waits
 for the lock, starts its transaction and then takes its peer-lost event.
 
 4.5 Load rule
@@ -646,7 +667,9 @@ defined result for every event.
 
 Some fields are defined for some events only. The engine executes a valid
 row that uses such a field for an event that does not define it exactly as
-a row that is not valid (section 4.4). The key is logged with code 15, a
+a row that is not valid (section 4.4). Every row is undefined for a new
+event with an error code and for a link header with ``EV_A_F_ERR``
+(section 4.4). The key is logged with code 15, a
 new event gets the error completion of its class, and an existing tracker
 is left unchanged to its timeout. No state, entry, filter, conflict unit or
 slot action of the row is carried out. The fields and the events that

@@ -621,19 +621,21 @@ module rw_pe_row_prop
     case (src)
       SRC_FAB_REQ:
       code_of = code inside {EV_H_F_RDS, EV_H_F_RDU, EV_H_F_CLU, EV_H_F_WB_M,
-                                          EV_H_F_WB_O, EV_H_F_EVICT};
+                                          EV_H_F_WB_O, EV_H_F_EVICT, EV_A_F_ERR};
       SRC_LNK_REQ:
       code_of = code inside {EV_A_L_RDS, EV_A_L_RDU, EV_A_L_CLU, EV_A_L_WB,
-                                          EV_A_L_EVICT, EV_A_L_RDS_NH, EV_A_L_RDU_NH};
-      SRC_FAB_SNP: code_of = code inside {EV_A_F_SNPS, EV_A_F_SNPU};
-      SRC_LNK_SNP: code_of = code inside {EV_H_L_SNPS, EV_H_L_SNPU, EV_H_L_BINV};
+                                          EV_A_L_EVICT, EV_A_L_RDS_NH, EV_A_L_RDU_NH, EV_A_F_ERR};
+      SRC_FAB_SNP: code_of = code inside {EV_A_F_SNPS, EV_A_F_SNPU, EV_A_F_ERR};
+      SRC_LNK_SNP: code_of = code inside {EV_H_L_SNPS, EV_H_L_SNPU, EV_H_L_BINV, EV_H_L_ERR};
       SRC_FAB_RSP:
       code_of = code inside {EV_H_F_SNPRSP, EV_H_F_COMPACK, EV_A_F_COMP, EV_A_F_WRGO, EV_A_F_ERR};
       SRC_FAB_DAT: code_of = code inside {EV_H_F_SNPRSPDATA, EV_H_F_WRDATA, EV_A_F_COMPDATA};
       SRC_LNK_RSP:
       code_of = code inside {EV_H_L_COMP, EV_H_L_WRGO, EV_H_L_OWNED, EV_H_L_STALE,
-                                          EV_H_L_ERR, EV_A_L_SNPRSP};
-      SRC_LNK_DAT: code_of = code inside {EV_H_L_COMPDATA, EV_A_L_WRDATA, EV_A_L_SNPRSPDATA};
+                                          EV_H_L_ERR, EV_A_L_SNPRSP, EV_A_F_ERR};
+      SRC_LNK_DAT:
+      code_of = code inside {EV_H_L_COMPDATA, EV_A_L_WRDATA, EV_A_L_SNPRSPDATA, EV_H_L_ERR,
+                                          EV_A_F_ERR};
       default: code_of = 1'b1;
     endcase
   endfunction
@@ -679,6 +681,14 @@ module rw_pe_row_prop
 
   logic side_ok;
   logic hw_free;
+  logic err_new;
+  logic lnk_misfit;
+
+  // Undefined opcodes and misfit headers, as the link and fabric interfaces
+  // code them. A new event of this kind meets none of the holder's cases.
+  assign err_new = is_new && ((fv_evt.code == EV_H_L_ERR) || (fv_evt.code == EV_A_F_ERR));
+  assign lnk_misfit = ((src_r == SRC_LNK_RSP) || (src_r == SRC_LNK_DAT)) &&
+                      (fv_evt.code == EV_A_F_ERR);
 
   always_comb begin
     if (i_rst_n && !taken_r) begin
@@ -709,9 +719,10 @@ module rw_pe_row_prop
     if (is_new) begin
       hw_free = !fv_peer_lost &&
                 !(fv_cmp_hit && (src_r inside {SRC_FAB_REQ, SRC_LNK_REQ}) &&
-                  (fv_trk_state[fv_holder] == ST_IDLE)) &&
-                !(fv_cmp_hit && (src_r inside {SRC_FAB_SNP, SRC_LNK_SNP}) && fv_rsp_arr[fv_holder]) &&
-                !(fv_sf_hit && fv_sf_hit_ent.pend) &&
+                  (fv_trk_state[fv_holder] == ST_IDLE) && !err_new) &&
+                !(fv_cmp_hit && (src_r inside {SRC_FAB_SNP, SRC_LNK_SNP}) && fv_rsp_arr[fv_holder] &&
+                  !err_new) &&
+                !(fv_sf_hit && fv_sf_hit_ent.pend && !(err_new && (src_r == SRC_LNK_REQ))) &&
                 !(!fv_sf_hit && code_allocates(fv_evt.code) && !fv_alloc_ok);
     end
   end
@@ -788,6 +799,13 @@ module rw_pe_row_prop
       c_ev_row : cover (chk && !exp_bad);
       c_ev_bad : cover (chk && !fv_row.vld);
       c_ev_undef : cover (chk && fv_row.vld && exp_bad);
+`ifdef PE_ROW_REQ
+      c_ev_err_held : cover (chk && fv_row.vld && err_new && fv_cmp_hit);
+`elsif PE_ROW_SNP
+      c_ev_err_held : cover (chk && fv_row.vld && err_new && fv_cmp_hit);
+`elsif PE_ROW_RSP
+      c_ev_misfit : cover (chk && fv_row.vld && lnk_misfit);
+`endif
 `ifdef PE_ROW_TO
       c_ev_drop : cover (taken_r && exp_drop && (age_r == 4'd5));
 `endif

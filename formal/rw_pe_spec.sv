@@ -169,7 +169,9 @@ module rw_pe_spec
   // without a way, reads a victim slot of a tracker that has none, or sends
   // on a queue that the event's class did not check at admission
   // (microarchitecture specification, section 4.5). It is executed as an
-  // invalid row.
+  // invalid row. Every row is undefined for a new event with an error code
+  // (an undefined opcode) and for a link response or data header that takes
+  // EV_A_F_ERR (section 4.4).
   function automatic logic vslot_read(rw_tmsg_t tm);
     vslot_read = ((tm.dst == OQ_FAB_REQ) && (tm.var_ == 2'd1)) ||
                  ((tm.dst == OQ_FAB_DAT) && (tm.var_ == 2'd3));
@@ -184,6 +186,8 @@ module rw_pe_spec
   logic     other_holder;
   logic     snp_cls;
   logic     rsp_cls;
+  logic     err_new;
+  logic     lnk_misfit;
   logic     undef;
 
   assign kind         = trk_kind(i_trk);
@@ -195,7 +199,12 @@ module rw_pe_spec
                         (i_src == SRC_OTRK_TO) || (i_src == SRC_ITRK_TO) ||
                         (i_src == SRC_OTRK_PL) || (i_src == SRC_ITRK_PL);
 
-  assign undef = (i_row.t_wait && !(other_holder && ((kind == KIND_OTRK) || (kind == KIND_ITRK)))) ||
+  assign err_new      = o_new && ((i_evt.code == EV_H_L_ERR) || (i_evt.code == EV_A_F_ERR));
+  assign lnk_misfit   = ((i_src == SRC_LNK_RSP) || (i_src == SRC_LNK_DAT)) &&
+                        (i_evt.code == EV_A_F_ERR);
+
+  assign undef = err_new || lnk_misfit ||
+                 (i_row.t_wait && !(other_holder && ((kind == KIND_OTRK) || (kind == KIND_ITRK)))) ||
                  (i_row.t_park && !(other_holder && (kind != KIND_OTRK))) ||
                  ((i_row.sf_op == SF_ALLOC) &&
                   !(o_new && (i_src == SRC_LNK_REQ) && code_allocates(i_evt.code))) ||
@@ -518,7 +527,7 @@ module rw_pe_spec
     case (i_src)
       SRC_FAB_REQ: begin
         case (i_evt.code)
-          EV_H_F_WB_M, EV_H_F_WB_O: begin
+          EV_H_F_WB_M, EV_H_F_WB_O, EV_A_F_ERR: begin
             msg.dst    = OQ_FAB_RSP;
             msg.op     = OP_ERR_RSP;
             msg.poison = 1'b1;
