@@ -2001,6 +2001,159 @@ module rw_pe_tb
     if (n_err != 1) fail("error reports", "1", $sformatf("%0d", n_err));
   endtask
 
+  // An event that ran as an invalid row left its line's holder alone
+  task automatic expect_holder_kept(string what, int h, rw_state_t st);
+    if (!t_vld[h] || t_state[h] != st)
+      fail({what, ": holder"}, $sformatf("valid in state %0d", st), $sformatf(
+           "valid %b state %0d", t_vld[h], t_state[h]));
+    if (c_queue[h].size() != 0) fail({what, ": holder's retry queue"}, "empty", $sformatf(
+                                     "%0d waiters", c_queue[h].size()));
+    foreach (c_on[p]) begin
+      if (c_on[p] == h) fail({what, ": park"}, "none", $sformatf("tracker %0d on %0d", p, h));
+    end
+  endtask
+
+  // New events with undefined opcodes run as invalid rows whatever their
+  // key finds, and meet none of the cases that depend on the holder. Each
+  // key is given a valid row that would act for the holder or for the
+  // fabric's error answer.
+  task automatic test_err_new();
+    int        h  = 3;
+    int        hi = 4;
+    int        ow = ITRK_BASE + 3;
+    int        ha = ITRK_BASE + 4;
+    rw_addr_t  xa = line_at(2200, 3);
+    rw_addr_t  xb = line_at(2201, 3);
+    rw_addr_t  xc = line_at(2202, 3);
+    rw_addr_t  xd = line_at(2203, 3);
+    rw_sfway_t w;
+    rw_tent_t  r;
+
+    // The holder's error answer in H_RD, as shipped
+    r         = row(ST_IDLE);
+    r.msg0    = tmsg(OQ_FAB_RSP, OP_ERR_RSP, MST_PSN, 0);
+    r.t_free  = 1'b1;
+    r.slot_op = SLOT_FREE;
+    write_row(4'd1, EV_H_L_ERR, r);
+    preset_trk(h, 4'd1, xa, 1'b1);
+    drive_inputs();
+    expect_undef("undefined link snoop of a held line", SRC_LNK_SNP, new_evt(EV_H_L_ERR, xa),
+                 tidx(4'd1, EV_H_L_ERR), NO_TRK, OQ_LNK_RSP, OP_SNP_RSP);
+    expect_holder_kept("undefined link snoop of a held line", h, 4'd1);
+
+    // A free line's key, and a holder in state 0 that a request would wait on
+    r      = row(ST_IDLE);
+    r.msg0 = tmsg(OQ_FAB_RSP, OP_COMP, MST_I, 0);
+    write_row(ST_IDLE, EV_A_F_ERR, r);
+    expect_undef("undefined fabric request of a free line", SRC_FAB_REQ,
+                 new_evt(EV_A_F_ERR, line_at(2204, 3)), tidx(ST_IDLE, EV_A_F_ERR), NO_TRK,
+                 OQ_FAB_RSP, OP_ERR_RSP);
+    preset_trk(hi, ST_IDLE, xb, 1'b1);
+    drive_inputs();
+    expect_undef("undefined fabric request behind a holder in state 0", SRC_FAB_REQ,
+                 new_evt(EV_A_F_ERR, xb), tidx(ST_IDLE, EV_A_F_ERR), NO_TRK, OQ_FAB_RSP,
+                 OP_ERR_RSP);
+    expect_holder_kept("undefined fabric request behind a holder in state 0", hi, ST_IDLE);
+
+    // A link request of a back-invalidation victim's line
+    preset_trk(ow, 4'd5, line_at(2205, 3), 1'b1);
+    sf_touch(addr_set(xc));
+    w                       = none_way;
+    w.tag                   = addr_tag(xc);
+    w.st                    = FST_S;
+    w.pend                  = 1'b1;
+    w.owner                 = OWNER_W'(ow - ITRK_BASE);
+    sf_set[addr_set(xc)][1] = w;
+    drive_inputs();
+    expect_undef("undefined link request of a pending way", SRC_LNK_REQ, new_evt(EV_A_F_ERR, xc),
+                 tidx(ST_IDLE, EV_A_F_ERR), NO_TRK, OQ_LNK_DAT, OP_COMP_DATA);
+    expect_holder_kept("undefined link request of a pending way", ow, 4'd5);
+
+    // A fabric snoop of a line whose holder has its response arrived
+    r         = row(ST_IDLE);
+    r.msg0    = tmsg(OQ_LNK_RSP, OP_ERR_RSP, MST_PSN, 0);
+    r.sf_op   = SF_SET_I;
+    r.t_free  = 1'b1;
+    r.slot_op = SLOT_FREE;
+    write_row(4'd2, EV_A_F_ERR, r);
+    preset_trk(ha, 4'd2, xd, 1'b1);
+    t_arr[ha] = 1'b1;
+    drive_inputs();
+    expect_undef("undefined fabric snoop of a line with an arrived response", SRC_FAB_SNP,
+                 new_evt(EV_A_F_ERR, xd), tidx(4'd2, EV_A_F_ERR), NO_TRK, OQ_FAB_RSP,
+                 OP_SNP_RSP);
+    expect_holder_kept("undefined fabric snoop of a line with an arrived response", ha, 4'd2);
+
+    if (n_err != 5) fail("error reports", "5", $sformatf("%0d", n_err));
+  endtask
+
+  // A new snoop with an undefined opcode is answered at once, even while
+  // its holder's wake is pending, and is never parked on it
+  task automatic test_err_woke();
+    int       h = SNP_IN_BASE + 2;
+    rw_addr_t x = line_at(2210, 2);
+    rw_evt_t  e;
+    int       bad                  [$];
+    int       rsp                  [$];
+    preset_trk(h, ST_IDLE, x, 1'b1);
+    t_ent[h].code = EV_H_L_SNPS;
+    c_wsnp[h]     = 1'b1;
+    e             = new_evt(EV_H_L_ERR, x);
+    e.peer_trk    = LTRK_W'(7);
+    push(SRC_LNK_SNP, e);
+    drive_inputs();
+    run(4 * SETTLE);
+    foreach (trcs[i]) begin
+      if (int'(trcs[i].rec.trk) != h && trcs[i].rec.addr == x) bad.push_back(i);
+    end
+    foreach (msgs[i]) begin
+      if (msgs[i].queue == oq_index(OQ_LNK_RSP) && msgs[i].msg.dst_trk == LTRK_W'(7)) rsp.push_back(i);
+    end
+    if (bad.size() != 1 || !trcs[bad[0]].rec.bad_row ||
+        rw_ecode_e'(trcs[bad[0]].rec.tidx[ECODE_W-1:0]) != EV_H_L_ERR)
+      fail("undefined snoop beside a pending wake", "one invalid row, no park", $sformatf(
+           "%0d transitions", bad.size()));
+    if (rsp.size() != 1 || msgs[rsp[0]].msg.op != OP_SNP_RSP)
+      fail("answer to the undefined snoop", "one SnpRsp", $sformatf("%0d messages", rsp.size()));
+    if (n_err != 1 || last_err_code != BAD_ROW_CODE)
+      fail("error reports", "one, code 15", $sformatf("%0d, code %0d", n_err, last_err_code));
+  endtask
+
+  // A link response or data header with the agent-side error code is
+  // dropped, while the fabric's error answer runs its row
+  task automatic test_err_misfit();
+    int       it = ITRK_BASE + 1;
+    int       so = SNP_OUT_BASE + 1;
+    int       n;
+    rw_tent_t r;
+
+    r         = row(ST_IDLE);
+    r.msg0    = tmsg(OQ_LNK_RSP, OP_ERR_RSP, MST_PSN, 0);
+    r.sf_op   = SF_SET_I;
+    r.t_free  = 1'b1;
+    r.slot_op = SLOT_FREE;
+    write_row(4'd1, EV_A_F_ERR, r);
+    preset_trk(it, 4'd1, line_at(2220, 3), 1'b1);
+    preset_trk(so, 4'd1, line_at(2221, 3), 1'b1);
+    drive_inputs();
+
+    expect_undef("misfit link response to an inbound request", SRC_LNK_RSP,
+                 trk_evt(EV_A_F_ERR, it), tidx(4'd1, EV_A_F_ERR), it, OQ_NONE, OP_COMP);
+    expect_undef("misfit link data to an inbound request", SRC_LNK_DAT, trk_evt(EV_A_F_ERR, it),
+                 tidx(4'd1, EV_A_F_ERR), it, OQ_NONE, OP_COMP);
+    expect_undef("misfit link response to a snoop-to-peer entry", SRC_LNK_RSP,
+                 trk_evt(EV_A_F_ERR, so), tidx(4'd1, EV_A_F_ERR), so, OQ_NONE, OP_COMP);
+
+    n = trcs.size();
+    push(SRC_FAB_RSP, trk_evt(EV_A_F_ERR, it));
+    run(SETTLE);
+    if (trcs.size() != n + 1 || trcs[n].rec.bad_row || !trcs[n].rec.trk_free || t_vld[it])
+      fail("fabric ErrRsp to an inbound request", "its row carried out, tracker freed",
+           trcs.size() == n + 1 ? $sformatf("bad_row %b trk_free %b", trcs[n].rec.bad_row,
+           trcs[n].rec.trk_free) : $sformatf("%0d transitions", trcs.size() - n));
+    if (n_err != 3) fail("error reports", "3", $sformatf("%0d", n_err));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -2042,6 +2195,9 @@ module rw_pe_tb
       "undef_rows":      test_undef_rows();
       "reset":           test_reset();
       "undef_wakes":     test_undef_wakes();
+      "err_new":         test_err_new();
+      "err_woke":        test_err_woke();
+      "err_misfit":      test_err_misfit();
       default:           fail("test name", "a known test", test_name);
     endcase
 
