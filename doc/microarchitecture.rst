@@ -589,8 +589,9 @@ fabric.
 
 After peer loss, new fabric requests of a free line and new fabric snoops
 get the same completion without a log entry, also when their opcode is
-undefined. A request of a held line waits
-for the lock, starts its transaction and then takes its peer-lost event.
+undefined. A request of a held line waits for the lock, starts its
+transaction and then takes its peer-lost event. One with an undefined
+opcode is completed at once and logged instead, as described above.
 
 4.5 Load rule
 -------------
@@ -669,9 +670,9 @@ Some fields are defined for some events only. The engine executes a valid
 row that uses such a field for an event that does not define it exactly as
 a row that is not valid (section 4.4). Every row is undefined for a new
 event with an error code and for a link header with ``EV_A_F_ERR``
-(section 4.4). The key is logged with code 15, a
-new event gets the error completion of its class, and an existing tracker
-is left unchanged to its timeout. No state, entry, filter, conflict unit or
+(section 4.4). The key is logged with code 15, a new event gets the error
+completion of its class, and an existing tracker is left unchanged to its
+timeout. No state, entry, filter, conflict unit or
 slot action of the row is carried out. The fields and the events that
 define them are given in the following table.
 
