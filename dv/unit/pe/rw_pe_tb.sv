@@ -2154,6 +2154,39 @@ module rw_pe_tb
     if (n_err != 3) fail("error reports", "3", $sformatf("%0d", n_err));
   endtask
 
+  // After peer loss an undefined fabric request of a free line gets the
+  // peer-lost completion without a log entry, and one of a held line is
+  // completed at once as an invalid row instead of waiting for the lock
+  task automatic test_err_plost();
+    int       h  = 3;
+    rw_addr_t xa = line_at(2230, 3);
+    int       msg0;
+    rw_tent_t r;
+
+    r         = row(ST_IDLE);
+    r.msg0    = tmsg(OQ_FAB_RSP, OP_ERR_RSP, MST_PSN, 0);
+    r.t_free  = 1'b1;
+    r.slot_op = SLOT_FREE;
+    write_row(4'd1, EV_A_F_ERR, r);
+    preset_trk(h, 4'd1, xa, 1'b1);
+    peer_lost = 1'b1;
+    drive_inputs();
+
+    msg0 = msgs.size();
+    push(SRC_FAB_REQ, new_evt(EV_A_F_ERR, line_at(2231, 3)));
+    run(SETTLE);
+    if (n_err != 0) fail("undefined fabric request of a free line: error reports", "none",
+                         $sformatf("%0d", n_err));
+    if (msgs.size() != msg0 + 1 || msgs[msg0].queue != oq_index(OQ_FAB_RSP) ||
+        msgs[msg0].msg.op != OP_ERR_RSP)
+      fail("undefined fabric request of a free line: completion", "ErrRsp", $sformatf(
+           "%0d messages", msgs.size() - msg0));
+
+    expect_undef("undefined fabric request of a held line", SRC_FAB_REQ, new_evt(EV_A_F_ERR, xa),
+                 tidx(4'd1, EV_A_F_ERR), NO_TRK, OQ_FAB_RSP, OP_ERR_RSP);
+    expect_holder_kept("undefined fabric request of a held line", h, 4'd1);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -2198,6 +2231,7 @@ module rw_pe_tb
       "err_new":         test_err_new();
       "err_woke":        test_err_woke();
       "err_misfit":      test_err_misfit();
+      "err_plost":       test_err_plost();
       default:           fail("test name", "a known test", test_name);
     endcase
 
