@@ -89,6 +89,8 @@ module rw_pe_exe
   logic     vslot_msg;
   logic     req_msg;
   logic     lnk_snp_msg;
+  logic     err_evt;
+  logic     lnk_misfit;
 
   assign tbl_row    = rw_tent_t'(i_tbl_rdata);
   assign own_holder = tread_r.holder_vld && (tread_r.holder != tread_r.trk);
@@ -109,14 +111,13 @@ module rw_pe_exe
                        (tbl_row.msg1.dst == OQ_FAB_REQ) || (tbl_row.msg1.dst == OQ_LNK_REQ);
   assign lnk_snp_msg = (tbl_row.msg0.dst == OQ_LNK_SNP) || (tbl_row.msg1.dst == OQ_LNK_SNP);
 
-  // A link header that does not fit an agent-side tracker shares EV_A_F_ERR
-  // with the local home's error response, whose rows free the tracker. Such
-  // a row would leave the local home's transaction without its tracker, so
-  // the header runs as a row that is not valid.
-  logic lnk_agent_err;
-
-  assign lnk_agent_err = ((tread_r.src == SRC_LNK_RSP) || (tread_r.src == SRC_LNK_DAT)) &&
-                         (tread_r.evt.code == EV_A_F_ERR);
+  // Every row is undefined for a new event with an undefined opcode, whose
+  // key may name a holder's row, and for a link header that takes the
+  // agent-side error code, whose rows serve the local fabric's error answers
+  assign err_evt    = tread_r.is_new &&
+                      ((tread_r.evt.code == EV_H_L_ERR) || (tread_r.evt.code == EV_A_F_ERR));
+  assign lnk_misfit = ((tread_r.src == SRC_LNK_RSP) || (tread_r.src == SRC_LNK_DAT)) &&
+                      (tread_r.evt.code == EV_A_F_ERR);
 
   // A fabric or link answer whose ID is beyond the last tracker is read at
   // a truncated ID, which can be a live tracker, so it changes nothing
@@ -125,7 +126,7 @@ module rw_pe_exe
   assign no_trk = !tread_r.is_new && !tread_r.evt.trk_vld;
 
   assign row_undef =
-      lnk_agent_err || no_trk ||
+      err_evt || lnk_misfit || no_trk ||
       (tbl_row.t_wait && !(own_holder && !kind_is_snoop(tread_r.kind))) ||
       (tbl_row.t_park && !(own_holder && (tread_r.kind != KIND_OTRK))) ||
       ((tbl_row.sf_op == SF_ALLOC) &&
