@@ -231,14 +231,29 @@ this order.
 * A new snoop, or a woken snoop, whose line holder has a pending wake is
   parked on the holder until select takes that wake (rule R1). It is then
   woken again and keyed on the state that the holder's event has written.
-  An agent-side snoop is not parked when the holder is an inbound request
-  tracker in state 0 and the filter shows the line invalid and not
-  pending. Such a holder has not yet run, and the peer holds no copy of
-  the line (rule R5), so the snoop goes to the table keyed on state 0,
-  whose rows answer an invalid line at once without keeping the snoop's
-  tracker. The woken request needs room in every output queue (section
-  3.3), and a park on it would make the snoop wait for request credit. The
-  request replays after the snoop, because the line interlock holds it.
+  A holder that is a request tracker in state 0 is not waited for. Such a
+  holder has not yet run and has done nothing to the line, and its wake
+  needs room in every output queue (section 3.3), so a park on it would
+  make the snoop wait for request credit. The snoop is keyed on state 0
+  with the filter state of the line instead, in one of two ways.
+
+  * When the holder is an inbound request tracker and the filter shows
+    the line invalid and not pending, the peer holds no copy of the line
+    (rule R5). The snoop is keyed with the request as its holder, and the
+    rows of state 0 answer it at once without keeping its tracker.
+  * Otherwise the snoop claims the line lock. It is keyed as on a line
+    without a holder. When its row keeps its tracker, the snoop is entered
+    as holder in its commit, the request's lock handoff is withdrawn, and
+    the request, with the waiters behind it, becomes the head of the
+    snoop's retry queue (section 7.2). The lock passes back to the request
+    when the snoop's tracker is released. When the row does not keep the
+    tracker, the request keeps the lock and its handoff.
+
+  The request replays after the snoop, because the line interlock holds
+  it. A lock handoff that select took after the snoop's compare reaches
+  lookup behind the snoop. When the snoop has claimed the lock, the
+  handoff finds that its tracker no longer holds the lock and is retired
+  without a transition, as for a released tracker.
 * A new snoop whose line holder has its response-arrived flag set is parked
   on the holder (rule R2).
 * A new agent-side request whose line is in a pending way (a
@@ -787,8 +802,10 @@ its line address when the lock reaches it. A new snoop that parks is entered
 as a non-holder in the same commit, because its row keeps the tracker, so
 the line address is in its flops when a release makes it the holder. A
 tracker is entered once. A woken snoop that finds its line free and is kept
-by its row is entered again as holder. Only request trackers can wait. Only
-inbound request and snoop entries can park.
+by its row is entered again as holder. A snoop that claims the lock of a
+request (section 3.4) is entered as holder by an operation that also names
+the request, and the request's holder bit is cleared in the same edge. Only
+request trackers can wait. Only inbound request and snoop entries can park.
 
 The state kept for every entry is given in the following table, at full
 size. Fields written only by the operation on their own entry are clocked
@@ -804,19 +821,20 @@ Snoop park    16       9 target, line,     Gated flops    Park of the entry
                        run
 Inbound park  128      7 target            Gated flops    Park of the entry
 Lock state    272      Holder, handing,    Flops          Insert, release, lock
-                       queued                             pass, wait, list job
+                       queued                             pass, wait, claim,
+                                                          list job
 Parked flag   144      1                   Flops          Park, wake, release
 Parked wake   144      1                   Flops          Wake, offer, give-up,
                                                           release
 Request wake  272      Pending, resend     Flops          List job, resend,
-                                                          offer, release
+                                                          offer, release, claim
 List words    272      Next 9, tail 9      Register file  List jobs (7.2)
 ============  =======  ==================  =============  =====================
 
 A release must name an entry that is entered or parked, and a waiting entry
 cannot be released before it holds the lock. Releasing a parked entry
 removes it without a wake. A release is never combined with an insert,
-wait, park or resend in one operation, and a fast release never names the
+wait, park, resend or claim in one operation, and a fast release never names the
 subject of the same cycle's operation or its holder.
 
 7.2 Retry queues
@@ -862,6 +880,13 @@ Release of holder   Release of a holder with        next[S] and tail[S]
 H to a parked       waiters. The snoop S becomes    take those of H.
 snoop S             holder at commit, queued[S] is
                     set and H is removed.
+Claim of the lock   Claim by a snoop S of the lock  next[S] is written with
+of W by a snoop S   of a request W that has not     W, and tail[S] with
+                    run. S becomes holder and       tail[W] when W had a
+                    queued[S] is set, W becomes a   waiter and with W
+                    waiter and queued[W] is         otherwise.
+                    cleared. W's lock handoff is
+                    withdrawn.
 ==================  ==============================  ========================
 
 Jobs wait in a two-entry queue and one job is started a cycle. The cycles
@@ -896,6 +921,12 @@ as not current and repeats its reads (section 3.4). No event is therefore
 keyed on the released holder, and no event finds the line free while a
 waiter is about to take it.
 
+A claim needs no stale marking, because both of its holders are known at
+commit and both holder bits change in the same edge. Its list words are
+read only by a later job of S, which takes them from the write registers
+when they are not yet in the files. next[W] already names the waiter
+behind W, so the rest of the list is not touched.
+
 7.3 Parking
 -----------
 
@@ -928,9 +959,9 @@ holder before any waiting request (rule R1).
 
 A run park whose target has no pending wake when the park is committed is
 woken at once, because the target's event has already passed select and the
-interlock orders the two. Lookup makes no run park for an agent-side snoop
-on an inbound request in state 0 whose line the filter shows invalid
-(section 3.4), so a snoop never waits for the admission of such a request.
+interlock orders the two. Lookup makes no run park for a snoop on a
+request tracker in state 0 (section 3.4), so a snoop never waits for the
+admission of a request.
 
 7.4 Wakes
 ---------
@@ -974,10 +1005,10 @@ request. It finds the request as the holder of its line with the wake
 pending, but the back-invalidation has taken the line out of the filter,
 so it is keyed past the request (section 3.4) and answered while the
 request waits for room. A snoop that meets a waiter given the lock, whose
-handoff is pending on the request wake port, is not helped when the filter
-shows the line valid or the line is homed in the peer. Its run park ends
-only when select takes the handoff, which needs room in every output queue
-(design review record, finding DR-41).
+handoff is pending on the request wake port, claims the lock when its row
+keeps its tracker (section 3.4). The claim clears the waiter's pending bit
+and drops its offer in the same edge, as a release does, so select can take
+neither. The waiter is handed the lock again by the release of the snoop.
 
 The picker reads only flops, so that the release decode of the cycle is not
 on its path. When the entry it picks is released in the same cycle, the

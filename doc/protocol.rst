@@ -250,11 +250,13 @@ random tests added the rest.
   snoop. At a release the lock passes to a snoop parked on the holder
   before any waiting request, and the snoop then runs as holder. No new
   request or snoop is taken for a line whose holder has a wake pending, so
-  a snoop is never keyed on a woken request that has not yet run. The one
-  exception is a local snoop whose holder is a peer request that has not
-  yet run, on a line that the filter shows invalid. The peer then holds no
-  copy (R5), so the snoop is answered invalid ahead of the request, which
-  may be waiting for request credit.
+  a snoop is never keyed on a woken snoop that has not yet run. A holder
+  that is a request which has been given the lock but has not yet run is
+  the exception, because it may be waiting for request credit. The snoop
+  goes ahead of it as if the line had no holder. A local snoop of a line
+  that the filter shows invalid, whose holder is a peer request, is
+  answered invalid at once (R5). Any other snoop that keeps its tracker
+  claims the lock, and the request waits behind it with its own waiters.
 * R2. A snoop that finds a home-proxy tracker without its link answer is
   answered from the local socket's state. The response-arrived flag, set as
   a response or data header is unpacked, parks a new snoop on its holder.
@@ -634,6 +636,7 @@ Hold on a stale compare while a lock passes to a waiter         3.4, 7.2
 Extra lookup cycles of a wake or resend                         3.1
 Hardware cases of lookup, in their order, with run parks        3.4
 Snoop keyed past a request that has not run, line invalid       3.4
+Lock claimed from a request handed it, its handoff retired      3.4, 7.2
 Class priority and starvation limit                             3.3
 Select stopped while a fast release waits                       6
 Fast release held by an own tracker, or a holder past lookup    3.5, 6
@@ -651,9 +654,12 @@ one holder per line, the lock with every active transaction, every waiter
 and parked entry reachable by a wake, and a pending way with its owner. A
 waiter must not run ahead of a snoop that was line parked on the holder it
 follows (rule R1), and a snoop must not be keyed on a holder with a wake
-pending or stay run parked on a target that has none. The one exception is
-a request holder that has not run, on a line that the filter shows invalid
-and not pending, which a snoop is keyed past. A parked request that has
+pending or stay run parked on a target that has none. A request holder that
+has been handed the lock and has not run is the exception. A snoop is keyed
+past it when the filter shows the line invalid and not pending, and
+otherwise claims its lock, after which the request must have no handoff and
+be at the head of the line's waiters. No snoop may stay run parked on such
+a request while the filter shows its line valid. A parked request that has
 been woken must find its line out of the filter. The pipeline clocks
 forever, so its deadlock is rumur's stuttering check, a state whose only
 move is an idle clock.
