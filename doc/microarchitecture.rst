@@ -231,29 +231,35 @@ this order.
 * A new snoop, or a woken snoop, whose line holder has a pending wake is
   parked on the holder until select takes that wake (rule R1). It is then
   woken again and keyed on the state that the holder's event has written.
-  A holder that is a request tracker in state 0 is not waited for. Such a
-  holder has not yet run and has done nothing to the line, and its wake
-  needs room in every output queue (section 3.3), so a park on it would
-  make the snoop wait for request credit. The snoop is keyed on state 0
-  with the filter state of the line instead, in one of two ways.
+  A holder that is a request tracker in state 0 is not waited for when
+  its pending wake is a lock handoff, or when it is an inbound request
+  whose line the filter shows invalid and not pending. Such a holder has
+  not yet run and has done nothing to the line, and its wake needs room in
+  every output queue (section 3.3), so a park on it would make the snoop
+  wait for request credit. The snoop is keyed on state 0 with the filter
+  state of the line instead, in one of two ways.
 
   * When the holder is an inbound request tracker and the filter shows
     the line invalid and not pending, the peer holds no copy of the line
     (rule R5). The snoop is keyed with the request as its holder, and the
     rows of state 0 answer it at once without keeping its tracker.
-  * Otherwise the snoop claims the line lock. It is keyed as on a line
-    without a holder. When its row keeps its tracker, the snoop is entered
-    as holder in its commit, the request's lock handoff is withdrawn, and
-    the request, with the waiters behind it, becomes the head of the
-    snoop's retry queue (section 7.2). The lock passes back to the request
-    when the snoop's tracker is released. When the row does not keep the
-    tracker, the request keeps the lock and its handoff.
+  * Otherwise the wake is a lock handoff, and the snoop claims the line
+    lock. It is keyed as on a line without a holder. When its row keeps
+    its tracker, the snoop is entered as holder in its commit, the
+    request's lock handoff is withdrawn, and the request, with the waiters
+    behind it, becomes the head of the snoop's retry queue (section 7.2).
+    The lock passes back to the request when the snoop's tracker is
+    released. When the row does not keep the tracker, the request keeps
+    the lock and its handoff.
 
-  The request replays after the snoop, because the line interlock holds
-  it. A lock handoff that select took after the snoop's compare reaches
-  lookup behind the snoop. When the snoop has claimed the lock, the
-  handoff finds that its tracker no longer holds the lock and is retired
-  without a transition, as for a released tracker.
+  The handoff flag counts a handoff in the skid entry as the woken flag
+  does (section 3.5). A parked request that has been woken always finds
+  its line out of the filter, so no snoop claims a parked wake. The
+  request replays after the snoop, because the line interlock holds it. A
+  lock handoff that select took after the snoop's compare reaches lookup
+  behind the snoop. When the snoop has claimed the lock, the handoff finds
+  that its tracker no longer holds the lock and is retired without a
+  transition, as for a released tracker.
 * A new snoop whose line holder has its response-arrived flag set is parked
   on the holder (rule R2).
 * A new agent-side request whose line is in a pending way (a
@@ -791,10 +797,10 @@ multiplexer. The gate of an entry is opened by the insert of that entry at
 commit, and the new address is in the flops from the next clock edge. A
 compare issued in select returns in lookup the holder of the line,
 from the state before the clock edge, whether that holder has a pending wake
-(section 7.4), and whether the result is stale (section 7.2). The holder
-encode is split across the edge. Select registers a hit flag, a wake flag, a
-stale flag and a 4-bit index for every group of 16 entries, and lookup
-finishes the encode.
+(section 7.4), whether that wake is a lock handoff, and whether the result
+is stale (section 7.2). The holder encode is split across the edge. Select
+registers a hit flag, a wake flag, a handoff flag, a stale flag and a 4-bit
+index for every group of 16 entries, and lookup finishes the encode.
 
 An entry is entered at commit with its line address, as holder or as
 non-holder. A request that waits is entered as a non-holder, so that it has
