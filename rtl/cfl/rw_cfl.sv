@@ -18,6 +18,7 @@ module rw_cfl
   output rw_trk_t  o_cmp_holder,
   output logic     o_cmp_woke,
   output logic     o_cmp_stale,
+  output logic     o_cmp_handoff,
 
   // Commit operation on one subject tracker
   input logic     i_op_vld,
@@ -33,6 +34,7 @@ module rw_cfl
   input logic     i_op_rel,
   input logic     i_op_wkp,
   input logic     i_op_resend,
+  input logic     i_op_claim,
 
   // Fast release
   input  logic    i_frel_vld,
@@ -49,7 +51,10 @@ module rw_cfl
   input  logic    i_wake_req_pop,
 
   // No output queue is almost full
-  input  logic    i_oq_room
+  input  logic    i_oq_room,
+
+  // Lock holders, for the lock handoffs that select has taken
+  output logic [N_TRK-1:0] o_lock_hold
 );
 
   // ---------------------------------------------------------------------------
@@ -144,6 +149,7 @@ module rw_cfl
   logic     [     N-1:0] req_off_hot;
   logic     [     N-1:0] pend_snp_all;
   logic     [     N-1:0] woke;
+  logic     [     N-1:0] handoff;
 
   assign snp_off_hot  = hot(snp_vld_r, snp_trk_r);
   assign req_off_hot  = hot(req_vld_r, req_trk_r);
@@ -152,6 +158,9 @@ module rw_cfl
   // A lock handoff or parked wake that select has not taken. An offered
   // entry keeps its resend mark, so the mark also covers the offer.
   assign woke         = pend_snp_all | snp_off_hot | ((pend_req_r | req_off_hot) & ~resend_r);
+
+  // The part of it that is a lock handoff, which a snoop can claim
+  assign handoff      = (pend_req_r | req_off_hot) & ~resend_r;
 
   // ---------------------------------------------------------------------------
   // Compare
@@ -172,6 +181,7 @@ module rw_cfl
   logic   [N_GROUP-1:0] grp_hit;
   logic   [N_GROUP-1:0] grp_woke;
   logic   [N_GROUP-1:0] grp_stale;
+  logic   [N_GROUP-1:0] grp_hand;
   local_t [N_GROUP-1:0] grp_idx;
 
   always_comb begin
@@ -183,12 +193,14 @@ module rw_cfl
       grp_hit[g]   = 1'b0;
       grp_woke[g]  = 1'b0;
       grp_stale[g] = 1'b0;
+      grp_hand[g]  = 1'b0;
       grp_idx[g]   = '0;
       for (int j = 0; j < GROUP; j++) begin
         if (g * GROUP + j < N) begin
           grp_hit[g] |= cmp_match[g*GROUP+j];
           grp_woke[g] |= cmp_match[g*GROUP+j] & woke[g*GROUP+j];
           grp_stale[g] |= cmp_match[g*GROUP+j] & hand_r[g*GROUP+j];
+          grp_hand[g] |= cmp_match[g*GROUP+j] & handoff[g*GROUP+j];
           grp_idx[g] |= cmp_match[g*GROUP+j] ? local_t'(j) : '0;
         end
       end
@@ -199,6 +211,7 @@ module rw_cfl
   logic   [N_GROUP-1:0] grp_hit_r;
   logic   [N_GROUP-1:0] grp_woke_r;
   logic   [N_GROUP-1:0] grp_stale_r;
+  logic   [N_GROUP-1:0] grp_hand_r;
   local_t [N_GROUP-1:0] grp_idx_r;
 
   always_ff @(posedge i_clk) begin
@@ -207,6 +220,7 @@ module rw_cfl
       grp_hit_r   <= '0;
       grp_woke_r  <= '0;
       grp_stale_r <= '0;
+      grp_hand_r  <= '0;
       grp_idx_r   <= '0;
     end else begin
       cmp_vld_r <= i_cmp_vld;
@@ -214,6 +228,7 @@ module rw_cfl
         grp_hit_r   <= grp_hit;
         grp_woke_r  <= grp_woke;
         grp_stale_r <= grp_stale;
+        grp_hand_r  <= grp_hand;
         grp_idx_r   <= grp_idx;
       end
     end
@@ -239,6 +254,7 @@ module rw_cfl
   assign o_cmp_holder = rw_trk_t'({hit_group, hit_local});
   assign o_cmp_woke   = cmp_vld_r & (|grp_woke_r);
   assign o_cmp_stale  = cmp_vld_r & (|grp_stale_r);
+  assign o_cmp_handoff = cmp_vld_r & (|grp_hand_r);
 
   // ---------------------------------------------------------------------------
   // Operation decode
@@ -251,6 +267,7 @@ module rw_cfl
   logic op_rel;
   logic op_wake;
   logic op_resend;
+  logic op_claim;
 
   // A waiter is entered as a non-holder so that it already has the line
   // address when the lock reaches it
@@ -261,6 +278,7 @@ module rw_cfl
   assign op_rel    = i_op_vld & i_op_rel;
   assign op_wake   = i_op_vld & (i_op_rel | i_op_wkp);
   assign op_resend = i_op_vld & i_op_resend;
+  assign op_claim  = i_op_vld & i_op_claim;
 
   logic op_holds;
   logic op_queued;
@@ -287,6 +305,8 @@ module rw_cfl
   logic [N-1:0] resend_hot;
   logic [N-1:0] on_hot;
   logic [N-1:0] record_hot;
+  logic [N-1:0] claimer_hot;
+  logic [N-1:0] claimed_hot;
 
   assign ins_hot    = hot(op_ins, i_op_trk);
   assign rel_hot    = hot(op_rel, i_op_trk) | hot(i_frel_vld, i_frel_trk);
@@ -294,6 +314,11 @@ module rw_cfl
   assign now_hot    = hot(run_now, i_op_trk);
   assign resend_hot = hot(op_resend, i_op_trk);
   assign on_hot     = hot(op_wait, i_op_on_trk);
+
+  // A snoop that claims the lock of a waiter handed it but not yet run is
+  // entered as holder, and the waiter goes back to waiting behind it
+  assign claimer_hot = hot(op_claim, i_op_trk);
+  assign claimed_hot = hot(op_claim, i_op_on_trk);
 
   // A park record is written also for a run park that wakes at once, which
   // leaves the woken check off the gate enable. Its flag is not set.
@@ -405,14 +430,16 @@ module rw_cfl
   logic    op_defer;
   logic    fr_defer;
 
-  assign op_job   = op_wait | (op_rel & op_holds & op_queued);
+  assign op_job   = op_wait | op_claim | (op_rel & op_holds & op_queued);
   assign fr_job   = i_frel_vld & fr_holds & fr_queued;
   assign op_defer = op_rel & op_holds & op_queued & ~op_snp_pass;
   assign fr_defer = fr_job & ~fr_snp_pass;
 
   always_comb begin
     op_job_ent = '{kind: JOB_WAIT, head: i_op_on_trk, other: i_op_trk, queued: on_queued};
-    if (!op_wait) begin
+    if (op_claim) begin
+      op_job_ent.kind = JOB_CLAIM;
+    end else if (!op_wait) begin
       op_job_ent = '{
           kind: op_snp_pass ? JOB_COPY : JOB_PASS,
           head: i_op_trk,
@@ -508,18 +535,24 @@ module rw_cfl
     released = (op_rel && (trk == i_op_trk)) || (i_frel_vld && (trk == i_frel_trk));
   endfunction
 
+  // A lock handoff withdrawn by a snoop's claim leaves the request port the
+  // same way
+  function automatic logic withdrawn(rw_trk_t trk);
+    withdrawn = released(trk) || (op_claim && (trk == i_op_on_trk));
+  endfunction
+
   rw_trk_t snp_cand_trk;
   logic    snp_cand_rel;
   logic    req_cand_rel;
 
   assign snp_cand_trk = rw_trk_t'(snp_cand_idx) + rw_trk_t'(PARK_FIRST);
   assign snp_cand_rel = released(snp_cand_trk);
-  assign req_cand_rel = released(req_cand_trk);
+  assign req_cand_rel = withdrawn(req_cand_trk);
 
   // Only the offer registers see the takes of this cycle
   assign snp_drop     = snp_vld_r & released(snp_trk_r);
   assign snp_load     = ~snp_vld_r | i_wake_snp_pop | snp_drop | snp_yield;
-  assign req_drop     = req_vld_r & released(req_trk_r);
+  assign req_drop     = req_vld_r & withdrawn(req_trk_r);
   assign req_load     = ~req_vld_r | i_wake_req_pop | req_drop;
 
   always_comb begin
@@ -557,7 +590,8 @@ module rw_cfl
       if (ins_hot[i]) begin
         hold_nxt[i] = op_holder;
       end else begin
-        hold_nxt[i] = (hold_r[i] & ~rel_now[i] & ~handed_hot[i]) | snp_pass_hot[i] | pass_hot[i];
+        hold_nxt[i] = (hold_r[i] & ~rel_now[i] & ~handed_hot[i] & ~claimed_hot[i]) |
+                      snp_pass_hot[i] | pass_hot[i];
       end
       hand_nxt[i]   = (hand_r[i] & ~handed_hot[i]) | defer_hot[i];
 
@@ -570,12 +604,14 @@ module rw_cfl
         queued_nxt[i] = fr_queued;
       end else if (pass_hot[i]) begin
         queued_nxt[i] = pass_more;
-      end else if (on_hot[i]) begin
+      end else if (on_hot[i] || claimer_hot[i]) begin
         queued_nxt[i] = 1'b1;
+      end else if (claimed_hot[i]) begin
+        queued_nxt[i] = 1'b0;
       end
 
-      pend_req_nxt[i] = (pend_req_r[i] & ~rel_hot[i] & ~req_off_hot[i]) | pass_hot[i] |
-                        resend_hot[i];
+      pend_req_nxt[i] = (pend_req_r[i] & ~rel_hot[i] & ~req_off_hot[i] & ~claimed_hot[i]) |
+                        pass_hot[i] | resend_hot[i];
       if (resend_hot[i] || pass_hot[i]) begin
         resend_nxt[i] = resend_hot[i];
       end else begin
@@ -712,6 +748,7 @@ module rw_cfl
   assign o_wake_req_vld    = req_vld_r;
   assign o_wake_req_trk    = req_trk_r;
   assign o_wake_req_resend = req_resend_r;
+  assign o_lock_hold       = hold_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -732,13 +769,14 @@ module rw_cfl
       waiting_r <= '0;
     end else begin
       vld_r     <= (vld_r & ~rel_hot) | ins_hot;
-      waiting_r <= (waiting_r & ~pass_hot & ~rel_hot) | hot(op_wait, i_op_trk);
+      waiting_r <= (waiting_r & ~pass_hot & ~rel_hot) | hot(op_wait, i_op_trk) | claimed_hot;
     end
   end
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      ins_clash[i] = hold_r[i] & ~rel_hot[i] & ~ins_hot[i] & (cam_addr[i] == i_op_addr);
+      ins_clash[i] = hold_r[i] & ~rel_hot[i] & ~ins_hot[i] & ~claimed_hot[i] &
+                     (cam_addr[i] == i_op_addr);
     end
   end
 
@@ -794,7 +832,24 @@ module rw_cfl
 
   a_op_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !op_rel || !(i_op_ins || i_op_wait || i_op_park || i_op_resend));
+    !op_rel || !(i_op_ins || i_op_wait || i_op_park || i_op_resend || i_op_claim));
+
+  // A claim enters a snoop as holder of the line of a request that holds the
+  // lock from a handoff and has not run, so it has no parked wake
+  a_claim_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    op_claim |-> op_ins && op_holder && !i_op_park && !i_op_resend && !i_op_wkp &&
+                (int'(i_op_trk) >= SNP_FIRST) && (int'(i_op_on_trk) < WAIT_END) &&
+                vld_r[i_op_on_trk] && hold_r[i_op_on_trk] && !hand_r[i_op_on_trk] &&
+                (cam_addr[i_op_on_trk] == i_op_addr) && !pend_snp_all[i_op_on_trk] &&
+                !snp_off_hot[i_op_on_trk] && !resend_r[i_op_on_trk]);
+
+  // The waiter keeps no lock handoff and no offer after a claim
+  a_claim_withdrawn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    op_claim |=> !pend_req_r[$past(i_op_on_trk)] && !hold_r[$past(i_op_on_trk)] &&
+                !(req_vld_r && (req_trk_r == $past(i_op_on_trk))) && hold_r[$past(i_op_trk)] &&
+                queued_r[$past(i_op_trk)]);
 
   a_rel_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

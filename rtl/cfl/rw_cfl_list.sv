@@ -161,6 +161,13 @@ module rw_cfl_list
         tail_wr_addr_nxt = ex_next;
         tail_wr_data_nxt = ex_tail;
       end
+      JOB_CLAIM: begin
+        next_wr_nxt      = ex_vld_r;
+        next_wr_addr_nxt = ex_r.other;
+        next_wr_data_nxt = ex_r.head;
+        tail_wr_addr_nxt = ex_r.other;
+        tail_wr_data_nxt = ex_r.queued ? ex_tail : ex_r.head;
+      end
       default: begin
         next_wr_nxt      = ex_vld_r;
         next_wr_addr_nxt = ex_r.other;

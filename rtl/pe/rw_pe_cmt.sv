@@ -49,6 +49,7 @@ module rw_pe_cmt
   output logic     o_cfl_rel,
   output logic     o_cfl_wkp,
   output logic     o_cfl_resend,
+  output logic     o_cfl_claim,
 
   // Snoop filter
   output logic      o_sf_wr_vld,
@@ -159,6 +160,7 @@ module rw_pe_cmt
   assign o_cfl_rel            = cmt_r.cfl_rel;
   assign o_cfl_wkp            = cmt_r.cfl_wkp;
   assign o_cfl_resend         = cmt_r.cfl_resend;
+  assign o_cfl_claim          = cmt_r.cfl_claim;
 
   assign o_sf_wr_vld          = cmt_vld_r && cmt_r.sf_wr;
   assign o_sf_wr_set          = addr_set(cmt_r.line);

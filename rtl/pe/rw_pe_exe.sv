@@ -723,6 +723,7 @@ module rw_pe_exe
     o_cmt.cfl_park_line = hw_park ? ev.hw_line : (t_park && kind_is_snoop(ev.kind) && ev.holder_line);
     o_cmt.cfl_park_run = hw_park && ev.hw_run;
     o_cmt.cfl_lock = wake_lock;
+    o_cmt.cfl_claim = ev.claim && (o_cmt.cfl_ins_holder || wake_lock);
     o_cmt.cfl_on = hw_park ? ev.hw_on : ev.holder;
     o_cmt.cfl_rel = o_cmt.trk_free;
     o_cmt.cfl_wkp = row_ok && (tent.wake || (tent.sf_op == SF_VICDONE));

@@ -34,6 +34,7 @@ module rw_pe_lkp
   input  rw_trk_t     i_cmp_holder,
   input  logic        i_cmp_woke,
   input  logic        i_cmp_stale,
+  input  logic        i_cmp_handoff,
   output logic        o_trk_rd_vld,
   output rw_trk_t     o_trk_rd_trk,
   output logic        o_otrk_rd_vld,
@@ -59,6 +60,7 @@ module rw_pe_lkp
   input logic      [N_TRK-1:0] i_trk_vld,
   input rw_state_t [N_TRK-1:0] i_trk_state,
   input logic      [N_TRK-1:0] i_trk_rsp_arr,
+  input logic      [N_TRK-1:0] i_lock_hold,
   input logic                  i_trk_st_vld,
   input rw_trk_t               i_trk_st_trk,
 
@@ -426,7 +428,15 @@ module rw_pe_lkp
   logic realloc;
 
   assign realloc   = skid_vld && skid.is_new && (skid.trk == lkp.trk);
-  assign drop      = vld_r && !hold && internal && (!i_trk_vld[lkp.trk] || realloc || to_stale);
+
+  // A lock handoff that select took just before a snoop took the lock from
+  // its waiter no longer holds the lock. It retires, and the waiter is
+  // handed the lock again when the snoop releases it.
+  logic handoff_lost;
+
+  assign handoff_lost = wake_req && !lkp.resend && !i_lock_hold[lkp.trk];
+  assign drop      = vld_r && !hold && internal &&
+                     (!i_trk_vld[lkp.trk] || realloc || to_stale || handoff_lost);
   // A snoop keeps the port while its compare or its holder's entry is owed
   assign port_next = !port_r || (snoop && need_cmp && (!cmp_cur || (hent_need && !hent_ok)));
   assign o_adv     = vld_r && !hold && !drop;
@@ -492,12 +502,19 @@ module rw_pe_lkp
     is_in_req = (int'(trk) >= ITRK_BASE) && (int'(trk) < SNP_OUT_BASE);
   endfunction
 
+  function automatic logic is_req(rw_trk_t trk);
+    is_req = int'(trk) < SNP_OUT_BASE;
+  endfunction
+
   logic      plost;
   logic      skid_wake;
   logic      cmp_woke;
+  logic      cmp_handoff;
   logic      snoop_kind;
   logic      holder_woke;
   logic      woke_past;
+  logic      claim;
+  logic      claim_key;
   logic      park_run;
   logic      park_arr;
   logic      park_pend;
@@ -513,6 +530,10 @@ module rw_pe_lkp
   assign skid_wake = skid_vld && ((skid.src == SRC_WAKE_SNP) ||
                                   ((skid.src == SRC_WAKE_REQ) && !skid.resend));
   assign cmp_woke  = i_cmp_woke || (skid_wake && (skid.trk == i_cmp_holder));
+
+  // The same for the lock handoff alone
+  assign cmp_handoff = i_cmp_handoff || (skid_vld && (skid.src == SRC_WAKE_REQ) && !skid.resend &&
+                                         (skid.trk == i_cmp_holder));
 
   // A request of a held line queues behind its holder even after peer loss,
   // or it would be answered inside the window of an older requester
@@ -537,7 +558,13 @@ module rw_pe_lkp
   // credit.
   assign woke_past = snoop_kind && need_sf && is_in_req(i_cmp_holder) &&
                      (cam_state == ST_IDLE) && (fst == FST_I);
-  assign park_run = snoop_kind && holder_woke && !woke_past;
+
+  // A request in state 0 whose lock handoff select has not taken has not
+  // run either. The snoop claims the lock ahead of it and is keyed as on a
+  // free line, and the request waits behind the snoop.
+  assign claim = snoop_kind && holder_woke && cmp_handoff && !woke_past &&
+                 is_req(i_cmp_holder) && (cam_state == ST_IDLE);
+  assign park_run = snoop_kind && holder_woke && !woke_past && !claim;
 
   assign park_arr = snoop && holder_vld && (holder != lkp.trk) && i_trk_rsp_arr[holder];
 
@@ -579,6 +606,8 @@ module rw_pe_lkp
     end
   end
 
+  assign claim_key = claim && (hw == HW_NONE);
+
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
@@ -597,7 +626,7 @@ module rw_pe_lkp
     o_out.line         = line;
     o_out.ent          = lkp.is_new ? '0 : ent_now;
     o_out.tidx         = o_tidx;
-    o_out.holder_vld   = holder_vld;
+    o_out.holder_vld   = holder_vld && !claim_key;
     o_out.holder       = holder;
     o_out.holder_line  = !snp_pend;
     o_out.sf_vld       = need_sf;
@@ -612,6 +641,7 @@ module rw_pe_lkp
     o_out.hw_on        = hw_on;
     o_out.hw_line      = hw_line;
     o_out.hw_run       = hw_run;
+    o_out.claim        = claim_key;
     o_out.hent_vld     = hent_need;
     o_out.hent         = i_trk_rd_ent;
   end
@@ -789,7 +819,7 @@ module rw_pe_lkp
   // pending, and no request of such a line is completed for peer loss
   a_no_key_on_woke :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_adv && holder_woke && (lkp.is_new || snoop_kind) && !(snoop_kind && woke_past) |->
+    o_adv && holder_woke && (lkp.is_new || snoop_kind) && !(snoop_kind && (woke_past || claim)) |->
       (hw != HW_NONE) && ((hw != HW_PLOST) || snoop_kind));
 
   // A snoop keyed past a woken request reads state 0 and an invalid line,
@@ -799,6 +829,19 @@ module rw_pe_lkp
     o_adv && holder_woke && woke_past |->
       (hw != HW_PARK) && (hw != HW_WAIT) && (key_state == ST_IDLE) && (fst == FST_I) &&
       agent && is_in_req(holder));
+
+  // A snoop that claims the lock is keyed on state 0 as on a free line, and
+  // only from a request's lock handoff
+  a_claim_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adv && claim_key |->
+      (key_state == ST_IDLE) && holder_vld && !snp_pend && is_req(holder) && !o_out.holder_vld);
+
+  // A snoop is never parked until a request's lock handoff is taken
+  a_no_run_park_on_handoff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adv && (hw == HW_PARK) && hw_run |-> !(cmp_handoff && is_req(hw_on) &&
+                                            (holder_state == ST_IDLE)));
 `endif
 
 endmodule

@@ -203,6 +203,7 @@ module rw_ccb
   rw_trk_t                cmp_holder;
   logic                   cmp_woke;
   logic                   cmp_stale;
+  logic                   cmp_handoff;
   logic                   cfl_vld;
   rw_trk_t                cfl_trk;
   rw_addr_t               cfl_addr;
@@ -216,6 +217,8 @@ module rw_ccb
   logic                   cfl_rel;
   logic                   cfl_wkp;
   logic                   cfl_resend;
+  logic                   cfl_claim;
+  logic       [N_TRK-1:0] lock_hold;
   logic                   cfl_frel_vld;
   rw_trk_t                cfl_frel_trk;
   logic                   cfl_busy;
@@ -549,6 +552,7 @@ module rw_ccb
     .i_cmp_holder     (cmp_holder),
     .i_cmp_woke       (cmp_woke),
     .i_cmp_stale      (cmp_stale),
+    .i_cmp_handoff    (cmp_handoff),
     .o_cfl_vld        (cfl_vld),
     .o_cfl_trk        (cfl_trk),
     .o_cfl_addr       (cfl_addr),
@@ -562,6 +566,8 @@ module rw_ccb
     .o_cfl_rel        (cfl_rel),
     .o_cfl_wkp        (cfl_wkp),
     .o_cfl_resend     (cfl_resend),
+    .o_cfl_claim      (cfl_claim),
+    .i_lock_hold      (lock_hold),
     .o_cfl_frel_vld   (cfl_frel_vld),
     .o_cfl_frel_trk   (cfl_frel_trk),
     .i_cfl_busy       (cfl_busy),
@@ -722,6 +728,7 @@ module rw_ccb
     .o_cmp_holder     (cmp_holder),
     .o_cmp_woke       (cmp_woke),
     .o_cmp_stale      (cmp_stale),
+    .o_cmp_handoff    (cmp_handoff),
     .i_op_vld         (cfl_vld),
     .i_op_trk         (cfl_trk),
     .i_op_addr        (cfl_addr),
@@ -735,6 +742,7 @@ module rw_ccb
     .i_op_rel         (cfl_rel),
     .i_op_wkp         (cfl_wkp),
     .i_op_resend      (cfl_resend),
+    .i_op_claim       (cfl_claim),
     .i_frel_vld       (cfl_frel_vld),
     .i_frel_trk       (cfl_frel_trk),
     .o_list_busy      (cfl_busy),
@@ -745,7 +753,8 @@ module rw_ccb
     .o_wake_req_trk   (wake_req_trk),
     .o_wake_req_resend(wake_req_resend),
     .i_wake_req_pop   (wake_req_pop),
-    .i_oq_room        (oq_room)
+    .i_oq_room        (oq_room),
+    .o_lock_hold      (lock_hold)
   );
 
   // ---------------------------------------------------------------------------
