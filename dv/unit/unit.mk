@@ -27,7 +27,7 @@ UNIT_FLAGS   := --binary --timing --assert -Wall -Wno-fatal -j 2 +define+RW_REDU
 
 CFL_TESTS    := cam_hit:1 cam_same_cycle:1 lock_handoff:1 parked_first:1 park_run:1 frel_port:1 \
                 woke_offer:1 resend:1 wake_parked:1 wake_pops:1 reset:1 rel_pick:1 rel_new_waiter:1 \
-                full_queues:1 reset_mid:1 wake_room:1 random:1 random:2 random:3
+                full_queues:1 reset_mid:1 wake_room:1 claim:1 random:1 random:2 random:3
 
 PE_TESTS     := table_window:1 stream:1 stall_trk:1 stall_set:1 stall_line:1 \
                 admit_afull:1 admit_rsp_class:1 admit_snp_class:1 admit_trk:1 admit_slot:1 \

@@ -44,6 +44,7 @@ module rw_cfl_tb
   rw_trk_t  cmp_holder;
   logic     cmp_woke;
   logic     cmp_stale;
+  logic     cmp_handoff;
 
   logic     op_vld;
   rw_trk_t  op_trk;
@@ -58,6 +59,7 @@ module rw_cfl_tb
   logic     op_rel;
   logic     op_wkp;
   logic     op_resend;
+  logic     op_claim;
 
   logic     frel_vld;
   rw_trk_t  frel_trk;
@@ -71,6 +73,7 @@ module rw_cfl_tb
   logic     wake_req_resend;
   logic     wake_req_pop;
   logic     oq_room;
+  logic     [N_TRK-1:0] lock_hold;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -84,6 +87,7 @@ module rw_cfl_tb
     .o_cmp_holder     (cmp_holder),
     .o_cmp_woke       (cmp_woke),
     .o_cmp_stale      (cmp_stale),
+    .o_cmp_handoff    (cmp_handoff),
     .i_op_vld         (op_vld),
     .i_op_trk         (op_trk),
     .i_op_addr        (op_addr),
@@ -97,6 +101,7 @@ module rw_cfl_tb
     .i_op_rel         (op_rel),
     .i_op_wkp         (op_wkp),
     .i_op_resend      (op_resend),
+    .i_op_claim       (op_claim),
     .i_frel_vld       (frel_vld),
     .i_frel_trk       (frel_trk),
     .o_list_busy      (list_busy),
@@ -107,7 +112,8 @@ module rw_cfl_tb
     .o_wake_req_trk   (wake_req_trk),
     .o_wake_req_resend(wake_req_resend),
     .i_wake_req_pop   (wake_req_pop),
-    .i_oq_room        (oq_room)
+    .i_oq_room        (oq_room),
+    .o_lock_hold      (lock_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -152,6 +158,7 @@ module rw_cfl_tb
   rw_addr_t cmp_prev_addr;
   int       cmp_prev_holder;
   bit       cmp_prev_woke;
+  bit       cmp_prev_handoff;
 
   // Wake pops as sampled by the design
   bit       s_snp_pop;
@@ -327,6 +334,19 @@ module rw_cfl_tb
     rel_edge[t] = cycle;
   endfunction
 
+  // A snoop entered as holder claims the lock of a request handed it, which
+  // loses its handoff and goes back to the head of the line's waiters
+  int claims;
+
+  function automatic void model_claim(int s, int w);
+    int l = line_idx(line[w]);
+    claims++;
+    hold[w]     = 1'b0;
+    pend_req[w] = 1'b0;
+    hold[s]     = 1'b1;
+    queue[l].push_front(w);
+  endfunction
+
   function automatic void model_wake_parked(int t);
     for (int p = 0; p < N_TRK; p++) begin
       if (parked_on[p] == t) unpark(p);
@@ -375,6 +395,7 @@ module rw_cfl_tb
       if (op_rel) model_release(t);
       if (op_wkp) model_wake_parked(t);
       if (op_resend) pend_rsd[t] = 1'b1;
+      if (op_claim) model_claim(t, int'(op_on_trk));
     end
     if (frel_vld) model_release(int'(frel_trk));
 
@@ -412,6 +433,9 @@ module rw_cfl_tb
     end else if (cmp_woke !== cmp_prev_woke) begin
       fail($sformatf("o_cmp_woke for %010h", cmp_prev_addr), $sformatf("%0d", cmp_prev_woke),
            $sformatf("%b", cmp_woke));
+    end else if (cmp_handoff !== cmp_prev_handoff) begin
+      fail($sformatf("o_cmp_handoff for %010h", cmp_prev_addr), $sformatf("%0d", cmp_prev_handoff),
+           $sformatf("%b", cmp_handoff));
     end
   endfunction
 
@@ -496,6 +520,7 @@ module rw_cfl_tb
     op_rel        = 1'b0;
     op_wkp        = 1'b0;
     op_resend     = 1'b0;
+    op_claim      = 1'b0;
     frel_vld      = 1'b0;
     frel_trk      = '0;
     wake_snp_pop  = 1'b0;
@@ -534,6 +559,7 @@ module rw_cfl_tb
       cmp_prev_addr   = cmp_addr;
       cmp_prev_holder = holder_of(cmp_addr);
       cmp_prev_woke   = cmp_prev_holder != NO_TRK && woke(cmp_prev_holder);
+      cmp_prev_handoff = cmp_prev_holder != NO_TRK && pend_req[cmp_prev_holder];
     end
     @(posedge clk);
     if (rst_n) begin
@@ -581,6 +607,12 @@ module rw_cfl_tb
     op_park_line = for_line;
     op_park_run  = run;
     op_on_trk    = rw_trk_t'(on);
+  endtask
+
+  task automatic set_claim(int t, int on);
+    set_ins(t, line[on], 1'b1);
+    op_claim  = 1'b1;
+    op_on_trk = rw_trk_t'(on);
   endtask
 
   task automatic set_rel(int t);
@@ -1311,6 +1343,88 @@ module rw_cfl_tb
     expect_holder(lines[0], NO_TRK);
   endtask
 
+  task automatic expect_lock(int t, bit held);
+    if (lock_hold[t] !== held) begin
+      fail($sformatf("o_lock_hold[%0d]", t), $sformatf("%b", held), $sformatf("%b", lock_hold[t]));
+    end
+  endtask
+
+  // A snoop claims the lock of a waiter whose handoff is pending. The
+  // waiter loses its handoff and its offer, and gets the lock back, ahead
+  // of the waiter behind it, when the snoop releases. A claim in the cycle
+  // that select takes the handoff leaves the waiter without the lock too.
+  task automatic test_claim();
+    int h = trk_of(KIND_ITRK, 3);
+    int s = trk_of(KIND_SNP_IN, 1);
+    int t = trk_of(KIND_SNP_OUT, 2);
+    int w                         [3];
+    w[0] = trk_of(KIND_OTRK, 4);
+    w[1] = trk_of(KIND_ITRK, 6);
+    w[2] = trk_of(KIND_OTRK, 9);
+
+    set_ins(h, lines[3], 1'b1);
+    tick();
+    for (int i = 0; i < 2; i++) begin
+      set_wait(w[i], h);
+      tick();
+    end
+    set_rel(h);
+    tick();
+    wait_handoff();
+    if (!wake_req_vld || int'(wake_req_trk) != w[0]) begin
+      fail("handoff offer", $sformatf("tracker %0d", w[0]), wake_req_vld ? $sformatf(
+           "tracker %0d", wake_req_trk) : "none");
+    end
+    expect_lock(w[0], 1'b1);
+
+    // Claim while the handoff is on offer
+    set_claim(s, w[0]);
+    tick();
+    expect_lock(w[0], 1'b0);
+    expect_lock(s, 1'b1);
+    repeat (REQ_WAKE_SLACK) begin
+      if (wake_req_vld) begin
+        fail("request offer after a claim", "none", $sformatf("tracker %0d", wake_req_trk));
+      end
+      tick();
+    end
+    expect_holder(lines[3], s);
+    set_wait(w[2], s);
+    tick();
+    wait_list_idle();
+
+    // The lock comes back to the claimed waiter before the ones behind it
+    set_rel(s);
+    tick();
+    take_req_wake(w[0], 1'b0);
+    expect_holder(lines[3], w[0]);
+    expect_lock(w[0], 1'b1);
+    set_rel(w[0]);
+    tick();
+
+    // Claim in the cycle select takes the handoff
+    while (!wake_req_vld) tick();
+    if (int'(wake_req_trk) != w[1]) begin
+      fail("handoff offer", $sformatf("tracker %0d", w[1]), $sformatf("tracker %0d", wake_req_trk));
+    end
+    set_claim(t, w[1]);
+    wake_req_pop = 1'b1;
+    tick();
+    expect_lock(w[1], 1'b0);
+    expect_lock(t, 1'b1);
+    expect_holder(lines[3], t);
+    wait_list_idle();
+    set_rel(t);
+    tick();
+    for (int i = 1; i < 3; i++) begin
+      take_req_wake(w[i], 1'b0);
+      expect_holder(lines[3], w[i]);
+      set_rel(w[i]);
+      tick();
+    end
+    expect_holder(lines[3], NO_TRK);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random operations
   // ---------------------------------------------------------------------------
@@ -1382,6 +1496,13 @@ module rw_cfl_tb
         op_addr   = line[t];
         op_resend = 1'b1;
       end
+    end else if (choice < 82) begin
+      // A new snoop claims the lock of a waiter whose handoff is pending
+      t = pick_trk(1'b1, 4'b1100);
+      if (t != NO_TRK && h != NO_TRK && can_wait(h) && pend_req[h] && !pend_rsd[h] &&
+          !pend_snp[h]) begin
+        set_claim(t, h);
+      end
     end
 
     // Nothing is keyed on a line whose lock is on its way to a waiter
@@ -1395,7 +1516,7 @@ module rw_cfl_tb
       if (f != NO_TRK && hold[f] && !in_handoff(
               line[f], cycle
           ) && !(op_vld && (int'(op_trk) == f || line[f] == op_addr ||
-                            ((op_wait || op_park) && int'(op_on_trk) == f)))) begin
+                            ((op_wait || op_park || op_claim) && int'(op_on_trk) == f)))) begin
         frel_vld = 1'b1;
         frel_trk = rw_trk_t'(f);
       end
@@ -1415,10 +1536,12 @@ module rw_cfl_tb
   endtask
 
   task automatic test_random();
+    claims = 0;
     for (int i = 0; i < RANDOM_CYCLES && errors == 0; i++) begin
       random_cycle();
     end
     drain(DRAIN_CYCLES);
+    if (claims == 0) fail("lock claims in the run", "at least one", "none");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1463,6 +1586,7 @@ module rw_cfl_tb
       "full_queues":    test_full_queues();
       "reset_mid":      test_reset_mid();
       "wake_room":      test_wake_room();
+      "claim":          test_claim();
       "random":         test_random();
       default:          fail("test name", "a known test", test_name);
     endcase

@@ -103,6 +103,7 @@ module rw_pe_tb
   logic                     cmp_hit;
   rw_trk_t                  cmp_holder;
   logic                     cmp_woke;
+  logic                     cmp_handoff;
   logic                     cfl_park_line;
   logic                     cfl_park_run;
   logic                     cfl_vld;
@@ -116,6 +117,8 @@ module rw_pe_tb
   logic                     cfl_rel;
   logic                     cfl_wkp;
   logic                     cfl_resend;
+  logic                     cfl_claim;
+  logic        [ N_TRK-1:0] lock_hold_in;
   logic                     cfl_frel_vld;
   rw_trk_t                  cfl_frel_trk;
 
@@ -262,6 +265,7 @@ module rw_pe_tb
     .i_cmp_hit        (cmp_hit),
     .i_cmp_holder     (cmp_holder),
     .i_cmp_woke       (cmp_woke),
+    .i_cmp_handoff    (cmp_handoff),
     .i_cmp_stale      (1'b0),
     .o_cfl_vld        (cfl_vld),
     .o_cfl_trk        (cfl_trk),
@@ -276,6 +280,8 @@ module rw_pe_tb
     .o_cfl_rel        (cfl_rel),
     .o_cfl_wkp        (cfl_wkp),
     .o_cfl_resend     (cfl_resend),
+    .o_cfl_claim      (cfl_claim),
+    .i_lock_hold      (lock_hold_in),
     .o_cfl_frel_vld   (cfl_frel_vld),
     .o_cfl_frel_trk   (cfl_frel_trk),
     .i_cfl_busy       (1'b0),
@@ -511,6 +517,7 @@ module rw_pe_tb
   bit          cmp_hit_nxt;
   rw_trk_t     cmp_holder_nxt;
   bit          cmp_woke_nxt;
+  bit          cmp_handoff_nxt;
 
   task automatic stand_in_step(bit s_cmp_vld, rw_addr_t s_cmp_addr, bit s_rd_vld, rw_trk_t s_rd_trk,
                                bit s_sf_rd_vld, rw_addr_t s_sf_rd_addr);
@@ -576,6 +583,16 @@ module rw_pe_tb
         end
       end
       if (cfl_resend) c_wrsd[t] = 1'b1;
+
+      // The claimed request goes to the head of the snoop's queue
+      if (cfl_claim) begin
+        int w = int'(cfl_on_trk);
+        c_hold[w]  = 1'b0;
+        c_wreq[w]  = 1'b0;
+        c_queue[t] = c_queue[w];
+        c_queue[t].push_front(w);
+        c_queue[w].delete();
+      end
     end
     if (cfl_frel_vld) cfl_release(int'(cfl_frel_trk));
 
@@ -594,6 +611,7 @@ module rw_pe_tb
       cmp_hit_nxt    = h != NO_TRK;
       cmp_holder_nxt = (h != NO_TRK) ? rw_trk_t'(h) : '0;
       cmp_woke_nxt   = h != NO_TRK && c_woke(h);
+      cmp_handoff_nxt = h != NO_TRK && c_wreq[h];
     end
     if (s_sf_rd_vld) sf_lookup(s_sf_rd_addr);
   endtask
@@ -650,6 +668,7 @@ module rw_pe_tb
       trk_vld_in[t]   = t_vld[t];
       trk_state_in[t] = t_state[t];
       trk_arr_in[t]   = t_arr[t];
+      lock_hold_in[t] = c_act[t] && c_hold[t];
       trk_frel_in[t]  = t_frel[t];
     end
     for (int k = 0; k < 4; k++) begin
@@ -661,6 +680,7 @@ module rw_pe_tb
     cmp_hit         = cmp_hit_nxt;
     cmp_holder      = cmp_holder_nxt;
     cmp_woke        = cmp_woke_nxt;
+    cmp_handoff     = cmp_handoff_nxt;
     sf_hit          = sf_hit_nxt;
     sf_hit_way      = sf_hit_way_nxt;
     sf_hit_ent      = sf_hit_ent_nxt;
@@ -808,6 +828,7 @@ module rw_pe_tb
     rd_ent_nxt       = '0;
     cmp_hit_nxt      = 1'b0;
     cmp_woke_nxt     = 1'b0;
+    cmp_handoff_nxt  = 1'b0;
     cmp_holder_nxt   = '0;
     sf_hit_nxt       = 1'b0;
     sf_hit_way_nxt   = '0;
