@@ -522,15 +522,19 @@ following table.
        filter, so an agent-side snoop whose holder is an inbound request in
        state 0 and whose line is invalid in the filter makes no run park.
        It is keyed on state 0 and answered invalid, and the request replays
-       behind it (section 3.4). Still open: a snoop makes a run park on a
-       waiter given the lock whose handoff select has not taken when the
-       filter shows the line valid, and on the home-proxy side on every
-       such waiter, so it waits while the request queues have no room.
+       behind it (section 3.4). A snoop that meets a waiter given the lock
+       whose handoff select has not taken, on either side, claims the lock
+       when its row keeps its tracker. It is keyed as on a line without a
+       holder, the handoff is withdrawn, and the waiter goes back to the
+       head of the snoop's retry queue and gets the lock again when the
+       snoop is released (sections 3.4 and 7.2). A handoff that select
+       took before the claim is retired in lookup.
      - trk_full_snoops and s3_trk_full_snoops with the hold kept to its
-       end, pe.admit_snp_class, pe.woke_past and cfl.wake_room (unit
-       benches), dr41_snoop_past_woken_request and dr41_parked_wake_room
-       (pass), dr41_snoop_handoff_room (fails, the open case on the agent
-       side). The home-proxy side of the open case has no test.
+       end, pe.admit_snp_class, pe.woke_past, cfl.wake_room and cfl.claim
+       (unit benches), dr41_snoop_past_woken_request,
+       dr41_parked_wake_room, dr41_snoop_handoff_room (agent side) and
+       dr41_peer_snoop_handoff_room (home-proxy side), and the claim job,
+       its invariants and covers in the pipeline model
    * - DR-42
      - Started from random flop and memory contents, the netlist fails
        ``a_hdr_hold`` at the first clock edge (seeds 1, 7 and 8), and the

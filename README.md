@@ -281,16 +281,6 @@ every build without failing it.
 - Units are laid out one at a time, so a path between two units is timed
   only by `make synth` before placement. Each unit run allows its own side
   of such a path 1,266 ps.
-- A snoop still waits for request-queue room in one case (review finding
-  DR-41). It makes a run park on a waiter that has been given the line lock
-  and whose handoff select has not yet taken, because the waiter replays
-  only with room in every output queue. On the agent side this happens
-  when the filter shows the line valid, and on the home-proxy side for
-  every such waiter. A home that holds back request credit until its
-  snoops are answered can then deadlock. `dr41_snoop_handoff_room` fails
-  on the agent side, and the home-proxy side has no test. A snoop that
-  meets a woken inbound request in state 0 on a line the filter shows
-  invalid is keyed past it (`dr41_parked_wake_room`).
 - TBL_STAT names the first refused row of a load only, so software writes
   the whole corrected table again after a refusal (interface specification,
   section 6.2). The tests `load_refused_boot`, `load_refused_swept`,
