@@ -706,25 +706,32 @@ limit, counted from the first build, with no assertion, invariant or
 deadlock failing, and when every cover is hit by at least one run. Each run
 reaches only some of the covers, so a cover that one run does not hit is
 not an error of that run. The results of one run on two threads, with the
-machine under a load of about 17, are given in the following table.
+machine under a load of about 10, are given in the following table.
 
 ======================  ==========  ====  ===================================
 Size file               States      Run   Covers not hit
 ======================  ==========  ====  ===================================
-``rw_pipe_lines.m``     1,192,448   37 s  Two snoops line parked on one
-                                          holder, snoop run parked on a woken
+``rw_pipe_lines.m``     1,185,504   33 s  Two snoops line parked on one
                                           holder
-``rw_pipe_trackers.m``  300,032     19 s  Request parked on a victim owner,
+``rw_pipe_trackers.m``  256,414     10 s  Request parked on a victim owner,
                                           resend offered, snoop keyed past a
                                           woken parked request
 ======================  ==========  ====  ===================================
 
-The whole target took 98 s with both builds. No assertion or invariant
-fails, and each of the 15 covers is hit by at least one run. The model
-does not hold output-queue room, so it checks that keying a snoop past a
-woken request keeps every read current and every invariant, but not that
-the snoop is answered while the request waits for room. The top-level case
-``dr41_parked_wake_room`` checks that.
+The whole target took 78 s with both builds. No assertion or invariant
+fails, and each of the 17 covers is hit by at least one run. A snoop
+claims the lock in both runs, and a handoff that select took before the
+claim is retired in both. Since the claim, neither size leaves a snoop run
+parked past its commit. Such a park needs a woken snoop holder whose
+offer select leaves for four cycles, or a waiter handed the lock of a
+pending line, and neither size builds one. The cover therefore counts a
+run park decided on its way to commit, and the park that outlasts its
+commit is not reached. The model does not hold output-queue room, so it
+checks that keying a snoop past a woken request or claiming its lock keeps
+every read current and every invariant, but not that the snoop is
+answered while the request waits for room. The top-level cases
+``dr41_parked_wake_room``, ``dr41_snoop_handoff_room`` and
+``dr41_peer_snoop_handoff_room`` check that.
 
 10.3 Counterexamples
 --------------------

@@ -62,7 +62,7 @@ type
 
   fst_t : enum { F_I, F_V };
 
-  job_t : enum { J_WAIT, J_PASS, J_COPY };
+  job_t : enum { J_WAIT, J_PASS, J_COPY, J_CLAIM };
 
   trk_r : record
     vld     : boolean;
@@ -248,14 +248,24 @@ begin
          & !(tag_is(w, l) & (w.st = F_V | w.pend));
 end;
 
+-- A request holder that has been handed the lock and has not run gives
+-- the lock to a snoop that would keep its tracker
+function claims(h : trko_t; hst : tst_t; w : way_r; l : line_t) : boolean;
+begin
+  return h != N_TRK & !is_snp(h) & hst = T_WAIT
+         & !past_woken(h, hst, w, l) & !(tag_is(w, l) & w.pend);
+end;
+
 -- A wake taken in the cycle its tracker was released is retired in lookup,
 -- and so is a wake whose tracker select gave to a new event in the skid
--- entry while the wake was held
+-- entry while the wake was held, and a lock handoff whose lock a snoop has
+-- claimed since
 function dead(s : stg_r) : boolean;
 begin
   return s.vld & is_wake(s.ev)
          & (!trk[s.trk].vld
-            | (pipe[0].vld & is_new(pipe[0].ev) & pipe[0].trk = s.trk));
+            | (pipe[0].vld & is_new(pipe[0].ev) & pipe[0].trk = s.trk)
+            | (s.ev = E_WREQ & s.wk & !trk[s.trk].hold));
 end;
 
 -- -----------------------------------------------------------------------------
@@ -464,6 +474,27 @@ begin
   endif;
 end;
 
+-- The snoop takes the lock, and the request goes back to the head of the
+-- line's waiters without its handoff
+procedure claim(t : trk_t; h : trk_t; l : line_t);
+begin
+  assert trk[h].hold & trk[h].st = T_WAIT "claim of a request that has run";
+  trk[h].hold   := false;
+  trk[h].wk_req := false;
+  if off_req.trk = h then
+    off_req.trk    := N_TRK;
+    off_req.resend := false;
+  endif;
+  assert rq[l].n < N_REQ "retry queue overflow";
+  for i := N_REQ - 1 to 1 by -1 do
+    if i <= rq[l].n then rq[l].e[i] := rq[l].e[i - 1]; endif;
+  endfor;
+  rq[l].e[0] := h;
+  rq[l].n := rq[l].n + 1;
+  push_job(J_CLAIM, l, h, t);
+  trk[t].hold := true;
+end;
+
 -- A snoop that is not kept gives back the lock it was handed
 procedure free_snp(t : trk_t);
 begin
@@ -595,7 +626,13 @@ begin
   if h = t then h := N_TRK; endif;
   if trk[t].hold then trk[t].owed := false; endif;
 
-  if h != N_TRK & s.r_wk & !past_woken(h, s.r_hst, w, l) then
+  if h != N_TRK & s.r_wk & claims(h, s.r_hst, w, l) then
+    -- Hardware: keyed as on a free line, and the kept snoop claims the lock
+    assert tag_is(w, l) & w.st = F_V "claim of a line the row does not keep";
+    claim(t, h, l);
+    trk[t].st   := T_SNP;
+    trk[t].sent := M_SRSP;
+  elsif h != N_TRK & s.r_wk & !past_woken(h, s.r_hst, w, l) then
     -- Hardware: holder has a wake pending, run park
     park(t, h, true, true);
     if !woken(h) then wake(t); endif;
@@ -1132,6 +1169,22 @@ invariant "a woken parked request's line is out of the filter"
     -> !tag_is(way[set_of(trk[t].line)], trk[t].line)
   endforall;
 
+-- A request whose lock a snoop has claimed keeps no handoff, and no snoop
+-- waits for the handoff of a request on a line that the filter shows valid
+invariant "a claimed request has no handoff"
+  forall t : trk_t do
+    (trk[t].vld & !is_snp(t) & trk[t].st = T_WAIT & !trk[t].hold)
+    -> (!trk[t].wk_req & off_req.trk != t)
+  endforall;
+
+invariant "no run park on a handoff of a valid line"
+  forall t : trk_t do
+    (trk[t].vld & trk[t].on != N_TRK & trk[t].on_run & !is_snp(trk[t].on)
+     & trk[trk[t].on].st = T_WAIT)
+    -> !(tag_is(way[set_of(trk[t].line)], trk[t].line)
+         & way[set_of(trk[t].line)].st = F_V & !way[set_of(trk[t].line)].pend)
+  endforall;
+
 invariant "offers name live trackers"
   (off_park.trk != N_TRK -> trk[off_park.trk].vld)
   & (off_req.trk != N_TRK -> trk[off_req.trk].vld);
@@ -1176,8 +1229,16 @@ cover "two snoops line parked on one holder"
     & trk[b].on = trk[a].on & trk[b].on_line
   endexists endexists;
 
-cover "snoop run parked on a woken holder"
-  exists t : trk_t do is_snp(t) & trk[t].on != N_TRK & trk[t].on_run endexists;
+-- A run park that outlasts its commit needs a woken snoop holder whose
+-- offer select leaves for four cycles, or a waiter on a pending line, and
+-- neither size builds one. The decision on its way to commit is covered.
+cover "snoop run park on a woken holder decided"
+  exists s : stage_t do
+    s > 1 & pipe[s].vld & is_snp(pipe[s].trk) & pipe[s].r_wk
+    & pipe[s].r_hld != N_TRK & pipe[s].r_hld != pipe[s].trk
+    & !claims(pipe[s].r_hld, pipe[s].r_hst, pipe[s].r_way, pipe[s].line)
+    & !past_woken(pipe[s].r_hld, pipe[s].r_hst, pipe[s].r_way, pipe[s].line)
+  endexists;
 
 cover "snoop keyed past a woken request"
   exists s : stage_t do
@@ -1191,6 +1252,13 @@ cover "snoop keyed past a woken parked request"
     & past_woken(pipe[s].r_hld, pipe[s].r_hst, pipe[s].r_way, pipe[s].line)
     & pipe[s].r_hst = T_PARK
   endexists;
+
+cover "lock claim on its way"
+  jex.vld & jex.kind = J_CLAIM;
+
+cover "lock handoff retired after a claim"
+  pipe[1].vld & pipe[1].ev = E_WREQ & pipe[1].wk & trk[pipe[1].trk].vld
+  & !trk[pipe[1].trk].hold;
 
 cover "request parked on a victim owner"
   exists t : trk_t do !is_snp(t) & trk[t].st = T_PARK & trk[t].on != N_TRK endexists;

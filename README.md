@@ -186,7 +186,7 @@ with the RAM macros as black boxes.
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build), on the table before the row-class fixes, which changed no row | within 300 s | `make model` |
 | Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.1% of lines, 98.0% of branches, every unit at 90% or more (lowest: link unit branches, 94.3%) | 90% | `make coverage` |
 | Test plan cover points hit, same run | 25 of 25 | every point | `make coverage` |
-| Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 1,192,448 and 300,032 states, no error, every cover hit by one of the runs, 98 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
+| Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 1,185,504 and 256,414 states, no error, every cover hit by one of the runs, 78 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12 | every task | `make formal` |
 | Logic area, full set, macros excluded | 161,089 cells | 150,000 cells | `make synth` |
 | Logic area, reduced set, macros excluded | 106,316 cells and 64 macros, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
