@@ -250,11 +250,13 @@ random tests added the rest.
   snoop. At a release the lock passes to a snoop parked on the holder
   before any waiting request, and the snoop then runs as holder. No new
   request or snoop is taken for a line whose holder has a wake pending, so
-  a snoop is never keyed on a woken request that has not yet run. The one
-  exception is a local snoop whose holder is a peer request that has not
-  yet run, on a line that the filter shows invalid. The peer then holds no
-  copy (R5), so the snoop is answered invalid ahead of the request, which
-  may be waiting for request credit.
+  a snoop is never keyed on a woken snoop that has not yet run. A holder
+  that is a request which has been given the lock but has not yet run is
+  the exception, because it may be waiting for request credit. The snoop
+  goes ahead of it as if the line had no holder. A local snoop of a line
+  that the filter shows invalid, whose holder is a peer request, is
+  answered invalid at once (R5). Any other snoop that keeps its tracker
+  claims the lock, and the request waits behind it with its own waiters.
 * R2. A snoop that finds a home-proxy tracker without its link answer is
   answered from the local socket's state. The response-arrived flag, set as
   a response or data header is unpacked, parks a new snoop on its holder.
@@ -686,6 +688,7 @@ Hold on a stale compare while a lock passes to a waiter         3.4, 7.2
 Extra lookup cycles of a wake or resend                         3.1
 Hardware cases of lookup, in their order, with run parks        3.4
 Snoop keyed past a request that has not run, line invalid       3.4
+Lock claimed from a request handed it, its handoff retired      3.4, 7.2
 Class priority and starvation limit                             3.3
 Select stopped while a fast release waits                       6
 Fast release held by an own tracker, or a holder past lookup    3.5, 6
@@ -704,9 +707,12 @@ one holder per line, the lock with every active transaction, every waiter
 and parked entry reachable by a wake, and a pending way with its owner. A
 waiter must not run ahead of a snoop that was line parked on the holder it
 follows (rule R1), and a snoop must not be keyed on a holder with a wake
-pending or stay run parked on a target that has none. The one exception is
-a request holder that has not run, on a line that the filter shows invalid
-and not pending, which a snoop is keyed past. A parked request that has
+pending or stay run parked on a target that has none. A request holder that
+has been handed the lock and has not run is the exception. A snoop is keyed
+past it when the filter shows the line invalid and not pending, and
+otherwise claims its lock, after which the request must have no handoff and
+be at the head of the line's waiters. No snoop may stay run parked on such
+a request while the filter shows its line valid. A parked request that has
 been woken must find its line out of the filter. The pipeline clocks
 forever, so its deadlock is rumur's stuttering check, a state whose only
 move is an idle clock.
@@ -761,41 +767,31 @@ limit, counted from the first build, with no assertion, invariant or
 deadlock failing, and when every cover is hit by at least one run. Each run
 reaches only some of the covers, so a cover that one run does not hit is
 not an error of that run. The results of one run on two threads, with the
-machine under a load of about 17, are given in the following table.
+machine under a load of about LOADFIG, are given in the following table.
 
-Size file               States      Run   Covers not hit
-======================  ==========  ====  ===================================
-``rw_pipe_lines.m``     1,192,448   37 s  Two snoops line parked on one
-                                          holder, snoop run parked on a woken
-                                          holder
-``rw_pipe_trackers.m``  300,032     19 s  Request parked on a victim owner,
-                                          resend offered, snoop keyed past a
-                                          woken parked request
-======================  ==========  ====  ===================================
-
-The whole target took 98 s with both builds. No assertion or invariant
-fails, and each of the 15 covers is hit by at least one run. The model
-does not hold output-queue room, so it checks that keying a snoop past a
-woken request keeps every read current and every invariant, but not that
-the snoop is answered while the request waits for room. The top-level case
-``dr41_parked_wake_room`` checks that.
-=======
 ======================  ==========  =====  ==================================
 Size file               States      Run    Covers not hit
 ======================  ==========  =====  ==================================
-``rw_pipe_lines.m``     2,459,440   135 s  Two snoops line parked on one
-                                           holder
-``rw_pipe_trackers.m``  344,982     28 s   Request parked on a victim owner,
-                                           resend offered, moved resend
-                                           offered, resend taken before its
-                                           move
+``rw_pipe_lines.m``     LINESST     LINESTM  LINESCOV
+``rw_pipe_trackers.m``  TRKST     TRKTM  TRKCOV
 ======================  ==========  =====  ==================================
 
-The whole target took 208 s with both builds. No assertion or invariant
-fails, and each of the 15 covers is hit by at least one run. With the
-marking in lookup removed from a scratch copy of the model,
-``rw_pipe_lines.m`` fails the invariant that a moved tracker keeps a
-marked resend.
+The whole target took TOTALFIG with both builds. No assertion or invariant
+fails, and each of the 17 covers is hit by at least one run. With the
+marking of a moved resend in lookup removed from a scratch copy of the
+model, ``rw_pipe_lines.m`` fails the invariant that a moved tracker keeps a
+marked resend. A snoop claims the lock in both runs, and a handoff that
+select took before the claim is retired in both. Since the claim, neither
+size leaves a snoop run parked past its commit. Such a park needs a woken
+snoop holder whose offer select leaves for four cycles, or a waiter handed
+the lock of a pending line, and neither size builds one. The cover
+therefore counts a run park decided on its way to commit, and the park
+that outlasts its commit is not reached. The model does not hold
+output-queue room, so it checks that keying a snoop past a woken request or
+claiming its lock keeps every read current and every invariant, but not
+that the snoop is answered while the request waits for room. The top-level
+cases ``dr41_parked_wake_room``, ``dr41_snoop_handoff_room`` and
+``dr41_peer_snoop_handoff_room`` check that.
 
 10.3 Counterexamples
 --------------------

@@ -205,6 +205,7 @@ module rw_ccb
   rw_trk_t                cmp_holder;
   logic                   cmp_woke;
   logic                   cmp_stale;
+  logic                   cmp_handoff;
   logic                   cfl_vld;
   rw_trk_t                cfl_trk;
   rw_addr_t               cfl_addr;
@@ -219,6 +220,8 @@ module rw_ccb
   logic                   cfl_wkp;
   logic                   cfl_resend;
   logic                   cfl_moved;
+  logic                   cfl_claim;
+  logic       [N_TRK-1:0] lock_hold;
   logic                   cfl_frel_vld;
   rw_trk_t                cfl_frel_trk;
   logic                   cfl_busy;
@@ -554,6 +557,7 @@ module rw_ccb
     .i_cmp_holder     (cmp_holder),
     .i_cmp_woke       (cmp_woke),
     .i_cmp_stale      (cmp_stale),
+    .i_cmp_handoff    (cmp_handoff),
     .o_cfl_vld        (cfl_vld),
     .o_cfl_trk        (cfl_trk),
     .o_cfl_addr       (cfl_addr),
@@ -568,6 +572,8 @@ module rw_ccb
     .o_cfl_wkp        (cfl_wkp),
     .o_cfl_resend     (cfl_resend),
     .o_cfl_moved      (cfl_moved),
+    .o_cfl_claim      (cfl_claim),
+    .i_lock_hold      (lock_hold),
     .o_cfl_frel_vld   (cfl_frel_vld),
     .o_cfl_frel_trk   (cfl_frel_trk),
     .i_cfl_busy       (cfl_busy),
@@ -730,6 +736,7 @@ module rw_ccb
     .o_cmp_holder     (cmp_holder),
     .o_cmp_woke       (cmp_woke),
     .o_cmp_stale      (cmp_stale),
+    .o_cmp_handoff    (cmp_handoff),
     .i_op_vld         (cfl_vld),
     .i_op_trk         (cfl_trk),
     .i_op_addr        (cfl_addr),
@@ -744,6 +751,7 @@ module rw_ccb
     .i_op_wkp         (cfl_wkp),
     .i_op_resend      (cfl_resend),
     .i_op_moved       (cfl_moved),
+    .i_op_claim       (cfl_claim),
     .i_frel_vld       (cfl_frel_vld),
     .i_frel_trk       (cfl_frel_trk),
     .o_list_busy      (cfl_busy),
@@ -755,7 +763,8 @@ module rw_ccb
     .o_wake_req_resend(wake_req_resend),
     .o_wake_req_moved (wake_req_moved),
     .i_wake_req_pop   (wake_req_pop),
-    .i_oq_room        (oq_room)
+    .i_oq_room        (oq_room),
+    .o_lock_hold      (lock_hold)
   );
 
   // ---------------------------------------------------------------------------
