@@ -76,6 +76,14 @@ turns escalation off, which no check saw until the trace monitor was given
 the escalation rule of the interface specification, section 7.2, and the
 case `esc_slow_home`.
 
+The moved resend, the response-arrived clear, the error-coded events, the
+keyed snoop and the lock claim moved rows M02, M04, M06, M10, M12, M31, M34
+and M41 to M43 to new lines, which the table follows. They also changed the
+text of two rows' lines without changing the operator that the row flips.
+The replay line of M01 gained a term for the moved resend, and the line of
+M40 became the second branch of the list job choice. Both rows keep their
+fault on the new text.
+
 ## 2. Results by row
 
 The last result of every live row is given in the following table.
