@@ -903,7 +903,12 @@ not looked at. The findings are listed in the following table.
        gives. The rest waits for the lock claim, which is not merged.
      - dr41_parked_wake_room and dr41_snoop_past_woken_request (pass).
        dr41_snoop_handoff_room, rand_trk_full_hold_crd and
-       s3_rand_trk_full_hold_crd (known failures)
+       s3_rand_trk_full_hold_crd (known failures). On a scratch merge of
+       the lock claim into this revision, with the port conflicts resolved
+       by keeping both sides, dr41_snoop_handoff_room,
+       dr41_peer_snoop_handoff_room and rand_trk_full_hold_crd passed, and
+       so did the DR-52 and DR-59 cases of this table. The three-socket
+       case was not run there.
    * - DR-52
      - Closed. A resend and the timeout of its read were placed within a
        cycle of each other at select, in both orders. The resend that runs
