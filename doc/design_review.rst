@@ -868,11 +868,14 @@ The cases worked were a resend and a timeout of one tracker meeting in
 select, lookup and commit, a resend pending at peer loss with and without
 the moved mark, a faulty header to each class of row that is not valid (new
 event, existing tracker, freed tracker, ID beyond the last tracker) before
-and after peer loss, a snoop and a request of one line woken in one cycle
+and after peer loss, a faulty header to a free tracker that is given to a
+new request before the engine takes the header, a snoop and a request of
+one line woken in one cycle
 while the home holds back request credit, a reset of one bridge while its
 fabric has CompAcks and snoops in flight toward it, and every outbound
-tracker busy while snoops arrive with a moved resend among them. Five new
-directed cases were written for these and pass. The reduced two-socket
+tracker busy while snoops arrive with a moved resend among them. Six new
+directed cases were written for these. Five pass, and
+err_misfit_free_realloc fails and is listed in the known failures. The reduced two-socket
 cases dr41_parked_wake_room, dr41_snoop_past_woken_request,
 resend_nh_timeout, resend_nh_timeout_rdu, trk_full_snoops and the
 err_bad_row, err_misfit, err_noid and err_link_req_undef cases were run and
@@ -993,3 +996,20 @@ not looked at. The findings are listed in the following table.
        should state that the partner socket drops or poisons its copies of
        lines homed across the link before the link is brought up.
      - None. The testbench leaves these lines unchecked from the loss on.
+   * - DR-64
+     - A faulty peer sends a SnpRsp to outbound tracker 31 while it is
+       free, and select gives tracker 31 to a new local read a few cycles
+       later, before the engine takes the header. The response-arrived
+       flag stays set across the allocation, as section 7.5 of the
+       microarchitecture specification gives, but the header is keyed on
+       the read's state and runs H_RD EV_H_L_ERR, which frees the tracker
+       and completes the read with a poisoned ErrRsp. Section 4.4 says
+       that a header that names a free tracker is keyed in state 0 and
+       dropped.
+     - Faulty peer
+     - Open. Allocation should pass over a free tracker whose
+       response-arrived flag is set, so that the header is taken while its
+       tracker is still free and the flag no longer reaches a new
+       occupant. The change is in the allocator and needs no table row.
+     - err_misfit_free_realloc (fails, listed in the known failures, also
+       on the scratch merge of the lock claim)
