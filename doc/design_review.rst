@@ -870,21 +870,21 @@ the moved mark, a faulty header to each class of row that is not valid (new
 event, existing tracker, freed tracker, ID beyond the last tracker) before
 and after peer loss, a faulty header to a free tracker that is given to a
 new request before the engine takes the header, a snoop and a request of
-one line woken in one cycle
-while the home holds back request credit, a reset of one bridge while its
-fabric has CompAcks and snoops in flight toward it, and every outbound
-tracker busy while snoops arrive with a moved resend among them. Six new
-directed cases were written for these. Five pass, and
-err_misfit_free_realloc fails and is listed in the known failures. The reduced two-socket
-cases dr41_parked_wake_room, dr41_snoop_past_woken_request,
-resend_nh_timeout, resend_nh_timeout_rdu, trk_full_snoops and the
-err_bad_row, err_misfit, err_noid and err_link_req_undef cases were run and
-pass. dr41_snoop_handoff_room and err_link_snp_undef were run and fail as
-the known failures list gives. ``make model-pipe`` was run once. The
-full-size and three-socket sets, the unit benches, the formal proofs, the
-random sweep and ``make synth`` were not run. Of the lookup interlock only
-the path of the moved mark was read, and the link layer at link down was
-not looked at. The findings are listed in the following table.
+one line woken in one cycle while the home holds back request credit, a
+reset of one bridge while its fabric has CompAcks and snoops in flight
+toward it, and every outbound tracker busy while snoops arrive with a moved
+resend among them. Six new directed cases were written for these. Five
+pass, and err_misfit_free_realloc fails and is listed in the known
+failures. The reduced two-socket cases dr41_parked_wake_room,
+dr41_snoop_past_woken_request, resend_nh_timeout, resend_nh_timeout_rdu,
+trk_full_snoops and the err_bad_row, err_misfit, err_noid and
+err_link_req_undef cases were run and pass. dr41_snoop_handoff_room and
+err_link_snp_undef were run and fail as the known failures list gives.
+``make model-pipe`` was run once. The full-size and three-socket sets, the
+unit benches, the formal proofs, the random sweep and ``make synth`` were
+not run. Of the lookup interlock only the path of the moved mark was read,
+and the link layer at link down was not looked at. The findings are listed
+in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -928,23 +928,25 @@ not looked at. The findings are listed in the following table.
        resend_moved_peer_lost and trk_full_snoops_moved (pass)
    * - DR-59
      - Closed for the existing tracker, the freed tracker and the ID beyond
-       the last tracker. A dropped header clears its flag at commit, so the
-       peer-lost event follows, and a header that names a free tracker is
-       keyed in state 0 and dropped. A new link snoop with an undefined
-       opcode is still keyed on its line holder's row, which is the
-       separate change for undefined opcodes.
+       the last tracker. A dropped header clears its flag at commit, so
+       the peer-lost event follows, and a header taken while its
+       tracker is free is keyed in state 0 and dropped. A free tracker
+       given to a new request before its header is taken is DR-64. A
+       new link snoop with an undefined opcode is still keyed on its
+       line holder's row, which is the separate change for undefined
+       opcodes.
      - Hang with a faulty peer
      - None needed beyond the flag clear and the free to state 0.
      - err_bad_row_data_loss, err_bad_row_parked_loss,
        err_bad_row_owned_loss, err_bad_row_snprsp_loss, the err_misfit and
        err_noid cases (pass). err_link_snp_undef (known failure)
    * - DR-61
-     - The protocol specification, section 10.2, gives two tables of
-       pipeline model results, one from each of the two changes that ran
-       the model before they were merged. The first has lost its top rule,
+     - The protocol specification, section 10.2, gives two tables of pipeline
+       model results, one from each of the two changes that ran the
+       model before they were merged. The first has lost its top rule,
        so docutils reports a malformed table there and an unexpected
-       indentation above it, and the two differ in state counts,
-       run times and covers not hit. Both say that 15 covers were hit, but
+       indentation above it, and the two differ in state counts, run
+       times and covers not hit. Both say that 15 covers were hit, but
        the merged model has 17, and no run of it is recorded.
      - Documentation
      - Open. One table should be kept, from a run of the merged model.
@@ -970,23 +972,25 @@ not looked at. The findings are listed in the following table.
      - Open. Section 8 of the interface specification should require the
        home to withdraw the bridge's queued requests and to end those it is
        serving as if the CompAck or WrData had come, with the line of a
-       WriteBack whose data never came poisoned.
+       WriteBack whose data never came poisoned. The README's known
+       issues say that the socket models settle these transactions, but
+       not that the specification still leaves them out.
      - None can fail. The three-socket reset cases pass because the
        socket model ends these transactions.
    * - DR-63
      - Socket 0's a0 holds x1, homed in socket 1, modified, and bridge 1's
-       filter records it. Bridge 1 is reset alone and its filter is swept
-       invalid. A later snoop of x1 misses the empty filter and is answered
-       SnpRsp I, and a snoop that bridge 1 took before the reset is ended
-       by the fabric, which the testbench counts as invalid without data.
-       Socket 1's home then serves
-       x1 from memory, older than a0's write, without poison, where peer
-       loss without a reset would have answered with poisoned data
-       (interface specification, section 7.3). Once the link is up again,
-       a0 still holds x1 outside bridge 1's filter (rule R5), and a store
-       of x1 in socket 1 makes a second writer. The testbench drops such
-       copies when the link comes up and stops checking their lines, a
-       duty that no specification gives.
+       filter records it. Bridge 1 is reset alone and its filter is
+       swept invalid. A later snoop of x1 misses the empty filter and
+       is answered SnpRsp I, and a snoop that bridge 1 took before the
+       reset is ended by the fabric, which the testbench counts as
+       invalid without data. Socket 1's home then serves x1 from
+       memory, older than a0's write, without poison, where peer loss
+       without a reset would have answered with poisoned data
+       (interface specification, section 7.3). Once the link is up
+       again, a0 still holds x1 outside bridge 1's filter (rule R5),
+       and a store of x1 in socket 1 makes a second writer. The
+       testbench drops such copies when the link comes up and stops
+       checking their lines, a duty that no specification gives.
      - Data corruption
      - Open. Until its link has been up again, a bridge that left a reset
        alone cannot tell which local lines the peer holds. It should
