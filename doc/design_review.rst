@@ -900,22 +900,19 @@ in the following table.
      - Fix
      - Test or run
    * - DR-41
-     - Still open in this revision. A snoop that meets a waiter given the
-       lock, whose handoff select has not taken, makes a run park on it
-       when the filter shows the line valid or the line is homed in the
-       peer, and then waits for request-queue room.
+     - Closed with the lock claim, which was merged after this review was
+       read. A snoop that meets a waiter given the lock, whose handoff
+       select has not taken, when the filter shows the line valid or the
+       line is homed in the peer, claims the lock ahead of the waiter
+       (microarchitecture specification, sections 3.4 and 7.1 to 7.4).
      - Deadlock
      - The keying past a woken inbound request in state 0 on an invalid
-       line works as section 3.4 of the microarchitecture specification
-       gives. The rest waits for the lock claim, which is not merged.
-     - dr41_parked_wake_room and dr41_snoop_past_woken_request (pass).
-       dr41_snoop_handoff_room, rand_trk_full_hold_crd and
-       s3_rand_trk_full_hold_crd (known failures). On a scratch merge of
-       the lock claim into this revision, with the port conflicts resolved
-       by keeping both sides, dr41_snoop_handoff_room,
-       dr41_peer_snoop_handoff_room and rand_trk_full_hold_crd passed, and
-       so did the DR-52 and DR-59 cases of this table. The three-socket
-       case was not run there.
+       line, and the lock claim for every other waiter handed the lock.
+     - dr41_parked_wake_room, dr41_snoop_past_woken_request,
+       dr41_snoop_handoff_room and dr41_peer_snoop_handoff_room pass on the
+       merged revision. rand_trk_full_hold_crd and
+       s3_rand_trk_full_hold_crd are given in the README with their
+       results on that revision.
    * - DR-52
      - Closed. A resend and the timeout of its read were placed within a
        cycle of each other at select, in both orders. The resend that runs
@@ -943,7 +940,8 @@ in the following table.
      - None needed beyond the flag clear and the free to state 0.
      - err_bad_row_data_loss, err_bad_row_parked_loss,
        err_bad_row_owned_loss, err_bad_row_snprsp_loss, the err_misfit and
-       err_noid cases (pass). err_link_snp_undef (known failure)
+       err_noid cases (pass). err_link_snp_undef passes since the
+       undefined-opcode change was merged.
    * - DR-61
      - The protocol specification, section 10.2, gives two tables of pipeline
        model results, one from each of the two changes that ran the
@@ -953,7 +951,9 @@ in the following table.
        times and covers not hit. Both say that 15 covers were hit, but
        the merged model has 17, and no run of it is recorded.
      - Documentation
-     - Open. One table should be kept, from a run of the merged model.
+     - Fixed. Section 10.2 keeps one table, from a run of the model with
+       the lock claim merged as well (19 covers, all hit). The figures of
+       the run before that merge follow.
        ``make model-pipe`` on this revision passed with 2,405,648 states
        in 68 s for ``rw_pipe_lines.m`` (two snoop covers not hit) and
        300,032 states in 11 s for ``rw_pipe_trackers.m`` (the woken parked
@@ -1015,9 +1015,11 @@ in the following table.
        that a header that names a free tracker is keyed in state 0 and
        dropped.
      - Faulty peer
-     - Open. Allocation should pass over a free tracker whose
-       response-arrived flag is set, so that the header is taken while its
-       tracker is still free and the flag no longer reaches a new
-       occupant. The change is in the allocator and needs no table row.
-     - err_misfit_free_realloc (fails, listed in the known failures, also
-       on the scratch merge of the lock claim)
+     - The free offer of a tracker bank passes over a free tracker whose
+       response-arrived flag is set, or is being set, until the engine has
+       taken the header (microarchitecture specification, section 4.4). An
+       allocation in the very cycle that the header arrives still takes
+       the tracker, because the offer register was loaded at the edge
+       before. That window is listed in the README's known issues.
+     - err_misfit_free_realloc, a_offer_any in the tracker bank and in the
+       trk_bank proofs (otrk and itrk pass)

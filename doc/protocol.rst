@@ -767,17 +767,22 @@ limit, counted from the first build, with no assertion, invariant or
 deadlock failing, and when every cover is hit by at least one run. Each run
 reaches only some of the covers, so a cover that one run does not hit is
 not an error of that run. The results of one run on two threads, with the
-machine under a load of about LOADFIG, are given in the following table.
+machine under a load of about 10, are given in the following table.
 
 ======================  ==========  =====  ==================================
 Size file               States      Run    Covers not hit
 ======================  ==========  =====  ==================================
-``rw_pipe_lines.m``     LINESST     LINESTM  LINESCOV
-``rw_pipe_trackers.m``  TRKST     TRKTM  TRKCOV
+``rw_pipe_lines.m``     2,394,720   151 s  Two snoops line parked on one
+                                           holder
+``rw_pipe_trackers.m``  256,414     20 s   Snoop keyed past a woken parked
+                                           request, request parked on a
+                                           victim owner, resend offered,
+                                           moved resend offered, resend
+                                           taken before its move
 ======================  ==========  =====  ==================================
 
-The whole target took TOTALFIG with both builds. No assertion or invariant
-fails, and each of the 17 covers is hit by at least one run. With the
+The whole target took 265 s with both builds. No assertion or invariant
+fails, and each of the 19 covers is hit by at least one run. With the
 marking of a moved resend in lookup removed from a scratch copy of the
 model, ``rw_pipe_lines.m`` fails the invariant that a moved tracker keeps a
 marked resend. A snoop claims the lock in both runs, and a handoff that

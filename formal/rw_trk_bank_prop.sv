@@ -205,8 +205,43 @@ module rw_trk_bank_prop
   a_vld :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_vld == held_r));
 
+  // The flag of an entry is set by a header that names it and cleared when
+  // the engine takes a header for it, whatever the entry's state, valid bit
+  // or row. An arrival in the cycle of a clear wins.
+  logic [N-1:0] arr_r;
+  logic [N-1:0] arr_in;
+  logic [N-1:0] arr_out;
+
+  assign arr_in  = hot(i_arr_vld[0], i_arr_trk[0]) | hot(i_arr_vld[1], i_arr_trk[1]);
+  assign arr_out = hot(i_arr_clr_vld, i_arr_clr_trk);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arr_r <= '0;
+    end else begin
+      arr_r <= (arr_r & ~arr_out) | arr_in;
+    end
+  end
+
+  // Entries named by a header that the engine had not taken before the last
+  // edge, which the free offer of that edge passed over
+  logic [N-1:0] blk_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_r <= '0;
+    end else begin
+      blk_r <= arr_r | arr_in;
+    end
+  end
+
+  logic [N-1:0] held_blk;
+
+  assign held_blk = held_r | blk_r;
+
   // The offer of each kind is a free tracker of that kind, and there is one
-  // whenever any tracker of the kind is free
+  // whenever a tracker of the kind is free and no link header named it in
+  // the previous cycle or before without being taken
   for (genvar k = 0; k < KINDS; k++) begin : g_offer
     a_offer_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_avail[k] || ((hot(
@@ -224,7 +259,7 @@ module rw_trk_bank_prop
     )))));
 
     a_offer_any :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_avail[k] == (held_r[kind_first(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_avail[k] == (held_blk[kind_first(
         k
     )+:kind_cnt(
         k
@@ -279,24 +314,6 @@ module rw_trk_bank_prop
   // ---------------------------------------------------------------------------
   // Response-arrived flag
   // ---------------------------------------------------------------------------
-
-  // The flag of an entry is set by a header that names it and cleared when
-  // the engine takes a header for it, whatever the entry's state, valid bit
-  // or row. An arrival in the cycle of a clear wins.
-  logic [N-1:0] arr_r;
-  logic [N-1:0] arr_in;
-  logic [N-1:0] arr_out;
-
-  assign arr_in  = hot(i_arr_vld[0], i_arr_trk[0]) | hot(i_arr_vld[1], i_arr_trk[1]);
-  assign arr_out = hot(i_arr_clr_vld, i_arr_clr_trk);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      arr_r <= '0;
-    end else begin
-      arr_r <= (arr_r & ~arr_out) | arr_in;
-    end
-  end
 
   a_arr_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rsp_arr == arr_r));

@@ -2267,6 +2267,8 @@ module rw_pe_tb
     expect_trc(it, 1, tidx(4'd9, EV_A_RESEND));
     if (c_mvd[it]) fail("inbound resend", "not marked moved", "marked");
     expect_no_error();
+  endtask
+
   // An event that ran as an invalid row left its line's holder alone
   task automatic expect_holder_kept(string what, int h, rw_state_t st);
     if (!t_vld[h] || t_state[h] != st)
