@@ -50,6 +50,19 @@ The following are built and in the repository.
   RAM or CAM result never reaches select, a RAM address or a CAM operand.
 - A conflict unit whose CAM address entries and park records are clocked
   through one ASAP7 integrated clock gate per entry (`rw_cg`).
+- No snoop waits for request credit or request-queue room. A snoop is keyed
+  past a woken inbound request of an invalid line that has not run, and it
+  claims the line lock ahead of a waiter that was handed the lock and has
+  not run, which then waits behind it.
+- A resend runs only in the state that raised it. A resend whose outbound
+  tracker was moved on by its own row is keyed in state 0, whose row frees
+  the tracker, its slot and its line lock.
+- Error completions for every event that a faulty peer or table can send,
+  each with what frees its tracker, slot and line lock (microarchitecture
+  specification, section 4.4). New events with undefined opcodes, misfit
+  link headers of agent-side trackers and answers whose ID is beyond the
+  last tracker run as rows that are not valid, and a dropped header still
+  clears its tracker's response-arrived flag.
 - Tracker ages kept as epoch stamps in a register file, and one rule for a
   stale timeout, which lookup drops when its tracker's epoch has moved on. A
   timeout is raised within a window after its limit that the interface
@@ -77,15 +90,20 @@ The following are built and in the repository.
 - SymbiYosys proofs at small sizes of the port FIFOs, credits, slot
   allocator, tracker banks, VC arbiter and filter, of the engine row class
   by row class against a specification module with a symbolic table row,
-  and of filter write-then-read, tracker offers and bounded response. Every
-  property also runs as SVA in every testbench build, and known bugs put
-  back into copies of the RTL calibrate the proofs.
+  and of filter write-then-read, tracker offers and bounded response. The
+  VC arbiter's bounded response is proved by k-induction at depth 2 with
+  strengthening invariants, and every proof task has a time limit at which
+  it fails. Every property also runs as SVA in every testbench build, and
+  known bugs put back into copies of the RTL calibrate the proofs.
 - Line, branch and cover point coverage of the reduced two- and
   three-socket tests.
 - Mutation runs of one-line RTL faults (`dv/mutants/mutants.tsv`, deliberate
   test bugs applied to copies of the RTL).
 - A layout flow for the reduced size set, whole or unit by unit, with its
-  sign-off report, and gate-level checks of the synthesized netlist.
+  sign-off report, and gate-level checks of the synthesized netlist. The
+  unit runs give each side of a path between two units a port share, and
+  `make pnr-budget` checks that the two shares of every such path fit the
+  cycle.
 
 ## Documents
 
