@@ -391,10 +391,19 @@ slacks are +24.3 ps setup and +32.3 ps hold at WC and +137.1 ps setup and
 port. The flow took 18 min 4 s with a peak memory of 1.6 GB. ``make
 pnr-retime UNIT=rw_csr`` on this layout gives the same figures.
 
-The other four units have not been laid out. At the wall times measured
-here, laying out every unit in turn takes longer than the time the build
-machine was given for it. The rw_dbuf layout was started after rw_sf and
-stopped in synthesis to free the machine for the seed sweep.
+rw_otrk was laid out again at revision 7165256 under the shares of section
+3.1 (``make pnr-unit UNIT=rw_otrk``, 2 threads), with the moved resend and
+the response-arrived clear of its tracker bank, and passes every sign-off
+check. It has 5,108 signal nets, none unrouted, no router DRC violation and
+4,669 logic cells (543.1 um2, 43.0 % utilization). The worst slacks are
++69.5 ps setup and +54.2 ps hold at WC and +109.1 ps setup and +8.6 ps hold
+at BC. The flow took 33 min 7 s with a peak memory of 2.6 GB. The tracker
+offer change that followed this revision, one term per entry of the free
+search, has not been laid out.
+
+rw_cfl, rw_dbuf and rw_pe have not been laid out on their current
+structure. At the wall times measured here, laying out every unit in turn
+takes longer than the time the build machine was given for it.
 
 The first try of the rw_csr layout, with the port delays against a clock of
 zero latency and 50 ps of hold uncertainty, stopped in clock-tree synthesis.

@@ -129,8 +129,9 @@ the table check, the register header check, the unit benches, the RAM
 wrapper tests and the top-level tests in three sets (reduced and full with two
 sockets, reduced with three). Twelve lines of the reduced set start every
 flop and memory from random values, at three initial-value seeds
-(`+init_seed`). CI (`.ci/run`) runs lint and elab, `make
-test` with the full set only, `make coverage` (the tests of both reduced sets
+(`+init_seed`). CI (`.ci/run`) runs lint, elab and the port share
+check of the unit layouts (`make pnr-budget`), `make test` with the full
+set only, `make coverage` (the tests of both reduced sets
 with every check on, on coverage builds), the proofs (`make formal`) and every
 row of the mutant table (`make mutants`), each of which is killed or waived.
 Its job counts follow `nproc`, and a stage that fails does not stop the
@@ -178,6 +179,8 @@ The following targets run outside CI.
 | `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
 | `make synth-unit UNIT=<module>` | The same for one unit alone |
 | `make pnr`, `make pnr-unit UNIT=<module>` | Lays out the reduced set, whole or one unit, through the stock OpenROAD flow and prints the sign-off figures (implementation document, section 4) |
+| `make pnr-budget` | Checks that the port shares of the unit layouts add up to at most the cycle less the setup uncertainty on every path between two units; CI runs it too |
+| `make pnr-retime UNIT=<module> PNR_FROM=<folder>` | Times a finished unit layout again under the current constraints and prints its sign-off figures |
 | `make pnr-units` | Lays out every unit in turn at the reduced size, resuming after the last finished unit, and prints the sign-off figures, wall time and peak memory of all units in one table (`make pnr-summary` prints the table alone) |
 | `make gate` | Synthesizes the reduced set, checks from X in Icarus that every control output is known after reset, and runs two top-level tests on the netlist from random initial values at three seeds |
 | `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture specification, section 10.3) |
@@ -206,25 +209,28 @@ with the RAM macros as black boxes.
 | Test plan cover points hit, same run | 25 of 25 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 1,185,504 and 256,414 states, no error, every cover hit by one of the runs, 78 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12 | every task | `make formal` |
-| Logic area, full set, macros excluded | 161,089 cells | 150,000 cells | `make synth` |
-| Logic area, reduced set, macros excluded | 106,316 cells and 64 macros, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
-| Worst setup slack, slow corner, 533 MHz | +184.3 ps (register paths), +486.8 ps (port paths) | 0 ps | `make synth` |
-| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +184.3 ps (macro pins, short of the target), +327.7 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
+| Logic area, full set, macros excluded | 165,042 cells | 150,000 cells | `make synth` |
+| Logic area, reduced set, macros excluded | 96,802 cells on 4d2a1c3, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
+| Worst setup slack, slow corner, 533 MHz | +208.7 ps (register paths), +545.9 ps (port paths) | 0 ps | `make synth` |
+| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +279.0 ps (macro pins), +315.2 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
 
-The cells per unit from the same run are given below against the budget of
-the microarchitecture specification.
+The synthesis figures were measured on 8419935. The one later RTL change,
+the tracker offer that passes over a free tracker named by a pending
+header, adds one term per entry to the free search. The cells per unit from
+the same run are given below against the budget of the microarchitecture
+specification.
 
 | Unit | Cells | Budget |
 |---|---|---|
-| rw_cfl | 50,042 | 44,000 |
-| rw_pe | 23,912 | 13,500 |
-| rw_fab_if | 16,446 | 17,000 |
-| rw_itrk | 13,377 | 8,000 |
-| rw_lnk_if | 13,125 | 14,000 |
-| rw_vca | 12,675 | 14,500 |
-| rw_otrk | 11,294 | 7,000 |
+| rw_cfl | 52,114 | 44,000 |
+| rw_pe | 24,237 | 13,500 |
+| rw_fab_if | 16,449 | 17,000 |
+| rw_itrk | 13,944 | 8,000 |
+| rw_lnk_if | 13,446 | 14,000 |
+| rw_vca | 12,654 | 14,500 |
+| rw_otrk | 11,948 | 7,000 |
 | rw_dbuf | 10,916 | 12,000 |
-| rw_sf | 7,203 | 8,000 |
+| rw_sf | 7,235 | 8,000 |
 | rw_csr | 1,675 | 2,000 |
 | glue logic at the top | 424 | none |
 
@@ -240,28 +246,21 @@ reason. Failing tests stay in the suite and are listed in
 every build without failing it.
 
 - The seed sweep (`make regress`, 100 seeds a line in the reduced sets and
-  20 in the full sets) has not been run whole on the final RTL. The final
-  RTL differs from cdf996c in two rules that act only after peer loss, so a
-  run without peer loss is the same on both. On cdf996c the two-socket
-  sets passed 2,400 of 2,400 reduced runs and 479 of 480 full runs, and the
-  failure (`reset_alone_s0`, seed 13016) led to the first of the two rules
-  (review finding DR-57). On the final RTL every two-socket line that
-  reaches peer loss passed at its default counts (8 lines, 800 of 800
-  reduced and 160 of 160 full runs), and so did the four three-socket
-  reset lines in the reduced set (398 of 400, the two failures being the
-  listed ones of `s3_reset_alone_mid_56`). The lines added since, which
-  reach no peer loss (the five table load lines, `reload_link_stall` and
-  `rand_one_way_bad_row`), passed 700 of 700 reduced and 140 of 140 full
-  runs before the second rule. In the reduced three-socket set
-  `s3_rand_s1`, `s3_rand_cycle`, `s3_rand_hot` and `s3_reload` passed 400
-  of 400 runs. The testbench changes since cdf996c were checked on 74 runs
-  of the unchanged two-socket lines, whose logs are the same as on cdf996c.
-  The other 10 lines of the reduced three-socket set and the whole full
-  three-socket set have not been run at their default counts on this RTL.
-  `make regress REGRESS_ONLY=<regex>` sweeps chosen lines alone on the
-  seeds that the whole sweep gives them.
-- Logic area is 161,089 cells against 150,000 (`make synth`), missed after
-  two restructures of every unit that is over its budget. rw_cfl keeps
+  20 in the full sets) has not been run on the final RTL. This revision
+  changes the engine, the conflict unit and the tracker banks (the moved
+  resend, the response-arrived clear, the rows that are not valid for
+  error-coded events and for IDs beyond the last tracker, the keyed snoop,
+  the lock claim and the tracker offer), so no earlier sweep counts for it.
+  The reset-alone socket model was swept on the RTL before these changes
+  (`s3_reset_alone_mid`, 100 of 100 seeds). On the final RTL the lines of
+  the home mode that holds back request credit (`*_hold_crd`) were run on
+  10 seeds each in the reduced two-socket set, and
+  `rand_hot_hold_crd`, `rand_all_hot_hold_crd` and `rand_trk_full_hold_crd`
+  passed 30 of 30 runs.
+- Logic area is 165,042 cells against 150,000 (`make synth`), missed after
+  two restructures of every unit that is over its budget. The moved resend,
+  the lock claim and the response-arrived rules added about 3,900 cells,
+  most of them in rw_cfl. rw_cfl keeps
   10,880 CAM address flops and as many compare gates, which the clock gates
   leave in place. The tracker units keep the valid, state, response-arrived,
   release and sweep flags of every entry in flops (about 1,500 of the 1,600
@@ -271,34 +270,32 @@ every build without failing it.
   skid entry, the per-entry address copies of the read ports and the
   per-bank read enables. rw_sf came within its budget when its write buffer
   stopped keeping a flopped copy of every forwarded way.
-- `make synth` reports +184.3 ps into RAM macro pins against the 188 ps
-  margin of the microarchitecture specification, section 3.6, 3.7 ps short,
-  on the path from a filter RAM's read data through the way compare and
-  lookup's table index to the table RAM's read address. Its last net is the
-  unbuffered address bit that reaches all eight table macros (289 ps before
-  placement). `make synth` on the tracker read ports that take their address
-  from flops of their own bank, before the filter's write-buffer change,
-  gave +265.6 ps into macro pins. The write buffer now reads a forwarded way
-  from its entry in the result cycle, which saves about 950 cells and puts
-  an entry select into this path. The table index is the one read address
-  that section 3.6 allows to be formed from RAM and CAM results.
-- The whole reduced block synthesizes to 106,316 cells and 64 macros (`make
-  synth-unit UNIT=rw_ccb RW_SIZE=reduced`, before the data buffer's write
-  buses) and would need about 44 GB against the 24 GB of the build machine,
-  so it is laid out unit by unit (`make pnr-units`). rw_csr, rw_otrk,
-  rw_vca, rw_lnk_if, rw_sf and rw_itrk have been laid out (`make pnr-unit
-  UNIT=<name>`), and all six pass every sign-off check (implementation
-  document, section 6). rw_sf was laid out before its write-buffer change
-  and took 3 h 42 min on a shared machine, with +9.3 ps of setup slack at
-  the slow corner. rw_itrk was laid out before the peer-lost sweep change of
-  its tracker bank, with +378.9 ps of setup slack at the slow corner.
-  rw_fab_if, rw_cfl, rw_dbuf and rw_pe have not been laid out, because the
-  runs take longer than the time the build machine was given for them.
-  rw_cfl was laid out earlier, before the park records were gated and under
-  the earlier port constraints, and failed setup by 9.7 ps.
-- Units are laid out one at a time, so a path between two units is timed
-  only by `make synth` before placement. Each unit run allows its own side
-  of such a path 1,266 ps.
+- The whole reduced block synthesizes to 96,802 cells (`make synth-unit
+  UNIT=rw_ccb RW_SIZE=reduced`, on 4d2a1c3, before the changes of
+  this revision) and would need more memory than the 24 GB of the build machine,
+  so it is laid out unit by unit (`make pnr-units`). The unit runs give
+  each side of a path between two units a port share, and the two shares
+  of every such path add up to at most the cycle less the setup
+  uncertainty (`make pnr-budget`, implementation document, section 3.1).
+  Under these shares rw_csr passes every sign-off check. rw_fab_if, laid
+  out on 4d2a1c3 under the earlier
+  constraints (each side of a joined path allowed 1,266 ps), passed there
+  with +414.9 ps of setup slack at the slow corner, but fails by -41.5 ps
+  when its routed database is timed again under the shares (`make
+  pnr-retime`), on the data buffer grant round trip. rw_otrk, rw_vca,
+  rw_lnk_if, rw_sf and rw_itrk were laid out under the earlier
+  constraints on earlier RTL and have not been timed under the shares.
+  rw_cfl, rw_dbuf and rw_pe have not been laid out on their current
+  structure. The shares were fitted to the netlist of 4d2a1c3, and the ports added since take their unit's
+  default share. `make synth` times each unit alone under its shares before
+  placement, and three units fall short on ports added after the shares
+  were fitted: rw_cfl by 373.0 ps at `o_wake_req_moved`, rw_pe by 164.9 ps
+  at `o_arr_clr_vld` and rw_itrk by 36.2 ps from `i_frel_trk`. The whole
+  block meets those paths (+208.7 ps on register paths).
+  rw_otrk, laid out under the shares on 7165256 (before the tracker offer
+  change), passes every sign-off check with +69.5 ps of setup slack and
+  +54.2 ps of hold slack at the slow corner and +8.6 ps of hold slack at
+  the fast corner, in 33 min on 2 threads with 2.6 GB at its peak.
 - TBL_STAT names the first refused row of a load only, so software writes
   the whole corrected table again after a refusal (interface specification,
   section 6.2). The tests `load_refused_boot`, `load_refused_swept`,
@@ -311,11 +308,23 @@ every build without failing it.
   10.2). Select takes the sources of a class in any order there, with a
   starvation limit of 1, and neither run queues two list jobs at once.
 - The row-class proofs take one event at a time with no wake, resend or fast
-  release, so known bug B21 is missed. The filter proofs are bounded (depths
-  8 and 10), the slot offer proof is bounded at depth 8, and the VC
-  arbiter's properties are proved to depth 16 only (its bounded-response
-  property is proved by PDR). Slots are not checked on the trace, because
-  the slot freed by the read of link data is not in the trace record.
+  release, so known bug B21 is missed, and they assume no woken holder, so
+  the keyed snoop and the lock claim are checked only by the unit benches,
+  the pipeline model and the top-level cases. Their events always name a
+  tracker, so an ID beyond the last tracker is checked by the top-level
+  cases only. The filter proofs are bounded (depths 8 and 10), the slot
+  offer proof is bounded at depth 8, and the VC arbiter's properties are
+  proved to depth 16 only, its bounded response by k-induction at depth 2.
+  Slots are not checked on the trace, because the slot freed by the read of
+  link data is not in the trace record.
+- The VC arbiter holds a snoop behind data pushed after it in one case.
+  A snoop's mark is counted modulo 32, so when 26 or more data headers
+  leave while a snoop waits without snoop credit, the mark falls back into
+  the window of queued data. The snoop is delayed, never reordered, and
+  stays within the bounded response, but `a_fill` is false there. The
+  depth-16 proof does not reach the case, which a scratch bench of rw_vca
+  alone showed, and no test of the suite reaches it (formal verification
+  document, section 6).
 - `dr34_timeout_realloc` reaches the DR-34 drop (`c_dr34_realloc_drop`)
   only with the end of its credit hold placed to the cycle (669 to 673 of
   its timeline), because the answer that frees the snoop-to-peer entry must
@@ -323,22 +332,25 @@ every build without failing it.
   change of engine or link timing can move that window. The case then
   still passes, but `make coverage` reports the cover point as missed.
 - On three sockets a reset of one bridge alone is tested with its link
-  idle (`s3_reset_alone`, `s3_reset_alone_far`) and under random traffic on
-  every link (`s3_reset_alone_mid`). The interface specification (section
-  8) has the reset bridge keep none of its transactions, but says neither
-  how its own fabric ends them nor what becomes of the copies held across
-  the lost link, so the socket models settle both. A request that the
-  bridge took and never answered ends with an error response from the
-  fabric, a snoop that it took counts as answered invalid without data, and
-  the home withdraws the bridge's own requests and ends those it was
-  serving. Requests of its socket for the lost link wait in the fabric
-  until the partner's reset brings the link up again, and the agents of
-  both sockets then drop the copies that they kept across the link, because
-  neither filter holds them. The lines of these transactions and copies are
-  no longer checked for order. `s3_reset_alone_mid_56` fails at 2 of its
-  100 sweep seeds, where bridge 1 takes a CompAck for a line on which it
-  holds no tracker as its first event after its own reset. The CompAck may
-  be one that the socket model held across that reset (not yet analyzed).
+  idle (`s3_reset_alone`, `s3_reset_alone_far`), under random traffic on
+  every link (`s3_reset_alone_mid`) and with answers to its last messages
+  still in the fabric (`s3_reset_alone_late_ack`). The interface
+  specification (section 8) has the fabric discard every answer to a
+  message that the bridge sent before its reset ended, but two duties are
+  still settled only by the socket models (review findings DR-62 and
+  DR-63). Nothing in the specification ends the home's transactions for
+  the bridge's own requests, so a home that waits for the CompAck or WrData
+  of such a request holds its line for ever. The reset bridge's filter is
+  swept invalid, so a local snoop of a line that the peer holds modified
+  is answered invalid without poison and the home serves stale memory
+  data, and once the link is up again the peer socket still holds a copy
+  outside the filter, so a store makes a second writer. The testbench
+  home ends those transactions, the agents drop the copies kept across the
+  link when it comes up again, and the lines of these transactions and
+  copies are no longer checked for order. A bridge that left a reset alone
+  should answer local snoops with poisoned data until its link is up
+  again, and the partner socket should drop its copies first. Neither is
+  built.
 - A timeout answer that arrives late with dirty data is written back to
   the peer's home as modified even when the late grant was clean, which
   rewrites memory with the same value.
@@ -348,22 +360,41 @@ every build without failing it.
   a three-socket system, and the bridge cannot detect it.
 - Every upgrade of a peer-homed line is sent on the link as RdUnique, so it
   moves a line of data (protocol specification, section 4.1).
-- `model_owned_resend_park` reaches its OwnedLocal row, but its peer snoop
-  arrives after the OwnedLocal has been taken, so the snoop is not parked.
 - Mutants: M33 survives and is waived as an equivalent change. M25 is killed
-  by `mut_link_misfit`, whose faulty peer names free trackers only and
-  checks the error code that such a header takes (microarchitecture
-  specification, section 3.2). What the header then does to an active
-  tracker follows the table row of that code and is not tested. M13 and M37
-  left the table with their lines, and M42 and M43 were drawn to keep 30
-  rows. See `dv/mutants/results.md`.
-- The VC arbiter's bounded-response proof (`vca_live/small`, ABC `pdr -l`)
-  has no time limit, and its run time varies from run to run on the same
-  model: 300 s in one CI run, more than 30 minutes in the next, because
-  the per-output time-outs of its anytime passes depend on machine speed
-  and load. A slow run lengthens `make formal` and CI.
+  by `mut_link_misfit`. M13 and M37 left the table with their lines, and
+  M42 and M43 were drawn to keep 30 rows. The lines of M01 and M40 changed
+  in this revision and the rows keep their faults on the new text. See
+  `dv/mutants/results.md`.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
 - `c_dr2_snoop_behind_response` is reached once a run, by one directed
   case (`dr2_snoop_parked_arrived`), and `c_dr34_realloc_drop` likewise by
   `dr34_timeout_realloc`.
+- A faulty local agent or fabric can still free an inbound request tracker
+  early. A fabric response or data message whose opcode does not fit its
+  tracker takes `EV_A_F_ERR`, the code of the local home's error response,
+  so on a tracker in A_RD, A_RDS or A_WB it runs the row that frees the
+  tracker while the home's transaction is open. Found by reading the RTL,
+  with no test.
+- A link header that names a free tracker in the cycle that select gives
+  that tracker to a new event runs in the new occupant's state, because the
+  tracker offer was loaded at the edge before the header arrived
+  (microarchitecture specification, section 4.4). One cycle later the offer
+  passes over the tracker. Only a faulty peer sends such a header.
+- The error log of a new event with an undefined opcode, and of an answer
+  whose ID is beyond the last tracker, gives the key that lookup formed from
+  the line holder or from the tracker at the cut ID, which the
+  specification does not define. The tests compare those fields with the
+  trace only.
+- A moved resend is a request-class event, so its tracker, slot and line
+  lock stay held until the output queues have room again.
+- A lock handoff that select takes just before a snoop claims the lock is
+  retired in lookup because its tracker no longer holds the line. That
+  relies on the holder bit being cleared before the snoop can release the
+  line, which the pipeline model checks at its sizes but no assertion of
+  the RTL checks (protocol specification, section 10.2).
+- `make model` was not run on the final table. On the moved resend it ran
+  past its 300 s limit on a machine under load, and the same run without
+  the limit found no error in 267 s (1,185,520 states). The message model
+  has no timeouts, so the row of a moved resend is not reached there.
+  `make model-pipe` took 265 s of its 300 s on the final RTL.
