@@ -246,6 +246,7 @@ set rw_port_shares {
   rw_pe      o_cfl_park_line        250
   rw_pe      o_cfl_park_run         250
   rw_pe      o_cfl_rel              250
+  rw_pe      o_cfl_claim            250
   rw_pe      o_cfl_moved            250
   rw_pe      o_cfl_resend           250
   rw_pe      o_cfl_trk              290
