@@ -223,25 +223,13 @@ module rw_trk_bank_prop
     end
   end
 
-  // Entries named by a header that the engine had not taken before the last
-  // edge, which the free offer of that edge passed over
-  logic [N-1:0] blk_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blk_r <= '0;
-    end else begin
-      blk_r <= arr_r | arr_in;
-    end
-  end
-
   logic [N-1:0] held_blk;
 
-  assign held_blk = held_r | blk_r;
+  assign held_blk = held_r | arr_r;
 
   // The offer of each kind is a free tracker of that kind, and there is one
-  // whenever a tracker of the kind is free and no link header named it in
-  // the previous cycle or before without being taken
+  // whenever a tracker of the kind is free and its response-arrived flag is
+  // clear
   for (genvar k = 0; k < KINDS; k++) begin : g_offer
     a_offer_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_avail[k] || ((hot(

@@ -235,9 +235,10 @@ module rw_trk_bank
     logic [ KW-1:0] next_ofs;
 
     // A free entry named by a link header that the engine has not yet taken
-    // is not offered, or the header would run on the entry's next occupant
-    assign open_map = (~vld_r[FIRST+:CNT] | free_hot[FIRST+:CNT]) &
-                      ~(arr_r[FIRST+:CNT] | arr_set[FIRST+:CNT]);
+    // is not offered, or the header would run on the entry's next occupant.
+    // A header whose commit frees its own entry clears the flag in the same
+    // edge, so that entry is offered as early as any other.
+    assign open_map = (~vld_r[FIRST+:CNT] | free_hot[FIRST+:CNT]) & ~arr_nxt[FIRST+:CNT];
 
     always_comb begin
       offered                                 = '0;
@@ -648,22 +649,12 @@ module rw_trk_bank
   assign frel_mine = i_frel_vld & is_mine(i_frel_trk);
   assign st_mine   = i_st_vld & is_mine(i_st_trk);
 
-  logic [N-1:0] arr_blk_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      arr_blk_r <= '0;
-    end else begin
-      arr_blk_r <= arr_r | arr_set;
-    end
-  end
-
   for (genvar k = 0; k < KINDS; k++) begin : g_assert_kind
     a_alloc_avail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_alloc[k] || o_avail[k]);
 
     // The registered offer is a free entry and is there whenever one is free
-    // that no header named before the last edge
+    // whose response-arrived flag is clear
     a_offer_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_avail[k] || !vld_r[kind_free[k]]);
 
@@ -672,7 +663,7 @@ module rw_trk_bank
         k
     )+:kind_cnt(
         k
-    )] & ~arr_blk_r[kind_first(
+    )] & ~arr_r[kind_first(
         k
     )+:kind_cnt(
         k
