@@ -633,8 +633,10 @@ response or data code in state 0, so such a header is dropped as the event
 of an existing tracker. A free tracker whose response-arrived flag is set
 is not offered to a new event until the engine has taken the header, so
 the header never runs in the state of the tracker's next occupant. The
-offer register is loaded at the edge after the header arrives, so an
-allocation in the cycle of the arrival still takes the tracker.
+offer register is loaded from the flag's next value, so a tracker that its
+own header's commit frees is offered in the same edge as before, and an
+allocation in the cycle of an arrival, from the offer loaded at the edge
+before, still takes the tracker.
 
 Every event that is completed with an error or dropped gives back what it
 holds as listed in the following table. A tracker that is kept goes on as
