@@ -139,36 +139,32 @@ later ones, so the run ends with every result. Verilator's objects go through
 ccache (kept in `build/ccache`), so a mutant copy compiles only the files its
 change touches.
 
-`.ci/run` on a clean clone with an empty HOME took 68 min 26 s held to two
-cores of the build machine (`taskset -c 0,1`) and 35 min 10 s held to six,
-both measured on 2026-12-21 while another run shared the machine. Its
-stages are given in the following table.
+`.ci/run` was run once on a clean clone with an empty HOME, on 806f2aa,
+on all eight cores of the build machine while other builds and a layout
+shared it. It took 43 min 54 s. Its stages are given in the following
+table.
 
-| Stage | Two cores | Six cores |
+| Stage | Start | Result |
 |---|---|---|
-| Lint and elab | 0 min 13 s | 0 min 10 s |
-| Test (full and two coverage testbench builds, unit benches, full set) | 26 min 13 s | 20 min 8 s |
-| Coverage (tests of both reduced sets) | 3 min 7 s | 1 min 28 s |
-| Formal (34 tasks) | 14 min 24 s | 5 min 23 s |
-| Mutants (30 rows) | 24 min 29 s | 8 min 1 s |
+| Lint, elab and port shares | 0 min 0 s | Lint and elab passed. `make pnr-budget` failed on the lock claim port of the engine, which had no share yet (given in 2bd2837, after which it passes) |
+| Test | 0 min 21 s | Passed: 69 unit tests and 39 full-set tests |
+| Coverage | 24 min 40 s | 179 of 180 tests passed, the one failure listed (`err_misfit_free_realloc`, retimed since). 25 of 26 cover points: `c_dr34_realloc_drop` was missed, because the tracker offer of that revision gave a tracker freed by its own header one cycle late (restored in ee334db, on which the cover is hit at the hold ends 669 to 673 as before) |
+| Formal | 29 min 51 s | No result. The stage was stopped by a command that ended another proof run on the same machine |
+| Mutants | 34 min 34 s | 27 killed, none survived. M12, M42 and M43 were not run, because the tracker offer change had moved their lines (followed in ee334db) |
 
-`.ci/run` on a clean clone with an empty HOME, on the tree before the
-last peer-loss fix (8bd01e0), held to four cores (`taskset -c 4-7`) while
-seed sweeps ran on the others, took 62 min 14 s. Test passed (59 unit
-tests, 39 full-set tests), coverage passed, formal passed (34 of 34), and
-mutants failed only on M42 and M43, whose lines had moved down by four (27
-killed, M33 waived). The table was corrected, and M04, M42 and M43 are
-killed on the final RTL (run T of `dv/mutants/results.md`).
+The stages that changed after that run were run again on the final RTL,
+as given in the following table.
 
-`.ci/run` was started again on the final RTL (2eca289) on all eight cores.
-Lint, elab, test (59 unit tests, 39 full-set tests) and coverage (149
-tests, 3 known failures, 99.1% of lines, 98.0% of branches, 25 of 25
-cover points) passed, and 33 of the 34 proof tasks passed. The
-`vca_live/small` task was still in its PDR run after 30 minutes when this
-was written, against 300 s in the run above on the same model. ABC's PDR
-with per-output time-outs (`pdr -l`) retries outputs in anytime passes,
-so its run time depends on the machine's speed and load. The mutant stage
-had not started. The run was not timed on two cores.
+| Check | Result |
+|---|---|
+| `make formal FORMAL_JOBS=3` | 34 of 34 tasks passed in about 13 minutes, the longest (`pe_row/evict`) in 210 s |
+| `make coverage` tests of the reduced two-socket set, on the coverage build | 149 of 149 passed, `c_dr34_realloc_drop` hit by `dr34_timeout_realloc` |
+| `make test TB_SETS=full`, full-set tests only | 39 of 39 passed |
+| `make mutants MUT_ONLY="M12 M42 M43"` | All three killed |
+| `make lint`, `make pnr-budget`, trk_bank proofs | Passed |
+S3ROW
+
+The run was not timed on two cores.
 
 The following targets run outside CI.
 
@@ -204,11 +200,11 @@ with the RAM macros as black boxes.
 | Streaming remote reads, full set, 200-cycle round trip, 20-cycle home | 94.34% of the data lane | 90% | `make test` (test `stream`) |
 | Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,709 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
-| Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build), on the table before the row-class fixes, which changed no row | within 300 s | `make model` |
-| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.1% of lines, 98.0% of branches, every unit at 90% or more (lowest: link unit branches, 94.3%) | 90% | `make coverage` |
-| Test plan cover points hit, same run | 25 of 25 | every point | `make coverage` |
-| Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 1,185,504 and 256,414 states, no error, every cover hit by one of the runs, 78 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
-| Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12 | every task | `make formal` |
+| Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build), on the table before the row-class fixes, which changed no row, and before the moved-resend row (not run on the final table) | within 300 s | `make model` |
+| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.0% of lines, 98.3% of branches on 806f2aa, every unit at 90% or more (lowest: link unit branches, 96.9%) | 90% | `make coverage` |
+| Test plan cover points hit, same run | 25 of 26 on 806f2aa (`c_dr34_realloc_drop` missed, hit again on the final RTL) | every point | `make coverage` |
+| Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
+| Proofs at small sizes (formal verification document) | 34 of 34 tasks pass on the final RTL, the 15 engine row-class tasks at depth 12, the VC arbiter's bounded response by k-induction at depth 2 | every task | `make formal` |
 | Logic area, full set, macros excluded | 165,042 cells | 150,000 cells | `make synth` |
 | Logic area, reduced set, macros excluded | 96,802 cells on 4d2a1c3, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
 | Worst setup slack, slow corner, 533 MHz | +208.7 ps (register paths), +545.9 ps (port paths) | 0 ps | `make synth` |
@@ -253,60 +249,58 @@ every build without failing it.
   the lock claim and the tracker offer), so no earlier sweep counts for it.
   The reset-alone socket model was swept on the RTL before these changes
   (`s3_reset_alone_mid`, 100 of 100 seeds). On the final RTL the lines of
-  the home mode that holds back request credit (`*_hold_crd`) were run on
-  10 seeds each in the reduced two-socket set, and
-  `rand_hot_hold_crd`, `rand_all_hot_hold_crd` and `rand_trk_full_hold_crd`
-  passed 30 of 30 runs.
+  the home mode that holds back request credit (`*_hold_crd`) were run on 10
+  seeds each in the reduced two-socket set, and `rand_hot_hold_crd`,
+  `rand_all_hot_hold_crd` and `rand_trk_full_hold_crd` passed 30 of 30 runs.
 - Logic area is 165,042 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. The moved resend,
   the lock claim and the response-arrived rules added about 3,900 cells,
-  most of them in rw_cfl. rw_cfl keeps
-  10,880 CAM address flops and as many compare gates, which the clock gates
-  leave in place. The tracker units keep the valid, state, response-arrived,
-  release and sweep flags of every entry in flops (about 1,500 of the 1,600
-  flops of rw_otrk, with their reset gates and about ten 128-entry decodes),
-  because lookup reads them by a tracker index known only in that cycle
-  (microarchitecture specification, section 7.5). rw_pe grew with the lookup
-  skid entry, the per-entry address copies of the read ports and the
-  per-bank read enables. rw_sf came within its budget when its write buffer
-  stopped keeping a flopped copy of every forwarded way.
+  most of them in rw_cfl. rw_cfl keeps 10,880 CAM address flops and as many
+  compare gates, which the clock gates leave in place. The tracker units
+  keep the valid, state, response-arrived, release and sweep flags of every
+  entry in flops (about 1,500 of the 1,600 flops of rw_otrk, with their
+  reset gates and about ten 128-entry decodes), because lookup reads them by
+  a tracker index known only in that cycle (microarchitecture specification,
+  section 7.5). rw_pe grew with the lookup skid entry, the per-entry address
+  copies of the read ports and the per-bank read enables. rw_sf came within
+  its budget when its write buffer stopped keeping a flopped copy of every
+  forwarded way.
 - The whole reduced block synthesizes to 96,802 cells (`make synth-unit
-  UNIT=rw_ccb RW_SIZE=reduced`, on 4d2a1c3, before the changes of
-  this revision) and would need more memory than the 24 GB of the build machine,
-  so it is laid out unit by unit (`make pnr-units`). The unit runs give
-  each side of a path between two units a port share, and the two shares
-  of every such path add up to at most the cycle less the setup
-  uncertainty (`make pnr-budget`, implementation document, section 3.1).
-  Under these shares rw_csr passes every sign-off check. rw_fab_if, laid
-  out on 4d2a1c3 under the earlier
-  constraints (each side of a joined path allowed 1,266 ps), passed there
-  with +414.9 ps of setup slack at the slow corner, but fails by -41.5 ps
-  when its routed database is timed again under the shares (`make
-  pnr-retime`), on the data buffer grant round trip. rw_otrk, rw_vca,
-  rw_lnk_if, rw_sf and rw_itrk were laid out under the earlier
-  constraints on earlier RTL and have not been timed under the shares.
-  rw_cfl, rw_dbuf and rw_pe have not been laid out on their current
-  structure. The shares were fitted to the netlist of 4d2a1c3, and the ports added since take their unit's
-  default share. `make synth` times each unit alone under its shares before
-  placement, and three units fall short on ports added after the shares
-  were fitted: rw_cfl by 373.0 ps at `o_wake_req_moved`, rw_pe by 164.9 ps
-  at `o_arr_clr_vld` and rw_itrk by 36.2 ps from `i_frel_trk`. The whole
-  block meets those paths (+208.7 ps on register paths).
-  rw_otrk, laid out under the shares on 7165256 (before the tracker offer
-  change), passes every sign-off check with +69.5 ps of setup slack and
-  +54.2 ps of hold slack at the slow corner and +8.6 ps of hold slack at
-  the fast corner, in 33 min on 2 threads with 2.6 GB at its peak.
+  UNIT=rw_ccb RW_SIZE=reduced`, on 4d2a1c3, before the changes of this
+  revision) and would need more memory than the 24 GB of the build machine,
+  so it is laid out unit by unit (`make pnr-units`). The unit runs give each
+  side of a path between two units a port share, and the two shares of every
+  such path add up to at most the cycle less the setup uncertainty (`make
+  pnr-budget`, implementation document, section 3.1). Under these shares
+  rw_csr passes every sign-off check. rw_fab_if, laid out on 4d2a1c3 under
+  the earlier constraints (each side of a joined path allowed 1,266 ps),
+  passed there with +414.9 ps of setup slack at the slow corner, but fails
+  by -41.5 ps when its routed database is timed again under the shares
+  (`make pnr-retime`), on the data buffer grant round trip. rw_otrk, rw_vca,
+  rw_lnk_if, rw_sf and rw_itrk were laid out under the earlier constraints
+  on earlier RTL and have not been timed under the shares. rw_cfl, rw_dbuf
+  and rw_pe have not been laid out on their current structure. The shares
+  were fitted to the netlist of 4d2a1c3, and the ports added since take
+  their unit's default share. `make synth` times each unit alone under its
+  shares before placement, and three units fall short on ports added after
+  the shares were fitted: rw_cfl by 373.0 ps at `o_wake_req_moved`, rw_pe by
+  164.9 ps at `o_arr_clr_vld` and rw_itrk by 36.2 ps from `i_frel_trk`. The
+  whole block meets those paths (+208.7 ps on register paths). rw_otrk, laid
+  out under the shares on 7165256 (before the tracker offer change), passes
+  every sign-off check with +69.5 ps of setup slack and +54.2 ps of hold
+  slack at the slow corner and +8.6 ps of hold slack at the fast corner, in
+  33 min on 2 threads with 2.6 GB at its peak.
 - TBL_STAT names the first refused row of a load only, so software writes
   the whole corrected table again after a refusal (interface specification,
   section 6.2). The tests `load_refused_boot`, `load_refused_swept`,
   `load_refused_step3`, `load_reset_mid` and `load_reset_kept` run the load
   procedures of sections 6.2, 6.3 and 8 through the APB port under traffic.
 - `make model-pipe` checks the pipeline in two cut-down runs, because no
-  single size that reaches every cover is decided within 300 s. The run
-  park on a woken holder is checked on one line only, and victims and
-  resends with two request trackers only (protocol specification, section
-  10.2). Select takes the sources of a class in any order there, with a
-  starvation limit of 1, and neither run queues two list jobs at once.
+  single size that reaches every cover is decided within 300 s. The run park
+  on a woken holder is checked on one line only, and victims and resends
+  with two request trackers only (protocol specification, section 10.2).
+  Select takes the sources of a class in any order there, with a starvation
+  limit of 1, and neither run queues two list jobs at once.
 - The row-class proofs take one event at a time with no wake, resend or fast
   release, so known bug B21 is missed, and they assume no woken holder, so
   the keyed snoop and the lock claim are checked only by the unit benches,
@@ -317,58 +311,58 @@ every build without failing it.
   proved to depth 16 only, its bounded response by k-induction at depth 2.
   Slots are not checked on the trace, because the slot freed by the read of
   link data is not in the trace record.
-- The VC arbiter holds a snoop behind data pushed after it in one case.
-  A snoop's mark is counted modulo 32, so when 26 or more data headers
-  leave while a snoop waits without snoop credit, the mark falls back into
-  the window of queued data. The snoop is delayed, never reordered, and
-  stays within the bounded response, but `a_fill` is false there. The
-  depth-16 proof does not reach the case, which a scratch bench of rw_vca
-  alone showed, and no test of the suite reaches it (formal verification
-  document, section 6).
-- `dr34_timeout_realloc` reaches the DR-34 drop (`c_dr34_realloc_drop`)
-  only with the end of its credit hold placed to the cycle (669 to 673 of
-  its timeline), because the answer that frees the snoop-to-peer entry must
+- The VC arbiter holds a snoop behind data pushed after it in one case. A
+  snoop's mark is counted modulo 32, so when 26 or more data headers leave
+  while a snoop waits without snoop credit, the mark falls back into the
+  window of queued data. The snoop is delayed, never reordered, and stays
+  within the bounded response, but `a_fill` is false there. The depth-16
+  proof does not reach the case, which a scratch bench of rw_vca alone
+  showed, and no test of the suite reaches it (formal verification document,
+  section 6).
+- `dr34_timeout_realloc` reaches the DR-34 drop (`c_dr34_realloc_drop`) only
+  with the end of its credit hold placed to the cycle (669 to 673 of its
+  timeline), because the answer that frees the snoop-to-peer entry must
   reach select in the few cycles before the entry's timeout is taken. A
-  change of engine or link timing can move that window. The case then
-  still passes, but `make coverage` reports the cover point as missed.
-- On three sockets a reset of one bridge alone is tested with its link
-  idle (`s3_reset_alone`, `s3_reset_alone_far`), under random traffic on
-  every link (`s3_reset_alone_mid`) and with answers to its last messages
-  still in the fabric (`s3_reset_alone_late_ack`). The interface
-  specification (section 8) has the fabric discard every answer to a
-  message that the bridge sent before its reset ended, but two duties are
-  still settled only by the socket models (review findings DR-62 and
-  DR-63). Nothing in the specification ends the home's transactions for
-  the bridge's own requests, so a home that waits for the CompAck or WrData
-  of such a request holds its line for ever. The reset bridge's filter is
-  swept invalid, so a local snoop of a line that the peer holds modified
-  is answered invalid without poison and the home serves stale memory
-  data, and once the link is up again the peer socket still holds a copy
-  outside the filter, so a store makes a second writer. The testbench
-  home ends those transactions, the agents drop the copies kept across the
-  link when it comes up again, and the lines of these transactions and
-  copies are no longer checked for order. A bridge that left a reset alone
-  should answer local snoops with poisoned data until its link is up
-  again, and the partner socket should drop its copies first. Neither is
-  built.
-- A timeout answer that arrives late with dirty data is written back to
-  the peer's home as modified even when the late grant was clean, which
-  rewrites memory with the same value.
+  change of engine or link timing can move that window. The case then still
+  passes, but `make coverage` reports the cover point as missed.
+- On three sockets a reset of one bridge alone is tested with its link idle
+  (`s3_reset_alone`, `s3_reset_alone_far`), under random traffic on every
+  link (`s3_reset_alone_mid`) and with answers to its last messages still in
+  the fabric (`s3_reset_alone_late_ack`). The interface specification
+  (section 8) has the fabric discard every answer to a message that the
+  bridge sent before its reset ended, but two duties are still settled only
+  by the socket models (review findings DR-62 and DR-63). Nothing in the
+  specification ends the home's transactions for the bridge's own requests,
+  so a home that waits for the CompAck or WrData of such a request holds its
+  line for ever. The reset bridge's filter is swept invalid, so a local
+  snoop of a line that the peer holds modified is answered invalid without
+  poison and the home serves stale memory data, and once the link is up
+  again the peer socket still holds a copy outside the filter, so a store
+  makes a second writer. The testbench home ends those transactions, the
+  agents drop the copies kept across the link when it comes up again, and
+  the lines of these transactions and copies are no longer checked for
+  order. A bridge that left a reset alone should answer local snoops with
+  poisoned data until its link is up again, and the partner socket should
+  drop its copies first. Neither is built.
+- A timeout answer that arrives late with dirty data is written back to the
+  peer's home as modified even when the late grant was clean, which rewrites
+  memory with the same value.
 - A fabric must deliver a snoop from a bridge to the caching agents of its
-  socket only, never to the socket's other bridges (interface
-  specification, section 3.3). A fabric that breaks this rule can deadlock
-  a three-socket system, and the bridge cannot detect it.
+  socket only, never to the socket's other bridges (interface specification,
+  section 3.3). A fabric that breaks this rule can deadlock a three-socket
+  system, and the bridge cannot detect it.
 - Every upgrade of a peer-homed line is sent on the link as RdUnique, so it
   moves a line of data (protocol specification, section 4.1).
-- Mutants: M33 survives and is waived as an equivalent change. M25 is killed
-  by `mut_link_misfit`. M13 and M37 left the table with their lines, and
-  M42 and M43 were drawn to keep 30 rows. The lines of M01 and M40 changed
-  in this revision and the rows keep their faults on the new text. See
-  `dv/mutants/results.md`.
+- Mutants: M33 is waived as an equivalent change, but `reset_mid` killed it
+  in the run on 806f2aa, and why it is now seen has not been looked into.
+  M25 is killed by `mut_link_misfit`. M13 and M37 left the table with their
+  lines, and M42 and M43 were drawn to keep 30 rows. The lines of M01 and
+  M40 changed in this revision and the rows keep their faults on the new
+  text. See `dv/mutants/results.md`.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
-- `c_dr2_snoop_behind_response` is reached once a run, by one directed
-  case (`dr2_snoop_parked_arrived`), and `c_dr34_realloc_drop` likewise by
+- `c_dr2_snoop_behind_response` is reached once a run, by one directed case
+  (`dr2_snoop_parked_arrived`), and `c_dr34_realloc_drop` likewise by
   `dr34_timeout_realloc`.
 - A faulty local agent or fabric can still free an inbound request tracker
   early. A fabric response or data message whose opcode does not fit its
@@ -383,18 +377,17 @@ every build without failing it.
   passes over the tracker. Only a faulty peer sends such a header.
 - The error log of a new event with an undefined opcode, and of an answer
   whose ID is beyond the last tracker, gives the key that lookup formed from
-  the line holder or from the tracker at the cut ID, which the
-  specification does not define. The tests compare those fields with the
-  trace only.
+  the line holder or from the tracker at the cut ID, which the specification
+  does not define. The tests compare those fields with the trace only.
 - A moved resend is a request-class event, so its tracker, slot and line
   lock stay held until the output queues have room again.
 - A lock handoff that select takes just before a snoop claims the lock is
   retired in lookup because its tracker no longer holds the line. That
   relies on the holder bit being cleared before the snoop can release the
-  line, which the pipeline model checks at its sizes but no assertion of
-  the RTL checks (protocol specification, section 10.2).
+  line, which the pipeline model checks at its sizes but no assertion of the
+  RTL checks (protocol specification, section 10.2).
 - `make model` was not run on the final table. On the moved resend it ran
-  past its 300 s limit on a machine under load, and the same run without
-  the limit found no error in 267 s (1,185,520 states). The message model
-  has no timeouts, so the row of a moved resend is not reached there.
-  `make model-pipe` took 265 s of its 300 s on the final RTL.
+  past its 300 s limit on a machine under load, and the same run without the
+  limit found no error in 267 s (1,185,520 states). The message model has no
+  timeouts, so the row of a moved resend is not reached there. `make
+  model-pipe` took 265 s of its 300 s on the final RTL.
