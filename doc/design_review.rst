@@ -910,9 +910,9 @@ in the following table.
        line, and the lock claim for every other waiter handed the lock.
      - dr41_parked_wake_room, dr41_snoop_past_woken_request,
        dr41_snoop_handoff_room and dr41_peer_snoop_handoff_room pass on the
-       merged revision. rand_trk_full_hold_crd and
-       s3_rand_trk_full_hold_crd are given in the README with their
-       results on that revision.
+       merged revision. rand_trk_full_hold_crd (10 of 10 sweep seeds) and
+       s3_rand_trk_full_hold_crd (its fixed seed) pass on the final
+       revision.
    * - DR-52
      - Closed. A resend and the timeout of its read were placed within a
        cycle of each other at select, in both orders. The resend that runs

@@ -162,7 +162,7 @@ as given in the following table.
 | `make test TB_SETS=full`, full-set tests only | 39 of 39 passed |
 | `make mutants MUT_ONLY="M12 M42 M43"` | All three killed |
 | `make lint`, `make pnr-budget`, trk_bank proofs | Passed |
-S3ROW
+| The same for the reduced three-socket set | 31 of 31 passed. With the two-socket set, 99.0% of lines, 98.3% of branches and 26 of 26 cover points |
 
 The run was not timed on two cores.
 
@@ -201,8 +201,8 @@ with the RAM macros as black boxes.
 | Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,709 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build), on the table before the row-class fixes, which changed no row, and before the moved-resend row (not run on the final table) | within 300 s | `make model` |
-| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.0% of lines, 98.3% of branches on 806f2aa, every unit at 90% or more (lowest: link unit branches, 96.9%) | 90% | `make coverage` |
-| Test plan cover points hit, same run | 25 of 26 on 806f2aa (`c_dr34_realloc_drop` missed, hit again on the final RTL) | every point | `make coverage` |
+| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.0% of lines, 98.3% of branches on 806f2aa and on the final RTL, every unit at 90% or more (lowest: link unit branches, 96.9%) | 90% | `make coverage` |
+| Test plan cover points hit, same run | 25 of 26 on 806f2aa (`c_dr34_realloc_drop` missed), 26 of 26 on the final RTL | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass on the final RTL, the 15 engine row-class tasks at depth 12, the VC arbiter's bounded response by k-induction at depth 2 | every task | `make formal` |
 | Logic area, full set, macros excluded | 165,042 cells | 150,000 cells | `make synth` |
@@ -252,6 +252,7 @@ every build without failing it.
   the home mode that holds back request credit (`*_hold_crd`) were run on 10
   seeds each in the reduced two-socket set, and `rand_hot_hold_crd`,
   `rand_all_hot_hold_crd` and `rand_trk_full_hold_crd` passed 30 of 30 runs.
+  The three-socket lines passed at their fixed seeds only.
 - Logic area is 165,042 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. The moved resend,
   the lock claim and the response-arrived rules added about 3,900 cells,
