@@ -114,8 +114,7 @@ module rw_pe_exe
   // Every row is undefined for a new event with an undefined opcode, whose
   // key may name a holder's row, and for a link header that takes the
   // agent-side error code, whose rows serve the local fabric's error answers
-  assign err_evt    = tread_r.is_new &&
-                      ((tread_r.evt.code == EV_H_L_ERR) || (tread_r.evt.code == EV_A_F_ERR));
+  assign err_evt    = tread_r.is_new && code_is_err(tread_r.evt.code);
   assign lnk_misfit = ((tread_r.src == SRC_LNK_RSP) || (tread_r.src == SRC_LNK_DAT)) &&
                       (tread_r.evt.code == EV_A_F_ERR);
 

@@ -537,14 +537,6 @@ module rw_pe_lkp
   // Hardware cases
   // ---------------------------------------------------------------------------
 
-  function automatic logic is_in_req(rw_trk_t trk);
-    is_in_req = (int'(trk) >= ITRK_BASE) && (int'(trk) < SNP_OUT_BASE);
-  endfunction
-
-  function automatic logic is_req(rw_trk_t trk);
-    is_req = int'(trk) < SNP_OUT_BASE;
-  endfunction
-
   logic      plost;
   logic      skid_wake;
   logic      cmp_woke;
@@ -595,14 +587,14 @@ module rw_pe_lkp
   // and answered at once, because the request replays only with room in
   // every output queue and a run park would make the snoop wait for request
   // credit.
-  assign woke_past = snoop_kind && need_sf && is_in_req(i_cmp_holder) &&
+  assign woke_past = snoop_kind && need_sf && (trk_kind(i_cmp_holder) == KIND_ITRK) &&
                      (cam_state == ST_IDLE) && (fst == FST_I);
 
   // A request in state 0 whose lock handoff select has not taken has not
   // run either. The snoop claims the lock ahead of it and is keyed as on a
   // free line, and the request waits behind the snoop.
   assign claim = snoop_kind && holder_woke && cmp_handoff && !woke_past &&
-                 is_req(i_cmp_holder) && (cam_state == ST_IDLE);
+                 !kind_is_snoop(trk_kind(i_cmp_holder)) && (cam_state == ST_IDLE);
   assign park_run = snoop_kind && holder_woke && !woke_past && !claim;
 
   assign park_arr = snoop && holder_vld && (holder != lkp.trk) && i_trk_rsp_arr[holder];
@@ -625,7 +617,7 @@ module rw_pe_lkp
   // says nothing about it, so it never waits, parks or resends.
   logic err_new;
 
-  assign err_new = lkp.is_new && ((evt.code == EV_H_L_ERR) || (evt.code == EV_A_F_ERR));
+  assign err_new = lkp.is_new && code_is_err(evt.code);
 
   always_comb begin
     hw      = HW_NONE;
@@ -887,19 +879,19 @@ module rw_pe_lkp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_adv && holder_woke && woke_past |->
       (hw != HW_PARK) && (hw != HW_WAIT) && (key_state == ST_IDLE) && (fst == FST_I) &&
-      agent && is_in_req(holder));
+      agent && (trk_kind(holder) == KIND_ITRK));
 
   // A snoop that claims the lock is keyed on state 0 as on a free line, and
   // only from a request's lock handoff
   a_claim_key :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_adv && claim_key |->
-      (key_state == ST_IDLE) && holder_vld && !snp_pend && is_req(holder) && !o_out.holder_vld);
+      (key_state == ST_IDLE) && holder_vld && !snp_pend && !kind_is_snoop(trk_kind(holder)) && !o_out.holder_vld);
 
   // A snoop is never parked until a request's lock handoff is taken
   a_no_run_park_on_handoff :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_adv && (hw == HW_PARK) && hw_run |-> !(cmp_handoff && is_req(hw_on) &&
+    o_adv && (hw == HW_PARK) && hw_run |-> !(cmp_handoff && !kind_is_snoop(trk_kind(hw_on)) &&
                                             (holder_state == ST_IDLE)));
 `endif
 

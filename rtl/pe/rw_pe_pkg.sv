@@ -201,6 +201,11 @@ package rw_pe_pkg;
     kind_is_agent = (kind == KIND_ITRK) || (kind == KIND_SNP_OUT);
   endfunction
 
+  // The error code of either side, taken by an undefined opcode or a misfit
+  function automatic logic code_is_err(rw_ecode_e code);
+    code_is_err = (code == EV_H_L_ERR) || (code == EV_A_F_ERR);
+  endfunction
+
   function automatic logic kind_is_snoop(rw_kind_e kind);
     kind_is_snoop = (kind == KIND_SNP_OUT) || (kind == KIND_SNP_IN);
   endfunction
