@@ -69,7 +69,7 @@ Macro halo             2 um x 2 um                      Every fakeram7 and
                                                         fakeregfile macro, with its
                                                         LEF and Liberty files
 Corners                WC, BC                           SS 0.63 V 100 C,
-                                                        FF 0.77 V 25 C
+                                                        FF 0.77 V 0 C
 Hold margin            10 ps                            Repaired at both corners
 Setup margin           0 ps
 Routing layers         M2 to M7

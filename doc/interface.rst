@@ -381,9 +381,11 @@ hdr[1]        159:80   Header slot 1
 hdr[0]        79:0     Header slot 0
 ============  =======  =======================================================
 
-A flit carries at most one header of each VC, and up to 15 credits a VC. A
-flit with no valid header may be sent to return credits only. Any slot may
-hold any VC, and the receiver takes every valid slot.
+A flit carries at most one header of each VC, and up to 15 credits a VC.
+When all four VCs have a header ready, the request VC is left out of the
+flit unless it has been left out of 8 flits in a row, and then the snoop VC
+is left out. A flit with no valid header may be sent to return credits
+only. Any slot may hold any VC, and the receiver takes every valid slot.
 
 A link header (``rw_lhdr_t``) has the fields in the following table.
 
@@ -490,7 +492,8 @@ transmission is applied.
 The link model must report a reset of either end as the link going down at
 both ends, and must discard traffic in both directions once the link is
 down. After peer loss the bridge transmits no flit and ignores received
-flits until its own reset.
+flits until its own reset. Valid is low on both lanes from the second cycle
+after ``i_lnk_up`` falls.
 
 5. Registers
 ============
@@ -504,8 +507,9 @@ PREADY is high in the first access cycle (no wait state), with the
 following exceptions.
 
 * A read of TBL_DATA_LO has one wait state for the table RAM.
-* An access whose setup cycle the bridge did not see (PSEL and PENABLE
-  already high in the first cycle after reset) has one wait state.
+* An access whose setup cycle the bridge did not see has one wait state.
+  This is an access with PSEL and PENABLE already high in the first cycle
+  after reset (section 8).
 * PREADY is low while reset is asserted.
 
 PSLVERR is raised with PREADY for an offset that is not in the map
@@ -574,7 +578,10 @@ STATUS         6          EN, engine running (CTRL.EN and CTRL.TBL_VLD set,
                           TBL_STAT.REFUSED clear)
 STATUS         7          TBL_WIN, table window open
 SLOT_USED      8:0        COUNT
-TO_EPOCH       15:0       CYCLES, cycles per age tick, 0 stops ageing
+TO_EPOCH       15:0       CYCLES, cycles per age tick, 0 stops ageing. A
+                          write applies to the running tick period, which
+                          ends once it has lasted the new value, at once if
+                          it already has
 TO_LIMIT       3:0        TO, age in ticks at which a tracker times out, 0
                           disables timeouts
 TO_LIMIT       11:8       ESC, age in ticks at which a request tracker
@@ -890,7 +897,8 @@ outputs stay low, PREADY is low and received link flits are ignored. The
 initial fabric credits are granted only after reset ends (section 3.1), the
 link credit counters restart at the peer's capacities, and the filter is
 swept invalid before the engine admits its first event. An APB access may
-start in the first cycle after reset.
+start in the first cycle after reset, the first cycle in which ``i_rst_n``
+is high.
 
 A reset of one instance alone is seen by its partner as peer loss, because
 the link layer reports the link down at both ends. The partner completes
@@ -1055,5 +1063,6 @@ Outbound request, fabric to link            10 cycles
 Inbound response, link to fabric            8 cycles
 Streaming remote reads, lines not held,     90% of the data lane
 free filter ways, 200-cycle link round
-trip
+trip, with a home that answers in 20
+cycles
 ==========================================  ==================================
