@@ -163,7 +163,11 @@ only a shared copy. A clean answer means no local copy can supply data, so
 the tracker is marked for a resend and the request goes out again marked
 not held. RdUnique already has its local SnpUnique out. Dirty data is
 granted in M and a clean answer triggers a not-held RdUnique. P-L issues
-not-held requests to P's home whatever its filter shows.
+not-held requests to P's home whatever its filter shows. The grant of a
+not-held RdShared is passed on as over a line shown shared (E as S, M as
+O), because copies in L can remain after a clean local answer. Only when
+the line has lost its way in the meantime, so that the request takes a
+victim, is the grant passed on as received, since L then holds no copy.
 
 A RdUnique on a line that P-L shows owned is issued to P's home as
 CleanUnique, because other sockets can hold it shared. Its Comp is passed
