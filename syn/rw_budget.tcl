@@ -6,8 +6,11 @@
 # A path between two units has the cycle less the setup uncertainty
 # (1,826 ps). It is split into a share for the driving port and a share for
 # the receiving port, and a unit run sets the delay of each port to 1,826 ps
-# less its own share. The two shares of a pair add up to at most 1,800 ps,
-# and the remaining 26 ps are kept for the wire between the two units.
+# less its own share. The wire margin is kept out of every pair for the
+# route between the two units, so the two shares add up to at most
+# 1,800 ps. The unit runs already load each output with that route and
+# drive each input through a buffer (constraint file), so the margin covers
+# the resistance of the route, which a lumped load leaves out.
 #
 # An output takes the slow-corner arrival at the port in synthesis of the
 # reduced top, plus 150 ps for placement, rounded up to 10 ps. Where an
@@ -23,6 +26,8 @@
 # The first row that matches a unit and port applies. Each unit lists the
 # ports that differ from its most common output and input shares, followed
 # by those two.
+
+set rw_wire_margin 26
 
 set rw_port_shares {
   # Block ports and reset

@@ -4,8 +4,8 @@
 # =============================================================================
 
 # The argument is the project root. The clock comes from the constraint
-# file, the shares from the budget file and the connections from the top
-# level.
+# file, the shares and the wire margin from the budget file and the
+# connections from the top level.
 set root   [lindex $argv 0]
 set sdc    [file join $root syn rw_ccb.sdc]
 set top_sv [file join $root rtl top rw_ccb.sv]
@@ -52,6 +52,11 @@ set cycle [expr {$period - $setup}]
 if {[catch {source [file join $root syn rw_budget.tcl]} message]} {
   stop "cannot read the budget file: $message"
 }
+if {![info exists rw_wire_margin] || ![string is integer -strict $rw_wire_margin] ||
+    $rw_wire_margin < 0 || $rw_wire_margin >= $cycle} {
+  stop "no usable wire margin in the budget file"
+}
+set limit [expr {$cycle - $rw_wire_margin}]
 foreach line [split $rw_port_shares "\n"] {
   set row [string trim $line]
   if {$row eq "" || [string index $row 0] eq "#"} {
@@ -225,9 +230,9 @@ foreach receiver $receivers {
       if {$worst eq {} || $total > [lindex $worst 0]} {
         set worst [list $total "$from $from_port" "$module $port"]
       }
-      if {$total > $cycle} {
+      if {$total > $limit} {
         puts [format "budget check: %s %s (%d ps) to %s %s (%d ps) takes %d ps, over %d ps" \
-                $from $from_port $from_share $module $port $share $total $cycle]
+                $from $from_port $from_share $module $port $share $total $limit]
         incr errors
       }
     }
@@ -262,4 +267,4 @@ if {$errors > 0} {
 }
 lassign $worst total from to
 puts [format "budget check: %d paths between units, each within %d ps (largest %s to %s, %d ps)" \
-        $pairs $cycle $from $to $total]
+        $pairs $limit $from $to $total]

@@ -75,6 +75,25 @@ group_path -name ports -from $in_ports
 group_path -name ports -to [all_outputs]
 
 # -----------------------------------------------------------------------------
+# Port loads and driving cells
+# -----------------------------------------------------------------------------
+
+# Every output drives a flop D pin (fF) through the route to the next unit,
+# taken as 50 um because the larger unit dies are 70 to 100 um on a side and
+# a port lies about half a side from its partner. The wire figure (fF/um) is
+# the platform's signal wire. Block ports take the same figures.
+set port_pin_cap       0.53
+set port_wire_length   50
+set port_wire_cap      0.173
+set port_driving_cell  BUFx2_ASAP7_75t_R
+
+set_load [expr {$port_pin_cap + $port_wire_length * $port_wire_cap}] [all_outputs]
+
+# Reset takes the same cell. Placement buffers every input port and builds
+# the reset tree inside the block, so the driver outside sees one buffer.
+set_driving_cell -lib_cell $port_driving_cell $in_ports
+
+# -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------
 
