@@ -59,6 +59,7 @@ set rw_port_shares {
   rw_cfl     o_cmp_stale            340
   rw_cfl     o_cmp_woke             340
   rw_cfl     o_list_busy            470
+  rw_cfl     o_wake_req_moved       670
   rw_cfl     o_wake_req_trk         260
   rw_cfl     o_wake_snp_trk         260
   rw_cfl     i_cmp_addr             760
@@ -357,6 +358,7 @@ set rw_port_shares {
   rw_pe      i_trk_frel            1550
   rw_pe      i_trk_rd_ent          1430
   rw_pe      i_trk_rd_epoch        1430
+  rw_pe      i_wake_req_moved      1130
   rw_pe      i_wake_req_resend     1550
   rw_pe      i_wake_req_vld        1550
   rw_pe      i_wake_snp_vld        1550
