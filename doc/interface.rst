@@ -630,20 +630,20 @@ msg0       54:41  Message 0: dst 54:51, op 50:46,
                   st 45:43, var 42:41
 msg1       40:27  Message 1: dst 40:37, op 36:32,
                   st 31:29, var 28:27
-sf_op      26:24  Filter operation
-sf_pin     23     Pin bit
-t_alloc    22     Allocate tracker
-t_free     21     Free tracker
-t_wait     20     Wait on the holder
-t_park     19     Park on the holder
-t_hold     18     Write the holder's state
-slot_op    17:16  Slot operation
-frel       15:14  Fast release
-resend     13     Resend
-wake       12     Wake parked entries
-save       11     Save message fields
-err        10:7   Error code
-rsvd       6:0    Zero
+sf_op      26:23  Filter operation
+sf_pin     22     Pin bit
+t_alloc    21     Allocate tracker
+t_free     20     Free tracker
+t_wait     19     Wait on the holder
+t_park     18     Park on the holder
+t_hold     17     Write the holder's state
+slot_op    16:15  Slot operation
+frel       14:13  Fast release
+resend     12     Resend
+wake       11     Wake parked entries
+save       10     Save message fields
+err        9:6    Error code
+rsvd       5:0    Zero
 =========  =====  ==================================
 
 6.2 Window

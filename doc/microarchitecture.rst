@@ -482,7 +482,7 @@ nxt         4     Next state of the event's tracker (holder if ``t_hold``)
 nxt_vic     4     Next state instead of ``nxt`` when ``SF_ALLOC`` took a
                   victim
 msg0, msg1  14    Outgoing messages: queue, opcode, state source, variant
-sf_op       3     Filter update
+sf_op       4     Filter update
 sf_pin      1     Pin bit written with ``SF_SET_*``
 t_alloc     1     Allocate a tracker of the event's kind. It takes the line
                   lock when the line has no holder.
@@ -497,7 +497,7 @@ resend      1     Raise a request-class resend event for the tracker
 wake        1     Wake parked entries without releasing the line
 save        1     Store the event's message fields in the tracker entry
 err         4     Error code logged with the transition (0 for none)
-rsvd        7     Zero
+rsvd        6     Zero
 ==========  ====  ============================================================
 
 A new event that is kept stores its whole message (node and ID as the
@@ -571,9 +571,17 @@ its tag and state, is marked pending and names the tracker as owner.
 line's way (the hit way, or the tracker's way), with ``sf_pin`` as the pin
 bit. ``SF_SET_EV`` takes the state from the event (shared for S, exclusive
 for E or M, owned for O), or in a row with LNK_DAT variant 2 the state
-that message carries. ``SF_VICDONE`` turns the tracker's pending way into
-the tracker's own line, invalid and pinned, and wakes entries parked on the
-tracker.
+that message carries. ``SF_SET_TRK`` does the same with the state saved in
+the tracker entry in place of the event's. ``SF_VICDONE`` turns the
+tracker's pending way into the tracker's own line, invalid and pinned, and
+wakes entries parked on the tracker.
+
+A row that writes the filter for a grant to the peer records the state that
+the grant carries, so the filter never shows the peer exclusive while the
+local home has granted the bridge a shared or owned copy. A grant that
+arrives while a victim is pending is saved in the tracker, and the row that
+later finishes the victim and passes the grant on writes the line over the
+pending way with ``SF_SET_TRK``.
 
 The victim is chosen by a rotating pointer among the valid unpinned ways,
 not by LRU, so no replacement array is needed.
@@ -732,7 +740,8 @@ Kind  Refused entry                          Reason
 4     msg0 and msg1 name the same queue      Commit pushes each queue once
 5     SF_ALLOC with a message on LNK_SNP     The victim's back-invalidation
                                              needs that queue
-6     ``frel`` is 3                          Not a code
+6     ``frel`` is 3, or ``sf_op`` is above   Not a code
+      ``SF_SET_TRK``
 7     ``frel`` is set together with          A freed tracker cannot be armed
       ``t_free``
 8     FREL_ON_TX with the CompAck (FAB_RSP   The parked CompAck is msg1
@@ -806,6 +815,8 @@ SF_SET_I to SF_SET_EV      A new event, or an event of an inbound request
                            tracker or a snoop-to-peer entry
 SF_VICDONE                 A new event, or an event of an inbound request
                            tracker
+SF_SET_TRK                 An event of an existing inbound request
+                           tracker, whose entry holds the saved grant
 FAB_REQ variant 1,         An inbound request tracker, which alone holds a
 FAB_DAT variant 3          victim slot. Under ``t_hold`` with a holder whose
                            entry was read, the holder must be one.

@@ -133,6 +133,12 @@ not be overtaken by an exclusive grant. An O grant is passed on as O, so the
 dirty data keeps an owner. L-P sends CompData to the requester and frees the
 tracker on its CompAck by fast release.
 
+The filter state that P-L writes for a grant is always the state that the
+grant to L carries, also when the grant waited for a victim (section 4.5).
+The filter therefore never shows L exclusive while P's home has granted
+P-L less than the line alone, so a later CleanUnique from L is answered
+Comp only when no other copy can exist.
+
 A RdUnique goes on the link together with a local SnpUnique that names the
 requester, because P's home never snoops the requesting socket. The grant
 waits for both answers. A clean local answer takes the link grant as it is.
@@ -211,8 +217,9 @@ treats the BackInv like SnpUnique. A clean answer finishes the victim
 (SF_VICDONE). Dirty data arrives in the victim slot with the answer, and
 the tracker writes it to the local home with its own WriteBack. The victim
 is finished once that WrData is sent. The request's own grant waits for
-the victim, and when its data arrives first the grant writes the line over
-the pending way in state E.
+the victim. When its data arrives first, the tracker saves the granted
+state, and the row that finishes the victim passes the grant on and writes
+the line over the pending way in that state (SF_SET_TRK).
 
 A local snoop of the victim takes the way's owner as its line holder. It is
 parked on the owner until the BackInv answer has arrived, and the answer
@@ -837,9 +844,6 @@ The decisions taken while the table and model were written are these.
   with the other local agents (section 4.1). An upgrade then always moves a
   line of data on the link, in exchange for no record of local holders.
   The agent proxy still serves a link CleanUnique as section 4.2 describes.
-* A grant that finishes a pending victim records the line as exclusive,
-  because one row cannot both finish the victim and write the line's
-  granted state.
 * Agent-side timeouts only log, since those entries wait on fabrics that
   always answer.
 * Agent-side peer loss answers every forwarded snoop with poisoned data,

@@ -166,7 +166,8 @@ module rw_pe_spec
   // A valid row is undefined for its event when it waits or parks without
   // a holder or from the wrong kind, allocates a filter way for anything but
   // an allocating link request, sets the filter for an existing tracker
-  // without a way, reads a victim slot of a tracker that has none, or sends
+  // without a way or from a saved grant that only an inbound request tracker
+  // holds, reads a victim slot of a tracker that has none, or sends
   // on a queue that the event's class did not check at admission
   // (microarchitecture specification, section 4.5). It is executed as an
   // invalid row. Every row is undefined for a new event with an error code
@@ -209,8 +210,9 @@ module rw_pe_spec
                  ((i_row.sf_op == SF_ALLOC) &&
                   !(o_new && (i_src == SRC_LNK_REQ) && code_allocates(i_evt.code))) ||
                  ((i_row.sf_op inside {SF_SET_I, SF_SET_S, SF_SET_O, SF_SET_E, SF_SET_EV,
-                                       SF_VICDONE}) && !o_new && !agent_side) ||
+                                       SF_VICDONE, SF_SET_TRK}) && !o_new && !agent_side) ||
                  ((i_row.sf_op == SF_VICDONE) && !o_new && (kind != KIND_ITRK)) ||
+                 ((i_row.sf_op == SF_SET_TRK) && (o_new || (kind != KIND_ITRK))) ||
                  ((vslot_read(i_row.msg0) || vslot_read(i_row.msg1)) && (slot_kind != KIND_ITRK)) ||
                  ((snp_cls || rsp_cls) && (to_queue(i_row, OQ_FAB_REQ) || to_queue(i_row, OQ_LNK_REQ))) ||
                  (rsp_cls && to_queue(i_row, OQ_LNK_SNP));
@@ -270,6 +272,7 @@ module rw_pe_spec
   // ---------------------------------------------------------------------------
 
   rw_fst_e ev_fst;
+  rw_fst_e trk_fst;
   rw_cst_e dat2_cst;
   logic    has_dat2;
 
@@ -283,7 +286,8 @@ module rw_pe_spec
       has_dat2 = 1'b1;
       dat2_cst = cst_shared(msg_cst(i_row.msg1.st));
     end
-    ev_fst = cst_to_fst(has_dat2 ? dat2_cst : i_evt.cst);
+    ev_fst  = cst_to_fst(has_dat2 ? dat2_cst : i_evt.cst);
+    trk_fst = cst_to_fst(has_dat2 ? dat2_cst : own.cst);
   end
 
   always_comb begin
@@ -309,16 +313,17 @@ module rw_pe_spec
           o_sf_mask      = '1;
         end
       end
-      SF_SET_I, SF_SET_S, SF_SET_O, SF_SET_E, SF_SET_EV: begin
+      SF_SET_I, SF_SET_S, SF_SET_O, SF_SET_E, SF_SET_EV, SF_SET_TRK: begin
         o_sf_ent.tag  = addr_tag(line);
         o_sf_ent.pin  = i_row.sf_pin;
         o_sf_ent.pend = 1'b0;
         case (i_row.sf_op)
-          SF_SET_I: o_sf_ent.st = FST_I;
-          SF_SET_S: o_sf_ent.st = FST_S;
-          SF_SET_O: o_sf_ent.st = FST_O;
-          SF_SET_E: o_sf_ent.st = FST_E;
-          default:  o_sf_ent.st = ev_fst;
+          SF_SET_I:   o_sf_ent.st = FST_I;
+          SF_SET_S:   o_sf_ent.st = FST_S;
+          SF_SET_O:   o_sf_ent.st = FST_O;
+          SF_SET_E:   o_sf_ent.st = FST_E;
+          SF_SET_TRK: o_sf_ent.st = trk_fst;
+          default:    o_sf_ent.st = ev_fst;
         endcase
         o_sf_mask.tag  = '1;
         o_sf_mask.st   = rw_fst_e'('1);

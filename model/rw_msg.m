@@ -214,7 +214,7 @@ type
     nxt     : state_t;
     nxt_vic : state_t;
     m       : array [0..1] of tmsg_r;
-    sf_op   : 0..7;
+    sf_op   : 0..15;
     sf_pin  : boolean;
     t_alloc : boolean;
     t_free  : boolean;
@@ -1350,6 +1350,15 @@ begin
           sf_set(p, t, fst_of(shared_form(e.cst)), r.sf_pin);
         else
           sf_set(p, t, fst_of(e.cst), r.sf_pin);
+        end;
+      case SF_SET_TRK:
+        assert src != E_NEW & !isundefined(tk[en(p, AS, t)].cst)
+          "filter set from a tracker without a saved grant";
+        if (r.m[0].dst = OQ_LNK_DAT & r.m[0].vnt = 2) |
+           (r.m[1].dst = OQ_LNK_DAT & r.m[1].vnt = 2) then
+          sf_set(p, t, fst_of(shared_form(tk[en(p, AS, t)].cst)), r.sf_pin);
+        else
+          sf_set(p, t, fst_of(tk[en(p, AS, t)].cst), r.sf_pin);
         end;
       case SF_VICDONE:
         assert sf[p].pend & sf[p].owner = t "victim finished without a pending way";

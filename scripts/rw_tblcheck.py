@@ -10,6 +10,28 @@ import subprocess
 import sys
 
 
+# Filter operation that records each state source of a link CompData
+GRANT_SF = {"MST_EVT": "SF_SET_EV", "MST_TRK": "SF_SET_TRK", "MST_I": "SF_SET_I",
+            "MST_PSN": "SF_SET_I", "MST_S": "SF_SET_S", "MST_O": "SF_SET_O",
+            "MST_E": "SF_SET_E", "MST_M": "SF_SET_E"}
+
+
+def grant_rows(pkg, table):
+    """Source lines of rows whose link CompData and filter write disagree."""
+    oq = pkg.enums["rw_oq_e"]
+    op = pkg.enums["rw_op_e"]
+    mst = {val: sym for sym, val in pkg.enums["rw_mst_e"].items()}
+    sfop = pkg.enums["rw_sfop_e"]
+    wrong = []
+    rows = list(table.rows.values()) + list(table.defaults.values())
+    for where, ent in sorted(rows, key=lambda row: row[0]):
+        for msg in (ent["msg0"], ent["msg1"]):
+            if msg["dst"] == oq["OQ_LNK_DAT"] and msg["op"] == op["OP_COMP_DATA"]:
+                if ent["sf_op"] != sfop[GRANT_SF[mst[msg["st"]]]]:
+                    wrong.append(where)
+    return wrong
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--pkg", default="rtl/pkg/rw_pkg.sv")
@@ -57,6 +79,13 @@ def main():
     # Every pair the model reached has a valid row
     pkg = rw_tblasm.Pkg(args.pkg)
     table = rw_tblasm.Table(pkg, args.src)
+
+    # A data grant to the peer writes the filter with the state it carries
+    wrong = grant_rows(pkg, table)
+    if wrong:
+        print("test-table: FAIL, %d rows grant CompData on the link without recording its "
+              "state in the filter: %s" % (len(wrong), "; ".join(wrong)))
+        return 1
     words = [int(line, 16) for line in committed.splitlines()[1:]]
     ecode_w = pkg.params["ECODE_W"]
     try:

@@ -862,7 +862,7 @@ module rw_tb_top;
     if (shared_change) begin
       reload_image[RELOAD_SHARED_INDEX][TENT_NXT_LSB+:STATE_W] = RELOAD_SHARED_STATE;
     end else begin
-      reload_image[RELOAD_ERR_INDEX][10:7] = RELOAD_ERR_CODE;
+      reload_image[RELOAD_ERR_INDEX][9:6] = RELOAD_ERR_CODE;
     end
   endfunction
 

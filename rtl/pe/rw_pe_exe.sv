@@ -133,6 +133,7 @@ module rw_pe_exe
          (tread_r.sf_hit || tread_r.sf_alloc_ok))) ||
       ((tbl_row.sf_op >= SF_SET_I) && !tread_r.is_new && !kind_is_agent(tread_r.kind)) ||
       ((tbl_row.sf_op == SF_VICDONE) && !tread_r.is_new && (tread_r.kind != KIND_ITRK)) ||
+      ((tbl_row.sf_op == SF_SET_TRK) && (tread_r.is_new || (tread_r.kind != KIND_ITRK))) ||
       (vslot_msg && !(tbl_row.t_hold ? hold_itrk : (tread_r.kind == KIND_ITRK))) ||
       (req_msg && (snp_src || rsp_src)) ||
       (lnk_snp_msg && rsp_src);
@@ -282,10 +283,11 @@ module rw_pe_exe
   rw_sfway_t               sf_new;
   rw_sfop_e                sf_op;
 
-  // SET_EV records the state that a shared grant to the peer carries
+  // SET_EV and SET_TRK record the state that a shared grant to the peer
+  // carries
   logic                    grant0;
   logic                    grant1;
-  rw_cst_e                 ev_cst;
+  rw_cst_e                 set_cst;
 
   assign line_tag  = addr_tag(ev.line);
   assign line_set  = addr_set(ev.line);
@@ -352,9 +354,9 @@ module rw_pe_exe
         sf_wr     = sf_hit || !ev.is_new;
         sf_new.st = FST_E;
       end
-      SF_SET_EV: begin
+      SF_SET_EV, SF_SET_TRK: begin
         sf_wr     = sf_hit || !ev.is_new;
-        sf_new.st = cst_to_fst(ev_cst);
+        sf_new.st = cst_to_fst(set_cst);
       end
       SF_VICDONE: begin
         sf_wr      = !ev.is_new;
@@ -418,7 +420,9 @@ module rw_pe_exe
 
   assign grant0 = (tent.msg0.dst == OQ_LNK_DAT) && (tent.msg0.var_ == 2'd2);
   assign grant1 = (tent.msg1.dst == OQ_LNK_DAT) && (tent.msg1.var_ == 2'd2);
-  assign ev_cst = grant0 ? msg[0].cst : (grant1 ? msg[1].cst : ev.evt.cst);
+  assign set_cst = grant0 ? msg[0].cst :
+                  (grant1 ? msg[1].cst :
+                   ((tent.sf_op == SF_SET_TRK) ? ent_eff.cst : ev.evt.cst));
 
   // ---------------------------------------------------------------------------
   // Error completion
@@ -814,6 +818,11 @@ module rw_pe_exe
   a_alloc_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     row_ok && (tent.sf_op == SF_ALLOC) |-> alloc_hit || alloc_new);
+
+  // The saved grant exists only on an inbound request tracker
+  a_set_trk_itrk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_ok && (tent.sf_op == SF_SET_TRK) |-> !ev.is_new && (ev.kind == KIND_ITRK));
 
   a_frel_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) on_tx |-> |lnk_msg);

@@ -270,7 +270,8 @@ package rw_pe_pkg;
   // Rows refused when written through the table window, and by the table
   // assembler, which reads these two functions. A valid row is refused when
   // it sets a reserved bit, sends a message that its queue does not carry,
-  // two messages on one queue or a fast release that the engine cannot arm,
+  // two messages on one queue, a filter or fast release code that is not
+  // defined or a fast release that the engine cannot arm,
   // when it has two tracker actions, or when it writes the holder's state
   // and keeps its own tracker. The expressions may use only fields, named constants, sized
   // numbers, comparisons, !, && and ||, and a comparison is always in
@@ -299,11 +300,12 @@ package rw_pe_pkg;
 
   function automatic logic row_refused(rw_tent_t row);
     row_refused = row.vld &&
-                  ((row.rsvd != 7'd0) ||
+                  ((row.rsvd != 6'd0) ||
                    msg_refused(row.msg0) || msg_refused(row.msg1) ||
                    ((row.msg0.dst != OQ_NONE) && (row.msg0.dst == row.msg1.dst)) ||
                    ((row.sf_op == SF_ALLOC) &&
                     ((row.msg0.dst == OQ_LNK_SNP) || (row.msg1.dst == OQ_LNK_SNP))) ||
+                   (row.sf_op > SF_SET_TRK) ||
                    (row.frel == 2'd3) ||
                    ((row.frel != FREL_NONE) && row.t_free) ||
                    ((row.frel == FREL_ON_TX) && (row.msg0.dst == OQ_FAB_RSP) &&

@@ -321,15 +321,18 @@ package rw_pkg;
     logic [1:0] var_;
   } rw_tmsg_t;
 
-  typedef enum logic [2:0] {
-    SF_NONE    = 3'd0,
-    SF_ALLOC   = 3'd1,
-    SF_SET_I   = 3'd2,
-    SF_SET_S   = 3'd3,
-    SF_SET_O   = 3'd4,
-    SF_SET_E   = 3'd5,
-    SF_SET_EV  = 3'd6,
-    SF_VICDONE = 3'd7
+  // Filter operations. SF_SET_EV records the event's state and SF_SET_TRK
+  // the grant state saved in the tracker.
+  typedef enum logic [3:0] {
+    SF_NONE    = 4'd0,
+    SF_ALLOC   = 4'd1,
+    SF_SET_I   = 4'd2,
+    SF_SET_S   = 4'd3,
+    SF_SET_O   = 4'd4,
+    SF_SET_E   = 4'd5,
+    SF_SET_EV  = 4'd6,
+    SF_VICDONE = 4'd7,
+    SF_SET_TRK = 4'd8
   } rw_sfop_e;
 
   typedef enum logic [1:0] {
@@ -364,7 +367,7 @@ package rw_pkg;
     logic       wake;
     logic       save;
     logic [3:0] err;
-    logic [6:0] rsvd;
+    logic [5:0] rsvd;
   } rw_tent_t;
 
   // ---------------------------------------------------------------------------

@@ -57,16 +57,16 @@ module rw_csr_tb
 
   // Entry bits that the load rule reads
   localparam int E_VLD = 63;
-  localparam int E_T_ALLOC = 22;
-  localparam int E_T_FREE = 21;
-  localparam int E_T_WAIT = 20;
-  localparam int E_T_PARK = 19;
-  localparam int E_T_HOLD = 18;
-  localparam int E_SAVE = 11;
+  localparam int E_T_ALLOC = 21;
+  localparam int E_T_FREE = 20;
+  localparam int E_T_WAIT = 19;
+  localparam int E_T_PARK = 18;
+  localparam int E_T_HOLD = 17;
+  localparam int E_SAVE = 10;
   localparam int E_MSG0 = 41;
   localparam int E_MSG1 = 27;
-  localparam int E_SF_OP = 24;
-  localparam int E_FREL = 14;
+  localparam int E_SF_OP = 23;
+  localparam int E_FREL = 13;
   localparam int E_RSVD = 0;
 
   // ---------------------------------------------------------------------------
@@ -380,20 +380,20 @@ module rw_csr_tb
   endtask
 
   // A random row that no kind of the load rule refuses, and that stays
-  // clear of every kind when one message is added: no message, no SF_ALLOC,
-  // no fast release, zero reserved bits and no tracker action but alloc
+  // clear of every kind when one message is added: no message, no SF_ALLOC
+  // or undefined filter code, no fast release, zero reserved bits and no tracker action but alloc
   function automatic logic [63:0] plain_row();
     logic [63:0] row;
     row               = {$urandom(), $urandom()};
     row[E_MSG0+10+:4] = OQ_NONE;
     row[E_MSG1+10+:4] = OQ_NONE;
     row[E_FREL+:2]    = FREL_NONE;
-    row[E_RSVD+:7]    = '0;
+    row[E_RSVD+:6]    = '0;
     row[E_T_WAIT]     = 1'b0;
     row[E_T_PARK]     = 1'b0;
     row[E_T_HOLD]     = 1'b0;
-    if (row[E_SF_OP+:3] == SF_ALLOC) begin
-      row[E_SF_OP+:3] = SF_NONE;
+    if ((row[E_SF_OP+:4] == SF_ALLOC) || (row[E_SF_OP+:4] > SF_SET_TRK)) begin
+      row[E_SF_OP+:4] = SF_NONE;
     end
     return row;
   endfunction
@@ -422,7 +422,7 @@ module rw_csr_tb
   // Rows of each kind of the load rule but the two tracker entry writes
   // (microarchitecture specification, section 4.5). Each pair is a refused
   // row and the same row just outside the kind, which is written.
-  localparam int N_KINDS = 16;
+  localparam int N_KINDS = 17;
 
   task automatic refused_kinds(input int index, input logic [63:0] last);
     logic [63:0] bad;
@@ -436,7 +436,7 @@ module rw_csr_tb
       case (kind)
         0: begin
           // Reserved bit set, against an invalid row
-          bad[E_RSVD+$urandom_range(0, 6)] = 1'b1;
+          bad[E_RSVD+$urandom_range(0, 5)] = 1'b1;
           good                             = bad;
           good[E_VLD]                      = 1'b0;
         end
@@ -484,9 +484,9 @@ module rw_csr_tb
         end
         10: begin
           // SF_ALLOC beside a link snoop, which its victim needs
-          bad[E_SF_OP+:3]  = SF_ALLOC;
+          bad[E_SF_OP+:4]  = SF_ALLOC;
           bad[E_MSG1+:14]  = tmsg(OQ_LNK_SNP, OP_SNP_SHARED, 2'd0);
-          good[E_SF_OP+:3] = SF_SET_S;
+          good[E_SF_OP+:4] = SF_SET_S;
           good[E_MSG1+:14] = bad[E_MSG1+:14];
         end
         11: begin
@@ -519,6 +519,11 @@ module rw_csr_tb
           bad[E_T_PARK]   = !bad[E_T_WAIT];
           good            = bad;
           good[E_T_ALLOC] = 1'b0;
+        end
+        16: begin
+          // Filter code that is not defined, against the last one
+          bad[E_SF_OP+:4]  = 4'($urandom_range(int'(SF_SET_TRK) + 1, 15));
+          good[E_SF_OP+:4] = SF_SET_TRK;
         end
         default: begin
           bad[E_T_ALLOC] = 1'b0;

@@ -2456,6 +2456,101 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: filter state from the saved grant
+  // ---------------------------------------------------------------------------
+
+  // The BackInv answer of a victim whose request's data came first sends the
+  // saved grant and writes the line over the pending way in that state
+  // (microarchitecture specification, section 4.3). The answer itself
+  // carries state I, so only the saved state can give the expected one.
+  task automatic vic_grant(string what, int t, rw_addr_t x, rw_cst_e saved, rw_fst_e exp_st);
+    rw_addr_t  y  = line_at(int'(addr_set(x)), 90);
+    int        wy = 3;
+    int        msg0;
+    int        trc0;
+    rw_sfway_t w;
+    rw_evt_t   e;
+    int        m;
+
+    preset_trk(t, 4'd8, x, 1'b1);
+    t_ent[t].cst   = saved;
+    t_ent[t].way   = rw_way_t'(wy);
+    t_ent[t].vslot = '1;
+    t_ent[t].vtag  = addr_tag(y);
+    sf_touch(addr_set(x));
+    w                        = none_way;
+    w.tag                    = addr_tag(y);
+    w.st                     = FST_E;
+    w.pin                    = 1'b1;
+    w.pend                   = 1'b1;
+    w.owner                  = OWNER_W'(t - ITRK_BASE);
+    sf_set[addr_set(x)][wy]  = w;
+    drive_inputs();
+
+    msg0  = msgs.size();
+    trc0  = trcs.size();
+    e     = trk_evt(EV_A_L_SNPRSP, t);
+    e.cst = CST_I;
+    push(SRC_LNK_RSP, e);
+    run(SETTLE);
+
+    if (trcs.size() != trc0 + 1 || trcs[trc0].rec.bad_row || !trcs[trc0].rec.sf_wr)
+      fail({what, ": transition"}, "one row with a filter write", trcs.size() == trc0 + 1 ?
+           $sformatf("bad_row %b sf_wr %b", trcs[trc0].rec.bad_row, trcs[trc0].rec.sf_wr) :
+           $sformatf("%0d transitions", trcs.size() - trc0));
+    w = sf_set[addr_set(x)][wy];
+    if (w.tag != addr_tag(x) || w.st != exp_st || w.pend || w.pin)
+      fail({what, ": filter way"}, $sformatf("line x in state %0d, not pending, unpinned", exp_st),
+           $sformatf("own tag %b state %0d pend %b pin %b", w.tag == addr_tag(x), w.st, w.pend,
+                     w.pin));
+    m = NO_TRK;
+    for (int i = msg0; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(OQ_LNK_DAT) && msgs[i].msg.op == OP_COMP_DATA) m = i;
+    end
+    if (m == NO_TRK || msgs[m].msg.cst != saved)
+      fail({what, ": grant"}, $sformatf("link CompData in state %0d", saved),
+           m == NO_TRK ? "none" : $sformatf("state %0d", msgs[m].msg.cst));
+  endtask
+
+  task automatic test_sf_set_trk();
+    int       so = SNP_OUT_BASE + 2;
+    rw_tent_t r;
+
+    r        = row(ST_IDLE);
+    r.msg0   = tmsg(OQ_LNK_DAT, OP_COMP_DATA, MST_TRK, 0);
+    r.sf_op  = SF_SET_TRK;
+    r.sf_pin = 1'b0;
+    r.wake   = 1'b1;
+    write_row(4'd8, EV_A_L_SNPRSP, r);
+
+    // A shared grant is recorded shared, and an exclusive or modified one
+    // exclusive
+    vic_grant("saved S grant", ITRK_BASE + 5, line_at(2400, 3), CST_S, FST_S);
+    vic_grant("saved E grant", ITRK_BASE + 6, line_at(2401, 3), CST_E, FST_E);
+    vic_grant("saved M grant", ITRK_BASE + 7, line_at(2402, 3), CST_M, FST_E);
+    expect_no_error();
+
+    // A snoop-to-peer entry and a new link request hold no saved grant
+    preset_trk(so, 4'd9, line_at(2403, 3), 1'b1);
+    drive_inputs();
+    r       = row(ST_IDLE);
+    r.sf_op = SF_SET_TRK;
+    write_row(4'd9, EV_A_L_SNPRSP, r);
+    expect_undef("SF_SET_TRK on a snoop-to-peer entry", SRC_LNK_RSP, trk_evt(EV_A_L_SNPRSP, so),
+                 tidx(4'd9, EV_A_L_SNPRSP), so, OQ_NONE, OP_COMP);
+
+    r         = row(4'd1);
+    r.t_alloc = 1'b1;
+    r.slot_op = SLOT_KEEP;
+    r.sf_op   = SF_SET_TRK;
+    r.msg0    = tmsg(OQ_FAB_REQ, OP_RD_UNIQUE, MST_EVT, 0);
+    write_row(ST_IDLE, rw_ecode_e'(EV_A_L_RDU + FST_I), r);
+    expect_undef("SF_SET_TRK on a new link request", SRC_LNK_REQ,
+                 new_evt(EV_A_L_RDU, line_at(2404, 3)),
+                 tidx(ST_IDLE, rw_ecode_e'(EV_A_L_RDU + FST_I)), NO_TRK, OQ_LNK_DAT, OP_COMP_DATA);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -2503,6 +2598,7 @@ module rw_pe_tb
       "err_woke":        test_err_woke();
       "err_misfit":      test_err_misfit();
       "err_plost":       test_err_plost();
+      "sf_set_trk":      test_sf_set_trk();
       default:           fail("test name", "a known test", test_name);
     endcase
 
