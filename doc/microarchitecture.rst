@@ -133,7 +133,10 @@ The state field is chosen as follows.
 * An event for an existing tracker uses that tracker's state.
 * A new event uses the state of the line's holder when the CAM reports one,
   and idle otherwise.
-* A woken request uses its own tracker's state.
+* A woken request uses its own tracker's state. This includes an inbound
+  request woken from its park, which comes on the parked wake port. That
+  port carries snoops too, so lookup tells a woken snoop by the kind of its
+  tracker, never by the port.
 * A woken snoop uses the holder's state, or idle when it has none or is the
   holder itself.
 * A new or woken snoop whose line is in a pending way uses the state of the
@@ -263,8 +266,10 @@ this order.
     the lock and its handoff.
 
   The handoff flag counts a handoff in the skid entry as the woken flag
-  does (section 3.5). A parked request that has been woken always finds
-  its line out of the filter, so no snoop claims a parked wake. The
+  does (section 3.5). A snoop that meets a woken parked request finds its
+  line either out of the filter, and is keyed past it, or still in a
+  pending way, and takes the way's owner as its holder. No snoop therefore
+  claims a parked wake. The
   request replays after the snoop, because the line interlock holds it. A
   lock handoff that select took after the snoop's compare reaches lookup
   behind the snoop. When the snoop has claimed the lock, the handoff finds
@@ -276,7 +281,12 @@ this order.
   back-invalidation victim) is parked on the way's owner and woken when the
   back-invalidation completes. A parked request takes the line lock when
   the line has no holder, so that later requests of the line wait behind
-  it in arrival order and it replays as the holder of its line. A snoop of
+  it in arrival order and it replays as the holder of its line. The row of
+  a dirty victim answer wakes the parked entries before the victim is
+  finished, so a woken request can find its way still pending. It is then
+  parked on the owner again, keeps its line lock and is keyed on its own
+  state, and the owner is never taken as its holder. The commit that
+  finishes the victim wakes it once more. A snoop of
   such a line is not parked here. It goes to the table with the way's
   owner as its holder. The back-invalidation takes the line out of the
   filter, so a snoop that meets the woken request is keyed past it as

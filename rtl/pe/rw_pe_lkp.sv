@@ -143,7 +143,10 @@ module rw_pe_lkp
   assign own_state = i_trk_state[lkp.trk];
   assign wake_snp  = lkp.src == SRC_WAKE_SNP;
   assign wake_req  = lkp.src == SRC_WAKE_REQ;
-  assign snoop     = (lkp.src == SRC_FAB_SNP) || (lkp.src == SRC_LNK_SNP) || wake_snp;
+  // Parked inbound requests are woken on the snoop port too, so a wake is a
+  // snoop only by its tracker's kind
+  assign snoop     = (lkp.src == SRC_FAB_SNP) || (lkp.src == SRC_LNK_SNP) ||
+                     (wake_snp && kind_is_snoop(lkp.kind));
   assign timeout   = src_is_timeout(lkp.src);
 
   // A resend of an idle tracker is the hardware resend of a request that
@@ -507,7 +510,7 @@ module rw_pe_lkp
   always_comb begin
     if (lkp.is_new) begin
       key_state = holder_vld ? holder_state : ST_IDLE;
-    end else if (wake_snp) begin
+    end else if (wake_snp && snoop) begin
       key_state = (holder_vld && (holder != lkp.trk)) ? holder_state : ST_IDLE;
     end else if (moved) begin
       key_state = ST_IDLE;
@@ -571,9 +574,8 @@ module rw_pe_lkp
   assign plost = i_peer_lost && (((lkp.src == SRC_FAB_REQ) && !holder_vld) ||
                                  (lkp.src == SRC_FAB_SNP));
 
-  // Parked requests are woken on the snoop port too, so the kind decides
-  assign snoop_kind = lkp.is_new ? snoop :
-                      ((lkp.kind == KIND_SNP_OUT) || (lkp.kind == KIND_SNP_IN));
+  // Snoop by tracker kind, whichever port woke it
+  assign snoop_kind = lkp.is_new ? snoop : kind_is_snoop(lkp.kind);
 
   // A holder whose lock handoff or parked wake is not yet taken has not run,
   // so its state says nothing of the line. A snoop parks until select takes
@@ -599,7 +601,9 @@ module rw_pe_lkp
 
   assign park_arr = snoop && holder_vld && (holder != lkp.trk) && i_trk_rsp_arr[holder];
 
-  // A new request with a holder goes to the table, which makes it wait
+  // A new request with a holder goes to the table, which makes it wait. A
+  // woken request can still find its way pending, because the row of a
+  // dirty victim answer wakes it before the victim's WriteBack is sent.
   assign park_pend = need_sf && i_sf_hit && i_sf_hit_ent.pend && !snoop &&
                      (!lkp.is_new || !holder_vld);
 
@@ -867,6 +871,19 @@ module rw_pe_lkp
     o_adv && holder_woke && (lkp.is_new || snoop_kind) && !(snoop_kind && (woke_past || claim)) &&
       !err_new |->
       (hw != HW_NONE) && ((hw != HW_PLOST) || snoop_kind));
+
+  // A woken request keeps its own line and parks again on a pending way's
+  // owner, never keyed on the owner
+  logic woken_req;
+  logic pend_seen;
+
+  assign woken_req = wake_snp && !kind_is_snoop(lkp.kind);
+  assign pend_seen = cur_sf_r && i_sf_hit && i_sf_hit_ent.pend;
+
+  a_wake_req_pend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adv && woken_req |-> !snp_pend && (key_state == own_state) &&
+                           (!pend_seen || ((hw == HW_PARK) && (hw_on == way_owner))));
 
   // An undefined opcode reaches the table or the peer-lost completion only
   a_err_new_hw :

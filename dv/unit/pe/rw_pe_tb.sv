@@ -1723,6 +1723,88 @@ module rw_pe_tb
     expect_no_error();
   endtask
 
+  // A request parked on a back-invalidation victim can be woken on the snoop
+  // port while the way is still pending, by the row of a dirty answer. It
+  // keeps its own line lock, is keyed on its own state and parks again on
+  // the way's owner. The owner's row of that key would make it wait.
+  // Once the victim is finished it replays on a line out of the filter.
+  task automatic test_wake_pend();
+    int        o = ITRK_BASE + 1;
+    int        r = ITRK_BASE + 2;
+    rw_addr_t  x = line_at(1780, 2);
+    rw_addr_t  v = line_at(1780, 5);
+    rw_state_t o_st = 4'd6;
+    rw_sfway_t w;
+    rw_tent_t  rw;
+    int        own                    [$];
+
+    rw        = row(ST_IDLE);
+    rw.t_wait = 1'b1;
+    rw.save   = 1'b1;
+    set_row(o_st, rw_ecode_e'(EV_A_L_WB + FST_E), rw);
+    rw         = row(ST_IDLE);
+    rw.msg0    = tmsg(OQ_LNK_RSP, OP_STALE, MST_EVT, 0);
+    rw.t_free  = 1'b1;
+    rw.slot_op = SLOT_FREE;
+    set_row(ST_IDLE, rw_ecode_e'(EV_A_L_WB + FST_I), rw);
+    load_table();
+
+    preset_trk(o, o_st, x, 1'b1);
+    t_ent[o].code = EV_A_L_RDS;
+    preset_trk(r, ST_IDLE, v, 1'b1);
+    t_ent[r].code = EV_A_L_WB;
+    sf_touch(addr_set(v));
+    w                      = none_way;
+    w.tag                  = addr_tag(v);
+    w.st                   = FST_E;
+    w.pin                  = 1'b1;
+    w.pend                 = 1'b1;
+    w.owner                = OWNER_W'(o - ITRK_BASE);
+    sf_set[addr_set(v)][0] = w;
+    c_wsnp[r]              = 1'b1;
+    drive_inputs();
+    run(4 * SETTLE);
+
+    // Woken with the way pending
+    foreach (trcs[i]) if (int'(trcs[i].rec.trk) == r) own.push_back(i);
+    if (own.size() != 1) begin
+      fail("woken request on a pending way", "one transition", $sformatf("%0d", own.size()));
+      return;
+    end
+    if (trcs[own[0]].rec.tidx != tidx(ST_IDLE, rw_ecode_e'(EV_A_L_WB + FST_E)) ||
+        trcs[own[0]].rec.tent != '0)
+      fail("woken request on a pending way", $sformatf(
+           "hardware case keyed %03h", tidx(ST_IDLE, rw_ecode_e'(EV_A_L_WB + FST_E))),
+           $sformatf("key %03h, row %0b", trcs[own[0]].rec.tidx, trcs[own[0]].rec.tent != '0));
+    if (trcs[own[0]].rec.holder_vld && int'(trcs[own[0]].rec.holder) != r)
+      fail("holder of the woken request", $sformatf("%0d or none", r), $sformatf(
+           "%0d", trcs[own[0]].rec.holder));
+    if (c_on[r] != o || c_pline[r])
+      fail("park of the woken request", $sformatf("victim park on %0d", o), $sformatf(
+           "on %0d, line %0b", c_on[r], c_pline[r]));
+    if (!c_act[r] || !c_hold[r] || c_queue[o].size() != 0)
+      fail("line lock of the woken request", "kept, no waiter on the owner", $sformatf(
+           "holder %0b, %0d waiters on %0d", c_hold[r], c_queue[o].size(), o));
+
+    // Victim finished: the way holds the owner's line, invalid and pinned
+    w                      = none_way;
+    w.tag                  = addr_tag(x);
+    w.pin                  = 1'b1;
+    sf_set[addr_set(v)][0] = w;
+    cfl_unpark(r);
+    drive_inputs();
+    run(4 * SETTLE);
+    own.delete();
+    foreach (trcs[i]) if (int'(trcs[i].rec.trk) == r) own.push_back(i);
+    if (own.size() != 2 || trcs[own[1]].rec.tidx != tidx(ST_IDLE, rw_ecode_e'(EV_A_L_WB + FST_I)) ||
+        trcs[own[1]].rec.tent == '0 || !trcs[own[1]].rec.trk_free)
+      fail("replay after the victim", $sformatf(
+           "row %03h, tracker freed", tidx(ST_IDLE, rw_ecode_e'(EV_A_L_WB + FST_I))),
+           own.size() == 2 ? $sformatf("key %03h, row %0b", trcs[own[1]].rec.tidx,
+           trcs[own[1]].rec.tent != '0) : $sformatf("%0d transitions", own.size()));
+    expect_no_error();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests: errors and reset
   // ---------------------------------------------------------------------------
@@ -2492,6 +2574,7 @@ module rw_pe_tb
       "frel_own":        test_frel_own();
       "woke_key":        test_woke_key();
       "woke_past":       test_woke_past();
+      "wake_pend":       test_wake_pend();
       "bad_row":         test_bad_row();
       "undef_rows":      test_undef_rows();
       "reset":           test_reset();
