@@ -20,6 +20,7 @@ module rw_pe_row_prop
   input rw_node_t                 i_node_id,
   input logic                     i_en,
   input logic                     i_peer_lost,
+  input logic                     i_lnk_up,
   input logic                     i_fab_req_vld,
   input rw_evt_t                  i_fab_req_evt,
   input logic                     i_fab_snp_vld,
@@ -491,6 +492,10 @@ module rw_pe_row_prop
       assume (i_sf_alloc_ok == fv_alloc_ok && i_sf_alloc_way == fv_alloc_way &&
               i_sf_alloc_vic == fv_alloc_vic && i_sf_alloc_ent == fv_alloc_ent);
       assume (i_peer_lost == fv_peer_lost);
+
+      // The link is up from the end of reset, so no new snoop is taken
+      // while the peer is absent
+      assume (i_lnk_up);
     end
   end
 

@@ -17,6 +17,7 @@ module rw_pe
   input  logic           i_en,
   input  logic     [1:0] i_qsc_step,
   input  logic           i_peer_lost,
+  input  logic           i_lnk_up,
   input  logic           i_esc_home,
   input  logic           i_esc_agent,
   output logic           o_busy,
@@ -369,6 +370,25 @@ module rw_pe
   assign o_itrk_pl_pop  = src_pop[SRC_ITRK_PL];
 
   // ---------------------------------------------------------------------------
+  // Peer absent since reset
+  // ---------------------------------------------------------------------------
+
+  // Set by reset and cleared for good by the first i_lnk_up. Until then the
+  // filter, swept by the reset, vouches for no local line.
+  logic peer_absent_r;
+  logic peer_absent_nxt;
+
+  assign peer_absent_nxt = peer_absent_r && !i_lnk_up;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peer_absent_r <= 1'b1;
+    end else begin
+      peer_absent_r <= peer_absent_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
 
@@ -393,6 +413,7 @@ module rw_pe
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_peer_lost    (i_peer_lost),
+    .i_peer_absent  (peer_absent_r),
     .i_pick_vld     (pick_vld),
     .i_pick_new     (pick_new),
     .i_pick_sf      (pick_sf),
@@ -604,6 +625,13 @@ module rw_pe
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The peer-absent flag falls on the first link up and never rises again
+  a_peer_absent_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lnk_up |=> !peer_absent_r);
+
+  a_peer_absent_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !peer_absent_r |=> !peer_absent_r);
+
   a_rsp_pop_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(src_pop[SRC_FAB_RSP] && rel_ack_pop));
 

@@ -11,6 +11,7 @@ module rw_pe_lkp
   input logic i_clk,
   input logic i_rst_n,
   input logic i_peer_lost,
+  input logic i_peer_absent,
 
   // Select
   input  logic       i_pick_vld,
@@ -497,6 +498,13 @@ module rw_pe_lkp
   rw_fst_e   fst;
   rw_ecode_e key_code;
 
+  // From reset until the link is first up a local snoop is keyed as after
+  // peer loss on an exclusive hit, so it is answered with poisoned data.
+  // The flag is sampled in the cycle the snoop leaves lookup.
+  logic      absent_snp;
+
+  assign absent_snp = i_peer_absent && (lkp.src == SRC_FAB_SNP);
+
   // Both possible holders' states are read in parallel, so the filter's
   // pending bit only picks one
   rw_state_t cam_state;
@@ -505,7 +513,7 @@ module rw_pe_lkp
   assign cam_state    = i_trk_state[i_cmp_holder];
   assign owner_state  = i_trk_state[way_owner];
   assign holder_state = snp_pend ? owner_state : cam_state;
-  assign fst          = (need_sf && i_sf_hit) ? i_sf_hit_ent.st : FST_I;
+  assign fst          = absent_snp ? FST_E : ((need_sf && i_sf_hit) ? i_sf_hit_ent.st : FST_I);
 
   always_comb begin
     if (lkp.is_new) begin
@@ -571,8 +579,8 @@ module rw_pe_lkp
 
   // A request of a held line queues behind its holder even after peer loss,
   // or it would be answered inside the window of an older requester
-  assign plost = i_peer_lost && (((lkp.src == SRC_FAB_REQ) && !holder_vld) ||
-                                 (lkp.src == SRC_FAB_SNP));
+  assign plost = (i_peer_lost && (((lkp.src == SRC_FAB_REQ) && !holder_vld) ||
+                                  (lkp.src == SRC_FAB_SNP))) || absent_snp;
 
   // Snoop by tracker kind, whichever port woke it
   assign snoop_kind = lkp.is_new ? snoop : kind_is_snoop(lkp.kind);
@@ -673,7 +681,7 @@ module rw_pe_lkp
     o_out.holder       = holder;
     o_out.holder_line  = !snp_pend;
     o_out.sf_vld       = need_sf;
-    o_out.sf_hit       = i_sf_hit;
+    o_out.sf_hit       = i_sf_hit || absent_snp;
     o_out.sf_hit_way   = i_sf_hit_way;
     o_out.sf_hit_ent   = i_sf_hit_ent;
     o_out.sf_alloc_ok  = i_sf_alloc_ok;
@@ -687,6 +695,11 @@ module rw_pe_lkp
     o_out.claim        = claim_key;
     o_out.hent_vld     = hent_need;
     o_out.hent         = i_trk_rd_ent;
+
+    // Exclusive hit of a snoop while the peer is absent
+    if (absent_snp) begin
+      o_out.sf_hit_ent.st = FST_E;
+    end
   end
 
   // Fast release sees only the own trackers of the two entries
@@ -884,6 +897,13 @@ module rw_pe_lkp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_adv && woken_req |-> !snp_pend && (key_state == own_state) &&
                            (!pend_seen || ((hw == HW_PARK) && (hw_on == way_owner))));
+
+  // A local snoop while the peer is absent gets the peer-lost completion of
+  // an exclusive hit, which sends nothing on the link and keeps no tracker
+  a_absent_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adv && absent_snp |-> (hw == HW_PLOST) && o_out.sf_vld && o_out.sf_hit &&
+                            (o_out.sf_hit_ent.st == FST_E));
 
   // An undefined opcode reaches the table or the peer-lost completion only
   a_err_new_hw :

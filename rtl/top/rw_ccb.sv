@@ -463,6 +463,7 @@ module rw_ccb
     .i_en             (eng_en),
     .i_qsc_step       (qsc_step),
     .i_peer_lost      (peer_lost),
+    .i_lnk_up         (i_lnk_up),
     .i_esc_home       (otrk_esc),
     .i_esc_agent      (itrk_esc),
     .o_busy           (eng_busy),

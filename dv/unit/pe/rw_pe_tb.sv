@@ -46,6 +46,7 @@ module rw_pe_tb
   logic                     en;
   logic        [       1:0] qsc_step;
   logic                     peer_lost;
+  logic                     lnk_up;
   logic                     esc_home;
   logic                     esc_agent;
   logic                     busy;
@@ -179,6 +180,7 @@ module rw_pe_tb
     .i_en             (en),
     .i_qsc_step       (qsc_step),
     .i_peer_lost      (peer_lost),
+    .i_lnk_up         (lnk_up),
     .i_esc_home       (esc_home),
     .i_esc_agent      (esc_agent),
     .o_busy           (busy),
@@ -866,6 +868,7 @@ module rw_pe_tb
     en          = 1'b0;
     qsc_step    = 2'd0;
     peer_lost   = 1'b0;
+    lnk_up      = 1'b1;
     esc_home    = 1'b0;
     esc_agent   = 1'b0;
     oq_afull    = '0;
@@ -2537,6 +2540,74 @@ module rw_pe_tb
     expect_holder_kept("undefined fabric request of a held line", h, 4'd1);
   endtask
 
+  // One new fabric snoop and the messages it sends
+  task automatic expect_snoop_answer(string what, rw_addr_t a, rw_tidx_t key, bit row_run,
+                                     rw_oq_e q, rw_op_e op, bit poison);
+    int trc0 = trcs.size();
+    int msg0 = msgs.size();
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPS, a));
+    run(SETTLE);
+    if (trcs.size() != trc0 + 1) begin
+      fail({what, ": transitions"}, "1", $sformatf("%0d", trcs.size() - trc0));
+      return;
+    end
+    if (trcs[trc0].rec.tidx != key || ((trcs[trc0].rec.tent != '0) != row_run) ||
+        trcs[trc0].rec.bad_row || trcs[trc0].rec.sf_wr)
+      fail({what, ": key"}, $sformatf("%03h, %s, no filter write", key, row_run ? "row" : "hardware"),
+           $sformatf("%03h, row %0b, bad_row %0b, sf_wr %0b", trcs[trc0].rec.tidx,
+           trcs[trc0].rec.tent != '0, trcs[trc0].rec.bad_row, trcs[trc0].rec.sf_wr));
+    if (msgs.size() != msg0 + 1 || msgs[msg0].queue != oq_index(q) || msgs[msg0].msg.op != op ||
+        msgs[msg0].msg.poison != poison)
+      fail({what, ": answer"}, $sformatf("op %0d poison %0b on queue %0d", op, poison, oq_index(q)),
+           msgs.size() == msg0 + 1 ? $sformatf("op %0d poison %0b on queue %0d", msgs[msg0].msg.op,
+           msgs[msg0].msg.poison, msgs[msg0].queue) : $sformatf("%0d messages", msgs.size() - msg0));
+    for (int t = SNP_OUT_BASE; t < SNP_OUT_BASE + N_SNP_OUT; t++) begin
+      if (t_vld[t]) fail({what, ": snoop-to-peer entry"}, "none kept", $sformatf("%0d", t));
+    end
+  endtask
+
+  // From reset until i_lnk_up is first high, a local snoop is answered as
+  // after peer loss on an exclusive hit: poisoned SnpRspData, nothing on
+  // the link, no entry kept, no log. The swept filter shows the line
+  // invalid. Once the link has been up the row of the filter state answers,
+  // also after the link falls again.
+  task automatic test_absent_snoop();
+    rw_addr_t x = line_at(2240, 3);
+
+    lnk_up = 1'b0;
+    rst_n  = 1'b0;
+    stand_in_reset();
+    drive_inputs();
+    repeat (RESET_CYCLES) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    en    = 1'b1;
+    run(SETTLE);
+
+    expect_snoop_answer("snoop before the link is up", x,
+                        tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_E)), 1'b0, OQ_FAB_DAT,
+                        OP_SNP_RSP_DATA, 1'b1);
+    expect_snoop_answer("second snoop before the link is up", x,
+                        tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_E)), 1'b0, OQ_FAB_DAT,
+                        OP_SNP_RSP_DATA, 1'b1);
+
+    lnk_up = 1'b1;
+    run(2);
+    expect_snoop_answer("snoop after the link came up", x,
+                        tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I)), 1'b1, OQ_FAB_RSP,
+                        OP_SNP_RSP, 1'b0);
+    lnk_up = 1'b0;
+    run(2);
+    expect_snoop_answer("snoop after the link fell again", x,
+                        tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I)), 1'b1, OQ_FAB_RSP,
+                        OP_SNP_RSP, 1'b0);
+    foreach (msgs[i]) begin
+      if (msgs[i].queue >= oq_index(OQ_LNK_REQ))
+        fail("link messages", "none", $sformatf("op %0d on queue %0d", msgs[i].msg.op, msgs[i].queue));
+    end
+    expect_no_error();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -2575,6 +2646,7 @@ module rw_pe_tb
       "woke_key":        test_woke_key();
       "woke_past":       test_woke_past();
       "wake_pend":       test_wake_pend();
+      "absent_snoop":    test_absent_snoop();
       "bad_row":         test_bad_row();
       "undef_rows":      test_undef_rows();
       "reset":           test_reset();
