@@ -849,10 +849,10 @@ The other side is never held back.
 -------------
 
 Peer loss is detected when ``i_lnk_up`` falls after it has been seen high
-since reset. It is sticky until reset (STATUS.PEER_LOST). A low
-``i_lnk_up`` that has not been high since reset is not peer loss, and local
-snoops are then answered as section 8 gives. Every tracker that
-is active at the loss, or becomes active later, then receives exactly one
+since reset. It is sticky until reset (STATUS.PEER_LOST). A low ``i_lnk_up``
+that has not been high since reset is not peer loss, and local snoops are
+then answered as section 8 gives. Every tracker that is active at the loss,
+or becomes active later, then receives exactly one
 peer-lost event and completes its local side, so that no local home or
 requester is left waiting (CompAck sent, data dropped). A request that
 waits behind another transaction of its line receives its event once it
@@ -903,21 +903,20 @@ resets the partner.
 
 From the end of reset until ``i_lnk_up`` is first seen high, the bridge
 answers every local snoop with poisoned data, in the messages of a snoop
-that hits an owned or exclusive filter entry after peer loss
-(Rockwood-CCB Protocol Specification, section 7.2). The filter has just
-been swept invalid, so it cannot vouch for any line, and after a reset of
-the bridge alone the peer may still hold a local line modified. Such a
-snoop sends nothing on the link and keeps no snoop-to-peer entry. This is
-not peer loss, so STATUS.PEER_LOST stays clear and nothing is logged. The
-window closes at the first clock edge at which ``i_lnk_up`` is high and
-does not open again before the next reset. Each snoop is decided when the
-engine looks it up (Rockwood-CCB Microarchitecture Specification, section
-3.4), so a snoop that is received before the edge and looked up after it is
-answered from the filter. An answer from the
-filter after the link is up relies on the partner socket having dropped
-its copies of this socket's lines before traffic resumes over the link.
-At a system reset the links come up before coherent traffic starts, so no
-snoop is answered with poison there.
+that hits an owned or exclusive filter entry after peer loss (Rockwood-CCB
+Protocol Specification, section 7.2). The filter has just been swept
+invalid, so it cannot vouch for any line, and after a reset of the bridge
+alone the peer may still hold a local line modified. Such a snoop sends
+nothing on the link and keeps no snoop-to-peer entry. This is not peer loss,
+so STATUS.PEER_LOST stays clear and nothing is logged. The window closes at
+the first clock edge at which ``i_lnk_up`` is high and does not open again
+before the next reset. Each snoop is decided when the engine looks it up
+(Rockwood-CCB Microarchitecture Specification, section 3.4), so a snoop that
+is received before the edge and looked up after it is answered from the
+filter. An answer from the filter after the link is up relies on the partner
+socket having dropped its copies of this socket's lines before traffic
+resumes over the link. At a system reset the links come up before coherent
+traffic starts, so no snoop is answered with poison there.
 
 The bridge keeps none of its transactions through a reset, so the fabric
 settles them. A request or snoop that the bridge took and had not answered

@@ -110,10 +110,10 @@ The agent-side request codes (``EV_A_L_RDS`` to ``EV_A_L_EVICT``) and snoop
 codes (``EV_A_F_SNPS``, ``EV_A_F_SNPU``) are bases. The engine adds the filter
 state of the line (``rw_fst_e``: invalid 0, shared 1, owned 2, exclusive 3) to
 form the code. A new fabric snoop taken while the peer is absent since reset
-(section 3.4) adds the exclusive state whatever the filter shows. Forwarding snoops use the same codes as their plain forms and
-carry ``fwd`` in the event. WrData is split by its state before select, into
-``EV_H_F_WRDATA`` when dirty, ``EV_H_F_WRDATA_O`` when dirty in state O and
-``EV_H_F_WRDATA_C`` when clean.
+(section 3.4) adds the exclusive state whatever the filter shows. Forwarding
+snoops use the same codes as their plain forms and carry ``fwd`` in the event.
+WrData is split by its state before select, into ``EV_H_F_WRDATA`` when dirty,
+``EV_H_F_WRDATA_O`` when dirty in state O and ``EV_H_F_WRDATA_C`` when clean.
 
 A link response or data header is keyed by its opcode and by the kind of
 tracker that ``dst_trk`` names. A header that only a faulty peer sends takes
@@ -245,8 +245,8 @@ this order.
   may still hold. The peer is absent from reset until the first clock edge
   at which ``i_lnk_up`` is high. A register set by reset and cleared at that
   edge holds this, and it is not set again before the next reset. Lookup
-  reads the register in the cycle in which the snoop leaves it, and that
-  cycle alone decides. A snoop that leaves lookup before the edge is
+  reads the register in the cycle in which the snoop leaves lookup, and
+  that cycle alone decides. A snoop that leaves lookup before the edge is
   completed with poison even when ``i_lnk_up`` has risen meanwhile, and a
   snoop that leaves after it is keyed on its filter state. No agent-side
   tracker can exist before the link is first up, so such a snoop never
@@ -284,8 +284,8 @@ this order.
   does (section 3.5). A snoop that meets a woken parked request finds its
   line either out of the filter, and is keyed past it, or still in a
   pending way, and takes the way's owner as its holder. No snoop therefore
-  claims a parked wake. The
-  request replays after the snoop, because the line interlock holds it. A
+  claims a parked wake. The request replays after the snoop, because the
+  line interlock holds it. A
   lock handoff that select took after the snoop's compare reaches lookup
   behind the snoop. When the snoop has claimed the lock, the handoff finds
   that its tracker no longer holds the lock and is retired without a
@@ -301,8 +301,8 @@ this order.
   finished, so a woken request can find its way still pending. It is then
   parked on the owner again, keeps its line lock and is keyed on its own
   state, and the owner is never taken as its holder. The commit that
-  finishes the victim wakes it once more. A snoop of
-  such a line is not parked here. It goes to the table with the way's
+  finishes the victim wakes it once more. A snoop of such a line is not
+  parked here. It goes to the table with the way's
   owner as its holder. The back-invalidation takes the line out of the
   filter, so a snoop that meets the woken request is keyed past it as
   described above.
@@ -643,10 +643,10 @@ fabric.
 After peer loss, new fabric requests of a free line and new fabric snoops
 get the same completion without a log entry, also when their opcode is
 undefined. While the peer is absent since reset (section 3.4), new fabric
-snoops get the completion of an owned or exclusive hit, poisoned
-SnpRspData, without a log entry. A request of a held line waits for the lock, starts its
-transaction and then takes its peer-lost event. One with an undefined
-opcode is completed at once and logged instead, as described above.
+snoops get the completion of an owned or exclusive hit, poisoned SnpRspData,
+without a log entry. A request of a held line waits for the lock, starts its
+transaction and then takes its peer-lost event. One with an undefined opcode
+is completed at once and logged instead, as described above.
 
 A fabric response or data message, or a link response or data header,
 whose ID is beyond the last tracker is executed as a row that is not valid.
