@@ -109,10 +109,11 @@ states, and state 0 is idle on both.
 The agent-side request codes (``EV_A_L_RDS`` to ``EV_A_L_EVICT``) and snoop
 codes (``EV_A_F_SNPS``, ``EV_A_F_SNPU``) are bases. The engine adds the filter
 state of the line (``rw_fst_e``: invalid 0, shared 1, owned 2, exclusive 3) to
-form the code. Forwarding snoops use the same codes as their plain forms and
-carry ``fwd`` in the event. WrData is split by its state before select, into
-``EV_H_F_WRDATA`` when dirty, ``EV_H_F_WRDATA_O`` when dirty in state O and
-``EV_H_F_WRDATA_C`` when clean.
+form the code. A new fabric snoop taken while the peer is absent since reset
+(section 3.4) adds the exclusive state whatever the filter shows. Forwarding
+snoops use the same codes as their plain forms and carry ``fwd`` in the event.
+WrData is split by its state before select, into ``EV_H_F_WRDATA`` when dirty,
+``EV_H_F_WRDATA_O`` when dirty in state O and ``EV_H_F_WRDATA_C`` when clean.
 
 A link response or data header is keyed by its opcode and by the kind of
 tracker that ``dst_trk`` names. A header that only a faulty peer sends takes
@@ -133,7 +134,10 @@ The state field is chosen as follows.
 * An event for an existing tracker uses that tracker's state.
 * A new event uses the state of the line's holder when the CAM reports one,
   and idle otherwise.
-* A woken request uses its own tracker's state.
+* A woken request uses its own tracker's state. This includes an inbound
+  request woken from its park, which comes on the parked wake port. That
+  port carries snoops too, so lookup tells a woken snoop by the kind of its
+  tracker, never by the port.
 * A woken snoop uses the holder's state, or idle when it has none or is the
   holder itself.
 * A new or woken snoop whose line is in a pending way uses the state of the
@@ -234,6 +238,20 @@ this order.
   line takes the cases below and waits for the line lock, so that it is
   never answered while an older request of the line can still snoop the
   local agents.
+* While the peer is absent since reset, every new fabric snoop is completed
+  at once as after peer loss, keyed as an exclusive filter hit, so it is
+  answered with poisoned SnpRspData and sends nothing on the link. The
+  filter was swept by the reset and cannot vouch for any line that the peer
+  may still hold. The peer is absent from reset until the first clock edge
+  at which ``i_lnk_up`` is high. A register set by reset and cleared at that
+  edge holds this, and it is not set again before the next reset. Lookup
+  reads the register in the cycle in which the snoop leaves lookup, and
+  that cycle alone decides. A snoop that leaves lookup before the edge is
+  completed with poison even when ``i_lnk_up`` has risen meanwhile, and a
+  snoop that leaves after it is keyed on its filter state. No agent-side
+  tracker can exist before the link is first up, so such a snoop never
+  meets a holder, and it keeps neither its snoop-to-peer entry nor its
+  slot.
 * A new request whose line holder is in state 0 or has a pending wake is
   entered in the holder's retry queue, because the table reads state 0 as a
   free line. A pending wake is a lock handoff or a parked wake that select
@@ -263,9 +281,11 @@ this order.
     the lock and its handoff.
 
   The handoff flag counts a handoff in the skid entry as the woken flag
-  does (section 3.5). A parked request that has been woken always finds
-  its line out of the filter, so no snoop claims a parked wake. The
-  request replays after the snoop, because the line interlock holds it. A
+  does (section 3.5). A snoop that meets a woken parked request finds its
+  line either out of the filter, and is keyed past it, or still in a
+  pending way, and takes the way's owner as its holder. No snoop therefore
+  claims a parked wake. The request replays after the snoop, because the
+  line interlock holds it. A
   lock handoff that select took after the snoop's compare reaches lookup
   behind the snoop. When the snoop has claimed the lock, the handoff finds
   that its tracker no longer holds the lock and is retired without a
@@ -276,8 +296,13 @@ this order.
   back-invalidation victim) is parked on the way's owner and woken when the
   back-invalidation completes. A parked request takes the line lock when
   the line has no holder, so that later requests of the line wait behind
-  it in arrival order and it replays as the holder of its line. A snoop of
-  such a line is not parked here. It goes to the table with the way's
+  it in arrival order and it replays as the holder of its line. The row of
+  a dirty victim answer wakes the parked entries before the victim is
+  finished, so a woken request can find its way still pending. It is then
+  parked on the owner again, keeps its line lock and is keyed on its own
+  state, and the owner is never taken as its holder. The commit that
+  finishes the victim wakes it once more. A snoop of such a line is not
+  parked here. It goes to the table with the way's
   owner as its holder. The back-invalidation takes the line out of the
   filter, so a snoop that meets the woken request is keyed past it as
   described above.
@@ -625,9 +650,11 @@ fabric.
 
 After peer loss, new fabric requests of a free line and new fabric snoops
 get the same completion without a log entry, also when their opcode is
-undefined. A request of a held line waits for the lock, starts its
-transaction and then takes its peer-lost event. One with an undefined
-opcode is completed at once and logged instead, as described above.
+undefined. While the peer is absent since reset (section 3.4), new fabric
+snoops get the completion of an owned or exclusive hit, poisoned SnpRspData,
+without a log entry. A request of a held line waits for the lock, starts its
+transaction and then takes its peer-lost event. One with an undefined opcode
+is completed at once and logged instead, as described above.
 
 A fabric response or data message, or a link response or data header,
 whose ID is beyond the last tracker is executed as a row that is not valid.

@@ -46,6 +46,7 @@ module rw_pe_tb
   logic                     en;
   logic        [       1:0] qsc_step;
   logic                     peer_lost;
+  logic                     lnk_up;
   logic                     esc_home;
   logic                     esc_agent;
   logic                     busy;
@@ -179,6 +180,7 @@ module rw_pe_tb
     .i_en             (en),
     .i_qsc_step       (qsc_step),
     .i_peer_lost      (peer_lost),
+    .i_lnk_up         (lnk_up),
     .i_esc_home       (esc_home),
     .i_esc_agent      (esc_agent),
     .o_busy           (busy),
@@ -866,6 +868,7 @@ module rw_pe_tb
     en          = 1'b0;
     qsc_step    = 2'd0;
     peer_lost   = 1'b0;
+    lnk_up      = 1'b1;
     esc_home    = 1'b0;
     esc_agent   = 1'b0;
     oq_afull    = '0;
@@ -1723,6 +1726,88 @@ module rw_pe_tb
     expect_no_error();
   endtask
 
+  // A request parked on a back-invalidation victim can be woken on the snoop
+  // port while the way is still pending, by the row of a dirty answer. It
+  // keeps its own line lock, is keyed on its own state and parks again on
+  // the way's owner. The owner's row of that key would make it wait.
+  // Once the victim is finished it replays on a line out of the filter.
+  task automatic test_wake_pend();
+    int        o = ITRK_BASE + 1;
+    int        r = ITRK_BASE + 2;
+    rw_addr_t  x = line_at(1780, 2);
+    rw_addr_t  v = line_at(1780, 5);
+    rw_state_t o_st = 4'd6;
+    rw_sfway_t w;
+    rw_tent_t  rw;
+    int        own                    [$];
+
+    rw        = row(ST_IDLE);
+    rw.t_wait = 1'b1;
+    rw.save   = 1'b1;
+    set_row(o_st, rw_ecode_e'(EV_A_L_WB + FST_E), rw);
+    rw         = row(ST_IDLE);
+    rw.msg0    = tmsg(OQ_LNK_RSP, OP_STALE, MST_EVT, 0);
+    rw.t_free  = 1'b1;
+    rw.slot_op = SLOT_FREE;
+    set_row(ST_IDLE, rw_ecode_e'(EV_A_L_WB + FST_I), rw);
+    load_table();
+
+    preset_trk(o, o_st, x, 1'b1);
+    t_ent[o].code = EV_A_L_RDS;
+    preset_trk(r, ST_IDLE, v, 1'b1);
+    t_ent[r].code = EV_A_L_WB;
+    sf_touch(addr_set(v));
+    w                      = none_way;
+    w.tag                  = addr_tag(v);
+    w.st                   = FST_E;
+    w.pin                  = 1'b1;
+    w.pend                 = 1'b1;
+    w.owner                = OWNER_W'(o - ITRK_BASE);
+    sf_set[addr_set(v)][0] = w;
+    c_wsnp[r]              = 1'b1;
+    drive_inputs();
+    run(4 * SETTLE);
+
+    // Woken with the way pending
+    foreach (trcs[i]) if (int'(trcs[i].rec.trk) == r) own.push_back(i);
+    if (own.size() != 1) begin
+      fail("woken request on a pending way", "one transition", $sformatf("%0d", own.size()));
+      return;
+    end
+    if (trcs[own[0]].rec.tidx != tidx(ST_IDLE, rw_ecode_e'(EV_A_L_WB + FST_E)) ||
+        trcs[own[0]].rec.tent != '0)
+      fail("woken request on a pending way", $sformatf(
+           "hardware case keyed %03h", tidx(ST_IDLE, rw_ecode_e'(EV_A_L_WB + FST_E))),
+           $sformatf("key %03h, row %0b", trcs[own[0]].rec.tidx, trcs[own[0]].rec.tent != '0));
+    if (trcs[own[0]].rec.holder_vld && int'(trcs[own[0]].rec.holder) != r)
+      fail("holder of the woken request", $sformatf("%0d or none", r), $sformatf(
+           "%0d", trcs[own[0]].rec.holder));
+    if (c_on[r] != o || c_pline[r])
+      fail("park of the woken request", $sformatf("victim park on %0d", o), $sformatf(
+           "on %0d, line %0b", c_on[r], c_pline[r]));
+    if (!c_act[r] || !c_hold[r] || c_queue[o].size() != 0)
+      fail("line lock of the woken request", "kept, no waiter on the owner", $sformatf(
+           "holder %0b, %0d waiters on %0d", c_hold[r], c_queue[o].size(), o));
+
+    // Victim finished: the way holds the owner's line, invalid and pinned
+    w                      = none_way;
+    w.tag                  = addr_tag(x);
+    w.pin                  = 1'b1;
+    sf_set[addr_set(v)][0] = w;
+    cfl_unpark(r);
+    drive_inputs();
+    run(4 * SETTLE);
+    own.delete();
+    foreach (trcs[i]) if (int'(trcs[i].rec.trk) == r) own.push_back(i);
+    if (own.size() != 2 || trcs[own[1]].rec.tidx != tidx(ST_IDLE, rw_ecode_e'(EV_A_L_WB + FST_I)) ||
+        trcs[own[1]].rec.tent == '0 || !trcs[own[1]].rec.trk_free)
+      fail("replay after the victim", $sformatf(
+           "row %03h, tracker freed", tidx(ST_IDLE, rw_ecode_e'(EV_A_L_WB + FST_I))),
+           own.size() == 2 ? $sformatf("key %03h, row %0b", trcs[own[1]].rec.tidx,
+           trcs[own[1]].rec.tent != '0) : $sformatf("%0d transitions", own.size()));
+    expect_no_error();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests: errors and reset
   // ---------------------------------------------------------------------------
@@ -2455,6 +2540,74 @@ module rw_pe_tb
     expect_holder_kept("undefined fabric request of a held line", h, 4'd1);
   endtask
 
+  // One new fabric snoop and the messages it sends
+  task automatic expect_snoop_answer(string what, rw_addr_t a, rw_tidx_t key, bit row_run,
+                                     rw_oq_e q, rw_op_e op, bit poison);
+    int trc0 = trcs.size();
+    int msg0 = msgs.size();
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPS, a));
+    run(SETTLE);
+    if (trcs.size() != trc0 + 1) begin
+      fail({what, ": transitions"}, "1", $sformatf("%0d", trcs.size() - trc0));
+      return;
+    end
+    if (trcs[trc0].rec.tidx != key || ((trcs[trc0].rec.tent != '0) != row_run) ||
+        trcs[trc0].rec.bad_row || trcs[trc0].rec.sf_wr)
+      fail({what, ": key"}, $sformatf("%03h, %s, no filter write", key, row_run ? "row" : "hardware"),
+           $sformatf("%03h, row %0b, bad_row %0b, sf_wr %0b", trcs[trc0].rec.tidx,
+           trcs[trc0].rec.tent != '0, trcs[trc0].rec.bad_row, trcs[trc0].rec.sf_wr));
+    if (msgs.size() != msg0 + 1 || msgs[msg0].queue != oq_index(q) || msgs[msg0].msg.op != op ||
+        msgs[msg0].msg.poison != poison)
+      fail({what, ": answer"}, $sformatf("op %0d poison %0b on queue %0d", op, poison, oq_index(q)),
+           msgs.size() == msg0 + 1 ? $sformatf("op %0d poison %0b on queue %0d", msgs[msg0].msg.op,
+           msgs[msg0].msg.poison, msgs[msg0].queue) : $sformatf("%0d messages", msgs.size() - msg0));
+    for (int t = SNP_OUT_BASE; t < SNP_OUT_BASE + N_SNP_OUT; t++) begin
+      if (t_vld[t]) fail({what, ": snoop-to-peer entry"}, "none kept", $sformatf("%0d", t));
+    end
+  endtask
+
+  // From reset until i_lnk_up is first high, a local snoop is answered as
+  // after peer loss on an exclusive hit: poisoned SnpRspData, nothing on
+  // the link, no entry kept, no log. The swept filter shows the line
+  // invalid. Once the link has been up the row of the filter state answers,
+  // also after the link falls again.
+  task automatic test_absent_snoop();
+    rw_addr_t x = line_at(2240, 3);
+
+    lnk_up = 1'b0;
+    rst_n  = 1'b0;
+    stand_in_reset();
+    drive_inputs();
+    repeat (RESET_CYCLES) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    en    = 1'b1;
+    run(SETTLE);
+
+    expect_snoop_answer("snoop before the link is up", x,
+                        tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_E)), 1'b0, OQ_FAB_DAT,
+                        OP_SNP_RSP_DATA, 1'b1);
+    expect_snoop_answer("second snoop before the link is up", x,
+                        tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_E)), 1'b0, OQ_FAB_DAT,
+                        OP_SNP_RSP_DATA, 1'b1);
+
+    lnk_up = 1'b1;
+    run(2);
+    expect_snoop_answer("snoop after the link came up", x,
+                        tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I)), 1'b1, OQ_FAB_RSP,
+                        OP_SNP_RSP, 1'b0);
+    lnk_up = 1'b0;
+    run(2);
+    expect_snoop_answer("snoop after the link fell again", x,
+                        tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I)), 1'b1, OQ_FAB_RSP,
+                        OP_SNP_RSP, 1'b0);
+    foreach (msgs[i]) begin
+      if (msgs[i].queue >= oq_index(OQ_LNK_REQ))
+        fail("link messages", "none", $sformatf("op %0d on queue %0d", msgs[i].msg.op, msgs[i].queue));
+    end
+    expect_no_error();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests: filter state from the saved grant
   // ---------------------------------------------------------------------------
@@ -2587,6 +2740,8 @@ module rw_pe_tb
       "frel_own":        test_frel_own();
       "woke_key":        test_woke_key();
       "woke_past":       test_woke_past();
+      "wake_pend":       test_wake_pend();
+      "absent_snoop":    test_absent_snoop();
       "bad_row":         test_bad_row();
       "undef_rows":      test_undef_rows();
       "reset":           test_reset();
