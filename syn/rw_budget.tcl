@@ -49,6 +49,7 @@ set rw_port_shares {
   rw_csr     o_pslverr            block
   rw_csr     o_irq                block
   rw_csr     i_lnk_up             block
+  rw_pe      i_lnk_up             block
 
   # Tracker kind register of the top level, which selects the read entry
   glue       trk_rd_kind_r          300
