@@ -39,6 +39,10 @@ class rw_tb_agent;
   bit allow_poison;
   int poisoned;
 
+  // Random lines folded onto fold_sets filter sets of each home (+fold_sets),
+  // so that the peer's copies overflow those sets
+  int fold_sets;
+
   rw_cst_e st[rw_addr_t];
   int unsigned ver[rw_addr_t];
   txn_t txn[rw_addr_t];
@@ -48,6 +52,7 @@ class rw_tb_agent;
   int unsigned id_next;
 
   function new(rw_tb_socket parent, rw_tb_ref model, int socket, int agent);
+    int sets;
     sock            = parent;
     ref_m           = model;
     sid             = socket;
@@ -59,6 +64,13 @@ class rw_tb_agent;
     allow_poison    = 1'b0;
     poisoned        = 0;
     id_next         = 0;
+    fold_sets       = 0;
+    if ($value$plusargs("fold_sets=%d", sets) && sets > 0) begin
+      fold_sets = sets;
+      if (sets * SOCKETS > SF_SETS) begin
+        ref_m.error($sformatf("+fold_sets=%0d: more sets than the filter has", sets));
+      end
+    end
   endfunction
 
   function rw_cst_e state(rw_addr_t addr);
@@ -80,14 +92,30 @@ class rw_tb_agent;
     return (ops.size() == 0) && (txn.num() == 0) && (acks.size() == 0);
   endfunction
 
+  // Line n of the random pool keeps its home and goes to set n mod W of the
+  // first W = fold_sets x SOCKETS sets, with a tag of its own above them
+  function rw_addr_t fold(rw_addr_t addr);
+    rw_addr_t index;
+    rw_addr_t width;
+    if (fold_sets == 0 || addr < RAND_BASE || addr >= STREAM_BASE) begin
+      return addr;
+    end
+    index = addr - RAND_BASE;
+    width = rw_addr_t'(fold_sets * SOCKETS);
+    return RAND_BASE + index % width + (index / width) * rw_addr_t'(SF_SETS * SOCKETS);
+  endfunction
+
   function void push_op(int uid, tb_aop_e op, rw_addr_t addr);
     tb_op_t entry;
     entry.uid     = uid;
     entry.sock    = sid;
     entry.agent   = aid;
     entry.op      = op;
-    entry.addr    = addr;
+    entry.addr    = fold(addr);
     entry.t_issue = ref_m.now;
+    if (entry.addr != addr && ref_m.open_ops.exists(uid)) begin
+      ref_m.open_ops[uid].addr = entry.addr;
+    end
     ops.push_back(entry);
   endfunction
 
