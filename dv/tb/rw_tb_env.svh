@@ -90,6 +90,10 @@ class rw_tb_env;
   // A test sequence can keep the run from finishing while it works
   bit hold_finish;
 
+  // A reset of one bridge alone whose sockets stay in the system: every home
+  // keeps lost data as poison, and poison may reach any requester
+  bit poison_kept;
+
   // Operation of each timeline step, for the deadlines of the case
   int step_uid[int];
   longint drain_since;
@@ -136,6 +140,7 @@ class rw_tb_env;
     req_hold_per_mille   = 0;
     req_hold_len         = 0;
     mix_vld              = 1'b0;
+    poison_kept          = 1'b0;
     snoop_all            = 1'b0;
     allow_poison         = 1'b0;
     pass_owned_pct       = 0;
@@ -219,10 +224,11 @@ class rw_tb_env;
       sock[s].req_hold_len       = req_hold_len;
       sock[s].home.latency       = home_lat;
       sock[s].home.snoop_all     = snoop_all;
-      sock[s].home.allow_poison  = allow_poison || cs.poison[s];
+      sock[s].home.allow_poison  = allow_poison || cs.poison[s] || poison_kept;
+      sock[s].home.keep_poison   = poison_kept;
       foreach (sock[s].agents[a]) begin
         sock[s].agents[a].ack_delay_max  = ack_delay;
-        sock[s].agents[a].allow_poison   = allow_poison || cs.poison[s];
+        sock[s].agents[a].allow_poison   = allow_poison || cs.poison[s] || poison_kept;
         sock[s].agents[a].pass_owned_pct = pass_owned_pct;
       end
     end
@@ -771,8 +777,38 @@ class rw_tb_env;
   // transactions that crossed the lost link have lost their order. Other
   // links go on and stay fully checked.
   function bit across_lost(int home, int other);
-    return (home == link_sock(0, 0) && other == link_sock(0, 1)) ||
-        (home == link_sock(0, 1) && other == link_sock(0, 0));
+    for (int k = 0; k < LINKS; k++) begin
+      if (link[k].down && ((home == link_sock(
+              k, 0
+          ) && other == link_sock(
+              k, 1
+          )) || (home == link_sock(
+              k, 1
+          ) && other == link_sock(
+              k, 0
+          )))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Reset of bridge k alone with both sockets kept. The link goes down at
+  // both ends, and from now on the homes keep lost data as poison, so every
+  // line stays checked (interface specification, section 8).
+  function void lose_link_alone(int k);
+    $display("[%0d] link %0d down for the reset of bridge %0d alone", ref_m.now, k / 2, k);
+    link[k/2].go_down();
+    poison_kept      = 1'b1;
+    ref_m.order_kept = 1'b1;
+    ref_m.cut_link(bridge_sock(k), bridge_peer(k), 1'b1);
+    for (int s = 0; s < SOCKETS; s++) begin
+      sock[s].home.keep_poison  = 1'b1;
+      sock[s].home.allow_poison = 1'b1;
+      foreach (sock[s].agents[a]) begin
+        sock[s].agents[a].allow_poison = 1'b1;
+      end
+    end
   endfunction
 
   function void lose_link();
@@ -1056,8 +1092,13 @@ class rw_tb_env;
       foreach (ref_m.holder[addr][gidx]) begin
         int s;
         s = gidx / N_AGENT;
-        if (cst_valid(ref_m.holder[addr][gidx]) && s != home_of(addr) && !seen[s] &&
-            !(link[0].down && across_lost(home_of(addr), s))) begin
+        if (cst_valid(
+                ref_m.holder[addr][gidx]
+            ) && s != home_of(
+                addr
+            ) && !seen[s] && !across_lost(
+                home_of(addr), s
+            )) begin
           seen[s] = 1'b1;
           trc[bridge_of(home_of(addr), s)].check_inclusion(addr, $sformatf("agent %0d", gidx));
         end

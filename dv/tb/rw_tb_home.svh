@@ -38,6 +38,14 @@ class rw_tb_home;
   longint held_credits;
 
   int unsigned mem[rw_addr_t];
+
+  // Reset of one bridge alone: memory keeps poison until a whole dirty line
+  // is written (keep_poison), and the lines of each bridge node still to be
+  // resolved by a snoop before its link comes up
+  bit keep_poison;
+  bit mem_poison[rw_addr_t];
+  int resolving[int];
+
   rw_cst_e dir[rw_addr_t][int];
   tb_msg_t queue[rw_addr_t][$];
   txn_t active[rw_addr_t];
@@ -55,6 +63,7 @@ class rw_tb_home;
     allow_poison    = 1'b0;
     tid_next        = 1;
     held_credits    = 0;
+    keep_poison     = 1'b0;
     hold_req_credit = $value$plusargs("hold_req_credit=%d", hold) && (hold != 0);
   endfunction
 
@@ -86,6 +95,15 @@ class rw_tb_home;
 
   function int unsigned memory(rw_addr_t addr);
     return mem.exists(addr) ? mem[addr] : 0;
+  endfunction
+
+  function bit poisoned_line(rw_addr_t addr);
+    return mem_poison.exists(addr);
+  endfunction
+
+  function void write_memory(rw_addr_t addr, int unsigned ver);
+    mem[addr] = ver;
+    mem_poison.delete(addr);
   endfunction
 
   // Open transactions and snoops, for the watchdog
@@ -167,6 +185,9 @@ class rw_tb_home;
   endfunction
 
   function void finish(rw_addr_t addr);
+    if (active[addr].op == OP_SNP_UNIQUE) begin
+      resolving[int'(active[addr].req)]--;
+    end
     tid_line.delete(active[addr].tid);
     active.delete(addr);
     if (queue.exists(addr) && queue[addr].size() > 0) begin
@@ -260,6 +281,14 @@ class rw_tb_home;
         reply(addr, t, CH_RSP, OP_WR_GO, CST_I);
         t.wait_data = 1'b1;
       end
+      // Resolution of a line that the home shows a reset bridge holding
+      OP_SNP_UNIQUE: begin
+        t.orphan = 1'b1;
+        if (cst_valid(dir_state(addr, int'(t.req)))) begin
+          snoop(addr, t, int'(t.req), OP_SNP_UNIQUE);
+          t.pending = 1;
+        end
+      end
       OP_EVICT: begin
         reply(addr, t, CH_RSP, OP_COMP, CST_I);
         dir[addr][int'(t.req)] = CST_I;
@@ -289,7 +318,17 @@ class rw_tb_home;
     msg.src  = HOME_NODE;
     msg.tgt  = rw_node_t'(node);
     msg.id   = t.tid;
-    if (op == OP_SNP_FWD_SHARED || op == OP_SNP_FWD_UNIQUE) begin
+
+    // A bridge out of reset whose link is not yet up holds nothing it could
+    // forward, so it is snooped in the plain form
+    if (sock.port_of(rw_node_t'(node)) >= 0 && sock.parked[sock.port_of(rw_node_t'(node))]) begin
+      if (op == OP_SNP_FWD_SHARED) begin
+        msg.op = OP_SNP_SHARED;
+      end else if (op == OP_SNP_FWD_UNIQUE) begin
+        msg.op = OP_SNP_UNIQUE;
+      end
+    end
+    if (msg.op == OP_SNP_FWD_SHARED || msg.op == OP_SNP_FWD_UNIQUE) begin
       msg.req_vld  = 1'b1;
       msg.req_node = t.req;
       msg.req_id   = t.req_id;
@@ -315,6 +354,7 @@ class rw_tb_home;
     if (ch == CH_DAT) begin
       msg.ver    = memory(addr);
       msg.ver_ok = 1'b1;
+      msg.poison = poisoned_line(addr);
     end
     sock.send(msg);
   endfunction
@@ -324,7 +364,7 @@ class rw_tb_home;
     txn_t t;
     bit   others;
     t      = active[addr];
-    if (t.orphan) begin
+    if (t.orphan && !(keep_poison && t.fwded)) begin
       dir[addr][int'(t.req)] = CST_I;
       finish(addr);
       return;
@@ -357,7 +397,7 @@ class rw_tb_home;
     endcase
     t.wait_ack   = 1'b1;
     active[addr] = t;
-    if (t.ack_seen) begin
+    if (t.ack_seen || t.orphan) begin
       finish(addr);
     end
   endfunction
@@ -367,10 +407,12 @@ class rw_tb_home;
   // ---------------------------------------------------------------------------
 
   // The bridge's requests that wait here are withdrawn. A transaction that
-  // it requested ends at once when it waits only for the bridge, and
-  // otherwise once its snoops are answered, without a grant. An owner that
-  // would forward to the bridge is snooped plainly, so its data reaches
-  // memory.
+  // it requested ends at once when it waits only for the bridge: a granted
+  // read as if its CompAck had come, and a WriteBack whose WrData never came
+  // with memory left as it was and poisoned. One whose snoops are still
+  // open ends once they are answered, without a grant. An owner that would
+  // forward to the bridge is then snooped plainly, so its data reaches
+  // memory, but a forward already sent leaves the bridge recorded as holder.
   function int drop_requester(rw_node_t bridge_id);
     rw_addr_t lines[$];
     int       closed;
@@ -378,8 +420,14 @@ class rw_tb_home;
     foreach (queue[addr]) begin
       for (int index = queue[addr].size() - 1; index >= 0; index--) begin
         if (queue[addr][index].src == bridge_id) begin
+          if (queue[addr][index].op == OP_WRITE_BACK) begin
+            lose_data(addr, "WriteBack withdrawn at the reset of its bridge");
+            dir[addr][int'(bridge_id)] = CST_I;
+          end
           queue[addr].delete(index);
-          ref_m.mark_unchecked(addr, "request withdrawn at the reset of its bridge");
+          if (!keep_poison) begin
+            ref_m.mark_unchecked(addr, "request withdrawn at the reset of its bridge");
+          end
           closed++;
         end
       end
@@ -394,9 +442,17 @@ class rw_tb_home;
       t                    = active[lines[index]];
       t.orphan             = 1'b1;
       active[lines[index]] = t;
-      ref_m.mark_unchecked(lines[index], "transaction ended at the reset of its bridge");
+      if (!keep_poison) begin
+        ref_m.mark_unchecked(lines[index], "transaction ended at the reset of its bridge");
+      end
       closed++;
-      if (t.pending == 0) begin
+      if (keep_poison && t.wait_data) begin
+        lose_data(lines[index], "WrData lost in the reset of its bridge");
+        dir[lines[index]][int'(bridge_id)] = CST_I;
+        finish(lines[index]);
+      end else if (keep_poison && t.wait_ack) begin
+        finish(lines[index]);
+      end else if (t.pending == 0) begin
         dir[lines[index]][int'(bridge_id)] = CST_I;
         finish(lines[index]);
       end
@@ -404,8 +460,9 @@ class rw_tb_home;
     return closed;
   endfunction
 
-  // A snoop that the bridge took is never answered, and counts as answered
-  // invalid without data
+  // A snoop that the bridge took is never answered. The fabric ends it as
+  // answered invalid without data, or with poisoned data when lost data is
+  // kept as poison, since the bridge may have held the line modified.
   function void snoop_lost(rw_fid_t id, rw_node_t bridge_id);
     tb_msg_t rsp;
     if (!tid_line.exists(id)) begin
@@ -421,8 +478,73 @@ class rw_tb_home;
     rsp.tgt  = HOME_NODE;
     rsp.id   = id;
     rsp.cst  = CST_I;
-    ref_m.mark_unchecked(rsp.addr, "snoop answer lost in the reset of its bridge");
+    if (keep_poison) begin
+      rsp.ch     = CH_DAT;
+      rsp.op     = OP_SNP_RSP_DATA;
+      rsp.poison = 1'b1;
+      ref_m.note($sformatf(
+                 "s%0d home: snoop of line %h lost in the reset of node %0d, ended poisoned",
+                 sid,
+                 rsp.addr,
+                 bridge_id
+                 ));
+    end else begin
+      ref_m.mark_unchecked(rsp.addr, "snoop answer lost in the reset of its bridge");
+    end
     response(rsp);
+  endfunction
+
+  // Before the link of a reset bridge comes up again, every line that the
+  // home shows it holding is resolved by a snoop, queued behind the line's
+  // open transactions. A transaction of the bridge still open may record
+  // it as holder when it ends, so its line is resolved too.
+  function int resolve(rw_node_t bridge_id);
+    rw_addr_t lines[$];
+    int       node;
+    node = int'(bridge_id);
+    foreach (dir[addr]) begin
+      if (cst_valid(dir_state(addr, node))) begin
+        lines.push_back(addr);
+      end
+    end
+    foreach (active[addr]) begin
+      if (active[addr].op != OP_NOP && active[addr].req == bridge_id && !cst_valid(
+              dir_state(addr, node)
+          )) begin
+        lines.push_back(addr);
+      end
+    end
+    foreach (lines[index]) begin
+      tb_msg_t msg;
+      msg             = empty_msg();
+      msg.ch          = CH_REQ;
+      msg.op          = OP_SNP_UNIQUE;
+      msg.addr        = lines[index];
+      msg.src         = bridge_id;
+      msg.tgt         = HOME_NODE;
+      resolving[node] = resolving.exists(node) ? resolving[node] + 1 : 1;
+      queue[lines[index]].push_back(msg);
+      if (!active.exists(lines[index]) && queue[lines[index]].size() == 1) begin
+        schedule(lines[index]);
+      end
+    end
+    return lines.size();
+  endfunction
+
+  function bit resolved(rw_node_t bridge_id);
+    return !resolving.exists(int'(bridge_id)) || resolving[int'(bridge_id)] == 0;
+  endfunction
+
+  // Data of the line is gone. Memory keeps its value and is poisoned.
+  function void lose_data(rw_addr_t addr, string what);
+    if (keep_poison) begin
+      if (ref_m.watch_vld && addr == ref_m.watch) begin
+        ref_m.note($sformatf("s%0d home: line %h poisoned, %s", sid, addr, what));
+      end
+      mem_poison[addr] = 1'b1;
+    end else begin
+      ref_m.mark_unchecked(addr, what);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -430,6 +552,7 @@ class rw_tb_home;
   // ---------------------------------------------------------------------------
 
   // Poisoned data keeps the old memory value, so the line's order is lost
+  // unless the poison is kept
   function void poisoned(tb_msg_t msg, rw_addr_t addr, string what);
     if (!allow_poison) begin
       ref_m.error(
@@ -437,7 +560,7 @@ class rw_tb_home;
           "s%0d home: poisoned %s %s from node %0d line %h", sid, what, msg.op.name(), msg.src, addr
           ));
     end
-    ref_m.mark_unchecked(addr, $sformatf("poisoned %s", msg.op.name()));
+    lose_data(addr, $sformatf("poisoned %s", msg.op.name()));
   endfunction
 
   function void response(tb_msg_t msg);
@@ -474,7 +597,7 @@ class rw_tb_home;
             ref_m.error($sformatf(
                         "s%0d home: bad snoop data from node %0d line %h", sid, msg.src, addr));
           end else if (msg.dirty) begin
-            mem[addr] = msg.ver;
+            write_memory(addr, msg.ver);
           end
         end
         // The forwarder marks a forward that passed its ownership on
@@ -525,7 +648,7 @@ class rw_tb_home;
             ref_m.error($sformatf("s%0d home: bad WrData from node %0d line %h", sid, msg.src, addr
                         ));
           end else begin
-            mem[addr] = msg.ver;
+            write_memory(addr, msg.ver);
           end
         end
         dir[addr][int'(msg.src)] = CST_I;

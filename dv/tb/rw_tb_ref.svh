@@ -32,6 +32,14 @@ class rw_tb_ref;
   // behind. Their reads are checked for a whole pattern only.
   bit unchecked[rw_addr_t];
 
+  // Reset of one bridge alone. The homes keep lost data as poison in memory
+  // (interface specification, section 8), so a line whose newest value was
+  // dropped stays checked: a read gives that value or poison. A reason to
+  // stop checking is then only printed. Socket pairs whose link is down
+  // after such a reset are kept by home and holder socket.
+  bit order_kept;
+  bit link_lost[int];
+
   // Request completion times at the agents, from request to completion
   longint req_done;
   longint req_worst;
@@ -61,6 +69,7 @@ class rw_tb_ref;
     req_done = 0;
     req_worst = 0;
     req_worst_addr = '0;
+    order_kept     = 1'b0;
   endfunction
 
   function void error(string msg);
@@ -117,6 +126,23 @@ class rw_tb_ref;
     return CST_I;
   endfunction
 
+  // A copy held across a link that is down after a reset alone is dropped
+  // before the link comes up. An S or O copy there can no longer be written,
+  // so only an E or M copy still counts as a writer.
+  function bit held_across(rw_addr_t addr, int gidx);
+    return link_lost.exists(home_of(addr) * SOCKETS + gidx / N_AGENT);
+  endfunction
+
+  function void cut_link(int first, int second, bit down);
+    if (down) begin
+      link_lost[first*SOCKETS+second] = 1'b1;
+      link_lost[second*SOCKETS+first] = 1'b1;
+    end else begin
+      link_lost.delete(first * SOCKETS + second);
+      link_lost.delete(second * SOCKETS + first);
+    end
+  endfunction
+
   // Single writer: an E or M copy excludes every other copy, and at most one
   // copy is owned (O or M), across both sockets
   function void check_swmr(rw_addr_t addr);
@@ -131,14 +157,14 @@ class rw_tb_ref;
     foreach (holder[addr][gidx]) begin
       rw_cst_e cst;
       cst = holder[addr][gidx];
-      if (cst_valid(cst)) begin
+      if (cst_valid(cst) && !((cst == CST_S || cst == CST_O) && held_across(addr, gidx))) begin
         valid_copies++;
         list = {list, $sformatf(" %0d:%s", gidx, cst_name(cst))};
       end
       if ((cst == CST_E) || (cst == CST_M)) begin
         unique_copies++;
       end
-      if (cst_dirty(cst)) begin
+      if (cst == CST_M || (cst == CST_O && !held_across(addr, gidx))) begin
         owned_copies++;
       end
     end
@@ -159,6 +185,10 @@ class rw_tb_ref;
   endfunction
 
   function void mark_unchecked(rw_addr_t addr, string why);
+    if (order_kept) begin
+      note($sformatf("line %h still checked for order: %s", addr, why));
+      return;
+    end
     if (!unchecked.exists(addr)) begin
       note($sformatf("line %h no longer checked for order: %s", addr, why));
     end

@@ -187,9 +187,9 @@ class rw_tb_socket;
   // Called as the reset ends. The bridge has kept none of its transactions
   // (interface specification, section 8), so the fabric settles each one
   // here. A request the bridge took and never answered gets an error
-  // response of the fabric's own at once, and a snoop it took counts as
-  // answered invalid without data. The home withdraws the bridge's requests and
-  // ends those it was serving. Messages the bridge sent before its reset are
+  // response of the fabric's own at once, and a snoop it took is ended with
+  // poisoned data. The home withdraws the bridge's requests and ends those
+  // it was serving. Messages the bridge sent before its reset are
   // delivered at once, except its requests, which nothing would answer.
   // Every answer to them is dropped, whether queued for the bridge, in
   // flight or still held by an agent, and so are its broadcasts being
@@ -217,8 +217,6 @@ class rw_tb_socket;
       msg.tgt    = key[25:20];
       msg.id     = key[19:0];
       msg.poison = 1'b1;
-      ref_m.mark_unchecked(msg.addr, $sformatf("request lost in the reset of bridge %0d",
-                                               bridge[port]));
       deliver(msg);
       lost_req++;
     end
@@ -235,8 +233,6 @@ class rw_tb_socket;
     foreach (comb[tag]) begin
       if (comb[tag].port == port) begin
         comb[tag].dead = 1'b1;
-        ref_m.mark_unchecked(comb[tag].addr, $sformatf("broadcast of bridge %0d cut by its reset",
-                                                       bridge[port]));
       end
     end
     dropped[port] += to_bridge[port][CH_RSP].size() + to_bridge[port][CH_DAT].size();
@@ -266,8 +262,10 @@ class rw_tb_socket;
   // filters are empty, so a copy of a line homed across the link that an
   // agent kept from before the loss would be held outside them, which the
   // protocol never allows (protocol specification, section 5, rule R5).
-  // Such copies are dropped, and the requests held for the bridge go on.
-  function void link_up(int port);
+  // Such copies are dropped, and the requests held for the bridge go on. A
+  // dropped dirty copy that held the newest value of its line leaves that
+  // value lost, so its home must have poisoned the line by now.
+  function void link_up(int port, rw_tb_socket peer_sock);
     int count;
     count = 0;
     foreach (agents[agent]) begin
@@ -278,13 +276,37 @@ class rw_tb_socket;
         end
       end
       foreach (lines[index]) begin
-        ref_m.mark_unchecked(lines[index], $sformatf("copy dropped as bridge %0d came up",
-                                                     bridge[port]));
-        agents[agent].set(lines[index], CST_I);
+        rw_addr_t    addr;
+        int unsigned kept;
+        addr = lines[index];
+        kept = agents[agent].ver.exists(addr) ? agents[agent].ver[addr] : 0;
+        if (cst_dirty(
+                agents[agent].state(addr)
+            ) && kept == ref_m.version(
+                addr
+            ) && !peer_sock.home.poisoned_line(
+                addr
+            ) && peer_sock.home.memory(
+                addr
+            ) != kept) begin
+          ref_m.error($sformatf(
+                      "s%0d a%0d: newest version %0d of line %h dropped as bridge %0d came up, but its home holds version %0d without poison",
+                      sid,
+                      agent,
+                      kept,
+                      addr,
+                      bridge[port],
+                      peer_sock.home.memory(
+                          addr
+                      )
+                      ));
+        end
+        agents[agent].set(addr, CST_I);
         count++;
       end
     end
     parked[port] = 1'b0;
+    ref_m.cut_link(sid, peer[port], 1'b0);
     $display("[%0d] s%0d fabric: link of bridge %0d up, %0d copies dropped, %0d answers dropped",
              ref_m.now, sid, bridge[port], count, dropped[port]);
   endfunction
@@ -545,8 +567,25 @@ class rw_tb_socket;
     end
   endfunction
 
-  // A request or snoop that the bridge has answered is no longer its own
+  // A request or snoop that the bridge has answered is no longer its own.
+  // From the end of its reset until its link is up, the bridge answers
+  // every snoop with poisoned data (interface specification, section 8).
   function void answered(int port, tb_msg_t msg);
+    if (msg.tgt == HOME_NODE && parked[port] &&
+        ((msg.op == OP_SNP_RSP && !msg.dirty) || (msg.op == OP_SNP_RSP_DATA && !msg.poison))) begin
+      ref_m.error($sformatf(
+                  "s%0d bridge %0d answered a snoop of line %h with %s in state %s before its link was up, expected poisoned data",
+                  sid,
+                  bridge[port],
+                  taken_snp[port].exists(
+                      msg.id
+                  ) ? taken_snp[port][msg.id] : '0,
+                  msg.op.name(),
+                  cst_name(
+                      msg.cst
+                  )
+                  ));
+    end
     if (msg.tgt == HOME_NODE) begin
       if (msg.op == OP_SNP_RSP_DATA || (msg.op == OP_SNP_RSP && !msg.dirty)) begin
         taken_snp[port].delete(msg.id);

@@ -163,6 +163,11 @@ module rw_tb_top;
   bit       snap_trc_vld[BRIDGES];
   rw_trc_t  snap_trc    [BRIDGES];
 
+  // The first event that a bridge admits after its reset alone, which a
+  // test can require to be on one line (+first_line)
+  bit       first_watch [BRIDGES];
+  rw_trc_t  first_record[BRIDGES];
+
   // Transfers offered to a bridge while it is in reset, on lines no model
   // uses. Every port must ignore them.
   localparam rw_addr_t PROBE_BASE = STREAM_BASE + 40'h8000;
@@ -298,6 +303,10 @@ module rw_tb_top;
           env.off[b] = !rst_n[b];
           if (snap_trc_vld[b] && rst_n[b]) begin
             env.trc[b].record(snap_trc[b]);
+            if (first_watch[b]) begin
+              first_record[b] = snap_trc[b];
+              first_watch[b]  = 1'b0;
+            end
           end
         end
         env.step(cyc, snap, drive);
@@ -1927,34 +1936,101 @@ module rw_tb_top;
     env_on = 1'b0;
   endtask
 
-  // Three sockets: bridge k is reset alone in mid-traffic while the links of
-  // both its sockets to the third socket keep working. The socket model
-  // settles every transaction that the bridge held at its reset, and holds
-  // its socket's requests for the lost link until the link is up again.
-  // The partner is reset alone later, after which the link is up again.
-  // Both times are on the timeline of the case or the random run.
+  // Bridge k is reset alone in mid-traffic, on three sockets while the links
+  // of both its sockets to the third socket keep working, or on two sockets
+  // with both sockets kept (+socket_kept). The socket model settles every
+  // transaction that the bridge held at its reset, and holds its socket's
+  // requests for the lost link until the link is up again. The partner is
+  // reset alone later. Before the link comes up, both homes resolve the
+  // lines that they show the two bridges holding, and both sockets drop
+  // their copies of lines homed across the link (interface specification,
+  // section 8). Both reset times are on the timeline of the case or the
+  // random run.
   function automatic void reset_port(int b);
     rw_tb_socket fabric;
     fabric = env.sock[bridge_sock(b)];
     fabric.reset_port(fabric.port_of(bridge_node(b)));
   endfunction
 
-  // The lines of the transactions that bridge b held lose their order
   function automatic void restart_port(int b, bit wait_link);
     rw_tb_socket fabric;
     fabric = env.sock[bridge_sock(b)];
-    foreach (env.trc[b].trk_addr[trk]) begin
-      env.ref_m.mark_unchecked(env.trc[b].trk_addr[trk],
-                               $sformatf("open at bridge %0d at its reset", b));
-    end
     fabric.restart_port(fabric.port_of(bridge_node(b)), wait_link);
   endfunction
 
   function automatic void link_up(int b);
     rw_tb_socket fabric;
     fabric = env.sock[bridge_sock(b)];
-    fabric.link_up(fabric.port_of(bridge_node(b)));
+    fabric.link_up(fabric.port_of(bridge_node(b)), env.sock[bridge_peer(b)]);
   endfunction
+
+  // Software waits for the filter sweep after enabling the engine
+  task automatic wait_swept(input int b);
+    logic   [31:0] word;
+    longint        start;
+    start = cyc;
+    word  = '1;
+    while (word[STATUS_SF_INIT_BUSY_LSB] && cyc - start < 20000 && !apb_dead[b]) begin
+      apb_read(b, REG_STATUS, word);
+      apb_idle(b);
+    end
+    if (word[STATUS_SF_INIT_BUSY_LSB]) begin
+      env.ref_m.error($sformatf("s%0d filter sweep did not finish after its reset", b));
+    end else begin
+      $display("[%0d] s%0d filter swept after its reset, timeline %0d", cyc, b, cyc - env.t0);
+    end
+  endtask
+
+  // Rule 2 of the reset duties: every line that a home shows bridge b
+  // holding is snooped, and the link waits until every such snoop is
+  // answered
+  task automatic resolve_lines(input int k, input int p);
+    rw_tb_home homes [2];
+    int        count [2];
+    longint    start;
+    homes[0] = env.sock[bridge_sock(k)].home;
+    homes[1] = env.sock[bridge_sock(p)].home;
+    count[0] = homes[0].resolve(bridge_node(k));
+    count[1] = homes[1].resolve(bridge_node(p));
+    $display("[%0d] lines to resolve before the link is up: %0d by s%0d, %0d by s%0d", cyc,
+             count[0], k, count[1], p);
+    start = cyc;
+    while (!(homes[0].resolved(
+        bridge_node(k)
+    ) && homes[1].resolved(
+        bridge_node(p)
+    )) && cyc - start < 20000) begin
+      @(posedge clk);
+    end
+    if (!homes[0].resolved(bridge_node(k)) || !homes[1].resolved(bridge_node(p))) begin
+      env.ref_m.error($sformatf(
+                      "lines of bridges %0d and %0d not resolved before the link is up", k, p));
+    end
+  endtask
+
+  task automatic first_event_check(input int b);
+    string    name;
+    rw_addr_t addr;
+    if (!$value$plusargs("first_line=%s", name)) begin
+      return;
+    end
+    if (!rw_tb_case::line_addr(name, addr)) begin
+      env.ref_m.error($sformatf("+first_line=%s names no line", name));
+    end else if (!env.trace_on || first_watch[b]) begin
+      env.ref_m.error($sformatf("s%0d admitted no event after its reset", b));
+    end else if (first_record[b].addr != addr) begin
+      env.ref_m.error($sformatf(
+                      "s%0d first event after its reset on line %h, expected %s (%h)",
+                      b,
+                      first_record[b].addr,
+                      name,
+                      addr
+                      ));
+    end else begin
+      $display("s%0d first event after its reset on %s, table index %h", b, name,
+               first_record[b].tidx);
+    end
+  endtask
 
   function automatic void renew_trace(int b);
     env.trc[b]           = new(env.ref_m, b);
@@ -1968,6 +2044,7 @@ module rw_tb_top;
     int                        lost;
     int                        port;
     int                        reset2_at;
+    int                        reset_len;
     bit                        seen;
     logic               [31:0] word;
     rw_tb_socket               fabric;
@@ -1976,6 +2053,7 @@ module rw_tb_top;
     p    = k ^ 1;
     lost = k / 2;
     if (!$value$plusargs("reset2_at=%d", reset2_at)) reset2_at = reset_at + 2000;
+    if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = RESET_CYCLES;
     @(posedge clk);
     env.start(cyc);
     env_on          = 1'b1;
@@ -1987,12 +2065,8 @@ module rw_tb_top;
     end
 
     // Reset of bridge k, seen by its partner as peer loss
-    $display("[%0d] reset of bridge %0d alone", cyc, k);
-    if (lost == 0) begin
-      env.lose_link();
-    end else begin
-      env.link[lost].go_down();
-    end
+    $display("[%0d] reset of bridge %0d alone for %0d cycles", cyc, k, reset_len);
+    env.lose_link_alone(k);
     reset_port(k);
     rst_want[k]  = 1'b1;
     probe_bridge = k;
@@ -2000,11 +2074,13 @@ module rw_tb_top;
     penable[k]   = held_apb;
     pwrite[k]    = 1'b0;
     paddr[k]     = REG_ID;
-    repeat (RESET_CYCLES) @(posedge clk);
+    repeat (reset_len) @(posedge clk);
     restart_port(k, 1'b1);
     renew_trace(k);
-    rst_want[k] = 1'b0;
+    first_watch[k] = 1'b1;
+    rst_want[k]    = 1'b0;
     rejoin(k);
+    wait_swept(k);
 
     // Partner in peer-lost mode with nothing left open, and bridge k back
     // with its initial credits on the quiet port
@@ -2061,17 +2137,27 @@ module rw_tb_top;
       end
     end
 
-    // Reset of the partner alone. The link is up again from its first cycle,
-    // which carries a flit in each direction.
-    $display("[%0d] reset of bridge %0d alone", cyc, p);
+    // Reset of the partner alone. Its socket's requests for the link wait
+    // until the link is up, which comes after the partner has booted and
+    // both homes have resolved their lines. The first cycle of the link
+    // carries a flit in each direction.
+    $display("[%0d] reset of bridge %0d alone for %0d cycles", cyc, p, reset_len);
     reset_port(p);
     rst_want[p]  = 1'b1;
     probe_bridge = p;
     psel[p]      = 1'b0;
     penable[p]   = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
-    restart_port(p, 1'b0);
+    repeat (reset_len) @(posedge clk);
+    restart_port(p, 1'b1);
     renew_trace(p);
+    rst_want[p] = 1'b0;
+    first_cycle_apb(p);
+    probe_bridge = -1;
+    reset_values(p);
+    boot(p, 1'b0);
+    limits(p);
+    resolve_lines(k, p);
+
     env.link[lost] = new(env.ref_m);
     env.apply_knobs();
     link_up(k);
@@ -2081,16 +2167,13 @@ module rw_tb_top;
     first.hdr_vld = 1'b1;
     env.link[lost].pipe[0].push_back(first);
     env.link[lost].pipe[1].push_back(first);
-    rst_want[p] = 1'b0;
-    first_cycle_apb(p);
-    probe_bridge = -1;
-    reset_values(p);
-    boot(p, 1'b0);
-    limits(p);
+    $display("[%0d] link %0d up, timeline %0d", cyc, lost, cyc - env.t0);
     env.hold_finish = 1'b0;
     wait_finished("traffic after both resets");
     probe_check(p);
+    first_event_check(k);
     env.check_case_deadline();
+    env.cs.check_trace(env.trc, env.trace_on);
     env_on = 1'b0;
   endtask
 
@@ -2456,7 +2539,7 @@ module rw_tb_top;
         reset_test();
       end else if (test == "reset_alone") begin
         if (!$value$plusargs("reset_sock=%d", value)) value = 1;
-        if (SOCKETS == N_SOCK) begin
+        if (SOCKETS == N_SOCK && !$test$plusargs("socket_kept")) begin
           reset_alone_test(value);
         end else begin
           reset_alone_s3_test(value);
