@@ -305,7 +305,7 @@ it unchanged.
 The fabric models must keep the following rules, which the bridge relies on.
 
 * Clean copies (S, E) can be dropped silently. Dirty copies (M, O) leave
-  only by WriteBack.
+  only by WriteBack, except after a reset of a bridge alone (section 8).
 * A home does not snoop a requester for a line between sending it the data
   and receiving its CompAck.
 * A home accepts a request from an agent that it records as a holder.
@@ -925,6 +925,31 @@ filter. An answer from the filter after the link is up relies on the partner
 socket having dropped its copies of this socket's lines before traffic
 resumes over the link. At a system reset the links come up before coherent
 traffic starts, so no snoop is answered with poison there.
+
+The socket has no record of the lines that the peer held when one bridge
+alone is reset, so the system settles them before traffic resumes over the
+link. Both ends of the link are reset by then, and the following duties
+apply to each of the two bridges.
+
+1. A home ends every transaction of a request that the bridge sent before
+   the end of its reset without waiting for the bridge. A read ends as if
+   its CompAck had arrived, so the bridge stays recorded as a holder. A
+   WriteBack whose WrData has not arrived ends with memory unchanged and
+   the line poisoned. A snoop that the bridge took and had not answered is
+   ended by the fabric with poisoned data.
+2. Before the link is brought up again, the home resolves every line that
+   it shows the bridge holding by a snoop to the bridge, which the bridge
+   answers with poisoned data. Memory of such a line is then poisoned
+   rather than stale.
+3. Before the link is brought up again, each of the two sockets drops its
+   copies of the lines homed by the other, clean or dirty. A dirty copy of
+   the reset socket's lines has already been marked by poison under duty 2.
+
+Software holds the link down until both sockets have met duties 2 and 3. A
+home keeps poison with a line until a dirty WrData or SnpRspData without
+poison writes it, and answers a read of a poisoned line with poisoned
+CompData. A read of a line that a reset alone affected therefore returns
+the newest value of the line or poisoned data, never an older value.
 
 The bridge keeps none of its transactions through a reset, so the fabric
 settles them. A request or snoop that the bridge took and had not answered
