@@ -1027,12 +1027,15 @@ Stale.
 
 A request whose filter set is full evicts a valid unpinned way chosen by a
 rotating pointer and sends BackInv for the victim. The victim stays pending
-in the filter until the BackInv response arrives. A request or snoop for
-the victim line is held until then. A peer CleanUnique that finds its line
-pending is therefore served after the back-invalidation and, finding the
-filter invalid, is answered with CompData (as RdUnique) instead of Comp. A
-request whose set has no unpinned way is retried later without blocking its
-queue.
+in the filter until it is finished, that is until a clean BackInv response
+arrives or, after a dirty one, until the victim's data has been written
+back to the home. A snoop of the victim line is held until the BackInv
+response arrives, and a request until the victim is finished, keeping its
+line lock while it waits (Rockwood-CCB Protocol Specification, section
+4.5). A peer CleanUnique that finds its line pending is therefore served
+after the back-invalidation and, finding the filter invalid, is answered
+with CompData (as RdUnique) instead of Comp. A request whose set has no
+unpinned way is retried later without blocking its queue.
 
 9.5 Shared resources
 --------------------

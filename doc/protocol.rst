@@ -724,9 +724,13 @@ past it when the filter shows the line invalid and not pending, and
 otherwise claims its lock, after which the request must have no handoff and
 be at the head of the line's waiters. No snoop may stay run parked on such
 a request while the filter shows its line valid. A parked request that has
-been woken must find its line out of the filter. The pipeline clocks
-forever, so its deadlock is rumur's stuttering check, a state whose only
-move is an idle clock.
+been woken must find its line out of the filter. That holds in the model
+only, which has no row that wakes a parked request before its victim is
+finished. In the shipped table the row of a dirty victim answer does, and
+the woken request parks again on the way's owner with its line lock kept
+(microarchitecture specification, section 3.4), which the model does not
+check. The pipeline clocks forever, so its deadlock is rumur's stuttering
+check, a state whose only move is an idle clock.
 
 Select takes the sources of one class in any order, which includes every
 order of the rotation. The starvation limit is 1 instead of 8, and a held
