@@ -973,14 +973,13 @@ in the following table.
        the bridge sent waits for its WrData in the same way. The
        testbench home withdraws and ends these transactions on its own.
      - Hang (specification)
-     - Open. Section 8 of the interface specification should require the
-       home to withdraw the bridge's queued requests and to end those it is
-       serving as if the CompAck or WrData had come, with the line of a
-       WriteBack whose data never came poisoned. The README's known
-       issues say that the socket models settle these transactions, but
-       not that the specification still leaves them out.
-     - None can fail. The three-socket reset cases pass because the
-       socket model ends these transactions.
+     - Fixed in the specification. Interface section 8 requires the home
+       to end every transaction of a request that the bridge sent before
+       the end of its reset, a read as if its CompAck had come and a
+       WriteBack without its WrData with memory unchanged and the line
+       poisoned. The testbench home follows it.
+     - s3_reset_alone_mid, s3_reset_alone_poison_mid,
+       reset_alone_snoop_poison_dirty (pass)
    * - DR-63
      - Socket 0's a0 holds x1, homed in socket 1, modified, and bridge 1's
        filter records it. Bridge 1 is reset alone and its filter is
@@ -996,14 +995,17 @@ in the following table.
        testbench drops such copies when the link comes up and stops
        checking their lines, a duty that no specification gives.
      - Data corruption
-     - Open. Until its link has been up again, a bridge that left a reset
-       alone cannot tell which local lines the peer holds. It should
-       answer every local snoop with poisoned data, as peer loss does for
-       an owned or exclusive entry, and the fabric should end a snoop taken
-       before the reset in the same way. The interface specification
-       should state that the partner socket drops or poisons its copies of
-       lines homed across the link before the link is brought up.
-     - None. The testbench leaves these lines unchecked from the loss on.
+     - Fixed. From the end of reset until ``i_lnk_up`` is first high the
+       bridge answers every local snoop with poisoned data, keyed in
+       lookup as a peer-lost snoop on an exclusive hit. Interface section 8
+       gives the system the rest: the fabric ends a snoop taken before the
+       reset with poisoned data, the home resolves every line that it shows
+       the bridge holding by a snoop before the link comes up, and both
+       sockets drop their copies of the lines homed across the link. The
+       reference model now checks every line after such a reset.
+     - reset_alone_snoop_poison, reset_alone_snoop_poison_dirty,
+       reset_alone_snoop_first, s3_reset_alone_poison_mid,
+       s3_reset_alone_mid, pe.absent_snoop (pass)
    * - DR-64
      - A faulty peer sends a SnpRsp to outbound tracker 31 while it is
        free, and select gives tracker 31 to a new local read a few cycles
