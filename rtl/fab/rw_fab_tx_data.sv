@@ -55,13 +55,23 @@ module rw_fab_tx_data
   logic     [ CNT_W-1:0] count_nxt;
   logic     [ CNT_W-1:0] unissued_r;
   logic     [ CNT_W-1:0] unissued_nxt;
-  rw_slot_t              slot_r       [DEPTH];
-  logic                  free_r       [DEPTH];
-  logic     [INFO_W-1:0] info_r       [DEPTH];
+  rw_slot_t              slot_r         [DEPTH];
+  logic                  free_r         [DEPTH];
+  logic     [INFO_W-1:0] info_r         [DEPTH];
   logic                  afull_r;
 
   logic                  issue;
   logic                  done;
+
+  // Next values by grant outcome
+  (* keep *)
+  logic     [ CNT_W-1:0] unissued_gnt;
+  (* keep *)
+  logic     [ CNT_W-1:0] unissued_wait;
+  (* keep *)
+  logic     [ PTR_W-1:0] issue_ptr_gnt;
+  (* keep *)
+  logic     [ PTR_W-1:0] issue_ptr_wait;
 
   always_ff @(posedge i_clk) begin
     if (i_push) begin
@@ -79,13 +89,7 @@ module rw_fab_tx_data
       2'b01:   count_nxt = count_r - 1'b1;
       default: count_nxt = count_r;
     endcase
-    case ({
-      i_push, issue
-    })
-      2'b10:   unissued_nxt = unissued_r + 1'b1;
-      2'b01:   unissued_nxt = unissued_r - 1'b1;
-      default: unissued_nxt = unissued_r;
-    endcase
+    unissued_nxt = i_dbr_gnt ? unissued_gnt : unissued_wait;
   end
 
   always_ff @(posedge i_clk) begin
@@ -100,9 +104,7 @@ module rw_fab_tx_data
       if (i_push) begin
         wr_ptr_r <= (wr_ptr_r == LAST) ? '0 : wr_ptr_r + 1'b1;
       end
-      if (issue) begin
-        issue_ptr_r <= (issue_ptr_r == LAST) ? '0 : issue_ptr_r + 1'b1;
-      end
+      issue_ptr_r <= i_dbr_gnt ? issue_ptr_gnt : issue_ptr_wait;
       if (done) begin
         send_ptr_r <= (send_ptr_r == LAST) ? '0 : send_ptr_r + 1'b1;
       end
@@ -123,9 +125,13 @@ module rw_fab_tx_data
   logic [CRD_W-1:0] crd_r;
   logic [CRD_W-1:0] crd_nxt;
   logic             crd_two;
+  (* keep *)
+  logic [CRD_W-1:0] crd_gnt;
+  (* keep *)
+  logic [CRD_W-1:0] crd_wait;
 
   assign crd_two = (crd_r >= CRD_W'(2));
-  assign crd_nxt = crd_r + CRD_W'(i_crd) - (issue ? CRD_W'(2) : '0);
+  assign crd_nxt = i_dbr_gnt ? crd_gnt : crd_wait;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -167,6 +173,35 @@ module rw_fab_tx_data
   assign read_go    = o_dbr_vld && i_dbr_gnt;
   assign blank_go   = next_vld && blank && crd_two && !issued_r && (flight_r == '0);
   assign issue      = read_go || blank_go;
+
+  // ---------------------------------------------------------------------------
+  // Next values for both grant outcomes
+  // ---------------------------------------------------------------------------
+
+  // The grant returns from the data buffer late in the cycle, so each
+  // register behind it takes its next value for either outcome, kept apart
+  // in synthesis, and the grant picks one last. An error completion issues
+  // without a grant.
+  logic             issue_on_gnt;
+  logic [CNT_W-1:0] unissued_taken;
+  logic [CNT_W-1:0] unissued_kept;
+  logic [PTR_W-1:0] issue_ptr_inc;
+  logic [CRD_W-1:0] crd_kept;
+  logic [CRD_W-1:0] crd_taken;
+
+  assign issue_on_gnt   = o_dbr_vld || blank_go;
+  assign unissued_taken = i_push ? unissued_r : unissued_r - 1'b1;
+  assign unissued_kept  = i_push ? unissued_r + 1'b1 : unissued_r;
+  assign issue_ptr_inc  = (issue_ptr_r == LAST) ? '0 : issue_ptr_r + 1'b1;
+  assign crd_kept       = crd_r + CRD_W'(i_crd);
+  assign crd_taken      = crd_kept - CRD_W'(2);
+
+  assign unissued_gnt   = issue_on_gnt ? unissued_taken : unissued_kept;
+  assign unissued_wait  = blank_go ? unissued_taken : unissued_kept;
+  assign issue_ptr_gnt  = issue_on_gnt ? issue_ptr_inc : issue_ptr_r;
+  assign issue_ptr_wait = blank_go ? issue_ptr_inc : issue_ptr_r;
+  assign crd_gnt        = issue_on_gnt ? crd_taken : crd_kept;
+  assign crd_wait       = blank_go ? crd_taken : crd_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
