@@ -23,6 +23,10 @@
 # filter needs about 1,030 ps behind its port before placement, most of it
 # on one unbuffered net to 16 macro pins, which placement buffers.
 #
+# The read data of the data buffer takes 600 ps from its layout, where the
+# macro read reaches the port at about 545 ps against 400 ps before
+# placement. Both receivers register the data within about 80 ps.
+#
 # The first row that matches a unit and port applies. Each unit lists the
 # ports that differ from its most common output and input shares, followed
 # by those two.
@@ -99,10 +103,10 @@ set rw_port_shares {
   rw_csr     i_*                   1360
 
   # rw_dbuf
-  rw_dbuf    o_fr_data              500
+  rw_dbuf    o_fr_data              600
   rw_dbuf    o_fr_gnt              1550
   rw_dbuf    o_free_id              260
-  rw_dbuf    o_lr_data              500
+  rw_dbuf    o_lr_data              600
   rw_dbuf    o_lr_gnt              1400
   rw_dbuf    o_used                 260
   rw_dbuf    i_alloc_cls            520
@@ -134,7 +138,7 @@ set rw_port_shares {
   rw_fab_if  o_rsp_vld              260
   rw_fab_if  o_snp_vld              250
   rw_fab_if  i_dbr_beat            1550
-  rw_fab_if  i_dbr_data            1300
+  rw_fab_if  i_dbr_data            1200
   rw_fab_if  i_dbr_dvld            1550
   rw_fab_if  i_dbr_gnt              250
   rw_fab_if  i_node_id             1540
@@ -200,7 +204,7 @@ set rw_port_shares {
   rw_lnk_if  o_rsp_vld              290
   rw_lnk_if  o_snp_evt              520
   rw_lnk_if  o_snp_vld              290
-  rw_lnk_if  i_dbr_data            1300
+  rw_lnk_if  i_dbr_data            1200
   rw_lnk_if  i_dbr_gnt              400
   rw_lnk_if  i_peer_lost           1540
   rw_lnk_if  i_pk_msg              1520
