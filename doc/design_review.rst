@@ -1025,3 +1025,184 @@ in the following table.
        before. That window is listed in the README's known issues.
      - err_misfit_free_realloc, a_offer_any in the tracker bank and in the
        trk_bank proofs (otrk and itrk pass)
+
+11. Victim Grant State, Woken Victim Requests and Reset-Alone Snoops
+====================================================================
+
+Three changes were read from the changed specifications, with the RTL and
+the table used to work cases where the specifications are silent, by a
+reviewer who had no part in them. They are the filter operation SF_SET_TRK,
+which records the saved grant when a grant finishes a back-invalidation
+victim (protocol specification, sections 4.1 and 4.5), the test of the
+tracker kind that keeps a request woken on a pending way parked on the
+way's owner with its line lock (microarchitecture specification, sections
+3.2 and 3.4), and the poisoned answer to every local snoop from the end of
+reset until ``i_lnk_up`` is first high, with the duties of homes, sockets
+and software at a reset of one bridge alone (interface specification,
+sections 3.4, 7.3 and 8).
+
+The cases worked were S, E, O and poisoned grants finishing clean and dirty
+victims, the saved grant at an agent-side timeout and at peer loss in every
+victim state, a snoop of the victim in each cycle around the grant, a woken
+request whose victim answer is dirty, is taken by a snoop, times out or is
+lost with the link, a local snoop received in the cycle ``i_lnk_up`` rises
+and one parked before the reset, a system reset with ``i_lnk_up`` high from
+the first cycle, the window against a disabled engine and quiesce step 3,
+and each duty of section 8 against single writer, stale reads and
+deadlock. SF_SET_TRK and the kind test gave no fault of their own beyond
+DR-65 and DR-71. The reduced two-socket testbench was built, and
+race_victim_wb_wake, sf_victim_grant_o, sf_victim_grant_s_dirty,
+reset_alone_snoop_poison, reset_alone_snoop_first and snp_filter_miss were
+run and pass. Two scratch cases that were not added to the suite were run
+for DR-65 and DR-66. The full-size and three-socket sets, the unit benches,
+the formal proofs, both models and ``make synth`` were not run. The
+findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-65
+     - Socket 0 holds c0 to c7 modified, filling their set in bridge 1's
+       filter, and reads c8. Bridge 1 takes c0 as the victim, and the home
+       grants c8 at once (A_RD_V EV_A_F_COMPDATA, grant saved). Bridge 0
+       answers the BackInv with c0's dirty data, and the link goes down
+       while that answer is on the link. Bridge 1 runs A_DV
+       EV_A_PEERLOST, whose SF_SET_TRK writes c8 over the pending way, so
+       c0 leaves the filter. Socket 1's home, which still records bridge 1
+       as holder of c0, snoops it for a read of c0. The snoop misses, is
+       answered SnpRsp I without poison, and the home serves version 0
+       where the line's order has version 1. A scratch run of this case
+       reads version 0 when the link falls 10 cycles after bridge 0 commits
+       the answer. A_RD_V EV_A_PEERLOST (SF_VICDONE) loses the victim in
+       the same way, and a snoop parked on the victim's owner is woken
+       into the miss. A reset of the partner alone takes the same path,
+       and duty 2 of interface section 8 no longer reaches c0 because the
+       home stops recording the bridge as its holder.
+     - Data corruption
+     - Open. At peer loss a pending victim must stay recorded as a line
+       that the peer may hold modified, so that every later snoop of it is
+       answered with poisoned data (protocol specification, section 7.2,
+       finishes it as clean). The request's own line needs a record as
+       well when its saved grant is M or O, because the discarded link
+       grant held the only dirty copy. One way cannot hold both, so the
+       change needs a second record or a poisoned WriteBack of the
+       request's line before the way is reused.
+     - None yet
+   * - DR-66
+     - The window answers every fabric snoop as an exclusive hit, whatever
+       the line. With a home that snoops every node, as in
+       snp_filter_miss, after a reset of bridge 0 alone socket 0's a2
+       stores x4, which socket 1 never held. The home's SnpUnique to
+       bridge 0 is answered with poisoned SnpRspData (table index 035),
+       the home poisons x4 and a2 gets poisoned data, where a filter miss
+       is answered SnpRsp I (protocol specification, section 4.4). A
+       scratch run of reset_alone_snoop_poison with that home and store
+       shows it, and a later read of x4 is poisoned as well. An instance
+       whose link never comes up, such as an unused link of the die or one
+       that fails to train, keeps the window until its next reset and
+       poisons every line snooped there. A system reset whose links train
+       after the boot code has started opens the window for the boot
+       traffic, against the last sentence of that paragraph of section 8.
+     - Data loss by poison
+     - Open. The window should be opened only for a reset of the bridge
+       alone, for example by a CTRL bit that software sets together with
+       CTRL.EN and that the first link up clears. Interface section 8
+       should also require a home to snoop the bridge during the window
+       only for lines that it records the bridge holding.
+     - None yet
+   * - DR-67
+     - Socket 1's a0 holds x0 in S, and bridge 0's filter and socket 0's
+       home record that shared copy. Bridge 0 alone is reset. Under duty 2
+       the home snoops bridge 0 for x0, the bridge answers with poisoned
+       data, and the home poisons x0, although its memory holds the newest
+       value because a shared copy is clean. Every later read of x0 is
+       poisoned until a whole line is written, so a reset alone destroys
+       every line that the peer socket had only read, such as shared code.
+       A snoop that local traffic sends for such a line in the window
+       does the same.
+     - Data loss by poison
+     - Open. Only lines granted E, M or O, or forwarded to the bridge
+       dirty, need poison, because the home cannot tell whether an
+       exclusive copy was written. Duty 2 should snoop only those, and a
+       home should drop its shared records of the bridge without a snoop
+       before the bridge grants its first snoop credit after the reset.
+     - None yet
+   * - DR-68
+     - Socket 1's a0 holds x0, homed in socket 0, modified, and bridge 0's
+       filter shows it exclusive. Bridge 1 alone is reset, so bridge 0 is
+       in peer-lost mode. Socket 0's a1 stores x0. The home's SnpUnique
+       hits the exclusive entry and is answered with poisoned data, and a1
+       is granted the line and writes all of it, which section 8 lets
+       clear the poison. Socket 1's a0 keeps its modified copy until duty
+       3, which is due only before the link is brought up, and can write
+       and read it meanwhile. Two writers then exist across the sockets,
+       and a0 reads a value older than a1's write, against the statement
+       of section 8 that such a read returns the newest value or poison.
+       Socket 1's homes granting lines resolved by duty 2 while socket 0's
+       agents keep their copies is the same case in the other direction.
+     - Data corruption (specification)
+     - Open. Section 8 should state that each socket's copies of lines
+       homed across the link are outside coherence from the loss until
+       duty 3 and must not be used, that for a planned reset alone
+       software drops them before the reset, and that the statement on
+       reads holds for reads issued after duty 3.
+     - None yet
+   * - DR-69
+     - A reset of bridge 0 alone clears CTRL.EN and CTRL.TBL_VLD, and the
+       engine takes no snoop until software sets both. Socket 0's home
+       starts duty 2 at once, and its snoops fill the bridge's four snoop
+       credits, so every later transaction of those lines at the home
+       waits behind them. Section 8 gives no order between the enable and
+       duty 2. When the recovery code, or the table image that must be
+       loaded again after a reset that fell in a load, sits on a line that
+       the peer held, its read waits behind a snoop that waits for the
+       enable that this code must write. Quiesce step 3 taken in the
+       window holds the same snoops.
+     - Hang (specification)
+     - Open. Section 8 should require software to write CTRL.NODE_ID,
+       check or reload the table and set CTRL.EN and CTRL.TBL_VLD, from
+       code and data that the peer socket cannot have held, before the
+       homes start duty 2, and to leave quiesce step 3 alone until duty 2
+       is complete. A hardware alternative is for the fabric interface to
+       answer snoops with poisoned data itself while the peer is absent
+       and the engine is not running.
+     - None yet
+   * - DR-70
+     - Fabric egress asks for beat 1 from the cycle after beat 0 until its
+       RAM grants it (microarchitecture specification, section 8.1), so
+       beat 1 of a CompData, WrData or SnpRspData leaves at least one cycle
+       after beat 0. A reset of the bridge alone in between leaves the
+       receiver with beat 0 only. Section 8 has the fabric end the requests
+       and snoops that the bridge had not answered and discard the answers
+       sent to it, but says nothing of a message that the bridge half
+       sent. A requester with beat 0 of its CompData waits for beat 1, a
+       home with beat 0 of WrData neither ends the WriteBack nor takes the
+       data, and a home with beat 0 of SnpRspData cannot tell whether its
+       snoop was answered.
+     - Hang (specification)
+     - Open. Section 8 should say that the fabric discards a data message
+       whose beat 1 was not sent before the reset and ends its transaction
+       as one that the bridge had not answered.
+     - None yet
+   * - DR-71
+     - Microarchitecture section 7.4 says that a snoop woken with a parked
+       request finds the line out of the filter and is keyed past the
+       request. When the row of a dirty victim answer (A_RD_V or A_DV
+       EV_A_L_SNPRSPDATA) wakes them, the way is still pending, and the
+       snoop is keyed on the way's owner and answered from the victim slot
+       (section 3.4). The pipeline model has no row that wakes before the
+       victim is finished (protocol specification, section 10.2), so the
+       second park of a woken request, its kept lock and its second wake
+       are checked by directed cases only.
+     - Documentation and coverage gap
+     - Open. Correct section 7.4, and give the pipeline model the early
+       wake of a dirty victim answer, with the invariant that a woken
+       request on a pending way parks again on the owner and keeps its
+       line lock.
+     - None yet
