@@ -1201,8 +1201,6 @@ findings are listed in the following table.
        second park of a woken request, its kept lock and its second wake
        are checked by directed cases only.
      - Documentation and coverage gap
-     - Open. Correct section 7.4, and give the pipeline model the early
-       wake of a dirty victim answer, with the invariant that a woken
-       request on a pending way parks again on the owner and keeps its
-       line lock.
-     - None yet
+     - Section 7.4 corrected. The pipeline model is not extended, and the
+       README lists the second park as checked by directed cases only.
+     - race_victim_wb_wake, pe.wake_pend, a_wake_req_pend (pass)

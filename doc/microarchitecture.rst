@@ -1163,10 +1163,13 @@ is next loaded, from the second cycle at the earliest. Inbound request IDs
 are below those of the snoop entries, so the request is picked ahead of
 every pending snoop and later snoop wakes cannot starve it. A snoop of the
 request's own line that was parked on the same way owner is woken with the
-request. It finds the request as the holder of its line with the wake
-pending, but the back-invalidation has taken the line out of the filter,
-so it is keyed past the request (section 3.4) and answered while the
-request waits for room. A snoop that meets a waiter given the lock, whose
+request. When the victim is finished it finds the request as the holder
+of its line with the wake pending, but the line is out of the filter, so
+it is keyed past the request (section 3.4) and answered while the request
+waits for room. When a dirty victim answer woke them, the way is still
+pending, so the snoop takes the way's owner as its holder and is answered
+from the victim slot, and the request parks again on the owner with its
+line lock kept. A snoop that meets a waiter given the lock, whose
 handoff is pending on the request wake port, claims the lock when its row
 keeps its tracker (section 3.4). The claim clears the waiter's pending bit
 and drops its offer in the same edge, as a release does, so select can take
