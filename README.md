@@ -57,6 +57,13 @@ The following are built and in the repository.
 - A resend runs only in the state that raised it. A resend whose outbound
   tracker was moved on by its own row is keyed in state 0, whose row frees
   the tracker, its slot and its line lock.
+- A grant that finishes a back-invalidation victim records the state that
+  the home granted in the filter, from the grant saved in the tracker
+  (filter operation SF_SET_TRK), and a request woken while its victim is
+  still pending keeps its line lock and parks again on the victim's owner.
+- After a reset of the bridge alone, every local snoop is answered with
+  poisoned data until the link is first up (interface specification,
+  section 8).
 - Error completions for every event that a faulty peer or table can send,
   each with what frees its tracker, slot and line lock (microarchitecture
   specification, section 4.4). New events with undefined opcodes, misfit
@@ -200,7 +207,7 @@ with the RAM macros as black boxes.
 | Streaming remote reads, full set, 200-cycle round trip, 20-cycle home | 94.34% of the data lane | 90% | `make test` (test `stream`) |
 | Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,709 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
-| Protocol model, 3 sockets, 2 lines, 2 trackers | 1,185,520 states, no error, 99 s on 2 threads (152 s with the build), on the table before the row-class fixes, which changed no row, and before the moved-resend row (not run on the final table) | within 300 s | `make model` |
+| Protocol model, 3 sockets, 2 lines, 2 trackers | 1,183,135 states, no error, 74 s (103 s with the build) on the final table | within 300 s | `make model` |
 | Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.0% of lines, 98.3% of branches on 806f2aa and on the final RTL, every unit at 90% or more (lowest: link unit branches, 96.9%) | 90% | `make coverage` |
 | Test plan cover points hit, same run | 25 of 26 on 806f2aa (`c_dr34_realloc_drop` missed), 26 of 26 on the final RTL | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
@@ -326,25 +333,34 @@ every build without failing it.
   reach select in the few cycles before the entry's timeout is taken. A
   change of engine or link timing can move that window. The case then still
   passes, but `make coverage` reports the cover point as missed.
-- On three sockets a reset of one bridge alone is tested with its link idle
-  (`s3_reset_alone`, `s3_reset_alone_far`), under random traffic on every
-  link (`s3_reset_alone_mid`) and with answers to its last messages still in
-  the fabric (`s3_reset_alone_late_ack`). The interface specification
-  (section 8) has the fabric discard every answer to a message that the
-  bridge sent before its reset ended, but two duties are still settled only
-  by the socket models (review findings DR-62 and DR-63). Nothing in the
-  specification ends the home's transactions for the bridge's own requests,
-  so a home that waits for the CompAck or WrData of such a request holds its
-  line for ever. The reset bridge's filter is swept invalid, so a local
-  snoop of a line that the peer holds modified is answered invalid without
-  poison and the home serves stale memory data, and once the link is up
-  again the peer socket still holds a copy outside the filter, so a store
-  makes a second writer. The testbench home ends those transactions, the
-  agents drop the copies kept across the link when it comes up again, and
-  the lines of these transactions and copies are no longer checked for
-  order. A bridge that left a reset alone should answer local snoops with
-  poisoned data until its link is up again, and the partner socket should
-  drop its copies first. Neither is built.
+- A reset of one bridge alone is settled by the system, as the interface
+  specification gives in section 8: the bridge answers every local snoop
+  with poisoned data until its link is first up, the homes end the
+  bridge's own transactions and resolve every line that they show it
+  holding, and both sockets drop their copies of the lines homed across
+  the link before the link comes up. The testbench models follow these
+  duties, and after such a reset the reference model checks every line
+  for a stale read and a second writer. Five gaps of these duties are
+  open (design review record, section 11). The window answers every snoop
+  with poison, also of lines that the peer never held, so a home that
+  snoops every node poisons such lines, and an instance whose link never
+  comes up keeps the window until its next reset (DR-66). Lines that the
+  peer held only shared are poisoned as well (DR-67). Between the loss
+  and the drop of copies the partner's home can grant a line that the
+  reset socket still holds modified (DR-68). The duties give no order
+  between the homes' snoops and software's enable of the bridge (DR-69),
+  and none for a two-beat data message cut by the reset (DR-70). The
+  two-socket flows in which a socket leaves the system, plain peer loss
+  without a reset, and reads that hit an agent's own copy are still not
+  checked for order.
+- At peer loss a back-invalidation victim whose answer has not been taken
+  leaves the filter, because the peer-lost rows of A_RD_V and A_DV write
+  the request's line over the pending way. A later local snoop of the
+  victim then misses and is answered SnpRsp I without poison, so the home
+  can serve data older than the peer's lost copy (review finding DR-65,
+  `err_peer_loss_victim`, listed as failing). A fix needs a second record
+  of the way or a poisoned WriteBack of the request's line, and is not
+  built.
 - A timeout answer that arrives late with dirty data is written back to the
   peer's home as modified even when the late grant was clean, which rewrites
   memory with the same value.
@@ -387,8 +403,14 @@ every build without failing it.
   relies on the holder bit being cleared before the snoop can release the
   line, which the pipeline model checks at its sizes but no assertion of the
   RTL checks (protocol specification, section 10.2).
-- `make model` was not run on the final table. On the moved resend it ran
-  past its 300 s limit on a machine under load, and the same run without the
-  limit found no error in 267 s (1,185,520 states). The message model has no
-  timeouts, so the row of a moved resend is not reached there. `make
-  model-pipe` took 265 s of its 300 s on the final RTL.
+- The message model (`make model`) runs the final table without finding an
+  error, but at its size it never takes a victim followed by a shared grant
+  and an upgrade, so the filter operation of a saved grant is checked by
+  the engine bench, the table check and the top-level cases only. The
+  pipeline model has no row that wakes a parked request before its victim
+  is finished, so the second park of a request woken on a pending way is
+  checked by `race_victim_wb_wake`, the engine bench and the assertion
+  `a_wake_req_pend` only.
+- The row-class proofs hold `i_lnk_up` high, so the poisoned snoop answers
+  of an absent peer are checked by the engine bench, the assertions and the
+  top-level cases only.
