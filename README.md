@@ -212,29 +212,27 @@ with the RAM macros as black boxes.
 | Test plan cover points hit, same run | 25 of 26 on 806f2aa (`c_dr34_realloc_drop` missed), 26 of 26 on the final RTL | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass on the final RTL, the 15 engine row-class tasks at depth 12, the VC arbiter's bounded response by k-induction at depth 2 | every task | `make formal` |
-| Logic area, full set, macros excluded | 165,042 cells | 150,000 cells | `make synth` |
+| Logic area, full set, macros excluded | 165,721 cells | 150,000 cells | `make synth` |
 | Logic area, reduced set, macros excluded | 96,802 cells on 4d2a1c3, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
-| Worst setup slack, slow corner, 533 MHz | +208.7 ps (register paths), +545.9 ps (port paths) | 0 ps | `make synth` |
-| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +279.0 ps (macro pins), +315.2 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | +181.3 ps (register paths), +135.4 ps (port paths, with the port loads and driving cells of the implementation document, section 3) | 0 ps | `make synth` |
+| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +232.0 ps (macro pins), +259.9 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
 
-The synthesis figures were measured on 8419935. The one later RTL change,
-the tracker offer that passes over a free tracker named by a pending
-header, adds one term per entry to the free search. The cells per unit from
-the same run are given below against the budget of the microarchitecture
-specification.
+The synthesis figures were measured on d59bc8f, whose RTL is that of this
+revision. The cells per unit from the same run are given below against the
+budget of the microarchitecture specification.
 
 | Unit | Cells | Budget |
 |---|---|---|
-| rw_cfl | 52,114 | 44,000 |
-| rw_pe | 24,237 | 13,500 |
-| rw_fab_if | 16,449 | 17,000 |
-| rw_itrk | 13,944 | 8,000 |
-| rw_lnk_if | 13,446 | 14,000 |
-| rw_vca | 12,654 | 14,500 |
-| rw_otrk | 11,948 | 7,000 |
+| rw_cfl | 52,322 | 44,000 |
+| rw_pe | 24,808 | 13,500 |
+| rw_fab_if | 16,549 | 17,000 |
+| rw_itrk | 14,424 | 8,000 |
+| rw_lnk_if | 13,104 | 14,000 |
+| rw_vca | 12,562 | 14,500 |
+| rw_otrk | 11,894 | 7,000 |
 | rw_dbuf | 10,916 | 12,000 |
-| rw_sf | 7,235 | 8,000 |
-| rw_csr | 1,675 | 2,000 |
+| rw_sf | 7,020 | 8,000 |
+| rw_csr | 1,698 | 2,000 |
 | glue logic at the top | 424 | none |
 
 The reduced cells per unit, with an estimate of each unit's layout time and
@@ -260,7 +258,7 @@ every build without failing it.
   seeds each in the reduced two-socket set, and `rand_hot_hold_crd`,
   `rand_all_hot_hold_crd` and `rand_trk_full_hold_crd` passed 30 of 30 runs.
   The three-socket lines passed at their fixed seeds only.
-- Logic area is 165,042 cells against 150,000 (`make synth`), missed after
+- Logic area is 165,721 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. The moved resend,
   the lock claim and the response-arrived rules added about 3,900 cells,
   most of them in rw_cfl. rw_cfl keeps 10,880 CAM address flops and as many
