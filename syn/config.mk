@@ -79,6 +79,12 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION  = 40
+
+# The engine has more ports than the die edge of 40 % utilization can take
+# (4,789 pins on 4,576 positions), so its die is drawn larger
+ifeq ($(RW_TOP),rw_pe)
+export CORE_UTILIZATION  = 35
+endif
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.55
 
