@@ -16,12 +16,12 @@ size set (32 outbound and 32 inbound request trackers, a 4K-entry filter and
 Every RAM wrapper instance states its storage, and an array that is a macro
 at full size is a macro at reduced size too (microarchitecture
 specification, section 8). The reduced set is therefore the full design made
-smaller, with 64 macros against 62 at full size. It synthesizes to 106,316
+smaller, with 64 macros against 62 at full size. It synthesizes to 98,610
 logic cells (``make synth-unit UNIT=rw_ccb RW_SIZE=reduced``, section 6).
-By the estimate of section 6, drawn through the rw_csr and rw_cfl layouts,
-the whole reduced block would need about 44 GB, far more than the 24 GB of
-the build machine. The block is therefore laid out unit by unit from the same
-configuration and constraints. ``make pnr`` still runs the whole block where
+A straight line drawn through two early unit layouts put the whole reduced
+block at about 44 GB, far more than the 24 GB of the build machine. The
+block is therefore laid out unit by unit from the same configuration and
+constraints. ``make pnr`` still runs the whole block where
 the memory is available.
 
 The make targets are listed in the following table.
@@ -114,6 +114,32 @@ block (the fabric ports of rw_fab_if, the link ports of rw_lnk_if, APB,
 ``o_irq`` and ``i_lnk_up`` of rw_csr, and reset). Port paths are reported in
 a path group of their own, apart from register paths.
 
+Every output drives a load and every input except the clock is driven
+through a buffer, in the block run and in the unit runs alike, so the unit
+on each side of a path between two units carries its own driver's delay
+into the route and the receiver. The figures are given in the following
+table.
+
+=====================  ======================  ====================================
+Figure                 Value                   Source
+=====================  ======================  ====================================
+Receiver pin           0.53 fF                 Flop data pin, slow corner
+Route                  50 um                   About half the side of a larger unit
+Wire capacitance       0.173 fF/um             Platform signal wire
+Output load            9.18 fF                 Receiver pin and route
+Input driving cell     BUFx2_ASAP7_75t_R       Also on reset
+=====================  ======================  ====================================
+
+The larger unit dies of section 6 are 70 to 100 um on a side, and a port
+lies about half a side from the port it faces on the adjacent unit, which
+gives the 50 um route. Block ports take the same figures. Reset is driven by
+the same cell, because placement buffers every input port and builds the
+reset tree inside the block, so the driver outside sees one buffer.
+Synthesis maps the logic with the flow's own driver and load figures for
+every cut (BUFx2_ASAP7_75t_R and 3.9 fF), so the netlist that ``make
+synth`` times is not yet sized for the port load, and the resizer of the
+layout sizes the port drivers.
+
 The only exception is a false path from ``i_rst_n``. It applies only to the
 netlist check of ``make synth``, because reset reaches thousands of flops
 unbuffered before placement. Layout builds the reset tree and times reset
@@ -125,13 +151,16 @@ like any other input.
 A path between two units has one cycle less the setup uncertainty
 (1,826 ps). It is split into a share for the driving port and a share for the
 receiving port, and each unit run sets the maximum delay of its port to
-1,826 ps less the port's own share. The two shares of every pair add up to at
-most 1,800 ps, and the remaining 26 ps are kept for the wire between the two
-units. Two units that pass their own runs therefore also meet the path
-between them, apart from that wire and the skew between their clock trees.
-A path through a third unit in the same cycle (an input that reaches an
-output without a flop) is met as well, because the run of the middle unit
-times it against the delays of both of its ports.
+1,826 ps less the port's own share. A wire margin of 26 ps is kept out of
+every pair, so the two shares add up to at most 1,800 ps. The driving unit's
+run already times its driver into the route and receiver load of section 3,
+and the receiving unit's run times its input behind a buffer, so the margin
+covers the resistance of the route, which a lumped load leaves out. Two
+units that pass their own runs therefore also meet the path between them,
+apart from the skew between their clock trees. A path through a third unit
+in the same cycle (an input that reaches an output without a flop) is met as
+well, because the run of the middle unit times it against the delays of
+both of its ports.
 
 The shares are held in ``syn/rw_budget.tcl``, which the constraint file
 reads for every top other than rw_ccb. They were drawn from the reduced top
@@ -148,46 +177,61 @@ reads for every top other than rw_ccb. They were drawn from the reduced top
   placement, most of it on one unbuffered address net to 16 macro pins,
   which placement buffers.
 * The tracker kind register of the top level takes 300 ps on both sides.
+* The moved flag of the request wake port of rw_cfl
+  (``o_wake_req_moved``), added after the shares were drawn, is read from
+  a register through a tracker multiplexer. It takes 670 ps, its arrival
+  with the port load plus 150 ps, and rw_pe keeps 1,130 ps behind it, of
+  which it needs about 80 ps.
+* The read data of rw_dbuf (``o_fr_data``, ``o_lr_data``) takes 600 ps from
+  its layout, where the macro read reaches the port at about 545 ps against
+  400 ps before placement. rw_fab_if and rw_lnk_if keep 1,200 ps behind it
+  and register it within about 80 ps.
 
 The shares of each unit are given in the following table. The first two
 columns give the share of most of the unit's ports, and the file lists the
 others by name. The last column is the worst port path of each unit alone,
-timed under its shares before placement from the same netlist, which
-``make synth`` reports for the full size (section 6).
+timed under its shares and the port loads of section 3 before placement,
+from the reduced top at 866b8c8, which ``make synth`` reports for the full
+size (section 6). That netlist is not sized for the port loads.
 
 ==========  ===========  ===========  =============  ==============  ===========================
 Unit        Most         Most         Smallest       Largest         Worst port path before
             outputs      inputs       input share    output share    placement, reduced size
 ==========  ===========  ===========  =============  ==============  ===========================
-rw_pe       280 ps       1,540 ps     630 ps         1,280 ps        +7.4 ps
-rw_fab_if   280 ps       680 ps       250 ps         1,010 ps        +4.8 ps
-rw_dbuf     250 ps       1,550 ps     520 ps         1,550 ps        +145.6 ps
-rw_cfl      250 ps       1,550 ps     680 ps         470 ps          +72.3 ps
-rw_lnk_if   250 ps       680 ps       400 ps         1,210 ps        +137.3 ps
-rw_vca      280 ps       1,550 ps     590 ps         690 ps          +137.2 ps
-rw_sf       820 ps       1,520 ps     670 ps         1,170 ps        -158.5 ps
-rw_itrk     260 ps       1,520 ps     570 ps         440 ps          +149.7 ps
-rw_otrk     260 ps       1,520 ps     570 ps         440 ps          +149.9 ps
-rw_csr      260 ps       1,360 ps     720 ps         1,040 ps        +150.7 ps
+rw_pe       280 ps       1,540 ps     630 ps         1,280 ps        -157.8 ps
+rw_fab_if   280 ps       680 ps       250 ps         1,010 ps        +15.5 ps
+rw_dbuf     250 ps       1,550 ps     520 ps         1,550 ps        +50.2 ps
+rw_cfl      250 ps       1,550 ps     680 ps         670 ps          +39.8 ps
+rw_lnk_if   250 ps       680 ps       400 ps         1,210 ps        -95.7 ps
+rw_vca      280 ps       1,550 ps     590 ps         690 ps          +78.6 ps
+rw_sf       820 ps       1,520 ps     670 ps         1,170 ps        -163.7 ps
+rw_itrk     260 ps       1,520 ps     570 ps         440 ps          +25.5 ps
+rw_otrk     260 ps       1,520 ps     570 ps         440 ps          +24.6 ps
+rw_csr      260 ps       1,360 ps     720 ps         1,040 ps        +53.4 ps
 ==========  ===========  ===========  =============  ==============  ===========================
 
 The tightest paths run through three units in one cycle. The almost-full
 flags of rw_vca and rw_fab_if reach the filter address through the select
-stage of rw_pe (+7.4 ps in rw_pe and -158.5 ps in rw_sf before placement),
+stage of rw_pe (-157.8 ps in rw_pe and -163.7 ps in rw_sf before placement),
 and a data buffer read request of rw_fab_if returns as a grant from rw_dbuf
-in the same cycle (+4.8 ps at ``i_dbr_gnt`` of rw_fab_if). Before placement
-the whole block meets the first of these paths by 46.5 ps, so no split
+in the same cycle (+15.5 ps at ``o_dbr_vld`` and +32.6 ps at ``i_dbr_gnt``
+of rw_fab_if, +64.4 ps at ``o_fr_gnt`` of rw_dbuf). Before placement
+the whole block meets the first of these paths by 13.8 ps, so no split
 leaves both rw_pe and rw_sf their margin, and rw_sf relies on the buffering
-of its address net.
+of its address net. The worst path of rw_lnk_if runs from a flop to the
+snoop event output, whose driver the netlist has not sized for the load.
 
 ``make pnr-budget`` checks the split and fails with the paths that do not
 fit. It reads the port connections of rw_ccb, traces every unit input back
 through the top-level glue to the unit outputs, block ports and glue
 registers that drive it, and checks that the two shares of each pair add up
-to no more than the period less the setup uncertainty, both taken from the
-constraint file. It also fails when a unit port has no share, when a port
-of the block has a share other than the block budget or the reverse, and
-when a port of a unit module is not connected in rw_ccb. ``make pnr``,
+to no more than the period less the setup uncertainty and the wire margin
+(1,800 ps). The period and the uncertainty are taken from the constraint
+file, and the margin from the budget file, where it is kept next to the
+shares. The check fails when the margin is missing, when a unit port has
+no share, when a port of the block has a share other than the block budget
+or the reverse, and when a port of a unit module is not connected in
+rw_ccb. ``make pnr``,
 ``make pnr-unit``, ``make pnr-units`` and ``make pnr-summary`` run it first.
 A layout made before a change of the shares has to be laid out again, or
 timed again with ``make pnr-retime`` (section 4).
@@ -260,197 +304,107 @@ printed as 500.
 6. Results
 ==========
 
-The reduced top was synthesized with ``make synth-unit UNIT=rw_ccb
-RW_SIZE=reduced``, which keeps the ten units as hierarchy. Its cells per
-unit are given in the following table, with an estimate of each unit's
-layout. The estimate is the straight line through the two layouts measured,
-rw_csr (1,519 cells after synthesis, 20 min on 2 threads, 1.5 GB peak) and
-rw_cfl (19,872 cells, 62 min on 4 threads, 9.0 GB peak), both described
-below. It is not a measurement.
+6.1 Synthesis
+-------------
 
-==========  ===========  ======  ==================  ====================
-Unit        Logic cells  Macros  Layout time (est.)  Peak memory (est.)
-==========  ===========  ======  ==================  ====================
-rw_pe       18,051       8       58 min              8.3 GB
-rw_fab_if   16,045       0       53 min              7.4 GB
-rw_dbuf     14,458       6       50 min              6.8 GB
-rw_cfl      13,438       2       47 min              6.4 GB
-rw_lnk_if   12,722       8       46 min              6.1 GB
-rw_vca      12,361       0       45 min              5.9 GB
-rw_sf       9,682        32      39 min              4.8 GB
-rw_itrk     4,162        4       26 min              2.6 GB
-rw_otrk     3,464        4       24 min              2.3 GB
-rw_csr      1,519        0       20 min (measured)   1.5 GB (measured)
-Glue        414          0
-Total       106,316      64      6.8 h in turn       44 GB as one block
-==========  ===========  ======  ==================  ====================
+The reduced top was synthesized at revision 866b8c8 with ``make synth-unit
+UNIT=rw_ccb RW_SIZE=reduced``, which keeps the ten units as hierarchy. It
+gives 98,610 logic cells and 64 macros, and the worst register path meets
+timing by 13.8 ps. That path runs from the almost-full flag of a transmit
+queue of rw_fab_if through the select stage of rw_pe to the address of a
+filter macro. At the reduced size each filter way is two fakeram7_128x64
+macros, so one unbuffered address net drives 16 macro pins, which
+placement buffers. The unit layouts split the path at the ports of rw_pe
+and rw_sf (section 3.1).
 
-That run reported -167.1 ps on the worst register path, from the lookup
-entry register of rw_pe to the address of a filter macro. At the reduced
-size each filter way is two fakeram7_128x64 macros, so one unbuffered
-address net drives 16 macro pins, against 8 at full size, and that net alone
-takes 531 ps before placement. Placement buffers such a net. The unit
-layouts split the path at the ports of rw_pe and rw_sf and time each part
-against its share (section 3.1).
+``make synth`` (full size) was run at revision 551667d, before the grant
+change of rw_fab_if, and gives 165,698 logic cells and 62 macros. The whole
+block meets timing by 170.7 ps (216.3 ps on register paths), and it fails
+its own cell budgets (rw_cfl, rw_itrk, rw_otrk, rw_pe and the total). The
+cells per unit of both runs are given in the following table.
 
-At revision 4d2a1c3 the same target gives 96,802 logic cells and 64 macros,
-and the worst register path meets timing by 46.5 ps. It runs from the
-almost-full flag of rw_vca through the select stage of rw_pe to the address
-of a filter macro. The shares of section 3.1 were drawn from this netlist.
-``make synth`` (full size) gives 161,545 logic cells at the same revision,
-and the whole block meets timing by 210.4 ps. It fails its own cell budgets
-(rw_cfl, rw_itrk, rw_otrk, rw_pe and the total), which the shares do not
-change.
+==========  ===================  ===============  ===================
+Unit        Logic cells,         Macros,          Logic cells,
+            reduced size         reduced size     full size
+==========  ===================  ===============  ===================
+rw_pe       18,655               8                24,493
+rw_fab_if   16,090               0                16,447
+rw_cfl      14,208               2                52,114
+rw_lnk_if   12,903               8                13,446
+rw_vca      12,375               0                12,654
+rw_sf       7,792                32               7,211
+rw_dbuf     6,387                6                10,916
+rw_itrk     4,428                4                14,424
+rw_otrk     3,629                4                11,894
+rw_csr      1,726                0                1,675
+Glue        417                  0                424
+Total       98,610               64               165,698
+==========  ===================  ===============  ===================
 
 Both targets also link every unit module of their netlist alone, time it
-under its shares and report the worst port path of each unit, with the
-worst path of every port in ``unit_ports.rpt``. This report does not fail
-the target. Its figures for both sizes are given in the following table.
+under its shares and the port loads, and report the worst port path of
+each unit, with the worst path of every port in ``unit_ports.rpt``. This
+report does not fail the target. The reduced figures are those of section
+3.1, and the full-size figures are given in the following table.
 
-==========  ================================  ===========================
-Unit        Worst port path, reduced size     Worst port path, full size
-            (``make synth-unit UNIT=rw_ccb    (``make synth``)
-            RW_SIZE=reduced``)
-==========  ================================  ===========================
-rw_pe       +7.4 ps                           -92.7 ps
-rw_fab_if   +4.8 ps                           +27.5 ps
-rw_dbuf     +145.6 ps                         +81.2 ps
-rw_cfl      +72.3 ps                          -67.4 ps
-rw_lnk_if   +137.3 ps                         +88.1 ps
-rw_vca      +137.2 ps                         +34.3 ps
-rw_sf       -158.5 ps                         +97.6 ps
-rw_itrk     +149.7 ps                         -33.0 ps
-rw_otrk     +149.9 ps                         +22.9 ps
-rw_csr      +150.7 ps                         +138.2 ps
-==========  ================================  ===========================
+==========  ===========================  ==================================
+Unit        Worst port path, full size   Path
+==========  ===========================  ==================================
+rw_pe       -199.0 ps                    Commit valid to ``o_arr_clr_vld``
+rw_fab_if   +12.0 ps                     ``i_dbr_gnt`` to the credit count
+rw_dbuf     +46.5 ps                     ``i_fr_vld`` to ``o_fr_gnt``
+rw_cfl      -43.8 ps                     Wake register to
+                                         ``o_wake_req_moved``
+rw_lnk_if   -86.3 ps                     Flop to ``o_snp_evt``
+rw_vca      +44.0 ps                     ``i_pk_rdy`` to a credit count
+rw_sf       +125.3 ps                    Macro read to ``o_hit_ent``
+rw_itrk     -31.1 ps                     Valid flags to ``o_idle``
+rw_otrk     +13.5 ps                     Valid flags to ``o_idle``
+rw_csr      +70.5 ps                     ``i_pwdata`` to ``o_tbl_we``
+==========  ===========================  ==================================
 
 The layouts run at the reduced size, for which the shares were drawn. At
 the full size the wider trackers and conflict lists need more behind their
-ports than the reduced shares give (``i_frel_trk`` of rw_cfl and rw_itrk,
-and the path from ``i_oq_afull`` to the pop outputs in rw_pe), so a unit
-layout at the full size would need shares of its own.
+ports than the reduced shares give, so a unit layout at the full size would
+need shares of its own.
 
-Seven units have been laid out at the reduced size with ``make pnr-unit
-UNIT=<name>``, on a machine shared with other builds, which lengthened
-every run. rw_vca and rw_lnk_if were laid out with the port delays of
-section 3 as they stood before the shares of section 3.1, 560 ps on every
-unit port (4 threads), and rw_sf with the same constraints on 3 threads,
-from the revision before its write buffer stopped keeping a flopped copy
-of every forwarded way. rw_itrk was laid out with the same constraints on
-2 threads, from the revision before the peer-lost sweep of its tracker
-bank passed over entries with a received link header, a change of one
-AND term per entry. rw_csr and rw_otrk were laid out one revision
-earlier, with the port delays counted from a virtual clock that arrived
-100 ps late and the same hold uncertainty (2 threads). Their RTL has not
-changed since in a way that touches these units' logic, except that the
-load rule of the table was added to rw_csr later and that the peer-lost
-sweep change touches rw_otrk as it does rw_itrk. rw_fab_if was laid out
-at revision 4d2a1c3 with the same constraints on 3 threads. All seven pass
-every sign-off check under those constraints. rw_fab_if was then timed
-again under the shares with ``make pnr-retime`` (the last four rows), and
-the other six have not been. Their figures, as printed by the sign-off
-report and the flow's time log, are given in the following table.
+6.2 Unit Layouts
+----------------
 
-=====================================  ============  ============  ============  ============  ============  ============  ============
-Figure                                 rw_csr        rw_otrk       rw_vca        rw_lnk_if     rw_sf         rw_itrk       rw_fab_if
-=====================================  ============  ============  ============  ============  ============  ============  ============
-Signal nets                            1,948         4,982         14,732        16,989        11,791        5,991         18,792
-Unrouted nets                          0             0             0             0             0             0             0
-Router DRC violations                  0             0             0             0             0             0             0
-Logic cells after layout               1,764         4,559         14,451        15,655        10,468        5,565         17,848
-Logic cell area                        235.9 um2     530.6 um2     1,920.4 um2   2,114.5 um2   1,363.9 um2   654.6 um2     2,613.4 um2
-Utilization                            45.0 %        43.0 %        46.0 %        43.0 %        41.0 %        43.0 %        44.0 %
-Macros                                 0             4             0             8             32            4             0
-Worst setup slack, WC                  +336.5 ps     +532.5 ps     +289.8 ps     +151.9 ps     +9.3 ps       +378.9 ps     +414.9 ps
-Worst setup slack, BC                  +542.0 ps     +881.9 ps     +586.6 ps     +423.2 ps     +512.2 ps     +865.5 ps     +556.2 ps
-Worst hold slack, WC                   +19.4 ps      +24.0 ps      +25.6 ps      +16.3 ps      +78.2 ps      +51.2 ps      +15.4 ps
-Worst hold slack, BC                   +32.9 ps      +12.2 ps      +6.0 ps       +7.6 ps       +15.3 ps      +5.6 ps       +18.4 ps
-Flow wall time                         19 min 54 s   51 min 58 s   81 min 51 s   42 min 51 s   3 h 42 min    1 h 41 min    2 h 9 min
-Peak memory                            1.5 GB        2.3 GB        5.3 GB        7.4 GB        10.8 GB       2.7 GB        6.2 GB
-Revision                               Earlier       Earlier       Earlier       Earlier       Earlier       Earlier       4d2a1c3
-Worst setup slack under shares, WC     Not timed     Not timed     Not timed     Not timed     Not timed     Not timed     -41.5 ps
-Worst setup slack under shares, BC     Not timed     Not timed     Not timed     Not timed     Not timed     Not timed     +111.0 ps
-Worst hold slack under shares, WC      Not timed     Not timed     Not timed     Not timed     Not timed     Not timed     +15.4 ps
-Worst hold slack under shares, BC      Not timed     Not timed     Not timed     Not timed     Not timed     Not timed     +18.4 ps
-=====================================  ============  ============  ============  ============  ============  ============  ============
+Every unit is laid out at the reduced size with ``make pnr-unit
+UNIT=<name>`` on 2 threads, under the constraints of section 3, with at
+most two layouts at a time on a machine shared with other builds. Layouts
+made under earlier constraints, without port loads and driving cells, are
+superseded and not listed. The figures of every finished layout, as the
+sign-off report and the flow's time record give them, are given in the
+following table. Cells are logic cells after layout, and the revision is
+the one laid out.
 
-Under the shares the routed rw_fab_if fails setup at WC by 41.5 ps, while
-hold and the BC corner pass. Its worst paths end at the issue pointer and
-credit flops of the transmit data channel (``u_tx_dat``), behind the data
-buffer grant ``i_dbr_gnt``, whose share is 250 ps and which had 4.8 ps to
-spare before placement (section 3.1). The layout was placed and routed for
-560 ps on that port, so a new layout under the shares is needed to show
-whether the flow closes these paths.
+=========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
+Unit       Revision  Cells     Util.  WC setup   WC hold   BC setup   BC hold   Unrouted  DRC   Wall time   Memory
+=========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
+rw_cfl     551667d   15,571    45 %   +3.1 ps    +49.5 ps  +137.2 ps  +15.1 ps  0         0     1 h 20 min  6.4 GB
+rw_fab_if  e5a4ca0   17,844    44 %   -25.1 ps   +14.5 ps  +114.2 ps  +15.7 ps  0         0     43 min      5.9 GB
+rw_fab_if  866b8c8   17,776    44 %   -21.4 ps   +9.0 ps   +108.8 ps  +12.5 ps  0         0     31 min      6.2 GB
+=========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
 
-rw_csr was laid out again at revision 4d2a1c3 under the shares of
-section 3.1 (``make pnr-unit UNIT=rw_csr``, 2 threads) and passes every
-sign-off check. It has 2,048 signal nets, none unrouted, no router DRC
-violation and 1,864 logic cells (250.3 um2, 45.0 % utilization). The worst
-slacks are +24.3 ps setup and +32.3 ps hold at WC and +137.1 ps setup and
-+25.6 ps hold at BC, against +336.5 ps setup at WC with 560 ps on every
-port. The flow took 18 min 4 s with a peak memory of 1.6 GB. ``make
-pnr-retime UNIT=rw_csr`` on this layout gives the same figures.
+rw_cfl passes every sign-off check. It has 15,411 signal nets, 2 macros
+and 112 clock gates. Its first
+attempt, at e5a4ca0, failed setup at WC by 209.2 ps after global routing
+on ``o_wake_req_moved``, which then had the unit's default share of 250 ps,
+too little for its tracker multiplexer. That run was stopped in detailed
+routing, and the port was given the share of section 3.1.
 
-rw_otrk was laid out again at revision 7165256 under the shares of section
-3.1 (``make pnr-unit UNIT=rw_otrk``, 2 threads), with the moved resend and
-the response-arrived clear of its tracker bank, and passes every sign-off
-check. It has 5,108 signal nets, none unrouted, no router DRC violation and
-4,669 logic cells (543.1 um2, 43.0 % utilization). The worst slacks are
-+69.5 ps setup and +54.2 ps hold at WC and +109.1 ps setup and +8.6 ps hold
-at BC. The flow took 33 min 7 s with a peak memory of 2.6 GB. The tracker
-offer change that followed this revision, one term per entry of the free
-search, has not been laid out.
-
-rw_cfl, rw_dbuf and rw_pe have not been laid out on their current
-structure. At the wall times measured here, laying out every unit in turn
-takes longer than the time the build machine was given for it.
-
-The first try of the rw_csr layout, with the port delays against a clock of
-zero latency and 50 ps of hold uncertainty, stopped in clock-tree synthesis.
-Hold repair needed about 120 ps at 245 endpoints, most of them fed by input
-ports, and reached the resizer's limit of buffers, which led to the
-constraints of section 3.
-
-rw_cfl was laid out at the reduced size on an earlier revision, the one that
-merged the clock gates, with its 72 CAM entries behind rw_cg (the park
-records were gated later and are not in it) and with the earlier constraints
-(port delays against a clock of zero latency, 50 ps of hold uncertainty).
-Its figures are given in the following table. The first group was printed by
-the sign-off report of ``make pnr-unit UNIT=rw_cfl``, the second was read
-from the flow logs of the same run.
-
-=====================================  =====================  ===============================
-Figure                                 Measured               Source
-=====================================  =====================  ===============================
-Signal nets                            22,722                 Sign-off report
-Unrouted nets                          0                      Sign-off report
-Router DRC violations                  0                      Sign-off report
-Logic cells after layout               22,908                 Sign-off report
-Logic cell area                        3,809.6 um2            Sign-off report
-Clock gates (ICGx1_ASAP7_75t_R)        72                     Sign-off report
-Worst setup slack, WC                  -9.7 ps                Sign-off report
-Worst setup slack, BC                  +702.9 ps              Sign-off report
-Worst hold slack, WC                   +69.6 ps               Sign-off report
-Worst hold slack, BC                   +8.3 ps                Sign-off report
-Logic cells after synthesis            19,872                 Flow log
-Gated clock nets built by CTS          72, 40 flops each      Flow log
-Hold buffers inserted after CTS        1,864                  Flow log
-Detailed routing                       62 min on 4 threads,   Flow log
-                                       9.0 GB peak
-=====================================  =====================  ===============================
-
-The clock tree was built through every gate, and hold is met at both
-corners. Setup fails at WC by 9.7 ps (total negative slack 12.0 ps) on the
-path from the input port ``i_cmp_addr[29]`` to the compare result flop
-``grp_hit_r[4]``. The hold buffers sit mostly on paths from input ports into
-the gated CAM entries. The minimum input delay of 40 ps is counted from an
-ideal clock at the port, while the gated flops see the latency of the gate
-and its tree, so the flow pads those paths, and the same buffers take the
-setup margin of the compare path, which also carries 560 ps of input delay.
-In the block the compare address comes from a flop of the engine's select
-stage. The layout counts as the first attempt at this unit. Section 3 now
-times the ports against a clock with the latency of a tree, and rw_cfl has
-not been laid out again.
+rw_fab_if fails setup at WC in both attempts, on the path from the data
+buffer grant ``i_dbr_gnt`` to the issue pointer and credit flops of the
+fabric data transmit (``u_tx_dat``). rw_dbuf forms the grant in the same
+cycle from the read request of rw_fab_if, so the round trip crosses both
+units, and their shares of it add up to the full 1,800 ps. For the second
+attempt the registers behind the grant take their next values for both
+outcomes and the grant selects one last (93269b0, proved equivalent to
+the earlier module with Yosys at both sizes), which gained 3.7 ps. The
+path needs a change of cycle behaviour, such as a registered grant, which
+has not been made. Hold and the BC corner pass.
 
 The gate-level checks gave the results in the following table. The cell
 count was read from the synthesis report of the same run.
