@@ -163,8 +163,10 @@ well, because the run of the middle unit times it against the delays of
 both of its ports.
 
 The shares are held in ``syn/rw_budget.tcl``, which the constraint file
-reads for every top other than rw_ccb. They were drawn from the reduced top
-(``make synth-unit UNIT=rw_ccb RW_SIZE=reduced``) by the following rules.
+reads for every top other than rw_ccb. They were drawn by the following
+rules from the reduced top at revision 4d2a1c3 (``make synth-unit
+UNIT=rw_ccb RW_SIZE=reduced``), before the port loads, except the last two,
+which were set under the loads.
 
 * An output takes its slow-corner arrival before placement plus 150 ps for
   placement, rounded up to 10 ps. Where an input reaches the output in the
