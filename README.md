@@ -146,30 +146,18 @@ later ones, so the run ends with every result. Verilator's objects go through
 ccache (kept in `build/ccache`), so a mutant copy compiles only the files its
 change touches.
 
-`.ci/run` was run once on a clean clone with an empty HOME, on 806f2aa,
-on all eight cores of the build machine while other builds and a layout
-shared it. It took 43 min 54 s. Its stages are given in the following
-table.
+`.ci/run` was run once on a clean clone with an empty HOME, on bb7e322,
+on all eight cores of the build machine while two layouts and a seed sweep
+shared it. It passed in 47 min 26 s. Its stages are given in the following
+table. Later commits change documents only.
 
 | Stage | Start | Result |
 |---|---|---|
-| Lint, elab and port shares | 0 min 0 s | Lint and elab passed. `make pnr-budget` failed on the lock claim port of the engine, which had no share yet (given in 2bd2837, after which it passes) |
-| Test | 0 min 21 s | Passed: 69 unit tests and 39 full-set tests |
-| Coverage | 24 min 40 s | 179 of 180 tests passed, the one failure listed (`err_misfit_free_realloc`, retimed since). 25 of 26 cover points: `c_dr34_realloc_drop` was missed, because the tracker offer of that revision gave a tracker freed by its own header one cycle late (restored in ee334db, on which the cover is hit at the hold ends 669 to 673 as before) |
-| Formal | 29 min 51 s | No result. The stage was stopped by a command that ended another proof run on the same machine |
-| Mutants | 34 min 34 s | 27 killed, none survived. M12, M42 and M43 were not run, because the tracker offer change had moved their lines (followed in ee334db) |
-
-The stages that changed after that run were run again on the final RTL,
-as given in the following table.
-
-| Check | Result |
-|---|---|
-| `make formal FORMAL_JOBS=3` | 34 of 34 tasks passed in about 13 minutes, the longest (`pe_row/evict`) in 210 s |
-| `make coverage` tests of the reduced two-socket set, on the coverage build | 149 of 149 passed, `c_dr34_realloc_drop` hit by `dr34_timeout_realloc` |
-| `make test TB_SETS=full`, full-set tests only | 39 of 39 passed |
-| `make mutants MUT_ONLY="M12 M42 M43"` | All three killed |
-| `make lint`, `make pnr-budget`, trk_bank proofs | Passed |
-| The same for the reduced three-socket set | 31 of 31 passed. With the two-socket set, 99.0% of lines, 98.3% of branches and 26 of 26 cover points |
+| Lint, elab and port shares | 0 min 0 s | Passed, 242 paths between units within 1,800 ps |
+| Test | 0 min 15 s | Passed: 72 unit tests and 40 full-set tests |
+| Coverage | 27 min 0 s | 191 of 192 tests passed, the one failure listed (`err_peer_loss_victim`). 99.2% of lines, 98.5% of branches, every unit at 90% or more, 26 of 26 cover points |
+| Formal | 31 min 21 s | 34 of 34 tasks passed |
+| Mutants | 38 min 30 s | 29 killed, M33 survived and is waived |
 
 The run was not timed on two cores.
 
@@ -208,10 +196,10 @@ with the RAM macros as black boxes.
 | Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,709 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,183,135 states, no error, 74 s (103 s with the build) on the final table | within 300 s | `make model` |
-| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.0% of lines, 98.3% of branches on 806f2aa and on the final RTL, every unit at 90% or more (lowest: link unit branches, 96.9%) | 90% | `make coverage` |
-| Test plan cover points hit, same run | 25 of 26 on 806f2aa (`c_dr34_realloc_drop` missed), 26 of 26 on the final RTL | every point | `make coverage` |
+| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.2% of lines, 98.5% of branches, every unit at 90% or more (lowest: link unit branches, 97.4%) | 90% | `make coverage` |
+| Test plan cover points hit, same run | 26 of 26 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
-| Proofs at small sizes (formal verification document) | 34 of 34 tasks pass on the final RTL, the 15 engine row-class tasks at depth 12, the VC arbiter's bounded response by k-induction at depth 2 | every task | `make formal` |
+| Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12, the VC arbiter's bounded response by k-induction at depth 2 | every task | `make formal` |
 | Logic area, full set, macros excluded | 165,721 cells | 150,000 cells | `make synth` |
 | Logic area, reduced set, macros excluded | 96,802 cells on 4d2a1c3, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
 | Worst setup slack, slow corner, 533 MHz | +181.3 ps (register paths), +135.4 ps (port paths, with the port loads and driving cells of the implementation document, section 3) | 0 ps | `make synth` |
@@ -368,12 +356,11 @@ every build without failing it.
   system, and the bridge cannot detect it.
 - Every upgrade of a peer-homed line is sent on the link as RdUnique, so it
   moves a line of data (protocol specification, section 4.1).
-- Mutants: M33 is waived as an equivalent change, but `reset_mid` killed it
-  in the run on 806f2aa, and why it is now seen has not been looked into.
-  M25 is killed by `mut_link_misfit`. M13 and M37 left the table with their
-  lines, and M42 and M43 were drawn to keep 30 rows. The lines of M01 and
-  M40 changed in this revision and the rows keep their faults on the new
-  text. See `dv/mutants/results.md`.
+- Mutants: M33 is waived as an equivalent change. It survived the CI run
+  of this revision, but `reset_mid` has killed it in two earlier runs, and
+  why it is sometimes seen has not been looked into. M25 is killed by
+  `mut_link_misfit`. M13 and M37 left the table with their lines, and M42
+  and M43 were drawn to keep 30 rows. See `dv/mutants/results.md`.
 - `make eqy` proves rw_pe and the top only. The other nine units are black
   boxes, because the flat design does not partition within the run time.
 - `c_dr2_snoop_behind_response` is reached once a run, by one directed case

@@ -40,6 +40,8 @@ rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 | R | cdf996c | M25 against `mut_link_misfit`, the testbench of 89bba45 | killed | 135 s on 1 job |
 | S | 8bd01e0 | every row, as CI runs it (`.ci/run` on a clean clone) | 27 killed, M33 survived (waived), M42 and M43 not run because their lines had moved down by four | 662 s on 4 jobs |
 | T | 004a385 | M04, M42 and M43 at their new lines | all killed | 318 s on 3 jobs |
+| U | 38d0d6e | M01, M02, M04, M06, M34, M38 and M39 at their new lines after the lookup, execute and fabric data transmit changes | all killed | 1,217 s on 2 jobs |
+| V | bb7e322 | every row, as CI runs it (`.ci/run` on a clean clone) | 29 killed, M33 survived (waived) | 530 s on 8 jobs |
 
 Run R applied M25 to a copy by the steps of `scripts/rw_mutrun.sh`, run by
 hand, and ran its test there at `-O0`. The same test passes on the
