@@ -235,17 +235,20 @@ reason. Failing tests stay in the suite and are listed in
 every build without failing it.
 
 - The seed sweep (`make regress`, 100 seeds a line in the reduced sets and
-  20 in the full sets) has not been run on the final RTL. This revision
-  changes the engine, the conflict unit and the tracker banks (the moved
-  resend, the response-arrived clear, the rows that are not valid for
-  error-coded events and for IDs beyond the last tracker, the keyed snoop,
-  the lock claim and the tracker offer), so no earlier sweep counts for it.
-  The reset-alone socket model was swept on the RTL before these changes
-  (`s3_reset_alone_mid`, 100 of 100 seeds). On the final RTL the lines of
-  the home mode that holds back request credit (`*_hold_crd`) were run on 10
-  seeds each in the reduced two-socket set, and `rand_hot_hold_crd`,
-  `rand_all_hot_hold_crd` and `rand_trk_full_hold_crd` passed 30 of 30 runs.
-  The three-socket lines passed at their fixed seeds only.
+  20 in the full sets) was run on c619f53 in part. Its RTL differs from this
+  revision only in the fabric data transmit, which was proved equivalent
+  (implementation document, section 6.2). The reduced two-socket set passed
+  4,000 of 4,000 runs (40 lines, the three `*_hold_crd` lines of the home
+  that holds back request credit among them). Of the reduced three-socket
+  set, the ten lines of the credit-holding home, the reset of one bridge
+  alone and the folded filter sets ran at their sweep seeds (`make regress
+  REGRESS_SETS=reduced_s3 REGRESS_ONLY='hold_crd|reset_alone|fold_grant'`)
+  and passed 999 of 1,000 runs. The failure, `s3_reset_alone_mid` at seed
+  15007, reads line 200001 of socket 2 at version 0 where its order has
+  version 3, after the reset of bridge 0 alone. Its cause has not been
+  traced, and it stays in the suite as `seed_s3_reset_alone_mid_15007`,
+  listed as failing. The other 14 three-socket lines and both full sets
+  were not swept on this RTL.
 - Logic area is 165,721 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. The moved resend,
   the lock claim and the response-arrived rules added about 3,900 cells,
