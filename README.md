@@ -241,8 +241,8 @@ every build without failing it.
   4,000 of 4,000 runs (40 lines, the three `*_hold_crd` lines of the home
   that holds back request credit among them). Of the reduced three-socket
   set, the ten lines of the credit-holding home, the reset of one bridge
-  alone and the folded filter sets ran at their sweep seeds (`make regress
-  REGRESS_SETS=reduced_s3 REGRESS_ONLY='hold_crd|reset_alone|fold_grant'`)
+  alone and the folded filter sets ran at the seeds that `make regress
+  REGRESS_SETS=reduced_s3 REGRESS_ONLY='hold_crd|reset_alone|fold_grant'` gives
   and passed 999 of 1,000 runs. The failure, `s3_reset_alone_mid` at seed
   15007, reads line 200001 of socket 2 at version 0 where its order has
   version 3, after the reset of bridge 0 alone. Its cause has not been
