@@ -388,6 +388,7 @@ Unit       Revision  Cells     Util.  WC setup   WC hold   BC setup   BC hold   
 rw_cfl     551667d   15,571    45 %   +3.1 ps    +49.5 ps  +137.2 ps  +15.1 ps  0         0     1 h 20 min  6.4 GB
 rw_fab_if  e5a4ca0   17,844    44 %   -25.1 ps   +14.5 ps  +114.2 ps  +15.7 ps  0         0     43 min      5.9 GB
 rw_fab_if  866b8c8   17,776    44 %   -21.4 ps   +9.0 ps   +108.8 ps  +12.5 ps  0         0     31 min      6.2 GB
+rw_vca     866b8c8   12,434    42 %   +42.3 ps   +49.4 ps  +187.0 ps  +30.3 ps  0         0     27 min      4.2 GB
 =========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
 
 rw_cfl passes every sign-off check. It has 15,411 signal nets, 2 macros
