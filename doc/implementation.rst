@@ -388,6 +388,7 @@ Unit       Revision  Cells     Util.  WC setup   WC hold   BC setup   BC hold   
 rw_cfl     551667d   15,571    45 %   +3.1 ps    +49.5 ps  +137.2 ps  +15.1 ps  0         0     1 h 20 min  6.4 GB
 rw_fab_if  e5a4ca0   17,844    44 %   -25.1 ps   +14.5 ps  +114.2 ps  +15.7 ps  0         0     43 min      5.9 GB
 rw_fab_if  866b8c8   17,776    44 %   -21.4 ps   +9.0 ps   +108.8 ps  +12.5 ps  0         0     31 min      6.2 GB
+rw_dbuf    866b8c8   8,936     41 %   -20.2 ps   +5.2 ps   +155.4 ps  -7.0 ps   0         0     57 min      10.4 GB
 rw_vca     866b8c8   12,434    42 %   +42.3 ps   +49.4 ps  +187.0 ps  +30.3 ps  0         0     27 min      4.2 GB
 =========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
 
@@ -408,6 +409,18 @@ outcomes and the grant selects one last (93269b0, proved equivalent to
 the earlier module with Yosys at both sizes), which gained 3.7 ps. The
 path needs a change of cycle behaviour, such as a registered grant, which
 has not been made. Hold and the BC corner pass.
+
+rw_dbuf fails in both attempts. The first, at 551667d, failed setup at WC
+by 42.8 ps after global routing on the read data outputs, whose share was
+then 500 ps, and was stopped in detailed routing. The second, at 866b8c8
+with the read data share of section 3.1, fails setup at WC by 20.2 ps on
+the path from the link read select register (``lr_hot_r``) through the
+read data multiplexer to ``o_lr_data``, and hold at BC by 7.0 ps from the
+store data register (``st_data_r``) to the write data pins of a
+fakeram7_64x256 macro, whose hold time is 50 ps. The read data path needs
+a registered output, a change of cycle behaviour that has not been made.
+
+rw_vca passes every sign-off check.
 
 The gate-level checks gave the results in the following table. The cell
 count was read from the synthesis report of the same run.
