@@ -373,7 +373,7 @@ need shares of its own.
 6.2 Unit Layouts
 ----------------
 
-Every unit is laid out at the reduced size with ``make pnr-unit
+The units are laid out at the reduced size with ``make pnr-unit
 UNIT=<name>`` on 2 threads, under the constraints of section 3, with at
 most two layouts at a time on a machine shared with other builds. Layouts
 made under earlier constraints, without port loads and driving cells, are
@@ -390,14 +390,20 @@ rw_fab_if  e5a4ca0   17,844    44 %   -25.1 ps   +14.5 ps  +114.2 ps  +15.7 ps  
 rw_fab_if  866b8c8   17,776    44 %   -21.4 ps   +9.0 ps   +108.8 ps  +12.5 ps  0         0     31 min      6.2 GB
 rw_dbuf    866b8c8   8,936     41 %   -20.2 ps   +5.2 ps   +155.4 ps  -7.0 ps   0         0     57 min      10.4 GB
 rw_vca     866b8c8   12,434    42 %   +42.3 ps   +49.4 ps  +187.0 ps  +30.3 ps  0         0     27 min      4.2 GB
+rw_itrk    d6530a8   5,524     43 %   +28.5 ps   +31.8 ps  +77.0 ps   -1.4 ps   0         0     17 min      2.8 GB
+rw_csr     867743e   1,883     45 %   +15.8 ps   +40.6 ps  +124.8 ps  +30.2 ps  0         0     6 min       1.6 GB
 =========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
 
+The first runs of rw_cfl and rw_fab_if started from the working tree
+shortly before e5a4ca0 was committed, with the same constraints, and the
+commits after 866b8c8 change this document only.
+
 rw_cfl passes every sign-off check. It has 15,411 signal nets, 2 macros
-and 112 clock gates. Its first
-attempt, at e5a4ca0, failed setup at WC by 209.2 ps after global routing
-on ``o_wake_req_moved``, which then had the unit's default share of 250 ps,
-too little for its tracker multiplexer. That run was stopped in detailed
-routing, and the port was given the share of section 3.1.
+and 112 clock gates. Its first attempt, at e5a4ca0, failed setup at WC by
+209.2 ps after global routing on ``o_wake_req_moved``, which then had the
+unit's default share of 250 ps, too little for its tracker multiplexer.
+That run was stopped in detailed routing, and the port was given the share
+of section 3.1.
 
 rw_fab_if fails setup at WC in both attempts, on the path from the data
 buffer grant ``i_dbr_gnt`` to the issue pointer and credit flops of the
@@ -420,7 +426,15 @@ store data register (``st_data_r``) to the write data pins of a
 fakeram7_64x256 macro, whose hold time is 50 ps. The read data path needs
 a registered output, a change of cycle behaviour that has not been made.
 
-rw_vca passes every sign-off check.
+rw_vca and rw_csr pass every sign-off check.
+
+rw_itrk fails hold at BC by 1.4 ps on the path from ``i_rst_n`` to the read
+enable of its stamp register file (fakeregfile_64x64), which reads in every
+cycle outside reset. The flow's hold repair did not close this path, which
+runs through the input buffer of the port only. A registered read enable would
+drop the read of the first cycle after reset, a change of cycle behaviour
+that has not been made, so the unit was not laid out a second time. Setup
+and the WC corner pass.
 
 The gate-level checks gave the results in the following table. The cell
 count was read from the synthesis report of the same run.
