@@ -391,6 +391,7 @@ rw_fab_if  866b8c8   17,776    44 %   -21.4 ps   +9.0 ps   +108.8 ps  +12.5 ps  
 rw_dbuf    866b8c8   8,936     41 %   -20.2 ps   +5.2 ps   +155.4 ps  -7.0 ps   0         0     57 min      10.4 GB
 rw_vca     866b8c8   12,434    42 %   +42.3 ps   +49.4 ps  +187.0 ps  +30.3 ps  0         0     27 min      4.2 GB
 rw_itrk    d6530a8   5,524     43 %   +28.5 ps   +31.8 ps  +77.0 ps   -1.4 ps   0         0     17 min      2.8 GB
+rw_otrk    1668cc4   4,644     43 %   +26.3 ps   +51.3 ps  +81.6 ps   +7.9 ps   0         0     14 min      2.4 GB
 rw_csr     867743e   1,883     45 %   +15.8 ps   +40.6 ps  +124.8 ps  +30.2 ps  0         0     6 min       1.6 GB
 =========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
 
@@ -426,7 +427,7 @@ store data register (``st_data_r``) to the write data pins of a
 fakeram7_64x256 macro, whose hold time is 50 ps. The read data path needs
 a registered output, a change of cycle behaviour that has not been made.
 
-rw_vca and rw_csr pass every sign-off check.
+rw_vca, rw_otrk and rw_csr pass every sign-off check.
 
 rw_itrk fails hold at BC by 1.4 ps on the path from ``i_rst_n`` to the read
 enable of its stamp register file (fakeregfile_64x64), which reads in every
@@ -434,7 +435,8 @@ cycle outside reset. The flow's hold repair did not close this path, which
 runs through the input buffer of the port only. A registered read enable would
 drop the read of the first cycle after reset, a change of cycle behaviour
 that has not been made, so the unit was not laid out a second time. Setup
-and the WC corner pass.
+and the WC corner pass. rw_otrk, built from the same tracker bank, meets
+hold at BC by 7.9 ps.
 
 The gate-level checks gave the results in the following table. The cell
 count was read from the synthesis report of the same run.
