@@ -438,6 +438,9 @@ that has not been made, so the unit was not laid out a second time. Setup
 and the WC corner pass. rw_otrk, built from the same tracker bank, meets
 hold at BC by 7.9 ps.
 
+rw_lnk_if was still in detailed routing when these figures were taken, and
+rw_sf and rw_pe have not been laid out under the port loads.
+
 The gate-level checks gave the results in the following table. The cell
 count was read from the synthesis report of the same run.
 
