@@ -262,31 +262,26 @@ every build without failing it.
   copies of the read ports and the per-bank read enables. rw_sf came within
   its budget when its write buffer stopped keeping a flopped copy of every
   forwarded way.
-- The whole reduced block synthesizes to 96,802 cells (`make synth-unit
-  UNIT=rw_ccb RW_SIZE=reduced`, on 4d2a1c3, before the changes of this
-  revision) and would need more memory than the 24 GB of the build machine,
-  so it is laid out unit by unit (`make pnr-units`). The unit runs give each
-  side of a path between two units a port share, and the two shares of every
-  such path add up to at most the cycle less the setup uncertainty (`make
-  pnr-budget`, implementation document, section 3.1). Under these shares
-  rw_csr passes every sign-off check. rw_fab_if, laid out on 4d2a1c3 under
-  the earlier constraints (each side of a joined path allowed 1,266 ps),
-  passed there with +414.9 ps of setup slack at the slow corner, but fails
-  by -41.5 ps when its routed database is timed again under the shares
-  (`make pnr-retime`), on the data buffer grant round trip. rw_otrk, rw_vca,
-  rw_lnk_if, rw_sf and rw_itrk were laid out under the earlier constraints
-  on earlier RTL and have not been timed under the shares. rw_cfl, rw_dbuf
-  and rw_pe have not been laid out on their current structure. The shares
-  were fitted to the netlist of 4d2a1c3, and the ports added since take
-  their unit's default share. `make synth` times each unit alone under its
-  shares before placement, and three units fall short on ports added after
-  the shares were fitted: rw_cfl by 373.0 ps at `o_wake_req_moved`, rw_pe by
-  164.9 ps at `o_arr_clr_vld` and rw_itrk by 36.2 ps from `i_frel_trk`. The
-  whole block meets those paths (+208.7 ps on register paths). rw_otrk, laid
-  out under the shares on 7165256 (before the tracker offer change), passes
-  every sign-off check with +69.5 ps of setup slack and +54.2 ps of hold
-  slack at the slow corner and +8.6 ps of hold slack at the fast corner, in
-  33 min on 2 threads with 2.6 GB at its peak.
+- The whole reduced block (98,610 cells, `make synth-unit UNIT=rw_ccb
+  RW_SIZE=reduced`) would need more memory than the 24 GB of the build
+  machine, so it is laid out unit by unit (`make pnr-unit`). Every port
+  carries the load of its route and receiver and every input a driving cell,
+  and the two port shares of every path between two units add up to at most
+  the cycle less the setup uncertainty and a 26 ps wire margin (`make
+  pnr-budget`, implementation document, section 3). Under these constraints
+  rw_cfl, rw_vca, rw_otrk and rw_csr pass every sign-off check. rw_fab_if
+  misses setup at the slow corner after two attempts, by 21.4 ps at best,
+  on the data buffer grant round trip, and rw_dbuf by 20.2 ps on its link
+  read data with 7.0 ps of hold at the fast corner. Both need a registered
+  grant or read data, a change of cycle behaviour that has not been made.
+  rw_itrk misses hold at the fast corner by 1.4 ps on the reset path to the
+  read enable of its stamp register file, after one attempt. rw_pe was
+  placed at 35 % utilization, because its 4,789 pins do not fit the die of
+  40 %, and after clock tree synthesis it misses setup at the slow corner
+  by 171.8 ps at `o_fab_req_pop` (one attempt, not finished when this was
+  written). rw_lnk_if was still being routed, and rw_sf has not been laid
+  out under these constraints. The figures of every layout are in the
+  implementation document, section 6.2.
 - TBL_STAT names the first refused row of a load only, so software writes
   the whole corrected table again after a refusal (interface specification,
   section 6.2). The tests `load_refused_boot`, `load_refused_swept`,
