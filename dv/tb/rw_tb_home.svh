@@ -364,8 +364,12 @@ class rw_tb_home;
     txn_t t;
     bit   others;
     t      = active[addr];
+    // A requester that already held the line stays recorded under the
+    // reset-alone duties, so that the line is resolved before the link is up
     if (t.orphan && !(keep_poison && t.fwded)) begin
-      dir[addr][int'(t.req)] = CST_I;
+      if (!(keep_poison && cst_valid(dir_state(addr, int'(t.req))))) begin
+        dir[addr][int'(t.req)] = CST_I;
+      end
       finish(addr);
       return;
     end
@@ -453,7 +457,9 @@ class rw_tb_home;
       end else if (keep_poison && t.wait_ack) begin
         finish(lines[index]);
       end else if (t.pending == 0) begin
-        dir[lines[index]][int'(bridge_id)] = CST_I;
+        if (!(keep_poison && cst_valid(dir_state(lines[index], int'(bridge_id))))) begin
+          dir[lines[index]][int'(bridge_id)] = CST_I;
+        end
         finish(lines[index]);
       end
     end
