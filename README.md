@@ -170,7 +170,7 @@ The following targets run outside CI.
 | `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
 | `make synth-unit UNIT=<module>` | The same for one unit alone |
 | `make pnr`, `make pnr-unit UNIT=<module>` | Lays out the reduced set, whole or one unit, through the stock OpenROAD flow and prints the sign-off figures (implementation document, section 4) |
-| `make pnr-budget` | Checks that the port shares of the unit layouts add up to at most the cycle less the setup uncertainty on every path between two units; CI runs it too |
+| `make pnr-budget` | Checks that the port shares of the unit layouts add up to at most the cycle less the setup uncertainty and the 26 ps wire margin on every path between two units; CI runs it too |
 | `make pnr-retime UNIT=<module> PNR_FROM=<folder>` | Times a finished unit layout again under the current constraints and prints its sign-off figures |
 | `make pnr-units` | Lays out every unit in turn at the reduced size, resuming after the last finished unit, and prints the sign-off figures, wall time and peak memory of all units in one table (`make pnr-summary` prints the table alone) |
 | `make gate` | Synthesizes the reduced set, checks from X in Icarus that every control output is known after reset, and runs two top-level tests on the netlist from random initial values at three seeds |
