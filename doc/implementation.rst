@@ -439,7 +439,11 @@ and the WC corner pass. rw_otrk, built from the same tracker bank, meets
 hold at BC by 7.9 ps.
 
 rw_lnk_if was still in detailed routing when these figures were taken, and
-rw_sf and rw_pe have not been laid out under the port loads.
+rw_sf has not been laid out under the port loads. rw_pe is laid out at 35 %
+utilization, because its 4,789 pins do not fit the die edge at 40 %. Its
+first run, at 3902dc2, missed setup at WC by 171.8 ps at ``o_fab_req_pop``
+after clock tree synthesis and was still in detailed routing when these
+figures were taken.
 
 The gate-level checks gave the results in the following table. The cell
 count was read from the synthesis report of the same run.

@@ -244,11 +244,15 @@ every build without failing it.
   alone and the folded filter sets ran at the seeds that `make regress
   REGRESS_SETS=reduced_s3 REGRESS_ONLY='hold_crd|reset_alone|fold_grant'` gives
   and passed 999 of 1,000 runs. The failure, `s3_reset_alone_mid` at seed
-  15007, reads line 200001 of socket 2 at version 0 where its order has
-  version 3, after the reset of bridge 0 alone. Its cause has not been
-  traced, and it stays in the suite as `seed_s3_reset_alone_mid_15007`,
-  listed as failing. The other 14 three-socket lines and both full sets
-  were not swept on this RTL.
+  15007, read a line older than its order after the reset of bridge 0
+  alone. The testbench home had ended the reset bridge's upgrade of a line
+  that the bridge held owned and recorded the bridge as invalid, so the
+  line was never resolved before the link came up. The home now keeps such
+  a requester recorded, as duty 1 of interface section 8 gives, and the
+  seed stays in the suite as `seed_s3_reset_alone_mid_15007`. On that
+  testbench the seven three-socket reset-alone lines were swept again and
+  passed RESULT_S3B runs. The other 14 three-socket lines and both full
+  sets were not swept on this RTL.
 - Logic area is 165,721 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. The moved resend,
   the lock claim and the response-arrived rules added about 3,900 cells,
