@@ -251,7 +251,7 @@ every build without failing it.
   a requester recorded, as duty 1 of interface section 8 gives, and the
   seed stays in the suite as `seed_s3_reset_alone_mid_15007`. On that
   testbench the seven three-socket reset-alone lines were swept again and
-  passed RESULT_S3B runs. The other 14 three-socket lines and both full
+  passed 700 of 700 runs. The other 14 three-socket lines and both full
   sets were not swept on this RTL.
 - Logic area is 165,721 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. The moved resend,
