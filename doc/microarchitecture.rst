@@ -297,8 +297,9 @@ this order.
   back-invalidation completes. A parked request takes the line lock when
   the line has no holder, so that later requests of the line wait behind
   it in arrival order and it replays as the holder of its line. The row of
-  a dirty victim answer wakes the parked entries before the victim is
-  finished, so a woken request can find its way still pending. It is then
+  a dirty victim answer, and the peer-lost row of a victim without its
+  answer, wake the parked entries before the victim is finished, so a
+  woken request can find its way still pending. It is then
   parked on the owner again, keeps its line lock and is keyed on its own
   state, and the owner is never taken as its holder. The commit that
   finishes the victim wakes it once more. A snoop of such a line is not
@@ -558,7 +559,9 @@ FAB_DAT     1        To the home after its WrGo, data from ``slot``
 FAB_DAT     2        To the forwarding target, data from ``slot``, DBID the
                      stored requester ID
 FAB_DAT     3        Data from ``vslot``. WrData goes to the home after its
-                     WrGo, SnpRspData to the home that snooped.
+                     WrGo, SnpRspData to the home that snooped. Poisoned
+                     and sent as zero beats when the tracker holds no
+                     victim slot.
 LNK_REQ     0        Tracker line, own slot for the response data
 LNK_REQ     1        As 0, marked not held
 LNK_SNP     0        Tracker line, own slot for snoop data
@@ -569,6 +572,11 @@ LNK_DAT     0        To the peer tracker and its slot, data from ``slot``,
 LNK_DAT     1        As 0, slot kept
 LNK_DAT     2        As 1, with state E sent as S and M as O
 ==========  =======  =========================================================
+
+An inbound request tracker in a victim state lacks its victim slot only
+when its peer-lost row gave the slot back because the victim's answer never
+arrived (protocol specification, section 7.2). The peer may then hold the
+victim modified, so variant 3 poisons the data and keeps the row's state.
 
 The back-invalidation for a victim is built by the hardware when
 ``SF_ALLOC`` takes a victim. It goes on the link snoop queue with the
@@ -722,8 +730,9 @@ by its state.
   H_DONE. A late answer or its peer-lost event frees it there.
 * Every other tracker that waits for the peer (H_WBL, H_DONE, A_RD_V,
   A_DV, A_WBD and the snoop-to-peer entries) logs its timeout and goes on
-  waiting. The answer frees it, or its peer-lost event, which moves A_RD_V
-  to A_RD to wait for the local home.
+  waiting. The answer frees it, or its peer-lost event. That event moves
+  A_RD_V to A_RD_VR and A_DV to A_DV_R, which write the victim back to the
+  local home with poisoned data.
 
 Until then such a tracker holds its slot and its line lock, so that late
 data never lands in a slot given to another transaction, and a request
@@ -734,8 +743,8 @@ left state 0 takes one peer-lost event. A header received before the loss
 clears the flag at its commit whatever its row, and no header is received
 after the loss, so no tracker is passed over. The peer-lost rows free every
 tracker that waits for the peer only. They move every other tracker to a
-state that waits for the local fabric alone (H_DONE, H_WB, A_RD or A_WBD)
-or leave it in its state, and the local answer then frees it.
+state that waits for the local fabric alone (H_DONE, H_WB, A_RD_VR, A_DV_R
+or A_WBD) or leave it in its state, and the local answer then frees it.
 
 A snoop that was parked on the tracker by rule R2 (section 3.4) while the
 dropped header waited is not woken by the drop. It stays parked until the
@@ -1166,10 +1175,10 @@ request's own line that was parked on the same way owner is woken with the
 request. When the victim is finished it finds the request as the holder
 of its line with the wake pending, but the line is out of the filter, so
 it is keyed past the request (section 3.4) and answered while the request
-waits for room. When a dirty victim answer woke them, the way is still
-pending, so the snoop takes the way's owner as its holder and is answered
-from the victim slot, and the request parks again on the owner with its
-line lock kept. A snoop that meets a waiter given the lock, whose
+waits for room. When a dirty victim answer or a peer-lost row woke them,
+the way is still pending, so the snoop takes the way's owner as its holder
+and is answered from the victim slot (poisoned when the slot was given
+back), and the request parks again on the owner with its line lock kept. A snoop that meets a waiter given the lock, whose
 handoff is pending on the request wake port, claims the lock when its row
 keeps its tracker (section 3.4). The claim clears the waiter's pending bit
 and drops its offer in the same edge, as a release does, so select can take

@@ -419,8 +419,19 @@ ErrRsp, after any local answer still outstanding, and drop link data.
 Agent-side reads and upgrades finish at the local home, and their link
 messages are discarded by the transmitter, which still completes their
 fast release. A peer writeback sends the home poisoned WrData. A forwarded
-snoop answers the home with poisoned data. A pending victim is finished as
-clean.
+snoop answers the home with poisoned data.
+
+A back-invalidation victim whose answer had not arrived at the loss may be
+held modified by the peer. Its tracker gives back the victim slot, wakes
+the entries parked on it and writes the victim back to the local home as
+after a dirty answer (A_RD_VR or A_DV_R), with poisoned WrData in state M.
+The way stays pending under the tracker until that WrData is sent, so a
+snoop of the victim meanwhile still finds it recorded. A snoop keyed on the
+owner is answered with poisoned data from the empty victim slot, and a new
+snoop gets the peer-lost completion of the victim's filter state
+(microarchitecture specification, section 4.4). The request's own line then
+takes the way as on any grant after the loss. A victim whose answer arrived
+before the loss keeps its data path.
 
 Poisoned data is sent as two zero beats and never read from the tracker's
 slot, since the peer's data may never have arrived there. Peer-lost rows
@@ -521,6 +532,8 @@ No.  Convention
      beats.
 22   A resend of an outbound tracker that its own row has moved to another
      state arrives as EV_H_RESEND in state 0 (R8).
+23   Fabric data from the victim slot of a tracker that holds none is
+     poisoned and sent as zero beats.
 ===  ======================================================================
 
 10. Model Checking
@@ -856,3 +869,7 @@ The decisions taken while the table and model were written are these.
   always answer.
 * Agent-side peer loss answers every forwarded snoop with poisoned data,
   including snoops of lines the peer held shared.
+* A victim lost with its answer at peer loss is written back poisoned
+  whatever state the filter showed, because the peer-lost event carries no
+  filter state. A victim that the peer held shared is therefore poisoned
+  in memory although memory held its newest value.

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
 # rw_tblcheck.py
-# Table image freshness and protocol model coverage check
+# Table image freshness, row rules and model coverage check
 # =============================================================================
 
 import argparse
@@ -29,6 +29,66 @@ def grant_rows(pkg, table):
             if msg["dst"] == oq["OQ_LNK_DAT"] and msg["op"] == op["OP_COMP_DATA"]:
                 if ent["sf_op"] != sfop[GRANT_SF[mst[msg["st"]]]]:
                     wrong.append(where)
+    return wrong
+
+
+def lost_victim_rows(pkg, table):
+    """Source lines of peer-lost rows that drop a victim whose answer never came.
+
+    A state waits for a back-invalidation answer when it keeps its tracker on
+    the answer (snoop-to-peer entries free theirs). Its peer-lost row must
+    leave the way pending, keep the tracker, leave that state, give back the
+    victim slot and raise the resend of a state that writes the victim back,
+    so that the victim's WrData is poisoned.
+    """
+    codes = pkg.enums["rw_ecode_e"]
+    oq = pkg.enums["rw_oq_e"]
+    op = pkg.enums["rw_op_e"]
+    sfop = pkg.enums["rw_sfop_e"]
+    slot_vfree = pkg.enums["rw_slotop_e"]["SLOT_VFREE"]
+    ecode_w = pkg.params["ECODE_W"]
+    image = table.sourced_image()
+    names = {num: name for name, num in table.states["agent"].items()}
+
+    def row(state, code):
+        return image[(state << ecode_w) | code]
+
+    answers = (codes["EV_A_L_SNPRSP"], codes["EV_A_L_SNPRSPDATA"])
+    waiting = set()
+    for state in table.states["agent"].values():
+        for code in answers:
+            ent = row(state, code)[1]
+            if ent is not None and not ent["t_free"]:
+                waiting.add(state)
+
+    def writes_victim_back(state):
+        ent = row(state, codes["EV_A_RESEND"])[1]
+        if ent is None:
+            return False
+        return any(msg["dst"] == oq["OQ_FAB_REQ"] and msg["op"] == op["OP_WRITE_BACK"]
+                   and msg["var_"] == 1 for msg in (ent["msg0"], ent["msg1"]))
+
+    wrong = []
+    for state in sorted(waiting):
+        where, ent = row(state, codes["EV_A_PEERLOST"])
+        name = "%s EV_A_PEERLOST" % names[state]
+        if ent is None:
+            wrong.append("%s has no row" % name)
+            continue
+        why = []
+        if ent["sf_op"] == sfop["SF_VICDONE"]:
+            why.append("finishes the victim as clean")
+        elif ent["sf_op"] != sfop["SF_NONE"]:
+            why.append("writes over the pending way")
+        if ent["t_free"]:
+            why.append("frees the way's owner")
+        if ent["nxt"] in waiting:
+            why.append("waits for the link")
+        elif not (ent["slot_op"] == slot_vfree and ent["resend"]
+                  and writes_victim_back(ent["nxt"])):
+            why.append("leaves the victim without a poisoned WriteBack")
+        if why:
+            wrong.append("%s (%s) %s" % (name, where, ", ".join(why)))
     return wrong
 
 
@@ -85,6 +145,13 @@ def main():
     if wrong:
         print("test-table: FAIL, %d rows grant CompData on the link without recording its "
               "state in the filter: %s" % (len(wrong), "; ".join(wrong)))
+        return 1
+
+    # A victim lost with the link stays recorded until the home has it poisoned
+    lost = lost_victim_rows(pkg, table)
+    if lost:
+        print("test-table: FAIL, %d peer-lost rows drop a victim whose answer never came: %s"
+              % (len(lost), "; ".join(lost)))
         return 1
     words = [int(line, 16) for line in committed.splitlines()[1:]]
     ecode_w = pkg.params["ECODE_W"]

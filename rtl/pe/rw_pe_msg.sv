@@ -151,6 +151,12 @@ module rw_pe_msg
                 o_msg[i].id  = i_home_id;
               end
               o_msg[i].lslot = i_vslot;
+              // A tracker gives back its victim slot at peer loss when the
+              // victim's answer never came, so its victim data is poisoned.
+              // The slot field then names no slot and is sent as blank beats.
+              if (i_vslot == NO_SLOT) begin
+                o_msg[i].poison = 1'b1;
+              end
             end
             default: begin
               o_msg[i].tgt  = i_req_node;
@@ -196,7 +202,8 @@ module rw_pe_msg
 
       o_rd_slot[i]  = o_msg[i].dat_vld && (o_msg[i].lslot == i_slot) &&
                     !((i_tmsg[i].dst == OQ_FAB_DAT) && (i_tmsg[i].var_ == 2'd3));
-      o_rd_vslot[i] = o_msg[i].dat_vld && (i_tmsg[i].dst == OQ_FAB_DAT) && (i_tmsg[i].var_ == 2'd3);
+      o_rd_vslot[i] = o_msg[i].dat_vld && (i_tmsg[i].dst == OQ_FAB_DAT) && (i_tmsg[i].var_ == 2'd3) &&
+                      (i_vslot != NO_SLOT);
       o_rd_frees[i] = o_msg[i].free_after;
     end
   end

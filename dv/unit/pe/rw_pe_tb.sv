@@ -2704,6 +2704,101 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: victim data after peer loss
+  // ---------------------------------------------------------------------------
+
+  // One victim-slot message of an inbound tracker, from its own event or from
+  // a snoop of its victim under t_hold
+  task automatic expect_vic_data(string what, int src, rw_evt_t e, rw_op_e op, rw_slot_t vs,
+                                 bit poison);
+    int msg0 = msgs.size();
+    int trc0 = trcs.size();
+    int m = NO_TRK;
+
+    push(src, e);
+    run(SETTLE);
+    if (trcs.size() != trc0 + 1 || trcs[trc0].rec.bad_row)
+      fail({what, ": transition"}, "one valid row",
+           trcs.size() == trc0 + 1 ? "row not valid" : $sformatf(
+           "%0d transitions", trcs.size() - trc0));
+    for (int i = msg0; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(OQ_FAB_DAT) && msgs[i].msg.op == op) m = i;
+    end
+    if (m == NO_TRK) begin
+      fail({what, ": message"}, $sformatf("op %0d on the fabric data queue", op), "none");
+      return;
+    end
+    if (msgs[m].msg.poison != poison || msgs[m].msg.lslot != vs || !msgs[m].msg.dat_vld)
+      fail({what, ": data"}, $sformatf("poison %0b from slot %0d", poison, vs), $sformatf(
+           "poison %0b from slot %0d, dat_vld %0b",
+           msgs[m].msg.poison,
+           msgs[m].msg.lslot,
+           msgs[m].msg.dat_vld
+           ));
+    if (poison && (trcs[trc0].rec.vslot_free || msgs[m].msg.free_after))
+      fail({what, ": victim slot"}, "no free", "a free of the slot given back at peer loss");
+  endtask
+
+  // A tracker that gave back its victim slot at peer loss sends its victim
+  // data poisoned as blank beats, and one that holds the slot sends it
+  // (microarchitecture specification, section 4.2)
+  task automatic test_vic_lost();
+    int        t = ITRK_BASE + 8;
+    int        v = ITRK_BASE + 9;
+    int        o = ITRK_BASE + 10;
+    rw_slot_t  vs = rw_slot_t'(44 % N_SLOT);
+    rw_slot_t  no_slot = '1;
+    rw_addr_t  y = line_at(2500, 3);
+    rw_tent_t  r;
+    rw_sfway_t w;
+
+    r         = row(4'd1);
+    r.msg0    = tmsg(OQ_FAB_DAT, OP_WR_DATA, MST_M, 3);
+    r.sf_op   = SF_VICDONE;
+    r.slot_op = SLOT_VFREE;
+    write_row(4'd7, EV_A_F_WRGO, r);
+
+    preset_trk(t, 4'd7, line_at(2501, 3), 1'b1);
+    t_ent[t].vslot = no_slot;
+    t_ent[t].vtag  = addr_tag(y);
+    drive_inputs();
+    expect_vic_data("WrData of a lost victim", SRC_FAB_RSP, trk_evt(EV_A_F_WRGO, t), OP_WR_DATA,
+                    no_slot, 1'b1);
+
+    preset_trk(v, 4'd7, line_at(2502, 3), 1'b1);
+    t_ent[v].vslot = vs;
+    t_ent[v].vtag  = addr_tag(y);
+    drive_inputs();
+    expect_vic_data("WrData of an answered victim", SRC_FAB_RSP, trk_evt(EV_A_F_WRGO, v),
+                    OP_WR_DATA, vs, 1'b0);
+
+    // A snoop of the victim takes the way's owner as holder and reads the
+    // owner's victim slot
+    r        = row(4'd3);
+    r.msg0   = tmsg(OQ_FAB_DAT, OP_SNP_RSP_DATA, MST_I, 3);
+    r.t_free = 1'b1;
+    r.t_hold = 1'b1;
+    write_row(4'd6, rw_ecode_e'(EV_A_F_SNPS + FST_E), r);
+    preset_trk(o, 4'd6, line_at(2503, 3), 1'b1);
+    t_ent[o].vslot = no_slot;
+    t_ent[o].vtag  = addr_tag(y);
+    sf_touch(addr_set(y));
+    w                      = none_way;
+    w.tag                  = addr_tag(y);
+    w.st                   = FST_E;
+    w.pin                  = 1'b1;
+    w.pend                 = 1'b1;
+    w.owner                = OWNER_W'(o - ITRK_BASE);
+    sf_set[addr_set(y)][2] = w;
+    drive_inputs();
+    expect_vic_data("snoop of a lost victim", SRC_FAB_SNP, new_evt(EV_A_F_SNPS, y), OP_SNP_RSP_DATA,
+                    no_slot, 1'b1);
+    if (t_state[o] != 4'd3)
+      fail("snoop of a lost victim: owner state", "3", $sformatf("%0d", t_state[o]));
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -2754,6 +2849,7 @@ module rw_pe_tb
       "err_misfit":      test_err_misfit();
       "err_plost":       test_err_plost();
       "sf_set_trk":      test_sf_set_trk();
+      "vic_lost":        test_vic_lost();
       default:           fail("test name", "a known test", test_name);
     endcase
 
