@@ -1085,15 +1085,25 @@ findings are listed in the following table.
        and duty 2 of interface section 8 no longer reaches c0 because the
        home stops recording the bridge as its holder.
      - Data corruption
-     - Open. At peer loss a pending victim must stay recorded as a line
-       that the peer may hold modified, so that every later snoop of it is
-       answered with poisoned data (protocol specification, section 7.2,
-       finishes it as clean). The request's own line needs a record as
-       well when its saved grant is M or O, because the discarded link
-       grant held the only dirty copy. One way cannot hold both, so the
-       change needs a second record or a poisoned WriteBack of the
-       request's line before the way is reused.
-     - None yet
+     - Fixed (protocol specification, section 7.2, microarchitecture
+       specification, section 4.2). The peer-lost rows of A_RD_V and A_DV
+       give back the victim slot and move to A_RD_VR and A_DV_R with a
+       resend and a wake, so the victim is written back to the local home
+       while its way stays pending. Victim-slot data of a tracker without a
+       victim slot is poisoned, so the WrData and a snoop keyed on the
+       owner carry poison, and a reset of the partner alone leaves c0
+       poisoned in memory. The request's line takes the way after the WrGo
+       as on any grant after the loss, so a saved M or O grant is recorded
+       and its later snoops are poisoned. ``make test-table`` fails a
+       peer-lost row of a state that waits for a BackInv answer when the
+       row finishes the victim, writes the way, frees the owner, keeps
+       waiting or raises no such WriteBack.
+     - pe.vic_lost and ``make test-table`` pass. err_peer_loss_victim no
+       longer reads a stale value, and socket 1's home takes poisoned
+       WrData for c0, but the case stays listed as failing for two
+       testbench points (``dv/tb/known_failures.txt``). The err_peer_loss,
+       err_reset_alone, reset_alone, sf_victim_grant and race_victim
+       cases, dr4_victim_snoop, rand_peer_loss_hot and s3_reset_alone pass.
    * - DR-66
      - The window answers every fabric snoop as an exclusive hit, whatever
        the line. With a home that snoops every node, as in

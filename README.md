@@ -341,14 +341,16 @@ every build without failing it.
   two-socket flows in which a socket leaves the system, plain peer loss
   without a reset, and reads that hit an agent's own copy are still not
   checked for order.
-- At peer loss a back-invalidation victim whose answer has not been taken
-  leaves the filter, because the peer-lost rows of A_RD_V and A_DV write
-  the request's line over the pending way. A later local snoop of the
-  victim then misses and is answered SnpRsp I without poison, so the home
-  can serve data older than the peer's lost copy (review finding DR-65,
-  `err_peer_loss_victim`, listed as failing). A fix needs a second record
-  of the way or a poisoned WriteBack of the request's line, and is not
-  built.
+- `err_peer_loss_victim` is listed as failing. At peer loss a
+  back-invalidation victim whose answer has not arrived is written back
+  to the local home with poisoned data, its way staying pending until then
+  (review finding DR-65, protocol specification, section 7.2), and the case
+  reads no stale value. It still fails on its own line, which lacks the
+  error status that peer loss logs, and on `expect_poison s1`, because the
+  testbench home marks data lost at a link loss without a reset unchecked
+  and never completes a socket 1 requester with poison. A lost victim that
+  the filter showed shared is poisoned in memory as well, since the
+  peer-lost event carries no filter state.
 - A timeout answer that arrives late with dirty data is written back to the
   peer's home as modified even when the late grant was clean, which rewrites
   memory with the same value.
