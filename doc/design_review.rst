@@ -1127,12 +1127,17 @@ findings are listed in the following table.
        A snoop that local traffic sends for such a line in the window
        does the same.
      - Data loss by poison
-     - Open. Only lines granted E, M or O, or forwarded to the bridge
-       dirty, need poison, because the home cannot tell whether an
-       exclusive copy was written. Duty 2 should snoop only those, and a
-       home should drop its shared records of the bridge without a snoop
-       before the bridge grants its first snoop credit after the reset.
-     - None yet
+     - Fixed in the specification. Interface section 8, duty 2, has the
+       home drop its shared records of the bridge without a snoop before
+       the bridge grants its first snoop credit after the reset, and
+       resolve by the poisoned snoop only the lines granted E, M or O or
+       forwarded to the bridge dirty, because the home cannot tell whether
+       an exclusive copy was written. A poisoned answer to a snoop sent
+       while the bridge was recorded shared leaves memory unchanged. The
+       testbench home follows the duty, and the reference model expects
+       the newest value, never poison, for every line whose shared record
+       was dropped.
+     - reset_alone_shared (pass)
    * - DR-68
      - Socket 1's a0 holds x0, homed in socket 0, modified, and bridge 0's
        filter shows it exclusive. Bridge 1 alone is reset, so bridge 0 is
@@ -1147,12 +1152,18 @@ findings are listed in the following table.
        Socket 1's homes granting lines resolved by duty 2 while socket 0's
        agents keep their copies is the same case in the other direction.
      - Data corruption (specification)
-     - Open. Section 8 should state that each socket's copies of lines
-       homed across the link are outside coherence from the loss until
-       duty 3 and must not be used, that for a planned reset alone
-       software drops them before the reset, and that the statement on
-       reads holds for reads issued after duty 3.
-     - None yet
+     - Fixed in the specification. Interface section 8, duty 3, states
+       that each socket's copies of lines homed across the link are
+       outside coherence from the loss until the duty and must not be read
+       or written, and that for a planned reset alone software drops them
+       before the reset. The statement on reads holds for reads issued
+       after duty 3. The testbench socket holds back every operation that
+       would read or write such a copy until the copy is dropped as the
+       link comes up, and the reference model leaves such copies out of
+       the single-writer check and reports a store to one as a model
+       error.
+     - reset_alone_shared, s3_reset_alone_mid, s3_reset_alone_poison_mid
+       (pass), 20 seeds of s3_reset_alone_mid (20 pass)
    * - DR-69
      - A reset of bridge 0 alone clears CTRL.EN and CTRL.TBL_VLD, and the
        engine takes no snoop until software sets both. Socket 0's home
@@ -1186,10 +1197,18 @@ findings are listed in the following table.
        data, and a home with beat 0 of SnpRspData cannot tell whether its
        snoop was answered.
      - Hang (specification)
-     - Open. Section 8 should say that the fabric discards a data message
-       whose beat 1 was not sent before the reset and ends its transaction
-       as one that the bridge had not answered.
-     - None yet
+     - Fixed in the specification. Interface section 8 has the fabric
+       discard a data message whose beat 1 was not sent before the reset
+       and end its transaction as one that the bridge had not answered:
+       the read of a CompData like an unanswered request, the WriteBack of
+       a WrData with memory unchanged and the line poisoned, and the snoop
+       of a SnpRspData with poisoned data. The testbench fabric discards
+       the half message and checks that its transaction is still open to
+       be ended. The reset is placed after beat 0 on the three-socket
+       build only, because the two-socket fabric model pauses while the
+       only bridge of its socket is in reset.
+     - s3_reset_alone_cut_comp_data, s3_reset_alone_cut_wr_data,
+       s3_reset_alone_cut_snp_rsp_data (pass)
    * - DR-71
      - Microarchitecture section 7.4 says that a snoop woken with a parked
        request finds the line out of the filter and is keyed past the

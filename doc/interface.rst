@@ -933,23 +933,42 @@ apply to each of the two bridges.
 
 1. A home ends every transaction of a request that the bridge sent before
    the end of its reset without waiting for the bridge. A read ends as if
-   its CompAck had arrived, so the bridge stays recorded as a holder. A
-   WriteBack whose WrData has not arrived ends with memory unchanged and
-   the line poisoned. A snoop that the bridge took and had not answered is
-   ended by the fabric with poisoned data.
-2. Before the link is brought up again, the home resolves every line that
-   it shows the bridge holding by a snoop to the bridge, which the bridge
-   answers with poisoned data. Memory of such a line is then poisoned
-   rather than stale.
+   its CompAck had arrived, so the bridge stays recorded as a holder in the
+   granted state. A WriteBack whose WrData has not arrived ends with memory
+   unchanged and the line poisoned. A snoop that the bridge took and had
+   not answered is ended by the fabric with poisoned data.
+2. A shared copy is clean, so memory holds the newest value of a line that
+   the bridge held only shared. The home drops every record of the bridge
+   holding a line shared, without a snoop, before the bridge grants its
+   first snoop credit after the reset, and a transaction that ends later
+   under duty 1 leaves no shared record of the bridge. Before the link is
+   brought up again, the home resolves every other line that it shows the
+   bridge holding by a snoop to the bridge, which the bridge answers with
+   poisoned data. These are the lines that the home granted the bridge in
+   E, M or O, or that an owner forwarded to the bridge dirty. The home
+   cannot tell whether an exclusive copy was written, so memory of such a
+   line is then poisoned rather than stale. A poisoned answer to a snoop
+   that the home sent while it recorded the bridge holding the line shared
+   leaves memory unchanged and not poisoned. This covers a snoop that the
+   bridge took before its reset and the fabric ended, and one that reached
+   the bridge after its reset.
 3. Before the link is brought up again, each of the two sockets drops its
    copies of the lines homed by the other, clean or dirty. A dirty copy of
    the reset socket's lines has already been marked by poison under duty 2.
+   From the loss of the link until this duty is met, these copies are
+   outside coherence, because the other socket's home grants the lines to
+   its own agents without them. They must not be read or written in that
+   time. For a planned reset of a bridge alone, software of both sockets
+   drops them before the reset, writing back the dirty ones while the link
+   is still up, and takes no new copies across the link after that.
 
 Software holds the link down until both sockets have met duties 2 and 3. A
 home keeps poison with a line until a dirty WrData or SnpRspData without
 poison writes it, and answers a read of a poisoned line with poisoned
-CompData. A read of a line that a reset alone affected therefore returns
-the newest value of the line or poisoned data, never an older value.
+CompData. A read issued after duty 3 of a line that a reset alone affected
+therefore returns the newest value of the line or poisoned data, never an
+older value. A line that the bridge held only shared is not poisoned by
+the reset, so a read of it returns the newest value.
 
 The bridge keeps none of its transactions through a reset, so the fabric
 settles them. A request or snoop that the bridge took and had not answered
@@ -960,6 +979,22 @@ bridge, for one in flight and for one that an agent or home sends after
 the reset ends, such as the CompAck of data that the bridge sent in its
 last cycles before the reset. Requests and snoops that wait for the bridge
 are delivered after the reset with its new credits (section 3.1).
+
+Fabric egress sends beat 1 of a data message at least one cycle after beat
+0 (Rockwood-CCB Microarchitecture Specification, section 8.1), so a reset
+can fall between the two beats. The fabric discards a data message whose
+beat 1 the bridge had not sent before the reset, and ends its transaction
+as one that the bridge had not answered, as given in the following table.
+
+==========  ==========================================================
+Message     Transaction ended by the fabric
+==========  ==========================================================
+CompData    The requester's read, as a request that the bridge took
+            and had not answered
+WrData      The WriteBack, with memory unchanged and the line poisoned
+            (duty 1)
+SnpRspData  The home's snoop, answered with poisoned data
+==========  ==========================================================
 
 The bridge cannot tell a late answer from a current one, which is why the
 fabric must discard them. A late CompAck or WrGo names a tracker that is

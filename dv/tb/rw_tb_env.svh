@@ -108,6 +108,14 @@ class rw_tb_env;
   // back-invalidation victim in its filter
   int victim_snoops[BRIDGES];
 
+  // Reset of one bridge alone placed after beat 0 of a data message
+  // (+cut_beat=comp_data, wr_data or snp_rsp_data): the opcode, the bridge
+  // armed by the test sequence and the cycle at which the reset was taken
+  bit     cut_vld;
+  rw_op_e cut_op;
+  int     cut_bridge;
+  longint cut_at;
+
   function new();
     ref_m                = new();
     test                 = "random";
@@ -144,7 +152,28 @@ class rw_tb_env;
     snoop_all            = 1'b0;
     allow_poison         = 1'b0;
     pass_owned_pct       = 0;
+    cut_bridge           = -1;
+    cut_at               = -1;
+    cut_vld              = cut_beat_arg(cut_op);
     build();
+  endfunction
+
+  static function bit cut_beat_arg(output rw_op_e op);
+    string name;
+    op = OP_COMP_DATA;
+    if (!$value$plusargs("cut_beat=%s", name)) begin
+      return 1'b0;
+    end
+    case (name)
+      "comp_data":    op = OP_COMP_DATA;
+      "wr_data":      op = OP_WR_DATA;
+      "snp_rsp_data": op = OP_SNP_RSP_DATA;
+      default: begin
+        $display("ERROR +cut_beat=%s names no data message", name);
+        $fatal(1);
+      end
+    endcase
+    return 1'b1;
   endfunction
 
   // Models are built again after a reset, keeping the error count
@@ -833,6 +862,46 @@ class rw_tb_env;
       foreach (sock[s].agents[a]) begin
         sock[s].agents[a].allow_poison = 1'b1;
       end
+    end
+  endfunction
+
+  // Asked with the outputs of bridge b just before the clock edge. Once the
+  // sequence has armed the bridge, beat 0 of the chosen message there
+  // starts its reset at this edge, so beat 1 can never follow.
+  function bit cut_now(int b, tb_bout_t out);
+    if (!cut_vld || cut_bridge != b || cut_at >= 0 || off[b] || !out.fab_tx_dat_vld ||
+        out.fab_tx_dat.beat || out.fab_tx_dat.op != cut_op) begin
+      return 1'b0;
+    end
+    cut_at = ref_m.now;
+    $display("[%0d] reset of bridge %0d taken with beat 0 of %s", ref_m.now, b, cut_op.name());
+    return 1'b1;
+  endfunction
+
+  // The reset fell between the beats only if the fabric kept a beat 0 to
+  // discard at its end
+  function void check_cut();
+    int count;
+    if (!cut_vld) begin
+      return;
+    end
+    count = 0;
+    if (cut_bridge >= 0) begin
+      rw_tb_socket fabric;
+      fabric = sock[bridge_sock(cut_bridge)];
+      count  = fabric.half_sent[fabric.port_of(bridge_node(cut_bridge))];
+    end
+    if (cut_at < 0) begin
+      ref_m.error(
+          $sformatf(
+          "no beat 0 of %s left bridge %0d to place its reset after", cut_op.name(), cut_bridge));
+    end else if (count != 1) begin
+      ref_m.error($sformatf(
+                  "%0d half-sent messages discarded after the reset of bridge %0d, expected one %s",
+                  count,
+                  cut_bridge,
+                  cut_op.name()
+                  ));
     end
   endfunction
 

@@ -46,6 +46,11 @@ class rw_tb_home;
   bit mem_poison[rw_addr_t];
   int resolving[int];
 
+  // State in which each bridge node was recorded when a snoop was sent to
+  // it, by snoop ID. A shared copy is clean, so a poisoned answer to a
+  // snoop of a shared holder leaves memory as it is.
+  rw_cst_e snooped[rw_fid_t][int];
+
   rw_cst_e dir[rw_addr_t][int];
   tb_msg_t queue[rw_addr_t][$];
   txn_t active[rw_addr_t];
@@ -284,7 +289,7 @@ class rw_tb_home;
       // Resolution of a line that the home shows a reset bridge holding
       OP_SNP_UNIQUE: begin
         t.orphan = 1'b1;
-        if (cst_valid(dir_state(addr, int'(t.req)))) begin
+        if (cst_owner(dir_state(addr, int'(t.req)))) begin
           snoop(addr, t, int'(t.req), OP_SNP_UNIQUE);
           t.pending = 1;
         end
@@ -334,7 +339,8 @@ class rw_tb_home;
       msg.req_id   = t.req_id;
     end
     if (sock.port_of(rw_node_t'(node)) >= 0) begin
-      snoops_open[node] = snoops_open.exists(node) ? snoops_open[node] + 1 : 1;
+      snoops_open[node]    = snoops_open.exists(node) ? snoops_open[node] + 1 : 1;
+      snooped[t.tid][node] = dir_state(addr, node);
     end
     sock.send(msg);
   endfunction
@@ -364,10 +370,11 @@ class rw_tb_home;
     txn_t t;
     bit   others;
     t      = active[addr];
-    // A requester that already held the line stays recorded under the
-    // reset-alone duties, so that the line is resolved before the link is up
+    // A requester that already held the line exclusive or owned stays
+    // recorded under the reset-alone duties, so that the line is resolved
+    // before the link is up. Its shared records were dropped at its reset.
     if (t.orphan && !(keep_poison && t.fwded)) begin
-      if (!(keep_poison && cst_valid(dir_state(addr, int'(t.req))))) begin
+      if (!(keep_poison && cst_owner(dir_state(addr, int'(t.req))))) begin
         dir[addr][int'(t.req)] = CST_I;
       end
       finish(addr);
@@ -399,6 +406,9 @@ class rw_tb_home;
         dir[addr][int'(t.req)] = CST_M;
       end
     endcase
+    if (t.orphan && dir[addr][int'(t.req)] == CST_S) begin
+      dir[addr][int'(t.req)] = CST_I;
+    end
     t.wait_ack   = 1'b1;
     active[addr] = t;
     if (t.ack_seen || t.orphan) begin
@@ -457,7 +467,7 @@ class rw_tb_home;
       end else if (keep_poison && t.wait_ack) begin
         finish(lines[index]);
       end else if (t.pending == 0) begin
-        if (!(keep_poison && cst_valid(dir_state(lines[index], int'(bridge_id))))) begin
+        if (!(keep_poison && cst_owner(dir_state(lines[index], int'(bridge_id))))) begin
           dir[lines[index]][int'(bridge_id)] = CST_I;
         end
         finish(lines[index]);
@@ -500,21 +510,46 @@ class rw_tb_home;
     response(rsp);
   endfunction
 
+  // Shared records of a reset bridge are dropped without a snoop before it
+  // grants its first snoop credit. A line with a transaction of the bridge
+  // still open may yet be recorded exclusive or owned, so it is not taken
+  // as clean.
+  function int drop_shared(rw_node_t bridge_id);
+    int node;
+    int count;
+    node  = int'(bridge_id);
+    count = 0;
+    foreach (dir[addr]) begin
+      if (dir_state(addr, node) == CST_S) begin
+        dir[addr][node] = CST_I;
+        count++;
+        if (!mem_poison.exists(
+                addr
+            ) && !(active.exists(
+                addr
+            ) && active[addr].req == bridge_id && active[addr].op != OP_NOP)) begin
+          ref_m.keep_clean(addr);
+        end
+      end
+    end
+    return count;
+  endfunction
+
   // Before the link of a reset bridge comes up again, every line that the
-  // home shows it holding is resolved by a snoop, queued behind the line's
-  // open transactions. A transaction of the bridge still open may record
-  // it as holder when it ends, so its line is resolved too.
+  // home shows it holding exclusive or owned is resolved by a snoop, queued
+  // behind the line's open transactions. A transaction of the bridge still
+  // open may record it so when it ends, so its line is resolved too.
   function int resolve(rw_node_t bridge_id);
     rw_addr_t lines[$];
     int       node;
     node = int'(bridge_id);
     foreach (dir[addr]) begin
-      if (cst_valid(dir_state(addr, node))) begin
+      if (cst_owner(dir_state(addr, node))) begin
         lines.push_back(addr);
       end
     end
     foreach (active[addr]) begin
-      if (active[addr].op != OP_NOP && active[addr].req == bridge_id && !cst_valid(
+      if (active[addr].op != OP_NOP && active[addr].req == bridge_id && !cst_owner(
               dir_state(addr, node)
           )) begin
         lines.push_back(addr);
@@ -535,6 +570,15 @@ class rw_tb_home;
       end
     end
     return lines.size();
+  endfunction
+
+  // A WrData that the bridge cut at its reset names a WriteBack of its own
+  // that waits for the data
+  function bit waits_data(rw_fid_t id, rw_node_t bridge_id);
+    if (!tid_line.exists(id) || !active.exists(tid_line[id])) begin
+      return 1'b0;
+    end
+    return active[tid_line[id]].wait_data && active[tid_line[id]].req == bridge_id;
   endfunction
 
   function bit resolved(rw_node_t bridge_id);
@@ -572,6 +616,7 @@ class rw_tb_home;
   function void response(tb_msg_t msg);
     rw_addr_t addr;
     txn_t     t;
+    bit       shared;
     if (!tid_line.exists(msg.id)) begin
       ref_m.error(
           $sformatf(
@@ -581,6 +626,16 @@ class rw_tb_home;
     addr = tid_line[msg.id];
     t    = active[addr];
     decode_data(msg, addr);
+    if (msg.op == OP_SNP_RSP || msg.op == OP_SNP_RSP_DATA) begin
+      shared = keep_poison && snooped.exists(msg.id) && snooped[msg.id].exists(int'(msg.src)) &&
+          snooped[msg.id][int'(msg.src)] == CST_S;
+      if (snooped.exists(msg.id) && (msg.op == OP_SNP_RSP_DATA || !msg.dirty)) begin
+        snooped[msg.id].delete(int'(msg.src));
+        if (snooped[msg.id].num() == 0) begin
+          snooped.delete(msg.id);
+        end
+      end
+    end
 
     // A dirty SnpRsp is completed by the SnpRspData behind it
     if ((msg.op == OP_SNP_RSP_DATA || (msg.op == OP_SNP_RSP && !msg.dirty)) && snoops_open.exists(
@@ -596,7 +651,16 @@ class rw_tb_home;
                       ));
           return;
         end
-        if (msg.poison) begin
+        if (msg.poison && shared) begin
+          ref_m.note($sformatf(
+                     "s%0d home: poisoned %s from node %0d line %h, recorded shared, taken as clean",
+                     sid,
+                     msg.op.name(),
+                     msg.src,
+                     addr
+                     ));
+          msg.cst = CST_I;
+        end else if (msg.poison) begin
           poisoned(msg, addr, "snoop answer");
         end else if (msg.op == OP_SNP_RSP_DATA) begin
           if (!msg.ver_ok) begin

@@ -40,6 +40,15 @@ class rw_tb_ref;
   bit order_kept;
   bit link_lost[int];
 
+  // Lines that the reset bridge's home recorded it holding shared only,
+  // dropped without a snoop. Memory is current, so a read of such a line
+  // must give its newest value and never poison.
+  bit clean_kept[rw_addr_t];
+
+  // Set while the fabric hands a message to an agent, so that a store made
+  // as a grant completes is told from one that hits a copy the agent held
+  bit granting;
+
   // Request completion times at the agents, from request to completion
   longint req_done;
   longint req_worst;
@@ -70,6 +79,7 @@ class rw_tb_ref;
     req_worst = 0;
     req_worst_addr = '0;
     order_kept     = 1'b0;
+    granting       = 1'b0;
   endfunction
 
   function void error(string msg);
@@ -126,9 +136,10 @@ class rw_tb_ref;
     return CST_I;
   endfunction
 
-  // A copy held across a link that is down after a reset alone is dropped
-  // before the link comes up. An S or O copy there can no longer be written,
-  // so only an E or M copy still counts as a writer.
+  // A copy held across a link that is down after a reset alone is outside
+  // coherence until it is dropped as the link comes up (interface
+  // specification, section 8, duty 3). No agent may use it in between, so
+  // it counts neither as a reader nor as a writer.
   function bit held_across(rw_addr_t addr, int gidx);
     return link_lost.exists(home_of(addr) * SOCKETS + gidx / N_AGENT);
   endfunction
@@ -157,14 +168,17 @@ class rw_tb_ref;
     foreach (holder[addr][gidx]) begin
       rw_cst_e cst;
       cst = holder[addr][gidx];
-      if (cst_valid(cst) && !((cst == CST_S || cst == CST_O) && held_across(addr, gidx))) begin
+      if (held_across(addr, gidx)) begin
+        continue;
+      end
+      if (cst_valid(cst)) begin
         valid_copies++;
         list = {list, $sformatf(" %0d:%s", gidx, cst_name(cst))};
       end
       if ((cst == CST_E) || (cst == CST_M)) begin
         unique_copies++;
       end
-      if (cst == CST_M || (cst == CST_O && !held_across(addr, gidx))) begin
+      if (cst_dirty(cst)) begin
         owned_copies++;
       end
     end
@@ -175,8 +189,18 @@ class rw_tb_ref;
     end
   endfunction
 
-  // A store is a new write at the end of the line's order
+  // A store is a new write at the end of the line's order. A grant that
+  // the bridge sent before the loss may still complete a store, but a
+  // store that hits a copy held across a lost link is a fault of the
+  // agent model.
   function int unsigned store(int gidx, rw_addr_t addr);
+    if (held_across(addr, gidx) && !granting) begin
+      error($sformatf(
+            "model error: agent %0d stores to its copy of line %h across a link that is down",
+            gidx,
+            addr
+            ));
+    end
     stores_done++;
     latest[addr] = version(addr) + 1;
     holder[addr][gidx] = CST_M;
@@ -193,6 +217,31 @@ class rw_tb_ref;
       note($sformatf("line %h no longer checked for order: %s", addr, why));
     end
     unchecked[addr] = 1'b1;
+  endfunction
+
+  // A shared record dropped at the reset of a bridge alone
+  function void keep_clean(rw_addr_t addr);
+    if (watch_vld && addr == watch) begin
+      note($sformatf("line %h was held shared only across the reset, expected clean", addr));
+    end
+    clean_kept[addr] = 1'b1;
+  endfunction
+
+  // Poisoned data given to agent gidx. Across a link that is down the
+  // bridge completes reads with poison, so only reads on the home's side
+  // or over a working link are checked.
+  function void poisoned_read(int gidx, rw_addr_t addr, string what);
+    if (clean_kept.exists(addr) && !held_across(addr, gidx)) begin
+      error($sformatf(
+            "%s: agent %0d line %h: poisoned, expected version %0d, as the peer held the line shared only at the reset",
+            what,
+            gidx,
+            addr,
+            version(
+                addr
+            )
+            ));
+    end
   endfunction
 
   // A socket cut off by the reset of its bridge leaves the system: its

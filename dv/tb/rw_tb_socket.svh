@@ -82,6 +82,14 @@ class rw_tb_socket;
   bit parked[N_PORT];
   int dropped[N_PORT];
 
+  // Data messages of which the bridge sent beat 0 only before its reset
+  int half_sent[N_PORT];
+
+  // Operations of each agent that would use its copy of a line homed across
+  // a link that is down after a reset alone. They wait, in order, until the
+  // copy is dropped as the link comes up.
+  tb_op_t held_ops[N_AGENT][$];
+
   // Measurement stamps
   longint req_drive_at[rw_addr_t];
   longint fab_out_at[rw_addr_t];
@@ -126,6 +134,7 @@ class rw_tb_socket;
       in_reset[port]      = 1'b0;
       parked[port]        = 1'b0;
       dropped[port]       = 0;
+      half_sent[port]     = 0;
       for (int ch = 0; ch < N_CH; ch++) begin
         bridge_crd[port][ch]        = 0;
         bridge_crd_total[port][ch]  = 0;
@@ -162,6 +171,9 @@ class rw_tb_socket;
     foreach (agents[agent]) begin
       quiet &= agents[agent].idle();
     end
+    for (int agent = 0; agent < N_AGENT; agent++) begin
+      quiet &= held_ops[agent].size() == 0;
+    end
     for (int port = 0; port < ports; port++) begin
       quiet &= !beat0_vld[port];
       for (int ch = 0; ch < N_CH; ch++) begin
@@ -195,16 +207,23 @@ class rw_tb_socket;
   // flight or still held by an agent, and so are its broadcasts being
   // combined. Requests and snoops queued for the bridge wait for its new
   // credits. With wait_link set, requests wait on until link_up, because
-  // the bridge cannot serve them before its link is up.
+  // the bridge cannot serve them before its link is up. A data message of
+  // which only beat 0 left the bridge is discarded, and its transaction is
+  // ended below as one that the bridge never answered. The home then drops
+  // its shared records of the bridge, before the bridge's first credits.
   function void restart_port(int port, bit wait_link);
     rw_node_t bridge_id;
     int       lost_req;
     int       lost_snp;
     int       closed;
     int       late;
+    int       shared;
     bridge_id     = node[port];
     late          = flush_from(bridge_id);
     dropped[port] += drop_answers(bridge_id);
+    if (beat0_vld[port]) begin
+      cut_message(port, beat0_msg[port]);
+    end
 
     lost_req  = 0;
     foreach (taken_req[port][key]) begin
@@ -229,6 +248,7 @@ class rw_tb_socket;
       lost_snp++;
     end
     taken_snp[port].delete();
+    shared = home.keep_poison ? home.drop_shared(bridge_id) : 0;
 
     foreach (comb[tag]) begin
       if (comb[tag].port == port) begin
@@ -256,6 +276,34 @@ class rw_tb_socket;
              ref_m.now, sid, bridge[port], lost_req, lost_snp);
     $display("[%0d] s%0d fabric: %0d home transactions ended, %0d messages delivered early",
              ref_m.now, sid, closed, late);
+    $display("[%0d] s%0d home: %0d shared records of bridge %0d dropped without a snoop",
+             ref_m.now, sid, shared, bridge[port]);
+  endfunction
+
+  // The transaction of a cut message must still be open for the fabric to
+  // end: the agent's request for CompData, the snoop for SnpRspData and the
+  // WriteBack at the home for WrData
+  function void cut_message(int port, tb_msg_t msg);
+    bit open;
+    case (msg.op)
+      OP_COMP_DATA:    open = taken_req[port].exists({msg.tgt, msg.id});
+      OP_SNP_RSP_DATA: open = taken_snp[port].exists(msg.id);
+      OP_WR_DATA:      open = home.waits_data(msg.id, node[port]);
+      default:         open = 1'b0;
+    endcase
+    half_sent[port]++;
+    $display(
+        "[%0d] s%0d fabric: %s id %h to node %0d cut after beat 0 by the reset of bridge %0d, discarded",
+        ref_m.now, sid, msg.op.name(), msg.id, msg.tgt, bridge[port]);
+    if (!open) begin
+      ref_m.error($sformatf(
+                  "s%0d fabric: %s id %h cut by the reset of bridge %0d has no open transaction to end",
+                  sid,
+                  msg.op.name(),
+                  msg.id,
+                  bridge[port]
+                  ));
+    end
   endfunction
 
   // The link is up again after the resets of both its bridges. Their
@@ -307,6 +355,7 @@ class rw_tb_socket;
     end
     parked[port] = 1'b0;
     ref_m.cut_link(sid, peer[port], 1'b0);
+    release_ops(peer[port]);
     $display("[%0d] s%0d fabric: link of bridge %0d up, %0d copies dropped, %0d answers dropped",
              ref_m.now, sid, bridge[port], count, dropped[port]);
   endfunction
@@ -428,9 +477,92 @@ class rw_tb_socket;
     end else if (msg.tgt == COMBINER_NODE) begin
       combine(msg);
     end else if (int'(msg.tgt) < N_AGENT) begin
+      check_clean(msg);
+      ref_m.granting = 1'b1;
       agents[int'(msg.tgt)].receive(msg);
+      ref_m.granting = 1'b0;
     end else begin
       ref_m.error($sformatf("s%0d fabric: %s to unknown node %0d", sid, msg.op.name(), msg.tgt));
+    end
+  endfunction
+
+  // Poisoned data for a read of a line that the peer held shared only at
+  // a reset alone. Bridge data carries no line, so it is found by the ID.
+  function void check_clean(tb_msg_t msg);
+    rw_tb_agent reader;
+    rw_addr_t   addr;
+    if (msg.op != OP_COMP_DATA || !msg.poison) begin
+      return;
+    end
+    reader = agents[int'(msg.tgt)];
+    if (msg.src == HOME_NODE) begin
+      addr = msg.addr;
+    end else if (reader.id_line.exists(msg.id)) begin
+      addr = reader.id_line[msg.id];
+    end else begin
+      return;
+    end
+    ref_m.poisoned_read(reader.gidx, addr, $sformatf("s%0d a%0d CompData", sid, reader.aid));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Copies across a lost link
+  // ---------------------------------------------------------------------------
+
+  // Runs before the agents issue. An operation that would read or write a
+  // copy held across a lost link waits, and so does every later one of the
+  // same agent and line. Operations that give up the copy still run.
+  function void hold_uses();
+    foreach (agents[agent]) begin
+      rw_tb_agent owner;
+      tb_op_t     keep      [$];
+      bit         line_held [rw_addr_t];
+      owner = agents[agent];
+      foreach (held_ops[agent][index]) begin
+        line_held[held_ops[agent][index].addr] = 1'b1;
+      end
+      foreach (owner.ops[index]) begin
+        tb_op_t  entry;
+        rw_cst_e cst;
+        bit      use_copy;
+        entry    = owner.ops[index];
+        cst      = owner.state(entry.addr);
+        use_copy = ref_m.held_across(entry.addr, owner.gidx) && cst_valid(cst) &&
+            (entry.op == AOP_RDS || entry.op == AOP_RDU || entry.op == AOP_CLU ||
+             entry.op == AOP_STORE);
+        if (use_copy || line_held.exists(entry.addr)) begin
+          line_held[entry.addr] = 1'b1;
+          held_ops[agent].push_back(entry);
+        end else begin
+          keep.push_back(entry);
+        end
+      end
+      owner.ops = keep;
+    end
+  endfunction
+
+  // Once the copies are dropped the held operations go ahead of the
+  // agent's newer ones, as misses over the working link
+  function void release_ops(int home_sock);
+    int count;
+    count = 0;
+    foreach (agents[agent]) begin
+      tb_op_t keep[$];
+      tb_op_t back[$];
+      foreach (held_ops[agent][index]) begin
+        if (home_of(held_ops[agent][index].addr) == home_sock) begin
+          back.push_back(held_ops[agent][index]);
+        end else begin
+          keep.push_back(held_ops[agent][index]);
+        end
+      end
+      held_ops[agent]   = keep;
+      agents[agent].ops = {back, agents[agent].ops};
+      count += back.size();
+    end
+    if (count > 0) begin
+      $display("[%0d] s%0d fabric: %0d operations on copies across the link go ahead", ref_m.now,
+               sid, count);
     end
   endfunction
 
@@ -871,6 +1003,7 @@ class rw_tb_socket;
     end
 
     home.step();
+    hold_uses();
     foreach (agents[agent]) begin
       agents[agent].step();
     end

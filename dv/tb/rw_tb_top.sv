@@ -328,6 +328,12 @@ module rw_tb_top;
       apply_inputs();
       #(CLK_PERIOD / 2 - 1);
       sample_outputs();
+      for (int b = 0; b < BRIDGES; b++) begin
+        if (env_on && !rst_want[b] && env.cut_now(b, snap[b])) begin
+          rst_want[b] = 1'b1;
+          rst_n[b]    = 1'b0;
+        end
+      end
     end
   end
 
@@ -2063,6 +2069,10 @@ module rw_tb_top;
     )) begin
       @(posedge clk);
     end
+    env.cut_bridge = k;
+    for (int waited = 0; env.cut_vld && !rst_want[k] && waited < 4000; waited++) begin
+      @(posedge clk);
+    end
 
     // Reset of bridge k, seen by its partner as peer loss
     $display("[%0d] reset of bridge %0d alone for %0d cycles", cyc, k, reset_len);
@@ -2172,6 +2182,7 @@ module rw_tb_top;
     wait_finished("traffic after both resets");
     probe_check(p);
     first_event_check(k);
+    env.check_cut();
     env.check_case_deadline();
     env.cs.check_trace(env.trc, env.trace_on);
     env_on = 1'b0;
