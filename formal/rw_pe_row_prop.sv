@@ -21,6 +21,7 @@ module rw_pe_row_prop
   input logic                     i_en,
   input logic                     i_peer_lost,
   input logic                     i_lnk_up,
+  input logic                     i_peer_absent,
   input logic                     i_fab_req_vld,
   input rw_evt_t                  i_fab_req_evt,
   input logic                     i_fab_snp_vld,
@@ -496,6 +497,7 @@ module rw_pe_row_prop
       // The link is up from the end of reset, so no new snoop is taken
       // while the peer is absent
       assume (i_lnk_up);
+      assume (!i_peer_absent);
     end
   end
 

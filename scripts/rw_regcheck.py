@@ -148,6 +148,38 @@ def expected_header(csr_env, csr_order, tent):
     return expect
 
 
+# -----------------------------------------------------------------------------
+# Register fields
+# -----------------------------------------------------------------------------
+
+
+def field_errors(csr_env, csr_order):
+    # Fields are matched to the longest register name that prefixes them, so
+    # TBL_DATA_LO_DATA belongs to TBL_DATA_LO and ERR_STAT_TBL to ERR_STAT
+    registers = sorted((name[4:] for name in csr_order if name.startswith("REG_")), key=len, reverse=True)
+    used = {}
+    errors = []
+    for name in csr_order:
+        if not name.endswith("_LSB"):
+            continue
+        field = name[:-4]
+        register = next((reg for reg in registers if field.startswith(reg + "_")), None)
+        if register is None:
+            errors.append("%s names no register" % field)
+            continue
+        lsb = csr_env[name]
+        width = csr_env.get(field + "_W", 0)
+        if width < 1 or lsb + width > 32:
+            errors.append("%s (bits %d, width %d) does not fit a 32-bit register" % (field, lsb, width))
+            continue
+        mask = ((1 << width) - 1) << lsb
+        for other, other_mask in used.get(register, []):
+            if mask & other_mask:
+                errors.append("%s overlaps %s" % (field, other))
+        used.setdefault(register, []).append((field, mask))
+    return errors
+
+
 def main():
     try:
         env = {}
@@ -170,7 +202,7 @@ def main():
         return 1
 
     expect = expected_header(csr_env, csr_order, tent)
-    errors = []
+    errors = field_errors(csr_env, csr_order)
     for name, value in sorted(expect.items()):
         if name not in defines:
             errors.append("%s missing from the header" % name)

@@ -46,6 +46,8 @@
 #define RW_CCB_CTRL_EN_MASK                  0x00000001u
 #define RW_CCB_CTRL_TBL_VLD_SHIFT            1u
 #define RW_CCB_CTRL_TBL_VLD_MASK             0x00000002u
+#define RW_CCB_CTRL_PEER_ABSENT_SHIFT        2u
+#define RW_CCB_CTRL_PEER_ABSENT_MASK         0x00000004u
 #define RW_CCB_CTRL_NODE_ID_SHIFT            8u
 #define RW_CCB_CTRL_NODE_ID_MASK             0x00003F00u
 

@@ -37,7 +37,7 @@ PE_TESTS     := table_window:1 stream:1 stall_trk:1 stall_set:1 stall_line:1 \
                 err_misfit:1 err_plost:1 sf_set_trk:1 wake_pend:1 \
                 absent_snoop:1
 
-CSR_TESTS    := access:1 window:1 window:2 reset_access:1 refuse:1 refuse:2 refuse:3
+CSR_TESTS    := access:1 window:1 window:2 reset_access:1 refuse:1 refuse:2 refuse:3 peer_absent:1
 
 LNK_TESTS    := basic:1 full:1 reset:1 reset:2 lost:1 random:1 random:2 random:3
 

@@ -26,6 +26,7 @@ module rw_csr
     // Configuration
     output rw_node_t        o_node_id,
     output logic            o_en,
+    output logic            o_peer_absent,
     output logic     [ 1:0] o_qsc_step,
     output logic     [15:0] o_to_epoch,
     output logic     [ 3:0] o_to_limit,
@@ -98,6 +99,8 @@ module rw_csr
   logic                                ctrl_en_nxt;
   logic                                ctrl_tbl_vld_r;
   logic                                ctrl_tbl_vld_nxt;
+  logic                                peer_absent_r;
+  logic                                peer_absent_nxt;
   rw_node_t                            node_id_r;
   rw_node_t                            node_id_nxt;
   logic        [       QSC_STEP_W-1:0] qsc_step_r;
@@ -123,6 +126,7 @@ module rw_csr
 
   // Peer loss
   logic                                lnk_seen_r;
+  logic                                lnk_seen_nxt;
   logic                                peer_lost_r;
   logic                                peer_lost_set;
 
@@ -266,6 +270,7 @@ module rw_csr
       SEL_CTRL: begin
         read_data[CTRL_EN_LSB]                      = ctrl_en_r;
         read_data[CTRL_TBL_VLD_LSB]                 = ctrl_tbl_vld_r;
+        read_data[CTRL_PEER_ABSENT_LSB]             = peer_absent_r;
         read_data[CTRL_NODE_ID_LSB+:CTRL_NODE_ID_W] = node_id_r;
       end
 
@@ -358,6 +363,7 @@ module rw_csr
   always_comb begin
     ctrl_en_nxt      = ctrl_en_r;
     ctrl_tbl_vld_nxt = ctrl_tbl_vld_r;
+    peer_absent_nxt  = peer_absent_r;
     node_id_nxt      = node_id_r;
     qsc_step_nxt     = qsc_step_r;
     to_epoch_nxt     = to_epoch_r;
@@ -371,6 +377,7 @@ module rw_csr
         SEL_CTRL: begin
           ctrl_en_nxt      = i_pwdata[CTRL_EN_LSB];
           ctrl_tbl_vld_nxt = i_pwdata[CTRL_TBL_VLD_LSB];
+          peer_absent_nxt  = i_pwdata[CTRL_PEER_ABSENT_LSB];
           node_id_nxt      = i_pwdata[CTRL_NODE_ID_LSB+:CTRL_NODE_ID_W];
         end
 
@@ -399,12 +406,19 @@ module rw_csr
         end
       endcase
     end
+
+    // The link clears the window at its first edge, and a write of one
+    // after that edge is dropped
+    if (lnk_seen_nxt) begin
+      peer_absent_nxt = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctrl_en_r      <= CTRL_RST[CTRL_EN_LSB];
       ctrl_tbl_vld_r <= CTRL_RST[CTRL_TBL_VLD_LSB];
+      peer_absent_r  <= CTRL_RST[CTRL_PEER_ABSENT_LSB];
       node_id_r      <= CTRL_RST[CTRL_NODE_ID_LSB+:CTRL_NODE_ID_W];
       qsc_step_r     <= QSC_RST[QSC_STEP_LSB+:QSC_STEP_W];
       settle_r       <= '0;
@@ -415,6 +429,7 @@ module rw_csr
     end else begin
       ctrl_en_r      <= ctrl_en_nxt;
       ctrl_tbl_vld_r <= ctrl_tbl_vld_nxt;
+      peer_absent_r  <= peer_absent_nxt;
       node_id_r      <= node_id_nxt;
       qsc_step_r     <= qsc_step_nxt;
       settle_r       <= settle_nxt;
@@ -427,12 +442,13 @@ module rw_csr
 
   // A refused row stops the engine until software clears TBL_STAT, because
   // the table then holds a load that was not completed as written
-  assign o_en        = ctrl_en_r && ctrl_tbl_vld_r && !refused_r;
-  assign o_node_id   = node_id_r;
-  assign o_qsc_step  = qsc_step_r;
-  assign o_to_epoch  = to_epoch_r;
-  assign o_to_limit  = to_limit_r;
-  assign o_esc_limit = esc_limit_r;
+  assign o_en          = ctrl_en_r && ctrl_tbl_vld_r && !refused_r;
+  assign o_peer_absent = peer_absent_r;
+  assign o_node_id     = node_id_r;
+  assign o_qsc_step    = qsc_step_r;
+  assign o_to_epoch    = to_epoch_r;
+  assign o_to_limit    = to_limit_r;
+  assign o_esc_limit   = esc_limit_r;
 
   // ---------------------------------------------------------------------------
   // Status and quiesce
@@ -465,6 +481,9 @@ module rw_csr
   // Peer loss
   // ---------------------------------------------------------------------------
 
+  // Link seen from the edge at which i_lnk_up is first high. Peer loss
+  // still waits for lnk_up_r to fall, so its timing is that of the status bit.
+  assign lnk_seen_nxt  = lnk_seen_r || i_lnk_up;
   assign peer_lost_set = lnk_seen_r && !lnk_up_r && !peer_lost_r;
 
   always_ff @(posedge i_clk) begin
@@ -472,7 +491,7 @@ module rw_csr
       lnk_seen_r  <= 1'b0;
       peer_lost_r <= 1'b0;
     end else begin
-      lnk_seen_r  <= lnk_seen_r || lnk_up_r;
+      lnk_seen_r  <= lnk_seen_nxt;
       peer_lost_r <= peer_lost_r || peer_lost_set;
     end
   end
@@ -718,6 +737,13 @@ module rw_csr
 
   a_tbl_read_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_re |=> apb_r == APB_TBL);
+
+  // Peer absent window
+  a_peer_absent_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lnk_up |=> !o_peer_absent);
+
+  a_peer_absent_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lnk_seen_r |-> !o_peer_absent);
 
   // Peer loss and error log
   a_peer_lost_sticky :

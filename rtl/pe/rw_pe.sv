@@ -18,6 +18,7 @@ module rw_pe
   input  logic     [1:0] i_qsc_step,
   input  logic           i_peer_lost,
   input  logic           i_lnk_up,
+  input  logic           i_peer_absent,
   input  logic           i_esc_home,
   input  logic           i_esc_agent,
   output logic           o_busy,
@@ -370,25 +371,6 @@ module rw_pe
   assign o_itrk_pl_pop  = src_pop[SRC_ITRK_PL];
 
   // ---------------------------------------------------------------------------
-  // Peer absent since reset
-  // ---------------------------------------------------------------------------
-
-  // Set by reset and cleared for good by the first i_lnk_up. Until then the
-  // filter, swept by the reset, vouches for no local line.
-  logic peer_absent_r;
-  logic peer_absent_nxt;
-
-  assign peer_absent_nxt = peer_absent_r && !i_lnk_up;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      peer_absent_r <= 1'b1;
-    end else begin
-      peer_absent_r <= peer_absent_nxt;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
 
@@ -413,7 +395,7 @@ module rw_pe
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_peer_lost    (i_peer_lost),
-    .i_peer_absent  (peer_absent_r),
+    .i_peer_absent  (i_peer_absent),
     .i_pick_vld     (pick_vld),
     .i_pick_new     (pick_new),
     .i_pick_sf      (pick_sf),
@@ -625,12 +607,9 @@ module rw_pe
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // The peer-absent flag falls on the first link up and never rises again
+  // The register block closes the peer-absent window on the first link up
   a_peer_absent_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lnk_up |=> !peer_absent_r);
-
-  a_peer_absent_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !peer_absent_r |=> !peer_absent_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lnk_up |=> !i_peer_absent);
 
   a_rsp_pop_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(src_pop[SRC_FAB_RSP] && rel_ack_pop));

@@ -498,8 +498,8 @@ module rw_pe_lkp
   rw_fst_e   fst;
   rw_ecode_e key_code;
 
-  // From reset until the link is first up a local snoop is keyed as after
-  // peer loss on an exclusive hit, so it is answered with poisoned data.
+  // While CTRL.PEER_ABSENT is set a local snoop is keyed as after peer loss
+  // on an exclusive hit, so it is answered with poisoned data.
   // The flag is sampled in the cycle the snoop leaves lookup.
   logic      absent_snp;
 

@@ -60,6 +60,8 @@ package rw_csr_pkg;
   localparam int CTRL_EN_W                = 1;
   localparam int CTRL_TBL_VLD_LSB         = 1;
   localparam int CTRL_TBL_VLD_W           = 1;
+  localparam int CTRL_PEER_ABSENT_LSB     = 2;
+  localparam int CTRL_PEER_ABSENT_W       = 1;
   localparam int CTRL_NODE_ID_LSB         = 8;
   localparam int CTRL_NODE_ID_W           = 6;
 

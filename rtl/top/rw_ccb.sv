@@ -94,6 +94,7 @@ module rw_ccb
   logic [3:0]             to_limit;
   logic [3:0]             esc_limit;
   logic                   peer_lost;
+  logic                   peer_absent;
   logic                   eng_busy;
 
   // Event sources
@@ -464,6 +465,7 @@ module rw_ccb
     .i_qsc_step       (qsc_step),
     .i_peer_lost      (peer_lost),
     .i_lnk_up         (i_lnk_up),
+    .i_peer_absent    (peer_absent),
     .i_esc_home       (otrk_esc),
     .i_esc_agent      (itrk_esc),
     .o_busy           (eng_busy),
@@ -846,6 +848,7 @@ module rw_ccb
     .o_irq          (o_irq),
     .o_node_id      (node_id),
     .o_en           (csr_en),
+    .o_peer_absent  (peer_absent),
     .o_qsc_step     (qsc_step),
     .o_to_epoch     (to_epoch),
     .o_to_limit     (to_limit),

@@ -40,6 +40,9 @@ module rw_csr_tb
   localparam logic [31:0] V_TO_EPOCH = 32'h0000_1000;
   localparam logic [31:0] V_TO_LIMIT = 32'h0000_020F;
   localparam logic [31:0] V_CTRL_RUN = 32'h0000_0003;
+  localparam logic [31:0] V_CTRL_ABSENT = 32'h0000_0004;
+  localparam logic [31:0] V_CTRL_NODE = 32'h0000_2A00;
+  localparam logic [31:0] V_STATUS_LNK_UP = 32'h0000_0010;
 
   // STATUS with every tracker idle and the link up, with the engine stopped
   // (window open) and running (window closed)
@@ -94,6 +97,8 @@ module rw_csr_tb
 
   logic                  irq;
   logic                  en;
+  logic                  lnk_up;
+  logic                  peer_absent;
 
   // Configuration and peer-loss outputs are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,6 +127,7 @@ module rw_csr_tb
     .o_irq          (irq),
     .o_node_id      (node_id),
     .o_en           (en),
+    .o_peer_absent  (peer_absent),
     .o_qsc_step     (qsc_step),
     .o_to_epoch     (to_epoch),
     .o_to_limit     (to_limit),
@@ -145,7 +151,7 @@ module rw_csr_tb
     .i_err_addr     ('0),
     .i_to_vld       (1'b0),
     .i_to_trk       ('0),
-    .i_lnk_up       (1'b1),
+    .i_lnk_up       (lnk_up),
     .o_peer_lost    (peer_lost)
   );
 
@@ -657,6 +663,97 @@ module rw_csr_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Peer-absent window
+  // ---------------------------------------------------------------------------
+
+  task automatic expect_absent(input string what, input bit value);
+    if (peer_absent !== value)
+      fail({what, ": peer-absent output"}, $sformatf("%0d", value), $sformatf("%b", peer_absent));
+  endtask
+
+  task automatic reset_link_down();
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    lnk_up  = 1'b0;
+    rst_n   = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // CTRL.PEER_ABSENT resets clear, is set and cleared by software while the
+  // link has not been up, and is cleared at the first edge at which i_lnk_up
+  // is high. Once the link has been up, a write of one is dropped, also in
+  // the cycle of that first edge. The other CTRL fields are written as usual.
+  task automatic test_peer_absent();
+    logic [31:0] run;
+    run = V_CTRL_RUN | V_CTRL_NODE;
+    reset_link_down();
+
+    // Reset value
+    expect_read(A_CTRL, 32'h0, 0, 1'b0);
+    expect_read(A_STATUS, V_STATUS_STOPPED & ~V_STATUS_LNK_UP, 0, 1'b0);
+    expect_absent("after reset", 1'b0);
+
+    // Set with the enable, read back, cleared and set again by software
+    expect_write(A_CTRL, run | V_CTRL_ABSENT, 1'b0);
+    expect_read(A_CTRL, run | V_CTRL_ABSENT, 0, 1'b0);
+    expect_absent("set", 1'b1);
+    expect_engine(1'b1);
+    expect_write(A_CTRL, run, 1'b0);
+    expect_read(A_CTRL, run, 0, 1'b0);
+    expect_absent("cleared by software", 1'b0);
+    expect_write(A_CTRL, run | V_CTRL_ABSENT, 1'b0);
+    repeat (20) @(negedge clk);
+    expect_read(A_CTRL, run | V_CTRL_ABSENT, 0, 1'b0);
+    expect_absent("held while the link is down", 1'b1);
+
+    // One cycle of link up clears it at that edge
+    bus_idle();
+    lnk_up = 1'b1;
+    #4;
+    expect_absent("before the first edge with the link up", 1'b1);
+    @(posedge clk);
+    #1;
+    expect_absent("after the first edge with the link up", 1'b0);
+    @(negedge clk);
+    lnk_up = 1'b0;
+    expect_read(A_CTRL, run, 0, 1'b0);
+    expect_engine(1'b1);
+
+    // A write of one after the link has been up is dropped
+    expect_write(A_CTRL, V_CTRL_NODE | V_CTRL_ABSENT, 1'b0);
+    expect_read(A_CTRL, V_CTRL_NODE, 0, 1'b0);
+    expect_absent("written after the link was up", 1'b0);
+
+    // Reset clears it again
+    expect_write(A_CTRL, run | V_CTRL_ABSENT, 1'b0);
+    reset_link_down();
+    expect_read(A_CTRL, 32'h0, 0, 1'b0);
+    expect_absent("after a second reset", 1'b0);
+
+    // A write of one whose edge is the first edge with the link up
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = A_CTRL;
+    pwdata  = run | V_CTRL_ABSENT;
+    @(negedge clk);
+    penable = 1'b1;
+    lnk_up  = 1'b1;
+    #4;
+    if (pready !== 1'b1) fail("PREADY of the CTRL write", "1", $sformatf("%b", pready));
+    @(posedge clk);
+    #1;
+    expect_absent("written at the first edge with the link up", 1'b0);
+    bus_idle();
+    expect_read(A_CTRL, run, 0, 1'b0);
+    expect_engine(1'b1);
+    bus_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -670,6 +767,7 @@ module rw_csr_tb
     pwrite  = 1'b0;
     paddr   = '0;
     pwdata  = '0;
+    lnk_up  = 1'b1;
     rst_n   = 1'b0;
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
@@ -679,6 +777,7 @@ module rw_csr_tb
       "window":       test_window();
       "reset_access": test_reset_access();
       "refuse":       test_refuse();
+      "peer_absent":  test_peer_absent();
       default:        fail("test name", "a known test", test_name);
     endcase
 

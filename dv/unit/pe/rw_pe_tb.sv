@@ -47,6 +47,7 @@ module rw_pe_tb
   logic        [       1:0] qsc_step;
   logic                     peer_lost;
   logic                     lnk_up;
+  logic                     peer_absent;
   logic                     esc_home;
   logic                     esc_agent;
   logic                     busy;
@@ -181,6 +182,7 @@ module rw_pe_tb
     .i_qsc_step       (qsc_step),
     .i_peer_lost      (peer_lost),
     .i_lnk_up         (lnk_up),
+    .i_peer_absent    (peer_absent),
     .i_esc_home       (esc_home),
     .i_esc_agent      (esc_agent),
     .o_busy           (busy),
@@ -869,6 +871,7 @@ module rw_pe_tb
     qsc_step    = 2'd0;
     peer_lost   = 1'b0;
     lnk_up      = 1'b1;
+    peer_absent = 1'b0;
     esc_home    = 1'b0;
     esc_agent   = 1'b0;
     oq_afull    = '0;
@@ -2566,11 +2569,12 @@ module rw_pe_tb
     end
   endtask
 
-  // From reset until i_lnk_up is first high, a local snoop is answered as
+  // While the peer-absent input is high, a local snoop is answered as
   // after peer loss on an exclusive hit: poisoned SnpRspData, nothing on
   // the link, no entry kept, no log. The swept filter shows the line
-  // invalid. Once the link has been up the row of the filter state answers,
-  // also after the link falls again.
+  // invalid. With the input low the row of the filter state answers,
+  // whether the link is down or up. The register block clears the input
+  // when the link comes up, which the bench does in its place.
   task automatic test_absent_snoop();
     rw_addr_t x = line_at(2240, 3);
 
@@ -2584,6 +2588,12 @@ module rw_pe_tb
     en    = 1'b1;
     run(SETTLE);
 
+    expect_snoop_answer("snoop with the link down and the window closed", x,
+                        tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I)), 1'b1, OQ_FAB_RSP,
+                        OP_SNP_RSP, 1'b0);
+    peer_absent = 1'b1;
+    run(2);
+
     expect_snoop_answer("snoop before the link is up", x,
                         tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_E)), 1'b0, OQ_FAB_DAT,
                         OP_SNP_RSP_DATA, 1'b1);
@@ -2591,7 +2601,8 @@ module rw_pe_tb
                         tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_E)), 1'b0, OQ_FAB_DAT,
                         OP_SNP_RSP_DATA, 1'b1);
 
-    lnk_up = 1'b1;
+    lnk_up      = 1'b1;
+    peer_absent = 1'b0;
     run(2);
     expect_snoop_answer("snoop after the link came up", x,
                         tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I)), 1'b1, OQ_FAB_RSP,
