@@ -1110,12 +1110,19 @@ findings are listed in the following table.
        after the boot code has started opens the window for the boot
        traffic, against the last sentence of that paragraph of section 8.
      - Data loss by poison
-     - Open. The window should be opened only for a reset of the bridge
-       alone, for example by a CTRL bit that software sets together with
-       CTRL.EN and that the first link up clears. Interface section 8
-       should also require a home to snoop the bridge during the window
-       only for lines that it records the bridge holding.
-     - None yet
+     - Fixed in part. The window is opened only by CTRL.PEER_ABSENT, which
+       software sets with CTRL.EN after a reset of the bridge alone and
+       leaves clear at a system reset. The register block clears it at the
+       first clock edge at which ``i_lnk_up`` is high, from its link-seen
+       flag, and the engine keys the snoop from it (interface
+       specification, sections 5.3 and 8). A late or absent link after a
+       system reset no longer poisons. Open: within the window after a
+       reset alone, a home that snoops every node still poisons a line
+       that the peer never held, until section 8 restricts such snoops to
+       the lines that the home records the bridge holding.
+     - sys_reset_link_late, sys_reset_link_never (both fail on the
+       design before the fix), csr.peer_absent, pe.absent_snoop,
+       reset_alone_snoop_poison, reset_alone_snoop_first (pass)
    * - DR-67
      - Socket 1's a0 holds x0 in S, and bridge 0's filter and socket 0's
        home record that shared copy. Bridge 0 alone is reset. Under duty 2
@@ -1165,14 +1172,16 @@ findings are listed in the following table.
        enable that this code must write. Quiesce step 3 taken in the
        window holds the same snoops.
      - Hang (specification)
-     - Open. Section 8 should require software to write CTRL.NODE_ID,
-       check or reload the table and set CTRL.EN and CTRL.TBL_VLD, from
-       code and data that the peer socket cannot have held, before the
-       homes start duty 2, and to leave quiesce step 3 alone until duty 2
-       is complete. A hardware alternative is for the fabric interface to
-       answer snoops with poisoned data itself while the peer is absent
-       and the engine is not running.
-     - None yet
+     - Fixed in the specification. Interface section 8 has software write
+       CTRL.NODE_ID, check or reload the table and set CTRL.EN,
+       CTRL.TBL_VLD and CTRL.PEER_ABSENT, from code and data that the peer
+       socket cannot have held, before the homes start duty 2, and keep
+       the bridge out of quiesce step 3 until duty 2 is complete. The
+       testbench's reset-alone flows follow that order, and the system
+       resets leave CTRL.PEER_ABSENT clear. The hardware cannot break the
+       hang, so a system whose software misses the order still waits.
+     - reset_alone_s0, reset_alone_s1, err_reset_alone_s0,
+       reset_alone_snoop_first, s3_reset_alone, s3_reset_alone_mid (pass)
    * - DR-70
      - Fabric egress asks for beat 1 from the cycle after beat 0 until its
        RAM grants it (microarchitecture specification, section 8.1), so

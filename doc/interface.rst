@@ -531,7 +531,8 @@ Offset   Name          Access  Reset        Content
 0x000    ID            RO      0x52434342   Identification ("RCCB")
 0x004    VERSION       RO      0x00000100   Version and size set (0x00010100
                                             reduced)
-0x008    CTRL          RW      0x00000000   Enable, table valid, node ID
+0x008    CTRL          RW      0x00000000   Enable, table valid, peer
+                                            absent, node ID
 0x00C    QSC           RW      0x00000000   Quiesce step
 0x010    STATUS        RO      inputs       Idle, link and window status
 0x014    SLOT_USED     RO      0x00000000   Data buffer slots in use
@@ -566,6 +567,11 @@ CTRL           0          EN, engine enable
 CTRL           1          TBL_VLD, table valid. The engine runs only while EN
                           and TBL_VLD are both set and TBL_STAT.REFUSED is
                           clear
+CTRL           2          PEER_ABSENT, every local snoop is answered with
+                          poisoned data (section 8). The bridge clears it at
+                          the first clock edge at which ``i_lnk_up`` is high
+                          after reset, and from that edge a write of 1 has
+                          no effect
 CTRL           13:8       NODE_ID, the bridge's fabric node ID
 QSC            1:0        STEP, quiesce step 0 to 3 (section 6.3)
 STATUS         0          OTRK_IDLE, no outbound tracker active
@@ -689,8 +695,10 @@ and checks TBL_STAT.REFUSED once more before it starts the engine.
 At boot, software writes CTRL.NODE_ID, loads the 1,024 entries from index 0
 (TBL_ADDR = 0, then TBL_DATA_LO and TBL_DATA_HI for each entry), reads them
 back if it wishes, checks that TBL_STAT.REFUSED is clear, and then sets
-CTRL.EN and CTRL.TBL_VLD. The engine admits nothing until the filter sweep
-after reset has ended (STATUS.SF_INIT_BUSY clear).
+CTRL.EN and CTRL.TBL_VLD with CTRL.PEER_ABSENT clear. After a reset of the
+bridge alone, CTRL.PEER_ABSENT is set in the same write (section 8). The
+engine admits nothing until the filter sweep after reset has ended
+(STATUS.SF_INIT_BUSY clear).
 
 A table is reloaded under traffic in three quiesce steps, which stop new
 events at the engine's admission. The steps are given in the following
@@ -909,22 +917,39 @@ mode until its own reset, so both ends of a link are reset to resume
 traffic. Software should wait for the partner's STATUS.ALL_IDLE before it
 resets the partner.
 
-From the end of reset until ``i_lnk_up`` is first seen high, the bridge
-answers every local snoop with poisoned data, in the messages of a snoop
-that hits an owned or exclusive filter entry after peer loss (Rockwood-CCB
-Protocol Specification, section 7.2). The filter has just been swept
-invalid, so it cannot vouch for any line, and after a reset of the bridge
-alone the peer may still hold a local line modified. Such a snoop sends
-nothing on the link and keeps no snoop-to-peer entry. This is not peer loss,
-so STATUS.PEER_LOST stays clear and nothing is logged. The window closes at
-the first clock edge at which ``i_lnk_up`` is high and does not open again
-before the next reset. Each snoop is decided when the engine looks it up
-(Rockwood-CCB Microarchitecture Specification, section 3.4), so a snoop that
-is received before the edge and looked up after it is answered from the
+After a reset of the bridge alone the peer may still hold a local line
+modified, and the filter has just been swept invalid, so it cannot vouch for
+any line. Software then sets CTRL.PEER_ABSENT together with CTRL.EN, which
+opens a window in which the bridge answers every local snoop with poisoned
+data, in the messages of a snoop that hits an owned or exclusive filter
+entry after peer loss (Rockwood-CCB Protocol Specification, section 7.2).
+Such a snoop sends nothing on the link and keeps no snoop-to-peer entry.
+This is not peer loss, so STATUS.PEER_LOST stays clear and nothing is
+logged. The bridge clears CTRL.PEER_ABSENT at the first clock edge at which
+``i_lnk_up`` is high after reset, and the window does not open again before
+the next reset, because a later write of 1 has no effect. Software may also
+close the window by writing 0. Each snoop is decided when the engine looks
+it up (Rockwood-CCB Microarchitecture Specification, section 3.4), so a snoop
+that is received before the edge and looked up after it is answered from the
 filter. An answer from the filter after the link is up relies on the partner
 socket having dropped its copies of this socket's lines before traffic
-resumes over the link. At a system reset the links come up before coherent
-traffic starts, so no snoop is answered with poison there.
+resumes over the link.
+
+At a system reset software leaves CTRL.PEER_ABSENT clear. No socket holds a
+line of another yet, so every local snoop is answered from the filter and
+none with poison, also on an instance whose link trains late or never comes
+up (an unused link of the die, or one that fails to train).
+
+The engine takes no event while CTRL.EN or CTRL.TBL_VLD is clear, so a snoop
+of the bridge waits in its receive queue, and every later transaction of
+its line waits at the home behind it. After a reset of the bridge alone,
+software therefore writes CTRL.NODE_ID, checks the table or loads it again
+(as given above), and sets CTRL.EN, CTRL.TBL_VLD and CTRL.PEER_ABSENT before
+the homes start duty 2 below. It runs these steps from code and data that
+the peer socket cannot have held, because a read of a line that the peer
+held can wait behind the homes' snoops of the bridge. Software does not take
+the bridge to quiesce step 3 (section 6.3) until duty 2 is complete,
+because step 3 holds those snoops in the same way.
 
 The socket has no record of the lines that the peer held when one bridge
 alone is reset, so the system settles them before traffic resumes over the

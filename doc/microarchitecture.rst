@@ -109,9 +109,10 @@ states, and state 0 is idle on both.
 The agent-side request codes (``EV_A_L_RDS`` to ``EV_A_L_EVICT``) and snoop
 codes (``EV_A_F_SNPS``, ``EV_A_F_SNPU``) are bases. The engine adds the filter
 state of the line (``rw_fst_e``: invalid 0, shared 1, owned 2, exclusive 3) to
-form the code. A new fabric snoop taken while the peer is absent since reset
-(section 3.4) adds the exclusive state whatever the filter shows. Forwarding
-snoops use the same codes as their plain forms and carry ``fwd`` in the event.
+form the code. A new fabric snoop that leaves lookup while CTRL.PEER_ABSENT
+is set (section 3.4) adds the exclusive state whatever the filter shows.
+Forwarding snoops use the same codes as their plain forms and carry ``fwd``
+in the event.
 WrData is split by its state before select, into ``EV_H_F_WRDATA`` when dirty,
 ``EV_H_F_WRDATA_O`` when dirty in state O and ``EV_H_F_WRDATA_C`` when clean.
 
@@ -238,16 +239,17 @@ this order.
   line takes the cases below and waits for the line lock, so that it is
   never answered while an older request of the line can still snoop the
   local agents.
-* While the peer is absent since reset, every new fabric snoop is completed
-  at once as after peer loss, keyed as an exclusive filter hit, so it is
-  answered with poisoned SnpRspData and sends nothing on the link. The
-  filter was swept by the reset and cannot vouch for any line that the peer
-  may still hold. The peer is absent from reset until the first clock edge
-  at which ``i_lnk_up`` is high. A register set by reset and cleared at that
-  edge holds this, and it is not set again before the next reset. Lookup
-  reads the register in the cycle in which the snoop leaves lookup, and
-  that cycle alone decides. A snoop that leaves lookup before the edge is
-  completed with poison even when ``i_lnk_up`` has risen meanwhile, and a
+* While the peer is absent, every new fabric snoop is completed at once as
+  after peer loss, keyed as an exclusive filter hit, so it is answered with
+  poisoned SnpRspData and sends nothing on the link. The filter was swept
+  by the reset and cannot vouch for any line that the peer may still hold.
+  The peer is absent while CTRL.PEER_ABSENT is set, which software sets
+  with the enable after a reset of the bridge alone, and which the register
+  block clears at the first clock edge at which ``i_lnk_up`` is high
+  (Rockwood-CCB Interface Specification, section 8). Lookup reads the
+  register in the cycle in which the snoop leaves lookup, and that cycle
+  alone decides. A snoop that leaves lookup before the edge is completed
+  with poison even when ``i_lnk_up`` has risen meanwhile, and a
   snoop that leaves after it is keyed on its filter state. No agent-side
   tracker can exist before the link is first up, so such a snoop never
   meets a holder, and it keeps neither its snoop-to-peer entry nor its
@@ -650,9 +652,9 @@ fabric.
 
 After peer loss, new fabric requests of a free line and new fabric snoops
 get the same completion without a log entry, also when their opcode is
-undefined. While the peer is absent since reset (section 3.4), new fabric
-snoops get the completion of an owned or exclusive hit, poisoned SnpRspData,
-without a log entry. A request of a held line waits for the lock, starts its
+undefined. While the peer is absent (section 3.4), new fabric snoops get
+the completion of an owned or exclusive hit, poisoned SnpRspData, without a
+log entry. A request of a held line waits for the lock, starts its
 transaction and then takes its peer-lost event. One with an undefined opcode
 is completed at once and logged instead, as described above.
 

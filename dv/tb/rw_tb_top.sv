@@ -168,6 +168,16 @@ module rw_tb_top;
   bit       first_watch [BRIDGES];
   rw_trc_t  first_record[BRIDGES];
 
+  // A system reset whose link trains late holds the link down until a time
+  // of the timeline (+link_up_at, never when negative). No bridge may offer
+  // a link flit meanwhile, because only local lines are used before then.
+  bit       link_wait;
+  longint   link_up_at;
+  bit       link_early  [BRIDGES];
+
+  // Link seen up since the bridge's reset, which clears CTRL.PEER_ABSENT
+  bit       link_seen   [BRIDGES];
+
   // Transfers offered to a bridge while it is in reset, on lines no model
   // uses. Every port must ignore them.
   localparam rw_addr_t PROBE_BASE = STREAM_BASE + 40'h8000;
@@ -295,8 +305,18 @@ module rw_tb_top;
         rst_n[b] = !rst_want[b];
       end
       env.ref_m.now = cyc;
+      if (link_wait && link_up_at >= 0 && env.timeline_at(link_up_at)) begin
+        link_wait = 1'b0;
+        $display("[%0d] link up late, timeline %0d", cyc, cyc - env.t0);
+      end
       for (int b = 0; b < BRIDGES; b++) begin
-        lnk_up[b] = rst_n[b] && rst_n[b^1] && !link_cut && !env.link[b/2].down;
+        lnk_up[b]    = rst_n[b] && rst_n[b^1] && !link_cut && !link_wait && !env.link[b/2].down;
+        link_seen[b] = rst_n[b] && (link_seen[b] || lnk_up[b]);
+        if (link_wait && rst_n[b] && !link_early[b] &&
+            (snap[b].lnk_tx_hdr_vld || snap[b].lnk_tx_dat_vld)) begin
+          link_early[b] = 1'b1;
+          env.ref_m.error($sformatf("s%0d offered a link flit before its link was up", b));
+        end
       end
       if (env_on && any_running()) begin
         for (int b = 0; b < BRIDGES; b++) begin
@@ -420,14 +440,30 @@ module rw_tb_top;
     return 1'b1;
   endfunction
 
-  function automatic logic [31:0] ctrl_word(int s, bit table_valid, bit enable);
+  function automatic logic [31:0] ctrl_word(int s, bit table_valid, bit enable,
+                                            bit peer_absent = 1'b0);
     logic [31:0] word;
     word                                   = '0;
     word[CTRL_NODE_ID_LSB+:CTRL_NODE_ID_W] = bridge_node(s);
     word[CTRL_TBL_VLD_LSB]                 = table_valid;
     word[CTRL_EN_LSB]                      = enable;
+    word[CTRL_PEER_ABSENT_LSB]             = peer_absent;
     return (s >= 0) ? word : '0;
   endfunction
+
+  // CTRL as software wrote it, with PEER_ABSENT cleared once the link has
+  // been up since the bridge's reset
+  task automatic ctrl_check(input int s, input logic [31:0] written, input string what);
+    logic [31:0] word;
+    logic [31:0] want;
+    want                       = written;
+    want[CTRL_PEER_ABSENT_LSB] = written[CTRL_PEER_ABSENT_LSB] && !link_seen[s];
+    apb_read(s, REG_CTRL, word);
+    apb_idle(s);
+    if (word != want) begin
+      env.ref_m.error($sformatf("s%0d CTRL reads %h %s, expected %h", s, word, what, want));
+    end
+  endtask
 
   // The window index advances after every high word, written or read
   task automatic load_table(input int s, input bit read_back);
@@ -463,7 +499,9 @@ module rw_tb_top;
     end
   endtask
 
-  task automatic boot(input int s, input bit read_back);
+  // After a reset of the bridge alone software opens the peer-absent window
+  // with the enable (interface specification, section 8)
+  task automatic boot(input int s, input bit read_back, input bit peer_absent = 1'b0);
     logic [31:0] word;
 
     apb_read(s, REG_ID, word);
@@ -477,7 +515,10 @@ module rw_tb_top;
     end
 
     load_table(s, read_back);
-    apb_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1));
+    apb_write(s, REG_CTRL, ctrl_word(s, 1'b1, 1'b1, peer_absent));
+    if (peer_absent) begin
+      ctrl_check(s, ctrl_word(s, 1'b1, 1'b1, 1'b1), "after the boot");
+    end
     for (int poll = 0; poll < 64; poll++) begin
       apb_read(s, REG_STATUS, word);
       if (!word[STATUS_SF_INIT_BUSY_LSB]) begin
@@ -1806,7 +1847,9 @@ module rw_tb_top;
   // ---------------------------------------------------------------------------
 
   // First access after a reset of bridge k alone, its reset values, and the
-  // engine enabled again on the table that survived the reset
+  // engine enabled again on the table that survived the reset, with the
+  // peer-absent window open. The homes start resolving the bridge's lines
+  // only after this (interface specification, section 8).
   task automatic rejoin(input int k);
     bit seen;
     if (held_apb) begin
@@ -1816,8 +1859,9 @@ module rw_tb_top;
     end
     probe_bridge = -1;
     reset_values(k);
-    apb_write(k, REG_CTRL, ctrl_word(k, 1'b1, 1'b1));
+    apb_write(k, REG_CTRL, ctrl_word(k, 1'b1, 1'b1, 1'b1));
     apb_idle(k);
+    ctrl_check(k, ctrl_word(k, 1'b1, 1'b1, 1'b1), "after the enable");
     wait_status(k, STATUS_EN_LSB, 2000, "engine enable without a reload", seen);
     if (seen) begin
       $display("[%0d] s%0d running again on the table loaded before its reset", cyc, k);
@@ -1924,16 +1968,37 @@ module rw_tb_top;
     env.link[0].pipe[k].push_back(first);
     env.link[0].pipe[p].push_back(first);
     env.extend(more);
-    env_on      = 1'b1;
+    env_on = 1'b1;
+    partner_return(p);
+    wait_finished("traffic after both resets");
+    probe_check(p);
+    window_closed(k);
+    window_closed(p);
+    env_on = 1'b0;
+  endtask
+
+  // The partner leaves its reset alone and boots with the peer-absent
+  // window open, as bridge k did
+  task automatic partner_return(input int p);
     rst_want[p] = 1'b0;
     first_cycle_apb(p);
     probe_bridge = -1;
     reset_values(p);
-    boot(p, 1'b0);
+    boot(p, 1'b0, 1'b1);
     limits(p);
-    wait_finished("traffic after both resets");
-    probe_check(p);
-    env_on = 1'b0;
+  endtask
+
+  // Once the link has been up, CTRL.PEER_ABSENT reads clear
+  task automatic window_closed(input int b);
+    logic [31:0] word;
+    apb_read(b, REG_CTRL, word);
+    apb_idle(b);
+    if (word[CTRL_PEER_ABSENT_LSB] || !link_seen[b]) begin
+      env.ref_m.error(
+          $sformatf(
+          "s%0d CTRL %h with the link seen %0b, expected PEER_ABSENT clear", b, word, link_seen[b]
+          ));
+    end
   endtask
 
   // Bridge k is reset alone in mid-traffic, on three sockets while the links
@@ -2150,12 +2215,7 @@ module rw_tb_top;
     repeat (reset_len) @(posedge clk);
     restart_port(p, 1'b1);
     renew_trace(p);
-    rst_want[p] = 1'b0;
-    first_cycle_apb(p);
-    probe_bridge = -1;
-    reset_values(p);
-    boot(p, 1'b0);
-    limits(p);
+    partner_return(p);
     resolve_lines(k, p);
 
     env.link[lost] = new(env.ref_m);
@@ -2171,6 +2231,8 @@ module rw_tb_top;
     env.hold_finish = 1'b0;
     wait_finished("traffic after both resets");
     probe_check(p);
+    window_closed(k);
+    window_closed(p);
     first_event_check(k);
     env.check_case_deadline();
     env.cs.check_trace(env.trc, env.trace_on);
@@ -2420,6 +2482,10 @@ module rw_tb_top;
     rst_want = '{default: 1'b1};
     link_cut = 1'b0;
     cyc      = 0;
+    if ($value$plusargs("link_up_at=%d", link_up_at)) begin
+      link_wait = 1'b1;
+      $display("link held down after the system reset until timeline %0d", link_up_at);
+    end
     for (int b = 0; b < BRIDGES; b++) begin
       psel[b]    = 1'b0;
       penable[b] = 1'b0;

@@ -2588,9 +2588,9 @@ module rw_pe_tb
     en    = 1'b1;
     run(SETTLE);
 
-    expect_snoop_answer("snoop with the link down and the window closed", x,
-                        tidx(ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I)), 1'b1, OQ_FAB_RSP,
-                        OP_SNP_RSP, 1'b0);
+    expect_snoop_answer("snoop with the link down and the window closed", x, tidx(
+                        ST_IDLE, rw_ecode_e'(EV_A_F_SNPS + FST_I)), 1'b1, OQ_FAB_RSP, OP_SNP_RSP,
+                        1'b0);
     peer_absent = 1'b1;
     run(2);
 
