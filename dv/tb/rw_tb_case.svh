@@ -99,12 +99,14 @@ class rw_tb_case;
   state_t states[$];
   bit expect_full[SOCKETS][4];
   bit poison_expected[SOCKETS];
+  int poison_count[SOCKETS];
   bit expect_victim_snoop[SOCKETS];
   row_t rows[$];
   bit expect_timeout[BRIDGES];
   bit expect_way_retry[BRIDGES];
   bit expect_snoop_full[BRIDGES][4];
   longint link_down_at;
+  bit keep_order;
   bit expect_snoop_held[BRIDGES];
   longint expect_owed;
   rw_addr_t unchecked[$];
@@ -117,10 +119,12 @@ class rw_tb_case;
     link_delay   = -1;
     expect_done  = -1;
     link_down_at = -1;
+    keep_order   = 1'b0;
     expect_owed  = 0;
     for (int sock = 0; sock < SOCKETS; sock++) begin
       poison[sock]              = 1'b0;
       poison_expected[sock]     = 1'b0;
+      poison_count[sock]        = -1;
       expect_victim_snoop[sock] = 1'b0;
     end
     for (int bridge = 0; bridge < BRIDGES; bridge++) begin
@@ -592,6 +596,21 @@ class rw_tb_case;
         poison_expected[sock] = 1'b1;
         return 1'b1;
       end
+      // Exactly this many requesters of the socket completed with an error
+      "expect_poison_count": begin
+        int     sock;
+        longint value;
+        if (words.size() != 3 || !field(
+                words[1], "s", SOCKETS, sock
+            ) || !number(
+                words[2], value
+            )) begin
+          return 1'b0;
+        end
+        poison[sock]       = 1'b1;
+        poison_count[sock] = int'(value);
+        return 1'b1;
+      end
       "expect_op": begin
         deadline_t entry;
         if (words.size() != 5) begin
@@ -717,6 +736,15 @@ class rw_tb_case;
           return 1'b0;
         end
         return number(words[1], link_down_at);
+      end
+      // Peer loss that keeps every line checked, with lost data kept as
+      // poison at the homes as after a reset of one bridge alone
+      "keep_order": begin
+        if (words.size() != 1) begin
+          return 1'b0;
+        end
+        keep_order = 1'b1;
+        return 1'b1;
       end
       "expect_done": begin
         if (words.size() != 2) begin

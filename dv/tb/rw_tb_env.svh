@@ -814,6 +814,18 @@ class rw_tb_env;
   function void lose_link();
     $display("[%0d] link down", ref_m.now);
     link[0].go_down();
+
+    // A case with keep_order holds the homes to the poison rule of a reset
+    // alone, so a read of a line that the loss affected gives its newest
+    // value or poison. Its timeline must not write a copy across the link.
+    if (cs.keep_order) begin
+      poison_kept      = 1'b1;
+      ref_m.order_kept = 1'b1;
+      ref_m.cut_link(link_sock(0, 0), link_sock(0, 1), 1'b1);
+      for (int s = 0; s < SOCKETS; s++) begin
+        sock[s].home.keep_poison = 1'b1;
+      end
+    end
     foreach (ref_m.holder[addr]) begin
       foreach (ref_m.holder[addr][gidx]) begin
         if (cst_valid(ref_m.holder[addr][gidx]) && across_lost(home_of(addr), gidx / N_AGENT)) begin
@@ -1272,6 +1284,10 @@ class rw_tb_env;
       end
       if (cs.poison_expected[s] && count == 0) begin
         ref_m.error($sformatf("s%0d: no requester was completed with an error", s));
+      end
+      if (cs.poison_count[s] >= 0 && count != cs.poison_count[s]) begin
+        ref_m.error($sformatf("s%0d: %0d requesters completed with an error, expected %0d", s, count,
+                              cs.poison_count[s]));
       end
     end
   endfunction

@@ -1832,6 +1832,7 @@ module rw_tb_top;
     int                        p;
     int                        uid;
     int                        more;
+    bit                        seen;
     logic               [31:0] word;
     rw_tb_socket               old;
     rw_tb_link::entry_t        first;
@@ -1886,9 +1887,18 @@ module rw_tb_top;
       end
     end
 
-    // Partner in peer-lost mode, with every transaction completed
+    // Partner in peer-lost mode, with every transaction completed. A
+    // transaction of the partner can still wait for a fabric credit that a
+    // hold keeps back, so the idle bit is then polled for.
     apb_read(p, REG_STATUS, word);
     apb_idle(p);
+    if (!word[STATUS_ALL_IDLE_LSB]) begin
+      wait_status(p, STATUS_ALL_IDLE_LSB, 4000, "all idle after peer loss", seen);
+      if (seen) begin
+        apb_read(p, REG_STATUS, word);
+        apb_idle(p);
+      end
+    end
     $display("s%0d STATUS %h after peer loss", p, word);
     if (!word[STATUS_PEER_LOST_LSB] || !word[STATUS_ALL_IDLE_LSB]) begin
       env.ref_m.error($sformatf("s%0d STATUS %h, expected peer lost and all idle", p, word));
