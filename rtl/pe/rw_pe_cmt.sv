@@ -101,6 +101,18 @@ module rw_pe_cmt
     end
   end
 
+  // The arrival clear takes a valid flop of its own, because the commit
+  // valid fans out to every write port and this port has the smallest share
+  logic arr_clr_vld_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arr_clr_vld_r <= 1'b0;
+    end else begin
+      arr_clr_vld_r <= i_cmt_vld && i_cmt.arr_clr;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Trace record
   // ---------------------------------------------------------------------------
@@ -146,7 +158,7 @@ module rw_pe_cmt
 
   // Every link response or data header that the engine takes clears its
   // tracker's flag, also on a row that is not valid or writes no state
-  assign o_arr_clr_vld        = cmt_vld_r && cmt_r.arr_clr;
+  assign o_arr_clr_vld        = arr_clr_vld_r;
   assign o_arr_clr_trk        = cmt_r.trk;
 
   // ---------------------------------------------------------------------------
@@ -269,6 +281,10 @@ module rw_pe_cmt
   a_rel_not_cmt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (cmt_vld_r && i_rel_vld) |-> (i_rel_trk != cmt_r.trk));
+
+  a_arr_clr_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_arr_clr_vld == (cmt_vld_r && cmt_r.arr_clr));
 
   a_no_free_none :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

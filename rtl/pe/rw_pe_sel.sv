@@ -113,8 +113,8 @@ module rw_pe_sel
   logic             room_rsp;
   logic             room_snp;
   logic             room_all;
-  logic             wake_snp_room;
-  logic [N_SRC-1:0] elig;
+  logic             wake_snp_snoop;
+  logic [N_SRC-1:0] admit;
 
   assign room_rsp = ~|(i_oq_afull & OQ_RSP_REACH);
   assign room_snp = ~|(i_oq_afull & OQ_SNP_REACH);
@@ -124,116 +124,129 @@ module rw_pe_sel
   // credit that a home may withhold until the snoop is answered. A parked
   // inbound request is woken on the snoop source but replays its request, so
   // it still needs room in every queue.
-  assign wake_snp_room = kind_is_snoop(trk_kind(i_src_evt[SRC_WAKE_SNP].trk)) ? room_snp : room_all;
+  assign wake_snp_snoop = kind_is_snoop(trk_kind(i_src_evt[SRC_WAKE_SNP].trk));
 
+  // Every admission term but queue room. The almost-full flags arrive late
+  // in the cycle, so room is applied to each class after its rotation pick.
   always_comb begin
-    elig = '0;
+    admit = '0;
 
-    elig[SRC_FAB_REQ] = i_src_vld[SRC_FAB_REQ] && room_all && !i_esc_home &&
-                        (i_qsc_step == 2'd0) && i_trk_avail[KIND_OTRK] &&
-                        i_slot_avail1[KIND_OTRK];
-    elig[SRC_LNK_REQ] = i_src_vld[SRC_LNK_REQ] && room_all && !i_esc_agent &&
-                        (i_qsc_step < 2'd2) && i_trk_avail[KIND_ITRK] &&
-                        i_slot_avail2[KIND_ITRK];
-    elig[SRC_FAB_SNP] = i_src_vld[SRC_FAB_SNP] && room_snp && (i_qsc_step < 2'd3) &&
-                        i_trk_avail[KIND_SNP_OUT] && i_slot_avail1[KIND_SNP_OUT];
-    elig[SRC_LNK_SNP] = i_src_vld[SRC_LNK_SNP] && room_snp && (i_qsc_step < 2'd3) &&
-                        i_trk_avail[KIND_SNP_IN] && i_slot_avail1[KIND_SNP_IN];
+    admit[SRC_FAB_REQ] = i_src_vld[SRC_FAB_REQ] && !i_esc_home && (i_qsc_step == 2'd0) &&
+                         i_trk_avail[KIND_OTRK] && i_slot_avail1[KIND_OTRK];
+    admit[SRC_LNK_REQ] = i_src_vld[SRC_LNK_REQ] && !i_esc_agent && (i_qsc_step < 2'd2) &&
+                         i_trk_avail[KIND_ITRK] && i_slot_avail2[KIND_ITRK];
+    admit[SRC_FAB_SNP] = i_src_vld[SRC_FAB_SNP] && (i_qsc_step < 2'd3) &&
+                         i_trk_avail[KIND_SNP_OUT] && i_slot_avail1[KIND_SNP_OUT];
+    admit[SRC_LNK_SNP] = i_src_vld[SRC_LNK_SNP] && (i_qsc_step < 2'd3) &&
+                         i_trk_avail[KIND_SNP_IN] && i_slot_avail1[KIND_SNP_IN];
 
-    elig[SRC_WAKE_SNP] = i_src_vld[SRC_WAKE_SNP] && wake_snp_room;
-    elig[SRC_WAKE_REQ] = i_src_vld[SRC_WAKE_REQ] && room_all;
+    admit[SRC_WAKE_SNP] = i_src_vld[SRC_WAKE_SNP];
+    admit[SRC_WAKE_REQ] = i_src_vld[SRC_WAKE_REQ];
 
     // An armed CompAck at the head belongs to fast release
-    elig[SRC_FAB_RSP] = i_src_vld[SRC_FAB_RSP] && room_rsp && !i_rel_claim;
-    elig[SRC_FAB_DAT] = i_src_vld[SRC_FAB_DAT] && room_rsp;
-    elig[SRC_LNK_RSP] = i_src_vld[SRC_LNK_RSP] && room_rsp;
-    elig[SRC_LNK_DAT] = i_src_vld[SRC_LNK_DAT] && room_rsp;
-    elig[SRC_OTRK_TO] = i_src_vld[SRC_OTRK_TO] && room_rsp;
-    elig[SRC_ITRK_TO] = i_src_vld[SRC_ITRK_TO] && room_rsp;
-    elig[SRC_OTRK_PL] = i_src_vld[SRC_OTRK_PL] && room_rsp;
-    elig[SRC_ITRK_PL] = i_src_vld[SRC_ITRK_PL] && room_rsp;
+    admit[SRC_FAB_RSP] = i_src_vld[SRC_FAB_RSP] && !i_rel_claim;
+    admit[SRC_FAB_DAT] = i_src_vld[SRC_FAB_DAT];
+    admit[SRC_LNK_RSP] = i_src_vld[SRC_LNK_RSP];
+    admit[SRC_LNK_DAT] = i_src_vld[SRC_LNK_DAT];
+    admit[SRC_OTRK_TO] = i_src_vld[SRC_OTRK_TO];
+    admit[SRC_ITRK_TO] = i_src_vld[SRC_ITRK_TO];
+    admit[SRC_OTRK_PL] = i_src_vld[SRC_OTRK_PL];
+    admit[SRC_ITRK_PL] = i_src_vld[SRC_ITRK_PL];
   end
 
   // ---------------------------------------------------------------------------
   // Class arbitration
   // ---------------------------------------------------------------------------
 
-  logic    [         7:0] rsp_req;
-  logic    [         7:0] snp_req;
-  logic    [         7:0] req_req;
-  logic    [         7:0] rsp_gnt;
-  logic    [         7:0] snp_gnt;
-  logic    [         7:0] req_gnt;
-  logic    [         2:0] rsp_last_r;
-  logic    [         2:0] snp_last_r;
-  logic    [         2:0] req_last_r;
-  logic    [STARVE_W-1:0] snp_lost_r;
-  logic    [STARVE_W-1:0] req_lost_r;
-  logic                   snp_starved;
-  logic                   req_starved;
-  rw_cls_e                win_cls;
-  logic    [   N_SRC-1:0] gnt;
+  logic [         7:0] rsp_req;
+  logic [         7:0] snp_req;
+  logic [         7:0] snp_req_snoop;
+  logic [         7:0] req_req;
+  logic [         7:0] rsp_gnt;
+  logic [         7:0] snp_gnt;
+  logic [         7:0] snp_gnt_all;
+  logic [         7:0] snp_gnt_snoop;
+  logic [         7:0] req_gnt;
+  logic [         2:0] rsp_last_r;
+  logic [         2:0] snp_last_r;
+  logic [         2:0] req_last_r;
+  logic [STARVE_W-1:0] snp_lost_r;
+  logic [STARVE_W-1:0] req_lost_r;
+  logic                snp_limit;
+  logic                req_limit;
+  logic                rsp_any;
+  logic                snp_any;
+  logic                req_any;
+  logic                snp_starved;
+  logic                req_starved;
+  logic                win_rsp;
+  logic                win_snp;
+  logic                win_req;
+  logic [   N_SRC-1:0] gnt;
+  logic                go;
 
   assign rsp_req = {
-    elig[SRC_ITRK_PL],
-    elig[SRC_OTRK_PL],
-    elig[SRC_ITRK_TO],
-    elig[SRC_OTRK_TO],
-    elig[SRC_LNK_DAT],
-    elig[SRC_LNK_RSP],
-    elig[SRC_FAB_DAT],
-    elig[SRC_FAB_RSP]
+    admit[SRC_ITRK_PL],
+    admit[SRC_OTRK_PL],
+    admit[SRC_ITRK_TO],
+    admit[SRC_OTRK_TO],
+    admit[SRC_LNK_DAT],
+    admit[SRC_LNK_RSP],
+    admit[SRC_FAB_DAT],
+    admit[SRC_FAB_RSP]
   };
-  assign snp_req = {5'd0, elig[SRC_WAKE_SNP], elig[SRC_LNK_SNP], elig[SRC_FAB_SNP]};
-  assign req_req = {5'd0, elig[SRC_WAKE_REQ], elig[SRC_LNK_REQ], elig[SRC_FAB_REQ]};
+  assign snp_req = {5'd0, admit[SRC_WAKE_SNP], admit[SRC_LNK_SNP], admit[SRC_FAB_SNP]};
+  assign req_req = {5'd0, admit[SRC_WAKE_REQ], admit[SRC_LNK_REQ], admit[SRC_FAB_REQ]};
 
-  assign rsp_gnt = rr_pick(rsp_req, rsp_last_r);
-  assign snp_gnt = rr_pick(snp_req, snp_last_r);
-  assign req_gnt = rr_pick(req_req, req_last_r);
+  // Snoop requests without a woken inbound request, for a cycle without full
+  // room
+  assign snp_req_snoop = {
+    5'd0, admit[SRC_WAKE_SNP] && wake_snp_snoop, admit[SRC_LNK_SNP], admit[SRC_FAB_SNP]
+  };
 
-  assign snp_starved = (snp_lost_r >= STARVE_W'(STARVE_LIMIT)) && (|snp_req);
-  assign req_starved = (req_lost_r >= STARVE_W'(STARVE_LIMIT)) && (|req_req);
+  // Each class shares one room term, except a woken inbound request on the
+  // snoop source. Its snoop class is picked both with and without it, and
+  // full room chooses between the two.
+  assign rsp_gnt       = rr_pick(rsp_req, rsp_last_r);
+  assign snp_gnt_all   = rr_pick(snp_req, snp_last_r);
+  assign snp_gnt_snoop = rr_pick(snp_req_snoop, snp_last_r);
+  assign snp_gnt       = room_all ? snp_gnt_all : snp_gnt_snoop;
+  assign req_gnt       = rr_pick(req_req, req_last_r);
+
+  assign rsp_any = room_rsp && (|rsp_req);
+  assign snp_any = room_snp && (|snp_req_snoop || (room_all && admit[SRC_WAKE_SNP]));
+  assign req_any = room_all && (|req_req);
+
+  // Starvation limits come from the counters alone, off the source paths
+  assign snp_limit   = snp_lost_r >= STARVE_W'(STARVE_LIMIT);
+  assign req_limit   = req_lost_r >= STARVE_W'(STARVE_LIMIT);
+  assign snp_starved = snp_limit && snp_any;
+  assign req_starved = req_limit && req_any;
 
   // A starved snoop goes first, so it waits at most STARVE_LIMIT selections
-  // and a starved request at most one more
-  always_comb begin
-    if (snp_starved) begin
-      win_cls = CLS_SNP;
-    end else if (req_starved) begin
-      win_cls = CLS_REQ;
-    end else if (|rsp_req) begin
-      win_cls = CLS_RSP;
-    end else if (|snp_req) begin
-      win_cls = CLS_SNP;
-    end else begin
-      win_cls = CLS_REQ;
-    end
-  end
+  // and a starved request at most one more. Otherwise responses go ahead of
+  // snoops and snoops ahead of requests. The winning class is one-hot and
+  // set only when that class has an eligible source.
+  assign win_rsp = rsp_any && !snp_starved && !req_starved;
+  assign win_snp = snp_any && (snp_limit || (!req_starved && !rsp_any));
+  assign win_req = req_any && !snp_starved && (req_limit || (!rsp_any && !snp_any));
 
   always_comb begin
-    gnt = '0;
-    case (win_cls)
-      CLS_RSP: begin
-        gnt[SRC_FAB_RSP] = rsp_gnt[0];
-        gnt[SRC_FAB_DAT] = rsp_gnt[1];
-        gnt[SRC_LNK_RSP] = rsp_gnt[2];
-        gnt[SRC_LNK_DAT] = rsp_gnt[3];
-        gnt[SRC_OTRK_TO] = rsp_gnt[4];
-        gnt[SRC_ITRK_TO] = rsp_gnt[5];
-        gnt[SRC_OTRK_PL] = rsp_gnt[6];
-        gnt[SRC_ITRK_PL] = rsp_gnt[7];
-      end
-      CLS_SNP: begin
-        gnt[SRC_FAB_SNP]  = snp_gnt[0];
-        gnt[SRC_LNK_SNP]  = snp_gnt[1];
-        gnt[SRC_WAKE_SNP] = snp_gnt[2];
-      end
-      default: begin
-        gnt[SRC_FAB_REQ]  = req_gnt[0];
-        gnt[SRC_LNK_REQ]  = req_gnt[1];
-        gnt[SRC_WAKE_REQ] = req_gnt[2];
-      end
-    endcase
+    gnt               = '0;
+    gnt[SRC_FAB_RSP]  = win_rsp && rsp_gnt[0];
+    gnt[SRC_FAB_DAT]  = win_rsp && rsp_gnt[1];
+    gnt[SRC_LNK_RSP]  = win_rsp && rsp_gnt[2];
+    gnt[SRC_LNK_DAT]  = win_rsp && rsp_gnt[3];
+    gnt[SRC_OTRK_TO]  = win_rsp && rsp_gnt[4];
+    gnt[SRC_ITRK_TO]  = win_rsp && rsp_gnt[5];
+    gnt[SRC_OTRK_PL]  = win_rsp && rsp_gnt[6];
+    gnt[SRC_ITRK_PL]  = win_rsp && rsp_gnt[7];
+    gnt[SRC_FAB_SNP]  = win_snp && snp_gnt[0];
+    gnt[SRC_LNK_SNP]  = win_snp && snp_gnt[1];
+    gnt[SRC_WAKE_SNP] = win_snp && snp_gnt[2];
+    gnt[SRC_FAB_REQ]  = win_req && req_gnt[0];
+    gnt[SRC_LNK_REQ]  = win_req && req_gnt[1];
+    gnt[SRC_WAKE_REQ] = win_req && req_gnt[2];
   end
 
   // ---------------------------------------------------------------------------
@@ -279,11 +292,14 @@ module rw_pe_sel
   // pipeline, so the release is never starved by new events on its line.
   // Both stop the take only. The winner is the same without them, so the
   // CAM and filter reads are issued from the pick, which keeps the release
-  // compares of every stage off the read address and enable.
-  assign o_pick_vld = i_en && (|gnt);
+  // compares of every stage off the read address and enable. A grant exists
+  // exactly when some class has an eligible source, so the pick's valid and
+  // each pop skip the reduction of the grants.
+  assign o_pick_vld = i_en && (rsp_any || snp_any || req_any);
   assign o_cand_vld = o_pick_vld && !i_rel_block;
   assign o_take     = o_cand_vld && i_lkp_ready;
-  assign o_src_pop  = o_take ? gnt : '0;
+  assign go         = i_en && !i_rel_block && i_lkp_ready;
+  assign o_src_pop  = go ? gnt : '0;
 
   // The read ports take the pick's kind, address and tracker straight from
   // the grants rather than through the encoded source of the candidate.
@@ -303,14 +319,11 @@ module rw_pe_sel
   logic [N_SRC-1:0] src_itrk;
 
   always_comb begin
-    o_pick_addr = '0;
-    o_pick_trk  = '0;
-    src_otrk    = '0;
-    src_itrk    = '0;
+    o_pick_trk = '0;
+    src_otrk   = '0;
+    src_itrk   = '0;
     for (int s = 0; s < N_SRC; s++) begin
-      if (src_is_new(rw_pe_src_e'(s))) begin
-        o_pick_addr |= gnt[s] ? i_src_evt[s].addr : '0;
-      end else begin
+      if (!src_is_new(rw_pe_src_e'(s))) begin
         o_pick_trk |= gnt[s] ? i_src_evt[s].trk : '0;
         src_otrk[s] = trk_in_otrk(i_src_evt[s].trk);
         src_itrk[s] = trk_in_itrk(i_src_evt[s].trk);
@@ -322,17 +335,46 @@ module rw_pe_sel
   assign o_pick_itrk = |(gnt & src_itrk);
 
   // ---------------------------------------------------------------------------
+  // Pick address
+  // ---------------------------------------------------------------------------
+
+  // The CAM and the filter read the address only for a new-event pick, so
+  // it is formed as if the pick were one. Whether the response class or a
+  // wake wins, and the fast release claim, then never reach its select.
+  // When a class grants one of its two new-event sources, that source is
+  // also the first of the two in the class rotation, so the fabric snoop
+  // goes first unless it had the last snoop grant and the link snoop waits.
+  // A request goes ahead of a snoop only with room in every queue.
+  logic     snp_fab_first;
+  logic     req_new;
+  logic     snp_all;
+  logic     req_first;
+  rw_addr_t addr_req;
+  rw_addr_t addr_snp;
+
+  assign snp_fab_first = admit[SRC_FAB_SNP] && (!admit[SRC_LNK_SNP] || (snp_last_r != 3'd0));
+  assign req_new       = req_gnt[0] || req_gnt[1];
+  assign snp_all       = |snp_req;
+  assign req_first     = room_all && req_new && !(snp_limit && snp_all) && (req_limit || !snp_all);
+  assign addr_req      = req_gnt[0] ? i_src_evt[SRC_FAB_REQ].addr : i_src_evt[SRC_LNK_REQ].addr;
+  assign addr_snp      = snp_fab_first ? i_src_evt[SRC_FAB_SNP].addr : i_src_evt[SRC_LNK_SNP].addr;
+  assign o_pick_addr   = req_first ? addr_req : addr_snp;
+
+  // ---------------------------------------------------------------------------
   // Preallocation
   // ---------------------------------------------------------------------------
 
+  // Each new-event source has a kind of its own, so its pop is the
+  // allocation of that kind
   always_comb begin
-    o_trk_alloc = '0;
-    if (o_take && o_cand.is_new) begin
-      o_trk_alloc[o_cand.kind] = 1'b1;
-    end
+    o_trk_alloc               = '0;
+    o_trk_alloc[KIND_OTRK]    = o_src_pop[SRC_FAB_REQ];
+    o_trk_alloc[KIND_ITRK]    = o_src_pop[SRC_LNK_REQ];
+    o_trk_alloc[KIND_SNP_OUT] = o_src_pop[SRC_FAB_SNP];
+    o_trk_alloc[KIND_SNP_IN]  = o_src_pop[SRC_LNK_SNP];
   end
 
-  assign o_slot_alloc_vld = o_take && o_cand.is_new;
+  assign o_slot_alloc_vld = |o_trk_alloc;
   assign o_slot_alloc_cls = o_cand.kind;
   assign o_slot_alloc_two = o_cand.kind == KIND_ITRK;
 
@@ -348,21 +390,25 @@ module rw_pe_sel
       snp_lost_r <= '0;
       req_lost_r <= '0;
     end else if (o_take) begin
-      case (win_cls)
-        CLS_RSP: rsp_last_r <= onehot_idx(rsp_gnt);
-        CLS_SNP: snp_last_r <= onehot_idx(snp_gnt);
-        default: req_last_r <= onehot_idx(req_gnt);
-      endcase
+      if (win_rsp) begin
+        rsp_last_r <= onehot_idx(rsp_gnt);
+      end
+      if (win_snp) begin
+        snp_last_r <= onehot_idx(snp_gnt);
+      end
+      if (win_req) begin
+        req_last_r <= onehot_idx(req_gnt);
+      end
 
-      if (win_cls == CLS_SNP || !(|snp_req)) begin
+      if (win_snp || !snp_any) begin
         snp_lost_r <= '0;
-      end else if (snp_lost_r < STARVE_W'(STARVE_LIMIT)) begin
+      end else if (!snp_limit) begin
         snp_lost_r <= snp_lost_r + 1'b1;
       end
 
-      if (win_cls == CLS_REQ || !(|req_req)) begin
+      if (win_req || !req_any) begin
         req_lost_r <= '0;
-      end else if (req_lost_r < STARVE_W'(STARVE_LIMIT)) begin
+      end else if (!req_limit) begin
         req_lost_r <= req_lost_r + 1'b1;
       end
     end
@@ -375,6 +421,16 @@ module rw_pe_sel
 `ifndef SYNTHESIS
   a_gnt_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(gnt));
+
+  a_win_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({win_rsp, win_snp, win_req}));
+
+  // The valid and the pops skip the reduction of the grants
+  a_pick_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pick_vld == (i_en && (|gnt)));
+
+  a_pop_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_src_pop == (o_take ? gnt : '0));
 
   a_pop_vld :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_src_pop & ~i_src_vld) == '0);
