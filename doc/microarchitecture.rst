@@ -421,7 +421,7 @@ Tracker entry   Own tracker of the lookup or skid       Per bank, from the track
                 entry, the registered holder, or the    of the lookup or skid
                 tracker of select's pick                entry, or from the pick's
                                                         bank decoded per source
-Tracker stamp   Bank's offer register for the           Every cycle outside reset
+Tracker stamp   Bank's offer register for the           Every cycle, reset included
                 candidate's timeout, otherwise the
                 lookup or skid entry's own tracker for
                 its timeout, otherwise the sweep

@@ -314,8 +314,7 @@ module rw_trk_bank
   // read takes the port from the sweep, which then repeats its word. The
   // candidate's read always names the offer register, so its address comes
   // from that flop through one select, and the pick's tracker ID, which
-  // reaches both banks late in the cycle, stays off the macro pins. Nothing
-  // is read in reset, while the sweep pointer is still undefined.
+  // reaches both banks late in the cycle, stays off the macro pins.
   logic      eng_reg;
   logic      eng_rd;
   idx_t      reg_or_sweep;
@@ -328,7 +327,13 @@ module rw_trk_bank
   assign stamp_raddr  = i_rd_to_offer ? to_idx_r : reg_or_sweep;
 
   // The stamp file is small, but in flops every word pays a hold multiplexer
-  // and a read multiplexer, so it takes a register file
+  // and a read multiplexer, so it takes a register file.
+  //
+  // The file reads in every cycle, reset included. An enable taken from reset
+  // reached the macro pin through the port buffer alone and missed hold at
+  // the fast corner. A word read in reset is never used, because the judge
+  // flag and the timeout offer are clear in the first cycle after it, and the
+  // engine takes the read epoch only for a read it issued.
   rw_ram_1r1w #(
     .DEPTH(N),
     .WIDTH(EPOCH_W),
@@ -336,7 +341,7 @@ module rw_trk_bank
   ) u_stamp (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_re   (i_rst_n),
+    .i_re   (1'b1),
     .i_raddr(stamp_raddr),
     .o_rdata(stamp_rd),
     .i_we   (i_st_vld && is_mine(i_st_trk)),
