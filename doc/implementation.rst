@@ -391,13 +391,16 @@ rw_fab_if  866b8c8   17,776    44 %   -21.4 ps   +9.0 ps   +108.8 ps  +12.5 ps  
 rw_dbuf    866b8c8   8,936     41 %   -20.2 ps   +5.2 ps   +155.4 ps  -7.0 ps   0         0     57 min      10.4 GB
 rw_vca     866b8c8   12,434    42 %   +42.3 ps   +49.4 ps  +187.0 ps  +30.3 ps  0         0     27 min      4.2 GB
 rw_itrk    d6530a8   5,524     43 %   +28.5 ps   +31.8 ps  +77.0 ps   -1.4 ps   0         0     17 min      2.8 GB
+rw_itrk    1d5b3e4   5,538     43 %   +15.4 ps   +35.3 ps  +83.7 ps   +3.1 ps   0         0     24 min      2.8 GB
 rw_otrk    1668cc4   4,644     43 %   +26.3 ps   +51.3 ps  +81.6 ps   +7.9 ps   0         0     14 min      2.4 GB
+rw_otrk    1d5b3e4   4,641     43 %   +16.4 ps   +44.7 ps  +81.2 ps   +6.0 ps   0         0     13 min      2.5 GB
 rw_csr     867743e   1,883     45 %   +15.8 ps   +40.6 ps  +124.8 ps  +30.2 ps  0         0     6 min       1.6 GB
 =========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
 
 The first runs of rw_cfl and rw_fab_if started from the working tree
-shortly before e5a4ca0 was committed, with the same constraints, and the
-commits after 866b8c8 change this document only.
+shortly before e5a4ca0 was committed, with the same constraints. The
+commits after 866b8c8 change no RTL apart from the stamp read enable of
+the tracker bank (1d5b3e4).
 
 rw_cfl passes every sign-off check. It has 15,411 signal nets, 2 macros
 and 112 clock gates. Its first attempt, at e5a4ca0, failed setup at WC by
@@ -429,14 +432,28 @@ a registered output, a change of cycle behaviour that has not been made.
 
 rw_vca, rw_otrk and rw_csr pass every sign-off check.
 
-rw_itrk fails hold at BC by 1.4 ps on the path from ``i_rst_n`` to the read
-enable of its stamp register file (fakeregfile_64x64), which reads in every
-cycle outside reset. The flow's hold repair did not close this path, which
-runs through the input buffer of the port only. A registered read enable would
-drop the read of the first cycle after reset, a change of cycle behaviour
-that has not been made, so the unit was not laid out a second time. Setup
-and the WC corner pass. rw_otrk, built from the same tracker bank, meets
-hold at BC by 7.9 ps.
+The first layout of rw_itrk, at d6530a8, failed hold at BC by 1.4 ps on the
+path from ``i_rst_n`` to the read enable of its stamp register file
+(fakeregfile_64x64), which then read in every cycle outside reset. That
+path runs through the input buffer of the port only, and the flow's hold
+repair did not close it. A registered read enable would drop the read of
+the first cycle after reset, so at 1d5b3e4 the stamp file reads in every
+cycle, reset included, and its read enable is tied high. A word read in
+reset is never used. The sweep judges no word and no timeout is offered in
+the first cycle after reset, and the engine compares the read epoch only
+for a timeout read that it has issued, which it cannot do in reset. The
+tracker banks of both revisions were run side by side in simulation, at
+both sizes and for both units, from random stimulus with a reset of one to
+four cycles about every 400 cycles, for 1.6 million cycles at the reduced
+size and 0.8 million at the full size. Their outputs agreed in every cycle
+apart from the read epoch in the first cycle after a reset and the timeout
+epoch while no timeout was offered.
+
+Both tracker units were laid out again at 1d5b3e4 and pass every sign-off
+check. The worst hold path at BC of each now runs from the input
+``i_wr_ent`` to the write data pins of its entry register file (+3.1 ps in
+rw_itrk, +6.0 ps in rw_otrk), and the worst setup path at WC of each runs
+from the valid flags to an output port.
 
 rw_lnk_if was still in detailed routing when these figures were taken, and
 rw_sf has not been laid out under the port loads. rw_pe is laid out at 35 %
