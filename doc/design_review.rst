@@ -1120,19 +1120,28 @@ findings are listed in the following table.
        after the boot code has started opens the window for the boot
        traffic, against the last sentence of that paragraph of section 8.
      - Data loss by poison
-     - Fixed in part. The window is opened only by CTRL.PEER_ABSENT, which
+     - Fixed. The window is opened only by CTRL.PEER_ABSENT, which
        software sets with CTRL.EN after a reset of the bridge alone and
        leaves clear at a system reset. The register block clears it at the
        first clock edge at which ``i_lnk_up`` is high, from its link-seen
        flag, and the engine keys the snoop from it (interface
        specification, sections 5.3 and 8). A late or absent link after a
-       system reset no longer poisons. Open: within the window after a
-       reset alone, a home that snoops every node still poisons a line
-       that the peer never held, until section 8 restricts such snoops to
-       the lines that the home records the bridge holding.
+       system reset no longer poisons. Within the window after a reset
+       alone, interface section 8, duty 2, has the home leave memory
+       unchanged and not poisoned on a poisoned answer to a snoop of a
+       line that it did not record the bridge holding in E, M or O, or as
+       forwarded to it dirty, so a home that snoops every node loses no
+       data. The bridge still answers every snoop in the window with
+       poison. The testbench home follows the rule with and without
+       ``+snoop_all``, and the reference model expects the newest value
+       without poison for every line that the home snooped at the bridge
+       in its window, or lost at its reset, under such a record.
      - sys_reset_link_late, sys_reset_link_never (both fail on the
        design before the fix), csr.peer_absent, pe.absent_snoop,
-       reset_alone_snoop_poison, reset_alone_snoop_first (pass)
+       reset_alone_snoop_poison, reset_alone_snoop_first,
+       reset_alone_snoop_all, s3_reset_alone_snoop_all (pass). The last
+       two fail with the earlier testbench home, whose poisoned x4 and x5
+       reach their readers.
    * - DR-67
      - Socket 1's a0 holds x0 in S, and bridge 0's filter and socket 0's
        home record that shared copy. Bridge 0 alone is reset. Under duty 2

@@ -972,11 +972,14 @@ apply to each of the two bridges.
    poisoned data. These are the lines that the home granted the bridge in
    E, M or O, or that an owner forwarded to the bridge dirty. The home
    cannot tell whether an exclusive copy was written, so memory of such a
-   line is then poisoned rather than stale. A poisoned answer to a snoop
-   that the home sent while it recorded the bridge holding the line shared
-   leaves memory unchanged and not poisoned. This covers a snoop that the
-   bridge took before its reset and the fabric ended, and one that reached
-   the bridge after its reset.
+   line is then poisoned rather than stale. A poisoned answer from the
+   bridge to a snoop of any other line, judged by the home's record when
+   it sent the snoop, leaves memory unchanged and not poisoned. This
+   covers a line that the bridge held only shared and every snoop that the
+   record does not call for, so a home that snoops every node loses no data
+   by the window. It holds for a snoop that the bridge took before its
+   reset and the fabric ended, and for one that reached the bridge after
+   its reset.
 3. Before the link is brought up again, each of the two sockets drops its
    copies of the lines homed by the other, clean or dirty. A dirty copy of
    the reset socket's lines has already been marked by poison under duty 2.

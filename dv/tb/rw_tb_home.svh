@@ -47,8 +47,9 @@ class rw_tb_home;
   int resolving[int];
 
   // State in which each bridge node was recorded when a snoop was sent to
-  // it, by snoop ID. A shared copy is clean, so a poisoned answer to a
-  // snoop of a shared holder leaves memory as it is.
+  // it, by snoop ID. Only an E, M or O record can stand for data that the
+  // home lacks, so a poisoned answer to a snoop under any other record
+  // leaves memory as it is.
   rw_cst_e snooped[rw_fid_t][int];
 
   rw_cst_e dir[rw_addr_t][int];
@@ -341,6 +342,7 @@ class rw_tb_home;
     if (sock.port_of(rw_node_t'(node)) >= 0) begin
       snoops_open[node]    = snoops_open.exists(node) ? snoops_open[node] + 1 : 1;
       snooped[t.tid][node] = dir_state(addr, node);
+      window_clean(addr, node);
     end
     sock.send(msg);
   endfunction
@@ -369,7 +371,7 @@ class rw_tb_home;
   function void grant(rw_addr_t addr);
     txn_t t;
     bit   others;
-    t      = active[addr];
+    t = active[addr];
     // A requester that already held the line exclusive or owned stays
     // recorded under the reset-alone duties, so that the line is resolved
     // before the link is up. Its shared records were dropped at its reset.
@@ -428,7 +430,7 @@ class rw_tb_home;
   // forward to the bridge is then snooped plainly, so its data reaches
   // memory, but a forward already sent leaves the bridge recorded as holder.
   function int drop_requester(rw_node_t bridge_id);
-    rw_addr_t lines[$];
+    rw_addr_t lines  [$];
     int       closed;
     closed = 0;
     foreach (queue[addr]) begin
@@ -482,8 +484,9 @@ class rw_tb_home;
   function void snoop_lost(rw_fid_t id, rw_node_t bridge_id);
     tb_msg_t rsp;
     if (!tid_line.exists(id)) begin
-      ref_m.error($sformatf("s%0d home: snoop %h of node %0d lost at its reset is unknown", sid,
-                            id, bridge_id));
+      ref_m.error($sformatf(
+                  "s%0d home: snoop %h of node %0d lost at its reset is unknown", sid, id, bridge_id
+                  ));
       return;
     end
     rsp      = empty_msg();
@@ -498,6 +501,9 @@ class rw_tb_home;
       rsp.ch     = CH_DAT;
       rsp.op     = OP_SNP_RSP_DATA;
       rsp.poison = 1'b1;
+      if (clean_record(id, int'(bridge_id)) && !poisoned_line(rsp.addr)) begin
+        ref_m.keep_clean(rsp.addr, "the home did not record the bridge holding it E, M or O");
+      end
       ref_m.note($sformatf(
                  "s%0d home: snoop of line %h lost in the reset of node %0d, ended poisoned",
                  sid,
@@ -528,11 +534,33 @@ class rw_tb_home;
             ) && !(active.exists(
                 addr
             ) && active[addr].req == bridge_id && active[addr].op != OP_NOP)) begin
-          ref_m.keep_clean(addr);
+          ref_m.keep_clean(addr, "the peer held it shared only at the reset");
         end
       end
     end
     return count;
+  endfunction
+
+  // Bridge node snooped by this ID without an E, M or O record
+  function bit clean_record(rw_fid_t id, int node);
+    if (!snooped.exists(id) || !snooped[id].exists(node)) begin
+      return 1'b0;
+    end
+    return !cst_owner(snooped[id][node]);
+  endfunction
+
+  // A snoop that reaches a reset bridge in its window is answered with
+  // poison whatever the line. Without an E, M or O record of the bridge
+  // memory is current, so the reference model is told to expect the newest
+  // value here, ahead of the answer.
+  function void window_clean(rw_addr_t addr, int node);
+    int port;
+    bit clean;
+    port  = sock.port_of(rw_node_t'(node));
+    clean = keep_poison && !cst_owner(dir_state(addr, node)) && !poisoned_line(addr);
+    if (clean && (sock.in_reset[port] || sock.parked[port])) begin
+      ref_m.keep_clean(addr, "the home did not record the bridge holding it E, M or O");
+    end
   endfunction
 
   // Before the link of a reset bridge comes up again, every line that the
@@ -616,7 +644,8 @@ class rw_tb_home;
   function void response(tb_msg_t msg);
     rw_addr_t addr;
     txn_t     t;
-    bit       shared;
+    bit       clean;
+    rw_cst_e  recorded;
     if (!tid_line.exists(msg.id)) begin
       ref_m.error(
           $sformatf(
@@ -626,9 +655,13 @@ class rw_tb_home;
     addr = tid_line[msg.id];
     t    = active[addr];
     decode_data(msg, addr);
+    clean    = 1'b0;
+    recorded = CST_I;
     if (msg.op == OP_SNP_RSP || msg.op == OP_SNP_RSP_DATA) begin
-      shared = keep_poison && snooped.exists(msg.id) && snooped[msg.id].exists(int'(msg.src)) &&
-          snooped[msg.id][int'(msg.src)] == CST_S;
+      if (snooped.exists(msg.id) && snooped[msg.id].exists(int'(msg.src))) begin
+        recorded = snooped[msg.id][int'(msg.src)];
+      end
+      clean = keep_poison && clean_record(msg.id, int'(msg.src));
       if (snooped.exists(msg.id) && (msg.op == OP_SNP_RSP_DATA || !msg.dirty)) begin
         snooped[msg.id].delete(int'(msg.src));
         if (snooped[msg.id].num() == 0) begin
@@ -651,13 +684,16 @@ class rw_tb_home;
                       ));
           return;
         end
-        if (msg.poison && shared) begin
+        if (msg.poison && clean) begin
           ref_m.note($sformatf(
-                     "s%0d home: poisoned %s from node %0d line %h, recorded shared, taken as clean",
+                     "s%0d home: poisoned %s from node %0d line %h, recorded %s, taken as clean",
                      sid,
                      msg.op.name(),
                      msg.src,
-                     addr
+                     addr,
+                     cst_name(
+                         recorded
+                     )
                      ));
           msg.cst = CST_I;
         end else if (msg.poison) begin

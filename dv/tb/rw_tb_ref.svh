@@ -40,10 +40,12 @@ class rw_tb_ref;
   bit order_kept;
   bit link_lost[int];
 
-  // Lines that the reset bridge's home recorded it holding shared only,
-  // dropped without a snoop. Memory is current, so a read of such a line
-  // must give its newest value and never poison.
-  bit clean_kept[rw_addr_t];
+  // Lines whose memory stays current across the reset of a bridge alone,
+  // with the reason: a shared record of the bridge dropped without a
+  // snoop, or a poisoned snoop answer where the home did not record the
+  // bridge holding the line E, M or O. A read of such a line must give its
+  // newest value and never poison.
+  string clean_kept[rw_addr_t];
 
   // Set while the fabric hands a message to an agent, so that a store made
   // as a grant completes is told from one that hits a copy the agent held
@@ -66,17 +68,17 @@ class rw_tb_ref;
   longint last_done_at;
 
   function new();
-    errors = 0;
-    watch_vld = 1'b0;
-    watch = '0;
-    next_uid = 0;
-    ops_issued = 0;
-    ops_done = 0;
-    last_done_at = 0;
-    reads_checked = 0;
-    stores_done = 0;
-    req_done = 0;
-    req_worst = 0;
+    errors         = 0;
+    watch_vld      = 1'b0;
+    watch          = '0;
+    next_uid       = 0;
+    ops_issued     = 0;
+    ops_done       = 0;
+    last_done_at   = 0;
+    reads_checked  = 0;
+    stores_done    = 0;
+    req_done       = 0;
+    req_worst      = 0;
     req_worst_addr = '0;
     order_kept     = 1'b0;
     granting       = 1'b0;
@@ -157,14 +159,14 @@ class rw_tb_ref;
   // Single writer: an E or M copy excludes every other copy, and at most one
   // copy is owned (O or M), across both sockets
   function void check_swmr(rw_addr_t addr);
-    int unique_copies;
-    int owned_copies;
-    int valid_copies;
+    int    unique_copies;
+    int    owned_copies;
+    int    valid_copies;
     string list;
     unique_copies = 0;
-    owned_copies = 0;
-    valid_copies = 0;
-    list = "";
+    owned_copies  = 0;
+    valid_copies  = 0;
+    list          = "";
     foreach (holder[addr][gidx]) begin
       rw_cst_e cst;
       cst = holder[addr][gidx];
@@ -202,7 +204,7 @@ class rw_tb_ref;
             ));
     end
     stores_done++;
-    latest[addr] = version(addr) + 1;
+    latest[addr]       = version(addr) + 1;
     holder[addr][gidx] = CST_M;
     check_swmr(addr);
     return latest[addr];
@@ -219,12 +221,13 @@ class rw_tb_ref;
     unchecked[addr] = 1'b1;
   endfunction
 
-  // A shared record dropped at the reset of a bridge alone
-  function void keep_clean(rw_addr_t addr);
+  function void keep_clean(rw_addr_t addr, string why);
     if (watch_vld && addr == watch) begin
-      note($sformatf("line %h was held shared only across the reset, expected clean", addr));
+      note($sformatf("line %h expected clean, as %s", addr, why));
     end
-    clean_kept[addr] = 1'b1;
+    if (!clean_kept.exists(addr)) begin
+      clean_kept[addr] = why;
+    end
   endfunction
 
   // Poisoned data given to agent gidx. Across a link that is down the
@@ -233,13 +236,14 @@ class rw_tb_ref;
   function void poisoned_read(int gidx, rw_addr_t addr, string what);
     if (clean_kept.exists(addr) && !held_across(addr, gidx)) begin
       error($sformatf(
-            "%s: agent %0d line %h: poisoned, expected version %0d, as the peer held the line shared only at the reset",
+            "%s: agent %0d line %h: poisoned, expected version %0d, as %s",
             what,
             gidx,
             addr,
             version(
                 addr
-            )
+            ),
+            clean_kept[addr]
             ));
     end
   endfunction
@@ -266,7 +270,7 @@ class rw_tb_ref;
   function void request_done(rw_addr_t addr, longint cycles);
     req_done++;
     if (cycles > req_worst) begin
-      req_worst = cycles;
+      req_worst      = cycles;
       req_worst_addr = addr;
     end
   endfunction
@@ -277,12 +281,12 @@ class rw_tb_ref;
 
   function int op_open(int sock, int agent, tb_aop_e op, rw_addr_t addr);
     tb_op_t entry;
-    entry.uid = next_uid++;
-    entry.sock = sock;
-    entry.agent = agent;
-    entry.op = op;
-    entry.addr = addr;
-    entry.t_issue = now;
+    entry.uid           = next_uid++;
+    entry.sock          = sock;
+    entry.agent         = agent;
+    entry.op            = op;
+    entry.addr          = addr;
+    entry.t_issue       = now;
     open_ops[entry.uid] = entry;
     ops_issued++;
     return entry.uid;
