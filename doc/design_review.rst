@@ -1233,3 +1233,148 @@ findings are listed in the following table.
      - Section 7.4 corrected. The pipeline model is not extended, and the
        README lists the second park as checked by directed cases only.
      - race_victim_wb_wake, pe.wake_pend, a_wake_req_pend (pass)
+
+12. Victim Writeback at Peer Loss and Reset-Alone System Duties
+===============================================================
+
+Two changes were read with the rows, the RTL and the testbench models that
+they rely on, by a reviewer who had no part in them. The first writes a
+back-invalidation victim whose answer is lost with the link back to the
+local home with poisoned data (protocol specification, sections 7.2, 9 and
+11, microarchitecture specification, sections 3.4, 4.2, 4.4 and 7.4). The
+second sets the duties of homes, sockets and the fabric at a reset of one
+bridge alone (interface specification, section 8) and the testbench home,
+socket and reference model that play them.
+
+The cases worked were the peer-lost event in A_RD_V and A_DV with the
+answer lost, taken in the cycles between the reset and the event, and
+taken before the reset, a local snoop of the victim parked before the
+loss, arriving between the loss and the WriteBack and between the
+WriteBack and its WrGo, the request's line granted S, E and passed dirty
+as O, with the grant before and after the victim's WrGo, a victim held
+shared, every later row of the victim states that frees or reads the
+victim slot, and the timeout and local error rows of those states. A
+victim slot given back at peer loss is never freed twice, because the
+engine frees no victim slot that reads as ``NO_SLOT``, and no row of
+those states waits for the link. The testbench changes were checked for
+checks made weaker than section 8 allows. The reduced two-socket and
+three-socket testbenches and the engine unit bench were built. The new
+cases below were run with seed 1, and reset_alone_shared,
+s3_reset_alone_cut_comp_data, s3_reset_alone_cut_wr_data,
+s3_reset_alone_cut_snp_rsp_data, s3_reset_alone, reset_alone_snoop_poison,
+reset_alone_snoop_poison_dirty, err_reset_alone_s0, err_reset_alone_s1,
+err_peer_loss, err_peer_loss_wb, dr4_victim_snoop,
+sf_victim_grant_s_dirty, race_victim_snoop_parked and pe.vic_lost pass.
+err_peer_loss_victim fails as listed. The full-size sets, random seeds,
+the formal proofs, both models and ``make synth`` were not run. The
+findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-72
+     - After peer loss every new fabric snoop gets the peer-lost completion
+       in lookup (microarchitecture specification, section 4.4), also a
+       snoop whose line is in a pending victim way and which is keyed on
+       the way's owner (convention 19). Socket 0 holds c0 to c7 modified,
+       bridge 1 back-invalidates c0 for socket 0's read of c8, and bridge
+       0 alone is reset after bridge 1 has taken its dirty answer (A_DV
+       EV_A_L_SNPRSPDATA) and sent the WriteBack (A_DV_G). Socket 1's home
+       then snoops c0 for a1's read. The snoop is answered with poisoned
+       SnpRspData in state I by the hardware, the owner stays in A_DV_G,
+       and at WrGo it sends c0's WrData in state M with the victim's data,
+       after the home has recorded bridge 1 invalid. With the reset 15
+       cycles earlier the answer is taken after the reset, the snoop finds
+       A_DV_R, and the WriteBack itself is sent after the snoop. Interface section 9.2 and protocol
+       section 7.2 ask for the dirty victim data to answer the snoop
+       (A_DV_G EV_A_F_SNPS+E to A_DV_X) and the WriteBack to end stale. A
+       home that serves another writer of c0 between the two writes
+       memory back to the older value. When the answer was lost the same
+       snoop leaves the owner in A_DV_G, and its poisoned WrData also
+       goes out in state M from a node recorded invalid.
+     - Data corruption
+     - Open. A new fabric snoop whose holder is the owner of a pending
+       victim way should be left out of the peer-lost completion and
+       keyed on the owner as before the loss. Its rows then answer from
+       the victim slot, poisoned when the slot was given back, and move
+       the owner to A_RD_VX or A_DV_X. A snoop keyed on A_RD_V or A_DV
+       before the owner has taken its peer-lost event parks, and that
+       event wakes it.
+     - reset_alone_victim_answered (cycle 4624) and
+       reset_alone_victim_edge (cycle 4626) fail, seed 1, with dirty WrData
+       from non-owner 16 for c0. reset_alone_victim_lost passes because
+       the testbench home takes poisoned WrData without the owner check
+       (DR-75).
+   * - DR-73
+     - No state that holds a victim way has a row for a local home error
+       (``EV_A_F_ERR``). An ErrRsp for the read in A_RD_V, A_RD_VR, A_RD_VG
+       or A_RD_VX, or for the victim's WriteBack in A_RD_VG or A_DV_G, runs
+       as a row that is not defined. It is logged with code 15 and
+       dropped, and the tracker keeps its state, slot, line lock and
+       pending way. The fabric answers a request once, so nothing frees
+       them, against microarchitecture section 4.4, which has such a
+       tracker freed by the local answer. Before this change a tracker
+       whose victim answer was lost went to A_RD, which takes the error,
+       so the hang is now reached after peer loss as well.
+     - Hang
+     - Open. An ErrRsp for the read should save state I with poison and
+       move A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX to A_DV, A_DV_R, A_DV_G
+       and A_DV_X, so that the victim path finishes and the link is
+       answered with poisoned CompData. An ErrRsp for the WriteBack should
+       finish the victim as the WrGo row does, without the WrData, and log
+       ERR_FABRIC. ``make test-table`` should fail a state that waits for
+       the local home and has no such row.
+     - pe.vic_lost_err fails, seed 1, cycles 2074 to 2122: bad_row 1 and
+       no tracker free in states 5, 6, 7, 3 and 10. Its control row, A_RD,
+       passes. The testbench home never answers with ErrRsp, so no
+       top-level case reaches these rows.
+   * - DR-74
+     - Socket 0's agents and socket 1's a3 hold c0 to c7 shared, and
+       bridge 1 back-invalidates c0 for socket 0's read of c8. Bridge 0
+       alone is reset before the answer. Bridge 1's peer-lost row writes
+       c0 back with a WriteBack and poisoned WrData in state M, although
+       its home records the bridge as a shared holder and memory holds the
+       newest value. Socket 1's memory of c0 is poisoned at cycle 4547 and
+       a1's read of c0 gets poisoned data, while a3 still holds the value
+       in S. Protocol section 11 takes this because the peer-lost event
+       carries no filter state. The state is in the pending way, which the
+       lookup already reads to key a snoop on the way's owner, and the
+       result is the loss of clean lines that DR-67 removed from duty 2,
+       here on the partner's side, and dirty WrData from a holder in S
+       (interface specification, section 3.4).
+     - Data loss by poison
+     - Open. The peer-lost event of an inbound tracker that owns a pending
+       way should be keyed with the way's filter state. A victim shown
+       shared is then finished as after a clean answer (A_RD_V to A_RD,
+       A_DV as its EV_A_L_SNPRSP row), with the slot given back, and only
+       one shown E or O is written back poisoned. The decision in protocol
+       section 11 is then withdrawn.
+     - reset_alone_victim_shared passes, seed 1, because the testbench
+       home takes poisoned WrData without the owner check (DR-75) and a
+       read after a reset alone may return poison.
+   * - DR-75
+     - The testbench home takes a poisoned WrData before it checks that a
+       dirty WrData comes from an owner, so poisoned WrData in state M
+       from a node that it records invalid or shared passes unseen. This
+       hides the second half of DR-72 and all of DR-74. From the first
+       reset alone onwards it also takes a poisoned answer of any bridge
+       recorded shared as clean, for the rest of the run and for the
+       partner bridge as well, where interface section 8 gives that rule
+       for the reset bridge until its link is up. The socket's check that
+       a line held only shared is never read poisoned returns without a
+       check when the CompData's ID names no line of the reader.
+     - Testbench check
+     - Open. Check the owner for every WrData in state M or O, with or
+       without poison, limit the shared rule to snoops of the reset
+       bridge sent before its link is up, and report a CompData whose ID
+       names no line. reset_alone_victim_lost and
+       reset_alone_victim_shared are then expected to fail until DR-72 and
+       DR-74 are fixed.
+     - reset_alone_victim_lost, reset_alone_victim_shared (pass, as
+       described)

@@ -2799,6 +2799,72 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: local home errors of a victim owner, shipped rows
+  // ---------------------------------------------------------------------------
+
+  // One ErrRsp of the local home for an inbound tracker, with or without a
+  // pending victim way whose slot was given back at peer loss. The fabric
+  // answers a request once, so the row must take the answer and free the
+  // tracker.
+  task automatic expect_vic_err(string what, int t, rw_state_t st, int set, bit victim);
+    rw_addr_t  x = line_at(set, 3);
+    rw_addr_t  y = line_at(set, 91);
+    int        trc0;
+    rw_sfway_t w;
+
+    preset_trk(t, st, x, 1'b1);
+    sf_touch(addr_set(x));
+    if (victim) begin
+      t_ent[t].vslot         = '1;
+      t_ent[t].vtag          = addr_tag(y);
+      t_ent[t].way           = rw_way_t'(1);
+      w                      = none_way;
+      w.tag                  = addr_tag(y);
+      w.st                   = FST_E;
+      w.pin                  = 1'b1;
+      w.pend                 = 1'b1;
+      w.owner                = OWNER_W'(t - ITRK_BASE);
+      sf_set[addr_set(x)][1] = w;
+    end
+    drive_inputs();
+
+    trc0 = trcs.size();
+    push(SRC_FAB_RSP, trk_evt(EV_A_F_ERR, t));
+    run(SETTLE);
+    if (trcs.size() != trc0 + 1) begin
+      fail({what, ": transitions"}, "1", $sformatf("%0d", trcs.size() - trc0));
+      return;
+    end
+    if (trcs[trc0].rec.bad_row || !trcs[trc0].rec.trk_free)
+      fail({what, ": row"}, "a defined row that frees the tracker", $sformatf(
+           "bad_row %b trk_free %b, state %0d",
+           trcs[trc0].rec.bad_row,
+           trcs[trc0].rec.trk_free,
+           t_state[t]
+           ));
+  endtask
+
+  // Shipped image, so that the rows checked are the ones the table carries
+  task automatic test_vic_lost_err();
+    logic [63:0] image[TBL_DEPTH];
+
+    $readmemh("table/rw_table.hex", image);
+    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
+    load_table();
+
+    // A_RD takes the error of its read
+    expect_vic_err("ErrRsp of the read in A_RD", ITRK_BASE + 1, 4'd1, 2600, 1'b0);
+
+    // A_RD_V, and after peer loss A_RD_VR, A_RD_VG and A_RD_VX, still wait
+    // for the request's CompData. A_RD_VG and A_DV_G wait for WrGo.
+    expect_vic_err("ErrRsp of the read in A_RD_V", ITRK_BASE + 2, 4'd5, 2601, 1'b1);
+    expect_vic_err("ErrRsp of the read in A_RD_VR", ITRK_BASE + 3, 4'd6, 2602, 1'b1);
+    expect_vic_err("ErrRsp in A_RD_VG", ITRK_BASE + 4, 4'd7, 2603, 1'b1);
+    expect_vic_err("ErrRsp of the read in A_RD_VX", ITRK_BASE + 5, 4'd3, 2604, 1'b1);
+    expect_vic_err("ErrRsp of the WriteBack in A_DV_G", ITRK_BASE + 6, 4'd10, 2605, 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -2850,6 +2916,7 @@ module rw_pe_tb
       "err_plost":       test_err_plost();
       "sf_set_trk":      test_sf_set_trk();
       "vic_lost":        test_vic_lost();
+      "vic_lost_err":    test_vic_lost_err();
       default:           fail("test name", "a known test", test_name);
     endcase
 
