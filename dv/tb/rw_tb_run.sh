@@ -16,8 +16,9 @@
 # in the full sets, whatever sets it is listed for. The n-th such line of
 # the list takes seeds from TB_SEED_BASE + 1000 n + 1 up, so that tests with
 # the same stimulus do not share their seeds. TB_ONLY, a regular expression,
-# keeps only the lines whose names match, each with the seeds it takes in the
-# whole sweep.
+# keeps only the lines whose names match, in a sweep each with the seeds it
+# takes in the whole sweep. Case files named model_*.case are added only when
+# TB_ONLY is empty.
 #
 # A line with +init_seed=N starts every flop and memory from random values
 # drawn from seed N. The testbench then reseeds its stimulus from +seed, so
@@ -66,9 +67,10 @@ for set in "${sets[@]}"; do
       continue
     fi
     [[ "$where" != "$group" && "$where" != "$set" ]] && continue
+    [[ -n "$only" && ! "$name" =~ $only ]] && continue
     runs+=("$set|$name|$args")
   done < "$list"
-  [[ "$group" == all_s3 || -n "$seeds" ]] && continue
+  [[ "$group" == all_s3 || -n "$seeds" || -n "$only" ]] && continue
   for file in dv/tests/cases/model_*.case; do
     [[ -e "$file" ]] || continue
     name=$(basename "$file" .case)
