@@ -100,3 +100,10 @@ export TNS_END_PERCENT    = 100
 
 export MIN_ROUTING_LAYER  = M2
 export MAX_ROUTING_LAYER  = M7
+
+# Global routing of the engine ends with a few overflows at its crowded die
+# edge, so it is let finish and detailed routing is left to clear them
+ifeq ($(RW_TOP),rw_pe)
+export GLOBAL_ROUTE_ARGS  = -congestion_iterations 30 -congestion_report_iter_step 5 \
+                            -verbose -allow_congestion
+endif
