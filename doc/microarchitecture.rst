@@ -563,7 +563,8 @@ FAB_DAT     2        To the forwarding target, data from ``slot``, DBID the
 FAB_DAT     3        Data from ``vslot``. WrData goes to the home after its
                      WrGo, SnpRspData to the home that snooped. Poisoned
                      and sent as zero beats when the tracker holds no
-                     victim slot.
+                     victim slot. WrData in state I reads no slot and is
+                     sent as zero beats without poison.
 LNK_REQ     0        Tracker line, own slot for the response data
 LNK_REQ     1        As 0, marked not held
 LNK_SNP     0        Tracker line, own slot for snoop data
@@ -575,10 +576,13 @@ LNK_DAT     1        As 0, slot kept
 LNK_DAT     2        As 1, with state E sent as S and M as O
 ==========  =======  =========================================================
 
-An inbound request tracker in a victim state lacks its victim slot only
-when its peer-lost row gave the slot back because the victim's answer never
-arrived (protocol specification, section 7.2). The peer may then hold the
-victim modified, so variant 3 poisons the data and keeps the row's state.
+An inbound request tracker in a victim state lacks its victim slot in two
+cases. In A_RD_VX and A_DV_X a snoop has taken the victim data and freed the
+slot (section 5), and the only victim message left is WrData in state I,
+which the home discards. Otherwise its peer-lost row gave the slot back
+because the victim's answer never arrived (protocol specification, section
+7.2). The peer may then hold the victim modified, so variant 3 poisons the
+data and keeps the row's state.
 
 The back-invalidation for a victim is built by the hardware when
 ``SF_ALLOC`` takes a victim. It goes on the link snoop queue with the
@@ -914,6 +918,20 @@ A kept inbound request keeps its victim slot when it takes a victim, waits,
 parks or is resent, and returns it otherwise. A row that arms a fast release
 frees the victim slot. A victim slot is freed by
 ``SLOT_VFREE``, by ``t_free``, or when a replay takes no victim.
+
+A victim slot must be freed by the last message that reads it. A local snoop
+of a victim is answered under ``t_hold`` with SnpRspData from the way
+owner's victim slot, and that answer can wait in the fabric data queue while
+the owner's later rows commit. The snoop's row therefore carries
+``SLOT_VFREE``, which under ``t_hold`` frees the holder's victim slot after
+the SnpRspData has read it and writes the holder's entry without a victim
+slot. The snoop's own slot is returned as for a row without a slot action.
+The owner then frees nothing when it drops its WriteBack, arms its grant's
+fast release or sends WrData in state I. Were the owner to free the slot at
+commit, the slot could be given to another transaction before the queued
+answer read it. The table check fails a row under ``t_hold`` that reads the
+holder's victim slot without ``SLOT_VFREE``, or that frees it without
+reading it.
 
 6. Fast Release
 ===============

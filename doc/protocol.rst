@@ -229,12 +229,13 @@ A local snoop of the victim takes the way's owner as its line holder. It is
 parked on the owner until the BackInv answer has arrived, and the answer
 wakes it. Once dirty data is in the victim slot, the snoop is answered with
 SnpRspData from that slot in state I, and the owner moves to A_RD_VX or
-A_DV_X. The home then no longer records the bridge as a holder, so the
-owner's WriteBack is stale. One still to be sent is dropped and the victim
-is finished at once. One already at the home ends with WrData in state I,
-which the home discards, as for a local writeback crossing a snoop. After
-the snoop has taken the data, a later snoop of the victim is answered
-SnpRsp in state I.
+A_DV_X. The answer frees the victim slot once it has read it, and the
+owner's later rows free nothing. The home then no longer records the bridge
+as a holder, so the owner's WriteBack is stale. One still to be sent is
+dropped and the victim is finished at once. One already at the home ends
+with WrData in state I, which the home discards, as for a local writeback
+crossing a snoop. After the snoop has taken the data, a later snoop of the
+victim is answered SnpRsp in state I.
 
 4.6 Evict
 ---------
@@ -509,6 +510,7 @@ No.  Convention
 5    Link destinations and fabric requester IDs come from the event when it
      is a request or snoop (and from WrGo), otherwise from the entry.
 6    SLOT_FREE or SLOT_VFREE with a read of that slot frees after the read.
+     Under t_hold, SLOT_VFREE frees the holder's victim slot.
 7    With FREL_ON_TX, a FAB_RSP CompAck in msg1 is parked, not sent.
 8    A WriteBack built with state O carries owned.
 9    SF_ALLOC on a line that hits takes the hit way (not-held codes).
@@ -533,7 +535,8 @@ No.  Convention
 22   A resend of an outbound tracker that its own row has moved to another
      state arrives as EV_H_RESEND in state 0 (R8).
 23   Fabric data from the victim slot of a tracker that holds none is
-     poisoned and sent as zero beats.
+     poisoned and sent as zero beats. WrData in state I reads no slot and
+     is sent as zero beats without poison.
 ===  ======================================================================
 
 10. Model Checking

@@ -467,6 +467,10 @@ module rw_pe_spec
           msg.lslot    = (tm.var_ == 2'd3) ? vslot : slot;
           mask.dat_vld = 1'b1;
           mask.lslot   = '1;
+          // Victim WrData in state I reads no slot
+          if ((tm.var_ == 2'd3) && (tm.op == OP_WR_DATA) && (cst == CST_I)) begin
+            msg.lslot = NO_SLOT;
+          end
         end
         if (tm.var_ == 2'd0) begin
           msg.tgt  = req_node;

@@ -1241,7 +1241,12 @@ begin
       assert k.vnt != 2 "data forwarded by the bridge";
       c := msg_cst(k, e, p, AS, w);
       d := msg_dirty(k, e, p, AS, w, c);
-      if k.vnt = 3 then
+      if k.vnt = 3 & op = O_WRDATA & c = CI then
+        -- A snoop took the victim data and freed the slot, so stale WrData
+        -- carries none
+        assert !isundefined(tk[en(p, AS, w)].vline) "victim data without a victim";
+        fsend(0, op, tk[en(p, AS, w)].vline, abnode(p), N_HOME, w, c, d, false, 0);
+      elsif k.vnt = 3 then
         assert !isundefined(tk[en(p, AS, w)].vline) "victim data without a victim";
         fsend(0, op, tk[en(p, AS, w)].vline, abnode(p), N_HOME, w, c, d, false,
               slot_read(p, AS, w, true));
@@ -1393,7 +1398,8 @@ begin
     end;
   elsif replay then
     -- A replay that the row does not keep returns its own slots
-    if r.slot_op = SLOT_NONE & !r.t_wait & !r.t_park & tk[en(p, s, t)].sl then
+    if (r.slot_op = SLOT_NONE | (r.t_hold & r.slot_op = SLOT_VFREE)) & !r.t_wait & !r.t_park &
+       tk[en(p, s, t)].sl then
       if w = t then free_sl := true; else slot_free(p, s, t); end;
     end;
     if !vic & !r.t_wait & !r.t_park & tk[en(p, s, t)].vs then

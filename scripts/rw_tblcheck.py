@@ -92,6 +92,33 @@ def lost_victim_rows(pkg, table):
     return wrong
 
 
+def held_victim_rows(pkg, table):
+    """Source lines of rows that answer from a holder's victim slot without freeing it.
+
+    A row under t_hold that sends data from the holder's victim slot (FAB_DAT
+    variant 3) hands the victim data to the snooping home. It must give the
+    slot back with SLOT_VFREE, which frees it after the message has read it,
+    and no row under t_hold may free a victim slot that none of its messages
+    reads. The holder's later rows cannot free the slot safely, because the
+    answer can still wait in the fabric data queue.
+    """
+    oq = pkg.enums["rw_oq_e"]
+    slot_vfree = pkg.enums["rw_slotop_e"]["SLOT_VFREE"]
+    wrong = []
+    rows = list(table.rows.values()) + list(table.defaults.values())
+    for where, ent in sorted(rows, key=lambda row: row[0]):
+        if not ent["t_hold"]:
+            continue
+        reads = any(msg["dst"] == oq["OQ_FAB_DAT"] and msg["var_"] == 3
+                    for msg in (ent["msg0"], ent["msg1"]))
+        frees = ent["slot_op"] == slot_vfree
+        if reads and not frees:
+            wrong.append("%s keeps the holder's victim slot" % where)
+        elif frees and not reads:
+            wrong.append("%s frees a victim slot that it does not read" % where)
+    return wrong
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--pkg", default="rtl/pkg/rw_pkg.sv")
@@ -153,6 +180,14 @@ def main():
         print("test-table: FAIL, %d peer-lost rows drop a victim whose answer never came: %s"
               % (len(lost), "; ".join(lost)))
         return 1
+
+    # A snoop that takes the victim data frees the victim slot after its read
+    held = held_victim_rows(pkg, table)
+    if held:
+        print("test-table: FAIL, %d rows answer a snoop from the holder's victim slot "
+              "without freeing it after the read: %s" % (len(held), "; ".join(held)))
+        return 1
+
     words = [int(line, 16) for line in committed.splitlines()[1:]]
     ecode_w = pkg.params["ECODE_W"]
     try:

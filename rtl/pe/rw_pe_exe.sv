@@ -512,6 +512,8 @@ module rw_pe_exe
   logic keep_slot1;
   logic free0;
   logic free1;
+  logic hold_vfree;
+  logic own_slot_none;
 
   assign t_alloc = row_ok && tent.t_alloc;
   assign t_free  = row_ok && tent.t_free;
@@ -524,6 +526,16 @@ module rw_pe_exe
 
   assign wake_lock = t_alloc && !t_free && !t_park && !ev.is_new && ev.replay &&
                      kind_is_snoop(ev.kind) && !ev.holder_vld;
+
+  // A snoop answered from the holder's victim slot takes the victim data, so
+  // its row gives that slot back after the read. The holder's later rows
+  // cannot free it, because the answer can wait in the fabric data queue.
+  assign hold_vfree = hold_msg && (tent.slot_op == SLOT_VFREE) && (ev.hent.vslot != NO_SLOT);
+
+  // Under t_hold SLOT_VFREE names the holder's slot, so the event's own slot
+  // is returned as for a row without a slot action
+  assign own_slot_none = (tent.slot_op == SLOT_NONE) ||
+                         (tent.t_hold && (tent.slot_op == SLOT_VFREE));
 
   // A request that waits, parks or resends keeps both of its slots, because
   // its replay needs no new slot and may still take a victim. A tracker armed
@@ -547,9 +559,9 @@ module rw_pe_exe
     end else begin
       free0 = row_ok && (ent_eff.slot != NO_SLOT) &&
               ((tent.slot_op == SLOT_FREE) ||
-               (ev.replay && (tent.slot_op == SLOT_NONE) && !t_wait && !t_park));
+               (ev.replay && own_slot_none && !t_wait && !t_park));
       free1 = row_ok && (ent_eff.vslot != NO_SLOT) && !victim &&
-              ((tent.slot_op == SLOT_VFREE) || t_free || (tent.frel != FREL_NONE) ||
+              (((tent.slot_op == SLOT_VFREE) && !hold_msg) || t_free || (tent.frel != FREL_NONE) ||
                (ev.replay && !t_wait && !t_park));
     end
   end
@@ -570,6 +582,7 @@ module rw_pe_exe
   logic           carrier;
   logic           defer0;
   logic           defer1;
+  logic           defer_hold;
   logic           read_free;
   rw_omsg_t       bi_msg;
 
@@ -609,10 +622,15 @@ module rw_pe_exe
       out_msg[carrier].park_id   = park_msg[0] ? msg[0].id : msg[1].id;
     end
 
-    defer0    = 1'b0;
-    defer1    = 1'b0;
-    read_free = 1'b0;
+    defer0     = 1'b0;
+    defer1     = 1'b0;
+    defer_hold = 1'b0;
+    read_free  = 1'b0;
     for (int i = 0; i < 2; i++) begin
+      if (push[i] && hold_vfree && rd_vslot[i]) begin
+        out_msg[i].free_after = 1'b1;
+        defer_hold            = 1'b1;
+      end
       if (push[i] && !hold_msg && !err_cpl) begin
         if (rd_slot[i] && (free0 || rd_frees[i])) begin
           out_msg[i].free_after = 1'b1;
@@ -713,10 +731,15 @@ module rw_pe_exe
     o_cmt.ent.way  = rec_way;
     o_cmt.ent.vtag = vtag_cur;
 
+    if (hold_save || hold_vfree) begin
+      o_cmt.trk_wr = 1'b1;
+      o_cmt.wr_trk = ev.holder;
+      o_cmt.ent    = ev.hent;
+    end
+    if (hold_vfree) begin
+      o_cmt.ent.vslot = NO_SLOT;
+    end
     if (hold_save) begin
-      o_cmt.trk_wr   = 1'b1;
-      o_cmt.wr_trk   = ev.holder;
-      o_cmt.ent      = ev.hent;
       o_cmt.ent.code = ev.evt.code;
       if (ev.agent) begin
         o_cmt.ent.req_node = ent_eff.req_node;
@@ -771,8 +794,8 @@ module rw_pe_exe
     // Slots
     o_cmt.slot_free[0] = free0 && !defer0;
     o_cmt.slot_free_id[0] = ent_eff.slot;
-    o_cmt.slot_free[1] = free1 && !defer1;
-    o_cmt.slot_free_id[1] = ent_eff.vslot;
+    o_cmt.slot_free[1] = (free1 && !defer1) || (hold_vfree && !defer_hold);
+    o_cmt.slot_free_id[1] = hold_vfree ? ev.hent.vslot : ent_eff.vslot;
 
     // Error log
     o_cmt.err_vld = bad_row || (row_ok && (tent.err != 4'd0));
@@ -789,8 +812,8 @@ module rw_pe_exe
     o_cmt.slot_freed = ent_eff.slot;
     o_cmt.vslot_alloc = keep_slot1;
     o_cmt.vslot = ev.slot1;
-    o_cmt.vslot_row_free = !ev.is_new && free1;
-    o_cmt.vslot_freed = ent_eff.vslot;
+    o_cmt.vslot_row_free = (!ev.is_new && free1) || hold_vfree;
+    o_cmt.vslot_freed = hold_vfree ? ev.hent.vslot : ent_eff.vslot;
     o_cmt.bad_row = bad_row;
   end
 
@@ -838,6 +861,10 @@ module rw_pe_exe
 
   a_hold_save_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_save |-> tent.t_free);
+
+  // The holder's victim slot is freed by the row's read, on the second port
+  a_hold_vfree_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_vfree |-> defer_hold && !free1);
 
   a_stage_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_vld_r |-> $onehot(exec_case));

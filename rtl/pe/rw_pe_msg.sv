@@ -151,10 +151,15 @@ module rw_pe_msg
                 o_msg[i].id  = i_home_id;
               end
               o_msg[i].lslot = i_vslot;
-              // A tracker gives back its victim slot at peer loss when the
-              // victim's answer never came, so its victim data is poisoned.
-              // The slot field then names no slot and is sent as blank beats.
-              if (i_vslot == NO_SLOT) begin
+              // WrData in state I follows a snoop that took the victim data
+              // and freed the slot with its read. The home discards it, so it
+              // goes as blank beats without poison.
+              if ((i_tmsg[i].op == OP_WR_DATA) && (o_msg[i].cst == CST_I)) begin
+                o_msg[i].lslot = NO_SLOT;
+              end else if (i_vslot == NO_SLOT) begin
+                // A tracker gives back its victim slot at peer loss when the
+                // victim's answer never came, so its victim data is poisoned
+                // and sent as blank beats.
                 o_msg[i].poison = 1'b1;
               end
             end
@@ -203,7 +208,7 @@ module rw_pe_msg
       o_rd_slot[i]  = o_msg[i].dat_vld && (o_msg[i].lslot == i_slot) &&
                     !((i_tmsg[i].dst == OQ_FAB_DAT) && (i_tmsg[i].var_ == 2'd3));
       o_rd_vslot[i] = o_msg[i].dat_vld && (i_tmsg[i].dst == OQ_FAB_DAT) && (i_tmsg[i].var_ == 2'd3) &&
-                      (i_vslot != NO_SLOT);
+                      (o_msg[i].lslot != NO_SLOT);
       o_rd_frees[i] = o_msg[i].free_after;
     end
   end

@@ -2809,6 +2809,86 @@ module rw_pe_tb
     expect_no_error();
   endtask
 
+  // A snoop answered from the holder's victim slot frees the slot after its
+  // read, so the holder's later rows free nothing and its WrData in state I
+  // reads no slot (microarchitecture specification, sections 4.2 and 5)
+  task automatic test_vic_snooped();
+    int        o = ITRK_BASE + 11;
+    rw_slot_t  vs = rw_slot_t'(45 % N_SLOT);
+    rw_slot_t  no_slot = '1;
+    rw_addr_t  y = line_at(2600, 3);
+    rw_tent_t  r;
+    rw_sfway_t w;
+    int        msg0;
+    int        trc0;
+    int        out0;
+    int        m = NO_TRK;
+
+    r         = row(4'd3);
+    r.msg0    = tmsg(OQ_FAB_DAT, OP_SNP_RSP_DATA, MST_I, 3);
+    r.t_free  = 1'b1;
+    r.t_hold  = 1'b1;
+    r.slot_op = SLOT_VFREE;
+    write_row(4'd6, rw_ecode_e'(EV_A_F_SNPS + FST_E), r);
+    r         = row(4'd1);
+    r.msg0    = tmsg(OQ_FAB_DAT, OP_WR_DATA, MST_I, 3);
+    r.slot_op = SLOT_VFREE;
+    write_row(4'd3, EV_A_F_WRGO, r);
+
+    preset_trk(o, 4'd6, line_at(2601, 3), 1'b1);
+    t_ent[o].vslot = vs;
+    t_ent[o].vtag  = addr_tag(y);
+    sf_touch(addr_set(y));
+    w                      = none_way;
+    w.tag                  = addr_tag(y);
+    w.st                   = FST_E;
+    w.pin                  = 1'b1;
+    w.pend                 = 1'b1;
+    w.owner                = OWNER_W'(o - ITRK_BASE);
+    sf_set[addr_set(y)][2] = w;
+    drive_inputs();
+
+    // Snoop of the victim
+    msg0 = msgs.size();
+    trc0 = trcs.size();
+    out0 = slots_out;
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPS, y));
+    run(SETTLE);
+    for (int i = msg0; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(OQ_FAB_DAT) && msgs[i].msg.op == OP_SNP_RSP_DATA) m = i;
+    end
+    if (m == NO_TRK) begin
+      fail("snoop of a victim: message", "SnpRspData on the fabric data queue", "none");
+    end else if (msgs[m].msg.lslot != vs || !msgs[m].msg.free_after || msgs[m].msg.poison) begin
+      fail("snoop of a victim: data", $sformatf("slot %0d freed after the read, no poison", vs),
+           $sformatf("slot %0d, free_after %0b, poison %0b", msgs[m].msg.lslot,
+                     msgs[m].msg.free_after, msgs[m].msg.poison));
+    end
+    if (trcs.size() != trc0 + 1 || !trcs[trc0].rec.vslot_free || trcs[trc0].rec.vslot_freed != vs)
+      fail("snoop of a victim: trace", $sformatf("one record freeing victim slot %0d", vs),
+           trcs.size() == trc0 + 1 ? $sformatf("vslot_free %0b of slot %0d",
+           trcs[trc0].rec.vslot_free, trcs[trc0].rec.vslot_freed) :
+           $sformatf("%0d records", trcs.size() - trc0));
+    if (slots_out != out0)
+      fail("snoop of a victim: commit frees", "none, the read frees the slot",
+           $sformatf("%0d", out0 - slots_out));
+    if (t_ent[o].vslot != no_slot || t_state[o] != 4'd3)
+      fail("snoop of a victim: owner", "no victim slot, state 3",
+           $sformatf("victim slot %0d, state %0d", t_ent[o].vslot, t_state[o]));
+
+    // The owner's stale WrData
+    trc0 = trcs.size();
+    expect_vic_data("stale WrData after the snoop", SRC_FAB_RSP, trk_evt(EV_A_F_WRGO, o),
+                    OP_WR_DATA, no_slot, 1'b0);
+    if (trcs.size() == trc0 + 1 && trcs[trc0].rec.vslot_free)
+      fail("stale WrData after the snoop: victim slot", "no free",
+           $sformatf("free of slot %0d", trcs[trc0].rec.vslot_freed));
+    if (slots_out != out0)
+      fail("stale WrData after the snoop: commit frees", "none",
+           $sformatf("%0d", out0 - slots_out));
+    expect_no_error();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -2861,6 +2941,7 @@ module rw_pe_tb
       "err_plost":       test_err_plost();
       "sf_set_trk":      test_sf_set_trk();
       "vic_lost":        test_vic_lost();
+      "vic_snooped":     test_vic_snooped();
       default:           fail("test name", "a known test", test_name);
     endcase
 
