@@ -238,7 +238,11 @@ this order.
   new fabric snoop, is completed at once (section 4.4). A request of a held
   line takes the cases below and waits for the line lock, so that it is
   never answered while an older request of the line can still snoop the
-  local agents.
+  local agents. A snoop of a pending victim way is keyed on the way's owner
+  instead, as before the loss. The owner's rows answer it without the link,
+  and they must know that the snoop took the victim data, so that the
+  victim's WriteBack ends with WrData in state I (protocol specification,
+  sections 4.5 and 7.2).
 * While the peer is absent, every new fabric snoop is completed at once as
   after peer loss, keyed as an exclusive filter hit, so it is answered with
   poisoned SnpRspData and sends nothing on the link. The filter was swept
@@ -663,8 +667,8 @@ so the rows of ``EV_A_F_ERR`` see only the error responses of the local
 fabric.
 
 After peer loss, new fabric requests of a free line and new fabric snoops
-get the same completion without a log entry, also when their opcode is
-undefined. While the peer is absent (section 3.4), new fabric snoops get
+of a line that is not a pending victim get the same completion without a
+log entry, also when their opcode is undefined. While the peer is absent (section 3.4), new fabric snoops get
 the completion of an owned or exclusive hit, poisoned SnpRspData, without a
 log entry. A request of a held line waits for the lock, starts its
 transaction and then takes its peer-lost event. One with an undefined opcode

@@ -578,9 +578,11 @@ module rw_pe_lkp
                                          (skid.trk == i_cmp_holder));
 
   // A request of a held line queues behind its holder even after peer loss,
-  // or it would be answered inside the window of an older requester
+  // or it would be answered inside the window of an older requester. A snoop
+  // of a pending victim is still keyed on the way's owner, whose rows answer
+  // it from the victim slot and turn its WriteBack into stale WrData.
   assign plost = (i_peer_lost && (((lkp.src == SRC_FAB_REQ) && !holder_vld) ||
-                                  (lkp.src == SRC_FAB_SNP))) || absent_snp;
+                                  ((lkp.src == SRC_FAB_SNP) && !snp_pend))) || absent_snp;
 
   // Snoop by tracker kind, whichever port woke it
   assign snoop_kind = lkp.is_new ? snoop : kind_is_snoop(lkp.kind);

@@ -2889,6 +2889,47 @@ module rw_pe_tb
     expect_no_error();
   endtask
 
+  // After peer loss a new snoop of a pending victim is still keyed on the
+  // way's owner, so its row answers it from the victim slot and the owner
+  // learns that the data is gone (microarchitecture specification, section
+  // 3.4)
+  task automatic test_vic_lost_snoop();
+    int        o = ITRK_BASE + 12;
+    rw_slot_t  vs = rw_slot_t'(46 % N_SLOT);
+    rw_addr_t  y = line_at(2700, 3);
+    rw_tent_t  r;
+    rw_sfway_t w;
+
+    r         = row(4'd3);
+    r.msg0    = tmsg(OQ_FAB_DAT, OP_SNP_RSP_DATA, MST_I, 3);
+    r.t_free  = 1'b1;
+    r.t_hold  = 1'b1;
+    r.slot_op = SLOT_VFREE;
+    write_row(4'd7, rw_ecode_e'(EV_A_F_SNPS + FST_E), r);
+
+    preset_trk(o, 4'd7, line_at(2701, 3), 1'b1);
+    t_ent[o].vslot = vs;
+    t_ent[o].vtag  = addr_tag(y);
+    sf_touch(addr_set(y));
+    w                      = none_way;
+    w.tag                  = addr_tag(y);
+    w.st                   = FST_E;
+    w.pin                  = 1'b1;
+    w.pend                 = 1'b1;
+    w.owner                = OWNER_W'(o - ITRK_BASE);
+    sf_set[addr_set(y)][2] = w;
+    peer_lost              = 1'b1;
+    drive_inputs();
+
+    expect_snoop_answer("snoop of a pending victim after peer loss", y,
+                        tidx(4'd7, rw_ecode_e'(EV_A_F_SNPS + FST_E)), 1'b1, OQ_FAB_DAT,
+                        OP_SNP_RSP_DATA, 1'b0);
+    if (t_state[o] != 4'd3 || t_ent[o].vslot != '1)
+      fail("snoop of a pending victim after peer loss: owner", "state 3, no victim slot",
+           $sformatf("state %0d, victim slot %0d", t_state[o], t_ent[o].vslot));
+    expect_no_error();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -2942,6 +2983,7 @@ module rw_pe_tb
       "sf_set_trk":      test_sf_set_trk();
       "vic_lost":        test_vic_lost();
       "vic_snooped":     test_vic_snooped();
+      "vic_lost_snoop":  test_vic_lost_snoop();
       default:           fail("test name", "a known test", test_name);
     endcase
 
