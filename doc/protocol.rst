@@ -229,12 +229,13 @@ A local snoop of the victim takes the way's owner as its line holder. It is
 parked on the owner until the BackInv answer has arrived, and the answer
 wakes it. Once dirty data is in the victim slot, the snoop is answered with
 SnpRspData from that slot in state I, and the owner moves to A_RD_VX or
-A_DV_X. The home then no longer records the bridge as a holder, so the
-owner's WriteBack is stale. One still to be sent is dropped and the victim
-is finished at once. One already at the home ends with WrData in state I,
-which the home discards, as for a local writeback crossing a snoop. After
-the snoop has taken the data, a later snoop of the victim is answered
-SnpRsp in state I.
+A_DV_X. The answer frees the victim slot once it has read it, and the
+owner's later rows free nothing. The home then no longer records the bridge
+as a holder, so the owner's WriteBack is stale. One still to be sent is
+dropped and the victim is finished at once. One already at the home ends
+with WrData in state I, which the home discards, as for a local writeback
+crossing a snoop. After the snoop has taken the data, a later snoop of the
+victim is answered SnpRsp in state I.
 
 4.6 Evict
 ---------
@@ -426,12 +427,13 @@ held modified by the peer. Its tracker gives back the victim slot, wakes
 the entries parked on it and writes the victim back to the local home as
 after a dirty answer (A_RD_VR or A_DV_R), with poisoned WrData in state M.
 The way stays pending under the tracker until that WrData is sent, so a
-snoop of the victim meanwhile still finds it recorded. A snoop keyed on the
-owner is answered with poisoned data from the empty victim slot, and a new
-snoop gets the peer-lost completion of the victim's filter state
-(microarchitecture specification, section 4.4). The request's own line then
-takes the way as on any grant after the loss. A victim whose answer arrived
-before the loss keeps its data path.
+snoop of the victim meanwhile still finds it recorded. Such a snoop, parked
+before the loss or new after it, is keyed on the owner as in section 4.5.
+It is answered with poisoned data from the empty victim slot, and the
+owner's WriteBack then ends with WrData in state I. The request's own line
+then takes the way as on any grant after the loss. A victim whose answer
+arrived before the loss keeps its data path, and a snoop of it is answered
+with the victim's data.
 
 Poisoned data is sent as two zero beats and never read from the tracker's
 slot, since the peer's data may never have arrived there. Peer-lost rows
@@ -509,6 +511,7 @@ No.  Convention
 5    Link destinations and fabric requester IDs come from the event when it
      is a request or snoop (and from WrGo), otherwise from the entry.
 6    SLOT_FREE or SLOT_VFREE with a read of that slot frees after the read.
+     Under t_hold, SLOT_VFREE frees the holder's victim slot.
 7    With FREL_ON_TX, a FAB_RSP CompAck in msg1 is parked, not sent.
 8    A WriteBack built with state O carries owned.
 9    SF_ALLOC on a line that hits takes the hit way (not-held codes).
@@ -533,7 +536,8 @@ No.  Convention
 22   A resend of an outbound tracker that its own row has moved to another
      state arrives as EV_H_RESEND in state 0 (R8).
 23   Fabric data from the victim slot of a tracker that holds none is
-     poisoned and sent as zero beats.
+     poisoned and sent as zero beats. WrData in state I reads no slot and
+     is sent as zero beats without poison.
 ===  ======================================================================
 
 10. Model Checking
