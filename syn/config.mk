@@ -96,14 +96,21 @@ export PLACE_DENSITY     = 0.55
 # none, so that the signed-off slack is the flow's own result
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
+
+# The link interface ends a few picoseconds short on its receive header paths
+# (a feed-through to the arrival ports, and hold into the queue register
+# files), so repair aims beyond zero there
+ifeq ($(RW_TOP),rw_lnk_if)
+export HOLD_SLACK_MARGIN  = 25
+export SETUP_SLACK_MARGIN = 20
+endif
 export TNS_END_PERCENT    = 100
 
 export MIN_ROUTING_LAYER  = M2
 export MAX_ROUTING_LAYER  = M7
 
 # Global routing of the engine ends with a few overflows at its crowded die
-# edge, so it is let finish and detailed routing is left to clear them
+# edge under the default layer adjustment, so the engine is given less
 ifeq ($(RW_TOP),rw_pe)
-export GLOBAL_ROUTE_ARGS  = -congestion_iterations 30 -congestion_report_iter_step 5 \
-                            -verbose -allow_congestion
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/rw_pe_grt.tcl
 endif

@@ -1,0 +1,8 @@
+# =============================================================================
+# rw_pe_grt.tcl
+# Global routing layer adjustment for the engine
+# =============================================================================
+
+# At the default 25 % the engine's crowded die edge keeps a few overflows
+set_global_routing_layer_adjustment \
+  $::env(MIN_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER) 0.12
