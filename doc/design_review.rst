@@ -1317,18 +1317,19 @@ findings are listed in the following table.
        snoop leaves the owner in A_DV_G, and its poisoned WrData also
        goes out in state M from a node recorded invalid.
      - Data corruption
-     - Open. A new fabric snoop whose holder is the owner of a pending
-       victim way should be left out of the peer-lost completion and
-       keyed on the owner as before the loss. Its rows then answer from
-       the victim slot, poisoned when the slot was given back, and move
-       the owner to A_RD_VX or A_DV_X. A snoop keyed on A_RD_V or A_DV
-       before the owner has taken its peer-lost event parks, and that
-       event wakes it.
-     - reset_alone_victim_answered (cycle 4624) and
-       reset_alone_victim_edge (cycle 4626) fail, seed 1, with dirty WrData
-       from non-owner 16 for c0. reset_alone_victim_lost passes because
-       the testbench home takes poisoned WrData without the owner check
-       (DR-75).
+     - Fixed. Lookup forms the peer-lost key, after peer loss and while
+       the peer is absent, only for a fabric snoop whose line is not in a
+       pending way. A snoop of a pending way with a defined opcode is keyed
+       on the way's owner as before the loss, so its rows park it on A_RD_V
+       or A_DV, or answer it from the victim slot, poisoned when the slot
+       was given back, and move the owner to A_RD_VX or A_DV_X
+       (microarchitecture specification, sections 3.2 and 3.4, protocol
+       specification, section 7.2). Assertion a_pend_not_plost checks it.
+     - reset_alone_victim_answered and reset_alone_victim_edge pass, seed
+       1, with the other reset_alone_victim tests, the victim_loss tests,
+       s3_reset_alone and pe.vic_plost_snoop, which keys new snoops after
+       peer loss and while the peer is absent on owners in A_DV_G, A_DV_R,
+       A_RD_VG and A_DV.
    * - DR-73
      - No state that holds a victim way has a row for a local home error
        (``EV_A_F_ERR``). An ErrRsp for the read in A_RD_V, A_RD_VR, A_RD_VG

@@ -110,7 +110,8 @@ The agent-side request codes (``EV_A_L_RDS`` to ``EV_A_L_EVICT``) and snoop
 codes (``EV_A_F_SNPS``, ``EV_A_F_SNPU``) are bases. The engine adds the filter
 state of the line (``rw_fst_e``: invalid 0, shared 1, owned 2, exclusive 3) to
 form the code. A new fabric snoop that leaves lookup while CTRL.PEER_ABSENT
-is set (section 3.4) adds the exclusive state whatever the filter shows.
+is set (section 3.4) adds the exclusive state whatever the filter shows,
+unless its line is in a pending way.
 Forwarding snoops use the same codes as their plain forms and carry ``fwd``
 in the event.
 WrData is split by its state before select, into ``EV_H_F_WRDATA`` when dirty,
@@ -142,7 +143,12 @@ The state field is chosen as follows.
 * A woken snoop uses the holder's state, or idle when it has none or is the
   holder itself.
 * A new or woken snoop whose line is in a pending way uses the state of the
-  way's owner, which it takes as its holder.
+  way's owner, which it takes as its holder. This key is formed in the same
+  way after peer loss and while the peer is absent, and neither of the
+  completions of section 3.4 replaces it. The owner can hold the victim's
+  dirty data or owe the home its WriteBack, and only its rows can answer
+  the snoop from the victim slot and end that WriteBack stale. A snoop with
+  an undefined opcode is not keyed on the owner (section 4.4).
 * A resend of a tracker in the idle state replays its stored request with
   the filter state added to the code. A resend marked as moved (section
   7.4) uses EV_H_RESEND with state 0. Any other resend uses the side's
@@ -235,13 +241,20 @@ The following cases are decided by hardware before the table is read, in
 this order.
 
 * After peer loss, a new fabric request whose line has no holder, and every
-  new fabric snoop, is completed at once (section 4.4). A request of a held
-  line takes the cases below and waits for the line lock, so that it is
-  never answered while an older request of the line can still snoop the
-  local agents.
-* While the peer is absent, every new fabric snoop is completed at once as
-  after peer loss, keyed as an exclusive filter hit, so it is answered with
-  poisoned SnpRspData and sends nothing on the link. The filter was swept
+  new fabric snoop whose line is not in a pending way, is completed at once
+  (section 4.4). A request of a held line takes the cases below and waits
+  for the line lock, so that it is never answered while an older request
+  of the line can still snoop the local agents. A snoop of a pending way
+  goes to the table with the way's owner as its holder, as before the loss.
+  Its rows park it on A_RD_V or A_DV until the owner's peer-lost event
+  wakes it, answer it from the victim slot in A_RD_VR, A_RD_VG, A_DV_R and
+  A_DV_G, poisoned when that event gave the slot back, and then move the
+  owner to A_RD_VX or A_DV_X. A WriteBack of the victim already at the
+  home then ends with WrData in state I.
+* While the peer is absent, every new fabric snoop whose line is not in a
+  pending way is completed at once as after peer loss, keyed as an
+  exclusive filter hit, so it is answered with poisoned SnpRspData and
+  sends nothing on the link. The filter was swept
   by the reset and cannot vouch for any line that the peer may still hold.
   The peer is absent while CTRL.PEER_ABSENT is set, which software sets
   with the enable after a reset of the bridge alone, and which the register
@@ -662,7 +675,8 @@ After peer loss, new fabric requests of a free line and new fabric snoops
 get the same completion without a log entry, also when their opcode is
 undefined. While the peer is absent (section 3.4), new fabric snoops get
 the completion of an owned or exclusive hit, poisoned SnpRspData, without a
-log entry. A request of a held line waits for the lock, starts its
+log entry. In both cases a snoop of a pending way with a defined opcode is
+keyed on the way's owner instead (section 3.2). A request of a held line waits for the lock, starts its
 transaction and then takes its peer-lost event. One with an undefined opcode
 is completed at once and logged instead, as described above.
 

@@ -426,12 +426,14 @@ held modified by the peer. Its tracker gives back the victim slot, wakes
 the entries parked on it and writes the victim back to the local home as
 after a dirty answer (A_RD_VR or A_DV_R), with poisoned WrData in state M.
 The way stays pending under the tracker until that WrData is sent, so a
-snoop of the victim meanwhile still finds it recorded. A snoop keyed on the
-owner is answered with poisoned data from the empty victim slot, and a new
-snoop gets the peer-lost completion of the victim's filter state
-(microarchitecture specification, section 4.4). The request's own line then
-takes the way as on any grant after the loss. A victim whose answer arrived
-before the loss keeps its data path.
+snoop of the victim meanwhile still finds it recorded. Every snoop of a
+pending victim, also a new one after the loss, is keyed on the owner as
+before the loss. It is parked until the owner has taken its peer-lost
+event and is then answered with poisoned data from the empty victim slot.
+The request's own line then takes the way as on any grant after the loss.
+A victim whose answer arrived before the loss keeps its data path. A snoop
+of it is answered with the victim data in state I and the owner's
+WriteBack ends stale, as in section 4.5.
 
 Poisoned data is sent as two zero beats and never read from the tracker's
 slot, since the peer's data may never have arrived there. Peer-lost rows

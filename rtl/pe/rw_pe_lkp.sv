@@ -500,10 +500,18 @@ module rw_pe_lkp
 
   // While CTRL.PEER_ABSENT is set a local snoop is keyed as after peer loss
   // on an exclusive hit, so it is answered with poisoned data.
-  // The flag is sampled in the cycle the snoop leaves lookup.
+  // The flag is sampled in the cycle the snoop leaves lookup. A snoop of a
+  // pending way is keyed on the way's owner instead, here and after peer
+  // loss, because the owner may hold the victim's dirty data and must see
+  // the snoop to end its WriteBack stale. One with an undefined opcode is
+  // not keyed on the owner and keeps the peer-lost completion.
+  logic      err_new;
+  logic      pend_key;
   logic      absent_snp;
 
-  assign absent_snp = i_peer_absent && (lkp.src == SRC_FAB_SNP);
+  assign err_new    = lkp.is_new && code_is_err(evt.code);
+  assign pend_key   = snp_pend && !err_new;
+  assign absent_snp = i_peer_absent && (lkp.src == SRC_FAB_SNP) && !pend_key;
 
   // Both possible holders' states are read in parallel, so the filter's
   // pending bit only picks one
@@ -580,7 +588,7 @@ module rw_pe_lkp
   // A request of a held line queues behind its holder even after peer loss,
   // or it would be answered inside the window of an older requester
   assign plost = (i_peer_lost && (((lkp.src == SRC_FAB_REQ) && !holder_vld) ||
-                                  (lkp.src == SRC_FAB_SNP))) || absent_snp;
+                                  ((lkp.src == SRC_FAB_SNP) && !pend_key))) || absent_snp;
 
   // Snoop by tracker kind, whichever port woke it
   assign snoop_kind = lkp.is_new ? snoop : kind_is_snoop(lkp.kind);
@@ -627,10 +635,6 @@ module rw_pe_lkp
 
   // A new event with an undefined opcode runs as an invalid row. Its holder
   // says nothing about it, so it never waits, parks or resends.
-  logic err_new;
-
-  assign err_new = lkp.is_new && code_is_err(evt.code);
-
   always_comb begin
     hw      = HW_NONE;
     hw_on   = holder;
@@ -904,6 +908,12 @@ module rw_pe_lkp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_adv && absent_snp |-> (hw == HW_PLOST) && o_out.sf_vld && o_out.sf_hit &&
                             (o_out.sf_hit_ent.st == FST_E));
+
+  // A snoop of a pending way is keyed on the way's owner, never completed
+  // for peer loss or an absent peer
+  a_pend_not_plost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adv && pend_key |-> (hw != HW_PLOST) && !absent_snp && (fst == i_sf_hit_ent.st));
 
   // An undefined opcode reaches the table or the peer-lost completion only
   a_err_new_hw :

@@ -2876,6 +2876,108 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: snoops of a pending victim after peer loss, shipped rows
+  // ---------------------------------------------------------------------------
+
+  // Inbound tracker t in state st whose victim y waits in way 1 of its set.
+  // A victim slot of '1 is one given back at peer loss.
+  function automatic rw_addr_t vic_owner(int t, rw_state_t st, int set, rw_slot_t vs,
+                                         rw_cst_e saved);
+    rw_addr_t  x = line_at(set, 3);
+    rw_addr_t  y = line_at(set, 91);
+    rw_sfway_t w;
+
+    preset_trk(t, st, x, 1'b1);
+    t_ent[t].vslot         = vs;
+    t_ent[t].vtag          = addr_tag(y);
+    t_ent[t].way           = rw_way_t'(1);
+    t_ent[t].cst           = saved;
+    sf_touch(addr_set(x));
+    w                      = none_way;
+    w.tag                  = addr_tag(y);
+    w.st                   = FST_E;
+    w.pin                  = 1'b1;
+    w.pend                 = 1'b1;
+    w.owner                = OWNER_W'(t - ITRK_BASE);
+    sf_set[addr_set(x)][1] = w;
+    return y;
+  endfunction
+
+  // A snoop of the victim answered from the owner's victim slot
+  task automatic expect_vic_snoop(string what, int o, rw_state_t st, int set, rw_slot_t vs,
+                                  bit poison, rw_state_t owner_nxt);
+    rw_addr_t y;
+    int       trc0;
+
+    y = vic_owner(o, st, set, vs, CST_E);
+    drive_inputs();
+    trc0 = trcs.size();
+    expect_vic_data(what, SRC_FAB_SNP, new_evt(EV_A_F_SNPS, y), OP_SNP_RSP_DATA, vs, poison);
+    if (trcs.size() > trc0 && trcs[trc0].rec.tidx != tidx(st, rw_ecode_e'(EV_A_F_SNPS + FST_E)))
+      fail({what, ": key"}, $sformatf("%03h", tidx(st, rw_ecode_e'(EV_A_F_SNPS + FST_E))),
+           $sformatf("%03h", trcs[trc0].rec.tidx));
+    if (t_state[o] != owner_nxt)
+      fail({what, ": owner state"}, $sformatf("%0d", owner_nxt), $sformatf("%0d", t_state[o]));
+  endtask
+
+  // After peer loss, and while the peer is absent, a new snoop of a pending
+  // victim is keyed on the way's owner as before the loss (interface
+  // specification, section 9.2, protocol specification, section 7.2). An
+  // answered victim gives its data and its WriteBack ends stale, a victim
+  // given back at the loss gives poison, and an owner that has not yet
+  // taken its peer-lost event parks the snoop.
+  task automatic test_vic_plost_snoop();
+    logic     [63:0] image        [TBL_DEPTH];
+    rw_slot_t        no_slot = '1;
+    rw_addr_t        y;
+    int              d = ITRK_BASE + 14;
+    int              trc0;
+    int              msg0;
+
+    $readmemh("table/rw_table.hex", image);
+    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
+    load_table();
+    peer_lost = 1'b1;
+
+    expect_vic_snoop("answered victim, WriteBack at the home", ITRK_BASE + 10, 4'd10, 2700,
+                     rw_slot_t'(40 % N_SLOT), 1'b0, 4'd4);
+    expect_vic_snoop("answered victim, WriteBack to be sent", ITRK_BASE + 11, 4'd9, 2701,
+                     rw_slot_t'(41 % N_SLOT), 1'b0, 4'd4);
+    expect_vic_snoop("answered victim before the read's data", ITRK_BASE + 12, 4'd7, 2702,
+                     rw_slot_t'(42 % N_SLOT), 1'b0, 4'd3);
+    expect_vic_snoop("victim lost before its answer", ITRK_BASE + 13, 4'd9, 2703, no_slot,
+                     1'b1, 4'd4);
+
+    // The owner's peer-lost event has not run, so the snoop parks on it
+    y = vic_owner(d, 4'd8, 2704, rw_slot_t'(43 % N_SLOT), CST_E);
+    drive_inputs();
+    trc0 = trcs.size();
+    msg0 = msgs.size();
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPS, y));
+    run(SETTLE);
+    if (trcs.size() != trc0 + 1 || trcs[trc0].rec.bad_row ||
+        trcs[trc0].rec.tidx != tidx(4'd8, rw_ecode_e'(EV_A_F_SNPS + FST_E)))
+      fail("snoop of a victim not yet answered: key", $sformatf(
+           "one row at %03h", tidx(4'd8, rw_ecode_e'(EV_A_F_SNPS + FST_E))),
+           trcs.size() == trc0 + 1 ? $sformatf("%03h, bad_row %0b", trcs[trc0].rec.tidx,
+           trcs[trc0].rec.bad_row) : $sformatf("%0d transitions", trcs.size() - trc0));
+    if (msgs.size() != msg0)
+      fail("snoop of a victim not yet answered: messages", "none parked", $sformatf(
+           "%0d", msgs.size() - msg0));
+    if (t_state[d] != 4'd8)
+      fail("snoop of a victim not yet answered: owner state", "8", $sformatf("%0d", t_state[d]));
+
+    // The window of an absent peer closes when the link comes up
+    peer_lost   = 1'b0;
+    lnk_up      = 1'b0;
+    run(2);
+    peer_absent = 1'b1;
+    expect_vic_snoop("answered victim while the peer is absent", ITRK_BASE + 15, 4'd10, 2705,
+                     rw_slot_t'(45 % N_SLOT), 1'b0, 4'd4);
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -2928,6 +3030,7 @@ module rw_pe_tb
       "sf_set_trk":      test_sf_set_trk();
       "vic_lost":        test_vic_lost();
       "vic_lost_err":    test_vic_lost_err();
+      "vic_plost_snoop": test_vic_plost_snoop();
       default:           fail("test name", "a known test", test_name);
     endcase
 
