@@ -726,6 +726,11 @@ Link header that does not  Kept, flag cleared at commit.   Kept             Peer
 fit an agent-side tracker  Executed as a row that is not                    clear
                            valid, so the local home's
                            answer still finds it.
+Local home ErrRsp of a     Kept. The victim is             Kept until the   The same
+victim's WriteBack         finished without WrData and     grant's release
+(A_DV_G or A_DV_X),        its slot freed at commit.
+logged with ERR_FABRIC     The grant's resend then
+                           releases the tracker.
 Stale timeout, dropped in  Kept, next timeout follows its  Kept             Peer-lost event
 lookup                     last state write
 Wake, timeout or peer-     Already freed by the event      Already          A tracker allocated after the loss

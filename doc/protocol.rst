@@ -236,6 +236,10 @@ which the home discards, as for a local writeback crossing a snoop. After
 the snoop has taken the data, a later snoop of the victim is answered
 SnpRsp in state I.
 
+A home that answers the victim's WriteBack with ErrRsp takes no WrData. The
+victim is then finished as after WrGo, without the WrData, the error is
+logged with ERR_FABRIC, and the request's grant is sent as usual.
+
 4.6 Evict
 ---------
 

@@ -462,6 +462,7 @@ begin
     case  316: return 182395784908505088;  -- A_DV_X EV_A_TIMEOUT
     case  317: return 182395784908505088;  -- A_DV_X EV_A_PEERLOST
     case  318: return 144423883688116512;  -- A_DV_X EV_A_RESEND
+    case  319: return 249386829366560324;  -- A_DV_X EV_A_F_ERR
     case  320: return 144115188075864080;  -- H_RU_LO EV_H_F_RDS
     case  321: return 144115188075864080;  -- H_RU_LO EV_H_F_RDU
     case  322: return 144115188075864080;  -- H_RU_LO EV_H_F_CLU
@@ -736,6 +737,7 @@ begin
     case  696: return 249556944431220288;  -- A_DV_G EV_A_F_WRGO
     case  700: return 239816680157478912;  -- A_DV_G EV_A_TIMEOUT
     case  701: return 239816680157478912;  -- A_DV_G EV_A_PEERLOST
+    case  703: return 249386829366560324;  -- A_DV_G EV_A_F_ERR
     case  704: return 144115188075864080;  -- H_WB EV_H_F_RDS
     case  705: return 144115188075864080;  -- H_WB EV_H_F_RDU
     case  706: return 144115188075864080;  -- H_WB EV_H_F_CLU

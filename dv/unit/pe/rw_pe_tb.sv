@@ -2978,6 +2978,68 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: local home error of a victim's WriteBack, shipped rows
+  // ---------------------------------------------------------------------------
+
+  // An ErrRsp in A_DV_G or A_DV_X answers the victim's WriteBack. The victim
+  // is finished without WrData, the error is logged, and the grant saved
+  // with the read's data goes to the peer on the resend (microarchitecture
+  // specification, section 4.4).
+  task automatic expect_wb_err(string what, int t, rw_state_t st, int set);
+    rw_slot_t vs = rw_slot_t'((set + 7) % N_SLOT);
+    int       trc0;
+    int       msg0;
+    int       err0;
+    int       i;
+    bit       grant;
+    rw_evt_t  e;
+
+    void'(vic_owner(t, st, set, vs, CST_E));
+    drive_inputs();
+    trc0    = trcs.size();
+    msg0    = msgs.size();
+    err0    = n_err;
+    e       = trk_evt(EV_A_F_ERR, t);
+    e.id    = bridge_id(vs, rw_trk_t'(t));
+    e.cst   = CST_I;
+    e.poison = 1'b1;
+    push(SRC_FAB_RSP, e);
+    run(SETTLE);
+
+    i = trc_of(t, 0);
+    if (i == NO_TRK || i < trc0 || trcs[i].rec.bad_row || trcs[i].rec.tidx != tidx(st, EV_A_F_ERR))
+      fail({what, ": row"}, $sformatf("a defined row at %03h", tidx(st, EV_A_F_ERR)),
+           i == NO_TRK ? "none" : $sformatf("%03h, bad_row %0b", trcs[i].rec.tidx,
+           trcs[i].rec.bad_row));
+    if (n_err != err0 + 1 || last_err_code != 4'd4)
+      fail({what, ": error report"}, "one, ERR_FABRIC (4)", $sformatf(
+           "%0d, code %0d", n_err - err0, last_err_code));
+    if (sf_set[addr_set(t_ent[t].addr)][1].pend)
+      fail({what, ": victim way"}, "finished", "still pending");
+    grant = 1'b0;
+    for (int m = msg0; m < msgs.size(); m++) begin
+      if (msgs[m].msg.op == OP_WR_DATA)
+        fail({what, ": WrData"}, "none", $sformatf("on queue %0d", msgs[m].queue));
+      if (msgs[m].queue == oq_index(OQ_LNK_DAT) && msgs[m].msg.op == OP_COMP_DATA &&
+          msgs[m].msg.cst == CST_E && !msgs[m].msg.poison)
+        grant = 1'b1;
+    end
+    if (!grant) fail({what, ": grant"}, "CompData E on the link", "none");
+    expect_trc(t, 1, tidx(4'd11, EV_A_RESEND));
+  endtask
+
+  task automatic test_vic_err_wb();
+    logic [63:0] image[TBL_DEPTH];
+
+    $readmemh("table/rw_table.hex", image);
+    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
+    load_table();
+
+    expect_wb_err("ErrRsp of the WriteBack in A_DV_G", ITRK_BASE + 16, 4'd10, 2710);
+    expect_wb_err("ErrRsp of the stale WriteBack in A_DV_X", ITRK_BASE + 17, 4'd4, 2711);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -3031,6 +3093,7 @@ module rw_pe_tb
       "vic_lost":        test_vic_lost();
       "vic_lost_err":    test_vic_lost_err();
       "vic_plost_snoop": test_vic_plost_snoop();
+      "vic_err_wb":      test_vic_err_wb();
       default:           fail("test name", "a known test", test_name);
     endcase
 
