@@ -1342,17 +1342,31 @@ findings are listed in the following table.
        whose victim answer was lost went to A_RD, which takes the error,
        so the hang is now reached after peer loss as well.
      - Hang
-     - Open. An ErrRsp for the read should save state I with poison and
-       move A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX to A_DV, A_DV_R, A_DV_G
-       and A_DV_X, so that the victim path finishes and the link is
-       answered with poisoned CompData. An ErrRsp for the WriteBack should
-       finish the victim as the WrGo row does, without the WrData, and log
-       ERR_FABRIC. ``make test-table`` should fail a state that waits for
-       the local home and has no such row.
-     - pe.vic_lost_err fails, seed 1, cycles 2074 to 2122: bad_row 1 and
-       no tracker free in states 5, 6, 7, 3 and 10. Its control row, A_RD,
-       passes. The testbench home never answers with ErrRsp, so no
-       top-level case reaches these rows.
+     - Fixed for the WriteBack, open for the read. A_DV_G and A_DV_X take
+       the ErrRsp of the victim's WriteBack, finish the victim as the WrGo
+       row does without the WrData, log ERR_FABRIC and resend for the
+       grant (microarchitecture specification, section 4.4). ``make
+       test-table`` fails a victim state that has a row for CompData,
+       Comp or WrGo and none for the ErrRsp, or whose ErrRsp row frees the
+       way's owner or finishes a victim still waiting for its answer. The
+       read's ErrRsp in A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX has no row.
+       The path proposed above does not hold. The rows of A_DV, A_DV_X
+       and A_DV2 that send the grant read the request's slot, which an
+       ErrRsp never fills, and send a CompAck that the home does not
+       expect. The builder adds the saved poison to every message of the
+       tracker, so the victim's WrData and a snoop's answer from the
+       victim slot would be poisoned too. No agent state is free to hold
+       a requester already answered with a victim still pending, and in
+       A_RD_VG and A_RD_VX the code does not tell the read's ErrRsp from
+       the WriteBack's. A fix needs the builder to send a saved error
+       answer as blank poisoned data without the CompAck and to leave
+       victim-slot messages unpoisoned by it, or a key that tells the two
+       answers apart by the slot in the response ID.
+     - pe.vic_err_wb passes, seed 1. ``make test-table`` fails on the
+       four read states. pe.vic_lost_err still fails on them, and it also
+       expects the ErrRsp row itself to free the tracker, which no victim
+       state can do while its victim is pending. The testbench home never
+       answers with ErrRsp, so no top-level case reaches these rows.
    * - DR-74
      - Socket 0's agents and socket 1's a3 hold c0 to c7 shared, and
        bridge 1 back-invalidates c0 for socket 0's read of c8. Bridge 0

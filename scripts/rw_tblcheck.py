@@ -92,6 +92,73 @@ def lost_victim_rows(pkg, table):
     return wrong
 
 
+def victim_err_rows(pkg, table, side_of):
+    """Victim states that wait for the local home without a row for its ErrRsp.
+
+    A victim state is one that a row taking a victim moves to, or that such a
+    state reaches by a row that neither finishes the victim nor writes over
+    its way. It waits for the local home when it has a row for CompData, Comp
+    or WrGo. The fabric answers a request once, so an ErrRsp that no row
+    takes leaves the tracker, its line lock and its pending way in place. The
+    row must not free the way's owner, and in a state that still waits for
+    the back-invalidation answer it must neither finish the victim nor write
+    over its way.
+    """
+    codes = pkg.enums["rw_ecode_e"]
+    sfop = pkg.enums["rw_sfop_e"]
+    ecode_w = pkg.params["ECODE_W"]
+    image = table.sourced_image()
+    names = {num: name for name, num in table.states["agent"].items()}
+    agent = [code for code in range(1 << ecode_w) if side_of(code) == "agent"]
+    ends = [num for name, num in sfop.items() if name.startswith("SF_SET_")] + \
+        [sfop["SF_VICDONE"]]
+
+    def row(state, code):
+        return image[(state << ecode_w) | code]
+
+    # Victim states, from the rows that take a victim
+    todo = []
+    for _, ent in image:
+        if ent is not None and ent["nxt_vic"] != ent["nxt"]:
+            todo.append(ent["nxt_vic"])
+    victim = set()
+    while todo:
+        state = todo.pop()
+        if state in victim or state == 0:
+            continue
+        victim.add(state)
+        for code in agent:
+            ent = row(state, code)[1]
+            if ent is not None and ent["sf_op"] not in ends:
+                todo.append(ent["nxt"])
+
+    # States that still wait for the back-invalidation answer
+    answers = (codes["EV_A_L_SNPRSP"], codes["EV_A_L_SNPRSPDATA"])
+    binv = set(state for state in victim for code in answers
+               if row(state, code)[1] is not None and not row(state, code)[1]["t_free"])
+
+    home = (codes["EV_A_F_COMPDATA"], codes["EV_A_F_COMP"], codes["EV_A_F_WRGO"])
+    wrong = []
+    for state in sorted(victim):
+        if all(row(state, code)[1] is None for code in home):
+            continue
+        where, ent = row(state, codes["EV_A_F_ERR"])
+        name = "%s EV_A_F_ERR" % names[state]
+        if ent is None:
+            wrong.append("%s has no row" % name)
+            continue
+        why = []
+        if ent["t_free"] and not ent["t_hold"] and ent["sf_op"] not in ends:
+            why.append("frees the way's owner")
+        if state in binv and ent["sf_op"] != sfop["SF_NONE"]:
+            why.append("finishes the victim before its answer")
+        if state in binv and ent["t_free"]:
+            why.append("frees the tracker before the victim's answer")
+        if why:
+            wrong.append("%s (%s) %s" % (name, where, ", ".join(why)))
+    return wrong
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--pkg", default="rtl/pkg/rw_pkg.sv")
@@ -152,6 +219,13 @@ def main():
     if lost:
         print("test-table: FAIL, %d peer-lost rows drop a victim whose answer never came: %s"
               % (len(lost), "; ".join(lost)))
+        return 1
+
+    # A victim state takes the local home's ErrRsp
+    unanswered = victim_err_rows(pkg, table, rw_tblasm.side_of)
+    if unanswered:
+        print("test-table: FAIL, %d victim states leave a local home ErrRsp untaken: %s"
+              % (len(unanswered), "; ".join(unanswered)))
         return 1
     words = [int(line, 16) for line in committed.splitlines()[1:]]
     ecode_w = pkg.params["ECODE_W"]
