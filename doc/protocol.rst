@@ -237,6 +237,10 @@ with WrData in state I, which the home discards, as for a local writeback
 crossing a snoop. After the snoop has taken the data, a later snoop of the
 victim is answered SnpRsp in state I.
 
+A home that answers the victim's WriteBack with ErrRsp takes no WrData. The
+victim is then finished as after WrGo, without the WrData, the error is
+logged with ERR_FABRIC, and the request's grant is sent as usual.
+
 4.6 Evict
 ---------
 
@@ -427,13 +431,14 @@ held modified by the peer. Its tracker gives back the victim slot, wakes
 the entries parked on it and writes the victim back to the local home as
 after a dirty answer (A_RD_VR or A_DV_R), with poisoned WrData in state M.
 The way stays pending under the tracker until that WrData is sent, so a
-snoop of the victim meanwhile still finds it recorded. Such a snoop, parked
-before the loss or new after it, is keyed on the owner as in section 4.5.
-It is answered with poisoned data from the empty victim slot, and the
-owner's WriteBack then ends with WrData in state I. The request's own line
-then takes the way as on any grant after the loss. A victim whose answer
-arrived before the loss keeps its data path, and a snoop of it is answered
-with the victim's data.
+snoop of the victim meanwhile still finds it recorded. Every snoop of a
+pending victim, also a new one after the loss, is keyed on the owner as
+before the loss. It is parked until the owner has taken its peer-lost
+event and is then answered with poisoned data from the empty victim slot.
+The request's own line then takes the way as on any grant after the loss.
+A victim whose answer arrived before the loss keeps its data path. A snoop
+of it is answered with the victim data in state I and the owner's
+WriteBack ends stale, as in section 4.5.
 
 Poisoned data is sent as two zero beats and never read from the tracker's
 slot, since the peer's data may never have arrived there. Peer-lost rows
