@@ -1388,11 +1388,27 @@ findings are listed in the following table.
        a line held only shared is never read poisoned returns without a
        check when the CompData's ID names no line of the reader.
      - Testbench check
-     - Open. Check the owner for every WrData in state M or O, with or
-       without poison, limit the shared rule to snoops of the reset
-       bridge sent before its link is up, and report a CompData whose ID
-       names no line. reset_alone_victim_lost and
-       reset_alone_victim_shared are then expected to fail until DR-72 and
-       DR-74 are fixed.
-     - reset_alone_victim_lost, reset_alone_victim_shared (pass, as
-       described)
+     - Fixed in the testbench. The home checks that every WrData in state
+       M or O, poisoned or not, comes from a node that it records E, M or
+       O, and that every dirty SnpRspData comes from a node recorded so
+       when the snoop was sent. A poisoned answer of a bridge whose link
+       is down is exempt from the second check, because protocol section
+       7.2 poisons a forwarded snoop whatever the line's state and the
+       reset window poisons every snoop. A poisoned answer of a bridge
+       that the home recorded neither E, M nor O when it sent the snoop
+       leaves memory unchanged only for a snoop that the bridge took
+       before its own reset and the fabric ended, or one that reached it
+       after its reset while its link was down. Interface section 8 gives
+       no end to the rule, so
+       the testbench reads the window as ending when the link is up. Each
+       bridge of the link is covered from its own reset, so the partner's
+       poisoned answers in peer-lost mode poison memory. A poisoned
+       CompData whose ID names no line of the reader is an error.
+     - reset_alone_victim_lost (cycle 4580, DR-72) and
+       reset_alone_victim_shared (cycle 4547, DR-74) fail, seed 1, with
+       poisoned WrData in state M from node 16 recorded I and S.
+       rand_peer_loss_fold fails at seed 91 (cycle 9180, DR-72), and 15
+       of 20 sweep seeds fail against 6 before the change, seed 45011 on
+       an assertion of rw_dbuf that fails before it as well.
+       s3_reset_alone_mid and reset_alone_s1 pass 20 of 20 seeds, and the
+       other reset-alone, peer-loss, victim-loss and seed lines pass.

@@ -102,11 +102,11 @@ class rw_tb_env;
   // message just delivered by a link is still inside its bridge. A remote
   // writeback already complete at its writer is such a message.
   localparam int DRAIN_SETTLE = 64;
-  int quiet_cycles;
+  int     quiet_cycles;
 
   // Fabric snoops that entered a bridge while their line was a pending
   // back-invalidation victim in its filter
-  int victim_snoops[BRIDGES];
+  int     victim_snoops[BRIDGES];
 
   // Reset of one bridge alone placed after beat 0 of a data message
   // (+cut_beat=comp_data, wr_data or snp_rsp_data): the opcode, the bridge
@@ -411,7 +411,9 @@ class rw_tb_env;
       case_next++;
     end
     while (fault_next < cs.faults.size() && cs.faults[fault_next].at <= ref_m.now - t0 &&
-           send_fault(cs.faults[fault_next])) begin
+           send_fault(
+        cs.faults[fault_next]
+    )) begin
       fault_next++;
     end
     while (state_next < cs.states.size() && cs.states[state_next].at <= ref_m.now - t0) begin
@@ -479,8 +481,13 @@ class rw_tb_env;
     for (int index = size[kind] - 1; index >= 0 && trk < 0; index--) begin
       int id;
       id = base[kind] + index;
-      if (!trc[b].trk_active.exists(id) && !trc[b].fault_op.exists(id) &&
-          !trc[b].timed_out.exists(id)) begin
+      if (!trc[b].trk_active.exists(
+              id
+          ) && !trc[b].fault_op.exists(
+              id
+          ) && !trc[b].timed_out.exists(
+              id
+          )) begin
         trk = id;
       end
     end
@@ -490,12 +497,15 @@ class rw_tb_env;
       return 1'b1;
     end
     if (op >= OP_COMP_DATA) begin
-      if (link[b/2].pipe[(b%2 == 0) ? 1 : 0].size() > 0 || !link[b/2].idle_toward(b % 2)) begin
+      if (link[b/2].pipe[(b%2==0)?1 : 0].size() > 0 || !link[b/2].idle_toward(b % 2)) begin
         return 1'b0;
       end
       foreach (trc[b].slot_trk[index]) begin
-        if (!trc[b].slot_victim[index] && !trc[b].sunk.exists(index) &&
-            trk_kind(rw_trk_t'(trc[b].slot_trk[index])) == KIND_OTRK) begin
+        if (!trc[b].slot_victim[index] && !trc[b].sunk.exists(
+                index
+            ) && trk_kind(
+                rw_trk_t'(trc[b].slot_trk[index])
+            ) == KIND_OTRK) begin
           slot = index;
         end
       end
@@ -514,8 +524,8 @@ class rw_tb_env;
     hdr.dst_trk = LTRK_W'(trk);
     hdr.slot    = (slot < 0) ? '1 : LSLOT_W'(slot);
     hdr.cst     = CST_I;
-    $display("[%0d] s%0d link: the peer sends %s to free tracker %0d (%s), slot %0d", ref_m.now,
-             b, op.name(), trk, kind.name(), slot);
+    $display("[%0d] s%0d link: the peer sends %s to free tracker %0d (%s), slot %0d", ref_m.now, b,
+             op.name(), trk, kind.name(), slot);
     for (int each = 0; each < BRIDGES; each++) begin
       trc[each].side_check = 1'b1;
     end
@@ -539,7 +549,7 @@ class rw_tb_env;
     b       = fault.bridge;
     partner = (b % 2 == 0) ? b + 1 : b - 1;
     slot    = -1;
-    if (link[b/2].pipe[(b%2 == 0) ? 1 : 0].size() > 0 || !link[b/2].idle_toward(b % 2)) begin
+    if (link[b/2].pipe[(b%2==0)?1 : 0].size() > 0 || !link[b/2].idle_toward(b % 2)) begin
       return 1'b0;
     end
     for (int index = N_SLOT - 1; index >= 0 && slot < 0; index--) begin
@@ -547,14 +557,14 @@ class rw_tb_env;
         slot = index;
       end
     end
-    hdr         = '0;
-    hdr.vld     = 1'b1;
-    hdr.vc      = fault.vc;
-    hdr.op      = fault.op;
-    hdr.addr    = fault.addr;
+    hdr = '0;
+    hdr.vld = 1'b1;
+    hdr.vc = fault.vc;
+    hdr.op = fault.op;
+    hdr.addr = fault.addr;
     hdr.src_trk = LTRK_W'((fault.vc == VC_REQ) ? OTRK_BASE + N_OTRK - 1 : SNP_OUT_BASE + N_SNP_OUT - 1);
-    hdr.slot    = LSLOT_W'(slot);
-    hdr.cst     = CST_I;
+    hdr.slot = LSLOT_W'(slot);
+    hdr.cst = CST_I;
     $display("[%0d] s%0d link: the peer sends %s opcode %0d for line %h, slot %0d", ref_m.now, b,
              (fault.vc == VC_REQ) ? "request" : "snoop", fault.op, fault.addr, slot);
     trc[b].allow_bad_row = 1'b1;
@@ -572,14 +582,22 @@ class rw_tb_env;
     b   = fault.bridge;
     trk = -1;
     foreach (trc[b].trk_active[id]) begin
-      if (trk_kind(rw_trk_t'(id)) == fault.kind && trc[b].trk_addr.exists(id) &&
-          trc[b].trk_addr[id] == fault.addr) begin
+      if (trk_kind(
+              rw_trk_t'(id)
+          ) == fault.kind && trc[b].trk_addr.exists(
+              id
+          ) && trc[b].trk_addr[id] == fault.addr) begin
         trk = id;
       end
     end
     if (trk < 0 || fault.op >= OP_COMP_DATA) begin
-      ref_m.error($sformatf("s%0d: no active tracker of kind %s holds line %h for a %s header", b,
-                            fault.kind.name(), fault.addr, fault.op.name()));
+      ref_m.error($sformatf(
+                  "s%0d: no active tracker of kind %s holds line %h for a %s header",
+                  b,
+                  fault.kind.name(),
+                  fault.addr,
+                  fault.op.name()
+                  ));
       return 1'b1;
     end
     hdr         = '0;
@@ -616,8 +634,9 @@ class rw_tb_env;
     named = fault.trk % (2 ** TRK_IDX_W);
     slot  = -1;
     if (fault.trk < N_TRK) begin
-      ref_m.error($sformatf("s%0d: link tracker %0d of the faulty peer is not beyond the last", b,
-                            fault.trk));
+      ref_m.error($sformatf(
+                  "s%0d: link tracker %0d of the faulty peer is not beyond the last", b, fault.trk
+                  ));
       return 1'b1;
     end
     if (named < N_TRK && (!trc[b].trk_active.exists(
@@ -625,17 +644,25 @@ class rw_tb_env;
         ) || !trc[b].trk_addr.exists(
             named
         ) || trc[b].trk_addr[named] != fault.addr)) begin
-      ref_m.error($sformatf("s%0d: link tracker %0d cuts to tracker %0d, not active on line %h", b,
-                            fault.trk, named, fault.addr));
+      ref_m.error($sformatf(
+                  "s%0d: link tracker %0d cuts to tracker %0d, not active on line %h",
+                  b,
+                  fault.trk,
+                  named,
+                  fault.addr
+                  ));
       return 1'b1;
     end
     if (fault.op >= OP_COMP_DATA) begin
-      if (link[b/2].pipe[(b%2 == 0) ? 1 : 0].size() > 0 || !link[b/2].idle_toward(b % 2)) begin
+      if (link[b/2].pipe[(b%2==0)?1 : 0].size() > 0 || !link[b/2].idle_toward(b % 2)) begin
         return 1'b0;
       end
       foreach (trc[b].slot_trk[index]) begin
-        if (slot < 0 && !trc[b].sunk.exists(index) &&
-            trk_kind(rw_trk_t'(trc[b].slot_trk[index])) == KIND_OTRK) begin
+        if (slot < 0 && !trc[b].sunk.exists(
+                index
+            ) && trk_kind(
+                rw_trk_t'(trc[b].slot_trk[index])
+            ) == KIND_OTRK) begin
           slot = index;
         end
       end
@@ -793,12 +820,23 @@ class rw_tb_env;
     off[k] = 1'b1;
     cut[k] = 1'b1;
     link[0].go_down();
+    mark_link(0);
     ref_m.drop_socket(k);
     for (int s = 0; s < SOCKETS; s++) begin
       sock[s].home.allow_poison = 1'b1;
       foreach (sock[s].agents[a]) begin
         sock[s].agents[a].allow_poison = 1'b1;
       end
+    end
+  endfunction
+
+  // The fabric ports of both bridges of link k see the link down until
+  // their socket models bring it up again
+  function void mark_link(int k);
+    for (int side = 0; side < N_SOCK; side++) begin
+      rw_tb_socket fabric;
+      fabric                                                  = sock[bridge_sock(2*k+side)];
+      fabric.link_down[fabric.port_of(bridge_node(2*k+side))] = 1'b1;
     end
   endfunction
 
@@ -828,6 +866,7 @@ class rw_tb_env;
   function void lose_link_alone(int k);
     $display("[%0d] link %0d down for the reset of bridge %0d alone", ref_m.now, k / 2, k);
     link[k/2].go_down();
+    mark_link(k / 2);
     poison_kept      = 1'b1;
     ref_m.order_kept = 1'b1;
     ref_m.cut_link(bridge_sock(k), bridge_peer(k), 1'b1);
@@ -843,6 +882,7 @@ class rw_tb_env;
   function void lose_link();
     $display("[%0d] link down", ref_m.now);
     link[0].go_down();
+    mark_link(0);
 
     // A case with keep_order holds the homes to the poison rule of a reset
     // alone, so a read of a line that the loss affected gives its newest
@@ -869,7 +909,7 @@ class rw_tb_env;
     end
     for (int side = 0; side < 2; side++) begin
       int s;
-      s = link_sock(0, side);
+      s                         = link_sock(0, side);
       sock[s].home.allow_poison = 1'b1;
       foreach (sock[s].agents[a]) begin
         sock[s].agents[a].allow_poison = 1'b1;
@@ -930,6 +970,7 @@ class rw_tb_env;
     trc[k]       = new(ref_m, k);
     trc[k].print = trace_print;
     apply_knobs();
+    mark_link(0);
     for (int s = 0; s < SOCKETS; s++) begin
       sock[s].home.allow_poison = 1'b1;
       foreach (sock[s].agents[a]) begin
@@ -1218,8 +1259,11 @@ class rw_tb_env;
     // Every request and snoop of the faulty peer was answered
     for (int k = 0; k < LINKS; k++) begin
       if (link[k].answers_open() != 0) begin
-        ref_m.error($sformatf("link %0d: %0d requests or snoops of the faulty peer not answered", k,
-                              link[k].answers_open()));
+        ref_m.error($sformatf(
+                    "link %0d: %0d requests or snoops of the faulty peer not answered",
+                    k,
+                    link[k].answers_open()
+                    ));
       end
     end
 
@@ -1231,11 +1275,10 @@ class rw_tb_env;
       $display("s%0d headers from the faulty peer: %0d sent, %0d transitions", b,
                link[b/2].faults_sent[b%2], trc[b].fault_records);
       if (trc[b].faults_open() != 0) begin
-        ref_m.error($sformatf(
-                    "s%0d: %0d headers from the faulty peer raised no transition",
-                    b,
-                    trc[b].faults_open()
-                    ));
+        ref_m.error(
+            $sformatf(
+            "s%0d: %0d headers from the faulty peer raised no transition", b, trc[b].faults_open()
+            ));
       end
     end
 
@@ -1355,8 +1398,12 @@ class rw_tb_env;
         ref_m.error($sformatf("s%0d: no requester was completed with an error", s));
       end
       if (cs.poison_count[s] >= 0 && count != cs.poison_count[s]) begin
-        ref_m.error($sformatf("s%0d: %0d requesters completed with an error, expected %0d", s, count,
-                              cs.poison_count[s]));
+        ref_m.error($sformatf(
+                    "s%0d: %0d requesters completed with an error, expected %0d",
+                    s,
+                    count,
+                    cs.poison_count[s]
+                    ));
       end
     end
   endfunction

@@ -48,9 +48,15 @@ class rw_tb_home;
 
   // State in which each bridge node was recorded when a snoop was sent to
   // it, by snoop ID. Only an E, M or O record can stand for data that the
-  // home lacks, so a poisoned answer to a snoop under any other record
-  // leaves memory as it is.
+  // home lacks.
   rw_cst_e snooped[rw_fid_t][int];
+
+  // Snoops of a reset bridge whose poisoned answer leaves memory as it is
+  // under any other record, by snoop ID and node: one that the bridge took
+  // before its own reset and the fabric ended, and one that reached it
+  // after its reset while its link was down. Any other poisoned answer is
+  // kept as poison, and a dirty one needs an E, M or O record.
+  bit in_window[rw_fid_t][int];
 
   rw_cst_e dir[rw_addr_t][int];
   tb_msg_t queue[rw_addr_t][$];
@@ -498,6 +504,7 @@ class rw_tb_home;
     rsp.id   = id;
     rsp.cst  = CST_I;
     if (keep_poison) begin
+      window_snoop(id, int'(bridge_id));
       rsp.ch     = CH_DAT;
       rsp.op     = OP_SNP_RSP_DATA;
       rsp.poison = 1'b1;
@@ -541,12 +548,39 @@ class rw_tb_home;
     return count;
   endfunction
 
+  function bit link_lost(int node);
+    int port;
+    port = sock.port_of(rw_node_t'(node));
+    return port >= 0 && sock.link_down[port];
+  endfunction
+
+  // Called by the fabric as a snoop reaches a reset bridge whose link is
+  // not up yet, and for a snoop that the fabric ends at the bridge's reset
+  function void window_snoop(rw_fid_t id, int node);
+    in_window[id][node] = 1'b1;
+  endfunction
+
   // Bridge node snooped by this ID without an E, M or O record
   function bit clean_record(rw_fid_t id, int node);
     if (!snooped.exists(id) || !snooped[id].exists(node)) begin
       return 1'b0;
     end
     return !cst_owner(snooped[id][node]);
+  endfunction
+
+  function void forget_snoop(rw_fid_t id, int node);
+    if (snooped.exists(id)) begin
+      snooped[id].delete(node);
+      if (snooped[id].num() == 0) begin
+        snooped.delete(id);
+      end
+    end
+    if (in_window.exists(id)) begin
+      in_window[id].delete(node);
+      if (in_window[id].num() == 0) begin
+        in_window.delete(id);
+      end
+    end
   endfunction
 
   // A snoop that reaches a reset bridge in its window is answered with
@@ -646,6 +680,7 @@ class rw_tb_home;
     txn_t     t;
     bit       clean;
     rw_cst_e  recorded;
+    string    marked;
     if (!tid_line.exists(msg.id)) begin
       ref_m.error(
           $sformatf(
@@ -656,17 +691,19 @@ class rw_tb_home;
     t    = active[addr];
     decode_data(msg, addr);
     clean    = 1'b0;
-    recorded = CST_I;
+    recorded = dir_state(addr, int'(msg.src));
+    marked   = "";
+    if (msg.poison) begin
+      marked = " poisoned";
+    end
     if (msg.op == OP_SNP_RSP || msg.op == OP_SNP_RSP_DATA) begin
       if (snooped.exists(msg.id) && snooped[msg.id].exists(int'(msg.src))) begin
         recorded = snooped[msg.id][int'(msg.src)];
       end
-      clean = keep_poison && clean_record(msg.id, int'(msg.src));
-      if (snooped.exists(msg.id) && (msg.op == OP_SNP_RSP_DATA || !msg.dirty)) begin
-        snooped[msg.id].delete(int'(msg.src));
-        if (snooped[msg.id].num() == 0) begin
-          snooped.delete(msg.id);
-        end
+      clean = keep_poison && in_window.exists(msg.id) && in_window[msg.id].exists(int'(msg.src)) &&
+          clean_record(msg.id, int'(msg.src));
+      if (msg.op == OP_SNP_RSP_DATA || !msg.dirty) begin
+        forget_snoop(msg.id, int'(msg.src));
       end
     end
 
@@ -696,14 +733,36 @@ class rw_tb_home;
                      )
                      ));
           msg.cst = CST_I;
-        end else if (msg.poison) begin
-          poisoned(msg, addr, "snoop answer");
-        end else if (msg.op == OP_SNP_RSP_DATA) begin
-          if (!msg.ver_ok) begin
+        end else begin
+          // With its link down a bridge answers a forwarded snoop with
+          // poison whatever the line's state (protocol specification,
+          // section 7.2), and every snoop in its reset window. Only such
+          // an answer is exempt from the owner check.
+          if (msg.op == OP_SNP_RSP_DATA && msg.dirty && !cst_owner(
+                  recorded
+              ) && !(msg.poison && link_lost(
+                  int'(msg.src)
+              ))) begin
             ref_m.error($sformatf(
-                        "s%0d home: bad snoop data from node %0d line %h", sid, msg.src, addr));
-          end else if (msg.dirty) begin
-            write_memory(addr, msg.ver);
+                        "s%0d home: dirty%s SnpRspData from node %0d line %h, recorded %s when snooped",
+                        sid,
+                        marked,
+                        msg.src,
+                        addr,
+                        cst_name(
+                            recorded
+                        )
+                        ));
+          end
+          if (msg.poison) begin
+            poisoned(msg, addr, "snoop answer");
+          end else if (msg.op == OP_SNP_RSP_DATA) begin
+            if (!msg.ver_ok) begin
+              ref_m.error($sformatf(
+                          "s%0d home: bad snoop data from node %0d line %h", sid, msg.src, addr));
+            end else if (msg.dirty) begin
+              write_memory(addr, msg.ver);
+            end
           end
         end
         // The forwarder marks a forward that passed its ownership on
@@ -743,13 +802,26 @@ class rw_tb_home;
                       "s%0d home: unexpected WrData from node %0d line %h", sid, msg.src, addr));
           return;
         end
+        // Poisoned data is checked too, because a dirty copy leaves only
+        // from the node recorded as its owner
+        if ((msg.dirty || cst_dirty(msg.cst)) && !cst_owner(recorded)) begin
+          ref_m.error($sformatf(
+                      "s%0d home: dirty WrData from non-owner %0d line %h, state %s%s, recorded %s",
+                      sid,
+                      msg.src,
+                      addr,
+                      cst_name(
+                          msg.cst
+                      ),
+                      marked,
+                      cst_name(
+                          recorded
+                      )
+                      ));
+        end
         if (msg.poison) begin
           poisoned(msg, addr, "WrData");
         end else if (msg.dirty) begin
-          if (!cst_owner(dir_state(addr, int'(msg.src)))) begin
-            ref_m.error($sformatf(
-                        "s%0d home: dirty WrData from non-owner %0d line %h", sid, msg.src, addr));
-          end
           if (!msg.ver_ok) begin
             ref_m.error($sformatf("s%0d home: bad WrData from node %0d line %h", sid, msg.src, addr
                         ));

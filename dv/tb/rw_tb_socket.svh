@@ -82,6 +82,10 @@ class rw_tb_socket;
   bit parked[N_PORT];
   int dropped[N_PORT];
 
+  // The bridge's link is down, from peer loss or a reset alone at either
+  // end until it is up again
+  bit link_down[N_PORT];
+
   // Data messages of which the bridge sent beat 0 only before its reset
   int half_sent[N_PORT];
 
@@ -133,6 +137,7 @@ class rw_tb_socket;
       req_hold_left[port] = 0;
       in_reset[port]      = 1'b0;
       parked[port]        = 1'b0;
+      link_down[port]     = 1'b0;
       dropped[port]       = 0;
       half_sent[port]     = 0;
       for (int ch = 0; ch < N_CH; ch++) begin
@@ -218,14 +223,14 @@ class rw_tb_socket;
     int       closed;
     int       late;
     int       shared;
-    bridge_id     = node[port];
-    late          = flush_from(bridge_id);
+    bridge_id = node[port];
+    late      = flush_from(bridge_id);
     dropped[port] += drop_answers(bridge_id);
     if (beat0_vld[port]) begin
       cut_message(port, beat0_msg[port]);
     end
 
-    lost_req  = 0;
+    lost_req = 0;
     foreach (taken_req[port][key]) begin
       tb_msg_t msg;
       msg        = empty_msg();
@@ -353,7 +358,8 @@ class rw_tb_socket;
         count++;
       end
     end
-    parked[port] = 1'b0;
+    parked[port]    = 1'b0;
+    link_down[port] = 1'b0;
     ref_m.cut_link(sid, peer[port], 1'b0);
     release_ops(peer[port]);
     $display("[%0d] s%0d fabric: link of bridge %0d up, %0d copies dropped, %0d answers dropped",
@@ -363,7 +369,7 @@ class rw_tb_socket;
   // Responses and data in flight to a bridge at the end of its reset, and
   // CompAcks that agents hold for it, answer what it sent before the reset
   function int drop_answers(rw_node_t bridge_id);
-    longint keys[$];
+    longint keys  [$];
     int     count;
     count = 0;
     foreach (agents[agent]) begin
@@ -487,7 +493,8 @@ class rw_tb_socket;
   endfunction
 
   // Poisoned data for a read of a line that the peer held shared only at
-  // a reset alone. Bridge data carries no line, so it is found by the ID.
+  // a reset alone. Bridge data carries no line, so it is found by the ID,
+  // and an ID that names no open line of the reader fails the check.
   function void check_clean(tb_msg_t msg);
     rw_tb_agent reader;
     rw_addr_t   addr;
@@ -500,6 +507,13 @@ class rw_tb_socket;
     end else if (reader.id_line.exists(msg.id)) begin
       addr = reader.id_line[msg.id];
     end else begin
+      ref_m.error($sformatf(
+                  "s%0d a%0d: poisoned CompData from node %0d with id %h, which names no line of the reader",
+                  sid,
+                  reader.aid,
+                  msg.src,
+                  msg.id
+                  ));
       return;
     end
     ref_m.poisoned_read(reader.gidx, addr, $sformatf("s%0d a%0d CompData", sid, reader.aid));
@@ -515,8 +529,8 @@ class rw_tb_socket;
   function void hold_uses();
     foreach (agents[agent]) begin
       rw_tb_agent owner;
-      tb_op_t     keep      [$];
-      bit         line_held [rw_addr_t];
+      tb_op_t     keep     [        $];
+      bit         line_held[rw_addr_t];
       owner = agents[agent];
       foreach (held_ops[agent][index]) begin
         line_held[held_ops[agent][index].addr] = 1'b1;
@@ -525,8 +539,8 @@ class rw_tb_socket;
         tb_op_t  entry;
         rw_cst_e cst;
         bit      use_copy;
-        entry    = owner.ops[index];
-        cst      = owner.state(entry.addr);
+        entry = owner.ops[index];
+        cst = owner.state(entry.addr);
         use_copy = ref_m.held_across(entry.addr, owner.gidx) && cst_valid(cst) &&
             (entry.op == AOP_RDS || entry.op == AOP_RDU || entry.op == AOP_CLU ||
              entry.op == AOP_STORE);
@@ -797,8 +811,15 @@ class rw_tb_socket;
       msg.dirty  = out.fab_tx_dat.dirty;
       msg.poison = out.fab_tx_dat.poison;
       if (((msg.cst == CST_M) || (msg.cst == CST_O)) && !msg.dirty) begin
-        ref_m.error($sformatf("s%0d bridge data: %s in state %s without dirty, id %h", sid,
-                              msg.op.name(), cst_name(msg.cst), msg.id));
+        ref_m.error($sformatf(
+                    "s%0d bridge data: %s in state %s without dirty, id %h",
+                    sid,
+                    msg.op.name(),
+                    cst_name(
+                        msg.cst
+                    ),
+                    msg.id
+                    ));
       end
       take(port, CH_DAT, msg);
       data_beats_out++;
@@ -841,9 +862,9 @@ class rw_tb_socket;
         bridge_crd[port][ch]++;
         bridge_crd_total[port][ch]++;
         if (bridge_crd_total[port][ch] - bridge_sent_total[port][ch] > longint'(FAB_RX_CRD[ch])) begin
-          ref_m.error($sformatf(
-                      "s%0d bridge granted more than %0d credits on channel %0d", sid, FAB_RX_CRD[ch], ch
-                      ));
+          ref_m.error(
+              $sformatf(
+              "s%0d bridge granted more than %0d credits on channel %0d", sid, FAB_RX_CRD[ch], ch));
         end
       end
     end
@@ -872,13 +893,13 @@ class rw_tb_socket;
     end
 
     if (go[CH_REQ]) begin
-      msg                 = to_bridge[port][CH_REQ].pop_front();
-      in.fab_rx_req_vld   = 1'b1;
-      in.fab_rx_req.op    = msg.op;
-      in.fab_rx_req.addr  = msg.addr;
-      in.fab_rx_req.src   = msg.src;
-      in.fab_rx_req.id    = msg.id;
-      in.fab_rx_req.owned = msg.owned;
+      msg                                = to_bridge[port][CH_REQ].pop_front();
+      in.fab_rx_req_vld                  = 1'b1;
+      in.fab_rx_req.op                   = msg.op;
+      in.fab_rx_req.addr                 = msg.addr;
+      in.fab_rx_req.src                  = msg.src;
+      in.fab_rx_req.id                   = msg.id;
+      in.fab_rx_req.owned                = msg.owned;
       taken_req[port][{msg.src, msg.id}] = msg.addr;
       if (!req_drive_at.exists(msg.addr)) begin
         req_drive_at[msg.addr] = ref_m.now;
@@ -886,16 +907,19 @@ class rw_tb_socket;
     end
 
     if (go[CH_SNP]) begin
-      msg                    = to_bridge[port][CH_SNP].pop_front();
-      in.fab_rx_snp_vld      = 1'b1;
-      in.fab_rx_snp.op       = msg.op;
-      in.fab_rx_snp.addr     = msg.addr;
-      in.fab_rx_snp.src      = msg.src;
-      in.fab_rx_snp.id       = msg.id;
-      in.fab_rx_snp.req_vld  = msg.req_vld;
-      in.fab_rx_snp.req_node = msg.req_node;
-      in.fab_rx_snp.req_id   = msg.req_id;
+      msg                     = to_bridge[port][CH_SNP].pop_front();
+      in.fab_rx_snp_vld       = 1'b1;
+      in.fab_rx_snp.op        = msg.op;
+      in.fab_rx_snp.addr      = msg.addr;
+      in.fab_rx_snp.src       = msg.src;
+      in.fab_rx_snp.id        = msg.id;
+      in.fab_rx_snp.req_vld   = msg.req_vld;
+      in.fab_rx_snp.req_node  = msg.req_node;
+      in.fab_rx_snp.req_id    = msg.req_id;
       taken_snp[port][msg.id] = msg.addr;
+      if (parked[port]) begin
+        home.window_snoop(msg.id, int'(node[port]));
+      end
     end
 
     if (go[CH_RSP]) begin
