@@ -61,9 +61,16 @@ The following are built and in the repository.
   the home granted in the filter, from the grant saved in the tracker
   (filter operation SF_SET_TRK), and a request woken while its victim is
   still pending keeps its line lock and parks again on the victim's owner.
-- After a reset of the bridge alone, every local snoop is answered with
-  poisoned data until the link is first up (interface specification,
-  section 8).
+- After a reset of the bridge alone, software sets CTRL.PEER_ABSENT with
+  CTRL.EN, and every local snoop of a line outside a pending victim way is
+  then answered with poisoned data until the link is first up (interface
+  specification, section 8). At a system reset the bit stays clear.
+- At peer loss, a back-invalidation victim whose answer has not arrived is
+  written back to the local home with poisoned data, and its way stays
+  pending until then. A snoop of a pending victim, before or after the loss,
+  is keyed on the way's owner and answered from its victim slot, which is
+  freed when that answer has read it (protocol specification, sections 4.5
+  and 7.2).
 - Error completions for every event that a faulty peer or table can send,
   each with what frees its tracker, slot and line lock (microarchitecture
   specification, section 4.4). New events with undefined opcodes, misfit
@@ -322,35 +329,30 @@ every build without failing it.
   change of engine or link timing can move that window. The case then still
   passes, but `make coverage` reports the cover point as missed.
 - A reset of one bridge alone is settled by the system, as the interface
-  specification gives in section 8: the bridge answers every local snoop
-  with poisoned data until its link is first up, the homes end the
-  bridge's own transactions and resolve every line that they show it
-  holding, and both sockets drop their copies of the lines homed across
-  the link before the link comes up. The testbench models follow these
+  specification gives in section 8. Software orders its enable of the
+  bridge before the homes' snoops, the homes end the bridge's own
+  transactions, drop its shared records without a snoop and resolve every
+  line that they show it holding in E, M or O, a poisoned answer to a snoop
+  that the home's record did not call for leaves memory unpoisoned, the
+  fabric discards a data message cut between its beats, and both sockets
+  drop their copies of the lines homed across the link, which are outside
+  coherence from the loss until then. The testbench models follow these
   duties, and after such a reset the reference model checks every line
-  for a stale read and a second writer. Five gaps of these duties are
-  open (design review record, section 11). The window answers every snoop
-  with poison, also of lines that the peer never held, so a home that
-  snoops every node poisons such lines, and an instance whose link never
-  comes up keeps the window until its next reset (DR-66). Lines that the
-  peer held only shared are poisoned as well (DR-67). Between the loss
-  and the drop of copies the partner's home can grant a line that the
-  reset socket still holds modified (DR-68). The duties give no order
-  between the homes' snoops and software's enable of the bridge (DR-69),
-  and none for a two-beat data message cut by the reset (DR-70). The
-  two-socket flows in which a socket leaves the system, plain peer loss
-  without a reset, and reads that hit an agent's own copy are still not
-  checked for order.
-- `err_peer_loss_victim` is listed as failing. At peer loss a
-  back-invalidation victim whose answer has not arrived is written back
-  to the local home with poisoned data, its way staying pending until then
-  (review finding DR-65, protocol specification, section 7.2), and the case
-  reads no stale value. It still fails on its own line, which lacks the
-  error status that peer loss logs, and on `expect_poison s1`, because the
-  testbench home marks data lost at a link loss without a reset unchecked
-  and never completes a socket 1 requester with poison. A lost victim that
-  the filter showed shared is poisoned in memory as well, since the
-  peer-lost event carries no filter state.
+  for a stale read and a second writer. The two-socket flows in which a
+  socket leaves the system, plain peer loss without a reset (except the
+  cases that keep every line checked with `keep_order`), and reads that hit
+  an agent's own copy are not checked for order.
+- A back-invalidation victim that the filter shows shared is written back
+  with poisoned data too when its answer is lost with the link, because the
+  peer-lost event carries no filter state and every event code is in use
+  (review finding DR-74). Memory of such a clean line is then poisoned.
+  `s3_rand_peer_loss_fold` fails on it at seed 92 and is listed.
+- A local home's ErrRsp to the read of a tracker whose victim is pending
+  (states A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX) has no row, so the tracker,
+  its line lock and its way stay held (review finding DR-73). `make
+  test-table` lists the four states, and the unit case `pe.vic_lost_err`
+  fails and is listed. The ErrRsp of the victim's WriteBack has its rows.
+  The testbench home never sends ErrRsp.
 - A timeout answer that arrives late with dirty data is written back to the
   peer's home as modified even when the late grant was clean, which rewrites
   memory with the same value.
