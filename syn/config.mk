@@ -104,6 +104,12 @@ ifeq ($(RW_TOP),rw_lnk_if)
 export HOLD_SLACK_MARGIN  = 25
 export SETUP_SLACK_MARGIN = 20
 endif
+
+# The register block's APB decode to the table read enable ends short the
+# same way
+ifeq ($(RW_TOP),rw_csr)
+export SETUP_SLACK_MARGIN = 20
+endif
 export TNS_END_PERCENT    = 100
 
 export MIN_ROUTING_LAYER  = M2
