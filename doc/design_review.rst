@@ -1427,3 +1427,37 @@ findings are listed in the following table.
        an assertion of rw_dbuf that fails before it as well.
        s3_reset_alone_mid and reset_alone_s1 pass 20 of 20 seeds, and the
        other reset-alone, peer-loss, victim-loss and seed lines pass.
+   * - DR-76
+     - Three sockets, s3_rand_peer_loss_fold at seed 92. Bridge 1 holds
+       line 0000203002 exclusive in its filter for a link RdUnique, and
+       socket 1's home records it M. Bridge 0 is reset alone at cycle 5324.
+       The home's SnpFwdUnique of the line takes lookup's peer-lost
+       completion at 5361 and is answered with poisoned SnpRspData I, so
+       the home records bridge 1 invalid, but a completion without a valid
+       row writes no filter operation, and the way keeps the line in E. A
+       link RdUnique that arrived before the loss is taken at 5443, takes
+       that way as its victim, and the victim is written back with
+       poisoned WrData in state M at 5560, from a node that the home
+       records invalid (interface specification, section 3.4).
+     - Protocol violation, data loss by poison
+     - Open. The peer-lost completion of a snoop that hits a way that is
+       not pending should write the way invalid, as the peer-lost rows of
+       SO_SNP do with SET_I. Found by tracing the seed, after the lookup
+       fix of DR-72.
+     - s3_rand_peer_loss_fold fails at seed 92 (listed), and at 3 of 10
+       sweep seeds with the same signature. rand_peer_loss_fold fails at
+       6 of 20 sweep seeds with poisoned WrData from a node recorded
+       invalid, not traced one by one.
+   * - DR-77
+     - Three sockets, s3_rand_peer_loss_fold at sweep seed 30001, link up.
+       Bridge 2's tracker has a victim whose dirty data came back intact
+       from socket 2, and its own request's CompData is poisoned, because
+       the home had poisoned that line earlier. The poison saved in the
+       tracker entry is added to every message that the tracker sends, so
+       the victim's WrData (A_DV_G EV_A_F_WRGO) leaves poisoned, and a line
+       whose newest value reached the bridge intact is poisoned in memory.
+     - Data loss by poison
+     - Open. The saved poison should apply to the messages that carry the
+       request's own data only, never to data sent from the victim slot.
+     - s3_rand_peer_loss_fold, sweep seed 30001 (cycle about 7630), found
+       by tracing. No directed case yet.

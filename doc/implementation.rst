@@ -63,16 +63,19 @@ table.
 =====================  ===============================  ==============================
 Setting                Value                            Note
 =====================  ===============================  ==============================
-Core utilization       40 %                             Square core
+Core utilization       40 %                             Square core, 35 % for rw_pe
 Placement density      0.55
 Macro halo             2 um x 2 um                      Every fakeram7 and
                                                         fakeregfile macro, with its
                                                         LEF and Liberty files
 Corners                WC, BC                           SS 0.63 V 100 C,
                                                         FF 0.77 V 0 C
-Hold margin            10 ps                            Repaired at both corners
-Setup margin           0 ps
+Hold margin            10 ps                            Repaired at both corners,
+                                                        25 ps for rw_lnk_if
+Setup margin           0 ps                             20 ps for rw_lnk_if
 Routing layers         M2 to M7
+Global routing layer   25 %                             12 % for rw_pe
+adjustment
 Don't-use cells        ``*x1p*``, ``*xp*``, ``SDF*``    ICG cells are allowed
 =====================  ===============================  ==============================
 
@@ -455,12 +458,33 @@ check. The worst hold path at BC of each now runs from the input
 rw_itrk, +6.0 ps in rw_otrk), and the worst setup path at WC of each runs
 from the valid flags to an output port.
 
-rw_lnk_if was still in detailed routing when these figures were taken, and
-rw_sf has not been laid out under the port loads. rw_pe is laid out at 35 %
-utilization, because its 4,789 pins do not fit the die edge at 40 %. Its
-first run, at 3902dc2, missed setup at WC by 171.8 ps at ``o_fab_req_pop``
-after clock tree synthesis and was still in detailed routing when these
-figures were taken.
+rw_lnk_if fails both corners by a few picoseconds in its one finished
+layout, at f4b5c4a. Setup at WC fails by 7.3 ps on the path from the input
+``i_rx_hdr`` through the receive decode to the output ``o_arr_trk``, a path
+that crosses the unit without a register, and hold at BC fails by 1.0 ps
+from ``i_rx_hdr`` to the write data pins of a receive queue register file
+(fakeregfile_32x46). An earlier run of the same revision was stopped in
+detailed routing. A second attempt from clock tree synthesis with repair
+margins of 20 ps for setup and 25 ps for hold (section 2) was stopped by
+the machine's memory limit in detailed routing, while two other layouts
+ran, so no second figure exists.
+
+rw_pe is laid out at 35 % utilization, because its 4,789 pins do not fit
+the die edge at 40 %. Its first run, at 3902dc2, missed setup at WC by
+171.8 ps at ``o_fab_req_pop`` after clock tree synthesis. For the second,
+at 9b3a220, the select stage forms its grants from one-hot class terms
+with queue room applied after the rotation picks (proved equivalent to the
+earlier engine with Yosys at both sizes, apart from the CAM and filter
+address while their valid is low). The pops then met their shares, and the
+worst path moved to the table read data ``o_tbl_rdata``, which runs from the
+eight table RAM macros through their read multiplexer to the port. Setup at
+WC missed by 49.0 ps there after clock tree synthesis and repair, and by
+71.6 ps after global routing and repair. Global routing at the default
+layer adjustment of 25 % left 25 overflows at the die edge, so the engine
+takes 12 % (``syn/rw_pe_grt.tcl``). The run was stopped in detailed routing
+to free memory for other runs, so these are the flow's own estimates, not
+sign-off figures. The table read data needs a register before the port, a
+change of the read timing of TBL_DATA that has not been made.
 
 The gate-level checks gave the results in the following table. The cell
 count was read from the synthesis report of the same run.

@@ -242,24 +242,25 @@ reason. Failing tests stay in the suite and are listed in
 every build without failing it.
 
 - The seed sweep (`make regress`, 100 seeds a line in the reduced sets and
-  20 in the full sets) was run on c619f53 in part. Its RTL differs from this
-  revision only in the fabric data transmit, which was proved equivalent
-  (implementation document, section 6.2). The reduced two-socket set passed
-  4,000 of 4,000 runs (40 lines, the three `*_hold_crd` lines of the home
-  that holds back request credit among them). Of the reduced three-socket
-  set, the ten lines of the credit-holding home, the reset of one bridge
-  alone and the folded filter sets ran at the seeds that `make regress
-  REGRESS_SETS=reduced_s3 REGRESS_ONLY='hold_crd|reset_alone|fold_grant'` gives
-  and passed 999 of 1,000 runs. The failure, `s3_reset_alone_mid` at seed
-  15007, read a line older than its order after the reset of bridge 0
-  alone. The testbench home had ended the reset bridge's upgrade of a line
-  that the bridge held owned and recorded the bridge as invalid, so the
-  line was never resolved before the link came up. The home now keeps such
-  a requester recorded, as duty 1 of interface section 8 gives, and the
-  seed stays in the suite as `seed_s3_reset_alone_mid_15007`. On that
-  testbench the seven three-socket reset-alone lines were swept again and
-  passed 700 of 700 runs. The other 14 three-socket lines and both full
-  sets were not swept on this RTL.
+  20 in the full sets) has not been run on this revision. Parts of it ran
+  on two earlier revisions. On c619f53, whose RTL differs from f4b5c4a only
+  in the equivalence-proven fabric data transmit (implementation document,
+  section 6.2), the reduced two-socket set passed 4,000 of 4,000 runs (40
+  lines, the three `*_hold_crd` lines of the home that holds back request
+  credit among them), and the ten three-socket lines of the credit-holding
+  home, the reset of one bridge alone and the folded filter sets passed
+  999 of 1,000. The failure, `s3_reset_alone_mid` at seed 15007, was a
+  testbench home that recorded a reset bridge as invalid after ending its
+  upgrade. It was fixed, the seed stays in the suite as
+  `seed_s3_reset_alone_mid_15007`, and the seven three-socket reset-alone
+  lines then passed 700 of 700. On f4b5c4a, `s3_rand_s1`, `s3_rand_cycle`
+  and `s3_rand_hot` passed 300 of 300 runs and `s3_reload` 77 of 77 before
+  the sweep was stopped for the layouts' memory. Since then the engine's
+  select stage (proved equivalent), its lookup of snoops of a pending
+  victim, its victim slot free, the peer-lost victim rows, the window bit
+  and the testbench's reset-alone models have changed. The other 10
+  three-socket lines and both full sets were not swept on any recent
+  revision.
 - Logic area is 165,721 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. The moved resend,
   the lock claim and the response-arrived rules added about 3,900 cells,
@@ -347,6 +348,17 @@ every build without failing it.
   peer-lost event carries no filter state and every event code is in use
   (review finding DR-74). Memory of such a clean line is then poisoned.
   `s3_rand_peer_loss_fold` fails on it at seed 92 and is listed.
+- After peer loss, a fabric snoop that takes lookup's peer-lost completion
+  is answered with poisoned data, but its filter entry is left in place, so
+  a link request received before the loss can later take that way as a
+  victim and write it back with poisoned WrData in state M from a bridge
+  that the home records invalid (review finding DR-76). The poison saved
+  from a poisoned CompData is also added to the tracker's victim WrData,
+  which poisons a line whose data reached the bridge intact (DR-77). Both
+  were found by tracing `s3_rand_peer_loss_fold` seeds and are not fixed.
+  The random peer-loss lines with folded filter sets fail on them and on
+  DR-74 at most seeds: `rand_peer_loss_fold` at 11 of 20 and
+  `s3_rand_peer_loss_fold` at 10 of 10 on this revision.
 - A local home's ErrRsp to the read of a tracker whose victim is pending
   (states A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX) has no row, so the tracker,
   its line lock and its way stay held (review finding DR-73). `make
