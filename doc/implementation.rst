@@ -398,12 +398,21 @@ rw_itrk    1d5b3e4   5,538     43 %   +15.4 ps   +35.3 ps  +83.7 ps   +3.1 ps   
 rw_otrk    1668cc4   4,644     43 %   +26.3 ps   +51.3 ps  +81.6 ps   +7.9 ps   0         0     14 min      2.4 GB
 rw_otrk    1d5b3e4   4,641     43 %   +16.4 ps   +44.7 ps  +81.2 ps   +6.0 ps   0         0     13 min      2.5 GB
 rw_csr     867743e   1,883     45 %   +15.8 ps   +40.6 ps  +124.8 ps  +30.2 ps  0         0     6 min       1.6 GB
+rw_csr     cdfc445   1,945     45 %   -28.3 ps   +35.7 ps  +123.8 ps  +27.9 ps  0         0     19 min      3.3 GB
+rw_lnk_if  f4b5c4a   15,720    44 %   -7.3 ps    +12.8 ps  +119.2 ps  -1.0 ps   0         0     1 h 21 min  6.4 GB
+rw_sf      f4b5c4a   10,940    41 %   -277.6 ps  +17.8 ps  +128.4 ps  +12.7 ps  0         0     2 h 16 min  9.8 GB
 =========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
 
 The first runs of rw_cfl and rw_fab_if started from the working tree
-shortly before e5a4ca0 was committed, with the same constraints. The
-commits after 866b8c8 change no RTL apart from the stamp read enable of
-the tracker bank (1d5b3e4).
+shortly before e5a4ca0 was committed, with the same constraints. Between
+866b8c8 and f4b5c4a the files of rw_cfl, rw_fab_if, rw_dbuf, rw_vca, rw_sf
+and rw_lnk_if did not change, and the shared package widened the filter
+operation, which only the engine and the filter use. After f4b5c4a the engine (select stage,
+lookup of snoops of a pending victim, message build of the victim slot),
+the register block (CTRL.PEER_ABSENT) and the tracker bank (stamp read
+enable, 1d5b3e4) changed, and no other unit. The wall time of rw_sf adds
+up three runs, because detailed routing was stopped twice by the
+machine's memory limit and resumed.
 
 rw_cfl passes every sign-off check. It has 15,411 signal nets, 2 macros
 and 112 clock gates. Its first attempt, at e5a4ca0, failed setup at WC by
@@ -433,7 +442,21 @@ store data register (``st_data_r``) to the write data pins of a
 fakeram7_64x256 macro, whose hold time is 50 ps. The read data path needs
 a registered output, a change of cycle behaviour that has not been made.
 
-rw_vca, rw_otrk and rw_csr pass every sign-off check.
+rw_vca and rw_otrk pass every sign-off check. rw_csr passed at 867743e,
+and after CTRL.PEER_ABSENT was added it fails setup at WC by 28.3 ps on the
+path from the APB address ``i_paddr`` through the register decode to the
+table read enable ``o_tbl_re``, a path without a register. A second run
+from clock tree synthesis with a setup repair margin of 20 ps gave the same
+figure. The read enable needs a register, which moves the table read by
+one cycle within the APB access and has not been made.
+
+rw_sf fails setup at WC by 277.6 ps in its one layout under the port
+loads, on the path from the read data of a filter RAM macro
+(fakeram7_128x64) through the tag compare and the hit way multiplexer to
+``o_hit_ent``, whose share is 930 ps. Its 32 macros spread the compare over
+the die. The hit entry needs a register or a compare placed next to each
+bank, a change of the lookup pipeline that has not been made, and no
+second layout was run.
 
 The first layout of rw_itrk, at d6530a8, failed hold at BC by 1.4 ps on the
 path from ``i_rst_n`` to the read enable of its stamp register file

@@ -153,18 +153,19 @@ later ones, so the run ends with every result. Verilator's objects go through
 ccache (kept in `build/ccache`), so a mutant copy compiles only the files its
 change touches.
 
-`.ci/run` was run once on a clean clone with an empty HOME, on bb7e322,
-on all eight cores of the build machine while two layouts and a seed sweep
-shared it. It passed in 47 min 26 s. Its stages are given in the following
-table. Later commits change documents only.
+`.ci/run` was run once on a clean clone with an empty HOME, on 1c4041a,
+on six of the eight cores of the build machine (`taskset`) while two
+layouts and a seed sweep shared it. It passed in 34 min 45 s. Its stages
+are given in the following table. The later commits change the known-failure
+list, the flow settings of three unit layouts and documents.
 
 | Stage | Start | Result |
 |---|---|---|
-| Lint, elab and port shares | 0 min 0 s | Passed, 242 paths between units within 1,800 ps |
-| Test | 0 min 15 s | Passed: 72 unit tests and 40 full-set tests |
-| Coverage | 27 min 0 s | 191 of 192 tests passed, the one failure listed (`err_peer_loss_victim`). 99.2% of lines, 98.5% of branches, every unit at 90% or more, 26 of 26 cover points |
-| Formal | 31 min 21 s | 34 of 34 tasks passed |
-| Mutants | 38 min 30 s | 29 killed, M33 survived and is waived |
+| Lint, elab and port shares | 0 min 0 s | Passed, 243 paths between units within 1,800 ps |
+| Test | 0 min 12 s | Passed: 78 unit tests with the one listed failure (`pe.vic_lost_err`), and 40 full-set tests |
+| Coverage | 19 min 6 s | 227 of 229 tests passed, the two failures listed (`reset_alone_victim_shared`, `s3_rand_peer_loss_fold`). 99.1% of lines, 98.3% of branches, every unit at 90% or more, 26 of 26 cover points |
+| Formal | 21 min 44 s | 34 of 34 tasks passed |
+| Mutants | 26 min 37 s | 29 killed, M33 survived and is waived |
 
 The run was not timed on two cores.
 
@@ -203,13 +204,13 @@ with the RAM macros as black boxes.
 | Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,709 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,183,135 states, no error, 74 s (103 s with the build) on the final table | within 300 s | `make model` |
-| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.2% of lines, 98.5% of branches, every unit at 90% or more (lowest: link unit branches, 97.4%) | 90% | `make coverage` |
+| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.1% of lines, 98.3% of branches, every unit at 90% or more (lowest: link unit branches, 96.9%), on 1c4041a | 90% | `make coverage` |
 | Test plan cover points hit, same run | 26 of 26 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12, the VC arbiter's bounded response by k-induction at depth 2 | every task | `make formal` |
-| Logic area, full set, macros excluded | 165,721 cells | 150,000 cells | `make synth` |
+| Logic area, full set, macros excluded | 165,721 cells, on d59bc8f | 150,000 cells | `make synth` |
 | Logic area, reduced set, macros excluded | 96,802 cells on 4d2a1c3, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
-| Worst setup slack, slow corner, 533 MHz | +181.3 ps (register paths), +135.4 ps (port paths, with the port loads and driving cells of the implementation document, section 3) | 0 ps | `make synth` |
+| Worst setup slack, slow corner, 533 MHz | +181.3 ps on d59bc8f (register paths), +135.4 ps (port paths, with the port loads and driving cells of the implementation document, section 3) | 0 ps | `make synth` |
 | Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +232.0 ps (macro pins), +259.9 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
 
 The synthesis figures were measured on d59bc8f, whose RTL is that of this
@@ -281,19 +282,30 @@ every build without failing it.
   and the two port shares of every path between two units add up to at most
   the cycle less the setup uncertainty and a 26 ps wire margin (`make
   pnr-budget`, implementation document, section 3). Under these constraints
-  rw_cfl, rw_vca, rw_otrk and rw_csr pass every sign-off check. rw_fab_if
-  misses setup at the slow corner after two attempts, by 21.4 ps at best,
-  on the data buffer grant round trip, and rw_dbuf by 20.2 ps on its link
-  read data with 7.0 ps of hold at the fast corner. Both need a registered
-  grant or read data, a change of cycle behaviour that has not been made.
-  rw_itrk misses hold at the fast corner by 1.4 ps on the reset path to the
-  read enable of its stamp register file, after one attempt. rw_pe was
-  placed at 35 % utilization, because its 4,789 pins do not fit the die of
-  40 %, and after clock tree synthesis it misses setup at the slow corner
-  by 171.8 ps at `o_fab_req_pop` (one attempt, not finished when this was
-  written). rw_lnk_if was still being routed, and rw_sf has not been laid
-  out under these constraints. The figures of every layout are in the
-  implementation document, section 6.2.
+  rw_cfl, rw_vca, rw_itrk and rw_otrk pass every sign-off check. The other
+  six units miss timing at 533 MHz, each by a path that needs a register or
+  a change of cycle behaviour that has not been made:
+  - rw_fab_if, setup at the slow corner by 21.4 ps at best after two
+    attempts, on the data buffer grant round trip.
+  - rw_dbuf, setup by 20.2 ps on its link read data and hold at the fast
+    corner by 7.0 ps, after two attempts.
+  - rw_pe, setup on the table read data `o_tbl_rdata`, by 49.0 ps after
+    clock tree synthesis and 71.6 ps after global routing in its second
+    attempt, which was stopped in detailed routing to free memory, so no
+    sign-off figure exists. Its first attempt missed by 171.8 ps at
+    `o_fab_req_pop`, which the restructured select stage now meets.
+  - rw_sf, setup by 277.6 ps from the filter RAMs through the tag compare
+    to `o_hit_ent`, in its one layout.
+  - rw_csr, setup by 28.3 ps from the APB address to the table read enable,
+    in two runs after CTRL.PEER_ABSENT was added.
+  - rw_lnk_if, setup by 7.3 ps on a receive header path that crosses the
+    unit without a register and hold by 1.0 ps into a receive queue
+    register file, in its one finished layout. A second run with repair
+    margins was stopped by the memory limit.
+  The figures, revisions and paths are in the implementation document,
+  section 6.2. `make synth` at the full size was last run at d59bc8f,
+  before the changes of the engine, the register block and the tracker
+  bank that followed, and not on this revision.
 - TBL_STAT names the first refused row of a load only, so software writes
   the whole corrected table again after a refusal (interface specification,
   section 6.2). The tests `load_refused_boot`, `load_refused_swept`,
