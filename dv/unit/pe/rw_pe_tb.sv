@@ -3099,6 +3099,164 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: filter and poison after peer loss
+  // ---------------------------------------------------------------------------
+
+  // One new fabric snoop completed by the hardware, its answer and whether
+  // it wrote the filter
+  task automatic expect_plost_snoop(string what, rw_addr_t a, rw_oq_e q, rw_op_e op, bit poison,
+                                    bit sf_write);
+    int trc0 = trcs.size();
+    int msg0 = msgs.size();
+
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPS, a));
+    run(SETTLE);
+    if (trcs.size() != trc0 + 1) begin
+      fail({what, ": transitions"}, "1", $sformatf("%0d", trcs.size() - trc0));
+      return;
+    end
+    if (trcs[trc0].rec.tent != '0 || trcs[trc0].rec.bad_row || trcs[trc0].rec.sf_wr != sf_write)
+      fail({what, ": completion"}, $sformatf("hardware, sf_wr %0b", sf_write), $sformatf(
+           "row %0b, bad_row %0b, sf_wr %0b", trcs[trc0].rec.tent != '0, trcs[trc0].rec.bad_row,
+           trcs[trc0].rec.sf_wr));
+    if (msgs.size() != msg0 + 1 || msgs[msg0].queue != oq_index(q) || msgs[msg0].msg.op != op ||
+        msgs[msg0].msg.poison != poison)
+      fail({what, ": answer"}, $sformatf("op %0d poison %0b on queue %0d", op, poison, oq_index(q)),
+           msgs.size() == msg0 + 1 ? $sformatf("op %0d poison %0b on queue %0d", msgs[msg0].msg.op,
+           msgs[msg0].msg.poison, msgs[msg0].queue) :
+           $sformatf("%0d messages", msgs.size() - msg0));
+  endtask
+
+  function automatic rw_sfway_t sf_entry(rw_addr_t a, rw_fst_e st);
+    rw_sfway_t w = none_way;
+    w.tag   = addr_tag(a);
+    w.st    = st;
+    w.owner = OWNER_W'(3);
+    return w;
+  endfunction
+
+  // After peer loss a snoop that hits a way that is not pending drops the
+  // line from the filter, because its answer makes the home record the
+  // bridge invalid. A miss writes nothing, and neither does the exclusive
+  // key of a snoop while the peer is absent (protocol specification,
+  // section 7.2, microarchitecture specification, section 4.4).
+  task automatic test_plost_snoop_way();
+    rw_addr_t  xe = line_at(2800, 3);
+    rw_addr_t  xs = line_at(2801, 3);
+    rw_addr_t  xo = line_at(2802, 3);
+    rw_addr_t  xm = line_at(2800, 5);
+    rw_addr_t  xa = line_at(2803, 3);
+    rw_addr_t  xb = line_at(2803, 6);
+    rw_sfway_t w;
+
+    sf_touch(addr_set(xe));
+    sf_touch(addr_set(xs));
+    sf_touch(addr_set(xo));
+    sf_touch(addr_set(xa));
+    sf_set[addr_set(xe)][1] = sf_entry(xe, FST_E);
+    sf_set[addr_set(xs)][2] = sf_entry(xs, FST_S);
+    sf_set[addr_set(xo)][0] = sf_entry(xo, FST_O);
+    sf_set[addr_set(xa)][0] = sf_entry(xb, FST_E);
+
+    peer_lost = 1'b1;
+    drive_inputs();
+
+    expect_plost_snoop("exclusive hit after peer loss", xe, OQ_FAB_DAT, OP_SNP_RSP_DATA, 1'b1,
+                       1'b1);
+    w = sf_set[addr_set(xe)][1];
+    if (w.st != FST_I || w.tag != addr_tag(xe) || w.pend)
+      fail("exclusive hit after peer loss: way", "invalid", $sformatf("state %0d", w.st));
+
+    expect_plost_snoop("owned hit after peer loss", xo, OQ_FAB_DAT, OP_SNP_RSP_DATA, 1'b1, 1'b1);
+    if (sf_set[addr_set(xo)][0].st != FST_I)
+      fail("owned hit after peer loss: way", "invalid", $sformatf(
+           "state %0d", sf_set[addr_set(xo)][0].st));
+
+    expect_plost_snoop("shared hit after peer loss", xs, OQ_FAB_RSP, OP_SNP_RSP, 1'b0, 1'b1);
+    if (sf_set[addr_set(xs)][2].st != FST_I)
+      fail("shared hit after peer loss: way", "invalid", $sformatf(
+           "state %0d", sf_set[addr_set(xs)][2].st));
+
+    // The exclusive hit is now a miss in the same set
+    expect_plost_snoop("miss after peer loss", xm, OQ_FAB_RSP, OP_SNP_RSP, 1'b0, 1'b0);
+    expect_plost_snoop("second snoop of the dropped line", xe, OQ_FAB_RSP, OP_SNP_RSP, 1'b0, 1'b0);
+
+    // The window keys a miss as an exclusive hit, which must not reach the
+    // way that the filter reads on a miss
+    peer_lost = 1'b0;
+    lnk_up    = 1'b0;
+    run(2);
+    peer_absent = 1'b1;
+    drive_inputs();
+    expect_plost_snoop("miss while the peer is absent", xa, OQ_FAB_DAT, OP_SNP_RSP_DATA, 1'b1,
+                       1'b0);
+    if (sf_set[addr_set(xa)][0] != sf_entry(xb, FST_E))
+      fail("miss while the peer is absent: other line", "kept", $sformatf(
+           "state %0d tag %0h", sf_set[addr_set(xa)][0].st, sf_set[addr_set(xa)][0].tag));
+    expect_no_error();
+  endtask
+
+  // The poison saved from a poisoned CompData goes with the request's own
+  // data only. Victim data from the victim slot leaves clean, from the
+  // victim's own WrGo row and from a snoop under t_hold (microarchitecture
+  // specification, section 4.2).
+  task automatic test_vic_poison();
+    int        t = ITRK_BASE + 18;
+    int        o = ITRK_BASE + 19;
+    rw_slot_t  vs = rw_slot_t'(46 % N_SLOT);
+    rw_slot_t  vo = rw_slot_t'(47 % N_SLOT);
+    rw_addr_t  y = line_at(2900, 3);
+    rw_addr_t  z = line_at(2901, 3);
+    rw_tent_t  r;
+    rw_sfway_t w;
+    int        msg0;
+    int        m = NO_TRK;
+
+    r         = row(4'd1);
+    r.msg0    = tmsg(OQ_FAB_DAT, OP_WR_DATA, MST_M, 3);
+    r.msg1    = tmsg(OQ_LNK_DAT, OP_COMP_DATA, MST_TRK, 1);
+    r.sf_op   = SF_VICDONE;
+    r.slot_op = SLOT_VFREE;
+    write_row(4'd7, EV_A_F_WRGO, r);
+
+    preset_trk(t, 4'd7, line_at(2902, 3), 1'b1);
+    t_ent[t].vslot  = vs;
+    t_ent[t].vtag   = addr_tag(y);
+    t_ent[t].cst    = CST_E;
+    t_ent[t].poison = 1'b1;
+    drive_inputs();
+    msg0 = msgs.size();
+    expect_vic_data("WrData of an intact victim behind poisoned CompData", SRC_FAB_RSP, trk_evt(
+                    EV_A_F_WRGO, t), OP_WR_DATA, vs, 1'b0);
+    for (int i = msg0; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(OQ_LNK_DAT) && msgs[i].msg.op == OP_COMP_DATA) m = i;
+    end
+    if (m == NO_TRK || !msgs[m].msg.poison)
+      fail("grant of the poisoned CompData", "poisoned CompData on the link",
+           m == NO_TRK ? "none" : "not poisoned");
+
+    r        = row(4'd3);
+    r.msg0   = tmsg(OQ_FAB_DAT, OP_SNP_RSP_DATA, MST_I, 3);
+    r.t_free = 1'b1;
+    r.t_hold = 1'b1;
+    write_row(4'd6, rw_ecode_e'(EV_A_F_SNPS + FST_E), r);
+    preset_trk(o, 4'd6, line_at(2903, 3), 1'b1);
+    t_ent[o].vslot  = vo;
+    t_ent[o].vtag   = addr_tag(z);
+    t_ent[o].poison = 1'b1;
+    sf_touch(addr_set(z));
+    w                      = sf_entry(z, FST_E);
+    w.pin                  = 1'b1;
+    w.pend                 = 1'b1;
+    w.owner                = OWNER_W'(o - ITRK_BASE);
+    sf_set[addr_set(z)][2] = w;
+    drive_inputs();
+    expect_vic_data("snoop of an intact victim behind poisoned CompData", SRC_FAB_SNP, new_evt(
+                    EV_A_F_SNPS, z), OP_SNP_RSP_DATA, vo, 1'b0);
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests: local home error of a victim's WriteBack, shipped rows
   // ---------------------------------------------------------------------------
 
@@ -3217,6 +3375,8 @@ module rw_pe_tb
       "vic_lost_snoop":  test_vic_lost_snoop();
       "vic_plost_snoop": test_vic_plost_snoop();
       "vic_err_wb":      test_vic_err_wb();
+      "plost_snoop_way": test_plost_snoop_way();
+      "vic_poison":      test_vic_poison();
       default:           fail("test name", "a known test", test_name);
     endcase
 
