@@ -256,7 +256,16 @@ every build without failing it.
   `seed_s3_reset_alone_mid_15007`, and the seven three-socket reset-alone
   lines then passed 700 of 700. On f4b5c4a, `s3_rand_s1`, `s3_rand_cycle`
   and `s3_rand_hot` passed 300 of 300 runs and `s3_reload` 77 of 77 before
-  the sweep was stopped for the layouts' memory. Since then the engine's
+  the sweep was stopped for the layouts' memory. On 1c4041a, which differs
+  from this revision in the peer-lost filter write and the victim data
+  poison only, the three two-socket lines of the credit-holding home passed
+  300 of 300, `s3_rand_hot_hold_crd` 100 of 100 and
+  `s3_rand_all_hot_hold_crd` the 19 runs that finished before the sweep
+  was stopped, and `s3_rand_trk_full_hold_crd` was not reached.
+  `s3_reset_alone_mid_56` passed 99 of 100. At seed 16034 two sockets
+  hold a line at once, one of them modified, after the reset of bridge 0
+  alone. The seed stays in the suite as `seed_s3_reset_alone_mid_56_16034`
+  and is listed as failing; its cause has not been traced. Since then the engine's
   select stage (proved equivalent), its lookup of snoops of a pending
   victim, its victim slot free, the peer-lost victim rows, the window bit
   and the testbench's reset-alone models have changed. The other 10
@@ -360,17 +369,13 @@ every build without failing it.
   peer-lost event carries no filter state and every event code is in use
   (review finding DR-74). Memory of such a clean line is then poisoned.
   `s3_rand_peer_loss_fold` fails on it at seed 92 and is listed.
-- After peer loss, a fabric snoop that takes lookup's peer-lost completion
-  is answered with poisoned data, but its filter entry is left in place, so
-  a link request received before the loss can later take that way as a
-  victim and write it back with poisoned WrData in state M from a bridge
-  that the home records invalid (review finding DR-76). The poison saved
-  from a poisoned CompData is also added to the tracker's victim WrData,
-  which poisons a line whose data reached the bridge intact (DR-77). Both
-  were found by tracing `s3_rand_peer_loss_fold` seeds and are not fixed.
-  The random peer-loss lines with folded filter sets fail on them and on
-  DR-74 at most seeds: `rand_peer_loss_fold` at 11 of 20 and
-  `s3_rand_peer_loss_fold` at 10 of 10 on this revision.
+- The random peer-loss lines with folded filter sets fail at most seeds on
+  DR-74, poisoned WrData in state M for a victim that the home records
+  shared: `rand_peer_loss_fold` at 7 of 20 sweep seeds and
+  `s3_rand_peer_loss_fold` at 8 of 10. Two further faults that tracing
+  these seeds found are fixed: the peer-lost completion of a snoop now
+  writes its filter way invalid (DR-76), and the poison saved from a
+  poisoned CompData no longer reaches the tracker's victim data (DR-77).
 - A local home's ErrRsp to the read of a tracker whose victim is pending
   (states A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX) has no row, so the tracker,
   its line lock and its way stay held (review finding DR-73). `make
