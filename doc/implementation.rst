@@ -400,6 +400,7 @@ rw_otrk    1d5b3e4   4,641     43 %   +16.4 ps   +44.7 ps  +81.2 ps   +6.0 ps   
 rw_csr     867743e   1,883     45 %   +15.8 ps   +40.6 ps  +124.8 ps  +30.2 ps  0         0     6 min       1.6 GB
 rw_csr     cdfc445   1,945     45 %   -28.3 ps   +35.7 ps  +123.8 ps  +27.9 ps  0         0     19 min      3.3 GB
 rw_lnk_if  f4b5c4a   15,720    44 %   -7.3 ps    +12.8 ps  +119.2 ps  -1.0 ps   0         0     1 h 21 min  6.4 GB
+rw_lnk_if  f4b5c4a   16,036    44 %   +2.4 ps    +32.7 ps  +136.9 ps  +22.4 ps  0         0     40 min      6.6 GB
 rw_sf      f4b5c4a   10,940    41 %   -277.6 ps  +17.8 ps  +128.4 ps  +12.7 ps  0         0     2 h 16 min  9.8 GB
 =========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
 
@@ -481,16 +482,17 @@ check. The worst hold path at BC of each now runs from the input
 rw_itrk, +6.0 ps in rw_otrk), and the worst setup path at WC of each runs
 from the valid flags to an output port.
 
-rw_lnk_if fails both corners by a few picoseconds in its one finished
-layout, at f4b5c4a. Setup at WC fails by 7.3 ps on the path from the input
+The first finished layout of rw_lnk_if, at f4b5c4a, failed both corners by
+a few picoseconds. Setup at WC failed by 7.3 ps on the path from the input
 ``i_rx_hdr`` through the receive decode to the output ``o_arr_trk``, a path
-that crosses the unit without a register, and hold at BC fails by 1.0 ps
+that crosses the unit without a register, and hold at BC failed by 1.0 ps
 from ``i_rx_hdr`` to the write data pins of a receive queue register file
-(fakeregfile_32x46). An earlier run of the same revision was stopped in
-detailed routing. A second attempt from clock tree synthesis with repair
-margins of 20 ps for setup and 25 ps for hold (section 2) was stopped by
-the machine's memory limit in detailed routing, while two other layouts
-ran, so no second figure exists.
+(fakeregfile_32x46). The second was run again from clock tree synthesis on
+the same placement, with repair margins of 20 ps for setup and 25 ps for
+hold (section 2), and passes every sign-off check. Its wall time counts
+from clock tree synthesis. An earlier run of the same revision was stopped
+in detailed routing, and a run with the margins was stopped there by the
+machine's memory limit while two other layouts ran.
 
 rw_pe is laid out at 35 % utilization, because its 4,789 pins do not fit
 the die edge at 40 %. Its first run, at 3902dc2, missed setup at WC by

@@ -291,9 +291,11 @@ every build without failing it.
   and the two port shares of every path between two units add up to at most
   the cycle less the setup uncertainty and a 26 ps wire margin (`make
   pnr-budget`, implementation document, section 3). Under these constraints
-  rw_cfl, rw_vca, rw_itrk and rw_otrk pass every sign-off check. The other
-  six units miss timing at 533 MHz, each by a path that needs a register or
-  a change of cycle behaviour that has not been made:
+  rw_cfl, rw_vca, rw_itrk, rw_otrk and rw_lnk_if pass every sign-off
+  check, rw_lnk_if in its second attempt with repair margins of 20 ps for
+  setup and 25 ps for hold. The other five units miss timing at 533 MHz,
+  each by a path that needs a register or a change of cycle behaviour that
+  has not been made:
   - rw_fab_if, setup at the slow corner by 21.4 ps at best after two
     attempts, on the data buffer grant round trip.
   - rw_dbuf, setup by 20.2 ps on its link read data and hold at the fast
@@ -307,10 +309,6 @@ every build without failing it.
     to `o_hit_ent`, in its one layout.
   - rw_csr, setup by 28.3 ps from the APB address to the table read enable,
     in two runs after CTRL.PEER_ABSENT was added.
-  - rw_lnk_if, setup by 7.3 ps on a receive header path that crosses the
-    unit without a register and hold by 1.0 ps into a receive queue
-    register file, in its one finished layout. A second run with repair
-    margins was stopped by the memory limit.
   The figures, revisions and paths are in the implementation document,
   section 6.2. `make synth` at the full size was last run at d59bc8f,
   before the changes of the engine, the register block and the tracker
