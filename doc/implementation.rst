@@ -377,8 +377,8 @@ need shares of its own.
 ----------------
 
 The units are laid out at the reduced size with ``make pnr-unit
-UNIT=<name>`` on 2 threads, under the constraints of section 3, with at
-most two layouts at a time on a machine shared with other builds. Layouts
+UNIT=<name>`` on 2 threads (3 for the last runs of rw_sf and rw_pe), under
+the constraints of section 3, on a machine shared with other builds. Layouts
 made under earlier constraints, without port loads and driving cells, are
 superseded and not listed. The figures of every finished layout, as the
 sign-off report and the flow's time record give them, are given in the
