@@ -1440,21 +1440,14 @@ findings are listed in the following table.
        poisoned WrData in state M at 5560, from a node that the home
        records invalid (interface specification, section 3.4).
      - Protocol violation, data loss by poison
-     - Fixed. The peer-lost completion of a fabric snoop that hits a way
-       that is not pending, in state S, O or E, writes the way invalid and
-       keeps its tag, pin and owner, as the peer-lost rows of SO_SNP do
-       with SET_I. A miss writes nothing. Lookup now passes the filter's
-       own hit flag with the exclusive key of the peer-absent window, so
-       that key writes no way, and the error answer is chosen from the
-       entry's state. An assertion in the execute stage checks that a
-       peer-lost completion writes only a way the filter hit, and only
-       invalid.
-     - Engine unit case plost_snoop_way. s3_rand_peer_loss_fold at
-       seed 92 now fails later (cycle 5578) on poisoned WrData from a
-       node recorded S, the signature of DR-74. In the sweeps no run
-       fails on a node recorded invalid. rand_peer_loss_fold fails at 7
-       of 20 seeds and s3_rand_peer_loss_fold at 8 of 10, every one with
-       the DR-74 signature.
+     - Open. The peer-lost completion of a snoop that hits a way that is
+       not pending should write the way invalid, as the peer-lost rows of
+       SO_SNP do with SET_I. Found by tracing the seed, after the lookup
+       fix of DR-72.
+     - s3_rand_peer_loss_fold fails at seed 92 (listed), and at 3 of 10
+       sweep seeds with the same signature. rand_peer_loss_fold fails at
+       6 of 20 sweep seeds with poisoned WrData from a node recorded
+       invalid, not traced one by one.
    * - DR-77
      - Three sockets, s3_rand_peer_loss_fold at sweep seed 30001, link up.
        Bridge 2's tracker has a victim whose dirty data came back intact
@@ -1464,10 +1457,7 @@ findings are listed in the following table.
        the victim's WrData (A_DV_G EV_A_F_WRGO) leaves poisoned, and a line
        whose newest value reached the bridge intact is poisoned in memory.
      - Data loss by poison
-     - Fixed. The message builder adds the saved poison to every message
-       except data from the victim slot (FAB_DAT variant 3). Victim data
-       is still poisoned by its row's state source, its event, or a victim
-       slot given back at peer loss.
-     - Engine unit case vic_poison (victim WrData after its WrGo and
-       SnpRspData of the victim under t_hold, both from an entry with
-       saved poison).
+     - Open. The saved poison should apply to the messages that carry the
+       request's own data only, never to data sent from the victim slot.
+     - s3_rand_peer_loss_fold, sweep seed 30001 (cycle about 7630), found
+       by tracing. No directed case yet.

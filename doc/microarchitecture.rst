@@ -554,9 +554,7 @@ Each message names a queue, an opcode, a state source (``rw_mst_e``) and a
 two-bit variant. The builder fills every other field from the event and the
 tracker entry as listed below. "The home" is the event's node and DBID for a
 fabric response, and the stored home fields otherwise. ``MST_PSN`` sends
-state I with the poison bit set. A message is also poisoned when its event
-is, and when the entry's saved poison is set, except for data from the
-victim slot (variant 3 of FAB_DAT).
+state I with the poison bit set.
 
 ==========  =======  =========================================================
 Queue       Variant  Fields
@@ -579,8 +577,7 @@ FAB_DAT     3        Data from ``vslot``. WrData goes to the home after its
                      WrGo, SnpRspData to the home that snooped. Poisoned
                      and sent as zero beats when the tracker holds no
                      victim slot. WrData in state I reads no slot and is
-                     sent as zero beats without poison. The entry's saved
-                     poison is not added.
+                     sent as zero beats without poison.
 LNK_REQ     0        Tracker line, own slot for the response data
 LNK_REQ     1        As 0, marked not held
 LNK_SNP     0        Tracker line, own slot for snoop data
@@ -683,12 +680,7 @@ of a line that is not a pending victim get the same completion without a
 log entry, also when their opcode is undefined. While the peer is absent (section 3.4), new fabric snoops get
 the completion of an owned or exclusive hit, poisoned SnpRspData, without a
 log entry. In both cases a snoop of a pending way with a defined opcode is
-keyed on the way's owner instead (section 3.2). A snoop completed this way
-writes a filter way that it hits in state S, O or E invalid, keeping the
-way's tag, pin and owner, because the home records the bridge invalid after
-the answer. A miss writes no way. The exclusive key of the peer-absent
-window is not a hit, so such a snoop writes only a way that the filter
-really hit. A request of a held line waits for the lock, starts its
+keyed on the way's owner instead (section 3.2). A request of a held line waits for the lock, starts its
 transaction and then takes its peer-lost event. One with an undefined opcode
 is completed at once and logged instead, as described above.
 

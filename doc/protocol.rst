@@ -426,14 +426,6 @@ messages are discarded by the transmitter, which still completes their
 fast release. A peer writeback sends the home poisoned WrData. A forwarded
 snoop answers the home with poisoned data.
 
-A new fabric snoop of a line that is not in a pending way is completed by
-the engine without a row after the loss (microarchitecture specification,
-section 4.4). The home then records the bridge invalid, so a filter way that
-the snoop hits in state S, O or E is written invalid, as the peer-lost rows
-of SO_SNP do with SET_I. A snoop that misses writes no way. While
-CTRL.PEER_ABSENT is set a snoop is keyed as an exclusive hit whatever the
-filter shows, and only a way that the filter really hit is written.
-
 A back-invalidation victim whose answer had not arrived at the loss may be
 held modified by the peer. Its tracker gives back the victim slot, wakes
 the entries parked on it and writes the victim back to the local home as
@@ -449,9 +441,7 @@ of it is answered with the victim data in state I and the owner's
 WriteBack ends stale, as in section 4.5.
 
 Poisoned data is sent as two zero beats and never read from the tracker's
-slot, since the peer's data may never have arrived there. The poison saved
-in a tracker entry from a poisoned CompData is carried by the messages with
-the request's own data, never by victim data from the victim slot. Peer-lost rows
+slot, since the peer's data may never have arrived there. Peer-lost rows
 carry no error code. Peer loss is logged once, when it is detected.
 
 7.3 Quiesce and escalation

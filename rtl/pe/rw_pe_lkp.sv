@@ -685,7 +685,7 @@ module rw_pe_lkp
     o_out.holder       = holder;
     o_out.holder_line  = !snp_pend;
     o_out.sf_vld       = need_sf;
-    o_out.sf_hit       = i_sf_hit;
+    o_out.sf_hit       = i_sf_hit || absent_snp;
     o_out.sf_hit_way   = i_sf_hit_way;
     o_out.sf_hit_ent   = i_sf_hit_ent;
     o_out.sf_alloc_ok  = i_sf_alloc_ok;
@@ -700,8 +700,7 @@ module rw_pe_lkp
     o_out.hent_vld     = hent_need;
     o_out.hent         = i_trk_rd_ent;
 
-    // Exclusive entry of a snoop while the peer is absent. The hit flag
-    // stays the filter's, so no way is written for the swept line.
+    // Exclusive hit of a snoop while the peer is absent
     if (absent_snp) begin
       o_out.sf_hit_ent.st = FST_E;
     end
@@ -904,10 +903,10 @@ module rw_pe_lkp
                            (!pend_seen || ((hw == HW_PARK) && (hw_on == way_owner))));
 
   // A local snoop while the peer is absent gets the peer-lost completion of
-  // an exclusive entry, which sends nothing on the link and keeps no tracker
+  // an exclusive hit, which sends nothing on the link and keeps no tracker
   a_absent_snoop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_adv && absent_snp |-> (hw == HW_PLOST) && o_out.sf_vld && (o_out.sf_hit == i_sf_hit) &&
+    o_adv && absent_snp |-> (hw == HW_PLOST) && o_out.sf_vld && o_out.sf_hit &&
                             (o_out.sf_hit_ent.st == FST_E));
 
   // A snoop of a pending way is keyed on the way's owner, never completed

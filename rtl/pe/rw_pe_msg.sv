@@ -42,19 +42,12 @@ module rw_pe_msg
 
   logic [LTRK_W-1:0] own_ltrk;
   logic              fwd_data;
-  logic [       1:0] vslot_data;
 
   assign own_ltrk = LTRK_W'(i_trk);
 
   // A snoop response that goes with forwarded data reports the forward
   assign fwd_data = ((i_tmsg[0].dst == OQ_FAB_DAT) && (i_tmsg[0].var_ == 2'd2)) ||
                     ((i_tmsg[1].dst == OQ_FAB_DAT) && (i_tmsg[1].var_ == 2'd2));
-
-  always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      vslot_data[i] = (i_tmsg[i].dst == OQ_FAB_DAT) && (i_tmsg[i].var_ == 2'd3);
-    end
-  end
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -94,9 +87,7 @@ module rw_pe_msg
                         ((i_tmsg[i].op == OP_WR_DATA) && (o_msg[i].cst != CST_I)) ||
                         (((i_tmsg[i].dst == OQ_FAB_DAT) || (i_tmsg[i].dst == OQ_LNK_DAT)) &&
                          ((o_msg[i].cst == CST_M) || (o_msg[i].cst == CST_O)));
-      // The saved poison came with the request's own data, so victim data
-      // does not take it
-      o_msg[i].poison = (i_tmsg[i].st == MST_PSN) || i_evt_poison || (i_poison && !vslot_data[i]);
+      o_msg[i].poison = (i_tmsg[i].st == MST_PSN) || i_evt_poison || i_poison;
 
       // Queue and variant
       case (i_tmsg[i].dst)
