@@ -1443,7 +1443,9 @@ findings are listed in the following table.
      - Open. The peer-lost completion of a snoop that hits a way that is
        not pending should write the way invalid, as the peer-lost rows of
        SO_SNP do with SET_I. Found by tracing the seed, after the lookup
-       fix of DR-72.
+       fix of DR-72. A fix of this and DR-77 passed the engine unit bench
+       and the peer-loss tests but failed the row-class proofs pe_row snp
+       and snp_known (a_ev_oq_fields), so it was taken back.
      - s3_rand_peer_loss_fold fails at seed 92 (listed), and at 3 of 10
        sweep seeds with the same signature. rand_peer_loss_fold fails at
        6 of 20 sweep seeds with poisoned WrData from a node recorded

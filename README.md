@@ -156,8 +156,11 @@ change touches.
 `.ci/run` was run once on a clean clone with an empty HOME, on 1c4041a,
 on six of the eight cores of the build machine (`taskset`) while two
 layouts and a seed sweep shared it. It passed in 34 min 45 s. Its stages
-are given in the following table. The later commits change the known-failure
-list, the flow settings of three unit layouts and documents.
+are given in the following table. The later commits add the listed seed
+line `seed_s3_reset_alone_mid_56_16034`, change the known-failure reasons,
+the flow settings of three unit layouts and documents. A fix of DR-76 and
+DR-77 was committed after that run and taken back, because a second run
+found the row-class proofs of the snoop classes failing on it.
 
 | Stage | Start | Result |
 |---|---|---|
@@ -367,13 +370,18 @@ every build without failing it.
   peer-lost event carries no filter state and every event code is in use
   (review finding DR-74). Memory of such a clean line is then poisoned.
   `s3_rand_peer_loss_fold` fails on it at seed 92 and is listed.
-- The random peer-loss lines with folded filter sets fail at most seeds on
-  DR-74, poisoned WrData in state M for a victim that the home records
-  shared: `rand_peer_loss_fold` at 7 of 20 sweep seeds and
-  `s3_rand_peer_loss_fold` at 8 of 10. Two further faults that tracing
-  these seeds found are fixed: the peer-lost completion of a snoop now
-  writes its filter way invalid (DR-76), and the poison saved from a
-  poisoned CompData no longer reaches the tracker's victim data (DR-77).
+- After peer loss, a fabric snoop that takes lookup's peer-lost completion
+  is answered with poisoned data, but its filter way is left in place, so a
+  link request received before the loss can later take that way as a
+  victim and write it back with poisoned WrData in state M from a bridge
+  that the home records invalid (review finding DR-76). The poison saved
+  from a poisoned CompData is also added to the tracker's victim WrData,
+  which poisons a line whose data reached the bridge intact (DR-77). A fix
+  of both passed the engine unit bench and the peer-loss tests but failed
+  the row-class proofs of the snoop classes, so it was taken back. With
+  DR-74, these make the random peer-loss lines with folded filter sets fail
+  at most seeds: `rand_peer_loss_fold` at 11 of 20 and
+  `s3_rand_peer_loss_fold` at 10 of 10.
 - A local home's ErrRsp to the read of a tracker whose victim is pending
   (states A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX) has no row, so the tracker,
   its line lock and its way stay held (review finding DR-73). `make
