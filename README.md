@@ -259,9 +259,8 @@ every build without failing it.
   `seed_s3_reset_alone_mid_15007`, and the seven three-socket reset-alone
   lines then passed 700 of 700. On f4b5c4a, `s3_rand_s1`, `s3_rand_cycle`
   and `s3_rand_hot` passed 300 of 300 runs and `s3_reload` 77 of 77 before
-  the sweep was stopped for the layouts' memory. On 1c4041a, which differs
-  from this revision in the peer-lost filter write and the victim data
-  poison only, the three two-socket lines of the credit-holding home passed
+  the sweep was stopped for the layouts' memory. On 1c4041a, whose RTL,
+  table and testbench this revision keeps, the three two-socket lines of the credit-holding home passed
   300 of 300, `s3_rand_hot_hold_crd` 100 of 100 and
   `s3_rand_all_hot_hold_crd` the 19 runs that finished before the sweep
   was stopped, and `s3_rand_trk_full_hold_crd` was not reached.
