@@ -181,6 +181,12 @@ module rw_csr
   assign dec_sel = csr_decode(i_paddr);
   assign dec_err = (dec_sel == SEL_NONE) || (i_pwrite && !csr_writable(dec_sel));
 
+  // The table read enable compares the address with the TBL_DATA_LO offset
+  // beside the full decode, because its port share leaves only a few gates
+  // from i_paddr to the table RAM. A read of an offset in the map never takes
+  // PSLVERR, so the compare gives the same enable as the decode.
+  assign o_tbl_re = (apb_r == APB_SETUP) && i_psel && !i_pwrite && (i_paddr == REG_TBL_DATA_LO);
+
   // PREADY is gated by reset so that it is low from the first reset cycle
   assign o_pready = i_rst_n && (apb_r == APB_DONE);
   assign done = o_pready && i_psel && i_penable;
@@ -199,7 +205,6 @@ module rw_csr
     acc_err_nxt   = acc_err_r;
     prdata_nxt    = prdata_r;
     tbl_hi_nxt    = tbl_hi_r;
-    o_tbl_re      = 1'b0;
 
     unique case (apb_r)
       APB_SETUP: begin
@@ -208,9 +213,8 @@ module rw_csr
           acc_write_nxt = i_pwrite;
           acc_err_nxt   = dec_err;
           prdata_nxt    = (dec_err || i_pwrite) ? '0 : read_data;
-          if (!i_pwrite && !dec_err && (dec_sel == SEL_TBL_DATA_LO)) begin
-            o_tbl_re = 1'b1;
-            apb_nxt  = APB_TBL;
+          if (o_tbl_re) begin
+            apb_nxt = APB_TBL;
           end else begin
             apb_nxt = APB_DONE;
           end
@@ -737,6 +741,11 @@ module rw_csr
 
   a_tbl_read_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_re |=> apb_r == APB_TBL);
+
+  a_tbl_read_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tbl_re == ((apb_r == APB_SETUP) && i_psel && !i_pwrite && !dec_err &&
+                   (dec_sel == SEL_TBL_DATA_LO)));
 
   // Peer absent window
   a_peer_absent_up :

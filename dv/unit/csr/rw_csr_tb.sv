@@ -187,6 +187,27 @@ module rw_csr_tb
     end
   endfunction
 
+  // Table port reads. Every test checks that the RAM is read at the end of
+  // the setup cycle of each TBL_DATA_LO read and at no other edge, because a
+  // window read takes the engine's table port. An access already in its
+  // access phase in the first cycle after reset is decoded in that cycle.
+  logic rst_seen;
+  logic lo_setup;
+  int   tbl_reads;
+
+  assign lo_setup = psel && !pwrite && (paddr == A_TBL_DATA_LO) && (!penable || !rst_seen);
+
+  always @(posedge clk) begin
+    if (rst_n && (tbl_re !== lo_setup)) begin
+      fail($sformatf("table read enable, PSEL %b PENABLE %b PWRITE %b PADDR %h", psel, penable,
+                     pwrite, paddr), $sformatf("%b", lo_setup), $sformatf("%b", tbl_re));
+    end
+    if (rst_n && tbl_re) begin
+      tbl_reads <= tbl_reads + 1;
+    end
+    rst_seen <= rst_n;
+  end
+
   // ---------------------------------------------------------------------------
   // APB master
   // ---------------------------------------------------------------------------
@@ -296,7 +317,7 @@ module rw_csr_tb
   endtask
 
   // Window writes and reads of rows that the load rule accepts, index
-  // increment and wrap, and the closed window
+  // increment and wrap, the closed window, and the table reads of the window
   task automatic test_window();
     logic [63:0] value[4];
     for (int i = 0; i < 4; i++) begin
@@ -326,6 +347,70 @@ module rw_csr_tb
     expect_read(A_TBL_DATA_LO, value[1][31:0], 1, 1'b0);
     expect_read(A_TBL_DATA_HI, value[1][63:32], 0, 1'b0);
     expect_read(A_TBL_ADDR, 32'd0, 0, 1'b0);
+    bus_idle();
+    window_reads(value[2], value[3]);
+  endtask
+
+  task automatic expect_table_reads(input string what, input int start_reads, input int count);
+    int seen;
+    seen = tbl_reads - start_reads;
+    if (seen != count)
+      fail({"table reads of ", what}, $sformatf("%0d", count), $sformatf("%0d", seen));
+  endtask
+
+  // One table read for each read of TBL_DATA_LO, back to back or not, and
+  // none for its write, for the offsets one address bit away from it, or
+  // while PSEL is low
+  task automatic window_reads(input logic [63:0] first, input logic [63:0] second);
+    logic [11:0] near;
+    logic [31:0] rdata;
+    bit          mapped;
+    bit          err;
+    int          waits;
+    int          start_reads;
+
+    expect_write(A_TBL_ADDR, 32'd0, 1'b0);
+    start_reads = tbl_reads;
+    expect_read(A_TBL_DATA_LO, first[31:0], 1, 1'b0);
+    expect_read(A_TBL_DATA_LO, first[31:0], 1, 1'b0);
+    expect_table_reads("two reads back to back", start_reads, 2);
+    start_reads = tbl_reads;
+    expect_read(A_TBL_DATA_HI, first[63:32], 0, 1'b0);
+    expect_write(A_TBL_DATA_LO, ~second[31:0], 1'b0);
+    expect_table_reads("TBL_DATA_HI and a TBL_DATA_LO write", start_reads, 0);
+
+    // PSEL low with the address and direction of a table read
+    start_reads = tbl_reads;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = A_TBL_DATA_LO;
+    repeat (4) @(negedge clk);
+    expect_table_reads("idle cycles", start_reads, 0);
+    expect_read(A_TBL_DATA_LO, second[31:0], 1, 1'b0);
+    expect_read(A_TBL_DATA_HI, second[63:32], 0, 1'b0);
+    expect_table_reads("a read after idle cycles", start_reads, 1);
+
+    // Neighbours, read and, where the write is refused, written
+    for (int bit_index = 0; bit_index < 12; bit_index++) begin
+      near        = A_TBL_DATA_LO ^ (12'h1 << bit_index);
+      mapped      = near inside {A_VERSION, A_TBL_ADDR, A_TBL_STAT, A_ERR_IRQ_EN};
+      start_reads = tbl_reads;
+      transfer(1'b0, near, '0, rdata, err, waits);
+      if (err !== !mapped)
+        fail($sformatf("PSLVERR of the read of %h", near), $sformatf("%0d", !mapped), $sformatf(
+             "%0d", err));
+      if (waits != 0)
+        fail($sformatf("wait states of the read of %h", near), "0", $sformatf("%0d", waits));
+      if (err && rdata !== '0)
+        fail($sformatf("read data of the refused read of %h", near), "0", $sformatf("%h", rdata));
+      if (!mapped) begin
+        expect_write(near, 32'hFFFF_FFFF, 1'b1);
+      end
+      expect_table_reads($sformatf("offset %h", near), start_reads, 0);
+    end
+    expect_entry(0, first);
     bus_idle();
   endtask
 
