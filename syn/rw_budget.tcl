@@ -97,7 +97,8 @@ set rw_port_shares {
   rw_csr     i_err_vld             1270
   rw_csr     i_sf_init_busy        1550
   rw_csr     i_slot_used           1540
-  rw_csr     i_tbl_rdata           1290
+  # Only registered here, within about 150 ps in the unit layout, so the engine takes the rest
+  rw_csr     i_tbl_rdata           1040
   rw_csr     i_to_trk               720
   rw_csr     i_to_vld               720
   rw_csr     o_*                    260
@@ -296,7 +297,9 @@ set rw_port_shares {
   rw_pe      o_slot_alloc_two      1220
   rw_pe      o_slot_alloc_vld      1120
   rw_pe      o_slot_free_vld        530
-  rw_pe      o_tbl_rdata            510
+  # The read multiplexer of the eight table RAM macros missed 510 ps by up to 72 ps, and
+  # the register block needs little of the path
+  rw_pe      o_tbl_rdata            760
   rw_pe      o_trc                  950
   rw_pe      o_trc_vld              840
   rw_pe      o_trk_alloc           1120
