@@ -110,6 +110,8 @@ class rw_tb_case;
   bit expect_snoop_held[BRIDGES];
   longint expect_owed;
   rw_addr_t unchecked[$];
+  rw_addr_t home_poison[$];
+  rw_addr_t home_err[$];
   bit poison[SOCKETS];
   int link_delay;
   longint expect_done;
@@ -577,6 +579,25 @@ class rw_tb_case;
           return 1'b0;
         end
         unchecked.push_back(addr);
+        return 1'b1;
+      end
+      // The line's home holds it poisoned from the start
+      "home_poison": begin
+        rw_addr_t addr;
+        if (words.size() != 2 || !line_addr(words[1], addr)) begin
+          return 1'b0;
+        end
+        home_poison.push_back(addr);
+        return 1'b1;
+      end
+      // The line's home answers its first read of the timeline with ErrRsp,
+      // once for each time the line is named
+      "home_err": begin
+        rw_addr_t addr;
+        if (words.size() != 2 || !line_addr(words[1], addr)) begin
+          return 1'b0;
+        end
+        home_err.push_back(addr);
         return 1'b1;
       end
       "poison": begin

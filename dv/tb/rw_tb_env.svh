@@ -351,6 +351,9 @@ class rw_tb_env;
         set_line(cs.inits[index].sock, cs.inits[index].agent, addr, cs.inits[index].cst);
       end
     end
+    foreach (cs.home_poison[index]) begin
+      sock[home_of(cs.home_poison[index])].home.hold_poisoned(cs.home_poison[index]);
+    end
     phase = PH_WARM_EXCL;
     warm(1'b1);
   endfunction
@@ -1033,6 +1036,41 @@ class rw_tb_env;
     end
   endfunction
 
+  // WrData of a back-invalidation victim is poisoned only when the victim's
+  // data never reached the bridge intact (microarchitecture specification,
+  // section 4.2). Fabric data carries no line, so the line is found from the
+  // home's transaction that the WrData answers.
+  function void victim_wrdata(tb_bout_t out[BRIDGES]);
+    for (int b = 0; b < BRIDGES; b++) begin
+      rw_tb_home home;
+      rw_addr_t  addr;
+      if (off[b] || !out[b].fab_tx_dat_vld || out[b].fab_tx_dat.op != OP_WR_DATA) begin
+        continue;
+      end
+      home = sock[bridge_sock(b)].home;
+      if (!home.tid_line.exists(out[b].fab_tx_dat.id)) begin
+        continue;
+      end
+      addr = home.tid_line[out[b].fab_tx_dat.id];
+      if (!trc[b].victim_data.exists(addr)) begin
+        continue;
+      end
+      if (out[b].fab_tx_dat.poison && !trc[b].victim_data[addr]) begin
+        ref_m.error($sformatf(
+                    "s%0d: WrData of victim line %h in state %s is poisoned, but the victim's SnpRspData reached the bridge without poison",
+                    b,
+                    addr,
+                    cst_name(
+                        out[b].fab_tx_dat.cst
+                    )
+                    ));
+        trc[b].victim_data.delete(addr);
+      end else if (out[b].fab_tx_dat.beat) begin
+        trc[b].victim_data.delete(addr);
+      end
+    end
+  endfunction
+
   // WrGo and Stale received, and dirty WrData of a local writer. Fabric
   // data carries no line, so it is read from the message whose beat 0 is
   // being driven, which the socket keeps queued until beat 1.
@@ -1086,6 +1124,9 @@ class rw_tb_env;
           report_warm();
           phase = PH_RUN;
           t0    = now;
+          foreach (cs.home_err[index]) begin
+            sock[home_of(cs.home_err[index])].home.fail_read(cs.home_err[index]);
+          end
         end
       end
       PH_RUN: begin
@@ -1117,6 +1158,7 @@ class rw_tb_env;
     holds();
     if (trace_on) begin
       writebacks_sent(out);
+      victim_wrdata(out);
     end
     step_links(out, in);
     for (int s = 0; s < SOCKETS; s++) begin

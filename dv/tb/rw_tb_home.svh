@@ -58,6 +58,9 @@ class rw_tb_home;
   // kept as poison, and a dirty one needs an E, M or O record.
   bit in_window[rw_fid_t][int];
 
+  // Reads still to be answered with ErrRsp, by line, as a case asks
+  int err_reads[rw_addr_t];
+
   rw_cst_e dir[rw_addr_t][int];
   tb_msg_t queue[rw_addr_t][$];
   txn_t active[rw_addr_t];
@@ -259,6 +262,10 @@ class rw_tb_home;
                  list,
                  targets.size()
                  ));
+    end
+
+    if (read_failed(addr, t)) begin
+      return;
     end
 
     if (t.op == OP_CLEAN_UNIQUE && !cst_valid(dir_state(addr, int'(req.src)))) begin
@@ -657,6 +664,51 @@ class rw_tb_home;
     end else begin
       ref_m.mark_unchecked(addr, what);
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Faults of a case
+  // ---------------------------------------------------------------------------
+
+  // Memory of the line is poisoned, so every read is answered with poisoned
+  // CompData until a dirty write without poison (interface specification,
+  // section 8)
+  function void hold_poisoned(rw_addr_t addr);
+    mem_poison[addr] = 1'b1;
+  endfunction
+
+  function void fail_read(rw_addr_t addr);
+    err_reads[addr] = err_reads.exists(addr) ? err_reads[addr] + 1 : 1;
+  endfunction
+
+  // A read armed to fail is answered with a poisoned ErrRsp before any
+  // snoop. The requester gets no copy and sends no CompAck, so the
+  // transaction ends here with the directory and memory as they were.
+  function bit read_failed(rw_addr_t addr, txn_t t);
+    tb_msg_t msg;
+    if (!(t.op inside {OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE}) || !err_reads.exists(
+            addr
+        ) || err_reads[addr] == 0) begin
+      return 1'b0;
+    end
+    err_reads[addr]--;
+    msg        = empty_msg();
+    msg.ch     = CH_RSP;
+    msg.op     = OP_ERR_RSP;
+    msg.addr   = addr;
+    msg.src    = HOME_NODE;
+    msg.home   = HOME_NODE;
+    msg.tgt    = t.req;
+    msg.id     = t.req_id;
+    msg.dbid   = t.tid;
+    msg.cst    = CST_I;
+    msg.poison = 1'b1;
+    ref_m.note($sformatf("s%0d home: %s from node %0d line %h answered with ErrRsp", sid,
+                         t.op.name(), t.req, addr));
+    sock.send(msg);
+    active[addr] = t;
+    finish(addr);
+    return 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------

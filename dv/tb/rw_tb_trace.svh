@@ -112,6 +112,11 @@ class rw_tb_trace;
   int wb_sent;
   int wb_late_grants;
 
+  // Poison of the dirty data that answered each pending victim's BackInv,
+  // kept from its arrival until the victim's WrData. A later BackInv or
+  // link request of the line drops it.
+  bit victim_data[rw_addr_t];
+
   function new(rw_tb_ref model, int socket);
     ref_m          = model;
     sid            = socket;
@@ -534,6 +539,9 @@ class rw_tb_trace;
 
   // A header taken by the link layer from this bridge
   function void link_sent(rw_lhdr_t hdr);
+    if (hdr.op == OP_BACK_INV && hdr.vc == VC_SNP) begin
+      victim_data.delete(hdr.addr);
+    end
     if (hdr.op == OP_WRITE_BACK && hdr.vc == VC_REQ) begin
       wb_sent++;
       if (!wb_grants.exists(hdr.addr) || wb_grants[hdr.addr] == 0) begin
@@ -563,6 +571,11 @@ class rw_tb_trace;
 
   // A header that the bridge receives from the link
   function void link_received(rw_lhdr_t hdr);
+    if (hdr.vc == VC_REQ) begin
+      victim_data.delete(hdr.addr);
+    end else if (hdr.vc == VC_DAT && hdr.op == OP_SNP_RSP_DATA && victim_pending(hdr.addr)) begin
+      victim_data[hdr.addr] = hdr.poison;
+    end
     if ((hdr.op != OP_WR_GO && hdr.op != OP_STALE) || hdr.vc != VC_RSP || !wb_open.exists(
             hdr.addr
         ) || wb_open[hdr.addr] == 0) begin
