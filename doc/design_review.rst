@@ -1440,16 +1440,25 @@ findings are listed in the following table.
        poisoned WrData in state M at 5560, from a node that the home
        records invalid (interface specification, section 3.4).
      - Protocol violation, data loss by poison
-     - Open. The peer-lost completion of a snoop that hits a way that is
-       not pending should write the way invalid, as the peer-lost rows of
-       SO_SNP do with SET_I. Found by tracing the seed, after the lookup
-       fix of DR-72. A fix of this and DR-77 passed the engine unit bench
-       and the peer-loss tests but failed the row-class proofs pe_row snp
-       and snp_known (a_ev_oq_fields), so it was taken back.
-     - s3_rand_peer_loss_fold fails at seed 92 (listed), and at 3 of 10
-       sweep seeds with the same signature. rand_peer_loss_fold fails at
-       6 of 20 sweep seeds with poisoned WrData from a node recorded
-       invalid, not traced one by one.
+     - Fixed. After peer loss the completion writes the way that the
+       snoop hits in state S, O or E invalid and keeps its tag, pin and
+       owner, as the peer-lost rows of SO_SNP and SO_SNPP do with SET_I.
+       A miss and a pending way are not written. While the peer is absent
+       no way is written, since the swept filter holds no line. Lookup
+       passes the filter's own hit flag with the state that the snoop was
+       keyed on, so the completion of an absent peer still answers with
+       poison, and a row that is not valid is still answered from the
+       filter hit alone, whatever entry the filter returns on a miss. An
+       assertion in the execute stage checks that a peer-lost completion
+       writes only a way that the filter hit, and only invalid.
+     - Engine unit case plost_snoop_way, which fails before the fix.
+       s3_rand_peer_loss_fold at seed 92 now fails at cycle 5578 on
+       poisoned WrData from a node recorded S (DR-74). In a sweep of ten
+       seeds a line (seed base 2000) no run fails on a node recorded
+       invalid. rand_peer_loss_fold fails at 5 seeds, each with the DR-74
+       signature, and s3_rand_peer_loss_fold at 10, 5 with the DR-74
+       signature and 5 with poisoned reads of lines whose victim data
+       came back intact (DR-77). The row-class proofs pass.
    * - DR-77
      - Three sockets, s3_rand_peer_loss_fold at sweep seed 30001, link up.
        Bridge 2's tracker has a victim whose dirty data came back intact

@@ -255,7 +255,8 @@ this order.
   pending way is completed at once as after peer loss, keyed as an
   exclusive filter hit, so it is answered with poisoned SnpRspData and
   sends nothing on the link. The filter was swept
-  by the reset and cannot vouch for any line that the peer may still hold.
+  by the reset and cannot vouch for any line that the peer may still hold,
+  and the snoop writes no way.
   The peer is absent while CTRL.PEER_ABSENT is set, which software sets
   with the enable after a reset of the bridge alone, and which the register
   block clears at the first clock edge at which ``i_lnk_up`` is high
@@ -638,6 +639,9 @@ pending way with ``SF_SET_TRK``.
 The victim is chosen by a rotating pointer among the valid unpinned ways,
 not by LRU, so no replacement array is needed.
 
+One filter write needs no row. The peer-lost completion of a fabric snoop
+writes the way that it hits invalid (section 4.4).
+
 4.4 Errors
 ----------
 
@@ -683,6 +687,15 @@ log entry. In both cases a snoop of a pending way with a defined opcode is
 keyed on the way's owner instead (section 3.2). A request of a held line waits for the lock, starts its
 transaction and then takes its peer-lost event. One with an undefined opcode
 is completed at once and logged instead, as described above.
+
+The home records the bridge invalid once it has the answer of such a
+snoop, so after peer loss the completion writes the filter way that the
+snoop hits in state S, O or E invalid, keeping the way's tag, pin and
+owner, as the peer-lost rows of SO_SNP and SO_SNPP do with ``SF_SET_I``.
+A miss writes no way, and neither does a snoop with an undefined opcode
+that hits a pending way, which stays with its owner. The completion of an
+absent peer writes no way either, because no link request has run since
+the filter was swept.
 
 A fabric response or data message, or a link response or data header,
 whose ID is beyond the last tracker is executed as a row that is not valid.

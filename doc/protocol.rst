@@ -426,6 +426,14 @@ messages are discarded by the transmitter, which still completes their
 fast release. A peer writeback sends the home poisoned WrData. A forwarded
 snoop answers the home with poisoned data.
 
+A new local snoop of a line that is not in a pending way is answered by the
+engine without a row (microarchitecture specification, section 4.4), with
+poisoned SnpRspData when the filter shows the line owned or exclusive and
+with SnpRsp I otherwise. The home then records the bridge invalid, so the
+way that the snoop hits is written invalid, as the peer-lost rows of
+SO_SNP do with SET_I. The line can then no longer be taken as a
+back-invalidation victim and written back.
+
 A back-invalidation victim whose answer had not arrived at the loss may be
 held modified by the peer. Its tracker gives back the victim slot, wakes
 the entries parked on it and writes the victim back to the local home as

@@ -614,7 +614,9 @@ The row-class proofs take one event at a time, so interlocks, holds and the
 order of transitions are left to the simulations and to the consistency
 checks. Wakes, resends, fast release, the hardware cases of
 microarchitecture section 3.4 and the completions after peer loss are
-assumed away. The error completions of invalid rows are checked for queue,
+assumed away. The filter write of a snoop's peer-lost completion is
+checked by the engine bench (test ``plost_snoop_way``) and by the
+assertion ``a_plost_sf_wr`` of the execute stage in every testbench build. The error completions of invalid rows are checked for queue,
 opcode, state and poison only. No next-state or tracker-action fault of the
 commit stage is in the calibration, because the mutation list holds none and
 the stage bodies are not read for this work. The protocol correctness of the

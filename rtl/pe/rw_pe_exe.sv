@@ -282,6 +282,7 @@ module rw_pe_exe
   logic                    sf_old_vld;
   rw_sfway_t               sf_new;
   rw_sfop_e                sf_op;
+  logic                    plost_hit;
 
   // SET_EV and SET_TRK record the state that a shared grant to the peer
   // carries
@@ -298,6 +299,12 @@ module rw_pe_exe
   assign alloc_new = (sf_op == SF_ALLOC) && ev.sf_vld && !ev.sf_hit && ev.sf_alloc_ok;
   assign victim    = alloc_new && ev.sf_alloc_vic;
   assign vtag_cur  = victim ? ev.sf_alloc_ent.tag : ent_eff.vtag;
+
+  // The home records the bridge invalid after a snoop's peer-lost
+  // completion, so the way that the snoop hits is written invalid, as the
+  // peer-lost rows of SO_SNP do. A pending way stays with its owner.
+  assign plost_hit = exec_vld_r && (ev.hw == HW_PLOST) && (ev.src == SRC_FAB_SNP) && sf_hit &&
+                     !ev.sf_hit_ent.pend && (ev.sf_hit_ent.st != FST_I);
 
   always_comb begin
     if (alloc_new) begin
@@ -369,6 +376,11 @@ module rw_pe_exe
         sf_wr = 1'b0;
       end
     endcase
+    if (plost_hit) begin
+      sf_wr     = 1'b1;
+      sf_new    = ev.sf_hit_ent;
+      sf_new.st = FST_I;
+    end
     sf_old_vld = sf_hit || ((sf_op == SF_ALLOC) && alloc_new);
     if (sf_op == SF_VICDONE) begin
       sf_old_vld = 1'b0;
@@ -441,7 +453,10 @@ module rw_pe_exe
   assign err_read = (ev.evt.code == EV_H_F_RDS) || (ev.evt.code == EV_H_F_RDU) ||
                     (ev.evt.code == EV_H_F_CLU);
 
-  assign err_owned = sf_hit && ((ev.sf_hit_ent.st == FST_O) || (ev.sf_hit_ent.st == FST_E));
+  // An invalid row answers from a filter hit, and a peer-lost completion
+  // from the state that lookup keyed its snoop on
+  assign err_owned = (sf_hit || (ev.hw == HW_PLOST)) &&
+                     ((ev.sf_hit_ent.st == FST_O) || (ev.sf_hit_ent.st == FST_E));
 
   always_comb begin
     err_msg        = '0;
@@ -865,6 +880,15 @@ module rw_pe_exe
   // The holder's victim slot is freed by the row's read, on the second port
   a_hold_vfree_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_vfree |-> defer_hold && !free1);
+
+  // A peer-lost completion writes only a way that the filter hit, and
+  // only invalid
+  a_plost_sf_wr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exec_vld_r && (ev.hw == HW_PLOST) |->
+      (sf_wr == plost_hit) &&
+      (!sf_wr || (sf_hit && (sf_way == ev.sf_hit_way) && (sf_new.tag == line_tag) &&
+                  (sf_new.st == FST_I) && !sf_new.pend)));
 
   a_stage_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_vld_r |-> $onehot(exec_case));

@@ -499,7 +499,7 @@ module rw_pe_lkp
   rw_ecode_e key_code;
 
   // While CTRL.PEER_ABSENT is set a local snoop is keyed as after peer loss
-  // on an exclusive hit, so it is answered with poisoned data.
+  // on an exclusive line, so it is answered with poisoned data.
   // The flag is sampled in the cycle the snoop leaves lookup. A snoop of a
   // pending way is keyed on the way's owner instead, here and after peer
   // loss, because the owner may hold the victim's dirty data and must see
@@ -685,7 +685,7 @@ module rw_pe_lkp
     o_out.holder       = holder;
     o_out.holder_line  = !snp_pend;
     o_out.sf_vld       = need_sf;
-    o_out.sf_hit       = i_sf_hit || absent_snp;
+    o_out.sf_hit       = i_sf_hit && !absent_snp;
     o_out.sf_hit_way   = i_sf_hit_way;
     o_out.sf_hit_ent   = i_sf_hit_ent;
     o_out.sf_alloc_ok  = i_sf_alloc_ok;
@@ -700,9 +700,11 @@ module rw_pe_lkp
     o_out.hent_vld     = hent_need;
     o_out.hent         = i_trk_rd_ent;
 
-    // Exclusive hit of a snoop while the peer is absent
-    if (absent_snp) begin
-      o_out.sf_hit_ent.st = FST_E;
+    // A snoop completed for a lost or absent peer carries the state it was
+    // keyed on, which is exclusive while the peer is absent. The swept
+    // filter holds no line then, so the window passes on no hit.
+    if (plost && (lkp.src == SRC_FAB_SNP)) begin
+      o_out.sf_hit_ent.st = fst;
     end
   end
 
@@ -903,10 +905,11 @@ module rw_pe_lkp
                            (!pend_seen || ((hw == HW_PARK) && (hw_on == way_owner))));
 
   // A local snoop while the peer is absent gets the peer-lost completion of
-  // an exclusive hit, which sends nothing on the link and keeps no tracker
+  // an exclusive line, which sends nothing on the link, keeps no tracker
+  // and writes no way
   a_absent_snoop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_adv && absent_snp |-> (hw == HW_PLOST) && o_out.sf_vld && o_out.sf_hit &&
+    o_adv && absent_snp |-> (hw == HW_PLOST) && o_out.sf_vld && !o_out.sf_hit &&
                             (o_out.sf_hit_ent.st == FST_E));
 
   // A snoop of a pending way is keyed on the way's owner, never completed

@@ -3161,6 +3161,126 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: filter way of a snoop completed for a lost peer
+  // ---------------------------------------------------------------------------
+
+  // One new fabric snoop completed without a row, its answer and whether
+  // it wrote the filter
+  task automatic expect_plost_snoop(string what, rw_ecode_e code, rw_addr_t a, rw_oq_e q,
+                                    rw_op_e op, bit poison, bit sf_write);
+    int trc0 = trcs.size();
+    int msg0 = msgs.size();
+    int err0 = n_err;
+
+    push(SRC_FAB_SNP, new_evt(code, a));
+    run(SETTLE);
+    if (trcs.size() != trc0 + 1) begin
+      fail({what, ": transitions"}, "1", $sformatf("%0d", trcs.size() - trc0));
+      return;
+    end
+    if (trcs[trc0].rec.tent != '0 || trcs[trc0].rec.bad_row || trcs[trc0].rec.sf_wr != sf_write)
+      fail({what, ": completion"}, $sformatf("hardware, sf_wr %0b", sf_write), $sformatf(
+           "row %0b, bad_row %0b, sf_wr %0b", trcs[trc0].rec.tent != '0, trcs[trc0].rec.bad_row,
+           trcs[trc0].rec.sf_wr));
+    if (msgs.size() != msg0 + 1 || msgs[msg0].queue != oq_index(q) || msgs[msg0].msg.op != op ||
+        msgs[msg0].msg.poison != poison || msgs[msg0].msg.cst != CST_I)
+      fail({what, ": answer"}, $sformatf("op %0d state I poison %0b on queue %0d", op, poison,
+           oq_index(q)), msgs.size() == msg0 + 1 ? $sformatf(
+           "op %0d state %0d poison %0b on queue %0d", msgs[msg0].msg.op, msgs[msg0].msg.cst,
+           msgs[msg0].msg.poison, msgs[msg0].queue) : $sformatf("%0d messages",
+           msgs.size() - msg0));
+    if (n_err != err0) fail({what, ": error reports"}, "none", $sformatf("%0d", n_err - err0));
+  endtask
+
+  function automatic rw_sfway_t sf_line(rw_addr_t a, rw_fst_e st);
+    rw_sfway_t w = none_way;
+    w.tag   = addr_tag(a);
+    w.st    = st;
+    w.owner = OWNER_W'(3);
+    return w;
+  endfunction
+
+  task automatic expect_way(string what, rw_addr_t a, int way, rw_sfway_t exp);
+    rw_sfway_t w = sf_set[addr_set(a)][way];
+    if (w != exp)
+      fail({what, ": way"}, $sformatf("tag %0h state %0d pin %0b pend %0b owner %0d", exp.tag,
+           exp.st, exp.pin, exp.pend, exp.owner), $sformatf(
+           "tag %0h state %0d pin %0b pend %0b owner %0d", w.tag, w.st, w.pin, w.pend, w.owner));
+  endtask
+
+  // After peer loss a snoop that hits a line in S, O or E is answered at
+  // once and the home then records the bridge invalid, so the way is left
+  // invalid as by the peer-lost rows of SO_SNP. A miss writes nothing. A
+  // pending way stays with its owner, and while the peer is absent the
+  // swept filter is not written (protocol specification, section 7.2,
+  // microarchitecture specification, section 4.4).
+  task automatic test_plost_snoop_way();
+    int        o  = ITRK_BASE + 20;
+    rw_addr_t  xe = line_at(2800, 3);
+    rw_addr_t  xo = line_at(2801, 3);
+    rw_addr_t  xs = line_at(2802, 3);
+    rw_addr_t  xm = line_at(2800, 5);
+    rw_addr_t  xa = line_at(2803, 3);
+    rw_addr_t  xb = line_at(2803, 6);
+    rw_addr_t  y;
+    rw_sfway_t w;
+    rw_sfway_t pend_way;
+
+    sf_touch(addr_set(xe));
+    sf_touch(addr_set(xo));
+    sf_touch(addr_set(xs));
+    sf_touch(addr_set(xa));
+    sf_set[addr_set(xe)][1] = sf_line(xe, FST_E);
+    sf_set[addr_set(xo)][0] = sf_line(xo, FST_O);
+    sf_set[addr_set(xs)][2] = sf_line(xs, FST_S);
+    sf_set[addr_set(xa)][0] = sf_line(xb, FST_E);
+    y                       = vic_owner(o, 4'd8, 2804, rw_slot_t'(48 % N_SLOT), CST_E);
+    pend_way                = sf_set[addr_set(y)][1];
+    peer_lost               = 1'b1;
+    drive_inputs();
+
+    // Hits in each valid state
+    expect_plost_snoop("exclusive hit after peer loss", EV_A_F_SNPS, xe, OQ_FAB_DAT,
+                       OP_SNP_RSP_DATA, 1'b1, 1'b1);
+    w    = sf_line(xe, FST_E);
+    w.st = FST_I;
+    expect_way("exclusive hit after peer loss", xe, 1, w);
+    expect_plost_snoop("owned hit after peer loss", EV_A_F_SNPU, xo, OQ_FAB_DAT, OP_SNP_RSP_DATA,
+                       1'b1, 1'b1);
+    w    = sf_line(xo, FST_O);
+    w.st = FST_I;
+    expect_way("owned hit after peer loss", xo, 0, w);
+    expect_plost_snoop("shared hit after peer loss", EV_A_F_SNPS, xs, OQ_FAB_RSP, OP_SNP_RSP, 1'b0,
+                       1'b1);
+    w    = sf_line(xs, FST_S);
+    w.st = FST_I;
+    expect_way("shared hit after peer loss", xs, 2, w);
+
+    // Misses, the dropped line among them
+    expect_plost_snoop("second snoop of the dropped line", EV_A_F_SNPS, xe, OQ_FAB_RSP, OP_SNP_RSP,
+                       1'b0, 1'b0);
+    expect_plost_snoop("miss after peer loss", EV_A_F_SNPS, xm, OQ_FAB_RSP, OP_SNP_RSP, 1'b0, 1'b0);
+
+    // An undefined opcode is not keyed on the victim's owner, and its
+    // completion leaves the pending way as it was
+    expect_plost_snoop("undefined snoop of a pending way", EV_A_F_ERR, y, OQ_FAB_DAT,
+                       OP_SNP_RSP_DATA, 1'b1, 1'b0);
+    expect_way("undefined snoop of a pending way", y, 1, pend_way);
+    if (t_state[o] != 4'd8)
+      fail("undefined snoop of a pending way: owner state", "8", $sformatf("%0d", t_state[o]));
+
+    // The window of an absent peer answers every snoop with poison
+    peer_lost = 1'b0;
+    lnk_up    = 1'b0;
+    run(2);
+    peer_absent = 1'b1;
+    drive_inputs();
+    expect_plost_snoop("miss while the peer is absent", EV_A_F_SNPS, xa, OQ_FAB_DAT,
+                       OP_SNP_RSP_DATA, 1'b1, 1'b0);
+    expect_way("miss while the peer is absent", xa, 0, sf_line(xb, FST_E));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -3217,6 +3337,7 @@ module rw_pe_tb
       "vic_lost_snoop":  test_vic_lost_snoop();
       "vic_plost_snoop": test_vic_plost_snoop();
       "vic_err_wb":      test_vic_err_wb();
+      "plost_snoop_way": test_plost_snoop_way();
       default:           fail("test name", "a known test", test_name);
     endcase
 

@@ -158,9 +158,8 @@ on six of the eight cores of the build machine (`taskset`) while two
 layouts and a seed sweep shared it. It passed in 34 min 45 s. Its stages
 are given in the following table. The later commits add the listed seed
 line `seed_s3_reset_alone_mid_56_16034`, change the known-failure reasons,
-the flow settings of three unit layouts and documents. A fix of DR-76 and
-DR-77 was committed after that run and taken back, because a second run
-found the row-class proofs of the snoop classes failing on it.
+the flow settings of three unit layouts and documents, and write the filter
+way of a snoop completed for a lost peer invalid (DR-76).
 
 | Stage | Start | Result |
 |---|---|---|
@@ -369,18 +368,12 @@ every build without failing it.
   peer-lost event carries no filter state and every event code is in use
   (review finding DR-74). Memory of such a clean line is then poisoned.
   `s3_rand_peer_loss_fold` fails on it at seed 92 and is listed.
-- After peer loss, a fabric snoop that takes lookup's peer-lost completion
-  is answered with poisoned data, but its filter way is left in place, so a
-  link request received before the loss can later take that way as a
-  victim and write it back with poisoned WrData in state M from a bridge
-  that the home records invalid (review finding DR-76). The poison saved
-  from a poisoned CompData is also added to the tracker's victim WrData,
-  which poisons a line whose data reached the bridge intact (DR-77). A fix
-  of both passed the engine unit bench and the peer-loss tests but failed
-  the row-class proofs of the snoop classes, so it was taken back. With
-  DR-74, these make the random peer-loss lines with folded filter sets fail
-  at most seeds: `rand_peer_loss_fold` at 11 of 20 and
-  `s3_rand_peer_loss_fold` at 10 of 10.
+- The poison saved from a poisoned CompData is also added to the tracker's
+  victim WrData, which poisons a line whose data reached the bridge intact
+  (review finding DR-77). With DR-74, this makes the random peer-loss lines
+  with folded filter sets fail at many seeds. In a sweep of ten seeds a
+  line, `rand_peer_loss_fold` failed at 5, each on DR-74, and
+  `s3_rand_peer_loss_fold` at 10, 5 on DR-74 and 5 on DR-77.
 - A local home's ErrRsp to the read of a tracker whose victim is pending
   (states A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX) has no row, so the tracker,
   its line lock and its way stay held (review finding DR-73). `make
