@@ -1382,15 +1382,28 @@ findings are listed in the following table.
        here on the partner's side, and dirty WrData from a holder in S
        (interface specification, section 3.4).
      - Data loss by poison
-     - Open. The peer-lost event of an inbound tracker that owns a pending
-       way should be keyed with the way's filter state. A victim shown
-       shared is then finished as after a clean answer (A_RD_V to A_RD,
-       A_DV as its EV_A_L_SNPRSP row), with the slot given back, and only
-       one shown E or O is written back poisoned. The decision in protocol
-       section 11 is then withdrawn.
-     - reset_alone_victim_shared passes, seed 1, because the testbench
-       home takes poisoned WrData without the owner check (DR-75) and a
-       read after a reset alone may return poison.
+     - Fixed (protocol specification, section 7.2, microarchitecture
+       specification, section 4.4). Execute marks the tracker entry
+       (``vshared``) when the victim way it takes is shown shared, and the
+       row of the BackInv answer clears the mark. Lookup keys the
+       peer-lost event of a marked inbound request tracker as
+       EV_A_L_SNPRSP, so the rows of a clean answer finish the victim with
+       no WriteBack (A_RD_V to A_RD, A_DV passes its saved grant on). Only
+       a victim shown E or O is written back poisoned. The mark takes one
+       bit of the tracker entry, which stays within three 64-bit columns
+       of register-file macros at both sizes, so no macro changes. The
+       decision in protocol section 11 is withdrawn. ``make test-table``
+       also fails a state that waits for a BackInv answer when its row of
+       that answer leaves the victim pending, frees the owner, waits for
+       the link or moves to a state whose peer-lost row does anything.
+     - pe.vic_lost_shared, which fails before the fix, and
+       reset_alone_victim_shared pass, seed 1. rand_peer_loss_fold at seed
+       91 passes the point of this finding and fails at cycle 7745 on
+       poisoned WrData from a node recorded invalid, as in DR-76, and stays
+       listed. The engine
+       unit bench, ``make test-table``, the pe_row proofs and the
+       peer-loss, reset-alone, error and victim cases of both reduced sets
+       pass, apart from the listed failures.
    * - DR-75
      - The testbench home takes a poisoned WrData before it checks that a
        dirty WrData comes from an owner, so poisoned WrData in state M

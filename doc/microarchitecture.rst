@@ -755,9 +755,16 @@ by its state.
   H_DONE. A late answer or its peer-lost event frees it there.
 * Every other tracker that waits for the peer (H_WBL, H_DONE, A_RD_V,
   A_DV, A_WBD and the snoop-to-peer entries) logs its timeout and goes on
-  waiting. The answer frees it, or its peer-lost event. That event moves
-  A_RD_V to A_RD_VR and A_DV to A_DV_R, which write the victim back to the
-  local home with poisoned data.
+  waiting. The answer frees it, or its peer-lost event. For a victim that
+  the filter showed exclusive or owned, that event moves A_RD_V to A_RD_VR
+  and A_DV to A_DV_R, which write the victim back to the local home with
+  poisoned data. A victim shown shared is clean. Execute marks the
+  tracker's entry (``vshared``) when ``SF_ALLOC`` takes a victim way in
+  state S, and the row that takes the BackInv answer clears the mark.
+  Lookup gives the peer-lost event of a marked inbound request tracker the
+  code EV_A_L_SNPRSP, so the rows of a clean answer finish the victim
+  without a WriteBack. A_RD_V then goes to A_RD, whose peer-lost row does
+  nothing, and A_DV passes on its saved grant.
 
 Until then such a tracker holds its slot and its line lock, so that late
 data never lands in a slot given to another transaction, and a request
@@ -768,8 +775,8 @@ left state 0 takes one peer-lost event. A header received before the loss
 clears the flag at its commit whatever its row, and no header is received
 after the loss, so no tracker is passed over. The peer-lost rows free every
 tracker that waits for the peer only. They move every other tracker to a
-state that waits for the local fabric alone (H_DONE, H_WB, A_RD_VR, A_DV_R
-or A_WBD) or leave it in its state, and the local answer then frees it.
+state that waits for the local fabric alone (H_DONE, H_WB, A_RD, A_RD_VR,
+A_DV_R or A_WBD) or leave it in its state, and the local answer then frees it.
 
 A snoop that was parked on the tracker by rule R2 (section 3.4) while the
 dropped header waited is not woken by the drop. It stays parked until the

@@ -426,19 +426,27 @@ messages are discarded by the transmitter, which still completes their
 fast release. A peer writeback sends the home poisoned WrData. A forwarded
 snoop answers the home with poisoned data.
 
-A back-invalidation victim whose answer had not arrived at the loss may be
-held modified by the peer. Its tracker gives back the victim slot, wakes
-the entries parked on it and writes the victim back to the local home as
-after a dirty answer (A_RD_VR or A_DV_R), with poisoned WrData in state M.
-The way stays pending under the tracker until that WrData is sent, so a
-snoop of the victim meanwhile still finds it recorded. Every snoop of a
-pending victim, also a new one after the loss, is keyed on the owner as
-before the loss. It is parked until the owner has taken its peer-lost
-event and is then answered with poisoned data from the empty victim slot.
-The request's own line then takes the way as on any grant after the loss.
-A victim whose answer arrived before the loss keeps its data path. A snoop
-of it is answered with the victim data in state I and the owner's
-WriteBack ends stale, as in section 4.5.
+A back-invalidation victim whose answer had not arrived at the loss is
+finished by the filter state that its way showed when it was taken. A
+shared copy is clean, so memory holds the newest value of a victim shown
+shared. The peer-lost event of its tracker is keyed as a clean BackInv
+answer (EV_A_L_SNPRSP), which finishes the victim without a WriteBack and
+wakes the entries parked on it. From A_RD_V the read then finishes at the
+local home as in A_RD, and from A_DV the saved grant is passed on at once.
+A victim shown exclusive or owned may be held modified by the peer. Its
+tracker gives back the victim slot, wakes the entries parked on it and
+writes the victim back to the local home as after a dirty answer (A_RD_VR
+or A_DV_R), with poisoned WrData in state M. The way stays pending under
+the tracker until that WrData is sent, so a snoop of the victim meanwhile
+still finds it recorded. Every snoop of a pending victim, also a new one
+after the loss, is keyed on the owner as before the loss. It is parked
+until the owner has taken its peer-lost event. It is then answered with
+poisoned data from the empty victim slot, or with SnpRsp in state I when
+the victim was shown shared and has left the filter. The request's own
+line then takes the way as on any grant after the loss. A victim whose
+answer arrived before the loss keeps its data path. A snoop of it is
+answered with the victim data in state I and the owner's WriteBack ends
+stale, as in section 4.5.
 
 Poisoned data is sent as two zero beats and never read from the tracker's
 slot, since the peer's data may never have arrived there. Peer-lost rows
@@ -878,7 +886,3 @@ The decisions taken while the table and model were written are these.
   always answer.
 * Agent-side peer loss answers every forwarded snoop with poisoned data,
   including snoops of lines the peer held shared.
-* A victim lost with its answer at peer loss is written back poisoned
-  whatever state the filter showed, because the peer-lost event carries no
-  filter state. A victim that the peer held shared is therefore poisoned
-  in memory although memory held its newest value.

@@ -81,7 +81,14 @@ module rw_pe_spec
     code = i_evt.code;
     case (i_src)
       SRC_OTRK_TO, SRC_ITRK_TO: code = agent_side ? EV_A_TIMEOUT : EV_H_TIMEOUT;
-      SRC_OTRK_PL, SRC_ITRK_PL: code = agent_side ? EV_A_PEERLOST : EV_H_PEERLOST;
+      SRC_OTRK_PL, SRC_ITRK_PL: begin
+        code = agent_side ? EV_A_PEERLOST : EV_H_PEERLOST;
+        // A victim shown shared is finished as after a clean BackInv answer
+        // (protocol specification, section 7.2)
+        if ((trk_kind(i_trk) == KIND_ITRK) && i_ent.vshared) begin
+          code = EV_A_L_SNPRSP;
+        end
+      end
       default: begin
         if ((i_src == SRC_FAB_DAT) && (i_evt.code == EV_H_F_WRDATA)) begin
           if (!i_evt.dirty) begin

@@ -36,16 +36,22 @@ def lost_victim_rows(pkg, table):
     """Source lines of peer-lost rows that drop a victim whose answer never came.
 
     A state waits for a back-invalidation answer when it keeps its tracker on
-    the answer (snoop-to-peer entries free theirs). Its peer-lost row must
-    leave the way pending, keep the tracker, leave that state, give back the
-    victim slot and raise the resend of a state that writes the victim back,
-    so that the victim's WrData is poisoned.
+    the answer (snoop-to-peer entries free theirs). Its peer-lost row serves
+    a victim shown exclusive or owned. The row must leave the way pending,
+    keep the tracker, leave that state, give back the victim slot and raise
+    the resend of a state that writes the victim back, so that the victim's
+    WrData is poisoned. The peer-lost event of a victim shown shared is keyed
+    as the clean answer (EV_A_L_SNPRSP), so that row must finish the victim
+    or write the line over its way, and must move to a state that waits for
+    no answer and whose own peer-lost row does nothing, since the tracker
+    takes no second peer-lost event.
     """
     codes = pkg.enums["rw_ecode_e"]
     oq = pkg.enums["rw_oq_e"]
     op = pkg.enums["rw_op_e"]
     sfop = pkg.enums["rw_sfop_e"]
     slot_vfree = pkg.enums["rw_slotop_e"]["SLOT_VFREE"]
+    slot_none = pkg.enums["rw_slotop_e"]["SLOT_NONE"]
     ecode_w = pkg.params["ECODE_W"]
     image = table.sourced_image()
     names = {num: name for name, num in table.states["agent"].items()}
@@ -68,8 +74,34 @@ def lost_victim_rows(pkg, table):
         return any(msg["dst"] == oq["OQ_FAB_REQ"] and msg["op"] == op["OP_WRITE_BACK"]
                    and msg["var_"] == 1 for msg in (ent["msg0"], ent["msg1"]))
 
+    def needs_no_loss(state):
+        if state == 0:
+            return True
+        ent = row(state, codes["EV_A_PEERLOST"])[1]
+        if ent is None:
+            return False
+        return (ent["nxt"] == state and ent["msg0"]["dst"] == oq["OQ_NONE"]
+                and ent["msg1"]["dst"] == oq["OQ_NONE"] and ent["sf_op"] == sfop["SF_NONE"]
+                and ent["slot_op"] == slot_none and not ent["resend"] and not ent["t_free"])
+
     wrong = []
     for state in sorted(waiting):
+        where, ent = row(state, codes["EV_A_L_SNPRSP"])
+        name = "%s EV_A_L_SNPRSP" % names[state]
+        if ent is None:
+            wrong.append("%s has no row for a lost victim shown shared" % name)
+        else:
+            why = []
+            if ent["sf_op"] == sfop["SF_NONE"] or ent["sf_op"] == sfop["SF_ALLOC"]:
+                why.append("leaves the victim pending")
+            if ent["t_free"]:
+                why.append("frees the way's owner")
+            if ent["nxt"] in waiting:
+                why.append("waits for the link")
+            elif not needs_no_loss(ent["nxt"]):
+                why.append("moves to a state that needs a peer-lost event of its own")
+            if why:
+                wrong.append("%s (%s) %s" % (name, where, ", ".join(why)))
         where, ent = row(state, codes["EV_A_PEERLOST"])
         name = "%s EV_A_PEERLOST" % names[state]
         if ent is None:
@@ -238,7 +270,8 @@ def main():
               "state in the filter: %s" % (len(wrong), "; ".join(wrong)))
         return 1
 
-    # A victim lost with the link stays recorded until the home has it poisoned
+    # A victim lost with the link stays recorded until the home has it
+    # poisoned, unless it was shown shared and is finished as clean
     lost = lost_victim_rows(pkg, table)
     if lost:
         print("test-table: FAIL, %d peer-lost rows drop a victim whose answer never came: %s"

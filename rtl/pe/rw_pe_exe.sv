@@ -661,6 +661,12 @@ module rw_pe_exe
 
   assign o_cmt_vld = exec_vld_r;
 
+  // A shared victim's mark ends with its back-invalidation answer, or with
+  // the peer-lost event that lookup keyed as that answer
+  logic vshared_end;
+
+  assign vshared_end = row_ok && !ev.is_new && binv_rsp && ent_eff.vshared && !tent.t_free;
+
   logic      hold_st;
   rw_state_t nxt_state;
   logic      park_any;
@@ -703,7 +709,8 @@ module rw_pe_exe
     // and the event's own entry is being freed.
     o_cmt.trk_wr = keep_trk ||
                    (row_ok && !ev.is_new &&
-                    (tent.save || alloc_new || alloc_hit || slot_gone || vslot_gone));
+                    (tent.save || alloc_new || alloc_hit || slot_gone || vslot_gone ||
+                     vshared_end));
     o_cmt.wr_trk = ev.trk;
     o_cmt.ent = ent_eff;
     if (row_ok && !ev.is_new && tent.save) begin
@@ -730,6 +737,7 @@ module rw_pe_exe
     end
     o_cmt.ent.way  = rec_way;
     o_cmt.ent.vtag = vtag_cur;
+    o_cmt.ent.vshared = victim ? (ev.sf_alloc_ent.st == FST_S) : (ent_eff.vshared && !vshared_end);
 
     if (hold_save || hold_vfree) begin
       o_cmt.trk_wr = 1'b1;

@@ -191,6 +191,11 @@ module rw_pe_lkp
       evt.addr = ent_now.addr;
     end else if (!lkp.is_new) begin
       evt.addr = ent_now.addr;
+      // A shared copy is clean, so the peer-lost event of a tracker whose
+      // victim was shown shared runs as the clean answer of its BackInv
+      if ((lkp.src == SRC_ITRK_PL) && (lkp.kind == KIND_ITRK) && ent_now.vshared) begin
+        evt.code = EV_A_L_SNPRSP;
+      end
     end
   end
 

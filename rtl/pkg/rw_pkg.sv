@@ -374,6 +374,8 @@ package rw_pkg;
   // Tracker entry (register-file part)
   // ---------------------------------------------------------------------------
 
+  // vshared marks a pending victim that the filter showed shared and whose
+  // back-invalidation answer has not been taken
   typedef struct packed {
     rw_addr_t           addr;
     rw_ecode_e          code;
@@ -387,6 +389,7 @@ package rw_pkg;
     rw_slot_t           vslot;
     rw_way_t            way;
     rw_tag_t            vtag;
+    logic               vshared;
     rw_cst_e            cst;
     logic               dirty;
     logic               poison;

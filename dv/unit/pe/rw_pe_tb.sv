@@ -69,6 +69,8 @@ module rw_pe_tb
   logic                     otrk_to_pop;
   logic                     itrk_to_pop;
   logic                     otrk_pl_pop;
+  logic                     itrk_pl_vld;
+  rw_trk_t                  itrk_pl_trk;
   logic                     itrk_pl_pop;
 
   logic                     lrel_vld;
@@ -172,6 +174,7 @@ module rw_pe_tb
   rw_trc_t                  trc;
 
   initial clk = 1'b0;
+  initial itrk_pl_vld = 1'b0;
   always #5 clk = ~clk;
 
   rw_pe u_pe (
@@ -229,8 +232,8 @@ module rw_pe_tb
     .i_otrk_pl_vld    (1'b0),
     .i_otrk_pl_trk    ('0),
     .o_otrk_pl_pop    (otrk_pl_pop),
-    .i_itrk_pl_vld    (1'b0),
-    .i_itrk_pl_trk    ('0),
+    .i_itrk_pl_vld    (itrk_pl_vld),
+    .i_itrk_pl_trk    (itrk_pl_trk),
     .o_itrk_pl_pop    (itrk_pl_pop),
     .i_lrel_vld       (lrel_vld),
     .i_lrel           (lrel),
@@ -3161,6 +3164,264 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: victim lost with the link, by its filter state, shipped rows
+  // ---------------------------------------------------------------------------
+
+  // The inbound bank's peer-lost offer, held until select takes it
+  always @(posedge clk) begin
+    if (itrk_pl_vld && itrk_pl_pop) itrk_pl_vld <= 1'b0;
+  end
+
+  // First transition of tracker t at or after record n
+  function automatic int trc_from(int t, int n);
+    for (int k = n; k < trcs.size(); k++) begin
+      if (int'(trcs[k].rec.trk) == t) return k;
+    end
+    return NO_TRK;
+  endfunction
+
+  task automatic offer_peer_lost(int t);
+    itrk_pl_vld = 1'b1;
+    itrk_pl_trk = rw_trk_t'(t);
+    run(2 * SETTLE);
+    if (itrk_pl_vld) fail("peer-lost offer", "taken", "still offered");
+  endtask
+
+  // Eight lines of one set, all in filter state st, with the victim pointer
+  // at way 0. A link RdShared of a ninth line x then takes way 0 as its
+  // victim and sends its BackInv. Returns the inbound tracker it will take.
+  function automatic int vic_fill(int set, rw_fst_e st);
+    rw_sfway_t w;
+    sf_touch(rw_set_t'(set));
+    for (int i = 0; i < SF_WAYS; i++) begin
+      w                         = none_way;
+      w.tag                     = addr_tag(line_at(set, 100 + i));
+      w.st                      = st;
+      sf_set[rw_set_t'(set)][i] = w;
+    end
+    sf_ptr = 0;
+    return free_trk(KIND_ITRK);
+  endfunction
+
+  task automatic vic_request(string what, int t, int set);
+    rw_addr_t x = line_at(set, 3);
+    int       msg0 = msgs.size();
+    bit       binv = 1'b0;
+    rw_evt_t  e;
+
+    e           = new_evt(EV_A_L_RDS, x);
+    e.peer_trk  = LTRK_W'(7);
+    e.peer_slot = LSLOT_W'(9);
+    push(SRC_LNK_REQ, e);
+    run(SETTLE);
+    for (int i = msg0; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(OQ_LNK_SNP) && msgs[i].msg.op == OP_BACK_INV &&
+          msgs[i].msg.addr == line_at(set, 100))
+        binv = 1'b1;
+    end
+    if (!t_vld[t] || t_state[t] != 4'd5 || !binv || !sf_set[rw_set_t'(set)][0].pend)
+      fail({what, ": victim taken"}, "tracker in A_RD_V, BackInv of way 0, way pending",
+           $sformatf("valid %0b state %0d BackInv %0b pending %0b", t_vld[t], t_state[t], binv,
+                     sf_set[rw_set_t'(set)][0].pend));
+  endtask
+
+  // The peer-lost event of tracker t in state st is keyed on key and sends
+  // no WriteBack and no WrData
+  task automatic vic_plost(string what, int t, rw_state_t st, rw_tidx_t key, bit wb);
+    int msg0 = msgs.size();
+    int trc0 = trcs.size();
+    int i;
+    bit seen_wb = 1'b0;
+
+    if (t_state[t] != st)
+      fail({what, ": state before the loss"}, $sformatf("%0d", st), $sformatf("%0d", t_state[t]));
+    offer_peer_lost(t);
+    i = trc_from(t, trc0);
+    if (i == NO_TRK || trcs[i].rec.bad_row || trcs[i].rec.tidx != key)
+      fail({what, ": peer-lost key"}, $sformatf("a defined row at %03h", key),
+           i == NO_TRK ? "no transition" : $sformatf("%03h, bad_row %0b", trcs[i].rec.tidx,
+           trcs[i].rec.bad_row));
+    for (int k = msg0; k < msgs.size(); k++) begin
+      if ((msgs[k].queue == oq_index(OQ_FAB_REQ) && msgs[k].msg.op == OP_WRITE_BACK) ||
+          (msgs[k].queue == oq_index(OQ_FAB_DAT) && msgs[k].msg.op == OP_WR_DATA))
+        seen_wb = 1'b1;
+    end
+    if (seen_wb != wb)
+      fail({what, ": victim WriteBack"}, wb ? "sent" : "none", seen_wb ? "sent" : "none");
+  endtask
+
+  // The link transmitter drops the grant after the loss and releases the
+  // tracker, which sends the parked CompAck to the home
+  task automatic vic_release(string what, int t, int msg0);
+    int      m = NO_TRK;
+    int      park0 = n_park;
+    rw_rel_t r;
+
+    for (int k = msg0; k < msgs.size(); k++) begin
+      if (msgs[k].queue == oq_index(OQ_LNK_DAT) && msgs[k].msg.op == OP_COMP_DATA &&
+          msgs[k].msg.rel_vld && int'(msgs[k].msg.rel_trk) == t)
+        m = k;
+    end
+    if (m == NO_TRK || t_frel[t] != FREL_ON_TX || t_state[t] != ST_IDLE) begin
+      fail({what, ": grant"}, "link CompData carrying the release, tracker armed in state 0",
+           $sformatf("message %0b, release %0d, state %0d", m != NO_TRK, t_frel[t], t_state[t]));
+      return;
+    end
+    if (msgs[m].msg.cst != CST_S)
+      fail({what, ": grant state"}, "S", $sformatf("%0d", msgs[m].msg.cst));
+    r           = '0;
+    r.trk       = rw_trk_t'(t);
+    r.park_vld  = msgs[m].msg.park_vld;
+    r.park_node = msgs[m].msg.park_node;
+    r.park_id   = msgs[m].msg.park_id;
+    rel_q.push_back(r);
+    run(SETTLE);
+    if (t_vld[t] || c_act[t] || n_park != park0 + 1)
+      fail({what, ": end"}, "tracker and line lock free, CompAck sent", $sformatf(
+           "tracker %0b, lock %0b, CompAcks %0d", t_vld[t], c_act[t], n_park - park0));
+  endtask
+
+  // A victim that the filter shows shared holds no dirty data, so its
+  // peer-lost event is keyed as the clean BackInv answer and it is never
+  // written back. One shown exclusive is written back with poisoned data.
+  // The request's own line still ends with its grant, and the tracker, its
+  // victim slot, the line lock and the way are given back (protocol
+  // specification, section 7.2, interface specification, section 8).
+  task automatic test_vic_lost_shared();
+    logic      [63:0] image[TBL_DEPTH];
+    int        t;
+    int        s;
+    int        msg0;
+    int        trc0;
+    int        i;
+    rw_slot_t  vs;
+    rw_sfway_t w;
+    rw_evt_t   e;
+    bit        rsp_clean;
+    bit        rsp_data;
+
+    $readmemh("table/rw_table.hex", image);
+    for (int k = 0; k < TBL_DEPTH; k++) table_img[k] = rw_tent_t'(image[k]);
+    load_table();
+
+    // Shared victim, the request's data first (A_DV)
+    t = vic_fill(2800, FST_S);
+    vic_request("shared victim in A_DV", t, 2800);
+    vs = t_ent[t].vslot;
+    push(SRC_FAB_DAT, trk_evt(EV_A_F_COMPDATA, t));
+    run(SETTLE);
+    peer_lost = 1'b1;
+    lnk_up    = 1'b0;
+    msg0      = msgs.size();
+    trc0      = trcs.size();
+    vic_plost("shared victim in A_DV", t, 4'd8, tidx(4'd8, EV_A_L_SNPRSP), 1'b0);
+    w = sf_set[rw_set_t'(2800)][0];
+    if (w.tag != addr_tag(line_at(2800, 3)) || w.st != FST_S || w.pend || w.pin)
+      fail("shared victim in A_DV: way", "line x shared, not pending, unpinned", $sformatf(
+           "own tag %0b state %0d pend %0b pin %0b", w.tag == addr_tag(line_at(2800, 3)), w.st,
+           w.pend, w.pin));
+    i = trc_from(t, trc0);
+    if (i == NO_TRK || !trcs[i].rec.vslot_free || trcs[i].rec.vslot_freed != vs)
+      fail("shared victim in A_DV: victim slot", $sformatf("slot %0d freed", vs), "kept");
+    vic_release("shared victim in A_DV", t, msg0);
+
+    // Shared victim lost before the request's data (A_RD_V). A snoop of the
+    // victim parked before the loss is woken by the clean finish and
+    // answered as a miss.
+    peer_lost = 1'b0;
+    lnk_up    = 1'b1;
+    t = vic_fill(2801, FST_S);
+    vic_request("shared victim in A_RD_V", t, 2801);
+    s    = free_trk(KIND_SNP_OUT);
+    msg0 = msgs.size();
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPS, line_at(2801, 100)));
+    run(SETTLE);
+    if (!t_vld[s] || c_on[s] != t || msgs.size() != msg0)
+      fail("snoop of a shared victim: park", $sformatf("parked on %0d, no message", t), $sformatf(
+           "valid %0b on %0d, %0d messages", t_vld[s], c_on[s], msgs.size() - msg0));
+    vs        = t_ent[t].vslot;
+    peer_lost = 1'b1;
+    lnk_up    = 1'b0;
+    vic_plost("shared victim in A_RD_V", t, 4'd5, tidx(4'd5, EV_A_L_SNPRSP), 1'b0);
+    w = sf_set[rw_set_t'(2801)][0];
+    if (w.tag != addr_tag(line_at(2801, 3)) || w.st != FST_I || w.pend || !w.pin)
+      fail("shared victim in A_RD_V: way", "line x invalid, pinned, not pending", $sformatf(
+           "own tag %0b state %0d pend %0b pin %0b", w.tag == addr_tag(line_at(2801, 3)), w.st,
+           w.pend, w.pin));
+    if (t_state[t] != 4'd1)
+      fail("shared victim in A_RD_V: state", "1", $sformatf("%0d", t_state[t]));
+    rsp_clean = 1'b0;
+    rsp_data  = 1'b0;
+    for (int k = msg0; k < msgs.size(); k++) begin
+      if (msgs[k].queue == oq_index(OQ_FAB_DAT) && msgs[k].msg.op == OP_SNP_RSP_DATA)
+        rsp_data = 1'b1;
+      if (msgs[k].queue == oq_index(OQ_FAB_RSP) && msgs[k].msg.op == OP_SNP_RSP &&
+          !msgs[k].msg.poison && msgs[k].msg.cst == CST_I)
+        rsp_clean = 1'b1;
+    end
+    if (!rsp_clean || rsp_data || t_vld[s])
+      fail("snoop of a shared victim: answer", "SnpRsp I without poison, entry freed",
+           $sformatf("SnpRsp I %0b, SnpRspData %0b, entry valid %0b", rsp_clean, rsp_data,
+                     t_vld[s]));
+
+    // The home's grant after the loss ends the read
+    msg0 = msgs.size();
+    trc0 = trcs.size();
+    push(SRC_FAB_DAT, trk_evt(EV_A_F_COMPDATA, t));
+    run(SETTLE);
+    i = trc_from(t, trc0);
+    if (i == NO_TRK || trcs[i].rec.tidx != tidx(4'd1, EV_A_F_COMPDATA) || trcs[i].rec.bad_row ||
+        !trcs[i].rec.vslot_free || trcs[i].rec.vslot_freed != vs)
+      fail("shared victim in A_RD_V: grant", $sformatf(
+           "row at %03h freeing victim slot %0d", tidx(4'd1, EV_A_F_COMPDATA), vs),
+           i == NO_TRK ? "none" : $sformatf("%03h, vslot_free %0b", trcs[i].rec.tidx,
+           trcs[i].rec.vslot_free));
+    w = sf_set[rw_set_t'(2801)][0];
+    if (w.tag != addr_tag(line_at(2801, 3)) || w.st != FST_S || w.pend || w.pin)
+      fail("shared victim in A_RD_V: way after the grant", "line x shared, unpinned", $sformatf(
+           "own tag %0b state %0d pend %0b pin %0b", w.tag == addr_tag(line_at(2801, 3)), w.st,
+           w.pend, w.pin));
+    vic_release("shared victim in A_RD_V", t, msg0);
+
+    // A shared victim answered before the loss takes its own read's
+    // peer-lost row
+    peer_lost = 1'b0;
+    lnk_up    = 1'b1;
+    t = vic_fill(2802, FST_S);
+    vic_request("shared victim answered", t, 2802);
+    e     = trk_evt(EV_A_L_SNPRSP, t);
+    e.cst = CST_I;
+    push(SRC_LNK_RSP, e);
+    run(SETTLE);
+    peer_lost = 1'b1;
+    lnk_up    = 1'b0;
+    vic_plost("shared victim answered", t, 4'd1, tidx(4'd1, EV_A_PEERLOST), 1'b0);
+
+    // Exclusive victim, the request's data first: written back poisoned
+    peer_lost = 1'b0;
+    lnk_up    = 1'b1;
+    t = vic_fill(2803, FST_E);
+    vic_request("exclusive victim in A_DV", t, 2803);
+    push(SRC_FAB_DAT, trk_evt(EV_A_F_COMPDATA, t));
+    run(SETTLE);
+    peer_lost = 1'b1;
+    lnk_up    = 1'b0;
+    vic_plost("exclusive victim in A_DV", t, 4'd8, tidx(4'd8, EV_A_PEERLOST), 1'b1);
+    msg0 = msgs.size();
+    e    = trk_evt(EV_A_F_WRGO, t);
+    push(SRC_FAB_RSP, e);
+    run(SETTLE);
+    i = NO_TRK;
+    for (int k = msg0; k < msgs.size(); k++) begin
+      if (msgs[k].queue == oq_index(OQ_FAB_DAT) && msgs[k].msg.op == OP_WR_DATA) i = k;
+    end
+    if (i == NO_TRK || !msgs[i].msg.poison || msgs[i].msg.cst != CST_M)
+      fail("exclusive victim in A_DV: WrData", "state M with poison", i == NO_TRK ? "none" :
+           $sformatf("state %0d poison %0b", msgs[i].msg.cst, msgs[i].msg.poison));
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -3217,6 +3478,7 @@ module rw_pe_tb
       "vic_lost_snoop":  test_vic_lost_snoop();
       "vic_plost_snoop": test_vic_plost_snoop();
       "vic_err_wb":      test_vic_err_wb();
+      "vic_lost_shared": test_vic_lost_shared();
       default:           fail("test name", "a known test", test_name);
     endcase
 

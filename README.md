@@ -66,11 +66,12 @@ The following are built and in the repository.
   then answered with poisoned data until the link is first up (interface
   specification, section 8). At a system reset the bit stays clear.
 - At peer loss, a back-invalidation victim whose answer has not arrived is
-  written back to the local home with poisoned data, and its way stays
-  pending until then. A snoop of a pending victim, before or after the loss,
-  is keyed on the way's owner and answered from its victim slot, which is
-  freed when that answer has read it (protocol specification, sections 4.5
-  and 7.2).
+  written back to the local home with poisoned data when the filter showed
+  it exclusive or owned, and its way stays pending until then. A victim
+  shown shared is finished as after a clean answer, with no WriteBack. A
+  snoop of a pending victim, before or after the loss, is keyed on the
+  way's owner and answered from its victim slot, which is freed when that
+  answer has read it (protocol specification, sections 4.5 and 7.2).
 - Error completions for every event that a faulty peer or table can send,
   each with what frees its tracker, slot and line lock (microarchitecture
   specification, section 4.4). New events with undefined opcodes, misfit
@@ -364,11 +365,6 @@ every build without failing it.
   socket leaves the system, plain peer loss without a reset (except the
   cases that keep every line checked with `keep_order`), and reads that hit
   an agent's own copy are not checked for order.
-- A back-invalidation victim that the filter shows shared is written back
-  with poisoned data too when its answer is lost with the link, because the
-  peer-lost event carries no filter state and every event code is in use
-  (review finding DR-74). Memory of such a clean line is then poisoned.
-  `s3_rand_peer_loss_fold` fails on it at seed 92 and is listed.
 - After peer loss, a fabric snoop that takes lookup's peer-lost completion
   is answered with poisoned data, but its filter way is left in place, so a
   link request received before the loss can later take that way as a
