@@ -66,11 +66,12 @@ The following are built and in the repository.
   then answered with poisoned data until the link is first up (interface
   specification, section 8). At a system reset the bit stays clear.
 - At peer loss, a back-invalidation victim whose answer has not arrived is
-  written back to the local home with poisoned data, and its way stays
-  pending until then. A snoop of a pending victim, before or after the loss,
-  is keyed on the way's owner and answered from its victim slot, which is
-  freed when that answer has read it (protocol specification, sections 4.5
-  and 7.2).
+  written back to the local home with poisoned data when the filter showed
+  it exclusive or owned, and its way stays pending until then. A victim
+  shown shared is finished as after a clean answer, with no WriteBack. A
+  snoop of a pending victim, before or after the loss, is keyed on the
+  way's owner and answered from its victim slot, which is freed when that
+  answer has read it (protocol specification, sections 4.5 and 7.2).
 - Error completions for every event that a faulty peer or table can send,
   each with what frees its tracker, slot and line lock (microarchitecture
   specification, section 4.4). New events with undefined opcodes, misfit
@@ -363,17 +364,10 @@ every build without failing it.
   socket leaves the system, plain peer loss without a reset (except the
   cases that keep every line checked with `keep_order`), and reads that hit
   an agent's own copy are not checked for order.
-- A back-invalidation victim that the filter shows shared is written back
-  with poisoned data too when its answer is lost with the link, because the
-  peer-lost event carries no filter state and every event code is in use
-  (review finding DR-74). Memory of such a clean line is then poisoned.
-  `s3_rand_peer_loss_fold` fails on it at seed 92 and is listed.
 - The poison saved from a poisoned CompData is also added to the tracker's
   victim WrData, which poisons a line whose data reached the bridge intact
-  (review finding DR-77). With DR-74, this makes the random peer-loss lines
-  with folded filter sets fail at many seeds. In a sweep of ten seeds a
-  line, `rand_peer_loss_fold` failed at 5, each on DR-74, and
-  `s3_rand_peer_loss_fold` at 10, 5 on DR-74 and 5 on DR-77.
+  (review finding DR-77). `victim_poison_intact` and
+  `victim_s3_poison_intact` fail on it and are listed.
 - A local home's ErrRsp to the read of a tracker whose victim is pending
   (states A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX) has no row, so the tracker,
   its line lock and its way stay held (review finding DR-73). `make
