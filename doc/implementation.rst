@@ -399,6 +399,7 @@ rw_otrk    1668cc4   4,644     43 %   +26.3 ps   +51.3 ps  +81.6 ps   +7.9 ps   
 rw_otrk    1d5b3e4   4,641     43 %   +16.4 ps   +44.7 ps  +81.2 ps   +6.0 ps   0         0     13 min      2.5 GB
 rw_csr     867743e   1,883     45 %   +15.8 ps   +40.6 ps  +124.8 ps  +30.2 ps  0         0     6 min       1.6 GB
 rw_csr     cdfc445   1,945     45 %   -28.3 ps   +35.7 ps  +123.8 ps  +27.9 ps  0         0     19 min      3.3 GB
+rw_csr     47f2e53   1,907     45 %   +25.8 ps   +35.1 ps  +112.9 ps  +27.0 ps  0         0     8 min       1.6 GB
 rw_lnk_if  f4b5c4a   15,720    44 %   -7.3 ps    +12.8 ps  +119.2 ps  -1.0 ps   0         0     1 h 21 min  6.4 GB
 rw_lnk_if  f4b5c4a   16,036    44 %   +2.4 ps    +32.7 ps  +136.9 ps  +22.4 ps  0         0     40 min      6.6 GB
 rw_sf      f4b5c4a   10,940    41 %   -277.6 ps  +17.8 ps  +128.4 ps  +12.7 ps  0         0     2 h 16 min  9.8 GB
@@ -444,12 +445,17 @@ fakeram7_64x256 macro, whose hold time is 50 ps. The read data path needs
 a registered output, a change of cycle behaviour that has not been made.
 
 rw_vca and rw_otrk pass every sign-off check. rw_csr passed at 867743e,
-and after CTRL.PEER_ABSENT was added it fails setup at WC by 28.3 ps on the
+and after CTRL.PEER_ABSENT was added it failed setup at WC by 28.3 ps on the
 path from the APB address ``i_paddr`` through the register decode to the
-table read enable ``o_tbl_re``, a path without a register. A second run
-from clock tree synthesis with a setup repair margin of 20 ps gave the same
-figure. The read enable needs a register, which moves the table read by
-one cycle within the APB access and has not been made.
+table read enable ``o_tbl_re``, also in a second run from clock tree
+synthesis with a setup repair margin of 20 ps. At 47f2e53 the read enable
+is a direct compare of ``i_paddr`` with the TBL_DATA_LO offset beside the
+full decode (proved equivalent to the earlier module with Yosys at both
+sizes), and the table read data path gives the engine 760 ps and the
+register block 1,040 ps, of which the layout uses about 146 ps. rw_csr
+passes every sign-off check there, with ``o_tbl_re`` at +74.3 ps at WC.
+The worst paths are ``o_tbl_we`` for setup and the idle register
+``all_idle_r`` for hold.
 
 rw_sf fails setup at WC by 277.6 ps in its one layout under the port
 loads, on the path from the read data of a filter RAM macro
