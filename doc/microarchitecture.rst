@@ -597,6 +597,11 @@ because the victim's answer never arrived (protocol specification, section
 7.2). The peer may then hold the victim modified, so variant 3 poisons the
 data and keeps the row's state.
 
+The poison saved with the request's own data (section 4.1) is set on the
+tracker's messages except FAB_DAT variant 3, whose data is the victim's. A
+victim-slot message is therefore poisoned only by ``MST_PSN``, by its own
+event or when the tracker holds no victim slot.
+
 The back-invalidation for a victim is built by the hardware when
 ``SF_ALLOC`` takes a victim. It goes on the link snoop queue with the
 victim's line, the evicting tracker and the victim slot.

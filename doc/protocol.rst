@@ -542,7 +542,8 @@ No.  Convention
      state arrives as EV_H_RESEND in state 0 (R8).
 23   Fabric data from the victim slot of a tracker that holds none is
      poisoned and sent as zero beats. WrData in state I reads no slot and
-     is sent as zero beats without poison.
+     is sent as zero beats without poison. Victim-slot data never takes the
+     poison saved with the request's own data.
 ===  ======================================================================
 
 10. Model Checking

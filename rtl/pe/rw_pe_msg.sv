@@ -42,12 +42,20 @@ module rw_pe_msg
 
   logic [LTRK_W-1:0] own_ltrk;
   logic              fwd_data;
+  logic [       1:0] vslot_data;
 
   assign own_ltrk = LTRK_W'(i_trk);
 
   // A snoop response that goes with forwarded data reports the forward
   assign fwd_data = ((i_tmsg[0].dst == OQ_FAB_DAT) && (i_tmsg[0].var_ == 2'd2)) ||
                     ((i_tmsg[1].dst == OQ_FAB_DAT) && (i_tmsg[1].var_ == 2'd2));
+
+  // Victim-slot data
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      vslot_data[i] = (i_tmsg[i].dst == OQ_FAB_DAT) && (i_tmsg[i].var_ == 2'd3);
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -87,7 +95,8 @@ module rw_pe_msg
                         ((i_tmsg[i].op == OP_WR_DATA) && (o_msg[i].cst != CST_I)) ||
                         (((i_tmsg[i].dst == OQ_FAB_DAT) || (i_tmsg[i].dst == OQ_LNK_DAT)) &&
                          ((o_msg[i].cst == CST_M) || (o_msg[i].cst == CST_O)));
-      o_msg[i].poison = (i_tmsg[i].st == MST_PSN) || i_evt_poison || i_poison;
+      // The saved poison came with the request's own data, never the victim's
+      o_msg[i].poison = (i_tmsg[i].st == MST_PSN) || i_evt_poison || (i_poison && !vslot_data[i]);
 
       // Queue and variant
       case (i_tmsg[i].dst)
@@ -205,10 +214,8 @@ module rw_pe_msg
         end
       endcase
 
-      o_rd_slot[i]  = o_msg[i].dat_vld && (o_msg[i].lslot == i_slot) &&
-                    !((i_tmsg[i].dst == OQ_FAB_DAT) && (i_tmsg[i].var_ == 2'd3));
-      o_rd_vslot[i] = o_msg[i].dat_vld && (i_tmsg[i].dst == OQ_FAB_DAT) && (i_tmsg[i].var_ == 2'd3) &&
-                      (o_msg[i].lslot != NO_SLOT);
+      o_rd_slot[i]  = o_msg[i].dat_vld && (o_msg[i].lslot == i_slot) && !vslot_data[i];
+      o_rd_vslot[i] = o_msg[i].dat_vld && vslot_data[i] && (o_msg[i].lslot != NO_SLOT);
       o_rd_frees[i] = o_msg[i].free_after;
     end
   end
