@@ -602,6 +602,15 @@ tracker's messages except FAB_DAT variant 3, whose data is the victim's. A
 victim-slot message is therefore poisoned only by ``MST_PSN``, by its own
 event or when the tracker holds no victim slot.
 
+A save of the local home's ErrRsp (``EV_A_F_ERR``) stores state I whatever
+state the response carries, because the home granted nothing. A link
+CompData whose state source is ``MST_TRK`` and whose stored state is I is
+sent as a poisoned ErrRsp on LNK_RSP to the peer tracker, without data, and
+the row's other message is not sent. A row that grants the stored state
+sends the home's CompAck as its other message and frees the data slot with
+``SLOT_FREE``, so a read that the home ended with ErrRsp gets no CompAck and
+its unfilled slot is freed at commit.
+
 The back-invalidation for a victim is built by the hardware when
 ``SF_ALLOC`` takes a victim. It goes on the link snoop queue with the
 victim's line, the evicting tracker and the victim slot.
@@ -740,12 +749,31 @@ victim's WriteBack         finished without WrData and     grant's release
 (A_DV_G or A_DV_X),        its slot freed at commit.
 logged with ERR_FABRIC     The grant's resend then
                            releases the tracker.
+Local home ErrRsp of a     Kept, the ErrRsp saved as       Kept until the   The same
+read whose victim is       state I. The victim is          peer's ErrRsp
+pending (A_RD_V, A_RD_VR,  finished as after CompData,     is sent
+A_RD_VG or A_RD_VX),       and the row that would grant
+logged with ERR_FABRIC     sends the peer's ErrRsp, frees
+                           the data slot and arms the
+                           release.
 Stale timeout, dropped in  Kept, next timeout follows its  Kept             Peer-lost event
 lookup                     last state write
 Wake, timeout or peer-     Already freed by the event      Already          A tracker allocated after the loss
 lost event of a tracker    that freed it                   released         is pended for an event of its own
 freed while it waited
 =========================  ==============================  ===============  ==================================
+
+A read whose victim is pending moves on its local home's ErrRsp to the
+state that its CompData would give (A_RD_V to A_DV, A_RD_VR to A_DV_R,
+A_RD_VG to A_DV_G, A_RD_VX to A_DV_X), with the ErrRsp saved (section 4.2).
+The victim ends as it would after CompData, and the line's way is written
+invalid by the row that sends the peer's ErrRsp. In A_RD_VG and A_RD_VX the
+victim's WriteBack can also be open at the home, and the engine does not
+read the response's ID to tell which transaction an ErrRsp ends. When it
+ended the WriteBack, the read's own CompData or ErrRsp then arrives in A_DV_G
+or A_DV_X, finishes the victim without WrData and raises the resend that
+completes the peer from A_DV2. The tracker is therefore never freed while
+the home holds a transaction of it.
 
 A tracker that a dropped event leaves in place ends in one of three ways,
 by its state.

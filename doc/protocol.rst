@@ -106,10 +106,10 @@ No.    State     Meaning
 5      A_RD_V    Read outstanding, BackInv of the victim outstanding
 6      A_RD_VR   Read outstanding, victim dirty, its WriteBack to be sent
 7      A_RD_VG   Read outstanding, victim WriteBack waiting for WrGo
-8      A_DV      Read data in, BackInv outstanding
-9      A_DV_R    Read data in, victim WriteBack to be sent
-10     A_DV_G    Read data in, victim WriteBack waiting for WrGo
-11     A_DV2     Victim written back, grant to be sent
+8      A_DV      Read data or ErrRsp in, BackInv outstanding
+9      A_DV_R    Read data or ErrRsp in, victim WriteBack to be sent
+10     A_DV_G    Read data or ErrRsp in, victim WriteBack waiting for WrGo
+11     A_DV2     Victim finished, grant or ErrRsp to be sent
 12     A_WB      Peer WriteBack at the local home, waiting for WrGo
 13     A_WBD     Link WrGo sent, waiting for the peer's WrData
 14     SO_SNP    Local snoop forwarded to the peer
@@ -240,6 +240,15 @@ victim is answered SnpRsp in state I.
 A home that answers the victim's WriteBack with ErrRsp takes no WrData. The
 victim is then finished as after WrGo, without the WrData, the error is
 logged with ERR_FABRIC, and the request's grant is sent as usual.
+
+A home that answers the request's read with ErrRsp grants nothing. The
+tracker logs ERR_FABRIC, saves the ErrRsp in place of the grant and
+finishes the victim as after CompData. Where it would pass the grant on, it
+sends the peer a poisoned ErrRsp, sends the home no CompAck and records the
+line invalid in the filter. While the read and the victim's WriteBack are
+both at the home, an ErrRsp is taken in this way. When it answered the
+WriteBack, the read's own CompData or ErrRsp follows and finishes the victim
+without WrData, and the peer is completed from it (section 11).
 
 4.6 Evict
 ---------
@@ -544,6 +553,9 @@ No.  Convention
      poisoned and sent as zero beats. WrData in state I reads no slot and
      is sent as zero beats without poison. Victim-slot data never takes the
      poison saved with the request's own data.
+24   A save of the local home's ErrRsp stores state I. A link CompData of
+     stored state I is sent as a poisoned ErrRsp, and the row's other
+     message is not sent.
 ===  ======================================================================
 
 10. Model Checking
@@ -879,6 +891,13 @@ The decisions taken while the table and model were written are these.
   always answer.
 * Agent-side peer loss answers every forwarded snoop with poisoned data,
   including snoops of lines the peer held shared.
+* An ErrRsp of the local home while a tracker has both its read and its
+  victim's WriteBack open is taken as the read's answer, and the response's
+  ID is not read. Every state code is in use, so no state is left for a
+  victim finished while the read is still open. The tracker instead goes on
+  as after the read's data, and when the ErrRsp ended the WriteBack, the
+  read's answer that follows finishes the victim without WrData. Either
+  way the tracker is freed only after both answers.
 * A victim lost with its answer at peer loss is written back poisoned
   whatever state the filter showed, because the peer-lost event carries no
   filter state. A victim that the peer held shared is therefore poisoned

@@ -368,7 +368,10 @@ a_row_free           both    A t_free row frees or returns its tracker
 a_row_queues         both    Exactly the row's queues are pushed, less a parked
                              CompAck, plus the link snoop queue for a victim
 a_row_msgs           both    Each message has the row's opcode, and a fixed
-                             state or poison where the row gives one
+                             state or poison where the row gives one. A row
+                             that grants the stored state passes both checks
+                             with the peer's poisoned ErrRsp alone, because
+                             the record does not show a stored state I.
 a_row_sf,            both    A row without a filter operation writes no filter,
 a_row_sf_set,                and SF_SET_I to SF_SET_E write the line's tag and
 a_row_sf_alloc               set, the state, ``sf_pin`` and no pending bit.
@@ -387,7 +390,7 @@ a_ev_bad             proof   The record is marked as an invalid row exactly
                              4.5)
 a_ev_trk, a_ev_addr  proof   The record names the event's tracker and line
 a_ev_oq_vld,         proof   Queues, and every field of microarchitecture
-a_ev_oq_fields               section 4.2 and conventions 5, 7, 18 and 21 of
+a_ev_oq_fields               section 4.2 and conventions 5, 7, 18, 21 and 24 of
                              the protocol specification that is defined for
                              the row
 a_ev_st,             proof   Next state, its target and ``frel``, and no other

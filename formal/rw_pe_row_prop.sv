@@ -161,6 +161,21 @@ module rw_pe_row_prop
     end
   end
 
+  // A link grant of the stored state goes out as the peer's poisoned ErrRsp
+  // alone when that state is I, which the record does not show
+  logic grant_trk;
+  logic no_grant;
+
+  assign grant_trk = ((row.msg0.dst == OQ_LNK_DAT) && (row.msg0.op == OP_COMP_DATA) &&
+                      (row.msg0.st == MST_TRK)) ||
+                     ((row.msg1.dst == OQ_LNK_DAT) && (row.msg1.op == OP_COMP_DATA) &&
+                      (row.msg1.st == MST_TRK));
+  assign no_grant = grant_trk &&
+                    (o_oq_vld == ((N_OQ'(1) << (OQ_LNK_RSP - 1)) |
+                                  (victim ? (N_OQ'(1) << (OQ_LNK_SNP - 1)) : '0))) &&
+                    (o_oq_msg[OQ_LNK_RSP-1].op == OP_ERR_RSP) && o_oq_msg[OQ_LNK_RSP-1].poison &&
+                    (o_oq_msg[OQ_LNK_RSP-1].cst == CST_I);
+
   function automatic logic fixed_state(rw_tmsg_t tm, rw_omsg_t msg);
     rw_cst_e cst;
     case (tm.st)
@@ -238,10 +253,11 @@ module rw_pe_row_prop
 
   // Exactly the row's queues, each with the row's opcode and any fixed state
   a_row_queues :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rec_row) || (o_oq_vld == row_oq));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(rec_row) || (o_oq_vld == row_oq) || no_grant);
 
   a_row_msgs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rec_row) || (msg_ok(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rec_row) || no_grant || (msg_ok(
       row.msg0, 1'b0
   ) && msg_ok(
       row.msg1, ack_parked

@@ -388,6 +388,26 @@ module rw_pe_spec
 
   assign ack_parked = (i_row.frel == FREL_ON_TX) && (i_row.msg1.dst == OQ_FAB_RSP) &&
                       (i_row.msg1.var_ == 2'd2);
+
+  // A link grant of a stored state I is the local home's saved ErrRsp. The
+  // row sends the peer a poisoned ErrRsp alone (microarchitecture
+  // specification, section 4.2).
+  function automatic logic grant_trk(rw_tmsg_t tm);
+    grant_trk = (tm.dst == OQ_LNK_DAT) && (tm.op == OP_COMP_DATA) && (tm.st == MST_TRK);
+  endfunction
+
+  logic     no_grant;
+  rw_tmsg_t err_tm;
+
+  assign no_grant = (grant_trk(i_row.msg0) || grant_trk(i_row.msg1)) && (use_ent.cst == CST_I);
+
+  always_comb begin
+    err_tm      = '0;
+    err_tm.dst  = OQ_LNK_RSP;
+    err_tm.op   = OP_ERR_RSP;
+    err_tm.st   = MST_PSN;
+    err_tm.var_ = 2'd0;
+  end
   assign fwd_dat    = ((i_row.msg0.dst == OQ_FAB_DAT) && (i_row.msg0.var_ == 2'd2)) ||
                       ((i_row.msg1.dst == OQ_FAB_DAT) && (i_row.msg1.var_ == 2'd2));
 
@@ -590,13 +610,18 @@ module rw_pe_spec
         o_oq_mask[msg.dst-1] = mask;
       end
     end else if (!o_drop) begin
-      if (i_row.msg0.dst != OQ_NONE) begin
+      if (no_grant) begin
+        build(err_tm, msg, mask);
+        o_oq_vld[OQ_LNK_RSP-1]  = 1'b1;
+        o_oq_msg[OQ_LNK_RSP-1]  = msg;
+        o_oq_mask[OQ_LNK_RSP-1] = mask;
+      end else if (i_row.msg0.dst != OQ_NONE) begin
         build(i_row.msg0, msg, mask);
         o_oq_vld[i_row.msg0.dst-1]  = 1'b1;
         o_oq_msg[i_row.msg0.dst-1]  = msg;
         o_oq_mask[i_row.msg0.dst-1] = mask;
       end
-      if ((i_row.msg1.dst != OQ_NONE) && !ack_parked) begin
+      if ((i_row.msg1.dst != OQ_NONE) && !ack_parked && !no_grant) begin
         build(i_row.msg1, msg, mask);
         o_oq_vld[i_row.msg1.dst-1]  = 1'b1;
         o_oq_msg[i_row.msg1.dst-1]  = msg;

@@ -32,6 +32,28 @@ def grant_rows(pkg, table):
     return wrong
 
 
+def saved_grant_rows(pkg, table):
+    """Source lines of rows that grant the saved state without freeing the data slot.
+
+    A saved ErrRsp of the local home is state I, and the engine sends a link
+    CompData of that state as a poisoned ErrRsp, which reads no slot. The row
+    must free the data slot with SLOT_FREE, which a grant that reads the slot
+    turns into a free after the read.
+    """
+    oq = pkg.enums["rw_oq_e"]
+    op = pkg.enums["rw_op_e"]
+    mst_trk = pkg.enums["rw_mst_e"]["MST_TRK"]
+    slot_free = pkg.enums["rw_slotop_e"]["SLOT_FREE"]
+    wrong = []
+    rows = list(table.rows.values()) + list(table.defaults.values())
+    for where, ent in sorted(rows, key=lambda row: row[0]):
+        grants = any(msg["dst"] == oq["OQ_LNK_DAT"] and msg["op"] == op["OP_COMP_DATA"]
+                     and msg["st"] == mst_trk for msg in (ent["msg0"], ent["msg1"]))
+        if grants and ent["slot_op"] != slot_free:
+            wrong.append(where)
+    return wrong
+
+
 def lost_victim_rows(pkg, table):
     """Source lines of peer-lost rows that drop a victim whose answer never came.
 
@@ -238,6 +260,13 @@ def main():
               "state in the filter: %s" % (len(wrong), "; ".join(wrong)))
         return 1
 
+    # A grant of the saved state frees the data slot, read or not
+    wrong = saved_grant_rows(pkg, table)
+    if wrong:
+        print("test-table: FAIL, %d rows grant the saved state without freeing the data slot: %s"
+              % (len(wrong), "; ".join(wrong)))
+        return 1
+
     # A victim lost with the link stays recorded until the home has it poisoned
     lost = lost_victim_rows(pkg, table)
     if lost:
@@ -252,17 +281,8 @@ def main():
               "without freeing it after the read: %s" % (len(held), "; ".join(held)))
         return 1
 
-    # A victim state takes the local home's ErrRsp. The read's ErrRsp in the
-    # four read-side victim states has no row yet (design review finding
-    # DR-73), which is reported and listed rather than failed.
+    # A victim state takes the local home's ErrRsp
     unanswered = victim_err_rows(pkg, table, rw_tblasm.side_of)
-    listed = ["%s EV_A_F_ERR has no row" % name
-              for name in ("A_RD_V", "A_RD_VR", "A_RD_VG", "A_RD_VX")]
-    known = [item for item in unanswered if item in listed]
-    unanswered = [item for item in unanswered if item not in listed]
-    if known:
-        print("test-table: known failure (DR-73), %d victim states leave a local home "
-              "ErrRsp untaken: %s" % (len(known), "; ".join(known)))
     if unanswered:
         print("test-table: FAIL, %d victim states leave a local home ErrRsp untaken: %s"
               % (len(unanswered), "; ".join(unanswered)))

@@ -716,6 +716,11 @@ module rw_pe_exe
         o_cmt.ent.aux_node = ev.evt.node;
         o_cmt.ent.aux_id   = ev.evt.aux_id;
       end
+      // The local home's ErrRsp is saved as state I whatever its state field,
+      // so that the saved grant is sent as the peer's ErrRsp
+      if (ev.evt.code == EV_A_F_ERR) begin
+        o_cmt.ent.cst = CST_I;
+      end
       if (lnk_peer) begin
         o_cmt.ent.peer_trk  = ev.evt.peer_trk;
         o_cmt.ent.peer_slot = ev.evt.peer_slot;

@@ -43,6 +43,8 @@ module rw_pe_msg
   logic [LTRK_W-1:0] own_ltrk;
   logic              fwd_data;
   logic [       1:0] vslot_data;
+  logic [       1:0] grant_trk;
+  logic              no_grant;
 
   assign own_ltrk = LTRK_W'(i_trk);
 
@@ -50,16 +52,23 @@ module rw_pe_msg
   assign fwd_data = ((i_tmsg[0].dst == OQ_FAB_DAT) && (i_tmsg[0].var_ == 2'd2)) ||
                     ((i_tmsg[1].dst == OQ_FAB_DAT) && (i_tmsg[1].var_ == 2'd2));
 
-  // Victim-slot data
+  // Victim-slot data and link grants of the stored state
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       vslot_data[i] = (i_tmsg[i].dst == OQ_FAB_DAT) && (i_tmsg[i].var_ == 2'd3);
+      grant_trk[i]  = (i_tmsg[i].dst == OQ_LNK_DAT) && (i_tmsg[i].op == OP_COMP_DATA) &&
+                      (i_tmsg[i].st == MST_TRK);
     end
   end
 
+  // A stored state I is the saved ErrRsp of the local home, which granted
+  // nothing. The grant goes to the peer as a poisoned ErrRsp, and the row's
+  // other message (the home's CompAck) is not sent.
+  assign no_grant = (|grant_trk) && (i_cst == CST_I);
+
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      o_vld[i]      = i_row_ok && (i_tmsg[i].dst != OQ_NONE);
+      o_vld[i]      = i_row_ok && (i_tmsg[i].dst != OQ_NONE) && !(no_grant && !grant_trk[i]);
       o_msg[i]      = '0;
 
       o_msg[i].dst  = i_tmsg[i].dst;
@@ -213,6 +222,17 @@ module rw_pe_msg
           o_msg[i].dst = OQ_NONE;
         end
       endcase
+
+      if (no_grant && grant_trk[i]) begin
+        o_msg[i]         = '0;
+        o_msg[i].dst     = OQ_LNK_RSP;
+        o_msg[i].op      = OP_ERR_RSP;
+        o_msg[i].addr    = i_line;
+        o_msg[i].cst     = CST_I;
+        o_msg[i].poison  = 1'b1;
+        o_msg[i].dst_trk = i_peer_trk;
+        o_msg[i].src_trk = own_ltrk;
+      end
 
       o_rd_slot[i]  = o_msg[i].dat_vld && (o_msg[i].lslot == i_slot) && !vslot_data[i];
       o_rd_vslot[i] = o_msg[i].dat_vld && vslot_data[i] && (o_msg[i].lslot != NO_SLOT);
