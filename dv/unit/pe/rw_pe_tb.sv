@@ -69,6 +69,8 @@ module rw_pe_tb
   logic                     otrk_to_pop;
   logic                     itrk_to_pop;
   logic                     otrk_pl_pop;
+  logic                     itrk_pl_vld;
+  rw_trk_t                  itrk_pl_trk;
   logic                     itrk_pl_pop;
 
   logic                     lrel_vld;
@@ -229,8 +231,8 @@ module rw_pe_tb
     .i_otrk_pl_vld    (1'b0),
     .i_otrk_pl_trk    ('0),
     .o_otrk_pl_pop    (otrk_pl_pop),
-    .i_itrk_pl_vld    (1'b0),
-    .i_itrk_pl_trk    ('0),
+    .i_itrk_pl_vld    (itrk_pl_vld),
+    .i_itrk_pl_trk    (itrk_pl_trk),
     .o_itrk_pl_pop    (itrk_pl_pop),
     .i_lrel_vld       (lrel_vld),
     .i_lrel           (lrel),
@@ -757,6 +759,7 @@ module rw_pe_tb
     rw_addr_t             s_sf_addr;
     bit       [N_SRC-1:0] s_pop;
     bit                   s_lrel_pop;
+    bit                   s_pl_pop;
 
     #3;
     s_cmp_vld  = cmp_vld;
@@ -767,6 +770,7 @@ module rw_pe_tb
     s_sf_addr  = sf_rd_addr;
     s_pop      = src_pop;
     s_lrel_pop = lrel_pop && lrel_vld;
+    s_pl_pop   = itrk_pl_pop && itrk_pl_vld;
 
     // Records of this cycle
     if (rst_n) begin
@@ -808,6 +812,7 @@ module rw_pe_tb
       next_slot += 2;
     end
     #1;
+    if (s_pl_pop) itrk_pl_vld = 1'b0;
     cycle++;
     drive_inputs();
   endtask
@@ -870,6 +875,8 @@ module rw_pe_tb
     en          = 1'b0;
     qsc_step    = 2'd0;
     peer_lost   = 1'b0;
+    itrk_pl_vld = 1'b0;
+    itrk_pl_trk = '0;
     lnk_up      = 1'b1;
     peer_absent = 1'b0;
     esc_home    = 1'b0;
@@ -2936,12 +2943,15 @@ module rw_pe_tb
 
   // One ErrRsp of the local home for an inbound tracker, with or without a
   // pending victim way whose slot was given back at peer loss. The fabric
-  // answers a request once, so the row must take the answer and free the
-  // tracker.
+  // answers a request once, so the row must take the answer and log it. A
+  // tracker without a victim is freed by it, and one whose victim is still
+  // pending keeps its tracker and goes on with the victim (microarchitecture
+  // specification, section 4.4).
   task automatic expect_vic_err(string what, int t, rw_state_t st, int set, bit victim);
     rw_addr_t  x = line_at(set, 3);
     rw_addr_t  y = line_at(set, 91);
     int        trc0;
+    int        err0;
     rw_sfway_t w;
 
     preset_trk(t, st, x, 1'b1);
@@ -2961,19 +2971,25 @@ module rw_pe_tb
     drive_inputs();
 
     trc0 = trcs.size();
+    err0 = n_err;
     push(SRC_FAB_RSP, trk_evt(EV_A_F_ERR, t));
     run(SETTLE);
-    if (trcs.size() != trc0 + 1) begin
-      fail({what, ": transitions"}, "1", $sformatf("%0d", trcs.size() - trc0));
+    if (trcs.size() <= trc0 || trcs[trc0].rec.tidx != tidx(st, EV_A_F_ERR)) begin
+      fail({what, ": transition"}, $sformatf("one at %03h", tidx(st, EV_A_F_ERR)), $sformatf(
+           "%0d", trcs.size() - trc0));
       return;
     end
-    if (trcs[trc0].rec.bad_row || !trcs[trc0].rec.trk_free)
-      fail({what, ": row"}, "a defined row that frees the tracker", $sformatf(
+    if (trcs[trc0].rec.bad_row || (trcs[trc0].rec.trk_free != !victim))
+      fail({what, ": row"}, victim ? "a defined row that keeps the tracker" :
+           "a defined row that frees the tracker", $sformatf(
            "bad_row %b trk_free %b, state %0d",
            trcs[trc0].rec.bad_row,
            trcs[trc0].rec.trk_free,
            t_state[t]
            ));
+    if (n_err != err0 + 1 || last_err_code != 4'd4)
+      fail({what, ": error report"}, "one, ERR_FABRIC (4)", $sformatf(
+           "%0d, code %0d", n_err - err0, last_err_code));
   endtask
 
   // Shipped image, so that the rows checked are the ones the table carries
@@ -3161,6 +3177,456 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: local home answers of a read whose victim is pending, shipped rows
+  // ---------------------------------------------------------------------------
+
+  localparam rw_state_t ST_A_RD_VX = 4'd3;
+  localparam rw_state_t ST_A_DV_X  = 4'd4;
+  localparam rw_state_t ST_A_RD_V  = 4'd5;
+  localparam rw_state_t ST_A_RD_VR = 4'd6;
+  localparam rw_state_t ST_A_RD_VG = 4'd7;
+  localparam rw_state_t ST_A_DV    = 4'd8;
+  localparam rw_state_t ST_A_DV_R  = 4'd9;
+  localparam rw_state_t ST_A_DV_G  = 4'd10;
+  localparam rw_state_t ST_A_DV2   = 4'd11;
+
+  localparam logic [LTRK_W-1:0] PEER_TRK = LTRK_W'(13);
+
+  // A victim slot given back at peer loss or taken by a snoop's answer. The
+  // WriteBack that the home may still hold names the slot it had.
+  localparam rw_slot_t NO_SLOT_TB = '1;
+
+  // One flow of an inbound tracker whose victim way is pending
+  typedef struct {
+    string    what;
+    int       trk;
+    rw_addr_t line;
+    rw_slot_t slot;
+    rw_slot_t vslot;
+    int       msg0;
+    int       trc0;
+    int       err0;
+    int       park0;
+  } vic_flow_t;
+
+  function automatic vic_flow_t vic_flow_start(string what, int t, rw_state_t st, int set,
+                                               rw_slot_t vs, rw_cst_e saved);
+    vic_flow_t f;
+
+    void'(vic_owner(t, st, set, vs, saved));
+    t_ent[t].peer_trk = PEER_TRK;
+    f.what            = what;
+    f.trk             = t;
+    f.line            = t_ent[t].addr;
+    f.slot            = t_ent[t].slot;
+    f.vslot           = (vs == NO_SLOT_TB) ? rw_slot_t'(30 + set % 10) : vs;
+    f.msg0            = msgs.size();
+    f.trc0            = trcs.size();
+    f.err0            = n_err;
+    f.park0           = n_park;
+    return f;
+  endfunction
+
+  // Local home answers, named by the ID of the read or of the victim's
+  // WriteBack, and the peer's answers to the BackInv
+  function automatic rw_evt_t home_err(vic_flow_t f, bit read);
+    rw_evt_t e = trk_evt(EV_A_F_ERR, f.trk);
+    e.id     = bridge_id(read ? f.slot : f.vslot, rw_trk_t'(f.trk));
+    e.cst    = CST_I;
+    e.poison = 1'b1;
+    return e;
+  endfunction
+
+  function automatic rw_evt_t home_data(vic_flow_t f, bit poison);
+    rw_evt_t e = trk_evt(EV_A_F_COMPDATA, f.trk);
+    e.id     = bridge_id(f.slot, rw_trk_t'(f.trk));
+    e.aux_id = rw_fid_t'(20'h3c3c3);
+    e.cst    = CST_E;
+    e.poison = poison;
+    return e;
+  endfunction
+
+  function automatic rw_evt_t home_wrgo(vic_flow_t f);
+    rw_evt_t e = trk_evt(EV_A_F_WRGO, f.trk);
+    e.id  = bridge_id(f.vslot, rw_trk_t'(f.trk));
+    e.cst = CST_I;
+    return e;
+  endfunction
+
+  function automatic rw_evt_t peer_answer(vic_flow_t f, bit dirty);
+    rw_evt_t e = trk_evt(dirty ? EV_A_L_SNPRSPDATA : EV_A_L_SNPRSP, f.trk);
+    e.cst       = CST_I;
+    e.dirty     = dirty;
+    e.peer_trk  = LTRK_W'(2);
+    e.peer_slot = '0;
+    return e;
+  endfunction
+
+  // The flow's tracker ran the row at each key, in order, since its start
+  task automatic expect_keys(vic_flow_t f, rw_tidx_t keys[$]);
+    int    k = 0;
+    string seen = "";
+    for (int i = f.trc0; i < trcs.size(); i++) begin
+      if (int'(trcs[i].rec.trk) != f.trk || trcs[i].rec.frel) continue;
+      seen = {seen, $sformatf(" %03h%s", trcs[i].rec.tidx, trcs[i].rec.bad_row ? "(bad)" : "")};
+      if (k < keys.size() && (trcs[i].rec.tidx != keys[k] || trcs[i].rec.bad_row)) begin
+        fail($sformatf("%s: transition %0d", f.what, k), $sformatf("a defined row at %03h",
+             keys[k]), $sformatf("%03h, bad_row %0b", trcs[i].rec.tidx, trcs[i].rec.bad_row));
+      end
+      k++;
+    end
+    if (k != keys.size())
+      fail({f.what, ": transitions"}, $sformatf("%0d", keys.size()), $sformatf("%0d:%s", k, seen));
+  endtask
+
+  // Victim data written back to the home, none when want_slot is -1
+  task automatic expect_wrdata(vic_flow_t f, int want_slot, bit poison);
+    int n = 0;
+    for (int i = f.msg0; i < msgs.size(); i++) begin
+      if (msgs[i].queue != oq_index(OQ_FAB_DAT) || msgs[i].msg.op != OP_WR_DATA) continue;
+      n++;
+      if (int'(msgs[i].msg.lslot) != want_slot || msgs[i].msg.poison != poison)
+        fail({f.what, ": WrData"}, $sformatf("slot %0d, poison %0b", want_slot, poison),
+             $sformatf("slot %0d, poison %0b", msgs[i].msg.lslot, msgs[i].msg.poison));
+    end
+    if (n != ((want_slot < 0) ? 0 : 1))
+      fail({f.what, ": WrData count"}, (want_slot < 0) ? "0" : "1", $sformatf("%0d", n));
+  endtask
+
+  // The end of the flow: exactly one completion to the peer, the line's
+  // way written with the grant's state, the data slot freed, and the
+  // tracker and its line given back by the release on transmission
+  task automatic expect_flow_end(vic_flow_t f, bit granted, int errs);
+    int        grants = 0;
+    int        err_rsps = 0;
+    int        acks = 0;
+    int        carrier = NO_TRK;
+    bit        freed = 1'b0;
+    rw_sfway_t w;
+    rw_rel_t   r;
+
+    for (int i = f.msg0; i < msgs.size(); i++) begin
+      rw_omsg_t m = msgs[i].msg;
+      if (msgs[i].queue == oq_index(OQ_LNK_DAT) && m.op == OP_COMP_DATA) begin
+        grants++;
+        carrier = i;
+        if (m.cst != CST_E || m.lslot != f.slot || !m.free_after)
+          fail({f.what, ": grant"}, $sformatf("CompData E from slot %0d, freed after the read",
+               f.slot), $sformatf("state %0d from slot %0d, free_after %0b", m.cst, m.lslot,
+               m.free_after));
+      end
+      if (msgs[i].queue == oq_index(OQ_LNK_RSP) && m.op == OP_ERR_RSP) begin
+        err_rsps++;
+        carrier = i;
+        if (!m.poison || m.dst_trk != PEER_TRK || m.dat_vld)
+          fail({f.what, ": ErrRsp to the peer"}, $sformatf("poisoned, to peer tracker %0d",
+               PEER_TRK), $sformatf("poison %0b, to %0d, dat_vld %0b", m.poison, m.dst_trk,
+               m.dat_vld));
+      end
+      if (msgs[i].queue == oq_index(OQ_FAB_RSP) && m.op == OP_COMP_ACK) acks++;
+      if (m.dat_vld && m.lslot == f.slot && !granted)
+        fail({f.what, ": data slot"}, "never read, the home did not fill it",
+             $sformatf("read by op %0d", m.op));
+    end
+    if (grants != (granted ? 1 : 0) || err_rsps != (granted ? 0 : 1))
+      fail({f.what, ": completions to the peer"}, granted ? "one CompData" : "one ErrRsp",
+           $sformatf("%0d CompData, %0d ErrRsp", grants, err_rsps));
+    if (acks != 0) fail({f.what, ": CompAck sent at once"}, "none", $sformatf("%0d", acks));
+
+    w = sf_set[addr_set(f.line)][1];
+    if (w.pend || w.tag != addr_tag(f.line) || w.st != (granted ? FST_E : FST_I))
+      fail({f.what, ": line's way"}, $sformatf("line %s, not pending", granted ? "E" : "I"),
+           $sformatf("tag %0h state %0d pending %0b", w.tag, w.st, w.pend));
+
+    for (int i = f.trc0; i < trcs.size(); i++) begin
+      if (int'(trcs[i].rec.trk) == f.trk && trcs[i].rec.slot_free &&
+          trcs[i].rec.slot_freed == f.slot)
+        freed = 1'b1;
+    end
+    if (!freed && !(granted && carrier != NO_TRK && msgs[carrier].msg.free_after))
+      fail({f.what, ": data slot"}, $sformatf("slot %0d freed", f.slot), "kept");
+
+    if (n_err != f.err0 + errs || (errs != 0 && last_err_code != 4'd4))
+      fail({f.what, ": error reports"}, $sformatf("%0d, ERR_FABRIC (4)", errs), $sformatf(
+           "%0d, code %0d", n_err - f.err0, last_err_code));
+
+    if (carrier == NO_TRK || !msgs[carrier].msg.rel_vld ||
+        int'(msgs[carrier].msg.rel_trk) != f.trk || t_frel[f.trk] != FREL_ON_TX) begin
+      fail({f.what, ": release"}, "armed on the completion's transmission", t_frel[f.trk] ==
+           FREL_ON_TX ? "no carrier" : $sformatf("frel %0d", t_frel[f.trk]));
+      return;
+    end
+    if (msgs[carrier].msg.park_vld != granted)
+      fail({f.what, ": parked CompAck"}, granted ? "one" : "none", $sformatf("%0b",
+           msgs[carrier].msg.park_vld));
+
+    // The link transmitter's release
+    r           = '0;
+    r.trk       = rw_trk_t'(f.trk);
+    r.park_vld  = msgs[carrier].msg.park_vld;
+    r.park_node = msgs[carrier].msg.park_node;
+    r.park_id   = msgs[carrier].msg.park_id;
+    rel_q.push_back(r);
+    run(SETTLE);
+    if (t_vld[f.trk] || c_act[f.trk])
+      fail({f.what, ": tracker after the release"}, "free, line released", $sformatf(
+           "valid %0b, line held %0b", t_vld[f.trk], c_act[f.trk]));
+    if (n_park != f.park0 + (granted ? 1 : 0))
+      fail({f.what, ": CompAck to the home"}, granted ? "one" : "none", $sformatf("%0d",
+           n_park - f.park0));
+  endtask
+
+  // Before peer loss, from each state whose read is open with its victim
+  // pending: the read's ErrRsp, then every answer that the victim can still
+  // take (microarchitecture specification, section 4.4)
+  task automatic test_vic_err_read();
+    logic      [63:0] image  [TBL_DEPTH];
+    rw_slot_t         no_slot = '1;
+    vic_flow_t        f;
+    int               t = ITRK_BASE + 18;
+
+    $readmemh("table/rw_table.hex", image);
+    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
+    load_table();
+
+    // BackInv outstanding, clean answer
+    f = vic_flow_start("A_RD_V, clean answer", t, ST_A_RD_V, 2800, rw_slot_t'(7), CST_E);
+    drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
+    run(SETTLE);
+    push(SRC_LNK_RSP, peer_answer(f, 1'b0));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_V, EV_A_F_ERR), tidx(ST_A_DV, EV_A_L_SNPRSP)});
+    expect_wrdata(f, -1, 1'b0);
+    expect_flow_end(f, 1'b0, 1);
+
+    // BackInv outstanding, dirty answer written back
+    f = vic_flow_start("A_RD_V, dirty answer", t + 1, ST_A_RD_V, 2801, rw_slot_t'(8), CST_E);
+    drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
+    run(SETTLE);
+    push(SRC_LNK_DAT, peer_answer(f, 1'b1));
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_V, EV_A_F_ERR), tidx(ST_A_DV, EV_A_L_SNPRSPDATA),
+                     tidx(ST_A_DV_R, EV_A_RESEND), tidx(ST_A_DV_G, EV_A_F_WRGO),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, 8, 1'b0);
+    expect_flow_end(f, 1'b0, 1);
+
+    // Victim's WriteBack to be sent, its resend pending behind the ErrRsp
+    f = vic_flow_start("A_RD_VR", t + 2, ST_A_RD_VR, 2802, rw_slot_t'(9), CST_E);
+    c_wrsd[t + 2] = 1'b1;
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
+    drive_inputs();
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_VR, EV_A_F_ERR), tidx(ST_A_DV_R, EV_A_RESEND),
+                     tidx(ST_A_DV_G, EV_A_F_WRGO), tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, 9, 1'b0);
+    expect_flow_end(f, 1'b0, 1);
+
+    // Victim's WriteBack at the home, the read's ErrRsp first
+    f = vic_flow_start("A_RD_VG, read's ErrRsp", t + 3, ST_A_RD_VG, 2803, rw_slot_t'(10), CST_E);
+    drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_WRGO),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, 10, 1'b0);
+    expect_flow_end(f, 1'b0, 1);
+
+    // The WriteBack's ErrRsp first, then the read's CompData
+    f = vic_flow_start("A_RD_VG, WriteBack's ErrRsp", t + 4, ST_A_RD_VG, 2804, rw_slot_t'(11),
+                       CST_E);
+    drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b0));
+    run(SETTLE);
+    push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_COMPDATA),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, -1, 1'b0);
+    expect_flow_end(f, 1'b1, 1);
+
+    // Both answered with ErrRsp, the WriteBack's first
+    f = vic_flow_start("A_RD_VG, both ErrRsp", t + 5, ST_A_RD_VG, 2805, rw_slot_t'(12), CST_E);
+    drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b0));
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_ERR),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, -1, 1'b0);
+    expect_flow_end(f, 1'b0, 2);
+
+    // A snoop took the victim data while the WriteBack was at the home
+    f = vic_flow_start("A_RD_VX, WriteBack at the home", t + 6, ST_A_RD_VX, 2806, no_slot, CST_E);
+    drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_F_WRGO),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, int'(no_slot), 1'b0);
+    expect_flow_end(f, 1'b0, 1);
+
+    // A snoop took the victim data before the WriteBack was sent
+    f = vic_flow_start("A_RD_VX, WriteBack dropped", t + 7, ST_A_RD_VX, 2807, no_slot, CST_E);
+    c_wrsd[t + 7] = 1'b1;
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
+    drive_inputs();
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_RESEND)});
+    expect_wrdata(f, -1, 1'b0);
+    expect_flow_end(f, 1'b0, 1);
+
+    // The stale WriteBack's ErrRsp first, then the read's CompData
+    f = vic_flow_start("A_RD_VX, WriteBack's ErrRsp", t + 8, ST_A_RD_VX, 2808, no_slot, CST_E);
+    drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b0));
+    run(SETTLE);
+    push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_F_COMPDATA),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, -1, 1'b0);
+    expect_flow_end(f, 1'b1, 1);
+  endtask
+
+  // The same after peer loss: a victim whose answer was lost is written back
+  // poisoned (protocol specification, section 7.2)
+  task automatic test_vic_err_lost();
+    logic      [63:0] image  [TBL_DEPTH];
+    rw_slot_t         no_slot = '1;
+    vic_flow_t        f;
+    int               t = ITRK_BASE + 18;
+
+    $readmemh("table/rw_table.hex", image);
+    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
+    load_table();
+    peer_lost = 1'b1;
+
+    // The read's ErrRsp ahead of the tracker's peer-lost event
+    f = vic_flow_start("A_RD_V, ErrRsp before its peer-lost event", t, ST_A_RD_V, 2810,
+                       rw_slot_t'(7), CST_E);
+    drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
+    run(SETTLE);
+    itrk_pl_vld = 1'b1;
+    itrk_pl_trk = rw_trk_t'(t);
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_V, EV_A_F_ERR), tidx(ST_A_DV, EV_A_PEERLOST),
+                     tidx(ST_A_DV_R, EV_A_RESEND), tidx(ST_A_DV_G, EV_A_F_WRGO),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, int'(no_slot), 1'b1);
+    expect_flow_end(f, 1'b0, 1);
+
+    // Victim slot given back by the peer-lost row of A_RD_V
+    f = vic_flow_start("A_RD_VR after peer loss", t + 1, ST_A_RD_VR, 2811, no_slot, CST_E);
+    c_wrsd[t + 1] = 1'b1;
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
+    drive_inputs();
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_VR, EV_A_F_ERR), tidx(ST_A_DV_R, EV_A_RESEND),
+                     tidx(ST_A_DV_G, EV_A_F_WRGO), tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, int'(no_slot), 1'b1);
+    expect_flow_end(f, 1'b0, 1);
+
+    f = vic_flow_start("A_RD_VG after peer loss", t + 2, ST_A_RD_VG, 2812, no_slot, CST_E);
+    drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_WRGO),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, int'(no_slot), 1'b1);
+    expect_flow_end(f, 1'b0, 1);
+
+    // A snoop of the lost victim took its poison
+    f = vic_flow_start("A_RD_VX after peer loss", t + 3, ST_A_RD_VX, 2813, no_slot, CST_E);
+    drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_F_WRGO),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, int'(no_slot), 1'b0);
+    expect_flow_end(f, 1'b0, 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests: victim data after a poisoned grant, shipped rows
+  // ---------------------------------------------------------------------------
+
+  // The home answers the read with poisoned CompData while the victim is
+  // pending. The poison stays with the grant and never reaches the victim's
+  // data, from the tracker's WrData or from a snoop of the victim under
+  // t_hold (microarchitecture specification, section 4.2).
+  task automatic test_vic_psn_grant();
+    logic      [63:0] image  [TBL_DEPTH];
+    vic_flow_t        f;
+    rw_addr_t         y;
+    int               t = ITRK_BASE + 24;
+    int               m = NO_TRK;
+
+    $readmemh("table/rw_table.hex", image);
+    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
+    load_table();
+
+    // Dirty victim written back after the WrGo
+    f = vic_flow_start("WrData after a poisoned grant", t, ST_A_RD_V, 2820, rw_slot_t'(7), CST_E);
+    drive_inputs();
+    push(SRC_FAB_DAT, home_data(f, 1'b1));
+    run(SETTLE);
+    push(SRC_LNK_DAT, peer_answer(f, 1'b1));
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_V, EV_A_F_COMPDATA), tidx(ST_A_DV, EV_A_L_SNPRSPDATA),
+                     tidx(ST_A_DV_R, EV_A_RESEND), tidx(ST_A_DV_G, EV_A_F_WRGO),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, 7, 1'b0);
+    for (int i = f.msg0; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(OQ_LNK_DAT) && msgs[i].msg.op == OP_COMP_DATA) m = i;
+    end
+    if (m == NO_TRK || !msgs[m].msg.poison || msgs[m].msg.cst != CST_E)
+      fail({f.what, ": grant"}, "poisoned CompData E", m == NO_TRK ? "none" : $sformatf(
+           "state %0d, poison %0b", msgs[m].msg.cst, msgs[m].msg.poison));
+
+    // Dirty victim data taken by a snoop of the victim
+    f = vic_flow_start("snoop of the victim after a poisoned grant", t + 1, ST_A_RD_V, 2821,
+                       rw_slot_t'(8), CST_E);
+    y = line_at(2821, 91);
+    drive_inputs();
+    push(SRC_FAB_DAT, home_data(f, 1'b1));
+    run(SETTLE);
+    push(SRC_LNK_DAT, peer_answer(f, 1'b1));
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPU, y));
+    run(SETTLE);
+    m = NO_TRK;
+    for (int i = f.msg0; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(OQ_FAB_DAT) && msgs[i].msg.op == OP_SNP_RSP_DATA) m = i;
+    end
+    if (m == NO_TRK || msgs[m].msg.poison || msgs[m].msg.lslot != rw_slot_t'(8))
+      fail({f.what, ": SnpRspData"}, "from victim slot 8 without poison", m == NO_TRK ? "none" :
+           $sformatf("slot %0d, poison %0b", msgs[m].msg.lslot, msgs[m].msg.poison));
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -3217,6 +3683,9 @@ module rw_pe_tb
       "vic_lost_snoop":  test_vic_lost_snoop();
       "vic_plost_snoop": test_vic_plost_snoop();
       "vic_err_wb":      test_vic_err_wb();
+      "vic_err_read":    test_vic_err_read();
+      "vic_err_lost":    test_vic_err_lost();
+      "vic_psn_grant":   test_vic_psn_grant();
       default:           fail("test name", "a known test", test_name);
     endcase
 
