@@ -1185,11 +1185,12 @@ findings are listed in the following table.
        before the reset. The statement on reads holds for reads issued
        after duty 3. The testbench socket holds back every operation that
        would read or write such a copy until the copy is dropped as the
-       link comes up, and the reference model leaves such copies out of
-       the single-writer check and reports a store to one as a model
-       error.
-     - reset_alone_shared, s3_reset_alone_mid, s3_reset_alone_poison_mid
-       (pass), 20 seeds of s3_reset_alone_mid (20 pass)
+       link comes up. The reference model leaves such copies out of the
+       single-writer check until the sockets at both ends of the link have
+       dropped theirs, and reports a store to one as a model error.
+     - reset_alone_shared, s3_reset_alone_mid, s3_reset_alone_poison_mid,
+       seed_s3_reset_alone_mid_56_16034 (pass), 20 seeds of
+       s3_reset_alone_mid (20 pass)
    * - DR-69
      - A reset of bridge 0 alone clears CTRL.EN and CTRL.TBL_VLD, and the
        engine takes no snoop until software sets both. Socket 0's home

@@ -317,9 +317,13 @@ class rw_tb_socket;
   // protocol never allows (protocol specification, section 5, rule R5).
   // Such copies are dropped, and the requests held for the bridge go on. A
   // dropped dirty copy that held the newest value of its line leaves that
-  // value lost, so its home must have poisoned the line by now.
+  // value lost, so its home must have poisoned the line by now. The copies
+  // of both sockets stay outside coherence until the second end has dropped
+  // its own, since the partner's copies would otherwise be checked against
+  // grants that its home made while the link was down.
   function void link_up(int port, rw_tb_socket peer_sock);
     int count;
+    int peer_port;
     count = 0;
     foreach (agents[agent]) begin
       rw_addr_t lines[$];
@@ -360,7 +364,10 @@ class rw_tb_socket;
     end
     parked[port]    = 1'b0;
     link_down[port] = 1'b0;
-    ref_m.cut_link(sid, peer[port], 1'b0);
+    peer_port       = peer_sock.port_of(peer_sock.toward(sid));
+    if (peer_port < 0 || !peer_sock.link_down[peer_port]) begin
+      ref_m.cut_link(sid, peer[port], 1'b0);
+    end
     release_ops(peer[port]);
     $display("[%0d] s%0d fabric: link of bridge %0d up, %0d copies dropped, %0d answers dropped",
              ref_m.now, sid, bridge[port], count, dropped[port]);
