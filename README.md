@@ -156,9 +156,10 @@ change touches.
 `.ci/run` was run once on a clean clone with an empty HOME, on 1c4041a,
 on six of the eight cores of the build machine (`taskset`) while two
 layouts and a seed sweep shared it. It passed in 34 min 45 s. Its stages
-are given in the following table. The later commits add the listed seed
-line `seed_s3_reset_alone_mid_56_16034`, change the known-failure reasons,
-the flow settings of three unit layouts and documents. A fix of DR-76 and
+are given in the following table. The later commits add the seed line
+`seed_s3_reset_alone_mid_56_16034`, change the known-failure reasons, the
+testbench socket's link-up check, the flow settings of three unit layouts
+and documents. A fix of DR-76 and
 DR-77 was committed after that run and taken back, because a second run
 found the row-class proofs of the snoop classes failing on it.
 
@@ -259,15 +260,20 @@ every build without failing it.
   `seed_s3_reset_alone_mid_15007`, and the seven three-socket reset-alone
   lines then passed 700 of 700. On f4b5c4a, `s3_rand_s1`, `s3_rand_cycle`
   and `s3_rand_hot` passed 300 of 300 runs and `s3_reload` 77 of 77 before
-  the sweep was stopped for the layouts' memory. On 1c4041a, whose RTL,
-  table and testbench this revision keeps, the three two-socket lines of the credit-holding home passed
+  the sweep was stopped for the layouts' memory. On 1c4041a, whose RTL
+  and table this revision keeps, the three two-socket lines of the credit-holding home passed
   300 of 300, `s3_rand_hot_hold_crd` 100 of 100 and
   `s3_rand_all_hot_hold_crd` the 19 runs that finished before the sweep
   was stopped, and `s3_rand_trk_full_hold_crd` was not reached.
-  `s3_reset_alone_mid_56` passed 99 of 100. At seed 16034 two sockets
-  hold a line at once, one of them modified, after the reset of bridge 0
-  alone. The seed stays in the suite as `seed_s3_reset_alone_mid_56_16034`
-  and is listed as failing; its cause has not been traced. Since then the engine's
+  `s3_reset_alone_mid_56` passed 99 of 100. The failure at seed 16034 was
+  a testbench socket that put its partner's copies of lines held across
+  the link back under the single-writer check before the partner had
+  dropped them. It was fixed, the seed stays in the suite as
+  `seed_s3_reset_alone_mid_56_16034`, and the twelve three-socket
+  reset-alone lines other than `s3_rand_peer_loss_fold` then passed 1,300 of 1,300 runs (100 seeds each from
+  base 16000 and seeds 16001 to 16100 of `s3_reset_alone_mid_56`), two of
+  them after a rerun, as they had hit the 300 s wall-clock limit on the
+  loaded machine. Since then the engine's
   select stage (proved equivalent), its lookup of snoops of a pending
   victim, its victim slot free, the peer-lost victim rows, the window bit
   and the testbench's reset-alone models have changed. The other 10
