@@ -599,9 +599,12 @@ because the victim's answer never arrived (protocol specification, section
 data and keeps the row's state.
 
 The poison saved with the request's own data (section 4.1) is set on the
-tracker's messages except FAB_DAT variant 3, whose data is the victim's. A
-victim-slot message is therefore poisoned only by ``MST_PSN``, by its own
-event or when the tracker holds no victim slot.
+tracker's messages except FAB_DAT variant 3, whose data is the victim's.
+The poison of the victim's data is kept apart in the entry (``vpoison``),
+set by the peer's poisoned SnpRspData that answers the back-invalidation and
+cleared when the tracker takes a new victim. A victim-slot message is
+therefore poisoned by ``MST_PSN``, by its own event, by ``vpoison`` or when
+the tracker holds no victim slot, and never as WrData in state I.
 
 A save of the local home's ErrRsp (``EV_A_F_ERR``) stores state I whatever
 state the response carries, because the home granted nothing. A link

@@ -226,6 +226,7 @@ module rw_pe_exe
   rw_cst_e  msg_cst;
   logic     msg_dirty;
   logic     msg_poison;
+  logic     msg_vpoison;
   rw_node_t msg_aux_node;
   rw_fid_t  msg_aux_id;
   rw_slot_t msg_slot;
@@ -239,6 +240,7 @@ module rw_pe_exe
       msg_cst      = ev.hent.cst;
       msg_dirty    = ev.hent.dirty;
       msg_poison   = ev.hent.poison;
+      msg_vpoison  = ev.hent.vpoison;
       msg_aux_node = ev.hent.aux_node;
       msg_aux_id   = ev.hent.aux_id;
       msg_slot     = ev.hent.slot;
@@ -248,6 +250,7 @@ module rw_pe_exe
       msg_cst      = ent_eff.cst;
       msg_dirty    = ent_eff.dirty;
       msg_poison   = ent_eff.poison;
+      msg_vpoison  = ent_eff.vpoison;
       msg_aux_node = ent_eff.aux_node;
       msg_aux_id   = ent_eff.aux_id;
       msg_slot     = ent_eff.slot;
@@ -412,6 +415,7 @@ module rw_pe_exe
     .i_cst       (msg_cst),
     .i_dirty     (msg_dirty),
     .i_poison    (msg_poison),
+    .i_vpoison   (msg_vpoison),
     .i_req_node  (ent_eff.req_node),
     .i_req_id    (ent_eff.req_id),
     .i_aux_node  (msg_aux_node),
@@ -682,6 +686,12 @@ module rw_pe_exe
 
   assign vshared_end = row_ok && !ev.is_new && binv_rsp && ent_eff.vshared && !tent.t_free;
 
+  // Poison of the victim data that the back-invalidation answer brought
+  logic vpoison_set;
+
+  assign vpoison_set = row_ok && !ev.is_new && binv_rsp && (ev.evt.code == EV_A_L_SNPRSPDATA) &&
+                       ev.evt.poison && !tent.t_free;
+
   logic      hold_st;
   rw_state_t nxt_state;
   logic      park_any;
@@ -725,7 +735,7 @@ module rw_pe_exe
     o_cmt.trk_wr = keep_trk ||
                    (row_ok && !ev.is_new &&
                     (tent.save || alloc_new || alloc_hit || slot_gone || vslot_gone ||
-                     vshared_end));
+                     vshared_end || vpoison_set));
     o_cmt.wr_trk = ev.trk;
     o_cmt.ent = ent_eff;
     if (row_ok && !ev.is_new && tent.save) begin
@@ -758,6 +768,7 @@ module rw_pe_exe
     o_cmt.ent.way  = rec_way;
     o_cmt.ent.vtag = vtag_cur;
     o_cmt.ent.vshared = victim ? (ev.sf_alloc_ent.st == FST_S) : (ent_eff.vshared && !vshared_end);
+    o_cmt.ent.vpoison = !victim && (ent_eff.vpoison || vpoison_set);
 
     if (hold_save || hold_vfree) begin
       o_cmt.trk_wr = 1'b1;

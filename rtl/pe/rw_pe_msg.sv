@@ -20,6 +20,7 @@ module rw_pe_msg
   input rw_cst_e                i_cst,
   input logic                   i_dirty,
   input logic                   i_poison,
+  input logic                   i_vpoison,
   input rw_node_t               i_req_node,
   input rw_fid_t                i_req_id,
   input rw_node_t               i_aux_node,
@@ -104,8 +105,10 @@ module rw_pe_msg
                         ((i_tmsg[i].op == OP_WR_DATA) && (o_msg[i].cst != CST_I)) ||
                         (((i_tmsg[i].dst == OQ_FAB_DAT) || (i_tmsg[i].dst == OQ_LNK_DAT)) &&
                          ((o_msg[i].cst == CST_M) || (o_msg[i].cst == CST_O)));
-      // The saved poison came with the request's own data, never the victim's
-      o_msg[i].poison = (i_tmsg[i].st == MST_PSN) || i_evt_poison || (i_poison && !vslot_data[i]);
+      // The saved poison came with the request's own data, and the victim's
+      // poison with the peer's answer
+      o_msg[i].poison = (i_tmsg[i].st == MST_PSN) || i_evt_poison ||
+                        (vslot_data[i] ? i_vpoison : i_poison);
 
       // Queue and variant
       case (i_tmsg[i].dst)
@@ -173,7 +176,8 @@ module rw_pe_msg
               // and freed the slot with its read. The home discards it, so it
               // goes as blank beats without poison.
               if ((i_tmsg[i].op == OP_WR_DATA) && (o_msg[i].cst == CST_I)) begin
-                o_msg[i].lslot = NO_SLOT;
+                o_msg[i].lslot  = NO_SLOT;
+                o_msg[i].poison = 1'b0;
               end else if (i_vslot == NO_SLOT) begin
                 // A tracker gives back its victim slot at peer loss when the
                 // victim's answer never came, so its victim data is poisoned

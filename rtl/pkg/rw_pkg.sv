@@ -375,7 +375,8 @@ package rw_pkg;
   // ---------------------------------------------------------------------------
 
   // vshared marks a pending victim that the filter showed shared and whose
-  // back-invalidation answer has not been taken
+  // back-invalidation answer has not been taken, and vpoison victim data
+  // that the peer's answer sent poisoned
   typedef struct packed {
     rw_addr_t           addr;
     rw_ecode_e          code;
@@ -390,6 +391,7 @@ package rw_pkg;
     rw_way_t            way;
     rw_tag_t            vtag;
     logic               vshared;
+    logic               vpoison;
     rw_cst_e            cst;
     logic               dirty;
     logic               poison;

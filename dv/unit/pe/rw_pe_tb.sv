@@ -3999,6 +3999,63 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: poisoned victim data from the peer's answer, shipped rows
+  // ---------------------------------------------------------------------------
+
+  task automatic test_vic_psn_answer();
+    logic      [63:0] image  [TBL_DEPTH];
+    vic_flow_t        f;
+    rw_evt_t          e;
+    rw_addr_t         y;
+    int               t = ITRK_BASE + 26;
+    int               m = NO_TRK;
+
+    $readmemh("table/rw_table.hex", image);
+    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
+    load_table();
+
+    // Poisoned answer before the grant, victim written back after its WrGo
+    f = vic_flow_start("WrData after a poisoned answer", t, ST_A_RD_V, 2830, rw_slot_t'(9), CST_E);
+    drive_inputs();
+    e = peer_answer(f, 1'b1);
+    e.poison = 1'b1;
+    push(SRC_LNK_DAT, e);
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
+    run(SETTLE);
+    push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    expect_wrdata(f, 9, 1'b1);
+    for (int i = f.msg0; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(OQ_LNK_DAT) && msgs[i].msg.op == OP_COMP_DATA) m = i;
+    end
+    if (m == NO_TRK || msgs[m].msg.poison)
+      fail({f.what, ": grant"}, "CompData without poison", m == NO_TRK ? "none" :
+           $sformatf("poison %0b", msgs[m].msg.poison));
+
+    // Poisoned answer after the grant, victim data taken by a snoop
+    f = vic_flow_start("snoop of the victim after a poisoned answer", t + 1, ST_A_RD_V, 2831,
+                       rw_slot_t'(10), CST_E);
+    y = line_at(2831, 91);
+    drive_inputs();
+    push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    e = peer_answer(f, 1'b1);
+    e.poison = 1'b1;
+    push(SRC_LNK_DAT, e);
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPU, y));
+    run(SETTLE);
+    m = NO_TRK;
+    for (int i = f.msg0; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(OQ_FAB_DAT) && msgs[i].msg.op == OP_SNP_RSP_DATA) m = i;
+    end
+    if (m == NO_TRK || !msgs[m].msg.poison || msgs[m].msg.lslot != rw_slot_t'(10))
+      fail({f.what, ": SnpRspData"}, "from victim slot 10 with poison", m == NO_TRK ? "none" :
+           $sformatf("slot %0d, poison %0b", msgs[m].msg.lslot, msgs[m].msg.poison));
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -4060,6 +4117,7 @@ module rw_pe_tb
       "vic_err_read":    test_vic_err_read();
       "vic_err_lost":    test_vic_err_lost();
       "vic_psn_grant":   test_vic_psn_grant();
+      "vic_psn_answer":  test_vic_psn_answer();
       default:           fail("test name", "a known test", test_name);
     endcase
 
