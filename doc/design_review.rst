@@ -1343,31 +1343,31 @@ findings are listed in the following table.
        whose victim answer was lost went to A_RD, which takes the error,
        so the hang is now reached after peer loss as well.
      - Hang
-     - Fixed for the WriteBack, open for the read. A_DV_G and A_DV_X take
-       the ErrRsp of the victim's WriteBack, finish the victim as the WrGo
-       row does without the WrData, log ERR_FABRIC and resend for the
-       grant (microarchitecture specification, section 4.4). ``make
-       test-table`` fails a victim state that has a row for CompData,
-       Comp or WrGo and none for the ErrRsp, or whose ErrRsp row frees the
-       way's owner or finishes a victim still waiting for its answer. The
-       read's ErrRsp in A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX has no row.
-       The path proposed above does not hold. The rows of A_DV, A_DV_X
-       and A_DV2 that send the grant read the request's slot, which an
-       ErrRsp never fills, and send a CompAck that the home does not
-       expect. The builder adds the saved poison to every message of the
-       tracker, so the victim's WrData and a snoop's answer from the
-       victim slot would be poisoned too. No agent state is free to hold
-       a requester already answered with a victim still pending, and in
-       A_RD_VG and A_RD_VX the code does not tell the read's ErrRsp from
-       the WriteBack's. A fix needs the builder to send a saved error
-       answer as blank poisoned data without the CompAck and to leave
-       victim-slot messages unpoisoned by it, or a key that tells the two
-       answers apart by the slot in the response ID.
-     - pe.vic_err_wb passes, seed 1. ``make test-table`` fails on the
-       four read states. pe.vic_lost_err still fails on them, and it also
-       expects the ErrRsp row itself to free the tracker, which no victim
-       state can do while its victim is pending. The testbench home never
-       answers with ErrRsp, so no top-level case reaches these rows.
+     - Fixed (microarchitecture specification, sections 4.2 and 4.4).
+       A_DV_G and A_DV_X take the ErrRsp of the victim's WriteBack, finish
+       the victim as the WrGo row does without the WrData, log ERR_FABRIC
+       and resend for the grant. A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX take
+       the read's ErrRsp with a save, log ERR_FABRIC and move to the state
+       that CompData gives (A_DV, A_DV_R, A_DV_G, A_DV_X). A save of the
+       ErrRsp stores state I, and a link CompData from a stored state I
+       goes to the peer as a poisoned ErrRsp without data and without the
+       home's CompAck, so the victim is still finished and the way of the
+       line is written invalid. The grant rows free the data slot, which
+       the home never filled. In A_RD_VG and A_RD_VX an ErrRsp is taken as
+       the read's, and when it ended the WriteBack, the read's own answer
+       that follows in A_DV_G or A_DV_X finishes the victim without
+       WrData, so the tracker is freed only after both answers. A snoop of
+       the line in A_DV to A_DV2 after the home's ErrRsp is answered
+       SnpRsp I. ``make test-table`` checks every victim state for an
+       ErrRsp row and fails a grant row of the stored state that does not
+       free the data slot.
+     - Engine cases pe.vic_err_read and pe.vic_err_lost (the four states,
+       before and after peer loss) and pe.vic_lost_err, top-level cases
+       victim_err_binv, victim_s3_err_binv, victim_err_wb_held,
+       victim_err_wb, victim_err_snoop, victim_err_loss and
+       victim_err_wrgo with the testbench home's ErrRsp mode
+       (``home_err``). Each of the first nine fails before the fix, seed
+       1.
    * - DR-74
      - Socket 0's agents and socket 1's a3 hold c0 to c7 shared, and
        bridge 1 back-invalidates c0 for socket 0's read of c8. Bridge 0
@@ -1482,7 +1482,27 @@ findings are listed in the following table.
        the victim's WrData (A_DV_G EV_A_F_WRGO) leaves poisoned, and a line
        whose newest value reached the bridge intact is poisoned in memory.
      - Data loss by poison
-     - Open. The saved poison should apply to the messages that carry the
-       request's own data only, never to data sent from the victim slot.
-     - s3_rand_peer_loss_fold, sweep seed 30001 (cycle about 7630), found
-       by tracing. No directed case yet.
+     - Fixed (microarchitecture specification, section 4.2). The saved
+       poison is set on every message of the tracker except FAB_DAT
+       variant 3, whose data is the victim's.
+     - Engine case pe.vic_psn_grant and top-level cases
+       victim_poison_intact and victim_s3_poison_intact, which fail before
+       the fix, seed 1. s3_rand_peer_loss_fold passes at seed 92.
+   * - DR-78
+     - Found while fixing DR-77, by reading the builder. A BackInv
+       answered with poisoned SnpRspData (the peer's copy of the victim
+       was poisoned) leaves its poison nowhere, because the answer's row
+       saves nothing and the builder poisons victim-slot data only when
+       the slot is gone. The victim's WrData after WrGo, and a local snoop
+       answered from the victim slot, leave clean, so the home takes
+       poisoned data as good.
+     - Data corruption
+     - Fixed (microarchitecture specification, section 4.2). The tracker
+       entry keeps the victim's poison in a bit of its own (``vpoison``),
+       set by the row that takes the poisoned SnpRspData and cleared when
+       the tracker takes a new victim, and the builder sets it on every
+       victim-slot message except WrData in state I. The entry stays
+       within three 64-bit columns of register-file macros.
+     - Engine case pe.vic_psn_answer (WrData after WrGo, and SnpRspData
+       of a snoop of the victim), which fails before the fix, seed 1. No
+       top-level case was written for it.

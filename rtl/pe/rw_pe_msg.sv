@@ -106,9 +106,10 @@ module rw_pe_msg
                         (((i_tmsg[i].dst == OQ_FAB_DAT) || (i_tmsg[i].dst == OQ_LNK_DAT)) &&
                          ((o_msg[i].cst == CST_M) || (o_msg[i].cst == CST_O)));
       // The saved poison came with the request's own data, and the victim's
-      // poison with the peer's answer
+      // poison with the peer's answer. WrData in state I carries no data.
       o_msg[i].poison = (i_tmsg[i].st == MST_PSN) || i_evt_poison ||
-                        (vslot_data[i] ? i_vpoison : i_poison);
+                        (vslot_data[i] ? (i_vpoison && !((i_tmsg[i].op == OP_WR_DATA) &&
+                                                        (o_msg[i].cst == CST_I))) : i_poison);
 
       // Queue and variant
       case (i_tmsg[i].dst)
@@ -176,8 +177,7 @@ module rw_pe_msg
               // and freed the slot with its read. The home discards it, so it
               // goes as blank beats without poison.
               if ((i_tmsg[i].op == OP_WR_DATA) && (o_msg[i].cst == CST_I)) begin
-                o_msg[i].lslot  = NO_SLOT;
-                o_msg[i].poison = 1'b0;
+                o_msg[i].lslot = NO_SLOT;
               end else if (i_vslot == NO_SLOT) begin
                 // A tracker gives back its victim slot at peer loss when the
                 // victim's answer never came, so its victim data is poisoned
