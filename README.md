@@ -369,16 +369,6 @@ every build without failing it.
   socket leaves the system, plain peer loss without a reset (except the
   cases that keep every line checked with `keep_order`), and reads that hit
   an agent's own copy are not checked for order.
-- The poison saved from a poisoned CompData is also added to the tracker's
-  victim WrData, which poisons a line whose data reached the bridge intact
-  (review finding DR-77). `victim_poison_intact` and
-  `victim_s3_poison_intact` fail on it and are listed.
-- A local home's ErrRsp to the read of a tracker whose victim is pending
-  (states A_RD_V, A_RD_VR, A_RD_VG and A_RD_VX) has no row, so the tracker,
-  its line lock and its way stay held (review finding DR-73). `make
-  test-table` lists the four states, and the unit case `pe.vic_lost_err`
-  fails and is listed. The ErrRsp of the victim's WriteBack has its rows.
-  The testbench home never sends ErrRsp.
 - A timeout answer that arrives late with dirty data is written back to the
   peer's home as modified even when the late grant was clean, which rewrites
   memory with the same value.
