@@ -517,6 +517,77 @@ to free memory for other runs, so these are the flow's own estimates, not
 sign-off figures. The table read data needs a register before the port, a
 change of the read timing of TBL_DATA that has not been made.
 
+A third run of the engine, at 0e68bed, was taken to global routing only.
+After repair it missed setup at WC by up to 97.8 ps on 158 port paths of
+three kinds. The filter hit ``i_sf_hit`` reached the read enables of the
+table RAM macros, bit 6 of their read address, the read row select and the
+table read register through the pending-way key of a snoop. The busy flag
+of the conflict unit ``i_cfl_busy`` reached the release ports and the trace
+through fast release. The commit register drove ``o_trk_free_trk`` and
+``o_trk_ret_trk``, whose share of 290 ps also carries the insertion delay
+of the clock tree.
+
+Lookup now forms the state part of the table index for both possible
+holders, and the code part and the hardware case for each outcome of the
+filter read (a miss, a hit, and a pending hit whose owner does or does not
+park the snoop on an arrived answer). The filter result and the owner's
+flags select among them in the last gates. The owner's state and arrived
+flag are read through a one-hot decode of the owner, which keeps the load
+on the late owner bits low. Fast release forms every output without the
+busy flag and applies the flag last, and the released tracker ID does not
+depend on it. The free and return ports take a register of their own.
+
+The change was proved equivalent to the engine of a325178 with Yosys at
+both sizes (``equiv_simple`` and ``equiv_induct`` over two cycles), with the
+RAM macros as cut points whose pins are compared. Five outputs are compared
+only where their valid is set, because they differ elsewhere. The released
+tracker (``o_trk_frel_trk``, ``o_cfl_frel_trk`` and the release tracker of
+the trace) names the tracker that would have gone while the busy flag holds
+the release back, and the tracker of the trace record follows it while the
+record is not valid. The tracker free and return IDs read 0 in reset and in
+the first cycle after it, where the commit register still holds the value
+of the last reset cycle.
+
+The changed engine was laid out to global routing on 2 threads, on
+3c6f5bb, whose execute and message build differ from this revision's. The
+worst setup slack at WC of each group of endpoints after global routing and
+repair is given in the following table, for both runs. An endpoint that is
+not among the 158 that missed at 0e68bed is given as met.
+
+======================================================  ========  ===============
+Endpoints                                               0e68bed   Changed engine
+======================================================  ========  ===============
+Table RAM read enables                                  -97.8 ps  +6.4 ps
+Table RAM read address bit 6                            -93.6 ps  +12.9 ps
+Table read row select register                          -94.0 ps  +20.5 ps
+Table read register of execute                          -95.8 ps  +147.1 ps
+``o_cfl_frel_trk``                                      -84.0 ps  -2.0 ps
+``o_trk_frel_trk``                                      -69.7 ps  -9.0 ps
+``o_trc``                                               -76.0 ps  -34.9 ps
+``o_trc_vld``                                           -34.2 ps  -36.7 ps
+``o_park_vld``                                          -29.6 ps  -33.4 ps
+``o_lrel_pop``                                          -55.4 ps  +21.9 ps
+``o_trk_free_trk``, ``o_trk_ret_trk``                   -36.9 ps  +26.8 ps
+``o_trk_rd_trk``                                        met       -104.5 ps
+``o_otrk_rd_vld``, ``o_itrk_rd_vld``, ``o_trk_rd_vld``  met       -76.9 ps
+``o_slot_alloc_two``, ``o_slot_alloc_cls``              met       -52.6 ps
+Endpoints that miss                                     158       33
+======================================================  ========  ===============
+
+The paths from the filter read and from the commit register now meet their
+shares, and so do the paths of fast release from the busy flag, by 93.2 ps
+or more. The release outputs still miss from the ready of the parked
+CompAck ``i_park_rdy``, by up to 36.7 ps, and from the code of the fabric
+response head, by up to 27.3 ps. The report of the run at 0e68bed gives
+only the worst path of each endpoint, which was the busy flag's, so these
+paths were not seen there. The select and read port outputs of the last three rows miss
+from the same response code, which reaches select through the CompAck claim
+of fast release (``o_ack_claim``), whose logic did not change. Synthesis
+maps every path against the whole period (``-D 1876``) and does not see the
+port delays, so such a path can move with a change elsewhere in the engine.
+The run was stopped after global routing, so these are the flow's own
+estimates, not sign-off figures.
+
 The gate-level checks gave the results in the following table. The cell
 count was read from the synthesis report of the same run.
 

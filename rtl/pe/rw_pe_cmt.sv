@@ -113,6 +113,21 @@ module rw_pe_cmt
     end
   end
 
+  // The tracker free and return ports take a register of their own, because
+  // the commit tracker register also drives the other commit ports and the
+  // interlock compares, and these ports have the smallest share. It is
+  // reset, which the commit register is not, so that synthesis keeps it
+  // apart from that register.
+  rw_trk_t bank_trk_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_trk_r <= '0;
+    end else begin
+      bank_trk_r <= i_cmt.trk;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Trace record
   // ---------------------------------------------------------------------------
@@ -152,9 +167,9 @@ module rw_pe_cmt
   assign o_trk_st_state       = cmt_r.st_state;
   assign o_trk_st_frel        = cmt_r.st_frel;
   assign o_trk_free_vld       = cmt_vld_r && cmt_r.trk_free;
-  assign o_trk_free_trk       = cmt_r.trk;
+  assign o_trk_free_trk       = bank_trk_r;
   assign o_trk_ret_vld        = cmt_vld_r && cmt_r.trk_ret;
-  assign o_trk_ret_trk        = cmt_r.trk;
+  assign o_trk_ret_trk        = bank_trk_r;
 
   // Every link response or data header that the engine takes clears its
   // tracker's flag, also on a row that is not valid or writes no state
@@ -285,6 +300,10 @@ module rw_pe_cmt
   a_arr_clr_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_arr_clr_vld == (cmt_vld_r && cmt_r.arr_clr));
+
+  a_bank_trk_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_trk_free_vld || o_trk_ret_vld) |-> (bank_trk_r == cmt_r.trk));
 
   a_no_free_none :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -218,6 +218,7 @@ module rw_pe_lkp
   rw_trk_t want_trk;
   logic    rd_hent;
   logic    cam_vld;
+  logic    snp_pend_ev;
   logic    snp_pend;
   rw_trk_t way_owner;
 
@@ -228,13 +229,14 @@ module rw_pe_lkp
 
   // A snoop of a back-invalidation victim takes the way's owner as its
   // holder, so the table answers it from the owner's state and victim slot
-  assign cam_vld    = need_cmp && cmp_cur && i_cmp_hit;
-  assign snp_pend   = snoop && need_sf && cur_sf_r && i_sf_hit && i_sf_hit_ent.pend;
-  assign way_owner  = rw_trk_t'(ITRK_BASE) + rw_trk_t'(i_sf_hit_ent.owner);
-  assign holder_vld = cam_vld || (need_cmp && cmp_cur && snp_pend);
-  assign holder     = snp_pend ? way_owner : i_cmp_holder;
-  assign hent_ev    = snoop || lkp.is_new;
-  assign hent_need  = hent_ev && holder_vld && (holder != lkp.trk);
+  assign cam_vld     = need_cmp && cmp_cur && i_cmp_hit;
+  assign snp_pend_ev = snoop && need_sf && cur_sf_r;
+  assign snp_pend    = snp_pend_ev && i_sf_hit && i_sf_hit_ent.pend;
+  assign way_owner   = rw_trk_t'(ITRK_BASE) + rw_trk_t'(i_sf_hit_ent.owner);
+  assign holder_vld  = cam_vld || (need_cmp && cmp_cur && snp_pend);
+  assign holder      = snp_pend ? way_owner : i_cmp_holder;
+  assign hent_ev     = snoop || lkp.is_new;
+  assign hent_need   = hent_ev && holder_vld && (holder != lkp.trk);
 
   // The holder's entry is read only from the registered request, a cycle
   // after the compare, to keep the CAM encode off the tracker read address
@@ -498,11 +500,6 @@ module rw_pe_lkp
   // Table index
   // ---------------------------------------------------------------------------
 
-  rw_state_t holder_state;
-  rw_state_t key_state;
-  rw_fst_e   fst;
-  rw_ecode_e key_code;
-
   // While CTRL.PEER_ABSENT is set a local snoop is keyed as after peer loss
   // on an exclusive line, so it is answered with poisoned data.
   // The flag is sampled in the cycle the snoop leaves lookup. A snoop of a
@@ -510,35 +507,66 @@ module rw_pe_lkp
   // loss, because the owner may hold the victim's dirty data and must see
   // the snoop to end its WriteBack stale. One with an undefined opcode is
   // not keyed on the owner and keeps the peer-lost completion.
-  logic      err_new;
-  logic      pend_key;
-  logic      absent_snp;
+  logic err_new;
 
-  assign err_new    = lkp.is_new && code_is_err(evt.code);
-  assign pend_key   = snp_pend && !err_new;
-  assign absent_snp = i_peer_absent && (lkp.src == SRC_FAB_SNP) && !pend_key;
+  assign err_new = lkp.is_new && code_is_err(evt.code);
 
   // Both possible holders' states are read in parallel, so the filter's
-  // pending bit only picks one
+  // pending bit only picks one. The same holds for their arrived flags and
+  // their compare with the event's own tracker.
   rw_state_t cam_state;
   rw_state_t owner_state;
+  rw_state_t holder_state;
+  logic      cam_arr;
+  logic      owner_arr;
+  logic      cam_other;
+  logic      owner_other;
 
   assign cam_state    = i_trk_state[i_cmp_holder];
-  assign owner_state  = i_trk_state[way_owner];
   assign holder_state = snp_pend ? owner_state : cam_state;
-  assign fst          = absent_snp ? FST_E : ((need_sf && i_sf_hit) ? i_sf_hit_ent.st : FST_I);
+  assign cam_arr      = i_trk_rsp_arr[i_cmp_holder];
+  assign cam_other    = i_cmp_holder != lkp.trk;
+  assign owner_other  = way_owner != lkp.trk;
+
+  // The owner's entries are read through a one-hot decode of the owner,
+  // which keeps the load on each late owner bit low
+  logic [N_ITRK-1:0] owner_hot;
+
+  always_comb begin
+    owner_hot                      = '0;
+    owner_hot[i_sf_hit_ent.owner] = 1'b1;
+    owner_state                    = '0;
+    owner_arr                      = 1'b0;
+    for (int t = 0; t < N_ITRK; t++) begin
+      owner_state |= i_trk_state[ITRK_BASE+t] & {STATE_W{owner_hot[t]}};
+      owner_arr   |= i_trk_rsp_arr[ITRK_BASE+t] & owner_hot[t];
+    end
+  end
+
+  // The state part of the key is formed for both holders, and the filter
+  // result picks one in the last gate before the table address
+  logic      cam_key;
+  logic      owner_key;
+  rw_state_t base_state;
+  rw_state_t key_state;
 
   always_comb begin
     if (lkp.is_new) begin
-      key_state = holder_vld ? holder_state : ST_IDLE;
-    end else if (wake_snp && snoop) begin
-      key_state = (holder_vld && (holder != lkp.trk)) ? holder_state : ST_IDLE;
-    end else if (moved) begin
-      key_state = ST_IDLE;
+      cam_key   = cam_vld;
+      owner_key = need_cmp && cmp_cur;
     end else begin
-      key_state = own_state;
+      cam_key   = wake_snp && snoop && cam_vld && cam_other;
+      owner_key = wake_snp && snoop && need_cmp && cmp_cur && owner_other;
+    end
+    if (lkp.is_new || (wake_snp && snoop) || moved) begin
+      base_state = ST_IDLE;
+    end else begin
+      base_state = own_state;
     end
   end
+
+  assign key_state = snp_pend ? (owner_key ? owner_state : base_state) :
+                                (cam_key ? cam_state : base_state);
 
   // The four folded codes are formed ahead of the filter result, which then
   // only selects one
@@ -548,37 +576,16 @@ module rw_pe_lkp
     for (int f = 0; f < 4; f++) begin
       fold_code[f] = rw_ecode_e'(ECODE_W'(evt.code) + ECODE_W'(f));
     end
-    if (need_sf && code_folds(evt.code)) begin
-      key_code = fold_code[fst];
-    end else begin
-      key_code = evt.code;
-    end
   end
-
-  assign o_tidx = {key_state, key_code};
 
   // ---------------------------------------------------------------------------
   // Hardware cases
   // ---------------------------------------------------------------------------
 
-  logic      plost;
-  logic      skid_wake;
-  logic      cmp_woke;
-  logic      cmp_handoff;
-  logic      snoop_kind;
-  logic      holder_woke;
-  logic      woke_past;
-  logic      claim;
-  logic      claim_key;
-  logic      park_run;
-  logic      park_arr;
-  logic      park_pend;
-  logic      idle_wait;
-  logic      no_way;
-  rw_pe_hw_e hw;
-  rw_trk_t   hw_on;
-  logic      hw_line;
-  logic      hw_run;
+  logic skid_wake;
+  logic cmp_woke;
+  logic cmp_handoff;
+  logic snoop_kind;
 
   // A wake taken into the skid entry has left its offer but not yet run, so
   // its tracker still counts as woken for the older entry in lookup
@@ -590,83 +597,165 @@ module rw_pe_lkp
   assign cmp_handoff = i_cmp_handoff || (skid_vld && (skid.src == SRC_WAKE_REQ) && !skid.resend &&
                                          (skid.trk == i_cmp_holder));
 
-  // A request of a held line queues behind its holder even after peer loss,
-  // or it would be answered inside the window of an older requester
-  assign plost = (i_peer_lost && (((lkp.src == SRC_FAB_REQ) && !holder_vld) ||
-                                  ((lkp.src == SRC_FAB_SNP) && !pend_key))) || absent_snp;
-
   // Snoop by tracker kind, whichever port woke it
   assign snoop_kind = lkp.is_new ? snoop : kind_is_snoop(lkp.kind);
 
-  // A holder whose lock handoff or parked wake is not yet taken has not run,
-  // so its state says nothing of the line. A snoop parks until select takes
-  // that wake, and is then keyed again behind it.
-  // The woken flag is the CAM holder's, so a snoop keyed on a victim's way
-  // owner does not use it
-  assign holder_woke = cam_vld && !snp_pend && (i_cmp_holder != lkp.trk) && cmp_woke;
+  // The filter result and the way owner's flags come late in the cycle. The
+  // code part of the key and the hardware case are therefore formed for
+  // each outcome, and the late terms select one in the last gates before the
+  // table address and the table read register. The outcomes are a miss, a
+  // hit, and a pending hit whose owner does or does not park a snoop on an
+  // arrived answer.
+  localparam int N_SF_CASE = 4;
 
-  // An inbound request in state 0 has not run, and with its line invalid in
-  // the filter the peer holds no copy. An agent-side snoop is keyed past it
-  // and answered at once, because the request replays only with room in
-  // every output queue and a run park would make the snoop wait for request
-  // credit.
-  assign woke_past = snoop_kind && need_sf && (trk_kind(i_cmp_holder) == KIND_ITRK) &&
-                     (cam_state == ST_IDLE) && (fst == FST_I);
+  rw_pe_key_t [N_SF_CASE-1:0] key_case;
+  rw_pe_key_t                 key;
+  logic                       owner_park;
 
-  // A request in state 0 whose lock handoff select has not taken has not
-  // run either. The snoop claims the lock ahead of it and is keyed as on a
-  // free line, and the request waits behind the snoop.
-  assign claim = snoop_kind && holder_woke && cmp_handoff && !woke_past &&
+  assign owner_park = owner_arr && owner_other;
+
+  for (genvar c = 0; c < N_SF_CASE; c++) begin : g_sf
+    localparam logic HIT        = c != 0;
+    localparam logic PEND       = c >= 2;
+    localparam logic OWNER_PARK = c == 3;
+
+    logic       pend;
+    logic       hvld;
+    logic       park_run;
+    logic       park_arr;
+    logic       park_pend;
+    logic       idle_wait;
+    logic       no_way;
+    rw_pe_key_t k;
+
+    assign pend = snp_pend_ev && HIT && PEND;
+    assign hvld = cam_vld || (need_cmp && cmp_cur && pend);
+
+    always_comb begin
+      k            = '0;
+      k.pend_key   = pend && !err_new;
+      k.absent_snp = i_peer_absent && (lkp.src == SRC_FAB_SNP) && !k.pend_key;
+      k.fst        = k.absent_snp ? FST_E : ((need_sf && HIT) ? i_sf_hit_ent.st : FST_I);
+
+      if (need_sf && code_folds(evt.code)) begin
+        k.key_code = fold_code[k.fst];
+      end else begin
+        k.key_code = evt.code;
+      end
+
+      // A request of a held line queues behind its holder even after peer
+      // loss, or it would be answered inside the window of an older
+      // requester
+      k.plost = (i_peer_lost && (((lkp.src == SRC_FAB_REQ) && !hvld) ||
+                                 ((lkp.src == SRC_FAB_SNP) && !k.pend_key))) || k.absent_snp;
+
+      // A holder whose lock handoff or parked wake is not yet taken has not
+      // run, so its state says nothing of the line. A snoop parks until
+      // select takes that wake, and is then keyed again behind it.
+      // The woken flag is the CAM holder's, so a snoop keyed on a victim's
+      // way owner does not use it
+      k.holder_woke = cam_vld && !pend && cam_other && cmp_woke;
+
+      // An inbound request in state 0 has not run, and with its line invalid
+      // in the filter the peer holds no copy. An agent-side snoop is keyed
+      // past it and answered at once, because the request replays only with
+      // room in every output queue and a run park would make the snoop wait
+      // for request credit.
+      k.woke_past = snoop_kind && need_sf && (trk_kind(i_cmp_holder) == KIND_ITRK) &&
+                    (cam_state == ST_IDLE) && (k.fst == FST_I);
+
+      // A request in state 0 whose lock handoff select has not taken has not
+      // run either. The snoop claims the lock ahead of it and is keyed as on
+      // a free line, and the request waits behind the snoop.
+      k.claim  = snoop_kind && k.holder_woke && cmp_handoff && !k.woke_past &&
                  !kind_is_snoop(trk_kind(i_cmp_holder)) && (cam_state == ST_IDLE);
-  assign park_run = snoop_kind && holder_woke && !woke_past && !claim;
+      park_run = snoop_kind && k.holder_woke && !k.woke_past && !k.claim;
 
-  assign park_arr = snoop && holder_vld && (holder != lkp.trk) && i_trk_rsp_arr[holder];
+      park_arr = snoop && hvld && (pend ? OWNER_PARK : (cam_other && cam_arr));
 
-  // A new request with a holder goes to the table, which makes it wait. A
-  // woken request can still find its way pending, because the row of a
-  // dirty victim answer wakes it before the victim's WriteBack is sent.
-  assign park_pend = need_sf && i_sf_hit && i_sf_hit_ent.pend && !snoop &&
-                     (!lkp.is_new || !holder_vld);
+      // A new request with a holder goes to the table, which makes it wait.
+      // A woken request can still find its way pending, because the row of a
+      // dirty victim answer wakes it before the victim's WriteBack is sent.
+      park_pend = need_sf && HIT && PEND && !snoop && (!lkp.is_new || !hvld);
 
-  // The lock passes to the oldest waiter before that waiter replays, so a
-  // holder in state 0 is a request not yet started. A new request queues
-  // behind it here, because the table reads state 0 as a free line.
-  assign idle_wait = lkp.is_new && !snoop && holder_vld &&
-                     ((holder_state == ST_IDLE) || cmp_woke);
+      // The lock passes to the oldest waiter before that waiter replays, so a
+      // holder in state 0 is a request not yet started. A new request queues
+      // behind it here, because the table reads state 0 as a free line. Only
+      // a snoop is keyed on a way owner, so the holder is the CAM's.
+      idle_wait = lkp.is_new && !snoop && cam_vld && ((cam_state == ST_IDLE) || cmp_woke);
 
-  assign no_way = need_sf && code_allocates(
-      evt.code
-  ) && !i_sf_hit && !i_sf_alloc_ok && (!lkp.is_new || !holder_vld);
+      no_way = need_sf && code_allocates(evt.code) && !HIT && !i_sf_alloc_ok &&
+               (!lkp.is_new || !hvld);
 
-  // A new event with an undefined opcode runs as an invalid row. Its holder
-  // says nothing about it, so it never waits, parks or resends.
+      // A new event with an undefined opcode runs as an invalid row. Its
+      // holder says nothing about it, so it never waits, parks or resends.
+      k.hw    = HW_NONE;
+      k.hw_on = pend ? way_owner : i_cmp_holder;
+      if (k.plost) begin
+        k.hw = HW_PLOST;
+      end else if (err_new) begin
+        k.hw = HW_NONE;
+      end else if (idle_wait) begin
+        k.hw = HW_WAIT;
+      end else if (park_run) begin
+        k.hw      = HW_PARK;
+        k.hw_line = 1'b1;
+        k.hw_run  = 1'b1;
+      end else if (park_arr) begin
+        k.hw      = HW_PARK;
+        k.hw_line = snoop_kind && !pend;
+      end else if (park_pend) begin
+        k.hw    = HW_PARK;
+        k.hw_on = way_owner;
+      end else if (no_way) begin
+        k.hw = HW_RESEND;
+      end
+
+      k.claim_key  = k.claim && (k.hw == HW_NONE);
+      k.holder_vld = hvld && !k.claim_key;
+    end
+
+    assign key_case[c] = k;
+  end
+
+  // The hit comes after the pending bit, and the owner's flags after both
   always_comb begin
-    hw      = HW_NONE;
-    hw_on   = holder;
-    hw_line = 1'b0;
-    hw_run  = 1'b0;
-    if (plost) begin
-      hw = HW_PLOST;
-    end else if (err_new) begin
-      hw = HW_NONE;
-    end else if (idle_wait) begin
-      hw = HW_WAIT;
-    end else if (park_run) begin
-      hw      = HW_PARK;
-      hw_line = 1'b1;
-      hw_run  = 1'b1;
-    end else if (park_arr) begin
-      hw      = HW_PARK;
-      hw_line = snoop_kind && !snp_pend;
-    end else if (park_pend) begin
-      hw    = HW_PARK;
-      hw_on = rw_trk_t'(ITRK_BASE) + rw_trk_t'(i_sf_hit_ent.owner);
-    end else if (no_way) begin
-      hw = HW_RESEND;
+    if (i_sf_hit && i_sf_hit_ent.pend) begin
+      key = owner_park ? key_case[3] : key_case[2];
+    end else begin
+      key = i_sf_hit ? key_case[1] : key_case[0];
     end
   end
 
-  assign claim_key = claim && (hw == HW_NONE);
+  rw_fst_e   fst;
+  rw_ecode_e key_code;
+  logic      pend_key;
+  logic      absent_snp;
+  logic      plost;
+  logic      holder_woke;
+  logic      woke_past;
+  logic      claim;
+  logic      claim_key;
+  rw_pe_hw_e hw;
+  rw_trk_t   hw_on;
+  logic      hw_line;
+  logic      hw_run;
+
+  assign fst         = key.fst;
+  assign key_code    = key.key_code;
+  assign pend_key    = key.pend_key;
+  assign absent_snp  = key.absent_snp;
+  assign plost       = key.plost;
+  assign holder_woke = key.holder_woke;
+  assign woke_past   = key.woke_past;
+  assign claim       = key.claim;
+  assign claim_key   = key.claim_key;
+  assign hw          = key.hw;
+  assign hw_on       = key.hw_on;
+  assign hw_line     = key.hw_line;
+  assign hw_run      = key.hw_run;
+
+  assign o_tidx = {key_state, key_code};
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -686,7 +775,7 @@ module rw_pe_lkp
     o_out.line         = line;
     o_out.ent          = lkp.is_new ? '0 : ent_now;
     o_out.tidx         = o_tidx;
-    o_out.holder_vld   = holder_vld && !claim_key;
+    o_out.holder_vld   = key.holder_vld;
     o_out.holder       = holder;
     o_out.holder_line  = !snp_pend;
     o_out.sf_vld       = need_sf;

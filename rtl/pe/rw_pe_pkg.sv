@@ -113,6 +113,25 @@ package rw_pe_pkg;
     rw_trk_ent_t hent;
   } rw_pe_lkp_t;
 
+  // Code part of the table index and hardware case of a lookup, for one
+  // filter outcome
+  typedef struct packed {
+    rw_fst_e   fst;
+    logic      pend_key;
+    logic      absent_snp;
+    rw_ecode_e key_code;
+    logic      plost;
+    logic      holder_woke;
+    logic      woke_past;
+    logic      claim;
+    logic      claim_key;
+    logic      holder_vld;
+    rw_pe_hw_e hw;
+    rw_trk_t   hw_on;
+    logic      hw_line;
+    logic      hw_run;
+  } rw_pe_key_t;
+
   // Interlock view of one stage
   typedef struct packed {
     logic     vld;

@@ -112,10 +112,19 @@ module rw_pe_rel
     ack_armed_r <= i_trk_frel[i_ack_trk] == FREL_ON_ACK;
   end
   assign ack_busy = named(i_stage, i_ack_trk);
-  assign ack_go = ack_cand && !ack_busy && !i_cfl_busy;
+  assign tx_busy  = named(i_stage, lrel_r.trk);
 
-  assign tx_busy = named(i_stage, lrel_r.trk);
-  assign tx_go = lrel_vld_r && !tx_busy && !i_cfl_busy && (!lrel_r.park_vld || i_park_rdy);
+  // The busy flag of the conflict unit comes late in the cycle, so each
+  // release output is formed without it and the flag is applied last
+  logic ack_ok;
+  logic tx_ok;
+  logic tx_turn;
+  logic pick_ok;
+
+  assign ack_ok = ack_cand && !ack_busy;
+  assign ack_go = ack_ok && !i_cfl_busy;
+  assign tx_ok  = lrel_vld_r && !tx_busy && (!lrel_r.park_vld || i_park_rdy);
+  assign tx_go  = tx_ok && !i_cfl_busy;
 
   // A release waits while the conflict unit has list jobs queued, because
   // it may need the list port itself
@@ -124,7 +133,9 @@ module rw_pe_rel
   assign cfl_wait = (ack_cand || lrel_vld_r) && i_cfl_busy;
 
   // Alternate when both can go
-  assign pick_tx  = tx_go && (!ack_go || tx_first_r);
+  assign tx_turn  = lrel_vld_r && !tx_busy && (!ack_ok || tx_first_r);
+  assign pick_ok  = tx_ok && (!ack_ok || tx_first_r);
+  assign pick_tx  = pick_ok && !i_cfl_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,14 +149,24 @@ module rw_pe_rel
   // Release
   // ---------------------------------------------------------------------------
 
-  assign fire           = pick_tx || ack_go;
-  assign fire_trk       = pick_tx ? lrel_r.trk : i_ack_trk;
+  // The released tracker is chosen without the busy flag, which only holds
+  // the valid low. It then names the tracker that would have gone. The
+  // parked CompAck's ready comes late as well, so the tracker is chosen for
+  // both of its values and the ready picks one.
+  rw_trk_t rdy_trk;
+  rw_trk_t wait_trk;
+
+  assign rdy_trk        = tx_turn ? lrel_r.trk : i_ack_trk;
+  assign wait_trk       = (tx_turn && !lrel_r.park_vld) ? lrel_r.trk : i_ack_trk;
+
+  assign fire           = (pick_ok || ack_ok) && !i_cfl_busy;
+  assign fire_trk       = i_park_rdy ? rdy_trk : wait_trk;
 
   assign o_ack_claim    = ack_head && (!ack_known_r || ack_armed_r);
-  assign o_ack_pop      = ack_go && !pick_tx;
+  assign o_ack_pop      = ack_ok && !pick_ok && !i_cfl_busy;
   assign o_lrel_pop     = lrel_load;
 
-  assign o_park_vld     = pick_tx && lrel_r.park_vld;
+  assign o_park_vld     = pick_ok && lrel_r.park_vld && !i_cfl_busy;
   assign o_park_node    = lrel_r.park_node;
   assign o_park_id      = lrel_r.park_id;
 
@@ -159,7 +180,7 @@ module rw_pe_rel
 
   // Link release register
   assign o_pend    = lrel_vld_r;
-  assign lrel_load = i_lrel_vld && (!lrel_vld_r || pick_tx);
+  assign lrel_load = i_lrel_vld && (i_cfl_busy ? !lrel_vld_r : (!lrel_vld_r || pick_ok));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -311,7 +311,13 @@ every build without failing it.
     clock tree synthesis and 71.6 ps after global routing in its second
     attempt, which was stopped in detailed routing to free memory, so no
     sign-off figure exists. Its first attempt missed by 171.8 ps at
-    `o_fab_req_pop`, which the restructured select stage now meets.
+    `o_fab_req_pop`, which the restructured select stage now meets. Its
+    lookup and fast release now form their outputs ahead of the filter
+    result and the conflict unit's busy flag. A run to global routing
+    meets those paths and the tracker free and return ports, but misses by
+    up to 104.5 ps from the fabric response code through the CompAck claim
+    into select (`o_trk_rd_trk`), and by up to 36.7 ps on the release
+    outputs from `i_park_rdy` (implementation document, section 6.2).
   - rw_sf, setup by 277.6 ps from the filter RAMs through the tag compare
     to `o_hit_ent`, in its one layout.
   - rw_csr, setup by 28.3 ps from the APB address to the table read enable,
