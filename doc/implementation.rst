@@ -514,12 +514,15 @@ WC missed by 49.0 ps there after clock tree synthesis and repair, and by
 layer adjustment of 25 % left 25 overflows at the die edge, so the engine
 takes 12 % (``syn/rw_pe_grt.tcl``). The run was stopped in detailed routing
 to free memory for other runs, so these are the flow's own estimates, not
-sign-off figures. The table read data needs a register before the port, a
-change of the read timing of TBL_DATA that has not been made.
+sign-off figures. The register block registers the table read data within
+about 150 ps of its port, so at 47f2e53 the engine's share of that path
+grew from 510 to 760 ps and the register block's fell to 1,040 ps.
 
-A third run of the engine, at 0e68bed, was taken to global routing only.
-After repair it missed setup at WC by up to 97.8 ps on 158 port paths of
-three kinds. The filter hit ``i_sf_hit`` reached the read enables of the
+A third run of the engine, at 0e68bed, was stopped in detailed routing by
+the machine's memory limit, while the engine's unit bench was compiled
+beside it. After global routing and repair it missed setup at WC by up to
+97.8 ps on 158 port paths of three kinds, under the earlier share of 510 ps
+for ``o_tbl_rdata``. The filter hit ``i_sf_hit`` reached the read enables of the
 table RAM macros, bit 6 of their read address, the read row select and the
 table read register through the pending-way key of a snoop. The busy flag
 of the conflict unit ``i_cfl_busy`` reached the release ports and the trace

@@ -286,8 +286,12 @@ bind rw_ccb rw_tb_cover u_cover (
   .i_lkp_adv       (u_pe.u_lkp.o_adv),
   .i_lkp_drop      (u_pe.u_lkp.drop),
   .i_lkp_realloc   (u_pe.u_lkp.realloc),
-  .i_park_arr      (u_pe.u_lkp.park_arr),
-  .i_no_way        (u_pe.u_lkp.no_way),
+  .i_park_arr      (u_pe.u_lkp.i_sf_hit && u_pe.u_lkp.i_sf_hit_ent.pend ?
+                    (u_pe.u_lkp.owner_park ? u_pe.u_lkp.g_sf[3].park_arr :
+                                             u_pe.u_lkp.g_sf[2].park_arr) :
+                    (u_pe.u_lkp.i_sf_hit ? u_pe.u_lkp.g_sf[1].park_arr :
+                                           u_pe.u_lkp.g_sf[0].park_arr)),
+  .i_no_way        (u_pe.u_lkp.i_sf_hit ? u_pe.u_lkp.g_sf[1].no_way : u_pe.u_lkp.g_sf[0].no_way),
   .i_rel_block     (u_pe.u_rel.o_block),
   .i_park_vld      (park_vld),
   .i_snp_held      (u_vca.q_vld[VC_SNP] && !u_vca.snp_clear)
