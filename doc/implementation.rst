@@ -395,8 +395,10 @@ rw_dbuf    866b8c8   8,936     41 %   -20.2 ps   +5.2 ps   +155.4 ps  -7.0 ps   
 rw_vca     866b8c8   12,434    42 %   +42.3 ps   +49.4 ps  +187.0 ps  +30.3 ps  0         0     27 min      4.2 GB
 rw_itrk    d6530a8   5,524     43 %   +28.5 ps   +31.8 ps  +77.0 ps   -1.4 ps   0         0     17 min      2.8 GB
 rw_itrk    1d5b3e4   5,538     43 %   +15.4 ps   +35.3 ps  +83.7 ps   +3.1 ps   0         0     24 min      2.8 GB
+rw_itrk    a325178   5,458     43 %   +11.7 ps   +48.9 ps  +96.3 ps   +9.0 ps   0         0     14 min      2.9 GB
 rw_otrk    1668cc4   4,644     43 %   +26.3 ps   +51.3 ps  +81.6 ps   +7.9 ps   0         0     14 min      2.4 GB
 rw_otrk    1d5b3e4   4,641     43 %   +16.4 ps   +44.7 ps  +81.2 ps   +6.0 ps   0         0     13 min      2.5 GB
+rw_otrk    a325178   4,638     43 %   +19.7 ps   +44.0 ps  +89.1 ps   +6.5 ps   0         0     12 min      2.4 GB
 rw_csr     867743e   1,883     45 %   +15.8 ps   +40.6 ps  +124.8 ps  +30.2 ps  0         0     6 min       1.6 GB
 rw_csr     cdfc445   1,945     45 %   -28.3 ps   +35.7 ps  +123.8 ps  +27.9 ps  0         0     19 min      3.3 GB
 rw_csr     47f2e53   1,907     45 %   +25.8 ps   +35.1 ps  +112.9 ps  +27.0 ps  0         0     8 min       1.6 GB
@@ -412,7 +414,8 @@ and rw_lnk_if did not change, and the shared package widened the filter
 operation, which only the engine and the filter use. After f4b5c4a the engine (select stage,
 lookup of snoops of a pending victim, message build of the victim slot),
 the register block (CTRL.PEER_ABSENT) and the tracker bank (stamp read
-enable, 1d5b3e4) changed, and no other unit. The wall time of rw_sf adds
+enable, 1d5b3e4) changed, and no other unit. After that only the engine,
+the register block (47f2e53) and the tracker entry (a325178) changed. The wall time of rw_sf adds
 up three runs, because detailed routing was stopped twice by the
 machine's memory limit and resumed.
 
@@ -487,6 +490,13 @@ check. The worst hold path at BC of each now runs from the input
 ``i_wr_ent`` to the write data pins of its entry register file (+3.1 ps in
 rw_itrk, +6.0 ps in rw_otrk), and the worst setup path at WC of each runs
 from the valid flags to an output port.
+
+At a325178 the tracker entry carries two more bits, the victim marks
+``vshared`` and ``vpoison`` of the engine (170 bits at the reduced size
+and 171 at the full size), which still fit three 64-bit columns of each
+entry register file.
+Both tracker units were laid out again there and pass every sign-off
+check.
 
 The first finished layout of rw_lnk_if, at f4b5c4a, failed both corners by
 a few picoseconds. Setup at WC failed by 7.3 ps on the path from the input

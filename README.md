@@ -72,6 +72,12 @@ The following are built and in the repository.
   snoop of a pending victim, before or after the loss, is keyed on the
   way's owner and answered from its victim slot, which is freed when that
   answer has read it (protocol specification, sections 4.5 and 7.2).
+  A snoop that lookup completes for the lost peer writes its way invalid.
+- A local home's ErrRsp to a read whose back-invalidation victim is
+  pending is passed to the peer as a poisoned ErrRsp once the victim is
+  finished, without a CompAck to the home. Victim data carries the poison
+  of the peer's answer only, and the request's own data the poison of its
+  CompData only (microarchitecture specification, sections 4.2 and 4.4).
 - Error completions for every event that a faulty peer or table can send,
   each with what frees its tracker, slot and line lock (microarchitecture
   specification, section 4.4). New events with undefined opcodes, misfit
@@ -246,38 +252,38 @@ reason. Failing tests stay in the suite and are listed in
 every build without failing it.
 
 - The seed sweep (`make regress`, 100 seeds a line in the reduced sets and
-  20 in the full sets) has not been run on this revision. Parts of it ran
-  on two earlier revisions. On c619f53, whose RTL differs from f4b5c4a only
-  in the equivalence-proven fabric data transmit (implementation document,
-  section 6.2), the reduced two-socket set passed 4,000 of 4,000 runs (40
-  lines, the three `*_hold_crd` lines of the home that holds back request
-  credit among them), and the ten three-socket lines of the credit-holding
-  home, the reset of one bridge alone and the folded filter sets passed
-  999 of 1,000. The failure, `s3_reset_alone_mid` at seed 15007, was a
-  testbench home that recorded a reset bridge as invalid after ending its
-  upgrade. It was fixed, the seed stays in the suite as
-  `seed_s3_reset_alone_mid_15007`, and the seven three-socket reset-alone
-  lines then passed 700 of 700. On f4b5c4a, `s3_rand_s1`, `s3_rand_cycle`
-  and `s3_rand_hot` passed 300 of 300 runs and `s3_reload` 77 of 77 before
-  the sweep was stopped for the layouts' memory. On 1c4041a, whose RTL
-  and table this revision keeps, the three two-socket lines of the credit-holding home passed
-  300 of 300, `s3_rand_hot_hold_crd` 100 of 100 and
-  `s3_rand_all_hot_hold_crd` the 19 runs that finished before the sweep
-  was stopped, and `s3_rand_trk_full_hold_crd` was not reached.
-  `s3_reset_alone_mid_56` passed 99 of 100. The failure at seed 16034 was
-  a testbench socket that put its partner's copies of lines held across
-  the link back under the single-writer check before the partner had
-  dropped them. It was fixed, the seed stays in the suite as
-  `seed_s3_reset_alone_mid_56_16034`, and the twelve three-socket
-  reset-alone lines other than `s3_rand_peer_loss_fold` then passed 1,300 of 1,300 runs (100 seeds each from
-  base 16000 and seeds 16001 to 16100 of `s3_reset_alone_mid_56`), two of
-  them after a rerun, as they had hit the 300 s wall-clock limit on the
-  loaded machine. Since then the engine's
-  select stage (proved equivalent), its lookup of snoops of a pending
-  victim, its victim slot free, the peer-lost victim rows, the window bit
-  and the testbench's reset-alone models have changed. The other 10
-  three-socket lines and both full sets were not swept on any recent
-  revision.
+  20 in the full sets) has not been run at its default counts on this
+  revision. Parts of it ran on earlier revisions. On c619f53 the reduced
+  two-socket set passed 4,000 of 4,000 runs (40 lines, the three
+  `*_hold_crd` lines of the home that holds back request credit among
+  them), and ten three-socket lines of the credit-holding home, the reset
+  of one bridge alone and the folded filter sets passed 999 of 1,000. The
+  failure, seed 15007 of `s3_reset_alone_mid`, was a testbench home fault,
+  fixed and kept as `seed_s3_reset_alone_mid_15007`. On f4b5c4a,
+  `s3_rand_s1`, `s3_rand_cycle` and `s3_rand_hot` passed 300 of 300 runs
+  and `s3_reload` 77 of 77. On 1c4041a the three two-socket lines of the
+  credit-holding home passed 300 of 300, `s3_rand_hot_hold_crd` 100 of 100
+  and `s3_rand_all_hot_hold_crd` 19 of 19 before that sweep was stopped.
+  On 0e68bed, whose engine lacks the victim, error-answer and snoop
+  fixes of review findings DR-73, DR-74 and DR-76 to DR-78 and the
+  restructured lookup and fast release (proved equivalent), nine
+  three-socket lines passed 100 of 100 runs each (`s3_reload_101`,
+  `s3_reset_mid`, `s3_hammer`, `seed_s3_rand_s1_2003`,
+  `seed_s3_rand_s1_2004`, `s3_rand_all_hot`, `s3_rand_one_way_starve`,
+  `s3_timeout_hot`, `s3_rand_wb_snoop_holds`) and `s3_full_rate_hot` 28 of
+  28 before the sweep was stopped. On the same RTL, with the testbench
+  socket's link-up check fixed, the twelve three-socket reset-alone lines
+  other than `s3_rand_peer_loss_fold` passed 1,300 of 1,300 runs (100
+  seeds each from base 16000, and seeds 16001 to 16100 of
+  `s3_reset_alone_mid_56`), two of them after a rerun, as they had hit
+  the 300 s wall-clock limit on the loaded machine. Seed 16034 of
+  `s3_reset_alone_mid_56`, which had failed on 1c4041a, was that socket
+  check, which put the partner's copies of lines held across the link back
+  under the single-writer check before the partner had dropped them. It
+  stays in the suite as `seed_s3_reset_alone_mid_56_16034`.
+  `s3_rand_trk_full_hold_crd`, the reduced two-socket lines and both full
+  sets were not swept on a recent revision, and no line was swept on this
+  revision's engine.
 - Logic area is 165,721 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. The moved resend,
   the lock claim and the response-arrived rules added about 3,900 cells,
@@ -298,34 +304,35 @@ every build without failing it.
   and the two port shares of every path between two units add up to at most
   the cycle less the setup uncertainty and a 26 ps wire margin (`make
   pnr-budget`, implementation document, section 3). Under these constraints
-  rw_cfl, rw_vca, rw_itrk, rw_otrk and rw_lnk_if pass every sign-off
-  check, rw_lnk_if in its second attempt with repair margins of 20 ps for
-  setup and 25 ps for hold. The other five units miss timing at 533 MHz,
-  each by a path that needs a register or a change of cycle behaviour that
-  has not been made:
+  rw_cfl, rw_vca, rw_itrk, rw_otrk, rw_lnk_if and rw_csr pass every
+  sign-off check, rw_lnk_if in its second attempt with repair margins of
+  20 ps for setup and 25 ps for hold, rw_csr at 47f2e53 with its table read
+  enable formed from a direct address compare, and rw_itrk and rw_otrk at
+  a325178 with the wider tracker entry. The other four units miss timing
+  at 533 MHz:
   - rw_fab_if, setup at the slow corner by 21.4 ps at best after two
-    attempts, on the data buffer grant round trip.
+    attempts, on the data buffer grant round trip, which needs a registered
+    grant.
   - rw_dbuf, setup by 20.2 ps on its link read data and hold at the fast
-    corner by 7.0 ps, after two attempts.
-  - rw_pe, setup on the table read data `o_tbl_rdata`, by 49.0 ps after
-    clock tree synthesis and 71.6 ps after global routing in its second
-    attempt, which was stopped in detailed routing to free memory, so no
-    sign-off figure exists. Its first attempt missed by 171.8 ps at
-    `o_fab_req_pop`, which the restructured select stage now meets. Its
-    lookup and fast release now form their outputs ahead of the filter
-    result and the conflict unit's busy flag. A run to global routing
-    meets those paths and the tracker free and return ports, but misses by
-    up to 104.5 ps from the fabric response code through the CompAck claim
-    into select (`o_trk_rd_trk`), and by up to 36.7 ps on the release
-    outputs from `i_park_rdy` (implementation document, section 6.2).
+    corner by 7.0 ps, after two attempts. The read data needs a register.
+  - rw_pe, in three attempts, none of which reached a sign-off figure. The
+    first missed setup by 171.8 ps at `o_fab_req_pop` and the second by
+    71.6 ps at `o_tbl_rdata` after global routing. The third, at 0e68bed,
+    missed by 97.8 ps after global routing on 158 port paths and was
+    stopped in detailed routing by the machine's memory limit. Lookup and
+    fast release were then restructured (proved equivalent), and a run of
+    3c6f5bb to global routing misses on 33 endpoints, by up to 104.5 ps
+    from the fabric response code through the CompAck claim into select
+    (`o_trk_rd_trk`) and by up to 36.7 ps on the release outputs. The
+    engine's execute and message stages changed after 3c6f5bb, and the
+    engine of this revision was not laid out.
   - rw_sf, setup by 277.6 ps from the filter RAMs through the tag compare
-    to `o_hit_ent`, in its one layout.
-  - rw_csr, setup by 28.3 ps from the APB address to the table read enable,
-    in two runs after CTRL.PEER_ABSENT was added.
+    to `o_hit_ent`, in its one layout. The engine uses its whole share of
+    that path for the table index, so it needs a register and a further
+    lookup stage, which has not been made, and no second layout was run.
   The figures, revisions and paths are in the implementation document,
-  section 6.2. `make synth` at the full size was last run at d59bc8f,
-  before the changes of the engine, the register block and the tracker
-  bank that followed, and not on this revision.
+  section 6.2. `make synth` at the full size was last run at d59bc8f and
+  not on this revision.
 - TBL_STAT names the first refused row of a load only, so software writes
   the whole corrected table again after a refusal (interface specification,
   section 6.2). The tests `load_refused_boot`, `load_refused_swept`,
