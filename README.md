@@ -160,21 +160,19 @@ later ones, so the run ends with every result. Verilator's objects go through
 ccache (kept in `build/ccache`), so a mutant copy compiles only the files its
 change touches.
 
-`.ci/run` was run once on a clean clone with an empty HOME, on 1c4041a,
-on six of the eight cores of the build machine (`taskset`) while two
-layouts and a seed sweep shared it. It passed in 34 min 45 s. Its stages
-are given in the following table. The later commits add the listed seed
-line `seed_s3_reset_alone_mid_56_16034`, change the known-failure reasons,
-the flow settings of three unit layouts and documents, and write the filter
-way of a snoop completed for a lost peer invalid (DR-76).
+`.ci/run` was run once on a clean clone with an empty HOME, on b12cceb,
+on six of the eight cores of the build machine (`taskset`) while a sweep
+and a tracker layout shared it. It passed in 28 min 26 s. Its stages are
+given in the following table. The later commits change documents and add
+the listed seed line `seed_s3_rand_peer_loss_fold_32020`.
 
 | Stage | Start | Result |
 |---|---|---|
 | Lint, elab and port shares | 0 min 0 s | Passed, 243 paths between units within 1,800 ps |
-| Test | 0 min 12 s | Passed: 78 unit tests with the one listed failure (`pe.vic_lost_err`), and 40 full-set tests |
-| Coverage | 19 min 6 s | 227 of 229 tests passed, the two failures listed (`reset_alone_victim_shared`, `s3_rand_peer_loss_fold`). 99.1% of lines, 98.3% of branches, every unit at 90% or more, 26 of 26 cover points |
-| Formal | 21 min 44 s | 34 of 34 tasks passed |
-| Mutants | 26 min 37 s | 29 killed, M33 survived and is waived |
+| Test | 0 min 6 s | Passed: 85 unit tests and 40 full-set tests |
+| Coverage | 18 min 29 s | 241 of 241 tests passed. 99.3% of lines, 98.3% of branches, every unit at 90% or more, 26 of 26 cover points |
+| Formal | 20 min 43 s | 34 of 34 tasks passed |
+| Mutants | 23 min 10 s | 29 killed, M33 survived and is waived |
 
 The run was not timed on two cores.
 
@@ -213,7 +211,7 @@ with the RAM macros as black boxes.
 | Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,709 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers | 1,183,135 states, no error, 74 s (103 s with the build) on the final table | within 300 s | `make model` |
-| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.1% of lines, 98.3% of branches, every unit at 90% or more (lowest: link unit branches, 96.9%), on 1c4041a | 90% | `make coverage` |
+| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.3% of lines, 98.3% of branches, every unit at 90% or more (lowest: link unit branches, 96.9%), on b12cceb | 90% | `make coverage` |
 | Test plan cover points hit, same run | 26 of 26 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12, the VC arbiter's bounded response by k-induction at depth 2 | every task | `make formal` |
