@@ -37,7 +37,7 @@ const
   A_DV_X  : 4;
   A_RD_V  : 5;
   A_RD_VR : 6;
-  A_RD_VG : 7;
+  A_GR_X  : 7;
   A_DV    : 8;
   A_DV_R  : 9;
   A_DV_G  : 10;
@@ -162,6 +162,7 @@ const
   FREL_NONE   : 0;
   FREL_ON_ACK : 1;
   FREL_ON_TX  : 2;
+  FREL_ACK_TX : 3;
 
   -- Entry fields
   TE_VLD_LSB      : 57;
@@ -412,12 +413,10 @@ begin
     case  243: return 144240704200130560;  -- A_RD_VX EV_A_F_SNPU+S
     case  244: return 144240704200130560;  -- A_RD_VX EV_A_F_SNPU+O
     case  245: return 144240704200130560;  -- A_RD_VX EV_A_F_SNPU+E
-    case  246: return 182395784908505104;  -- A_RD_VX EV_A_F_COMPDATA
-    case  248: return 153854902593781760;  -- A_RD_VX EV_A_F_WRGO
+    case  246: return 144423059054133536;  -- A_RD_VX EV_A_F_COMPDATA
     case  252: return 172825635700342784;  -- A_RD_VX EV_A_TIMEOUT
     case  253: return 172825635700342784;  -- A_RD_VX EV_A_PEERLOST
-    case  254: return 153685337284935680;  -- A_RD_VX EV_A_RESEND
-    case  255: return 182395784908505108;  -- A_RD_VX EV_A_F_ERR
+    case  255: return 144386630009242628;  -- A_RD_VX EV_A_F_ERR
     case  256: return 144115188075864080;  -- H_RU_LC EV_H_F_RDS
     case  257: return 144115188075864080;  -- H_RU_LC EV_H_F_RDU
     case  258: return 144115188075864080;  -- H_RU_LC EV_H_F_CLU
@@ -461,12 +460,9 @@ begin
     case  307: return 144240704200130560;  -- A_DV_X EV_A_F_SNPU+S
     case  308: return 144240704200130560;  -- A_DV_X EV_A_F_SNPU+O
     case  309: return 144240704200130560;  -- A_DV_X EV_A_F_SNPU+E
-    case  310: return 249386829366558800;  -- A_DV_X EV_A_F_COMPDATA
-    case  312: return 249556394675404864;  -- A_DV_X EV_A_F_WRGO
     case  316: return 182395784908505088;  -- A_DV_X EV_A_TIMEOUT
     case  317: return 182395784908505088;  -- A_DV_X EV_A_PEERLOST
     case  318: return 144423883688117536;  -- A_DV_X EV_A_RESEND
-    case  319: return 249386829366560324;  -- A_DV_X EV_A_F_ERR
     case  320: return 144115188075864080;  -- H_RU_LO EV_H_F_RDS
     case  321: return 144115188075864080;  -- H_RU_LO EV_H_F_RDU
     case  322: return 144115188075864080;  -- H_RU_LO EV_H_F_CLU
@@ -512,10 +508,10 @@ begin
     case  373: return 144115188075860496;  -- A_RD_V EV_A_F_SNPU+E
     case  374: return 220676381741154320;  -- A_RD_V EV_A_F_COMPDATA
     case  378: return 153685337284935680;  -- A_RD_V EV_A_L_SNPRSP
-    case  379: return 201536083324829792;  -- A_RD_V EV_A_L_SNPRSPDATA
+    case  379: return 201536083324829728;  -- A_RD_V EV_A_L_SNPRSPDATA
     case  380: return 191965934116667392;  -- A_RD_V EV_A_TIMEOUT
-    case  381: return 201536083324831328;  -- A_RD_V EV_A_PEERLOST
-    case  383: return 220676381741154324;  -- A_RD_V EV_A_F_ERR
+    case  381: return 201536083324831264;  -- A_RD_V EV_A_PEERLOST
+    case  383: return 220676381741155348;  -- A_RD_V EV_A_F_ERR
     case  384: return 144115188075864080;  -- H_RU_S EV_H_F_RDS
     case  385: return 144115188075864080;  -- H_RU_S EV_H_F_RDU
     case  386: return 144115188075864080;  -- H_RU_S EV_H_F_CLU
@@ -562,11 +558,10 @@ begin
     case  435: return 172994101497581056;  -- A_RD_VR EV_A_F_SNPU+S
     case  436: return 172994101497581056;  -- A_RD_VR EV_A_F_SNPU+O
     case  437: return 172994101497581056;  -- A_RD_VR EV_A_F_SNPU+E
-    case  438: return 230246530949316624;  -- A_RD_VR EV_A_F_COMPDATA
+    case  438: return 230246530949316688;  -- A_RD_VR EV_A_F_COMPDATA
     case  444: return 201536083324829696;  -- A_RD_VR EV_A_TIMEOUT
     case  445: return 201536083324829696;  -- A_RD_VR EV_A_PEERLOST
-    case  446: return 211146536506097664;  -- A_RD_VR EV_A_RESEND
-    case  447: return 230246530949316628;  -- A_RD_VR EV_A_F_ERR
+    case  447: return 230246530949317716;  -- A_RD_VR EV_A_F_ERR
     case  448: return 144115188075864080;  -- H_RU_D EV_H_F_RDS
     case  449: return 144115188075864080;  -- H_RU_D EV_H_F_RDU
     case  450: return 144115188075864080;  -- H_RU_D EV_H_F_CLU
@@ -581,41 +576,40 @@ begin
     case  466: return 278227981434880000;  -- H_RU_D EV_H_TIMEOUT
     case  467: return 144245892520625152;  -- H_RU_D EV_H_PEERLOST
     case  469: return 144245892520625155;  -- H_RU_D EV_H_L_ERR
-    case  472: return 144115188075864080;  -- A_RD_VG EV_A_L_RDS+I
-    case  473: return 144115188075864080;  -- A_RD_VG EV_A_L_RDS+S
-    case  474: return 144115188075864080;  -- A_RD_VG EV_A_L_RDS+O
-    case  475: return 144115188075864080;  -- A_RD_VG EV_A_L_RDS+E
-    case  476: return 144115188075864080;  -- A_RD_VG EV_A_L_RDU+I
-    case  477: return 144115188075864080;  -- A_RD_VG EV_A_L_RDU+S
-    case  478: return 144115188075864080;  -- A_RD_VG EV_A_L_RDU+O
-    case  479: return 144115188075864080;  -- A_RD_VG EV_A_L_RDU+E
-    case  480: return 144115188075864080;  -- A_RD_VG EV_A_L_CLU+I
-    case  481: return 144115188075864080;  -- A_RD_VG EV_A_L_CLU+S
-    case  482: return 144115188075864080;  -- A_RD_VG EV_A_L_CLU+O
-    case  483: return 144115188075864080;  -- A_RD_VG EV_A_L_CLU+E
-    case  484: return 144115188075864080;  -- A_RD_VG EV_A_L_WB+I
-    case  485: return 144115188075864080;  -- A_RD_VG EV_A_L_WB+S
-    case  486: return 144115188075864080;  -- A_RD_VG EV_A_L_WB+O
-    case  487: return 144115188075864080;  -- A_RD_VG EV_A_L_WB+E
-    case  488: return 144115188075864080;  -- A_RD_VG EV_A_L_EVICT+I
-    case  489: return 144115188075864080;  -- A_RD_VG EV_A_L_EVICT+S
-    case  490: return 144115188075864080;  -- A_RD_VG EV_A_L_EVICT+O
-    case  491: return 144115188075864080;  -- A_RD_VG EV_A_L_EVICT+E
-    case  492: return 144115188075864080;  -- A_RD_VG EV_A_L_RDS_NH
-    case  493: return 144115188075864080;  -- A_RD_VG EV_A_L_RDU_NH
-    case  494: return 144240704200130560;  -- A_RD_VG EV_A_F_SNPS+I
-    case  495: return 172994101497581056;  -- A_RD_VG EV_A_F_SNPS+S
-    case  496: return 172994101497581056;  -- A_RD_VG EV_A_F_SNPS+O
-    case  497: return 172994101497581056;  -- A_RD_VG EV_A_F_SNPS+E
-    case  498: return 144240704200130560;  -- A_RD_VG EV_A_F_SNPU+I
-    case  499: return 172994101497581056;  -- A_RD_VG EV_A_F_SNPU+S
-    case  500: return 172994101497581056;  -- A_RD_VG EV_A_F_SNPU+O
-    case  501: return 172994101497581056;  -- A_RD_VG EV_A_F_SNPU+E
-    case  502: return 239816680157478928;  -- A_RD_VG EV_A_F_COMPDATA
-    case  504: return 153855452349597184;  -- A_RD_VG EV_A_F_WRGO
-    case  508: return 211106232532992000;  -- A_RD_VG EV_A_TIMEOUT
-    case  509: return 211106232532992000;  -- A_RD_VG EV_A_PEERLOST
-    case  511: return 239816680157478932;  -- A_RD_VG EV_A_F_ERR
+    case  472: return 144115188075864080;  -- A_GR_X EV_A_L_RDS+I
+    case  473: return 144115188075864080;  -- A_GR_X EV_A_L_RDS+S
+    case  474: return 144115188075864080;  -- A_GR_X EV_A_L_RDS+O
+    case  475: return 144115188075864080;  -- A_GR_X EV_A_L_RDS+E
+    case  476: return 144115188075864080;  -- A_GR_X EV_A_L_RDU+I
+    case  477: return 144115188075864080;  -- A_GR_X EV_A_L_RDU+S
+    case  478: return 144115188075864080;  -- A_GR_X EV_A_L_RDU+O
+    case  479: return 144115188075864080;  -- A_GR_X EV_A_L_RDU+E
+    case  480: return 144115188075864080;  -- A_GR_X EV_A_L_CLU+I
+    case  481: return 144115188075864080;  -- A_GR_X EV_A_L_CLU+S
+    case  482: return 144115188075864080;  -- A_GR_X EV_A_L_CLU+O
+    case  483: return 144115188075864080;  -- A_GR_X EV_A_L_CLU+E
+    case  484: return 144115188075864080;  -- A_GR_X EV_A_L_WB+I
+    case  485: return 144115188075864080;  -- A_GR_X EV_A_L_WB+S
+    case  486: return 144115188075864080;  -- A_GR_X EV_A_L_WB+O
+    case  487: return 144115188075864080;  -- A_GR_X EV_A_L_WB+E
+    case  488: return 144115188075864080;  -- A_GR_X EV_A_L_EVICT+I
+    case  489: return 144115188075864080;  -- A_GR_X EV_A_L_EVICT+S
+    case  490: return 144115188075864080;  -- A_GR_X EV_A_L_EVICT+O
+    case  491: return 144115188075864080;  -- A_GR_X EV_A_L_EVICT+E
+    case  492: return 144115188075864080;  -- A_GR_X EV_A_L_RDS_NH
+    case  493: return 144115188075864080;  -- A_GR_X EV_A_L_RDU_NH
+    case  494: return 144240704200130560;  -- A_GR_X EV_A_F_SNPS+I
+    case  495: return 144240841639084032;  -- A_GR_X EV_A_F_SNPS+S
+    case  496: return 278317179316306448;  -- A_GR_X EV_A_F_SNPS+O
+    case  497: return 278317179316437520;  -- A_GR_X EV_A_F_SNPS+E
+    case  498: return 144240704200130560;  -- A_GR_X EV_A_F_SNPU+I
+    case  499: return 278318278827803152;  -- A_GR_X EV_A_F_SNPU+S
+    case  500: return 278318278827934224;  -- A_GR_X EV_A_F_SNPU+O
+    case  501: return 278318278828065296;  -- A_GR_X EV_A_F_SNPU+E
+    case  504: return 144284753384718336;  -- A_GR_X EV_A_F_WRGO
+    case  508: return 211106232532992000;  -- A_GR_X EV_A_TIMEOUT
+    case  509: return 211106232532992000;  -- A_GR_X EV_A_PEERLOST
+    case  511: return 144115188075872260;  -- A_GR_X EV_A_F_ERR
     case  512: return 144115188075864080;  -- H_RU_DX EV_H_F_RDS
     case  513: return 144115188075864080;  -- H_RU_DX EV_H_F_RDU
     case  514: return 144115188075864080;  -- H_RU_DX EV_H_F_CLU
@@ -740,14 +734,13 @@ begin
     case  684: return 144115188075864080;  -- A_DV_G EV_A_L_RDS_NH
     case  685: return 144115188075864080;  -- A_DV_G EV_A_L_RDU_NH
     case  686: return 144240704200130560;  -- A_DV_G EV_A_F_SNPS+I
-    case  687: return 182564250705743360;  -- A_DV_G EV_A_F_SNPS+S
-    case  688: return 182564250705743360;  -- A_DV_G EV_A_F_SNPS+O
-    case  689: return 182564250705743360;  -- A_DV_G EV_A_F_SNPS+E
+    case  687: return 211274717172092800;  -- A_DV_G EV_A_F_SNPS+S
+    case  688: return 211274717172092800;  -- A_DV_G EV_A_F_SNPS+O
+    case  689: return 211274717172092800;  -- A_DV_G EV_A_F_SNPS+E
     case  690: return 144240704200130560;  -- A_DV_G EV_A_F_SNPU+I
-    case  691: return 182564250705743360;  -- A_DV_G EV_A_F_SNPU+S
-    case  692: return 182564250705743360;  -- A_DV_G EV_A_F_SNPU+O
-    case  693: return 182564250705743360;  -- A_DV_G EV_A_F_SNPU+E
-    case  694: return 249386829366560336;  -- A_DV_G EV_A_F_COMPDATA
+    case  691: return 211274717172092800;  -- A_DV_G EV_A_F_SNPU+S
+    case  692: return 211274717172092800;  -- A_DV_G EV_A_F_SNPU+O
+    case  693: return 211274717172092800;  -- A_DV_G EV_A_F_SNPU+E
     case  696: return 249556944431220288;  -- A_DV_G EV_A_F_WRGO
     case  700: return 239816680157478912;  -- A_DV_G EV_A_TIMEOUT
     case  701: return 239816680157478912;  -- A_DV_G EV_A_PEERLOST
@@ -2404,125 +2397,125 @@ begin
       cover "H_RU_D EV_H_F_WRDATA_C" true;
       assert valid "invalid row H_RU_D EV_H_F_WRDATA_C";
     case 472:
-      cover "A_RD_VG EV_A_L_RDS+I" true;
-      assert valid "invalid row A_RD_VG EV_A_L_RDS+I";
+      cover "A_GR_X EV_A_L_RDS+I" true;
+      assert valid "invalid row A_GR_X EV_A_L_RDS+I";
     case 473:
-      cover "A_RD_VG EV_A_L_RDS+S" true;
-      assert valid "invalid row A_RD_VG EV_A_L_RDS+S";
+      cover "A_GR_X EV_A_L_RDS+S" true;
+      assert valid "invalid row A_GR_X EV_A_L_RDS+S";
     case 474:
-      cover "A_RD_VG EV_A_L_RDS+O" true;
-      assert valid "invalid row A_RD_VG EV_A_L_RDS+O";
+      cover "A_GR_X EV_A_L_RDS+O" true;
+      assert valid "invalid row A_GR_X EV_A_L_RDS+O";
     case 475:
-      cover "A_RD_VG EV_A_L_RDS+E" true;
-      assert valid "invalid row A_RD_VG EV_A_L_RDS+E";
+      cover "A_GR_X EV_A_L_RDS+E" true;
+      assert valid "invalid row A_GR_X EV_A_L_RDS+E";
     case 476:
-      cover "A_RD_VG EV_A_L_RDU+I" true;
-      assert valid "invalid row A_RD_VG EV_A_L_RDU+I";
+      cover "A_GR_X EV_A_L_RDU+I" true;
+      assert valid "invalid row A_GR_X EV_A_L_RDU+I";
     case 477:
-      cover "A_RD_VG EV_A_L_RDU+S" true;
-      assert valid "invalid row A_RD_VG EV_A_L_RDU+S";
+      cover "A_GR_X EV_A_L_RDU+S" true;
+      assert valid "invalid row A_GR_X EV_A_L_RDU+S";
     case 478:
-      cover "A_RD_VG EV_A_L_RDU+O" true;
-      assert valid "invalid row A_RD_VG EV_A_L_RDU+O";
+      cover "A_GR_X EV_A_L_RDU+O" true;
+      assert valid "invalid row A_GR_X EV_A_L_RDU+O";
     case 479:
-      cover "A_RD_VG EV_A_L_RDU+E" true;
-      assert valid "invalid row A_RD_VG EV_A_L_RDU+E";
+      cover "A_GR_X EV_A_L_RDU+E" true;
+      assert valid "invalid row A_GR_X EV_A_L_RDU+E";
     case 480:
-      cover "A_RD_VG EV_A_L_CLU+I" true;
-      assert valid "invalid row A_RD_VG EV_A_L_CLU+I";
+      cover "A_GR_X EV_A_L_CLU+I" true;
+      assert valid "invalid row A_GR_X EV_A_L_CLU+I";
     case 481:
-      cover "A_RD_VG EV_A_L_CLU+S" true;
-      assert valid "invalid row A_RD_VG EV_A_L_CLU+S";
+      cover "A_GR_X EV_A_L_CLU+S" true;
+      assert valid "invalid row A_GR_X EV_A_L_CLU+S";
     case 482:
-      cover "A_RD_VG EV_A_L_CLU+O" true;
-      assert valid "invalid row A_RD_VG EV_A_L_CLU+O";
+      cover "A_GR_X EV_A_L_CLU+O" true;
+      assert valid "invalid row A_GR_X EV_A_L_CLU+O";
     case 483:
-      cover "A_RD_VG EV_A_L_CLU+E" true;
-      assert valid "invalid row A_RD_VG EV_A_L_CLU+E";
+      cover "A_GR_X EV_A_L_CLU+E" true;
+      assert valid "invalid row A_GR_X EV_A_L_CLU+E";
     case 484:
-      cover "A_RD_VG EV_A_L_WB+I" true;
-      assert valid "invalid row A_RD_VG EV_A_L_WB+I";
+      cover "A_GR_X EV_A_L_WB+I" true;
+      assert valid "invalid row A_GR_X EV_A_L_WB+I";
     case 485:
-      cover "A_RD_VG EV_A_L_WB+S" true;
-      assert valid "invalid row A_RD_VG EV_A_L_WB+S";
+      cover "A_GR_X EV_A_L_WB+S" true;
+      assert valid "invalid row A_GR_X EV_A_L_WB+S";
     case 486:
-      cover "A_RD_VG EV_A_L_WB+O" true;
-      assert valid "invalid row A_RD_VG EV_A_L_WB+O";
+      cover "A_GR_X EV_A_L_WB+O" true;
+      assert valid "invalid row A_GR_X EV_A_L_WB+O";
     case 487:
-      cover "A_RD_VG EV_A_L_WB+E" true;
-      assert valid "invalid row A_RD_VG EV_A_L_WB+E";
+      cover "A_GR_X EV_A_L_WB+E" true;
+      assert valid "invalid row A_GR_X EV_A_L_WB+E";
     case 488:
-      cover "A_RD_VG EV_A_L_EVICT+I" true;
-      assert valid "invalid row A_RD_VG EV_A_L_EVICT+I";
+      cover "A_GR_X EV_A_L_EVICT+I" true;
+      assert valid "invalid row A_GR_X EV_A_L_EVICT+I";
     case 489:
-      cover "A_RD_VG EV_A_L_EVICT+S" true;
-      assert valid "invalid row A_RD_VG EV_A_L_EVICT+S";
+      cover "A_GR_X EV_A_L_EVICT+S" true;
+      assert valid "invalid row A_GR_X EV_A_L_EVICT+S";
     case 490:
-      cover "A_RD_VG EV_A_L_EVICT+O" true;
-      assert valid "invalid row A_RD_VG EV_A_L_EVICT+O";
+      cover "A_GR_X EV_A_L_EVICT+O" true;
+      assert valid "invalid row A_GR_X EV_A_L_EVICT+O";
     case 491:
-      cover "A_RD_VG EV_A_L_EVICT+E" true;
-      assert valid "invalid row A_RD_VG EV_A_L_EVICT+E";
+      cover "A_GR_X EV_A_L_EVICT+E" true;
+      assert valid "invalid row A_GR_X EV_A_L_EVICT+E";
     case 492:
-      cover "A_RD_VG EV_A_L_RDS_NH" true;
-      assert valid "invalid row A_RD_VG EV_A_L_RDS_NH";
+      cover "A_GR_X EV_A_L_RDS_NH" true;
+      assert valid "invalid row A_GR_X EV_A_L_RDS_NH";
     case 493:
-      cover "A_RD_VG EV_A_L_RDU_NH" true;
-      assert valid "invalid row A_RD_VG EV_A_L_RDU_NH";
+      cover "A_GR_X EV_A_L_RDU_NH" true;
+      assert valid "invalid row A_GR_X EV_A_L_RDU_NH";
     case 494:
-      cover "A_RD_VG EV_A_F_SNPS+I" true;
-      assert valid "invalid row A_RD_VG EV_A_F_SNPS+I";
+      cover "A_GR_X EV_A_F_SNPS+I" true;
+      assert valid "invalid row A_GR_X EV_A_F_SNPS+I";
     case 495:
-      cover "A_RD_VG EV_A_F_SNPS+S" true;
-      assert valid "invalid row A_RD_VG EV_A_F_SNPS+S";
+      cover "A_GR_X EV_A_F_SNPS+S" true;
+      assert valid "invalid row A_GR_X EV_A_F_SNPS+S";
     case 496:
-      cover "A_RD_VG EV_A_F_SNPS+O" true;
-      assert valid "invalid row A_RD_VG EV_A_F_SNPS+O";
+      cover "A_GR_X EV_A_F_SNPS+O" true;
+      assert valid "invalid row A_GR_X EV_A_F_SNPS+O";
     case 497:
-      cover "A_RD_VG EV_A_F_SNPS+E" true;
-      assert valid "invalid row A_RD_VG EV_A_F_SNPS+E";
+      cover "A_GR_X EV_A_F_SNPS+E" true;
+      assert valid "invalid row A_GR_X EV_A_F_SNPS+E";
     case 498:
-      cover "A_RD_VG EV_A_F_SNPU+I" true;
-      assert valid "invalid row A_RD_VG EV_A_F_SNPU+I";
+      cover "A_GR_X EV_A_F_SNPU+I" true;
+      assert valid "invalid row A_GR_X EV_A_F_SNPU+I";
     case 499:
-      cover "A_RD_VG EV_A_F_SNPU+S" true;
-      assert valid "invalid row A_RD_VG EV_A_F_SNPU+S";
+      cover "A_GR_X EV_A_F_SNPU+S" true;
+      assert valid "invalid row A_GR_X EV_A_F_SNPU+S";
     case 500:
-      cover "A_RD_VG EV_A_F_SNPU+O" true;
-      assert valid "invalid row A_RD_VG EV_A_F_SNPU+O";
+      cover "A_GR_X EV_A_F_SNPU+O" true;
+      assert valid "invalid row A_GR_X EV_A_F_SNPU+O";
     case 501:
-      cover "A_RD_VG EV_A_F_SNPU+E" true;
-      assert valid "invalid row A_RD_VG EV_A_F_SNPU+E";
+      cover "A_GR_X EV_A_F_SNPU+E" true;
+      assert valid "invalid row A_GR_X EV_A_F_SNPU+E";
     case 502:
-      cover "A_RD_VG EV_A_F_COMPDATA" true;
-      assert valid "invalid row A_RD_VG EV_A_F_COMPDATA";
+      cover "A_GR_X EV_A_F_COMPDATA" true;
+      assert valid "invalid row A_GR_X EV_A_F_COMPDATA";
     case 503:
-      cover "A_RD_VG EV_A_F_COMP" true;
-      assert valid "invalid row A_RD_VG EV_A_F_COMP";
+      cover "A_GR_X EV_A_F_COMP" true;
+      assert valid "invalid row A_GR_X EV_A_F_COMP";
     case 504:
-      cover "A_RD_VG EV_A_F_WRGO" true;
-      assert valid "invalid row A_RD_VG EV_A_F_WRGO";
+      cover "A_GR_X EV_A_F_WRGO" true;
+      assert valid "invalid row A_GR_X EV_A_F_WRGO";
     case 505:
-      cover "A_RD_VG EV_A_L_WRDATA" true;
-      assert valid "invalid row A_RD_VG EV_A_L_WRDATA";
+      cover "A_GR_X EV_A_L_WRDATA" true;
+      assert valid "invalid row A_GR_X EV_A_L_WRDATA";
     case 506:
-      cover "A_RD_VG EV_A_L_SNPRSP" true;
-      assert valid "invalid row A_RD_VG EV_A_L_SNPRSP";
+      cover "A_GR_X EV_A_L_SNPRSP" true;
+      assert valid "invalid row A_GR_X EV_A_L_SNPRSP";
     case 507:
-      cover "A_RD_VG EV_A_L_SNPRSPDATA" true;
-      assert valid "invalid row A_RD_VG EV_A_L_SNPRSPDATA";
+      cover "A_GR_X EV_A_L_SNPRSPDATA" true;
+      assert valid "invalid row A_GR_X EV_A_L_SNPRSPDATA";
     case 508:
-      cover "A_RD_VG EV_A_TIMEOUT" true;
-      assert valid "invalid row A_RD_VG EV_A_TIMEOUT";
+      cover "A_GR_X EV_A_TIMEOUT" true;
+      assert valid "invalid row A_GR_X EV_A_TIMEOUT";
     case 509:
-      cover "A_RD_VG EV_A_PEERLOST" true;
-      assert valid "invalid row A_RD_VG EV_A_PEERLOST";
+      cover "A_GR_X EV_A_PEERLOST" true;
+      assert valid "invalid row A_GR_X EV_A_PEERLOST";
     case 510:
-      cover "A_RD_VG EV_A_RESEND" true;
-      assert valid "invalid row A_RD_VG EV_A_RESEND";
+      cover "A_GR_X EV_A_RESEND" true;
+      assert valid "invalid row A_GR_X EV_A_RESEND";
     case 511:
-      cover "A_RD_VG EV_A_F_ERR" true;
-      assert valid "invalid row A_RD_VG EV_A_F_ERR";
+      cover "A_GR_X EV_A_F_ERR" true;
+      assert valid "invalid row A_GR_X EV_A_F_ERR";
     case 512:
       cover "H_RU_DX EV_H_F_RDS" true;
       assert valid "invalid row H_RU_DX EV_H_F_RDS";

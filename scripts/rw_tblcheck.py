@@ -38,20 +38,35 @@ def saved_grant_rows(pkg, table):
     A saved ErrRsp of the local home is state I, and the engine sends a link
     CompData of that state as a poisoned ErrRsp, which reads no slot. The row
     must free the data slot with SLOT_FREE, which a grant that reads the slot
-    turns into a free after the read.
+    turns into a free after the read. A row under t_hold has its slot action
+    for the holder's victim slot, so its grant must free the holder's data
+    slot with its read (LNK_DAT variant 0). Every row that saves the home's
+    ErrRsp therefore frees the data slot itself.
     """
+    codes = pkg.enums["rw_ecode_e"]
     oq = pkg.enums["rw_oq_e"]
     op = pkg.enums["rw_op_e"]
     mst_trk = pkg.enums["rw_mst_e"]["MST_TRK"]
     slot_free = pkg.enums["rw_slotop_e"]["SLOT_FREE"]
+    ecode_w = pkg.params["ECODE_W"]
     wrong = []
-    rows = list(table.rows.values()) + list(table.defaults.values())
-    for where, ent in sorted(rows, key=lambda row: row[0]):
-        grants = any(msg["dst"] == oq["OQ_LNK_DAT"] and msg["op"] == op["OP_COMP_DATA"]
-                     and msg["st"] == mst_trk for msg in (ent["msg0"], ent["msg1"]))
-        if grants and ent["slot_op"] != slot_free:
+    for where, ent in sorted(table.sourced_image(), key=lambda row: row[0] or ""):
+        if ent is None:
+            continue
+        grants = [msg for msg in (ent["msg0"], ent["msg1"])
+                  if msg["dst"] == oq["OQ_LNK_DAT"] and msg["op"] == op["OP_COMP_DATA"]
+                  and msg["st"] == mst_trk]
+        if ent["t_hold"]:
+            if any(msg["var_"] != 0 for msg in grants):
+                wrong.append(where)
+        elif grants and ent["slot_op"] != slot_free:
             wrong.append(where)
-    return wrong
+    for index, (where, ent) in enumerate(table.sourced_image()):
+        if ent is None or (index & ((1 << ecode_w) - 1)) != codes["EV_A_F_ERR"]:
+            continue
+        if ent["save"] and not ent["t_free"] and ent["slot_op"] != slot_free:
+            wrong.append(where)
+    return sorted(set(wrong))
 
 
 def lost_victim_rows(pkg, table):
@@ -96,6 +111,15 @@ def lost_victim_rows(pkg, table):
         return any(msg["dst"] == oq["OQ_FAB_REQ"] and msg["op"] == op["OP_WRITE_BACK"]
                    and msg["var_"] == 1 for msg in (ent["msg0"], ent["msg1"]))
 
+    # A victim WriteBack waits for the read's own answer, whose rows raise
+    # the resend that sends it
+    def writes_back_after_read(state):
+        for code in (codes["EV_A_F_COMPDATA"], codes["EV_A_F_ERR"]):
+            ent = row(state, code)[1]
+            if ent is None or not ent["resend"] or not writes_victim_back(ent["nxt"]):
+                return False
+        return True
+
     def needs_no_loss(state):
         if state == 0:
             return True
@@ -138,8 +162,9 @@ def lost_victim_rows(pkg, table):
             why.append("frees the way's owner")
         if ent["nxt"] in waiting:
             why.append("waits for the link")
-        elif not (ent["slot_op"] == slot_vfree and ent["resend"]
-                  and writes_victim_back(ent["nxt"])):
+        elif not (ent["slot_op"] == slot_vfree and
+                  ((ent["resend"] and writes_victim_back(ent["nxt"])) or
+                   (not ent["resend"] and writes_back_after_read(ent["nxt"])))):
             why.append("leaves the victim without a poisoned WriteBack")
         if why:
             wrong.append("%s (%s) %s" % (name, where, ", ".join(why)))

@@ -209,12 +209,14 @@ module rw_lnk_tx
   // Release records, carried by responses and data messages only
   assign rsp_rel = '{
           trk: i_pk_msg[VC_RSP].rel_trk,
+          keep: i_pk_msg[VC_RSP].rel_keep,
           park_vld: i_pk_msg[VC_RSP].park_vld,
           park_node: i_pk_msg[VC_RSP].park_node,
           park_id: i_pk_msg[VC_RSP].park_id
       };
   assign dat_rel = '{
           trk: i_pk_msg[VC_DAT].rel_trk,
+          keep: i_pk_msg[VC_DAT].rel_keep,
           park_vld: i_pk_msg[VC_DAT].park_vld,
           park_node: i_pk_msg[VC_DAT].park_node,
           park_id: i_pk_msg[VC_DAT].park_id

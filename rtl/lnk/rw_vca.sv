@@ -52,6 +52,7 @@ module rw_vca
     logic               dat_vld;
     logic               free_after;
     logic               rel_vld;
+    logic               rel_keep;
     rw_trk_t            rel_trk;
     logic               park_vld;
     rw_node_t           park_node;
@@ -102,6 +103,7 @@ module rw_vca
       end
       if (HAS_REL[vc]) begin
         q_in[vc].rel_vld   = i_oq_msg[vc].rel_vld;
+        q_in[vc].rel_keep  = i_oq_msg[vc].rel_keep;
         q_in[vc].rel_trk   = i_oq_msg[vc].rel_trk;
         q_in[vc].park_vld  = i_oq_msg[vc].park_vld;
         q_in[vc].park_node = i_oq_msg[vc].park_node;
@@ -158,6 +160,7 @@ module rw_vca
       o_pk_msg[vc].dat_vld    = q_head[vc].dat_vld;
       o_pk_msg[vc].free_after = q_head[vc].free_after;
       o_pk_msg[vc].rel_vld    = q_head[vc].rel_vld;
+      o_pk_msg[vc].rel_keep   = q_head[vc].rel_keep;
       o_pk_msg[vc].rel_trk    = q_head[vc].rel_trk;
       o_pk_msg[vc].park_vld   = q_head[vc].park_vld;
       o_pk_msg[vc].park_node  = q_head[vc].park_node;

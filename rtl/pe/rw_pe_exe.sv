@@ -84,6 +84,7 @@ module rw_pe_exe
   /* verilator lint_on UNUSEDSIGNAL */
   logic     own_holder;
   logic     hold_itrk;
+  logic     hold_grant;
   logic     snp_src;
   logic     rsp_src;
   logic     vslot_msg;
@@ -98,6 +99,8 @@ module rw_pe_exe
   // Under t_hold the messages read the holder's slots when its entry was read
   assign hold_itrk = (tread_r.holder_vld && tread_r.hent_vld) ?
                      (trk_kind(tread_r.holder) == KIND_ITRK) : (tread_r.kind == KIND_ITRK);
+  assign hold_grant = tread_r.holder_vld && tread_r.hent_vld &&
+                      (trk_kind(tread_r.holder) == KIND_ITRK);
 
   // Classes by the queues select checked, as in the admission rule
   assign snp_src = (tread_r.src == SRC_FAB_SNP) || (tread_r.src == SRC_LNK_SNP) ||
@@ -133,7 +136,8 @@ module rw_pe_exe
          (tread_r.sf_hit || tread_r.sf_alloc_ok))) ||
       ((tbl_row.sf_op >= SF_SET_I) && !tread_r.is_new && !kind_is_agent(tread_r.kind)) ||
       ((tbl_row.sf_op == SF_VICDONE) && !tread_r.is_new && (tread_r.kind != KIND_ITRK)) ||
-      ((tbl_row.sf_op == SF_SET_TRK) && (tread_r.is_new || (tread_r.kind != KIND_ITRK))) ||
+      ((tbl_row.sf_op == SF_SET_TRK) &&
+       !(tbl_row.t_hold ? hold_grant : (!tread_r.is_new && (tread_r.kind == KIND_ITRK)))) ||
       (vslot_msg && !(tbl_row.t_hold ? hold_itrk : (tread_r.kind == KIND_ITRK))) ||
       (req_msg && (snp_src || rsp_src)) ||
       (lnk_snp_msg && rsp_src);
@@ -195,6 +199,8 @@ module rw_pe_exe
   logic        [ LTRK_W-1:0] peer_trk;
   logic        [LSLOT_W-1:0] peer_slot;
   logic        [ LTRK_W-1:0] own_ltrk;
+  logic                      hold_lnk;
+  rw_addr_t                  lnk_line;
 
   always_comb begin
     if (ev.is_new) begin
@@ -259,11 +265,15 @@ module rw_pe_exe
   end
 
   // Fabric responses name the home and its DBID, and a link WrGo the peer
-  // tracker and slot. Otherwise the stored values are used.
+  // tracker and slot. Otherwise the stored values are used. A local snoop
+  // under t_hold sends its link messages for the holder, to the holder's
+  // peer and with the holder's line.
+  assign hold_lnk  = hold_msg && ev.agent;
   assign home_node = src_fab ? ev.evt.node : msg_aux_node;
   assign home_id   = src_fab ? ev.evt.aux_id : msg_aux_id;
-  assign peer_trk  = lnk_wrgo ? ev.evt.peer_trk : ent_eff.peer_trk;
-  assign peer_slot = lnk_wrgo ? ev.evt.peer_slot : ent_eff.peer_slot;
+  assign peer_trk  = lnk_wrgo ? ev.evt.peer_trk : (hold_lnk ? ev.hent.peer_trk : ent_eff.peer_trk);
+  assign peer_slot = lnk_wrgo ? ev.evt.peer_slot : (hold_lnk ? ev.hent.peer_slot : ent_eff.peer_slot);
+  assign lnk_line  = hold_lnk ? ev.hent.addr : ev.line;
   assign own_ltrk  = LTRK_W'(ev.trk);
 
   // ---------------------------------------------------------------------------
@@ -286,6 +296,8 @@ module rw_pe_exe
   rw_sfway_t               sf_new;
   rw_sfop_e                sf_op;
   logic                    plost_hit;
+  logic                    hold_set;
+  logic                    hold_old;
 
   // SET_EV and SET_TRK record the state that a shared grant to the peer
   // carries
@@ -302,6 +314,8 @@ module rw_pe_exe
   assign alloc_new = (sf_op == SF_ALLOC) && ev.sf_vld && !ev.sf_hit && ev.sf_alloc_ok;
   assign victim    = alloc_new && ev.sf_alloc_vic;
   assign vtag_cur  = victim ? ev.sf_alloc_ent.tag : ent_eff.vtag;
+  assign hold_set  = hold_msg && (sf_op == SF_SET_TRK);
+  assign hold_old  = sf_hit && (ev.sf_hit_way == ev.hent.way);
 
   // The home records the bridge invalid after a snoop's peer-lost
   // completion, so the way that the snoop hits is written invalid, as the
@@ -367,6 +381,14 @@ module rw_pe_exe
       SF_SET_EV, SF_SET_TRK: begin
         sf_wr     = sf_hit || !ev.is_new;
         sf_new.st = cst_to_fst(set_cst);
+        // A snoop of a victim grants its holder's line over the pending way
+        if (hold_set) begin
+          sf_wr        = 1'b1;
+          sf_way       = ev.hent.way;
+          sf_old       = hold_old ? ev.sf_hit_ent : '0;
+          sf_new.tag   = addr_tag(ev.hent.addr);
+          sf_new.owner = OWNER_W'(ev.holder - rw_trk_t'(ITRK_BASE));
+        end
       end
       SF_VICDONE: begin
         sf_wr      = !ev.is_new;
@@ -385,7 +407,7 @@ module rw_pe_exe
       sf_new.st = FST_I;
     end
     sf_old_vld = sf_hit || ((sf_op == SF_ALLOC) && alloc_new);
-    if (sf_op == SF_VICDONE) begin
+    if ((sf_op == SF_VICDONE) || (hold_set && !hold_old)) begin
       sf_old_vld = 1'b0;
     end
   end
@@ -400,6 +422,7 @@ module rw_pe_exe
   logic     [1:0] rd_slot;
   logic     [1:0] rd_vslot;
   logic     [1:0] rd_frees;
+  logic           no_grant;
 
   assign tmsg[0] = tent.msg0;
   assign tmsg[1] = tent.msg1;
@@ -409,6 +432,7 @@ module rw_pe_exe
     .i_tmsg      (tmsg),
     .i_trk       (msg_trk),
     .i_line      (ev.line),
+    .i_lnk_line  (lnk_line),
     .i_evt_cst   (ev.evt.cst),
     .i_evt_dirty (ev.evt.dirty),
     .i_evt_poison(ev.evt.poison),
@@ -431,14 +455,15 @@ module rw_pe_exe
     .o_msg       (msg),
     .o_rd_slot   (rd_slot),
     .o_rd_vslot  (rd_vslot),
-    .o_rd_frees  (rd_frees)
+    .o_rd_frees  (rd_frees),
+    .o_no_grant  (no_grant)
   );
 
   assign grant0 = (tent.msg0.dst == OQ_LNK_DAT) && (tent.msg0.var_ == 2'd2);
   assign grant1 = (tent.msg1.dst == OQ_LNK_DAT) && (tent.msg1.var_ == 2'd2);
   assign set_cst = grant0 ? msg[0].cst :
                   (grant1 ? msg[1].cst :
-                   ((tent.sf_op == SF_SET_TRK) ? ent_eff.cst : ev.evt.cst));
+                   ((tent.sf_op == SF_SET_TRK) ? msg_cst : ev.evt.cst));
 
   // ---------------------------------------------------------------------------
   // Error completion
@@ -532,6 +557,7 @@ module rw_pe_exe
   logic free0;
   logic free1;
   logic hold_vfree;
+  logic hold_sfree;
   logic own_slot_none;
 
   assign t_alloc = row_ok && tent.t_alloc;
@@ -580,7 +606,8 @@ module rw_pe_exe
               ((tent.slot_op == SLOT_FREE) ||
                (ev.replay && own_slot_none && !t_wait && !t_park));
       free1 = row_ok && (ent_eff.vslot != NO_SLOT) && !victim &&
-              (((tent.slot_op == SLOT_VFREE) && !hold_msg) || t_free || (tent.frel != FREL_NONE) ||
+              (((tent.slot_op == SLOT_VFREE) && !hold_msg) || t_free ||
+               (tent.frel == FREL_ON_ACK) || (tent.frel == FREL_ON_TX) ||
                (ev.replay && !t_wait && !t_park));
     end
   end
@@ -597,6 +624,7 @@ module rw_pe_exe
   logic     [1:0] lnk_msg;
   rw_omsg_t [1:0] out_msg;
   logic           on_tx;
+  logic           ack_tx;
   logic           carrier_vld;
   logic           carrier;
   logic           defer0;
@@ -605,7 +633,8 @@ module rw_pe_exe
   logic           read_free;
   rw_omsg_t       bi_msg;
 
-  assign on_tx = row_ok && (tent.frel == FREL_ON_TX);
+  assign on_tx  = row_ok && (tent.frel == FREL_ON_TX);
+  assign ack_tx = row_ok && (tent.frel == FREL_ACK_TX);
 
   always_comb begin
     out_msg = msg;
@@ -624,8 +653,10 @@ module rw_pe_exe
       end
     end
 
-    // Release after the data when the row sends data, else after its link message
-    carrier_vld = on_tx && (|lnk_msg);
+    // Release after the data when the row sends data, else after its link
+    // message. FREL_ACK_TX sends the home's CompAck from the stored home
+    // fields and keeps the tracker, and a grant turned into ErrRsp has none.
+    carrier_vld = (on_tx || (ack_tx && !no_grant)) && (|lnk_msg);
     if (lnk_msg[1] && (tmsg[1].dst == OQ_LNK_DAT)) begin
       carrier = 1'b1;
     end else if (lnk_msg[0]) begin
@@ -635,10 +666,11 @@ module rw_pe_exe
     end
     if (carrier_vld) begin
       out_msg[carrier].rel_vld   = 1'b1;
+      out_msg[carrier].rel_keep  = ack_tx;
       out_msg[carrier].rel_trk   = ev.trk;
-      out_msg[carrier].park_vld  = |park_msg;
-      out_msg[carrier].park_node = park_msg[0] ? msg[0].tgt : msg[1].tgt;
-      out_msg[carrier].park_id   = park_msg[0] ? msg[0].id : msg[1].id;
+      out_msg[carrier].park_vld  = ack_tx || (|park_msg);
+      out_msg[carrier].park_node = ack_tx ? home_node : (park_msg[0] ? msg[0].tgt : msg[1].tgt);
+      out_msg[carrier].park_id   = ack_tx ? home_id : (park_msg[0] ? msg[0].id : msg[1].id);
     end
 
     defer0     = 1'b0;
@@ -663,6 +695,10 @@ module rw_pe_exe
       end
     end
   end
+
+  // A holder's slot that a link message of the row frees after its read is
+  // taken out of the holder's entry
+  assign hold_sfree = hold_msg && (|(push & rd_slot & rd_frees));
 
   always_comb begin
     bi_msg         = '0;
@@ -770,13 +806,16 @@ module rw_pe_exe
     o_cmt.ent.vshared = victim ? (ev.sf_alloc_ent.st == FST_S) : (ent_eff.vshared && !vshared_end);
     o_cmt.ent.vpoison = !victim && (ent_eff.vpoison || vpoison_set);
 
-    if (hold_save || hold_vfree) begin
+    if (hold_save || hold_vfree || hold_sfree) begin
       o_cmt.trk_wr = 1'b1;
       o_cmt.wr_trk = ev.holder;
       o_cmt.ent    = ev.hent;
     end
     if (hold_vfree) begin
       o_cmt.ent.vslot = NO_SLOT;
+    end
+    if (hold_sfree) begin
+      o_cmt.ent.slot = NO_SLOT;
     end
     if (hold_save) begin
       o_cmt.ent.code = ev.evt.code;
@@ -800,7 +839,8 @@ module rw_pe_exe
     end
     o_cmt.st_trk = hold_st ? ev.holder : ev.trk;
     o_cmt.st_state = row_ok ? nxt_state : ST_IDLE;
-    o_cmt.st_frel = row_ok ? tent.frel : (err_cpl ? FREL_ON_ACK : FREL_NONE);
+    o_cmt.st_frel = row_ok ? ((tent.frel == FREL_ACK_TX) ? FREL_NONE : tent.frel) :
+                             (err_cpl ? FREL_ON_ACK : FREL_NONE);
     o_cmt.arr_clr = src_lnk && ev.evt.trk_vld;
     o_cmt.trk_free = row_ok && !ev.is_new && tent.t_free;
     o_cmt.trk_ret = exec_vld_r && ev.is_new && !keep_trk;
@@ -884,10 +924,17 @@ module rw_pe_exe
   // The saved grant exists only on an inbound request tracker
   a_set_trk_itrk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_ok && (tent.sf_op == SF_SET_TRK) |-> !ev.is_new && (ev.kind == KIND_ITRK));
+    row_ok && (tent.sf_op == SF_SET_TRK) |->
+      (tent.t_hold ? (hold_msg && (trk_kind(ev.holder) == KIND_ITRK)) :
+                     (!ev.is_new && (ev.kind == KIND_ITRK))));
 
   a_frel_carrier :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) on_tx |-> |lnk_msg);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (on_tx || ack_tx) |-> |lnk_msg);
+
+  // A victim snoop's grant is written in its own set
+  a_hold_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hold_set |-> (addr_set(ev.hent.addr) == line_set));
 
   a_one_reader_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,7 @@ module rw_pe_msg
   input rw_tmsg_t [1:0] i_tmsg,
   input rw_trk_t        i_trk,
   input rw_addr_t       i_line,
+  input rw_addr_t       i_lnk_line,
 
   // Event and tracker fields
   input rw_cst_e                i_evt_cst,
@@ -38,7 +39,8 @@ module rw_pe_msg
   output rw_omsg_t [1:0] o_msg,
   output logic     [1:0] o_rd_slot,
   output logic     [1:0] o_rd_vslot,
-  output logic     [1:0] o_rd_frees
+  output logic     [1:0] o_rd_frees,
+  output logic           o_no_grant
 );
 
   logic [LTRK_W-1:0] own_ltrk;
@@ -46,6 +48,7 @@ module rw_pe_msg
   logic [       1:0] vslot_data;
   logic [       1:0] grant_trk;
   logic              no_grant;
+  logic [       1:0] comp_ack;
 
   assign own_ltrk = LTRK_W'(i_trk);
 
@@ -63,13 +66,15 @@ module rw_pe_msg
   end
 
   // A stored state I is the saved ErrRsp of the local home, which granted
-  // nothing. The grant goes to the peer as a poisoned ErrRsp, and the row's
-  // other message (the home's CompAck) is not sent.
-  assign no_grant = (|grant_trk) && (i_cst == CST_I);
+  // nothing. The grant goes to the peer as a poisoned ErrRsp, and the home's
+  // CompAck is not sent.
+  assign no_grant   = (|grant_trk) && (i_cst == CST_I);
+  assign o_no_grant = no_grant;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      o_vld[i]      = i_row_ok && (i_tmsg[i].dst != OQ_NONE) && !(no_grant && !grant_trk[i]);
+      comp_ack[i]   = (i_tmsg[i].dst == OQ_FAB_RSP) && (i_tmsg[i].var_ == 2'd2);
+      o_vld[i]      = i_row_ok && (i_tmsg[i].dst != OQ_NONE) && !(no_grant && comp_ack[i]);
       o_msg[i]      = '0;
 
       o_msg[i].dst  = i_tmsg[i].dst;
@@ -199,15 +204,18 @@ module rw_pe_msg
           end
         end
         OQ_LNK_REQ: begin
+          o_msg[i].addr    = i_lnk_line;
           o_msg[i].src_trk = own_ltrk;
           o_msg[i].rslot   = LSLOT_W'(i_slot);
           o_msg[i].nh      = i_tmsg[i].var_ == 2'd1;
         end
         OQ_LNK_SNP: begin
+          o_msg[i].addr    = i_lnk_line;
           o_msg[i].src_trk = own_ltrk;
           o_msg[i].rslot   = LSLOT_W'(i_slot);
         end
         OQ_LNK_RSP: begin
+          o_msg[i].addr    = i_lnk_line;
           o_msg[i].dst_trk = i_peer_trk;
           o_msg[i].src_trk = own_ltrk;
           if (i_tmsg[i].var_ == 2'd1) begin
@@ -215,6 +223,7 @@ module rw_pe_msg
           end
         end
         OQ_LNK_DAT: begin
+          o_msg[i].addr    = i_lnk_line;
           o_msg[i].dst_trk    = i_peer_trk;
           o_msg[i].src_trk    = own_ltrk;
           o_msg[i].rslot      = i_peer_slot;
@@ -231,7 +240,7 @@ module rw_pe_msg
         o_msg[i]         = '0;
         o_msg[i].dst     = OQ_LNK_RSP;
         o_msg[i].op      = OP_ERR_RSP;
-        o_msg[i].addr    = i_line;
+        o_msg[i].addr    = i_lnk_line;
         o_msg[i].cst     = CST_I;
         o_msg[i].poison  = 1'b1;
         o_msg[i].dst_trk = i_peer_trk;

@@ -325,10 +325,14 @@ package rw_pe_pkg;
                    ((row.sf_op == SF_ALLOC) &&
                     ((row.msg0.dst == OQ_LNK_SNP) || (row.msg1.dst == OQ_LNK_SNP))) ||
                    (row.sf_op > SF_SET_TRK) ||
-                   (row.frel == 2'd3) ||
-                   ((row.frel != FREL_NONE) && row.t_free) ||
+                   (((row.frel == FREL_ON_ACK) || (row.frel == FREL_ON_TX)) && row.t_free) ||
                    ((row.frel == FREL_ON_TX) && (row.msg0.dst == OQ_FAB_RSP) &&
                     (row.msg0.var_ == 2'd2)) ||
+                   ((row.frel == FREL_ACK_TX) &&
+                    ((row.msg0.dst != OQ_LNK_DAT) && (row.msg1.dst != OQ_LNK_DAT))) ||
+                   ((row.frel == FREL_ACK_TX) &&
+                    (((row.msg0.dst == OQ_FAB_RSP) && (row.msg0.var_ == 2'd2)) ||
+                     ((row.msg1.dst == OQ_FAB_RSP) && (row.msg1.var_ == 2'd2)))) ||
                    (row.t_alloc && row.t_wait) || (row.t_alloc && row.t_park) ||
                    (row.t_wait && row.t_park) ||
                    (row.t_hold && !row.t_free));

@@ -111,8 +111,10 @@ module rw_pe_rel
   always_ff @(posedge i_clk) begin
     ack_armed_r <= i_trk_frel[i_ack_trk] == FREL_ON_ACK;
   end
+  // A kept tracker is not released, so its record waits for nothing in the
+  // pipeline. Its tracker may already be free and given to another event.
   assign ack_busy = named(i_stage, i_ack_trk);
-  assign tx_busy  = named(i_stage, lrel_r.trk);
+  assign tx_busy  = named(i_stage, lrel_r.trk) && !lrel_r.keep;
 
   // The busy flag of the conflict unit comes late in the cycle, so each
   // release output is formed without it and the flag is applied last
@@ -159,7 +161,7 @@ module rw_pe_rel
   assign rdy_trk        = tx_turn ? lrel_r.trk : i_ack_trk;
   assign wait_trk       = (tx_turn && !lrel_r.park_vld) ? lrel_r.trk : i_ack_trk;
 
-  assign fire           = (pick_ok || ack_ok) && !i_cfl_busy;
+  assign fire           = (pick_ok || ack_ok) && !i_cfl_busy && !(pick_ok && lrel_r.keep);
   assign fire_trk       = i_park_rdy ? rdy_trk : wait_trk;
 
   assign o_ack_claim    = ack_head && (!ack_known_r || ack_armed_r);

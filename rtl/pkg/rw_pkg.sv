@@ -345,7 +345,8 @@ package rw_pkg;
   typedef enum logic [1:0] {
     FREL_NONE   = 2'd0,
     FREL_ON_ACK = 2'd1,
-    FREL_ON_TX  = 2'd2
+    FREL_ON_TX  = 2'd2,
+    FREL_ACK_TX = 2'd3
   } rw_frel_e;
 
   typedef struct packed {
@@ -437,6 +438,7 @@ package rw_pkg;
     logic               dat_vld;
     logic               free_after;
     logic               rel_vld;
+    logic               rel_keep;
     rw_trk_t            rel_trk;
     logic               park_vld;
     rw_node_t           park_node;
@@ -444,8 +446,10 @@ package rw_pkg;
   } rw_omsg_t;
 
   // Fast release, from the fabric CompAck decode or the link transmitter
+  // keep sends the parked CompAck alone and leaves the tracker as it is
   typedef struct packed {
     rw_trk_t  trk;
+    logic     keep;
     logic     park_vld;
     rw_node_t park_node;
     rw_fid_t  park_id;
