@@ -249,9 +249,13 @@ class rw_tb_trace;
   endfunction
 
   // Link data of variant 0 frees the tracker's data slot after its read,
-  // which the record does not report, so the free is counted here
+  // which the record does not report, so the free is counted here. Under
+  // t_hold the message reads the holder's slot.
   function void free_on_read(int trk, rw_trc_t rec);
     bit reads;
+    if (rec.tent.t_hold && rec.holder_vld) begin
+      trk = int'(rec.holder);
+    end
     reads = 1'b0;
     if (rec.tent.msg0.dst == OQ_LNK_DAT && rec.tent.msg0.var_ == 2'd0) reads = 1'b1;
     if (rec.tent.msg1.dst == OQ_LNK_DAT && rec.tent.msg1.var_ == 2'd0) reads = 1'b1;
