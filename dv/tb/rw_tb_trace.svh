@@ -17,6 +17,7 @@ class rw_tb_trace;
   // Trackers: allocated, and armed for a fast release
   bit trk_active[int];
   bit trk_armed[int];
+  bit trk_err_saved[int];
   rw_addr_t trk_addr[int];
 
   // Slots in use, with the tracker holding each and whether it is the
@@ -167,6 +168,7 @@ class rw_tb_trace;
     end
     trk_active[trk] = 1'b1;
     trk_armed.delete(trk);
+    trk_err_saved.delete(trk);
     trk_addr[trk] = addr;
     count_busy(trk_kind(rw_trk_t'(trk)), 1);
   endfunction
@@ -191,6 +193,7 @@ class rw_tb_trace;
     end
     trk_active.delete(trk);
     trk_armed.delete(trk);
+    trk_err_saved.delete(trk);
     trk_addr.delete(trk);
     last_at.delete(trk);
     count_busy(trk_kind(rw_trk_t'(trk)), -1);
@@ -271,9 +274,18 @@ class rw_tb_trace;
         return;
       end
     end
-    if (!rec.slot_free) begin
+    // A grant of the stored state I goes out as ErrRsp and reads no slot,
+    // because the row that saved the home's ErrRsp freed the slot
+    if (!rec.slot_free && !(grants_stored(rec) && trk_err_saved.exists(trk))) begin
       ref_m.error($sformatf("s%0d trace: tracker %0d sends link data without a slot", sid, trk));
     end
+  endfunction
+
+  function bit grants_stored(rw_trc_t rec);
+    return (rec.tent.msg0.dst == OQ_LNK_DAT && rec.tent.msg0.op == OP_COMP_DATA &&
+            rec.tent.msg0.st == MST_TRK) ||
+           (rec.tent.msg1.dst == OQ_LNK_DAT && rec.tent.msg1.op == OP_COMP_DATA &&
+            rec.tent.msg1.st == MST_TRK);
   endfunction
 
   function int slots_in_use();
@@ -748,6 +760,9 @@ class rw_tb_trace;
     if (rec.slot_alloc) take_slot(int'(rec.slot), trk, 1'b0);
     if (rec.vslot_alloc) take_slot(int'(rec.vslot), trk, 1'b1);
     free_on_read(trk, rec);
+    if (!rec.bad_row && rec.tent.save && rw_ecode_e'(rec.tidx[ECODE_W-1:0]) == EV_A_F_ERR) begin
+      trk_err_saved[(rec.tent.t_hold && rec.holder_vld) ? int'(rec.holder) : trk] = 1'b1;
+    end
     if (rec.slot_free) free_slot(int'(rec.slot_freed), trk, 1'b0);
     if (rec.vslot_free) free_slot(int'(rec.vslot_freed), trk, 1'b1);
     check_timeout(rec);
