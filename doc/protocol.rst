@@ -101,11 +101,14 @@ No.    State     Meaning
 0      A_IDLE    Idle, waiting, parked, or granted with fast release armed
 1      A_RD      Read at the local home, data grant passed on as received
 2      A_RDS     Read at the local home, grant passed on as shared
-3      A_RD_VX   As A_RD_VR or A_RD_VG after a snoop took the victim data
-4      A_DV_X    As A_DV_R or A_DV_G after a snoop took the victim data
+3      A_RD_VX   Read outstanding, victim data taken by a local snoop, no
+                 WriteBack sent
+4      A_DV_X    Read data or ErrRsp in, victim data taken by a local snoop
+                 before its WriteBack was sent, grant to be sent
 5      A_RD_V    Read outstanding, BackInv of the victim outstanding
-6      A_RD_VR   Read outstanding, victim dirty, its WriteBack to be sent
-7      A_RD_VG   Read outstanding, victim WriteBack waiting for WrGo
+6      A_RD_VR   Read outstanding, victim dirty, its WriteBack waits for the
+                 read's answer
+7      A_GR_X    Granted, stale victim WriteBack waiting for WrGo
 8      A_DV      Read data or ErrRsp in, BackInv outstanding
 9      A_DV_R    Read data or ErrRsp in, victim WriteBack to be sent
 10     A_DV_G    Read data or ErrRsp in, victim WriteBack waiting for WrGo
@@ -219,36 +222,66 @@ victim's tag, and the hardware sends a BackInv with the victim line and the
 request's victim slot. The request goes to the local home at once. L-P
 treats the BackInv like SnpUnique. A clean answer finishes the victim
 (SF_VICDONE). Dirty data arrives in the victim slot with the answer, and
-the tracker writes it to the local home with its own WriteBack. The victim
-is finished once that WrData is sent. The request's own grant waits for
-the victim. When its data arrives first, the tracker saves the granted
-state, and the row that finishes the victim passes the grant on and writes
-the line over the pending way in that state (SF_SET_TRK).
+the tracker writes it to the local home with its own WriteBack, which it
+sends only after the read's own answer (CompData or ErrRsp) has arrived.
+The read and the WriteBack are therefore never open at the home together.
+The victim is finished once the WrData is sent. The request's own grant
+waits for the victim. When its data arrives before the victim is finished,
+the tracker saves the granted state, and the row that finishes the victim
+passes the grant on and writes the line over the pending way in that state
+(SF_SET_TRK).
 
 A local snoop of the victim takes the way's owner as its line holder. It is
 parked on the owner until the BackInv answer has arrived, and the answer
 wakes it. Once dirty data is in the victim slot, the snoop is answered with
-SnpRspData from that slot in state I, and the owner moves to A_RD_VX or
-A_DV_X. The answer frees the victim slot once it has read it, and the
-owner's later rows free nothing. The home then no longer records the bridge
-as a holder, so the owner's WriteBack is stale. One still to be sent is
-dropped and the victim is finished at once. One already at the home ends
-with WrData in state I, which the home discards, as for a local writeback
-crossing a snoop. After the snoop has taken the data, a later snoop of the
-victim is answered SnpRsp in state I.
+SnpRspData from that slot in state I. The answer frees the victim slot once
+it has read it, and the owner's later rows free nothing. The home then no
+longer records the bridge as a holder, so the victim's WriteBack is stale
+and the read's grant never waits for it. The owner goes on according to
+where the WriteBack is, as follows.
 
-A home that answers the victim's WriteBack with ErrRsp takes no WrData. The
-victim is then finished as after WrGo, without the WrData, the error is
-logged with ERR_FABRIC, and the request's grant is sent as usual.
+* Not yet sent, read outstanding (A_RD_VR). The owner moves to A_RD_VX,
+  never sends the WriteBack, and grants on the read's CompData, writing the
+  line over the pending way.
+* Not yet sent, read answered (A_DV_R). The owner moves to A_DV_X, whose
+  pending resend grants without a WriteBack.
+* At the home (A_DV_G). The snoop's row also grants the read. It sends the
+  peer CompData from the saved grant, writes the line over the pending way
+  in the saved state (SF_SET_TRK) and moves the owner to A_GR_X. The home
+  may serve the WriteBack only after another transaction that waits for
+  this grant, so the grant cannot wait for WrGo. The home's CompAck is sent
+  at the end of the CompData's transmission, and the tracker stays with its
+  line lock. In A_GR_X the stale WrGo is answered with WrData in state I,
+  which the home discards as for a local writeback crossing a snoop, and
+  the tracker is freed.
+
+After the snoop has taken the data, a later snoop of the victim is answered
+SnpRsp in state I. While the tracker waits in A_GR_X, a local snoop of the
+granted line is served as on a line without a holder (section 4.4), because
+the filter shows the grant.
+
+A request of the victim line is parked on the way's owner while the way is
+pending, and keeps its line lock (rule R4). The grant rows of A_RD_VX and
+A_DV_X wake it once the way holds the granted line. The grant of A_DV_G
+wakes nothing, so a request parked there stays parked until the tracker is
+freed at the stale WrGo. A request of the victim line that arrives after
+that grant and finds the line unlocked is sent to the home, which serves it
+after the stale WriteBack (section 6).
+
+A home that answers the victim's WriteBack with ErrRsp takes no WrData, and
+the error is logged with ERR_FABRIC. In A_DV_G the victim is then finished
+as after WrGo, without the WrData, and the request's grant is sent as
+usual. In A_GR_X the grant has already been sent, and the tracker is freed.
 
 A home that answers the request's read with ErrRsp grants nothing. The
-tracker logs ERR_FABRIC, saves the ErrRsp in place of the grant and
-finishes the victim as after CompData. Where it would pass the grant on, it
-sends the peer a poisoned ErrRsp, sends the home no CompAck and records the
-line invalid in the filter. While the read and the victim's WriteBack are
-both at the home, an ErrRsp is taken in this way. When it answered the
-WriteBack, the read's own CompData or ErrRsp follows and finishes the victim
-without WrData, and the peer is completed from it (section 11).
+tracker logs ERR_FABRIC, saves the ErrRsp in place of the grant, frees the
+data slot that the home will never fill, and finishes the victim as after
+CompData. Where it would pass the grant on, it sends the peer a poisoned
+ErrRsp, sends the home no CompAck and records the line invalid in the
+filter. The row's other messages, such as a snoop answer from the victim
+slot, are still sent. Because the WriteBack follows the read's answer, an
+ErrRsp that arrives while the read is open always ends the read, and one in
+A_DV_G or A_GR_X always ends the WriteBack.
 
 4.6 Evict
 ---------
@@ -295,10 +328,14 @@ random tests added the rest.
   leaves the home's memory unchanged. On the peer's side, a local snoop that
   finds that WriteBack waiting at its home for WrGo is forwarded across the
   link like any other, because the home serves the WriteBack only after the
-  snoop's own transaction.
+  snoop's own transaction. A victim WriteBack of an inbound request tracker
+  that crosses a local snoop of the victim ends in the same way, and the
+  read's grant does not wait for it (section 4.5).
 * R4. A request that finds its line pending in the filter is parked on the
-  way's owner. A CleanUnique that then finds the filter invalid is issued
-  as RdUnique. A way is pinned while a request or a forwarded snoop will
+  way's owner and keeps its line lock while the way is pending. An owner
+  granted while its stale victim WriteBack waits at the home (A_GR_X)
+  wakes its parked requests only when it is freed. A CleanUnique that then
+  finds the filter invalid is issued as RdUnique. A way is pinned while a request or a forwarded snoop will
   write it. A request whose set has no unpinned way is put back as a resend.
 * R5. Every line the peer may hold is valid or pending in the filter, or
   locked by an active agent-side transaction that has not yet written its
@@ -342,21 +379,18 @@ H_WBL     WriteBack                Peer snoop under t_hold,  Snoop answered from
                                                              late, which ends with Stale or WrData in
                                                              state I (R3)
 H_DONE    WriteBack after a snoop  None
-A_RD_VR   Victim WriteBack         EV_A_F_COMPDATA, A_DV_R   Resend sends the WriteBack from A_DV_R
-A_RD_VR   Victim WriteBack         Local snoop under         Snoop answered from the victim slot,
-                                   t_hold, A_RD_VX           resend finishes the victim without a
-                                                             WriteBack
-A_RD_VX   Victim finish            EV_A_F_COMPDATA, A_DV_X   Resend grants from A_DV_X, which also
-                                                             finishes the victim
 A_DV_R    Victim WriteBack         Local snoop under         Snoop answered from the victim slot,
                                    t_hold, A_DV_X            resend grants from A_DV_X
 A_DV_X    Grant                    None
 A_DV2     Grant                    None
 ========  =======================  ========================  ========================================
 
-In each case the resend either runs a row written for the state it finds or
-frees the tracker, so no data is lost, nothing is freed twice and the line
-lock is released by the row that ends the tracker.
+No resend is pending in A_RD_VR or A_RD_VX. The victim's WriteBack is
+raised by the row of the read's answer, which moves A_RD_VR to A_DV_R, and
+A_RD_VX grants from its CompData row. In each case the resend either runs a
+row written for the state it finds or frees the tracker, so no data is
+lost, nothing is freed twice and the line lock is released by the row that
+ends the tracker.
 
 The home-proxy rows also order a peer snoop against a RdUnique or
 CleanUnique with its local SnpUnique out. The snoop is parked until the
@@ -376,6 +410,11 @@ following rules of its homes and agents.
   and answers it with WrGo. WrData in state I is stale and leaves memory
   unchanged. A home does not supply the line from memory while WrData that
   it has asked for is outstanding.
+* A home serves the requests of one line one at a time, in the order in
+  which they reach it, and the requests of one requester reach the home in
+  the order in which they were sent. A request of a victim line that the
+  bridge sends while the victim's stale WriteBack waits for WrGo is
+  therefore served after that WriteBack (section 4.5).
 * A home takes the requester's CompAck before the answer of an agent that
   forwarded the data.
 * A forwarded CompData carries the requester's own ID.
@@ -454,8 +493,8 @@ A victim shown exclusive or owned may be held modified by the peer. Its
 tracker gives back the victim slot, wakes the entries parked on it and
 writes the victim back to the local home as after a dirty answer (A_RD_VR
 or A_DV_R), with poisoned WrData in state M. The way stays pending under
-the tracker until that WrData is sent, so a snoop of the victim meanwhile
-still finds it recorded. Every snoop of a pending victim, also a new one
+the tracker until that WrData is sent or the read is granted over it, so a
+snoop of the victim meanwhile still finds it recorded. Every snoop of a pending victim, also a new one
 after the loss, is keyed on the owner as before the loss. It is parked
 until the owner has taken its peer-lost event. It is then answered with
 poisoned data from the empty victim slot, or with SnpRsp in state I when
@@ -539,14 +578,19 @@ No.  Convention
      IDs (fabric request, snoop), code and peer tracker and slot (link
      request, snoop), state and DBID (responses).
 5    Link destinations and fabric requester IDs come from the event when it
-     is a request or snoop (and from WrGo), otherwise from the entry.
+     is a request or snoop (and from WrGo), otherwise from the entry. Under
+     t_hold on the agent side, link messages take the holder's line, peer
+     tracker and peer slot.
 6    SLOT_FREE or SLOT_VFREE with a read of that slot frees after the read.
-     Under t_hold, SLOT_VFREE frees the holder's victim slot.
+     Under t_hold, SLOT_VFREE frees the holder's victim slot, and LNK_DAT
+     variant 0 frees the holder's data slot after its read.
 7    With FREL_ON_TX, a FAB_RSP CompAck in msg1 is parked, not sent.
 8    A WriteBack built with state O carries owned.
 9    SF_ALLOC on a line that hits takes the hit way (not-held codes).
 10   SF_SET over a pending way clears pending. wake wakes its parked
-     entries.
+     entries, which otherwise stay parked until the owner is released.
+     Under t_hold, SF_SET_TRK writes the holder's line at the holder's way
+     in the holder's saved state.
 11   No event is raised for a combined SnpRsp with dirty set.
 12   Forwarding snoops are answered in plain form.
 13   Peer loss gives one event to every entry that is or becomes non-idle,
@@ -570,8 +614,13 @@ No.  Convention
      is sent as zero beats without poison. Victim-slot data never takes the
      poison saved with the request's own data.
 24   A save of the local home's ErrRsp stores state I. A link CompData of
-     stored state I is sent as a poisoned ErrRsp, and the row's other
-     message is not sent.
+     stored state I is sent as a poisoned ErrRsp, and the row's CompAck
+     (FAB_RSP variant 2, or the implicit one of FREL_ACK_TX) is not sent.
+     The row's other messages are sent.
+25   With FREL_ACK_TX, a CompAck to the home, built from the stored home
+     fields (the holder's under t_hold), is sent at the end of transmission
+     of the row's link data message. The tracker is neither freed nor
+     released, and the row has no FAB_RSP variant 2.
 ===  ======================================================================
 
 10. Model Checking
@@ -895,6 +944,14 @@ The decisions taken while the table and model were written are these.
   of the victim waits only for the BackInv answer (section 4.5). The home
   may be serving that snoop's transaction while the WriteBack waits behind
   it, so the snoop takes the victim data and the WriteBack becomes stale.
+  The read's grant then never waits for the stale WriteBack's WrGo, because
+  the home's transaction ahead of the WriteBack may wait for that grant.
+* The victim's WriteBack is sent only after the read's own answer, so the
+  two are never open at the home together, and the tracker's state tells
+  which of them an ErrRsp of the home ends without the response's ID being
+  read. The victim's data and slot are held for the read's latency in
+  exchange. The state code that a read with its victim's WriteBack open
+  would have taken is used for A_GR_X.
 * Writeback completion needs no Comp. The WrData is sent with fast release
   on transmission.
 * A Comp for CleanUnique is passed on as M. The requester may own the line
@@ -907,10 +964,3 @@ The decisions taken while the table and model were written are these.
   always answer.
 * Agent-side peer loss answers every forwarded snoop with poisoned data,
   including snoops of lines the peer held shared.
-* An ErrRsp of the local home while a tracker has both its read and its
-  victim's WriteBack open is taken as the read's answer, and the response's
-  ID is not read. Every state code is in use, so no state is left for a
-  victim finished while the read is still open. The tracker instead goes on
-  as after the read's data, and when the ErrRsp ended the WriteBack, the
-  read's answer that follows finishes the victim without WrData. Either
-  way the tracker is freed only after both answers.
