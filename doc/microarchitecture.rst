@@ -22,7 +22,8 @@ rw_fab_if      rw_pe           Four event sources (request, snoop, response,
                                data), each ``vld``/``evt``/``pop``
 rw_lnk_if      rw_pe           Four event sources (request, snoop, response,
                                data header), each ``vld``/``evt``/``pop``
-rw_lnk_if      rw_pe           Fast release after transmission (``rw_rel_t``)
+rw_lnk_if      rw_pe           Fast release after transmission, or the
+                               CompAck of a kept tracker (``rw_rel_t``)
 rw_lnk_if      rw_otrk/itrk    Response-arrived flag set, two ports
 rw_pe          rw_fab_if       Four output queues, almost full back, parked
                                CompAck from fast release
@@ -247,10 +248,11 @@ this order.
   of the line can still snoop the local agents. A snoop of a pending way
   goes to the table with the way's owner as its holder, as before the loss.
   Its rows park it on A_RD_V or A_DV until the owner's peer-lost event
-  wakes it, answer it from the victim slot in A_RD_VR, A_RD_VG, A_DV_R and
-  A_DV_G, poisoned when that event gave the slot back, and then move the
-  owner to A_RD_VX or A_DV_X. A WriteBack of the victim already at the
-  home then ends with WrData in state I.
+  wakes it, and answer it from the victim slot in A_RD_VR, A_DV_R and
+  A_DV_G, poisoned when that event gave the slot back. The owner then
+  moves to A_RD_VX or A_DV_X, or from A_DV_G is granted in the same row
+  and moves to A_GR_X, where its WriteBack already at the home ends with
+  WrData in state I.
 * While the peer is absent, every new fabric snoop whose line is not in a
   pending way is completed at once as after peer loss, keyed as an
   exclusive filter hit, so it is answered with poisoned SnpRspData and
@@ -318,8 +320,13 @@ this order.
   woken request can find its way still pending. It is then
   parked on the owner again, keeps its line lock and is keyed on its own
   state, and the owner is never taken as its holder. The commit that
-  finishes the victim wakes it once more. A snoop of such a line is not
-  parked here. It goes to the table with the way's
+  finishes the victim, or that grants the owner's read over the way after
+  a snoop took the victim data, wakes it once more. The one exception is
+  the row that grants the owner's read from A_DV_G (protocol
+  specification, section 4.5). It clears the pending mark without a wake,
+  so the parked requests keep the victim line's lock and stay parked until
+  the owner is freed at its stale WriteBack's WrGo or ErrRsp. A snoop of
+  such a line is not parked here. It goes to the table with the way's
   owner as its holder. The back-invalidation takes the line out of the
   filter, so a snoop that meets the woken request is keyed past it as
   described above.
@@ -534,7 +541,10 @@ t_park      1     Allocate and park on the holder
 t_hold      1     Write ``nxt`` to the holder instead of the own tracker
 slot_op     2     Keep the preallocated slot, free the slot, or free the
                   victim slot
-frel        2     Arm fast release on local CompAck or on transmission
+frel        2     Fast release (section 6). ``FREL_ON_ACK`` (1) arms it on
+                  the local CompAck, ``FREL_ON_TX`` (2) on transmission, and
+                  ``FREL_ACK_TX`` (3) sends the home's CompAck on
+                  transmission and keeps the tracker
 resend      1     Raise a request-class resend event for the tracker
 wake        1     Wake parked entries without releasing the line
 save        1     Store the event's message fields in the tracker entry
@@ -591,12 +601,13 @@ LNK_DAT     2        As 1, with state E sent as S and M as O
 ==========  =======  =========================================================
 
 An inbound request tracker in a victim state lacks its victim slot in two
-cases. In A_RD_VX and A_DV_X a snoop has taken the victim data and freed the
-slot (section 5), and the only victim message left is WrData in state I,
-which the home discards. Otherwise its peer-lost row gave the slot back
-because the victim's answer never arrived (protocol specification, section
-7.2). The peer may then hold the victim modified, so variant 3 poisons the
-data and keeps the row's state.
+cases. In A_RD_VX, A_DV_X and A_GR_X a snoop has taken the victim data and
+freed the slot (section 5). The only victim message left is the WrData in
+state I of A_GR_X, which reads no slot and which the home discards.
+Otherwise its peer-lost row gave the slot back because the victim's answer
+never arrived (protocol specification, section 7.2). The peer may then hold
+the victim modified, so variant 3 poisons the data and keeps the row's
+state.
 
 The poison saved with the request's own data (section 4.1) is set on the
 tracker's messages except FAB_DAT variant 3, whose data is the victim's.
@@ -609,11 +620,15 @@ the tracker holds no victim slot, and never as WrData in state I.
 A save of the local home's ErrRsp (``EV_A_F_ERR``) stores state I whatever
 state the response carries, because the home granted nothing. A link
 CompData whose state source is ``MST_TRK`` and whose stored state is I is
-sent as a poisoned ErrRsp on LNK_RSP to the peer tracker, without data, and
-the row's other message is not sent. A row that grants the stored state
-sends the home's CompAck as its other message and frees the data slot with
-``SLOT_FREE``, so a read that the home ended with ErrRsp gets no CompAck and
-its unfilled slot is freed at commit.
+sent as a poisoned ErrRsp on LNK_RSP to the peer tracker, without data. The
+row's CompAck to the home is not sent, whether it is FAB_RSP variant 2 or
+the implicit CompAck of ``FREL_ACK_TX``, and the row's other messages are.
+The rows that save the home's ErrRsp (A_RD_V and A_RD_VR) free the data slot
+with ``SLOT_FREE``, because the home never fills it, so the tracker holds no
+unfilled slot at its grant. A grant row of the stored state frees the data
+slot with ``SLOT_FREE``, or under ``t_hold`` with LNK_DAT variant 0, so a
+grant that reads the slot frees it after the read. ``make test-table``
+checks both.
 
 The back-invalidation for a victim is built by the hardware when
 ``SF_ALLOC`` takes a victim. It goes on the link snoop queue with the
@@ -625,8 +640,13 @@ for every new event that finds a holder. A victim taken by the row itself is
 still named by its own line. The peer tracker and slot of a link response or
 data message come from the event for a link request, snoop or WrGo, and
 from the entry otherwise, because the slot field of a link data header names
-the receiver's slot. A data message whose state is M or O is sent with
-``dirty`` set.
+the receiver's slot. On the agent side, a link message under ``t_hold``
+takes the holder's line, peer tracker and peer slot, so the grant in the row
+of a victim snoop goes to the holder's peer for the holder's line. Fabric
+messages still take the event's line and requester, so the snoop answer goes
+to the home that snooped. A holder's data slot that a link message of the
+row reads and frees is taken out of the holder's entry at commit. A data
+message whose state is M or O is sent with ``dirty`` set.
 
 When a message of a row reads a slot that the same row frees, the read frees
 it after the second beat (``free_after``), never the commit.
@@ -642,16 +662,21 @@ line's way (the hit way, or the tracker's way), with ``sf_pin`` as the pin
 bit. ``SF_SET_EV`` takes the state from the event (shared for S, exclusive
 for E or M, owned for O), or in a row with LNK_DAT variant 2 the state
 that message carries. ``SF_SET_TRK`` does the same with the state saved in
-the tracker entry in place of the event's. ``SF_VICDONE`` turns the
-tracker's pending way into the tracker's own line, invalid and pinned, and
-wakes entries parked on the tracker.
+the tracker entry in place of the event's. Under ``t_hold`` it writes the
+holder's line tag, at the holder's way, in the holder's saved state, names
+the holder as owner and clears the pending mark. The snoop of a victim that
+runs it hits that same pending way, in the same set. ``SF_VICDONE`` turns
+the tracker's pending way into the tracker's own line, invalid and pinned,
+and wakes entries parked on the tracker.
 
 A row that writes the filter for a grant to the peer records the state that
 the grant carries, so the filter never shows the peer exclusive while the
 local home has granted the bridge a shared or owned copy. A grant that
 arrives while a victim is pending is saved in the tracker, and the row that
 later finishes the victim and passes the grant on writes the line over the
-pending way with ``SF_SET_TRK``.
+pending way with ``SF_SET_TRK``. The row of a local snoop that takes the
+data of a victim whose WriteBack is at the home does the same for the way's
+owner under ``t_hold``.
 
 The victim is chosen by a rotating pointer among the valid unpinned ways,
 not by LRU, so no replacement array is needed.
@@ -761,17 +786,23 @@ fit an agent-side tracker  Executed as a row that is not                    clea
                            valid, so the local home's
                            answer still finds it.
 Local home ErrRsp of a     Kept. The victim is             Kept until the   The same
-victim's WriteBack         finished without WrData and     grant's release
-(A_DV_G or A_DV_X),        its slot freed at commit.
-logged with ERR_FABRIC     The grant's resend then
+victim's WriteBack in      finished without WrData and     grant's release
+A_DV_G, logged with        its slot freed at commit.
+ERR_FABRIC                 The grant's resend then
                            releases the tracker.
+Local home ErrRsp of a     Freed at commit. The grant was  Released at      The same
+stale victim WriteBack in  sent when a snoop took the      commit
+A_GR_X, logged with        victim data.
+ERR_FABRIC
 Local home ErrRsp of a     Kept, the ErrRsp saved as       Kept until the   The same
-read whose victim is       state I. The victim is          peer's ErrRsp
-pending (A_RD_V, A_RD_VR,  finished as after CompData,     is sent
-A_RD_VG or A_RD_VX),       and the row that would grant
-logged with ERR_FABRIC     sends the peer's ErrRsp, frees
-                           the data slot and arms the
-                           release.
+read whose victim is       state I and the data slot       peer's ErrRsp
+pending (A_RD_V or         freed at commit. The victim is  is sent, or
+A_RD_VR), logged with      finished as after CompData,     until the stale
+ERR_FABRIC                 and the row that would grant    WrGo in A_GR_X
+                           sends the peer's ErrRsp.
+Local home ErrRsp of a     Freed at commit, with the       Released at      The same
+read in A_RD_VX, logged    peer's ErrRsp sent and the      commit
+with ERR_FABRIC            line's way written invalid.
 Stale timeout, dropped in  Kept, next timeout follows its  Kept             Peer-lost event
 lookup                     last state write
 Wake, timeout or peer-     Already freed by the event      Already          A tracker allocated after the loss
@@ -780,16 +811,15 @@ freed while it waited
 =========================  ==============================  ===============  ==================================
 
 A read whose victim is pending moves on its local home's ErrRsp to the
-state that its CompData would give (A_RD_V to A_DV, A_RD_VR to A_DV_R,
-A_RD_VG to A_DV_G, A_RD_VX to A_DV_X), with the ErrRsp saved (section 4.2).
-The victim ends as it would after CompData, and the line's way is written
-invalid by the row that sends the peer's ErrRsp. In A_RD_VG and A_RD_VX the
-victim's WriteBack can also be open at the home, and the engine does not
-read the response's ID to tell which transaction an ErrRsp ends. When it
-ended the WriteBack, the read's own CompData or ErrRsp then arrives in A_DV_G
-or A_DV_X, finishes the victim without WrData and raises the resend that
-completes the peer from A_DV2. The tracker is therefore never freed while
-the home holds a transaction of it.
+state that its CompData would give (A_RD_V to A_DV, A_RD_VR to A_DV_R),
+with the ErrRsp saved (section 4.2). The victim ends as it would after
+CompData, and the line's way is written invalid by the row that sends the
+peer's ErrRsp. In A_RD_VX a snoop has already taken the victim data and no
+WriteBack is owed, so the ErrRsp is passed on at once. The victim's
+WriteBack is sent only after the read's answer, so the engine needs no
+response ID to tell the two apart. An ErrRsp while the read is open ends the
+read, and one in A_DV_G or A_GR_X ends the WriteBack. The tracker is
+therefore never freed while the home holds a transaction of it.
 
 A tracker that a dropped event leaves in place ends in one of three ways,
 by its state.
@@ -857,10 +887,9 @@ Kind  Refused entry                          Reason
 4     msg0 and msg1 name the same queue      Commit pushes each queue once
 5     SF_ALLOC with a message on LNK_SNP     The victim's back-invalidation
                                              needs that queue
-6     ``frel`` is 3, or ``sf_op`` is above   Not a code
-      ``SF_SET_TRK``
-7     ``frel`` is set together with          A freed tracker cannot be armed
-      ``t_free``
+6     ``sf_op`` is above ``SF_SET_TRK``      Not a code
+7     FREL_ON_ACK or FREL_ON_TX together     A freed tracker cannot be armed
+      with ``t_free``
 8     FREL_ON_TX with the CompAck (FAB_RSP   The parked CompAck is msg1
       variant 2) in msg0                     (protocol specification,
                                              convention 7)
@@ -868,6 +897,10 @@ Kind  Refused entry                          Reason
       ``t_wait`` and ``t_park``              action
 10    ``t_hold`` without ``t_free``          The own tracker would be kept
                                              without a state of its own
+11    FREL_ACK_TX without a message on       The CompAck is sent at the end
+      LNK_DAT                                of the link data's transmission
+12    FREL_ACK_TX with a CompAck (FAB_RSP    The CompAck is implicit and
+      variant 2) in msg0 or msg1             would be sent twice
 ====  =====================================  =================================
 
 The opcodes that each queue carries are given in the following table.
@@ -933,7 +966,10 @@ SF_SET_I to SF_SET_EV      A new event, or an event of an inbound request
 SF_VICDONE                 A new event, or an event of an inbound request
                            tracker
 SF_SET_TRK                 An event of an existing inbound request
-                           tracker, whose entry holds the saved grant
+                           tracker, whose entry holds the saved grant. Under
+                           ``t_hold``, an event whose holder's entry was
+                           read and whose holder is an inbound request
+                           tracker.
 FAB_REQ variant 1,         An inbound request tracker, which alone holds a
 FAB_DAT variant 3          victim slot. Under ``t_hold`` with a holder whose
                            entry was read, the holder must be one.
@@ -991,7 +1027,8 @@ commit has one tracker entry write, so such a row is refused at load
 
 A kept inbound request keeps its victim slot when it takes a victim, waits,
 parks or is resent, and returns it otherwise. A row that arms a fast release
-frees the victim slot. A victim slot is freed by
+(``FREL_ON_ACK`` or ``FREL_ON_TX``) frees the victim slot, and a row with
+``FREL_ACK_TX``, which arms nothing, frees none. A victim slot is freed by
 ``SLOT_VFREE``, by ``t_free``, or when a replay takes no victim.
 
 A victim slot must be freed by the last message that reads it. A local snoop
@@ -1001,25 +1038,30 @@ the owner's later rows commit. The snoop's row therefore carries
 ``SLOT_VFREE``, which under ``t_hold`` frees the holder's victim slot after
 the SnpRspData has read it and writes the holder's entry without a victim
 slot. The snoop's own slot is returned as for a row without a slot action.
-The owner then frees nothing when it drops its WriteBack, arms its grant's
-fast release or sends WrData in state I. Were the owner to free the slot at
+The owner then frees no victim slot when it grants, arms its grant's fast
+release or sends WrData in state I. Were the owner to free the slot at
 commit, the slot could be given to another transaction before the queued
 answer read it. The table check fails a row under ``t_hold`` that reads the
 holder's victim slot without ``SLOT_VFREE``, or that frees it without
 reading it.
 
+The row of such a snoop in A_DV_G also grants the owner's read, with a link
+CompData (LNK_DAT variant 0) from the owner's data slot. That message frees
+the slot after its read, and the same holder entry write that removes the
+victim slot removes the data slot too, so the owner in A_GR_X holds no slot.
+
 6. Fast Release
 ===============
 
-A row with ``frel`` set arms its tracker. For ``FREL_ON_ACK`` the next
-CompAck from the local requester, and for ``FREL_ON_TX`` the end of
-transmission of the row's link message (header and both data flits), frees
-the tracker, releases the line and sends the parked CompAck, without a
-transition. For ``FREL_ON_TX`` the row's CompAck (FAB_RSP variant 2) is not
-pushed. It rides as the parked message on the row's data message, or on its
-first link message when there is no data, so the release needs no tracker
-read. That message must be a response or data message (section 9.3), which
-the table assembler checks.
+A row with ``FREL_ON_ACK`` or ``FREL_ON_TX`` arms its tracker. For
+``FREL_ON_ACK`` the next CompAck from the local requester, and for
+``FREL_ON_TX`` the end of transmission of the row's link message (header and
+both data flits), frees the tracker, releases the line and sends the parked
+CompAck, without a transition. For ``FREL_ON_TX`` the row's CompAck (FAB_RSP
+variant 2) is not pushed. It rides as the parked message on the row's data
+message, or on its first link message when there is no data, so the release
+needs no tracker read. That message must be a response or data message
+(section 9.3), which the table assembler checks.
 
 One release is applied a cycle, alternating between CompAcks and link
 releases. A link release is first taken from the transmitter into a register
@@ -1040,6 +1082,20 @@ commits.
 A release can go ahead of an event in lookup that is keyed on the released
 tracker as its holder. That event sees the release in the same or the next
 cycle and repeats its reads, so it is keyed without the released holder.
+
+A row with ``FREL_ACK_TX`` arms nothing, and its tracker's arming stays
+``FREL_NONE``. Its link data message carries a release record with ``keep``
+set (``rw_rel_t``), whose parked CompAck is addressed from the stored home
+fields (node and DBID) of the entry, the holder's under ``t_hold``. When the
+engine takes the record, it sends that CompAck alone. The tracker is neither
+freed nor released, no lock passes and no parked entry is woken. The record
+therefore waits for no event in the pipeline, holds no event in lookup, and
+may be applied after its tracker has moved on, or has been freed and given
+to another event. It still takes its turn with the CompAcks and waits while
+the conflict unit has a list job queued. It is not traced as a release and
+makes no record of its own. A grant that convention 24 of the protocol
+specification turns into a poisoned ErrRsp carries no record, so no CompAck
+is sent.
 
 7. Conflict Unit
 ================
@@ -1784,12 +1840,14 @@ The link VC queues of rw_vca follow the same rule. Each VC queue holds
 ``OUT_Q`` entries with its head in a register, and the head is offered to
 the flit packer when the VC has a link credit. A queue stores only the
 fields that the engine sets on its VC. The release fields (``rel_vld``,
-``rel_trk`` and the parked CompAck) are stored on the response and data VCs
-alone. A request or a snoop is answered by the peer, so it never carries the
-release of its tracker. A table row with ``frel`` set to ``FREL_ON_TX`` must
-therefore carry its release (section 6) on a response or a data message, and
-assertions in rw_vca and the link transmitter check this. Each credit
-counter is as wide as the capacity of its own VC needs.
+``rel_keep``, ``rel_trk`` and the parked CompAck) are stored on the response
+and data VCs alone. A request or a snoop is answered by the peer, so it
+never carries the release of its tracker. A table row with ``frel`` set to
+``FREL_ON_TX`` must therefore carry its release (section 6) on a response or
+a data message, and assertions in rw_vca and the link transmitter check
+this. A row with ``FREL_ACK_TX`` carries it on its data message, which the
+load rule requires (section 4.5). Each credit counter is as wide as the
+capacity of its own VC needs.
 
 A snoop header, a BackInv above all, is offered only after every data
 header pushed before it has been taken, so a BackInv never overtakes the
@@ -1815,9 +1873,9 @@ Fabric output, per channel   6       6        57 to  Flops
                                               92
 Fabric data output           7       7        71     Flops
 Link VC output, per VC       6       6        68 to  Flops, head register
-                                              122
-Link release, response VC    2       2        36     Flops
-Link release, data VC        6       6        36     Flops
+                                              123
+Link release, response VC    2       2        37     Flops
+Link release, data VC        6       6        37     Flops
 Link request receive         128     32       80     Register file, two
                                                      macros wide
 Link data-header receive     192     64       80     Register file, two
