@@ -319,9 +319,10 @@ The fabric models must keep the following rules, which the bridge relies on.
   the agents, ``dirty`` set if data follows) and at most one SnpRspData with
   the dirty data.
 
-The message flows (RdShared, RdUnique, CleanUnique, WriteBack, Evict, plain
-and forwarding snoops) are specified in the Rockwood-CCB Protocol
-Specification, section 4.
+The order in which a home serves the requests of one line is given in
+section 9.4. The message flows (RdShared, RdUnique, CleanUnique, WriteBack,
+Evict, plain and forwarding snoops) are specified in the Rockwood-CCB
+Protocol Specification, section 4.
 
 4. Link
 =======
@@ -1068,7 +1069,8 @@ Snoop on a line with an active      Waits until the back-invalidation is
 back-invalidation or snoop to the   answered or the snoop completes. A
 peer                                victim answered with dirty data gives
                                     that data to the snoop, and the
-                                    victim's WriteBack ends stale.
+                                    victim's WriteBack is not sent or ends
+                                    stale.
 ==================================  ==========================================
 
 A waiting snoop is woken before any waiting request on every release of the
@@ -1081,7 +1083,9 @@ A snoop that finds the line under a pending writeback is answered from the
 writeback's data, waiting for that data if it is still on its way. The
 writeback is then completed as Stale without moving data or, when it already
 waits at the home for WrGo, with WrData in state I that leaves the home's
-memory unchanged. A home side that
+memory unchanged. A back-invalidation victim's WriteBack that crosses a
+snoop of the victim ends in the same way, and the grant of the request that
+took the victim is sent without waiting for its WrGo. A home side that
 receives a writeback for a line its filter no longer shows held answers
 Stale.
 
@@ -1089,16 +1093,26 @@ Stale.
 -------------------------------------
 
 A request whose filter set is full evicts a valid unpinned way chosen by a
-rotating pointer and sends BackInv for the victim. The victim stays pending
-in the filter until it is finished, that is until a clean BackInv response
-arrives or, after a dirty one, until the victim's data has been written
-back to the home. A snoop of the victim line is held until the BackInv
-response arrives, and a request until the victim is finished, keeping its
-line lock while it waits (Rockwood-CCB Protocol Specification, section
-4.5). A peer CleanUnique that finds its line pending is therefore served
-after the back-invalidation and, finding the filter invalid, is answered
-with CompData (as RdUnique) instead of Comp. A request whose set has no
-unpinned way is retried later without blocking its queue.
+rotating pointer and sends BackInv for the victim. A dirty victim is
+written back to the home after the home has answered the request's own
+read. A snoop of the victim line is held until the BackInv response
+arrives. A request of the victim line waits, keeping its line lock, until a
+clean BackInv response has arrived or the victim's data has reached the
+home, by its WrData or by the answer of a local snoop that took it
+(Rockwood-CCB Protocol Specification, section 4.5). A peer CleanUnique that
+finds its line pending is therefore served after the back-invalidation
+and, finding the filter invalid, is answered with CompData (as RdUnique)
+instead of Comp. A request whose set has no unpinned way is retried later
+without blocking its queue.
+
+When a local snoop takes the victim's data while the victim's WriteBack
+waits at the home, the request's grant is sent at once, and the WriteBack
+is answered later with WrData in state I. A request of the victim line
+that the bridge sends meanwhile must be served after that WriteBack, and
+the bridge relies on the following rule for it. A home serves the requests
+of one line one at a time, in the order in which they reach it, and the
+requests of one requester reach the home in the order in which they were
+sent.
 
 9.5 Shared resources
 --------------------
@@ -1117,10 +1131,12 @@ flit, and fabric messages on different channels, have no order.
 The trace port reports one record for every transition the engine retires,
 one cycle after its commit. A fast release is reported in the record of the
 commit of its cycle (``rel_vld``), or in a record of its own with ``frel``
-set when nothing commits in that cycle. ``seq`` counts records from 0 after
-reset and increments by exactly one a record. No record is reported while
-reset is asserted. The record (``rw_trc_t``) has the fields in the following
-table, widths given for the full set.
+set when nothing commits in that cycle. A CompAck that a row sends on
+transmission while its tracker is kept (``FREL_ACK_TX``) is not a release
+and is not reported. ``seq`` counts records from 0 after reset and
+increments by exactly one a record. No record is reported while reset is
+asserted. The record (``rw_trc_t``) has the fields in the following table,
+widths given for the full set.
 
 ==============  =====  =======================================================
 Field           Bits   Meaning
