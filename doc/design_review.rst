@@ -1507,23 +1507,126 @@ findings are listed in the following table.
        of a snoop of the victim), which fails before the fix, seed 1. No
        top-level case was written for it.
    * - DR-79
-     - Three sockets, s3_rand_sf_fold_grant at sweep seed 25097. Two
-       bridges of one home socket (bridges 3 and 5 of socket 2) each take
-       a link read of a line whose filter set is full and each take the
-       other's read line as its back-invalidation victim. Both victims
-       answer dirty, both WriteBacks go to the home, and each bridge
-       answers the home's snoop for the other bridge's read from its victim
-       slot (A_RD_VX, then A_DV_X). Each read's grant then waits for WrGo
-       of its own victim's WriteBack (protocol specification, section 4.5),
-       while the home queues each WriteBack behind the other bridge's open
-       read, which waits for its CompAck. Neither tracker moves again, and
-       every request of either line hangs behind it.
+     - Three sockets, s3_rand_sf_fold_grant at sweep seed 25097. Two bridges
+       of one home socket (bridges 3 and 5 of socket 2) each take a link read
+       of a line whose filter set is full and each take the other's read line
+       as its back-invalidation victim. Both victims answer dirty, both
+       WriteBacks go to the home, and each bridge answers the home's snoop
+       for the other bridge's read from its victim slot. Each read's grant
+       then waits for WrGo of its own victim's WriteBack, as the table
+       required before the fix, while the home queues each WriteBack behind
+       the other bridge's open read, which waits for its CompAck. Neither
+       tracker moves again, and every request of either line hangs behind it.
      - Hang, one message class waiting on another
-     - Open. Found by the seed sweep on db7f041, traced but not fixed. A
-       victim whose data a local snoop has taken leaves its WriteBack
-       stale, so the read's grant need not wait for WrGo. The fix needs an
-       agent state that holds a granted read while its stale WriteBack
-       waits for WrGo, to answer it with WrData in state I, and all 16
-       agent states of the table are in use.
-     - seed_s3_rand_sf_fold_grant_25097, listed in the known failures. No
-       directed case was written.
+     - Fixed (protocol specification, sections 3.2, 4.5, 6, 9 and 11,
+       microarchitecture specification, sections 3.4, 4, 5 and 6). The
+       victim's WriteBack is sent only after the read's own answer, which
+       frees the state code of A_RD_VG. A local snoop that takes the victim's
+       data while the WriteBack is at the home grants the read in the same
+       row, and the tracker answers the stale WrGo later from the new state
+       A_GR_X with WrData in state I.
+     - Top-level cases dr79_cross_victims, dr79_victim_snooped_after_data,
+       dr79_victim_dirty_then_err and dr79_victim_dirty_then_data, and
+       ``make regress``.
+
+13. Stale Victim WriteBack and the Granted Read
+===============================================
+
+The fix of DR-79 was read as rows, against protocol specification sections
+3 to 7, 9 and 11, microarchitecture specification sections 3 to 7 and 9.3,
+interface specification sections 3.4 and 9, and the findings from DR-73 to
+DR-79. The RTL bodies were not read, and no simulation or model was run,
+because the message model could not load the new rows (DR-82). The cases
+were worked by hand. They were the DR-79 hang in both snoop orders, with
+the victim's owner in each state that a snoop of the victim can meet, the
+grant with a saved ErrRsp, a local snoop and a peer request of the granted
+line while the stale WriteBack waits, a timeout and peer loss in A_GR_X,
+the stale WrGo before the CompData has been transmitted, a second victim
+taken from the same set, two trackers of one bridge that take each other's
+read lines as victims, the deferred WriteBack against rule R1, and rule R8
+after the resends of A_RD_VR and A_RD_VX were removed. The findings are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-80
+     - Bridge 5 reads Y into a full set and takes X as its victim, which
+       the peer holds in M. The dirty answer arrives, the home's CompData
+       of Y follows, and the WriteBack of X goes to the home (A_DV_G). A
+       local RdUnique of X ahead of that WriteBack makes the home snoop
+       the bridge, whose row answers from the victim slot, grants Y and
+       writes Y over the way (A_GR_X). X is then out of the filter and
+       not pending, so a peer RdUnique of X, or a request of X that the
+       dirty answer woke and that was given up for lack of room, is sent
+       to the home while the stale WriteBack of X still waits there.
+       Neither the protocol specification (section 6) nor the interface
+       specification (section 3.4) ordered one requester's requests of a
+       line at its home, and the message model's fabric is unordered. A
+       home that served the RdUnique first would grant X to the bridge in
+       M, then take the stale WrData in state I and record the bridge
+       invalid while the peer holds X in M, so a later local writer is
+       granted X with no snoop of the bridge.
+     - Data corruption, when a home serves the later request first
+     - Fixed by a fabric rule and by the parked requests keeping the lock.
+       The grant row of A_DV_G has no wake, so the requests of X parked on
+       the tracker keep the lock of X and stay parked until the tracker is
+       freed at the stale WrGo. A request of X that arrives after the grant
+       is sent to the home, which serves it after the WriteBack by the rule
+       added to protocol specification section 6 and interface
+       specification section 9.4. A home serves the requests of one line
+       one at a time in the order in which they reach it, and the requests
+       of one requester reach it in the order in which they were sent. The
+       testbench home keeps one queue of requests for each line.
+     - dr79_victim_dirty_then_data (a request of the victim line parked
+       while the stale WriteBack waits). No case has a home that serves a
+       later request first.
+   * - DR-81
+     - The home answers the read of Y with ErrRsp in A_RD_V, so the
+       tracker saves state I and its data slot is never filled. The
+       victim answers dirty, the WriteBack goes to the home (A_DV_G), and
+       a local snoop of the victim runs the grant row of A_GR_X. The
+       peer's poisoned ErrRsp reads no slot, so LNK_DAT variant 0 frees
+       nothing, and the row's SLOT_VFREE frees only the victim slot. The
+       rows of A_GR_X free no slot either, so one data slot leaks in each
+       such case, against the rule that every slot is freed exactly once.
+       The check of ``make test-table`` added for DR-73 fails the six
+       grant rows.
+     - Hang once the inbound slots are gone, after repeated home errors
+     - Fixed by freeing the slot at the save. The rows that save the
+       home's ErrRsp (A_RD_V and A_RD_VR, EV_A_F_ERR) free the data slot
+       with SLOT_FREE, so no grant row, the grant of A_DV_G under t_hold
+       included, needs to free an unfilled slot (microarchitecture
+       specification, section 4.2).
+     - ``make test-table``, which now requires SLOT_FREE on every row that
+       saves the home's ErrRsp and LNK_DAT variant 0 on a grant under
+       t_hold, and dr79_victim_dirty_then_err. No case combines a saved
+       ErrRsp with a snoop of the victim in A_DV_G.
+   * - DR-82
+     - The six grant rows of A_DV_G carry frel 3 with t_free. The load rule
+       refused frel 3 (kind 6) and frel with t_free (kind 7), so ``make
+       table`` rejected the rows, and a load through the table window
+       would set TBL_STAT.REFUSED and stop the engine. With only those
+       kinds amended, SF_SET_TRK was still defined for an event of an
+       existing inbound request tracker alone, and the row's event is a
+       new fabric snoop. The row would run as one that is not valid, the
+       home would get poisoned SnpRspData while the victim's data stays in
+       the slot, and the owner would stay in A_DV_G and later send WrData
+       in state M from a node that the home records invalid.
+     - The fix does not load. Data loss by poison if it is only partly
+       amended
+     - Fixed in the load rule and the execution rule (microarchitecture
+       specification, section 4.5). frel 3 is FREL_ACK_TX, and kind 7
+       refuses t_free with FREL_ON_ACK and FREL_ON_TX only, because
+       FREL_ACK_TX arms nothing. Kinds 11 and 12 refuse FREL_ACK_TX
+       without a LNK_DAT message or with a CompAck of its own. SF_SET_TRK
+       under t_hold is defined when the holder's entry was read and the
+       holder is an inbound request tracker.
+     - ``make test-table``, dr79_victim_snooped_after_data and
+       dr79_cross_victims.
