@@ -61,6 +61,13 @@ The following are built and in the repository.
   the home granted in the filter, from the grant saved in the tracker
   (filter operation SF_SET_TRK), and a request woken while its victim is
   still pending keeps its line lock and parks again on the victim's owner.
+- A dirty victim's WriteBack is sent only after the home has answered the
+  request's own read. Once a local snoop has taken the victim's data, the
+  read is granted without waiting for the stale WriteBack's WrGo. When that
+  WriteBack is already at the home, the tracker stays with its line lock
+  and answers the WrGo with WrData in state I, and the grant's CompAck goes
+  to the home at the end of the grant's transmission (protocol
+  specification, section 4.5).
 - After a reset of the bridge alone, software sets CTRL.PEER_ABSENT with
   CTRL.EN, and every local snoop of a line outside a pending victim way is
   then answered with poisoned data until the link is first up (interface
@@ -75,9 +82,10 @@ The following are built and in the repository.
   A snoop that lookup completes for the lost peer writes its way invalid.
 - A local home's ErrRsp to a read whose back-invalidation victim is
   pending is passed to the peer as a poisoned ErrRsp once the victim is
-  finished, without a CompAck to the home. Victim data carries the poison
-  of the peer's answer only, and the request's own data the poison of its
-  CompData only (microarchitecture specification, sections 4.2 and 4.4).
+  finished or its data has gone to a local snoop, without a CompAck to the
+  home. Victim data carries the poison of the peer's answer only, and the
+  request's own data the poison of its CompData only (microarchitecture
+  specification, sections 4.2 and 4.4).
 - Error completions for every event that a faulty peer or table can send,
   each with what frees its tracker, slot and line lock (microarchitecture
   specification, section 4.4). New events with undefined opcodes, misfit
