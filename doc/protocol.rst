@@ -592,8 +592,11 @@ and socket 2 one, and each reaches the lines through its link to socket 0.
 Every side of a bridge has two request trackers and one snoop entry, and
 the agent-proxy filter has one way, so the second line always evicts the
 first. The agents, the home of socket 0, the fabric and the link are the
-model's own. Fabric messages are unordered. Link headers are received in
-commit order per VC and taken from any VC.
+model's own. Fabric messages are unordered, except that the requests of
+each agent-proxy side reach the home in the order they were sent, and the
+home serves the requests of a line one at a time in arrival order
+(section 6). Link headers are received in commit order per VC and taken
+from any VC.
 
 An event is executed as the engine would retire it, in one step. The model
 forms the index from the holder's state or the tracker's own state as
@@ -611,8 +614,15 @@ the pending-way and no-way cases, and a woken snoop is parked by the
 response-arrived flag as a new one is. A run park ends when select takes the
 holder's wake, and waiters pass the lock in arrival order. The engine
 conventions of section 9 are modelled as stated, except convention 13
-(peer loss is not modelled). The home of socket 0 serves a WriteBack in its
-turn and leaves memory unchanged for WrData in state I (section 6).
+(peer loss is not modelled). Under ``t_hold`` an agent-side row sends its
+link messages to the holder's peer tracker and slot, and ``SF_SET_TRK``
+writes the holder's line at the holder's pending way in the holder's saved
+state. ``FREL_ACK_TX`` sends the CompAck of the holder's read at the commit
+that sends the row's link data and leaves the tracker as it is. A grant of
+a saved ErrRsp drops only the CompAck (convention 24), but no ErrRsp is
+injected, so the model reports such a grant as an error. The home of
+socket 0 serves a WriteBack in its turn and leaves memory unchanged for
+WrData in state I (section 6).
 
 Each tracker entry holds its own slot and, for an agent-side request, a
 victim slot. Link data is written into the slot it names as it is sent,
@@ -643,22 +653,36 @@ enabled only when it changes the state, and a resend that the hardware
 would only put back again is not offered, so a retry that cannot progress
 does not hide a deadlock. There is no depth bound.
 
-Every table index with a name has a cover. The start state hits each once,
-so a pair that the configuration cannot reach does not fail the run.
+Every table index with a name has a cover. Each start state hits each
+once, so a pair that the configuration cannot reach does not fail the run.
 ``make model`` writes the pairs hit more often to
 ``model/reached_pairs.txt``, which ``make test-table`` checks against the
 table. Fabric channels are kept sorted, because their order carries no
 meaning, and the two lines form a scalarset. Both only merge equivalent
 states.
 
-The model gives each agent of sockets 0 and 1 one request, the agent of
-socket 2 none, one store per line and two data values. It leaves out the
-following.
+The model has two start states, each with one store per line and two data
+values. In the first no line is held, each agent of sockets 0 and 1 has
+one request and the agent of socket 2 none. In the second, one agent of
+socket 1 holds one line in M and the agent of socket 2 the other, each
+recorded at the home and shown exclusive in the filter of its socket's
+bridge, and both stores are spent. The other agent of socket 1 and the
+agent of socket 2 then have one request each. Each bridge of socket 0 can
+take the line that the other bridge reads as its dirty victim, and the
+home then snoops each bridge for its victim on behalf of the other's read,
+which is the crossed eviction that section 4.5 grants from A_DV_G. The
+agent of socket 2 can also write back or upgrade its line. The model
+leaves out the following.
 
-* Writebacks, evicts and upgrades of the agents, which one request per
-  agent cannot reach, and so the races of rules R3, R4, R6 and R7 that need
-  them. The scratch runs below reach writebacks and upgrades but are not
-  decided within the limit.
+* Evicts of the agents, and so rule R7. Writebacks and upgrades come only
+  from the agent of socket 2 in the second start state. The scratch runs
+  below reach more of them but are not decided within the limit.
+* A request of a victim line sent to the home while the stale victim
+  WriteBack waits there, and a local snoop of the line granted from
+  A_GR_X. Each needs a third request in the second start state. The order
+  of a bridge's requests at the home is therefore kept but not exercised,
+  and a copy of the model with those requests unordered reaches the same
+  state count.
 * Timeouts, peer loss, quiesce, escalation and error responses.
 * Link flight time. A link message sets its response-arrived flag and
   writes its data at the commit that sends it, so a fast release on
@@ -680,23 +704,33 @@ the wake is removed from that row in a scratch copy of the table. A peer
 snoop parked on the tracker by its response-arrived flag is then never
 woken, and the not-held RdUnique waits at the peer behind the forwarded
 snoop, which waits for the parked one (case ``model_owned_resend_park``).
-The runs are given in the following table. The last three change the
-start state in a scratch copy of the model, to reach flows that one request
-per agent cannot.
+The runs are given in the following table. All but the first change the
+table or the model in a scratch copy. The third to fifth runs change the
+start state to reach flows that one request per agent cannot, and were
+made with the table before the grant from A_DV_G. They were not repeated.
 
 =====================================  ==========================  =========
 Table and start                        Result                      Run
 =====================================  ==========================  =========
-Current                                No error, 1,185,520 states  99 s
-Current, wake removed from H_RU_S      Deadlock after 574,435      59 s
+Current                                No error, 1,277,919 states  78 s
+Current, wake removed from H_RU_S      Deadlock after 1,039,301    66 s
 EV_H_L_OWNED                           states
 One agent of socket 1 starting with    Deadlock after 71,940       9 s
 a line in M, table before its A_WB     states
 snoop rows were changed
 One agent of socket 1 starting with    No error in 3,270,000       600 s,
-a line in M, current table             states, undecided           stopped
+a line in M, earlier table             states, undecided           stopped
 Agents of sockets 0 and 1 starting     No error in 5,240,000       900 s,
-with a line in S, current table        states, undecided           stopped
+with a line in S, earlier table        states, undecided           stopped
+Table before the grant from A_DV_G     Deadlock after 392,964      24 s
+                                       states
+Current, model without the CompAck     Deadlock after 291,779      18 s
+of ``FREL_ACK_TX``                     states
+Current, second start state with a     No error, 5,957,015 states  438 s
+request of the agent of socket 0
+Current, second start state with a     No error in 10,090,000      914 s,
+second request of the agent of         states, undecided           stopped
+socket 1 that held the victim line
 =====================================  ==========================  =========
 
 The third run gives the agent a writeback. The home serves a RdShared of
@@ -705,15 +739,30 @@ behind it. The snoop was parked on the WriteBack's tracker in A_WB (row A_WB
 EV_A_F_SNPS+E), so neither completed (case ``model_peer_wb_snoop_rds``, the
 RdShared form of ``race_peer_wb_snoop``). The current table forwards that
 snoop to the peer. The case then passes in both size sets, and the fourth run
-finds no error before it is stopped. The last run reaches upgrades from S.
+finds no error before it is stopped. The fifth run reaches upgrades from S.
+
+The sixth run takes the table in which the victim WriteBack was sent as
+soon as the BackInv answer brought dirty data. From the second start state
+each bridge of socket 0 answers the home's snoop for its victim from the
+victim slot, and its read's grant then waits in A_DV_X for WrGo of the now
+stale WriteBack. The home serves that WriteBack only after the other
+bridge's read, which waits for that bridge's CompAck, so neither read
+completes. This is the hang of sweep seed 25097 of
+``s3_rand_sf_fold_grant``. The current table grants the read in the row
+that answers the snoop and keeps the tracker in A_GR_X until the stale
+WrGo. When that row sends no CompAck, the model finds a deadlock (seventh
+run). The eighth run reaches the local snoops of A_GR_X. In the ninth a
+request of the victim line reaches the home behind the stale WriteBack,
+which a copy that stops there finds after 2,172,443 states. The ninth run
+and a copy of it with the bridge's requests unordered (17,220,000 states
+in 1,500 s) were stopped with no error.
 
 All runs used two threads, the earlier ones on a machine shared with other
-jobs (a load of about 17 on 8 cores). For the first run, which models link
-data variant 2 (E sent as S and M as O, with the filter written from the
-state sent), ``make model`` took 152 s in all against its 300 s limit. A run
-past the limit fails as undecided. The reached pairs in
-``model/reached_pairs.txt`` (110) come from that run. The state count of a
-deadlock run depends on the thread schedule.
+jobs (a load of about 17 on 8 cores) and the last five and the first two
+under a load of about 1 to 8. For the first run ``make model`` took 103 s
+in all against its 300 s limit. A run past the limit fails as undecided.
+The reached pairs in ``model/reached_pairs.txt`` (126) come from that run.
+The state count of a deadlock run depends on the thread schedule.
 
 10.2 Pipeline model
 -------------------

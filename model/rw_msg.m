@@ -12,7 +12,9 @@
 -- socket 2 with one. Each link therefore has its home-proxy side in socket 1
 -- or 2 and its agent-proxy side in socket 0. Every side has two request
 -- trackers and one snoop entry, and the agent-proxy filter has a single way,
--- so the second line always evicts the first.
+-- so the second line always evicts the first. In a second start state the
+-- peer of each bridge of socket 0 holds one line dirty, so that each bridge
+-- can take the other's read line as its victim.
 
 -- -----------------------------------------------------------------------------
 -- Sizes
@@ -27,6 +29,7 @@ const
   NO_TRK  : 3;
   FAB_Q   : 8;
   LNK_Q   : 2;
+  RQ      : 2;
   OPS     : 1;
   STORES  : 1;
 
@@ -45,6 +48,8 @@ type
   ver_t    : 0..N_VER-1;
   fidx_t   : 0..FAB_Q-1;
   fcnt_t   : 0..FAB_Q;
+  rqidx_t  : 0..RQ-1;
+  rqcnt_t  : 0..RQ;
   lidx_t   : 0..LNK_Q-1;
   lcnt_t   : 0..LNK_Q;
   hn_t     : 0..2;
@@ -90,6 +95,12 @@ type
   fab_t : record
     cnt : fcnt_t;
     m   : array [fidx_t] of fmsg_t;
+  end;
+
+  -- Requests of one agent-proxy side to the home, in the order sent
+  rq_t : record
+    cnt : rqcnt_t;
+    m   : array [rqidx_t] of fmsg_t;
   end;
 
   -- A link data message names the victim slot of its tracker with vic
@@ -240,6 +251,7 @@ var
   latest : array [line_t] of ver_t;
   fab    : array [sock_t] of fab_t;
   home   : array [line_t] of home_t;
+  rq     : array [pair_t] of rq_t;
   lq     : array [lqid_t] of array [lidx_t] of lmsg_t;
   ln     : array [lqid_t] of lcnt_t;
   tk     : array [ent_t] of trk_r;
@@ -485,6 +497,26 @@ procedure fsend(s : sock_t; op : op_t; l : line_t; src : node_t; dst : node_t;
                 id : trk_t; c : cst_t; d : boolean; fw : boolean; v : ver_t);
 begin
   fput(s, fmsg(op, l, src, dst, id, c, d, fw, v));
+end;
+
+-- A bridge's request tracker has at most one request at the home, so the
+-- channel of a side holds one per tracker
+procedure rq_put(p : pair_t; m : fmsg_t);
+begin
+  assert rq[p].cnt < RQ "request channel overflow";
+  rq[p].m[rq[p].cnt] := m;
+  rq[p].cnt := rq[p].cnt + 1;
+end;
+
+procedure rq_pop(p : pair_t);
+begin
+  for j : rqidx_t do
+    if j + 1 < rq[p].cnt then
+      rq[p].m[j] := rq[p].m[j + 1];
+    end;
+  end;
+  rq[p].cnt := rq[p].cnt - 1;
+  undefine rq[p].m[rq[p].cnt];
 end;
 
 procedure fdel(s : sock_t; i : fidx_t);
@@ -1231,7 +1263,7 @@ begin
         m := fmsg(op, l, abnode(p), N_HOME, w, CI, false, false, 0);
       end;
       m.owned := op = O_WB & k.st = MST_O;
-      fput(0, m);
+      rq_put(p, m);
     case OQ_FAB_RSP:
       assert k.vnt = 1 | k.vnt = 2 | w = SNP_TRK
         "agent proxy: fabric response to the link";
@@ -1262,6 +1294,7 @@ begin
     case OQ_LNK_DAT:
       assert dpeer != NO_TRK "link data without a destination";
       c := msg_cst(k, e, p, AS, w);
+      assert op != O_COMPDATA | c != CI "grant of a saved ErrRsp in a fault-free run";
       if k.vnt = 2 then c := shared_form(c); end;
       v := slot_read(p, AS, w, false);
       dn_send(p, V_DAT, op, l, w, dpeer, c, v);
@@ -1300,7 +1333,7 @@ procedure run_row(p : pair_t; s : side_t; t : trk_t; h : trko_t; e : ev_r;
                   src : src_t; r : row_r);
 var w : trk_t; vic : boolean; keep : boolean; nxt : state_t; dpeer : trko_t;
     dvic : boolean; req : 0..N_AGENT; free_sl : boolean; free_vs : boolean;
-    replay : boolean;
+    replay : boolean; saved_err : boolean; vline : line_t;
 begin
   assert r.err = 0 "row logs an error in a fault-free run";
 
@@ -1315,7 +1348,9 @@ begin
   dpeer := NO_TRK;
   dvic := false;
   req := N_AGENT;
-  if carries_ids(e.kind) | (e.kind = K_LRSP & e.op = O_WRGO) then
+  -- A local snoop under t_hold sends its link messages for the holder
+  if (carries_ids(e.kind) | (e.kind = K_LRSP & e.op = O_WRGO))
+     & !(r.t_hold & s = AS) then
     if !isundefined(e.peer) then dpeer := e.peer; end;
     dvic := e.pvic;
   else
@@ -1328,15 +1363,36 @@ begin
     req := tk[en(p, s, w)].req;
   end;
 
+  -- A grant of a saved home ErrRsp (state I) sends no CompAck, explicit or
+  -- implicit, and every other message of its row (convention 24)
+  saved_err := false;
+  for k : 0..1 do
+    if s = AS & r.m[k].dst = OQ_LNK_DAT & r.m[k].op = OP_COMP_DATA
+       & r.m[k].st = MST_TRK then
+      if !isundefined(tk[en(p, s, w)].cst) then
+        saved_err := saved_err | tk[en(p, s, w)].cst = CI;
+      end;
+    end;
+  end;
+
   -- Messages
   for k : 0..1 do
-    if r.m[k].dst != OQ_NONE then
+    if r.m[k].dst != OQ_NONE
+       & !(saved_err & r.m[k].dst = OQ_FAB_RSP & r.m[k].op = OP_COMP_ACK) then
       if s = HS then
         send_home(p, w, e, r.m[k], dpeer, dvic, req);
       else
         send_agent(p, w, e, r.m[k], dpeer);
       end;
     end;
+  end;
+
+  -- FREL_ACK_TX sends the CompAck of the holder's read once the link data
+  -- is out, which in the model is this commit. The tracker stays.
+  if r.frel = FREL_ACK_TX & !saved_err then
+    assert s = AS & w != SNP_TRK "CompAck on transmission from a non-request entry";
+    fsend(0, O_COMPACK, tk[en(p, s, w)].line, abnode(p), N_HOME, w, CI, false,
+          false, 0);
   end;
 
   -- Filter
@@ -1356,14 +1412,24 @@ begin
         else
           sf_set(p, t, fst_of(e.cst), r.sf_pin);
         end;
+      -- Under t_hold the holder's line is written at its own pending way,
+      -- which the snoop of its victim hit
       case SF_SET_TRK:
-        assert src != E_NEW & !isundefined(tk[en(p, AS, t)].cst)
+        assert (src != E_NEW | r.t_hold) & w != SNP_TRK
+               & !isundefined(tk[en(p, AS, w)].cst)
           "filter set from a tracker without a saved grant";
+        if r.t_hold then
+          vline := tk[en(p, AS, w)].vline;
+        end;
         if (r.m[0].dst = OQ_LNK_DAT & r.m[0].vnt = 2) |
            (r.m[1].dst = OQ_LNK_DAT & r.m[1].vnt = 2) then
-          sf_set(p, t, fst_of(shared_form(tk[en(p, AS, t)].cst)), r.sf_pin);
+          sf_set(p, w, fst_of(shared_form(tk[en(p, AS, w)].cst)), r.sf_pin);
         else
-          sf_set(p, t, fst_of(tk[en(p, AS, t)].cst), r.sf_pin);
+          sf_set(p, w, fst_of(tk[en(p, AS, w)].cst), r.sf_pin);
+        end;
+        -- The holder's stale WrData still names the victim line at the home
+        if r.t_hold then
+          tk[en(p, AS, w)].vline := vline;
         end;
       case SF_VICDONE:
         assert sf[p].pend & sf[p].owner = t "victim finished without a pending way";
@@ -1410,7 +1476,7 @@ begin
     assert tk[en(p, s, w)].sl "row frees a slot that is not held";
     slot_free(p, s, w);
   end;
-  if free_vs | r.frel != FREL_NONE then
+  if free_vs | r.frel = FREL_ON_ACK | r.frel = FREL_ON_TX then
     vslot_free(p, s, w);
   end;
 
@@ -1603,6 +1669,18 @@ begin
   fput(0, m);
 end;
 
+-- Requests of a line are served one at a time in the order they arrive
+procedure home_queue(m : fmsg_t);
+var l : line_t;
+begin
+  l := m.line;
+  assert home[l].qcnt < 3 "home: request queue overflow";
+  home[l].q[home[l].qcnt].n := hn_of(m.src);
+  home[l].q[home[l].qcnt].op := m.op;
+  home[l].q[home[l].qcnt].id := m.id;
+  home[l].qcnt := home[l].qcnt + 1;
+end;
+
 procedure home_begin(l : line_t);
 var r : hn_t; own : hn_t; has_own : boolean; n : cnt_t;
 begin
@@ -1744,15 +1822,19 @@ end;
 -- Start state
 -- -----------------------------------------------------------------------------
 
--- Every pair is covered once from the start state. A pair that the run never
--- reaches then keeps the census count instead of failing the run, and make
--- model lists the pairs hit more often than the census.
-startstate
+-- Every pair is covered once from each start state. A pair that the run
+-- never reaches then keeps the census count instead of failing the run, and
+-- make model lists the pairs hit more often than the census.
+procedure census();
 begin
   cover "census" true;
   for i : tidx_t do
     tbl_visit(i, true);
   end;
+end;
+
+procedure start_empty();
+begin
   undefine ag;
   for a : agent_t do
     for l : line_t do
@@ -1784,6 +1866,10 @@ begin
     home[l].act := false;
     home[l].qcnt := 0;
   end;
+  undefine rq;
+  for p : pair_t do
+    rq[p].cnt := 0;
+  end;
   undefine lq;
   for q : lqid_t do
     ln[q] := 0;
@@ -1802,6 +1888,51 @@ begin
     sf[p].pin := false;
     sf[p].pend := false;
   end;
+end;
+
+-- Agent a holds line l modified after its one store, and the filter of its
+-- socket's bridge shows the line exclusive in its only way
+procedure start_dirty(a : agent_t; l : line_t);
+var p : pair_t;
+begin
+  p := sock_of(a);
+  stores[l] := 0;
+  latest[l] := 1;
+  ag[a][l].cst := CM;
+  ag[a][l].ver := 1;
+  home[l].dir[hn_of(abnode(p))] := CM;
+  sf[p].tag := l;
+  sf[p].st := FE;
+end;
+
+startstate "empty"
+begin
+  census();
+  start_empty();
+end;
+
+-- Each bridge of socket 0 then reads the line that the other one holds, so
+-- each takes the other's line as a dirty victim
+startstate "crossed victims"
+var placed : boolean;
+begin
+  census();
+  start_empty();
+  placed := false;
+  for x : line_t do
+    for y : line_t do
+      if x != y & !placed then
+        start_dirty(1, x);
+        start_dirty(3, y);
+        placed := true;
+      end;
+    end;
+  end;
+  for a : agent_t do
+    ops[a] := 0;
+  end;
+  ops[2] := 1;
+  ops[3] := 1;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -1974,11 +2105,7 @@ ruleset i : fidx_t do
     n := hn_of(m.src);
     switch m.op
       case O_RDS, O_RDU, O_CLU, O_WB:
-        assert home[l].qcnt < 3 "home: request queue overflow";
-        home[l].q[home[l].qcnt].n := n;
-        home[l].q[home[l].qcnt].op := m.op;
-        home[l].q[home[l].qcnt].id := m.id;
-        home[l].qcnt := home[l].qcnt + 1;
+        home_queue(m);
       case O_EVICT:
         home_send(l, O_COMP, n, m.id, CI, 0);
         home[l].dir[n] := CI;
@@ -2015,6 +2142,21 @@ ruleset i : fidx_t do
         home_done(l);
       end;
     end;
+  end;
+endruleset;
+
+-- A bridge's requests reach the home in the order they were sent
+ruleset p : pair_t do
+  rule "home request from a bridge"
+    rq[p].cnt > 0
+  ==>
+  var m : fmsg_t;
+  begin
+    m := rq[p].m[0];
+    rq_pop(p);
+    assert m.op = O_RDS | m.op = O_RDU | m.op = O_CLU | m.op = O_WB
+      "home: bridge request of another kind";
+    home_queue(m);
   end;
 endruleset;
 
@@ -2310,7 +2452,8 @@ begin
   return (forall a : agent_t do forall l : line_t do !ag[a][l].busy end end)
     & (forall s : sock_t do fab[s].cnt = 0 end)
     & (forall p : pair_t do
-         ln[qi(p, Q_UP_REQ)] = 0 & ln[qi(p, Q_UP_RSP)] = 0 & ln[qi(p, Q_UP_DAT)] = 0
+         rq[p].cnt = 0
+         & ln[qi(p, Q_UP_REQ)] = 0 & ln[qi(p, Q_UP_RSP)] = 0 & ln[qi(p, Q_UP_DAT)] = 0
          & ln[qi(p, Q_DN_SNP)] = 0 & ln[qi(p, Q_DN_RSP)] = 0 & ln[qi(p, Q_DN_DAT)] = 0
          & (forall s : side_t do forall t : trk_t do !tk[en(p, s, t)].vld end end)
        end)
