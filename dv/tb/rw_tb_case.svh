@@ -376,7 +376,7 @@ class rw_tb_case;
             "A_DV_X",
             "A_RD_V",
             "A_RD_VR",
-            "A_RD_VG",
+            "A_GR_X",
             "A_DV",
             "A_DV_R",
             "A_DV_G",

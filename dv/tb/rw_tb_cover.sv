@@ -67,6 +67,7 @@ module rw_tb_cover
   localparam rw_state_t A_RD = 4'd1;
   localparam rw_state_t A_RD_VX = 4'd3;
   localparam rw_state_t A_RD_V = 4'd5;
+  localparam rw_state_t A_GR_X = 4'd7;
   localparam rw_state_t A_DV = 4'd8;
   localparam rw_state_t A_DV2 = 4'd11;
 
@@ -91,7 +92,7 @@ module rw_tb_cover
 
   assign snoop_in     = (code == EV_H_L_SNPS) || (code == EV_H_L_SNPU) || (code == EV_H_L_BINV);
   assign snoop_local  = (code >= EV_A_F_SNPS) && (code <= SNPU_LAST);
-  assign victim_state = (state >= A_RD_VX) && (state <= A_DV2);
+  assign victim_state = (state >= A_RD_VX) && (state <= A_DV2) && (state != A_GR_X);
 
   // ---------------------------------------------------------------------------
   // Victims in flight
