@@ -41,5 +41,5 @@ test-table:
 	    cat $(TABLE_BUILD)/kind_$$rows.log; exit 1; \
 	  fi; \
 	done < <(grep -E '^#(refuse|accept) ' $(TABLE_KINDS)); \
-	if [ $$rows -ne 26 ]; then echo "test-table: FAIL, $$rows rows of $(TABLE_KINDS) read, expected 26"; exit 1; fi; \
+	if [ $$rows -ne 33 ]; then echo "test-table: FAIL, $$rows rows of $(TABLE_KINDS) read, expected 33"; exit 1; fi; \
 	echo "test-table: PASS, load rule refuses alloc, wait and park under hold with save, accepts alloc alone, and refuses and accepts the $$rows rows of each kind"

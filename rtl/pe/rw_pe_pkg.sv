@@ -317,6 +317,12 @@ package rw_pe_pkg;
                      (msg.op >= OP_COMP_DATA) && (msg.op <= OP_WR_DATA)));
   endfunction
 
+  // A grant of the stored state goes out as ErrRsp on LNK_RSP when the
+  // stored state is I, so no other message of its row may use that queue
+  function automatic logic grants_stored(rw_tmsg_t msg);
+    grants_stored = (msg.dst == OQ_LNK_DAT) && (msg.op == OP_COMP_DATA) && (msg.st == MST_TRK);
+  endfunction
+
   function automatic logic row_refused(rw_tent_t row);
     row_refused = row.vld &&
                   ((row.rsvd != 6'd0) ||
@@ -333,6 +339,8 @@ package rw_pe_pkg;
                    ((row.frel == FREL_ACK_TX) &&
                     (((row.msg0.dst == OQ_FAB_RSP) && (row.msg0.var_ == 2'd2)) ||
                      ((row.msg1.dst == OQ_FAB_RSP) && (row.msg1.var_ == 2'd2)))) ||
+                   (grants_stored(row.msg0) && (row.msg1.dst == OQ_LNK_RSP)) ||
+                   (grants_stored(row.msg1) && (row.msg0.dst == OQ_LNK_RSP)) ||
                    (row.t_alloc && row.t_wait) || (row.t_alloc && row.t_park) ||
                    (row.t_wait && row.t_park) ||
                    (row.t_hold && !row.t_free));
