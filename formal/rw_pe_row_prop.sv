@@ -162,17 +162,32 @@ module rw_pe_row_prop
   end
 
   // A link grant of the stored state goes out as the peer's poisoned ErrRsp
-  // alone when that state is I, which the record does not show
-  logic grant_trk;
-  logic no_grant;
+  // when that state is I, which the record does not show. The home's
+  // CompAck is then left out and the row's other messages are sent.
+  function automatic logic grant_msg(rw_tmsg_t tm);
+    grant_msg = (tm.dst == OQ_LNK_DAT) && (tm.op == OP_COMP_DATA) && (tm.st == MST_TRK);
+  endfunction
 
-  assign grant_trk = ((row.msg0.dst == OQ_LNK_DAT) && (row.msg0.op == OP_COMP_DATA) &&
-                      (row.msg0.st == MST_TRK)) ||
-                     ((row.msg1.dst == OQ_LNK_DAT) && (row.msg1.op == OP_COMP_DATA) &&
-                      (row.msg1.st == MST_TRK));
-  assign no_grant = grant_trk &&
-                    (o_oq_vld == ((N_OQ'(1) << (OQ_LNK_RSP - 1)) |
-                                  (victim ? (N_OQ'(1) << (OQ_LNK_SNP - 1)) : '0))) &&
+  function automatic logic ack_msg(rw_tmsg_t tm);
+    ack_msg = (tm.dst == OQ_FAB_RSP) && (tm.var_ == 2'd2);
+  endfunction
+
+  logic            grant_trk;
+  logic            no_grant;
+  logic [N_OQ-1:0] ng_oq;
+
+  assign grant_trk = grant_msg(row.msg0) || grant_msg(row.msg1);
+
+  always_comb begin
+    ng_oq               = row_oq;
+    ng_oq[OQ_LNK_DAT-1] = 1'b0;
+    ng_oq[OQ_LNK_RSP-1] = 1'b1;
+    if (ack_msg(row.msg0) || ack_msg(row.msg1)) begin
+      ng_oq[OQ_FAB_RSP-1] = 1'b0;
+    end
+  end
+
+  assign no_grant = grant_trk && (o_oq_vld == ng_oq) &&
                     (o_oq_msg[OQ_LNK_RSP-1].op == OP_ERR_RSP) && o_oq_msg[OQ_LNK_RSP-1].poison &&
                     (o_oq_msg[OQ_LNK_RSP-1].cst == CST_I);
 
@@ -196,6 +211,11 @@ module rw_pe_row_prop
     msg_ok = (tm.dst == OQ_NONE) || parked ||
         ((o_oq_msg[tm.dst-1].op == tm.op) && fixed_state(tm, o_oq_msg[tm.dst-1]));
   endfunction
+
+  // The tracker's arming after its row. FREL_ACK_TX arms nothing.
+  rw_frel_e row_frel;
+
+  assign row_frel = (row.frel == FREL_ACK_TX) ? FREL_NONE : row.frel;
 
   // ---------------------------------------------------------------------------
   // Table shadow
@@ -239,7 +259,8 @@ module rw_pe_row_prop
   a_row_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(rec_row && o_trk_st_vld && (o_trk_st_trk == target)) ||
-      ((o_trk_st_state == (victim ? row.nxt_vic : row.nxt)) && (row.t_hold || (o_trk_st_frel == row.frel))));
+      ((o_trk_st_state == (victim ? row.nxt_vic : row.nxt)) &&
+       ((row.t_hold && (row.frel != FREL_ACK_TX)) || (o_trk_st_frel == row_frel))));
 
   a_row_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -257,10 +278,10 @@ module rw_pe_row_prop
     !(rec_row) || (o_oq_vld == row_oq) || no_grant);
 
   a_row_msgs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rec_row) || no_grant || (msg_ok(
-      row.msg0, 1'b0
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rec_row) || (msg_ok(
+      row.msg0, no_grant && (grant_msg(row.msg0) || ack_msg(row.msg0))
   ) && msg_ok(
-      row.msg1, ack_parked
+      row.msg1, ack_parked || (no_grant && (grant_msg(row.msg1) || ack_msg(row.msg1)))
   )));
 
   // No filter write without an operation, and the state of a set
@@ -574,6 +595,11 @@ module rw_pe_row_prop
   rw_trk_ent_t            exp_wr_ent;
   rw_trk_ent_t            exp_wr_mask;
   logic                   exp_wr2_vld;
+  logic                   exp_hwr_vld;
+  rw_trk_ent_t            exp_hwr_ent;
+  rw_trk_ent_t            exp_hwr_mask;
+  logic                   exp_vfree_vld;
+  rw_slot_t               exp_vfree_slot;
   logic                   exp_sf_vld;
   rw_set_t                exp_sf_set;
   rw_way_t                exp_sf_way;
@@ -583,6 +609,7 @@ module rw_pe_row_prop
   logic        [N_OQ-1:0] exp_oq_vld;
   rw_omsg_t    [N_OQ-1:0] exp_oq_msg;
   rw_omsg_t    [N_OQ-1:0] exp_oq_mask;
+  logic                   exp_oq_clash;
   logic                   exp_err_vld;
   logic        [     3:0] exp_err_code;
 
@@ -623,6 +650,11 @@ module rw_pe_row_prop
     .o_wr_ent      (exp_wr_ent),
     .o_wr_mask     (exp_wr_mask),
     .o_wr2_vld     (exp_wr2_vld),
+    .o_hwr_vld     (exp_hwr_vld),
+    .o_hwr_ent     (exp_hwr_ent),
+    .o_hwr_mask    (exp_hwr_mask),
+    .o_vfree_vld   (exp_vfree_vld),
+    .o_vfree_slot  (exp_vfree_slot),
     .o_sf_vld      (exp_sf_vld),
     .o_sf_set      (exp_sf_set),
     .o_sf_way      (exp_sf_way),
@@ -632,6 +664,7 @@ module rw_pe_row_prop
     .o_oq_vld      (exp_oq_vld),
     .o_oq_msg      (exp_oq_msg),
     .o_oq_mask     (exp_oq_mask),
+    .o_oq_clash    (exp_oq_clash),
     .o_err_vld     (exp_err_vld),
     .o_err_code    (exp_err_code)
   );
@@ -826,6 +859,9 @@ module rw_pe_row_prop
       c_ev_err_held : cover (chk && fv_row.vld && err_new && fv_cmp_hit);
 `elsif PE_ROW_SNP
       c_ev_err_held : cover (chk && fv_row.vld && err_new && fv_cmp_hit);
+      c_ev_hold_grant :
+      cover (chk && !exp_bad && fv_row.t_hold && (fv_row.sf_op == SF_SET_TRK) &&
+             (fv_row.frel == FREL_ACK_TX) && o_oq_vld[OQ_LNK_DAT-1] && o_oq_vld[OQ_FAB_DAT-1]);
 `elsif PE_ROW_RSP
       c_ev_misfit : cover (chk && fv_row.vld && lnk_misfit);
 `endif
@@ -856,7 +892,15 @@ module rw_pe_row_prop
 
         a_ev_oq_vld : assert (o_oq_vld == exp_oq_vld);
         a_ev_oq_fields : assert (oq_fields);
+        // No two expected messages need one queue
+        a_ev_oq_once : assert (!exp_oq_clash);
         a_ev_wr_hold : assert (!exp_wr2_vld || (o_trk_wr_vld && (o_trk_wr_trk == fv_holder)));
+        a_ev_wr_holder :
+        assert (!exp_hwr_vld || (o_trk_wr_vld && (o_trk_wr_trk == fv_holder) &&
+                                 (((o_trk_wr_ent ^ exp_hwr_ent) & exp_hwr_mask) == '0)));
+        a_ev_vslot_free :
+        assert (exp_bad || ((o_trc.vslot_free == exp_vfree_vld) &&
+                            (!exp_vfree_vld || (o_trc.vslot_freed == exp_vfree_slot))));
 `ifdef PE_ROW_KNOWN
         a_ev_wr_known :
         assert (!(exp_wr2_vld && exp_kept) || (o_trk_wr_vld && (o_trk_wr_trk == exp_wr_trk) &&
@@ -866,7 +910,8 @@ module rw_pe_row_prop
         a_ev_st :
         assert (!exp_st_vld || (o_trk_st_vld && (o_trk_st_trk == exp_st_trk) &&
                                           (o_trk_st_state == exp_st_state) &&
-                                          (fv_row.t_hold || (o_trk_st_frel == exp_st_frel))));
+                                          ((fv_row.t_hold && (fv_row.frel != FREL_ACK_TX)) ||
+                                           (o_trk_st_frel == exp_st_frel))));
         a_ev_st_none : assert (exp_st_vld || !o_trk_st_vld || fv_row.t_hold || exp_bad);
         a_ev_free :
         assert (exp_bad || (exp_free_vld == (o_trk_free_vld && (o_trk_free_trk == ev_trk))));

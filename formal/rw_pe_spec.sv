@@ -51,6 +51,11 @@ module rw_pe_spec
   output rw_trk_ent_t            o_wr_ent,
   output rw_trk_ent_t            o_wr_mask,
   output logic                   o_wr2_vld,
+  output logic                   o_hwr_vld,
+  output rw_trk_ent_t            o_hwr_ent,
+  output rw_trk_ent_t            o_hwr_mask,
+  output logic                   o_vfree_vld,
+  output rw_slot_t               o_vfree_slot,
   output logic                   o_sf_vld,
   output rw_set_t                o_sf_set,
   output rw_way_t                o_sf_way,
@@ -60,6 +65,7 @@ module rw_pe_spec
   output logic        [N_OQ-1:0] o_oq_vld,
   output rw_omsg_t    [N_OQ-1:0] o_oq_msg,
   output rw_omsg_t    [N_OQ-1:0] o_oq_mask,
+  output logic                   o_oq_clash,
   output logic                   o_err_vld,
   output logic        [     3:0] o_err_code
 );
@@ -155,16 +161,22 @@ module rw_pe_spec
     end
   end
 
-  // Under t_hold an event that finds no holder works on its own entry
-  logic hold_on;
+  // Under t_hold an event that finds no holder works on its own entry. An
+  // agent-side event under t_hold sends its link messages for the holder,
+  // with the holder's line, peer tracker and peer slot.
+  logic     hold_on;
+  logic     hold_lnk;
+  rw_addr_t lnk_line;
 
-  assign hold_on = i_row.t_hold && i_holder_vld;
-  assign use_ent = hold_on ? i_hent : own;
-  assign subj    = hold_on ? i_holder : i_trk;
-  assign slot    = use_ent.slot;
-  assign vslot   = use_ent.vslot;
-  assign line    = own.addr;
-  assign reqsnp  = o_new || (code == EV_H_L_WRGO);
+  assign hold_on  = i_row.t_hold && i_holder_vld;
+  assign hold_lnk = hold_on && agent_side;
+  assign use_ent  = hold_on ? i_hent : own;
+  assign subj     = hold_on ? i_holder : i_trk;
+  assign slot     = use_ent.slot;
+  assign vslot    = use_ent.vslot;
+  assign line     = own.addr;
+  assign lnk_line = hold_lnk ? i_hent.addr : line;
+  assign reqsnp   = o_new || (code == EV_H_L_WRGO);
 
   // ---------------------------------------------------------------------------
   // Tracker actions
@@ -174,7 +186,8 @@ module rw_pe_spec
   // a holder or from the wrong kind, allocates a filter way for anything but
   // an allocating link request, sets the filter for an existing tracker
   // without a way or from a saved grant that only an inbound request tracker
-  // holds, reads a victim slot of a tracker that has none, or sends
+  // holds (the holder under t_hold, whose entry must have been read), reads
+  // a victim slot of a tracker that has none, or sends
   // on a queue that the event's class did not check at admission
   // (microarchitecture specification, section 4.5). It is executed as an
   // invalid row. Every row is undefined for a new event with an error code
@@ -219,7 +232,9 @@ module rw_pe_spec
                  ((i_row.sf_op inside {SF_SET_I, SF_SET_S, SF_SET_O, SF_SET_E, SF_SET_EV,
                                        SF_VICDONE, SF_SET_TRK}) && !o_new && !agent_side) ||
                  ((i_row.sf_op == SF_VICDONE) && !o_new && (kind != KIND_ITRK)) ||
-                 ((i_row.sf_op == SF_SET_TRK) && (o_new || (kind != KIND_ITRK))) ||
+                 ((i_row.sf_op == SF_SET_TRK) &&
+                  (i_row.t_hold ? !(hold_on && (trk_kind(i_holder) == KIND_ITRK)) :
+                                  (o_new || (kind != KIND_ITRK)))) ||
                  ((vslot_read(i_row.msg0) || vslot_read(i_row.msg1)) && (slot_kind != KIND_ITRK)) ||
                  ((snp_cls || rsp_cls) && (to_queue(i_row, OQ_FAB_REQ) || to_queue(i_row, OQ_LNK_REQ))) ||
                  (rsp_cls && to_queue(i_row, OQ_LNK_SNP));
@@ -238,7 +253,7 @@ module rw_pe_spec
     o_st_vld   = !bad && !o_drop && (i_row.t_hold ? hold_on : o_kept);
     o_st_trk   = subj;
     o_st_state = nxt;
-    o_st_frel  = i_row.frel;
+    o_st_frel  = (i_row.frel == FREL_ACK_TX) ? FREL_NONE : i_row.frel;
     o_free_vld = !bad && !o_drop && !o_new && i_row.t_free;
     o_ret_vld  = o_new && !o_kept;
   end
@@ -294,12 +309,18 @@ module rw_pe_spec
       dat2_cst = cst_shared(msg_cst(i_row.msg1.st));
     end
     ev_fst  = cst_to_fst(has_dat2 ? dat2_cst : i_evt.cst);
-    trk_fst = cst_to_fst(has_dat2 ? dat2_cst : own.cst);
+    trk_fst = cst_to_fst(has_dat2 ? dat2_cst : use_ent.cst);
   end
+
+  // SF_SET_TRK under t_hold grants the holder's line over the holder's way,
+  // which the snoop of its victim found in the same set
+  logic hold_set;
+
+  assign hold_set = hold_on && (i_row.sf_op == SF_SET_TRK);
 
   always_comb begin
     o_sf_vld       = !bad && !o_drop && (i_row.sf_op != SF_NONE) &&
-                     (!o_new || i_sf_hit || (i_row.sf_op == SF_ALLOC)) &&
+                     (!o_new || i_sf_hit || (i_row.sf_op == SF_ALLOC) || hold_set) &&
                      !(o_new && (i_row.sf_op == SF_VICDONE));
     o_sf_set       = addr_set(line);
     o_sf_way       = i_sf_hit ? i_sf_hit_way : use_ent.way;
@@ -336,6 +357,13 @@ module rw_pe_spec
         o_sf_mask.st   = rw_fst_e'('1);
         o_sf_mask.pin  = 1'b1;
         o_sf_mask.pend = 1'b1;
+        if (hold_set) begin
+          o_sf_way        = i_hent.way;
+          o_sf_way_known  = 1'b1;
+          o_sf_ent.tag    = addr_tag(i_hent.addr);
+          o_sf_ent.owner  = OWNER_W'(int'(i_holder) - ITRK_BASE);
+          o_sf_mask.owner = '1;
+        end
       end
       SF_VICDONE: begin
         o_sf_way       = use_ent.way;
@@ -374,18 +402,21 @@ module rw_pe_spec
   logic     [ LTRK_W-1:0] peer_trk;
   logic     [LSLOT_W-1:0] peer_slot;
   rw_node_t               home_node;
+  rw_fid_t                home_id;
   logic                   ack_parked;
   logic                   fwd_dat;
 
   // Link destinations come from a request, a snoop or a link WrGo, and
   // requester IDs from a request or a snoop. Both come from the entry
   // otherwise, because the slot of a link data header is the receiver's.
+  // An agent-side event under t_hold sends to the holder's peer.
   always_comb begin
     req_node  = o_new ? i_evt.node : use_ent.req_node;
     req_id    = o_new ? i_evt.id : use_ent.req_id;
-    peer_trk  = reqsnp ? i_evt.peer_trk : use_ent.peer_trk;
-    peer_slot = reqsnp ? i_evt.peer_slot : use_ent.peer_slot;
+    peer_trk  = hold_lnk ? i_hent.peer_trk : (reqsnp ? i_evt.peer_trk : use_ent.peer_trk);
+    peer_slot = hold_lnk ? i_hent.peer_slot : (reqsnp ? i_evt.peer_slot : use_ent.peer_slot);
     home_node = (i_src == SRC_FAB_RSP || i_src == SRC_FAB_DAT) ? i_evt.node : use_ent.aux_node;
+    home_id   = (i_src == SRC_FAB_RSP || i_src == SRC_FAB_DAT) ? i_evt.aux_id : use_ent.aux_id;
   end
 
   // The tracker half of an ID is not defined under t_hold, only the slot
@@ -397,10 +428,15 @@ module rw_pe_spec
                       (i_row.msg1.var_ == 2'd2);
 
   // A link grant of a stored state I is the local home's saved ErrRsp. The
-  // row sends the peer a poisoned ErrRsp alone (microarchitecture
-  // specification, section 4.2).
+  // grant goes to the peer as a poisoned ErrRsp, and only the home's CompAck
+  // is left out, the row's FAB_RSP variant 2 or the implicit one of
+  // FREL_ACK_TX. The row's other messages are sent.
   function automatic logic grant_trk(rw_tmsg_t tm);
     grant_trk = (tm.dst == OQ_LNK_DAT) && (tm.op == OP_COMP_DATA) && (tm.st == MST_TRK);
+  endfunction
+
+  function automatic logic comp_ack(rw_tmsg_t tm);
+    comp_ack = (tm.dst == OQ_FAB_RSP) && (tm.var_ == 2'd2);
   endfunction
 
   logic     no_grant;
@@ -421,14 +457,16 @@ module rw_pe_spec
   function automatic void build(input rw_tmsg_t tm, output rw_omsg_t msg, output rw_omsg_t mask);
     rw_cst_e cst;
     logic    psn;
-    msg      = '0;
-    mask     = '0;
-    psn      = (tm.st == MST_PSN);
-    cst      = msg_cst(tm.st);
-    msg.dst  = tm.dst;
-    msg.op   = tm.op;
-    mask.dst = rw_oq_e'('1);
-    mask.op  = rw_op_e'('1);
+    msg           = '0;
+    mask          = '0;
+    psn           = (tm.st == MST_PSN);
+    cst           = msg_cst(tm.st);
+    msg.dst       = tm.dst;
+    msg.op        = tm.op;
+    mask.dst      = rw_oq_e'('1);
+    mask.op       = rw_op_e'('1);
+    mask.rel_vld  = 1'b1;
+    mask.rel_keep = 1'b1;
     if ((tm.dst == OQ_LNK_DAT) && (tm.var_ == 2'd2)) begin
       cst = cst_shared(cst);
     end
@@ -476,7 +514,9 @@ module rw_pe_spec
           end
           2'd2: begin
             msg.tgt  = home_node;
+            msg.id   = home_id;
             mask.tgt = '1;
+            mask.id  = '1;
           end
           default: begin
             msg.tgt   = req_node;
@@ -505,9 +545,16 @@ module rw_pe_spec
           mask.tgt = '1;
           mask.id  = '1;
         end
+        // Victim data answers the snooping home, or the home after its WrGo
+        if (tm.var_ == 2'd3) begin
+          msg.tgt  = (tm.op == OP_SNP_RSP_DATA) ? req_node : home_node;
+          msg.id   = (tm.op == OP_SNP_RSP_DATA) ? req_id : home_id;
+          mask.tgt = '1;
+          mask.id  = '1;
+        end
       end
       OQ_LNK_REQ: begin
-        msg.addr     = line;
+        msg.addr     = lnk_line;
         msg.src_trk  = LTRK_W'(subj);
         msg.rslot    = LSLOT_W'(slot);
         msg.nh       = (tm.var_ == 2'd1);
@@ -517,7 +564,7 @@ module rw_pe_spec
         mask.nh      = 1'b1;
       end
       OQ_LNK_SNP: begin
-        msg.addr     = line;
+        msg.addr     = lnk_line;
         msg.src_trk  = LTRK_W'(subj);
         msg.rslot    = LSLOT_W'(slot);
         mask.addr    = '1;
@@ -525,7 +572,9 @@ module rw_pe_spec
         mask.rslot   = '1;
       end
       OQ_LNK_RSP: begin
+        msg.addr     = lnk_line;
         msg.dst_trk  = peer_trk;
+        mask.addr    = '1;
         mask.dst_trk = '1;
         if (tm.var_ == 2'd1) begin
           msg.rslot  = LSLOT_W'(slot);
@@ -533,8 +582,10 @@ module rw_pe_spec
         end
       end
       OQ_LNK_DAT: begin
+        msg.addr     = lnk_line;
         msg.dst_trk  = peer_trk;
         msg.rslot    = peer_slot;
+        mask.addr    = '1;
         mask.dst_trk = '1;
         mask.rslot   = '1;
         if (!psn) begin
@@ -554,12 +605,13 @@ module rw_pe_spec
 
   // Error completion of a row that is not valid, by the class of the event
   function automatic void complete(output rw_omsg_t msg, output rw_omsg_t mask);
-    msg         = '0;
-    mask        = '0;
-    mask.dst    = rw_oq_e'('1);
-    mask.op     = rw_op_e'('1);
-    mask.cst    = rw_cst_e'('1);
-    mask.poison = 1'b1;
+    msg          = '0;
+    mask         = '0;
+    mask.dst     = rw_oq_e'('1);
+    mask.op      = rw_op_e'('1);
+    mask.cst     = rw_cst_e'('1);
+    mask.poison  = 1'b1;
+    mask.rel_vld = 1'b1;
     case (i_src)
       SRC_FAB_REQ: begin
         case (i_evt.code)
@@ -603,12 +655,41 @@ module rw_pe_spec
     endcase
   endfunction
 
+  // Fast release record. It rides on the row's link data message, or on its
+  // first link message when there is none. FREL_ACK_TX sends the home's
+  // CompAck with it and keeps the tracker, and has no record when the grant
+  // goes out as ErrRsp.
+  rw_oq_e rel_q;
+  logic   rel_on;
+  logic   rel_keep;
+  logic   rel_park;
+
+  always_comb begin
+    rel_q = OQ_NONE;
+    if ((i_row.msg0.dst == OQ_LNK_DAT) || (i_row.msg1.dst == OQ_LNK_DAT)) begin
+      rel_q = no_grant ? OQ_LNK_RSP : OQ_LNK_DAT;
+    end else if (i_row.msg0.dst >= OQ_LNK_REQ) begin
+      rel_q = i_row.msg0.dst;
+    end else if (i_row.msg1.dst >= OQ_LNK_REQ) begin
+      rel_q = i_row.msg1.dst;
+    end
+  end
+
+  assign rel_keep = (i_row.frel == FREL_ACK_TX);
+  assign rel_on   = ((i_row.frel == FREL_ON_TX) || (rel_keep && !no_grant)) && (rel_q != OQ_NONE);
+  assign rel_park = rel_keep || (ack_parked && !no_grant);
+
   always_comb begin
     rw_omsg_t msg;
     rw_omsg_t mask;
-    o_oq_vld  = '0;
-    o_oq_msg  = '0;
-    o_oq_mask = '0;
+    rw_tmsg_t tm;
+    msg        = '0;
+    mask       = '0;
+    tm         = '0;
+    o_oq_vld   = '0;
+    o_oq_msg   = '0;
+    o_oq_mask  = '0;
+    o_oq_clash = 1'b0;
     if (bad) begin
       if (o_new) begin
         complete(msg, mask);
@@ -617,22 +698,31 @@ module rw_pe_spec
         o_oq_mask[msg.dst-1] = mask;
       end
     end else if (!o_drop) begin
-      if (no_grant) begin
-        build(err_tm, msg, mask);
-        o_oq_vld[OQ_LNK_RSP-1]  = 1'b1;
-        o_oq_msg[OQ_LNK_RSP-1]  = msg;
-        o_oq_mask[OQ_LNK_RSP-1] = mask;
-      end else if (i_row.msg0.dst != OQ_NONE) begin
-        build(i_row.msg0, msg, mask);
-        o_oq_vld[i_row.msg0.dst-1]  = 1'b1;
-        o_oq_msg[i_row.msg0.dst-1]  = msg;
-        o_oq_mask[i_row.msg0.dst-1] = mask;
+      // Row messages. Two that need one queue cannot both be sent.
+      for (int i = 0; i < 2; i++) begin
+        tm = (i == 0) ? i_row.msg0 : i_row.msg1;
+        if ((tm.dst != OQ_NONE) && !((i == 1) && ack_parked) && !(no_grant && comp_ack(tm))) begin
+          build((no_grant && grant_trk(tm)) ? err_tm : tm, msg, mask);
+          o_oq_clash           = o_oq_clash || o_oq_vld[msg.dst-1];
+          o_oq_vld[msg.dst-1]  = 1'b1;
+          o_oq_msg[msg.dst-1]  = msg;
+          o_oq_mask[msg.dst-1] = mask;
+        end
       end
-      if ((i_row.msg1.dst != OQ_NONE) && !ack_parked && !no_grant) begin
-        build(i_row.msg1, msg, mask);
-        o_oq_vld[i_row.msg1.dst-1]  = 1'b1;
-        o_oq_msg[i_row.msg1.dst-1]  = msg;
-        o_oq_mask[i_row.msg1.dst-1] = mask;
+
+      if (rel_on) begin
+        o_oq_msg[rel_q-1].rel_vld   = 1'b1;
+        o_oq_msg[rel_q-1].rel_keep  = rel_keep;
+        o_oq_msg[rel_q-1].rel_trk   = i_trk;
+        o_oq_msg[rel_q-1].park_vld  = rel_park;
+        o_oq_msg[rel_q-1].park_node = home_node;
+        o_oq_msg[rel_q-1].park_id   = home_id;
+        o_oq_mask[rel_q-1].rel_trk  = {TRK_IDX_W{!rel_keep}};
+        o_oq_mask[rel_q-1].park_vld = 1'b1;
+        if (rel_park) begin
+          o_oq_mask[rel_q-1].park_node = '1;
+          o_oq_mask[rel_q-1].park_id   = '1;
+        end
       end
 
       // Back-invalidation of the victim
@@ -649,9 +739,63 @@ module rw_pe_spec
         mask.addr               = '1;
         mask.src_trk            = '1;
         mask.rslot              = '1;
+        mask.rel_vld            = 1'b1;
         o_oq_vld[OQ_LNK_SNP-1]  = 1'b1;
         o_oq_msg[OQ_LNK_SNP-1]  = msg;
         o_oq_mask[OQ_LNK_SNP-1] = mask;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Holder entry and victim slot
+  // ---------------------------------------------------------------------------
+
+  // Under t_hold the holder's entry is written for a save, for its victim
+  // slot freed by SLOT_VFREE and for its data slot that a link data message
+  // of the row reads and frees. A freed slot leaves the entry.
+  function automatic logic reads_frees(rw_tmsg_t tm);
+    reads_frees = (tm.dst == OQ_LNK_DAT) && (tm.var_ == 2'd0) && (tm.st != MST_PSN) &&
+                  !(no_grant && grant_trk(tm));
+  endfunction
+
+  logic hold_vfree;
+  logic hold_sfree;
+
+  assign hold_vfree = hold_on && (i_row.slot_op == SLOT_VFREE) && (i_hent.vslot != NO_SLOT);
+  assign hold_sfree = hold_on && (reads_frees(i_row.msg0) || reads_frees(i_row.msg1));
+
+  always_comb begin
+    o_hwr_vld = !bad && !o_drop && hold_on &&
+                (i_row.save || hold_vfree || (hold_sfree && (i_hent.slot != NO_SLOT)));
+    o_hwr_ent = '0;
+    o_hwr_mask = '0;
+    o_hwr_ent.addr = i_hent.addr;
+    o_hwr_mask.addr = '1;
+    if (hold_vfree) begin
+      o_hwr_ent.vslot  = NO_SLOT;
+      o_hwr_mask.vslot = '1;
+    end
+    if (hold_sfree) begin
+      o_hwr_ent.slot  = NO_SLOT;
+      o_hwr_mask.slot = '1;
+    end
+  end
+
+  // A victim slot is freed by SLOT_VFREE, by t_free and by a row that arms
+  // FREL_ON_ACK or FREL_ON_TX. FREL_ACK_TX keeps the tracker and its slot.
+  always_comb begin
+    o_vfree_vld  = 1'b0;
+    o_vfree_slot = NO_SLOT;
+    if (!bad && !o_drop) begin
+      if (hold_vfree) begin
+        o_vfree_vld  = 1'b1;
+        o_vfree_slot = i_hent.vslot;
+      end else if (!o_new) begin
+        o_vfree_vld  = (own.vslot != NO_SLOT) &&
+                       (((i_row.slot_op == SLOT_VFREE) && !hold_on) || i_row.t_free ||
+                        (i_row.frel == FREL_ON_ACK) || (i_row.frel == FREL_ON_TX));
+        o_vfree_slot = own.vslot;
       end
     end
   end
