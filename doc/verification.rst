@@ -271,21 +271,21 @@ trk_bank      itrk             PDR                    300        19        PASS
 dbuf_alloc    slots6           k-induction, depth 2   500        174       PASS
 vca           small            Bounded, depth 16      800        299       PASS
 sf            sets4            Bounded, depth 8       300        51        PASS
-pe_row        req              Bounded, depth 12      1,900      430       PASS
-pe_row        snp              Bounded, depth 12      1,600      262       PASS
-pe_row        rsp              Bounded, depth 12      1,100      231       PASS
-pe_row        evict            Bounded, depth 12      2,100      385       PASS
-pe_row        timeout          Bounded, depth 12      1,100      163       PASS
-pe_row        peerlost         Bounded, depth 12      900        227       PASS
-pe_row        req_known        Bounded, depth 12      1,300      435       PASS
-pe_row        snp_known        Bounded, depth 12      1,000      332       PASS
-pe_row        evict_known      Bounded, depth 12      2,400      586       PASS
-pe_row        req_cover        Cover, depth 12        300        51        PASS
-pe_row        snp_cover        Cover, depth 12        300        45        PASS
-pe_row        rsp_cover        Cover, depth 12        300        61        PASS
-pe_row        evict_cover      Cover, depth 12        300        49        PASS
-pe_row        timeout_cover    Cover, depth 12        300        80        PASS
-pe_row        peerlost_cover   Cover, depth 12        300        48        PASS
+pe_row        req              Bounded, depth 12      1,900      42        FAIL
+pe_row        snp              Bounded, depth 12      1,600      27        FAIL
+pe_row        rsp              Bounded, depth 12      1,100      37        FAIL
+pe_row        evict            Bounded, depth 12      2,100      36        FAIL
+pe_row        timeout          Bounded, depth 12      1,100      30        FAIL
+pe_row        peerlost         Bounded, depth 12      900        23        FAIL
+pe_row        req_known        Bounded, depth 12      1,300      53        FAIL
+pe_row        snp_known        Bounded, depth 12      1,000      29        FAIL
+pe_row        evict_known      Bounded, depth 12      2,400      51        FAIL
+pe_row        req_cover        Cover, depth 12        300        27        PASS
+pe_row        snp_cover        Cover, depth 12        300        26        PASS
+pe_row        rsp_cover        Cover, depth 12        300        18        PASS
+pe_row        evict_cover      Cover, depth 12        300        15        PASS
+pe_row        timeout_cover    Cover, depth 12        300        22        PASS
+pe_row        peerlost_cover   Cover, depth 12        300        14        PASS
 sf_cons       sets4            Bounded, depth 10      700        259       PASS
 sf_cons       cover            Cover, depth 10        300        13        PASS
 vca_live      small            k-induction, depth 2   300        4         PASS
