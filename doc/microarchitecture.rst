@@ -1085,8 +1085,8 @@ cycle and repeats its reads, so it is keyed without the released holder.
 
 A row with ``FREL_ACK_TX`` arms nothing, and its tracker's arming stays
 ``FREL_NONE``. Its link data message carries a release record with ``keep``
-set (``rw_rel_t``), whose parked CompAck is addressed from the stored home
-fields (node and DBID) of the entry, the holder's under ``t_hold``. When the
+set (``rw_rel_t``), whose parked CompAck goes to the home as FAB_RSP
+variant 2 would (section 4.2), from the holder's entry under ``t_hold``. When the
 engine takes the record, it sends that CompAck alone. The tracker is neither
 freed nor released, no lock passes and no parked entry is woken. The record
 therefore waits for no event in the pipeline, holds no event in lookup, and

@@ -617,8 +617,8 @@ No.  Convention
      stored state I is sent as a poisoned ErrRsp, and the row's CompAck
      (FAB_RSP variant 2, or the implicit one of FREL_ACK_TX) is not sent.
      The row's other messages are sent.
-25   With FREL_ACK_TX, a CompAck to the home, built from the stored home
-     fields (the holder's under t_hold), is sent at the end of transmission
+25   With FREL_ACK_TX, a CompAck to the home, addressed as FAB_RSP variant
+     2 would be (the holder's under t_hold), is sent at the end of transmission
      of the row's link data message. The tracker is neither freed nor
      released, and the row has no FAB_RSP variant 2.
 ===  ======================================================================
