@@ -2944,10 +2944,10 @@ module rw_pe_tb
   // One ErrRsp of the local home for an inbound tracker, with or without a
   // pending victim way whose slot was given back at peer loss. The fabric
   // answers a request once, so the row must take the answer and log it. A
-  // tracker without a victim is freed by it, and one whose victim is still
-  // pending keeps its tracker and goes on with the victim (microarchitecture
-  // specification, section 4.4).
-  task automatic expect_vic_err(string what, int t, rw_state_t st, int set, bit victim);
+  // tracker whose victim still waits for its answer keeps its tracker and
+  // goes on with the victim, and every other one is freed by it
+  // (microarchitecture specification, section 4.4).
+  task automatic expect_vic_err(string what, int t, rw_state_t st, int set, bit victim, bit kept);
     rw_addr_t  x = line_at(set, 3);
     rw_addr_t  y = line_at(set, 91);
     int        trc0;
@@ -2979,8 +2979,8 @@ module rw_pe_tb
            "%0d", trcs.size() - trc0));
       return;
     end
-    if (trcs[trc0].rec.bad_row || (trcs[trc0].rec.trk_free != !victim))
-      fail({what, ": row"}, victim ? "a defined row that keeps the tracker" :
+    if (trcs[trc0].rec.bad_row || (trcs[trc0].rec.trk_free != !kept))
+      fail({what, ": row"}, kept ? "a defined row that keeps the tracker" :
            "a defined row that frees the tracker", $sformatf(
            "bad_row %b trk_free %b, state %0d",
            trcs[trc0].rec.bad_row,
@@ -3001,15 +3001,20 @@ module rw_pe_tb
     load_table();
 
     // A_RD takes the error of its read
-    expect_vic_err("ErrRsp of the read in A_RD", ITRK_BASE + 1, 4'd1, 2600, 1'b0);
+    expect_vic_err("ErrRsp of the read in A_RD", ITRK_BASE + 1, 4'd1, 2600, 1'b0, 1'b0);
 
-    // A_RD_V, and after peer loss A_RD_VR, A_RD_VG and A_RD_VX, still wait
-    // for the request's CompData. A_RD_VG and A_DV_G wait for WrGo.
-    expect_vic_err("ErrRsp of the read in A_RD_V", ITRK_BASE + 2, 4'd5, 2601, 1'b1);
-    expect_vic_err("ErrRsp of the read in A_RD_VR", ITRK_BASE + 3, 4'd6, 2602, 1'b1);
-    expect_vic_err("ErrRsp in A_RD_VG", ITRK_BASE + 4, 4'd7, 2603, 1'b1);
-    expect_vic_err("ErrRsp of the read in A_RD_VX", ITRK_BASE + 5, 4'd3, 2604, 1'b1);
-    expect_vic_err("ErrRsp of the WriteBack in A_DV_G", ITRK_BASE + 6, 4'd10, 2605, 1'b1);
+    // A_RD_V, and after peer loss A_RD_VR, still wait for the request's
+    // CompData and then for the victim's WriteBack. A_DV_G waits for WrGo.
+    expect_vic_err("ErrRsp of the read in A_RD_V", ITRK_BASE + 2, 4'd5, 2601, 1'b1, 1'b1);
+    expect_vic_err("ErrRsp of the read in A_RD_VR", ITRK_BASE + 3, 4'd6, 2602, 1'b1, 1'b1);
+    expect_vic_err("ErrRsp of the WriteBack in A_DV_G", ITRK_BASE + 6, 4'd10, 2605, 1'b1, 1'b1);
+
+    // A snoop took the victim data before the WriteBack was sent, so A_RD_VX
+    // has nothing left to wait for. A_GR_X has passed its grant on and takes
+    // the error of its stale WriteBack.
+    expect_vic_err("ErrRsp of the read in A_RD_VX", ITRK_BASE + 5, 4'd3, 2604, 1'b1, 1'b0);
+    expect_vic_err("ErrRsp of the stale WriteBack in A_GR_X", ITRK_BASE + 4, 4'd7, 2603, 1'b0,
+                   1'b0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -3062,7 +3067,9 @@ module rw_pe_tb
   // specification, section 9.2, protocol specification, section 7.2). An
   // answered victim gives its data and its WriteBack ends stale, a victim
   // given back at the loss gives poison, and an owner that has not yet
-  // taken its peer-lost event parks the snoop.
+  // taken its peer-lost event parks the snoop. An owner whose WriteBack is
+  // at the home passes its grant on in the same row (protocol
+  // specification, section 4.5).
   task automatic test_vic_plost_snoop();
     logic     [63:0] image        [TBL_DEPTH];
     rw_slot_t        no_slot = '1;
@@ -3077,10 +3084,10 @@ module rw_pe_tb
     peer_lost = 1'b1;
 
     expect_vic_snoop("answered victim, WriteBack at the home", ITRK_BASE + 10, 4'd10, 2700,
-                     rw_slot_t'(40 % N_SLOT), 1'b0, 4'd4);
+                     rw_slot_t'(40 % N_SLOT), 1'b0, 4'd7);
     expect_vic_snoop("answered victim, WriteBack to be sent", ITRK_BASE + 11, 4'd9, 2701,
                      rw_slot_t'(41 % N_SLOT), 1'b0, 4'd4);
-    expect_vic_snoop("answered victim before the read's data", ITRK_BASE + 12, 4'd7, 2702,
+    expect_vic_snoop("answered victim before the read's data", ITRK_BASE + 12, 4'd6, 2702,
                      rw_slot_t'(42 % N_SLOT), 1'b0, 4'd3);
     expect_vic_snoop("victim lost before its answer", ITRK_BASE + 13, 4'd9, 2703, no_slot,
                      1'b1, 4'd4);
@@ -3110,7 +3117,7 @@ module rw_pe_tb
     run(2);
     peer_absent = 1'b1;
     expect_vic_snoop("answered victim while the peer is absent", ITRK_BASE + 15, 4'd10, 2705,
-                     rw_slot_t'(45 % N_SLOT), 1'b0, 4'd4);
+                     rw_slot_t'(45 % N_SLOT), 1'b0, 4'd7);
     expect_no_error();
   endtask
 
@@ -3118,9 +3125,9 @@ module rw_pe_tb
   // Tests: local home error of a victim's WriteBack, shipped rows
   // ---------------------------------------------------------------------------
 
-  // An ErrRsp in A_DV_G or A_DV_X answers the victim's WriteBack. The victim
-  // is finished without WrData, the error is logged, and the grant saved
-  // with the read's data goes to the peer on the resend (microarchitecture
+  // An ErrRsp in A_DV_G answers the victim's WriteBack. The victim is
+  // finished without WrData, the error is logged, and the grant saved with
+  // the read's data goes to the peer on the resend (microarchitecture
   // specification, section 4.4).
   task automatic expect_wb_err(string what, int t, rw_state_t st, int set);
     rw_slot_t vs = rw_slot_t'((set + 7) % N_SLOT);
@@ -3165,6 +3172,54 @@ module rw_pe_tb
     expect_trc(t, 1, tidx(4'd11, EV_A_RESEND));
   endtask
 
+  // A granted tracker whose stale WriteBack the home answers with ErrRsp
+  // has nothing left to send. It logs the error and frees itself and its
+  // line (protocol specification, section 4.5).
+  task automatic expect_stale_wb_err(string what, int t, int set);
+    rw_addr_t x = line_at(set, 3);
+    int       trc0;
+    int       msg0;
+    int       err0;
+    int       out0;
+    int       i;
+    rw_evt_t  e;
+
+    preset_trk(t, 4'd7, x, 1'b1);
+    t_ent[t].vslot = '1;
+    t_ent[t].slot  = '1;
+    drive_inputs();
+    trc0     = trcs.size();
+    msg0     = msgs.size();
+    err0     = n_err;
+    out0     = slots_out;
+    e        = trk_evt(EV_A_F_ERR, t);
+    e.id     = bridge_id(rw_slot_t'((set + 7) % N_SLOT), rw_trk_t'(t));
+    e.cst    = CST_I;
+    e.poison = 1'b1;
+    push(SRC_FAB_RSP, e);
+    run(SETTLE);
+
+    i = trc_of(t, 0);
+    if (i == NO_TRK || i < trc0 || trcs[i].rec.bad_row || trcs[i].rec.tidx != tidx(4'd7, EV_A_F_ERR)
+        || !trcs[i].rec.trk_free)
+      fail({what, ": row"}, $sformatf("a defined row at %03h that frees the tracker", tidx(
+           4'd7, EV_A_F_ERR)), i == NO_TRK ? "none" : $sformatf(
+           "%03h, bad_row %0b, trk_free %0b", trcs[i].rec.tidx, trcs[i].rec.bad_row,
+           trcs[i].rec.trk_free));
+    if (n_err != err0 + 1 || last_err_code != 4'd4)
+      fail({what, ": error report"}, "one, ERR_FABRIC (4)", $sformatf(
+           "%0d, code %0d", n_err - err0, last_err_code));
+    if (msgs.size() != msg0)
+      fail({what, ": messages"}, "none", $sformatf("%0d, first op %0d", msgs.size() - msg0,
+           msgs[msg0].msg.op));
+    if (t_vld[t] || c_act[t])
+      fail({what, ": end"}, "tracker and line lock free", $sformatf("tracker %0b, lock %0b",
+           t_vld[t], c_act[t]));
+    if (slots_out != out0)
+      fail({what, ": slot frees"}, "none, both slots were given back before",
+           $sformatf("%0d", out0 - slots_out));
+  endtask
+
   task automatic test_vic_err_wb();
     logic [63:0] image[TBL_DEPTH];
 
@@ -3173,7 +3228,7 @@ module rw_pe_tb
     load_table();
 
     expect_wb_err("ErrRsp of the WriteBack in A_DV_G", ITRK_BASE + 16, 4'd10, 2710);
-    expect_wb_err("ErrRsp of the stale WriteBack in A_DV_X", ITRK_BASE + 17, 4'd4, 2711);
+    expect_stale_wb_err("ErrRsp of the stale WriteBack in A_GR_X", ITRK_BASE + 17, 2711);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -3556,7 +3611,7 @@ module rw_pe_tb
   localparam rw_state_t ST_A_DV_X  = 4'd4;
   localparam rw_state_t ST_A_RD_V  = 4'd5;
   localparam rw_state_t ST_A_RD_VR = 4'd6;
-  localparam rw_state_t ST_A_RD_VG = 4'd7;
+  localparam rw_state_t ST_A_GR_X  = 4'd7;
   localparam rw_state_t ST_A_DV    = 4'd8;
   localparam rw_state_t ST_A_DV_R  = 4'd9;
   localparam rw_state_t ST_A_DV_G  = 4'd10;
@@ -3667,8 +3722,10 @@ module rw_pe_tb
 
   // The end of the flow: exactly one completion to the peer, the line's
   // way written with the grant's state, the data slot freed, and the
-  // tracker and its line given back by the release on transmission
-  task automatic expect_flow_end(vic_flow_t f, bit granted, int errs);
+  // tracker and its line given back by the release on transmission, or by
+  // the completion's own row when it sends no grant and has nothing left
+  // to wait for
+  task automatic expect_flow_end(vic_flow_t f, bit granted, int errs, bit by_release = 1'b1);
     int        grants = 0;
     int        err_rsps = 0;
     int        acks = 0;
@@ -3722,6 +3779,17 @@ module rw_pe_tb
       fail({f.what, ": error reports"}, $sformatf("%0d, ERR_FABRIC (4)", errs), $sformatf(
            "%0d, code %0d", n_err - f.err0, last_err_code));
 
+    if (!by_release) begin
+      if (carrier != NO_TRK && msgs[carrier].msg.rel_vld)
+        fail({f.what, ": release"}, "none, the row frees the tracker",
+             $sformatf("release of tracker %0d", msgs[carrier].msg.rel_trk));
+      if (t_vld[f.trk] || c_act[f.trk])
+        fail({f.what, ": tracker after the completion"}, "free, line released", $sformatf(
+             "valid %0b, line held %0b", t_vld[f.trk], c_act[f.trk]));
+      if (n_park != f.park0)
+        fail({f.what, ": CompAck to the home"}, "none", $sformatf("%0d", n_park - f.park0));
+      return;
+    end
     if (carrier == NO_TRK || !msgs[carrier].msg.rel_vld ||
         int'(msgs[carrier].msg.rel_trk) != f.trk || t_frel[f.trk] != FREL_ON_TX) begin
       fail({f.what, ": release"}, "armed on the completion's transmission", t_frel[f.trk] ==
@@ -3787,11 +3855,10 @@ module rw_pe_tb
     expect_wrdata(f, 8, 1'b0);
     expect_flow_end(f, 1'b0, 1);
 
-    // Victim's WriteBack to be sent, its resend pending behind the ErrRsp
+    // Victim answered dirty, its WriteBack sent by the resend of the ErrRsp
     f = vic_flow_start("A_RD_VR", t + 2, ST_A_RD_VR, 2802, rw_slot_t'(9), CST_E);
-    c_wrsd[t + 2] = 1'b1;
-    push(SRC_FAB_RSP, home_err(f, 1'b1));
     drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
     run(SETTLE);
     push(SRC_FAB_RSP, home_wrgo(f));
     run(SETTLE);
@@ -3800,76 +3867,28 @@ module rw_pe_tb
     expect_wrdata(f, 9, 1'b0);
     expect_flow_end(f, 1'b0, 1);
 
-    // Victim's WriteBack at the home, the read's ErrRsp first
-    f = vic_flow_start("A_RD_VG, read's ErrRsp", t + 3, ST_A_RD_VG, 2803, rw_slot_t'(10), CST_E);
+    // The read's ErrRsp and then the WriteBack's, each taken in its turn
+    // because the WriteBack is sent only after the read's answer
+    f = vic_flow_start("A_RD_VR, both ErrRsp", t + 3, ST_A_RD_VR, 2803, rw_slot_t'(10), CST_E);
     drive_inputs();
     push(SRC_FAB_RSP, home_err(f, 1'b1));
     run(SETTLE);
-    push(SRC_FAB_RSP, home_wrgo(f));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_WRGO),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, 10, 1'b0);
-    expect_flow_end(f, 1'b0, 1);
-
-    // The WriteBack's ErrRsp first, then the read's CompData
-    f = vic_flow_start("A_RD_VG, WriteBack's ErrRsp", t + 4, ST_A_RD_VG, 2804, rw_slot_t'(11),
-                       CST_E);
-    drive_inputs();
     push(SRC_FAB_RSP, home_err(f, 1'b0));
     run(SETTLE);
-    push(SRC_FAB_DAT, home_data(f, 1'b0));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_COMPDATA),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, -1, 1'b0);
-    expect_flow_end(f, 1'b1, 1);
-
-    // Both answered with ErrRsp, the WriteBack's first
-    f = vic_flow_start("A_RD_VG, both ErrRsp", t + 5, ST_A_RD_VG, 2805, rw_slot_t'(12), CST_E);
-    drive_inputs();
-    push(SRC_FAB_RSP, home_err(f, 1'b0));
-    run(SETTLE);
-    push(SRC_FAB_RSP, home_err(f, 1'b1));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_ERR),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_keys(f, '{tidx(ST_A_RD_VR, EV_A_F_ERR), tidx(ST_A_DV_R, EV_A_RESEND),
+                     tidx(ST_A_DV_G, EV_A_F_ERR), tidx(ST_A_DV2, EV_A_RESEND)});
     expect_wrdata(f, -1, 1'b0);
     expect_flow_end(f, 1'b0, 2);
 
-    // A snoop took the victim data while the WriteBack was at the home
-    f = vic_flow_start("A_RD_VX, WriteBack at the home", t + 6, ST_A_RD_VX, 2806, no_slot, CST_E);
+    // A snoop took the victim data before the WriteBack was sent, so the
+    // WriteBack is never sent and the ErrRsp ends the tracker at once
+    f = vic_flow_start("A_RD_VX", t + 4, ST_A_RD_VX, 2804, no_slot, CST_E);
     drive_inputs();
     push(SRC_FAB_RSP, home_err(f, 1'b1));
     run(SETTLE);
-    push(SRC_FAB_RSP, home_wrgo(f));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_F_WRGO),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, int'(no_slot), 1'b0);
-    expect_flow_end(f, 1'b0, 1);
-
-    // A snoop took the victim data before the WriteBack was sent
-    f = vic_flow_start("A_RD_VX, WriteBack dropped", t + 7, ST_A_RD_VX, 2807, no_slot, CST_E);
-    c_wrsd[t + 7] = 1'b1;
-    push(SRC_FAB_RSP, home_err(f, 1'b1));
-    drive_inputs();
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_RESEND)});
+    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR)});
     expect_wrdata(f, -1, 1'b0);
-    expect_flow_end(f, 1'b0, 1);
-
-    // The stale WriteBack's ErrRsp first, then the read's CompData
-    f = vic_flow_start("A_RD_VX, WriteBack's ErrRsp", t + 8, ST_A_RD_VX, 2808, no_slot, CST_E);
-    drive_inputs();
-    push(SRC_FAB_RSP, home_err(f, 1'b0));
-    run(SETTLE);
-    push(SRC_FAB_DAT, home_data(f, 1'b0));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_F_COMPDATA),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, -1, 1'b0);
-    expect_flow_end(f, 1'b1, 1);
+    expect_flow_end(f, 1'b0, 1, 1'b0);
   endtask
 
   // The same after peer loss: a victim whose answer was lost is written back
@@ -3904,9 +3923,8 @@ module rw_pe_tb
 
     // Victim slot given back by the peer-lost row of A_RD_V
     f = vic_flow_start("A_RD_VR after peer loss", t + 1, ST_A_RD_VR, 2811, no_slot, CST_E);
-    c_wrsd[t + 1] = 1'b1;
-    push(SRC_FAB_RSP, home_err(f, 1'b1));
     drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
     run(SETTLE);
     push(SRC_FAB_RSP, home_wrgo(f));
     run(SETTLE);
@@ -3915,28 +3933,14 @@ module rw_pe_tb
     expect_wrdata(f, int'(no_slot), 1'b1);
     expect_flow_end(f, 1'b0, 1);
 
-    f = vic_flow_start("A_RD_VG after peer loss", t + 2, ST_A_RD_VG, 2812, no_slot, CST_E);
+    // A snoop of the lost victim took its poison before the WriteBack was sent
+    f = vic_flow_start("A_RD_VX after peer loss", t + 2, ST_A_RD_VX, 2812, no_slot, CST_E);
     drive_inputs();
     push(SRC_FAB_RSP, home_err(f, 1'b1));
     run(SETTLE);
-    push(SRC_FAB_RSP, home_wrgo(f));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_WRGO),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, int'(no_slot), 1'b1);
-    expect_flow_end(f, 1'b0, 1);
-
-    // A snoop of the lost victim took its poison
-    f = vic_flow_start("A_RD_VX after peer loss", t + 3, ST_A_RD_VX, 2813, no_slot, CST_E);
-    drive_inputs();
-    push(SRC_FAB_RSP, home_err(f, 1'b1));
-    run(SETTLE);
-    push(SRC_FAB_RSP, home_wrgo(f));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_F_WRGO),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, int'(no_slot), 1'b0);
-    expect_flow_end(f, 1'b0, 1);
+    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR)});
+    expect_wrdata(f, -1, 1'b0);
+    expect_flow_end(f, 1'b0, 1, 1'b0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -4014,16 +4018,17 @@ module rw_pe_tb
     for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
     load_table();
 
-    // Poisoned answer before the grant, victim written back after its WrGo
+    // Poisoned answer before the grant, victim written back after its WrGo.
+    // The WriteBack goes out after the read's CompData, so the WrGo follows.
     f = vic_flow_start("WrData after a poisoned answer", t, ST_A_RD_V, 2830, rw_slot_t'(9), CST_E);
     drive_inputs();
     e = peer_answer(f, 1'b1);
     e.poison = 1'b1;
     push(SRC_LNK_DAT, e);
     run(SETTLE);
-    push(SRC_FAB_RSP, home_wrgo(f));
-    run(SETTLE);
     push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
     run(SETTLE);
     expect_wrdata(f, 9, 1'b1);
     for (int i = f.msg0; i < msgs.size(); i++) begin
