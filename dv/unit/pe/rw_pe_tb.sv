@@ -1010,6 +1010,38 @@ module rw_pe_tb
     c_hold[t]         = holder;
   endfunction
 
+  // Inbound tracker t in state st, reading line x, whose victim y waits in
+  // the given way of y's set. A victim slot of '1 is one given back at peer
+  // loss or taken by a snoop's answer.
+  function automatic void vic_preset(int t, rw_state_t st, rw_addr_t x, rw_addr_t y, int way,
+                                     rw_slot_t vs, rw_cst_e saved);
+    rw_sfway_t w = none_way;
+
+    preset_trk(t, st, x, 1'b1);
+    t_ent[t].vslot = vs;
+    t_ent[t].vtag  = addr_tag(y);
+    t_ent[t].way   = rw_way_t'(way);
+    t_ent[t].cst   = saved;
+
+    w.tag   = addr_tag(y);
+    w.st    = FST_E;
+    w.pin   = 1'b1;
+    w.pend  = 1'b1;
+    w.owner = OWNER_W'(t - ITRK_BASE);
+    sf_touch(addr_set(y));
+    sf_set[addr_set(y)][way] = w;
+  endfunction
+
+  // The image that the table source assembles to, so that the rows checked
+  // are the ones the table carries
+  task automatic load_shipped();
+    logic [63:0] image[TBL_DEPTH];
+
+    $readmemh("table/rw_table.hex", image);
+    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
+    load_table();
+  endtask
+
   function automatic rw_evt_t trk_evt(rw_ecode_e code, int t);
     rw_evt_t e = '0;
     e.code    = code;
@@ -2643,19 +2675,7 @@ module rw_pe_tb
     rw_evt_t   e;
     int        m;
 
-    preset_trk(t, 4'd8, x, 1'b1);
-    t_ent[t].cst   = saved;
-    t_ent[t].way   = rw_way_t'(wy);
-    t_ent[t].vslot = '1;
-    t_ent[t].vtag  = addr_tag(y);
-    sf_touch(addr_set(x));
-    w                        = none_way;
-    w.tag                    = addr_tag(y);
-    w.st                     = FST_E;
-    w.pin                    = 1'b1;
-    w.pend                   = 1'b1;
-    w.owner                  = OWNER_W'(t - ITRK_BASE);
-    sf_set[addr_set(x)][wy]  = w;
+    vic_preset(t, 4'd8, x, y, wy, '1, saved);
     drive_inputs();
 
     msg0  = msgs.size();
@@ -2761,14 +2781,13 @@ module rw_pe_tb
   // data poisoned as blank beats, and one that holds the slot sends it
   // (microarchitecture specification, section 4.2)
   task automatic test_vic_lost();
-    int        t = ITRK_BASE + 8;
-    int        v = ITRK_BASE + 9;
-    int        o = ITRK_BASE + 10;
-    rw_slot_t  vs = rw_slot_t'(44 % N_SLOT);
-    rw_slot_t  no_slot = '1;
-    rw_addr_t  y = line_at(2500, 3);
-    rw_tent_t  r;
-    rw_sfway_t w;
+    int       t = ITRK_BASE + 8;
+    int       v = ITRK_BASE + 9;
+    int       o = ITRK_BASE + 10;
+    rw_slot_t vs = rw_slot_t'(44 % N_SLOT);
+    rw_slot_t no_slot = '1;
+    rw_addr_t y = line_at(2500, 3);
+    rw_tent_t r;
 
     r         = row(4'd1);
     r.msg0    = tmsg(OQ_FAB_DAT, OP_WR_DATA, MST_M, 3);
@@ -2797,17 +2816,7 @@ module rw_pe_tb
     r.t_free = 1'b1;
     r.t_hold = 1'b1;
     write_row(4'd6, rw_ecode_e'(EV_A_F_SNPS + FST_E), r);
-    preset_trk(o, 4'd6, line_at(2503, 3), 1'b1);
-    t_ent[o].vslot = no_slot;
-    t_ent[o].vtag  = addr_tag(y);
-    sf_touch(addr_set(y));
-    w                      = none_way;
-    w.tag                  = addr_tag(y);
-    w.st                   = FST_E;
-    w.pin                  = 1'b1;
-    w.pend                 = 1'b1;
-    w.owner                = OWNER_W'(o - ITRK_BASE);
-    sf_set[addr_set(y)][2] = w;
+    vic_preset(o, 4'd6, line_at(2503, 3), y, 2, no_slot, CST_I);
     drive_inputs();
     expect_vic_data("snoop of a lost victim", SRC_FAB_SNP, new_evt(EV_A_F_SNPS, y), OP_SNP_RSP_DATA,
                     no_slot, 1'b1);
@@ -2820,16 +2829,15 @@ module rw_pe_tb
   // read, so the holder's later rows free nothing and its WrData in state I
   // reads no slot (microarchitecture specification, sections 4.2 and 5)
   task automatic test_vic_snooped();
-    int        o = ITRK_BASE + 11;
-    rw_slot_t  vs = rw_slot_t'(45 % N_SLOT);
-    rw_slot_t  no_slot = '1;
-    rw_addr_t  y = line_at(2600, 3);
-    rw_tent_t  r;
-    rw_sfway_t w;
-    int        msg0;
-    int        trc0;
-    int        out0;
-    int        m = NO_TRK;
+    int       o = ITRK_BASE + 11;
+    rw_slot_t vs = rw_slot_t'(45 % N_SLOT);
+    rw_slot_t no_slot = '1;
+    rw_addr_t y = line_at(2600, 3);
+    rw_tent_t r;
+    int       msg0;
+    int       trc0;
+    int       out0;
+    int       m = NO_TRK;
 
     r         = row(4'd3);
     r.msg0    = tmsg(OQ_FAB_DAT, OP_SNP_RSP_DATA, MST_I, 3);
@@ -2842,17 +2850,7 @@ module rw_pe_tb
     r.slot_op = SLOT_VFREE;
     write_row(4'd3, EV_A_F_WRGO, r);
 
-    preset_trk(o, 4'd6, line_at(2601, 3), 1'b1);
-    t_ent[o].vslot = vs;
-    t_ent[o].vtag  = addr_tag(y);
-    sf_touch(addr_set(y));
-    w                      = none_way;
-    w.tag                  = addr_tag(y);
-    w.st                   = FST_E;
-    w.pin                  = 1'b1;
-    w.pend                 = 1'b1;
-    w.owner                = OWNER_W'(o - ITRK_BASE);
-    sf_set[addr_set(y)][2] = w;
+    vic_preset(o, 4'd6, line_at(2601, 3), y, 2, vs, CST_I);
     drive_inputs();
 
     // Snoop of the victim
@@ -2901,11 +2899,10 @@ module rw_pe_tb
   // learns that the data is gone (microarchitecture specification, section
   // 3.4)
   task automatic test_vic_lost_snoop();
-    int        o = ITRK_BASE + 12;
-    rw_slot_t  vs = rw_slot_t'(46 % N_SLOT);
-    rw_addr_t  y = line_at(2700, 3);
-    rw_tent_t  r;
-    rw_sfway_t w;
+    int       o = ITRK_BASE + 12;
+    rw_slot_t vs = rw_slot_t'(46 % N_SLOT);
+    rw_addr_t y = line_at(2700, 3);
+    rw_tent_t r;
 
     r         = row(4'd3);
     r.msg0    = tmsg(OQ_FAB_DAT, OP_SNP_RSP_DATA, MST_I, 3);
@@ -2914,18 +2911,8 @@ module rw_pe_tb
     r.slot_op = SLOT_VFREE;
     write_row(4'd7, rw_ecode_e'(EV_A_F_SNPS + FST_E), r);
 
-    preset_trk(o, 4'd7, line_at(2701, 3), 1'b1);
-    t_ent[o].vslot = vs;
-    t_ent[o].vtag  = addr_tag(y);
-    sf_touch(addr_set(y));
-    w                      = none_way;
-    w.tag                  = addr_tag(y);
-    w.st                   = FST_E;
-    w.pin                  = 1'b1;
-    w.pend                 = 1'b1;
-    w.owner                = OWNER_W'(o - ITRK_BASE);
-    sf_set[addr_set(y)][2] = w;
-    peer_lost              = 1'b1;
+    vic_preset(o, 4'd7, line_at(2701, 3), y, 2, vs, CST_I);
+    peer_lost = 1'b1;
     drive_inputs();
 
     expect_snoop_answer("snoop of a pending victim after peer loss", y,
@@ -2948,25 +2935,15 @@ module rw_pe_tb
   // goes on with the victim, and every other one is freed by it
   // (microarchitecture specification, section 4.4).
   task automatic expect_vic_err(string what, int t, rw_state_t st, int set, bit victim, bit kept);
-    rw_addr_t  x = line_at(set, 3);
-    rw_addr_t  y = line_at(set, 91);
-    int        trc0;
-    int        err0;
-    rw_sfway_t w;
+    rw_addr_t x = line_at(set, 3);
+    int       trc0;
+    int       err0;
 
-    preset_trk(t, st, x, 1'b1);
-    sf_touch(addr_set(x));
     if (victim) begin
-      t_ent[t].vslot         = '1;
-      t_ent[t].vtag          = addr_tag(y);
-      t_ent[t].way           = rw_way_t'(1);
-      w                      = none_way;
-      w.tag                  = addr_tag(y);
-      w.st                   = FST_E;
-      w.pin                  = 1'b1;
-      w.pend                 = 1'b1;
-      w.owner                = OWNER_W'(t - ITRK_BASE);
-      sf_set[addr_set(x)][1] = w;
+      vic_preset(t, st, x, line_at(set, 91), 1, '1, CST_I);
+    end else begin
+      preset_trk(t, st, x, 1'b1);
+      sf_touch(addr_set(x));
     end
     drive_inputs();
 
@@ -2994,11 +2971,7 @@ module rw_pe_tb
 
   // Shipped image, so that the rows checked are the ones the table carries
   task automatic test_vic_lost_err();
-    logic [63:0] image[TBL_DEPTH];
-
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
 
     // A_RD takes the error of its read
     expect_vic_err("ErrRsp of the read in A_RD", ITRK_BASE + 1, 4'd1, 2600, 1'b0, 1'b0);
@@ -3025,23 +2998,9 @@ module rw_pe_tb
   // A victim slot of '1 is one given back at peer loss.
   function automatic rw_addr_t vic_owner(int t, rw_state_t st, int set, rw_slot_t vs,
                                          rw_cst_e saved);
-    rw_addr_t  x = line_at(set, 3);
-    rw_addr_t  y = line_at(set, 91);
-    rw_sfway_t w;
+    rw_addr_t y = line_at(set, 91);
 
-    preset_trk(t, st, x, 1'b1);
-    t_ent[t].vslot         = vs;
-    t_ent[t].vtag          = addr_tag(y);
-    t_ent[t].way           = rw_way_t'(1);
-    t_ent[t].cst           = saved;
-    sf_touch(addr_set(x));
-    w                      = none_way;
-    w.tag                  = addr_tag(y);
-    w.st                   = FST_E;
-    w.pin                  = 1'b1;
-    w.pend                 = 1'b1;
-    w.owner                = OWNER_W'(t - ITRK_BASE);
-    sf_set[addr_set(x)][1] = w;
+    vic_preset(t, st, line_at(set, 3), y, 1, vs, saved);
     return y;
   endfunction
 
@@ -3071,16 +3030,13 @@ module rw_pe_tb
   // at the home passes its grant on in the same row (protocol
   // specification, section 4.5).
   task automatic test_vic_plost_snoop();
-    logic     [63:0] image        [TBL_DEPTH];
-    rw_slot_t        no_slot = '1;
-    rw_addr_t        y;
-    int              d = ITRK_BASE + 14;
-    int              trc0;
-    int              msg0;
+    rw_slot_t no_slot = '1;
+    rw_addr_t y;
+    int       d = ITRK_BASE + 14;
+    int       trc0;
+    int       msg0;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
     peer_lost = 1'b1;
 
     expect_vic_snoop("answered victim, WriteBack at the home", ITRK_BASE + 10, 4'd10, 2700,
@@ -3221,11 +3177,7 @@ module rw_pe_tb
   endtask
 
   task automatic test_vic_err_wb();
-    logic [63:0] image[TBL_DEPTH];
-
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
 
     expect_wb_err("ErrRsp of the WriteBack in A_DV_G", ITRK_BASE + 16, 4'd10, 2710);
     expect_stale_wb_err("ErrRsp of the stale WriteBack in A_GR_X", ITRK_BASE + 17, 2711);
@@ -3471,7 +3423,6 @@ module rw_pe_tb
   // victim slot, the line lock and the way are given back (protocol
   // specification, section 7.2, interface specification, section 8).
   task automatic test_vic_lost_shared();
-    logic      [63:0] image[TBL_DEPTH];
     int        t;
     int        s;
     int        msg0;
@@ -3483,9 +3434,7 @@ module rw_pe_tb
     bit        rsp_clean;
     bit        rsp_data;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int k = 0; k < TBL_DEPTH; k++) table_img[k] = rw_tent_t'(image[k]);
-    load_table();
+    load_shipped();
 
     // Shared victim, the request's data first (A_DV)
     t = vic_fill(2800, FST_S);
@@ -3820,14 +3769,11 @@ module rw_pe_tb
   // pending: the read's ErrRsp, then every answer that the victim can still
   // take (microarchitecture specification, section 4.4)
   task automatic test_vic_err_read();
-    logic      [63:0] image  [TBL_DEPTH];
-    rw_slot_t         no_slot = '1;
-    vic_flow_t        f;
-    int               t = ITRK_BASE + 18;
+    rw_slot_t  no_slot = '1;
+    vic_flow_t f;
+    int        t = ITRK_BASE + 18;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
 
     // BackInv outstanding, clean answer
     f = vic_flow_start("A_RD_V, clean answer", t, ST_A_RD_V, 2800, rw_slot_t'(7), CST_E);
@@ -3894,14 +3840,11 @@ module rw_pe_tb
   // The same after peer loss: a victim whose answer was lost is written back
   // poisoned (protocol specification, section 7.2)
   task automatic test_vic_err_lost();
-    logic      [63:0] image  [TBL_DEPTH];
-    rw_slot_t         no_slot = '1;
-    vic_flow_t        f;
-    int               t = ITRK_BASE + 18;
+    rw_slot_t  no_slot = '1;
+    vic_flow_t f;
+    int        t = ITRK_BASE + 18;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
     peer_lost = 1'b1;
 
     // The read's ErrRsp ahead of the tracker's peer-lost event
@@ -3952,15 +3895,12 @@ module rw_pe_tb
   // data, from the tracker's WrData or from a snoop of the victim under
   // t_hold (microarchitecture specification, section 4.2).
   task automatic test_vic_psn_grant();
-    logic      [63:0] image  [TBL_DEPTH];
-    vic_flow_t        f;
-    rw_addr_t         y;
-    int               t = ITRK_BASE + 24;
-    int               m = NO_TRK;
+    vic_flow_t f;
+    rw_addr_t  y;
+    int        t = ITRK_BASE + 24;
+    int        m = NO_TRK;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
 
     // Dirty victim written back after the WrGo
     f = vic_flow_start("WrData after a poisoned grant", t, ST_A_RD_V, 2820, rw_slot_t'(7), CST_E);
@@ -4007,16 +3947,13 @@ module rw_pe_tb
   // ---------------------------------------------------------------------------
 
   task automatic test_vic_psn_answer();
-    logic      [63:0] image  [TBL_DEPTH];
-    vic_flow_t        f;
-    rw_evt_t          e;
-    rw_addr_t         y;
-    int               t = ITRK_BASE + 26;
-    int               m = NO_TRK;
+    vic_flow_t f;
+    rw_evt_t   e;
+    rw_addr_t  y;
+    int        t = ITRK_BASE + 26;
+    int        m = NO_TRK;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
 
     // Poisoned answer before the grant, victim written back after its WrGo.
     // The WriteBack goes out after the read's CompData, so the WrGo follows.
