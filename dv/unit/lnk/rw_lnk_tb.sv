@@ -253,6 +253,7 @@ module rw_lnk_tb
   logic  seen_rel_full     [   2];
   logic  seen_snp_held;
   logic  seen_three;
+  logic  seen_keep         [   2];
 
   task automatic model_reset();
     for (int vc = 0; vc < N_VC; vc++) begin
@@ -468,6 +469,7 @@ module rw_lnk_tb
         msg.park_vld  = chance(50);
         msg.park_node = rw_node_t'($urandom);
         msg.park_id   = rw_fid_t'($urandom);
+        msg.rel_keep  = chance(30);
       end
     end
     ent.msg        = msg;
@@ -675,7 +677,13 @@ module rw_lnk_tb
     begin
       fail($sformatf("release of tracker %0d carries the wrong parked CompAck", rel.trk));
     end
-    rel_out[rel.trk] = 1'b0;
+    if (rel.keep != msg.rel_keep) begin
+      fail($sformatf(
+           "release of tracker %0d with keep %0b, pushed with %0b", rel.trk, rel.keep, msg.rel_keep
+           ));
+    end
+    seen_keep[rel.keep] = 1'b1;
+    rel_out[rel.trk]    = 1'b0;
     rel_left--;
   endtask
 
@@ -844,6 +852,7 @@ module rw_lnk_tb
     seen_rel_full     = '{default: 1'b0};
     seen_snp_held     = 1'b0;
     seen_three        = 1'b0;
+    seen_keep         = '{default: 1'b0};
     set_shape(30, 60, 50, 80, 0, 1);
     apply_reset();
     pushing = 1'b1;
@@ -908,6 +917,9 @@ module rw_lnk_tb
         drain_and_check();
       end
     endcase
+
+    // Every run applies releases of both kinds
+    if (!seen_keep[0] || !seen_keep[1]) fail("releases with keep clear and set not both seen");
 
     if (errors == 0) begin
       $display("PASS %s seed=%0d cycles=%0d", test_name, seed, cycle);
