@@ -36,7 +36,9 @@ PE_TESTS     := table_window:1 stream:1 stall_trk:1 stall_set:1 stall_line:1 \
                 undef_wakes:1 arr_clear:1 lnk_agent_err:1 resend_moved:1 err_new:1 err_woke:1 \
                 err_misfit:1 err_plost:1 sf_set_trk:1 wake_pend:1 \
                 absent_snoop:1 vic_lost:1 vic_lost_err:1 vic_snooped:1 vic_lost_snoop:1 \
-                vic_plost_snoop:1 vic_err_wb:1 plost_snoop_way:1 vic_lost_shared:1 vic_err_read:1 vic_err_lost:1 vic_psn_grant:1 vic_psn_answer:1
+                vic_plost_snoop:1 vic_err_wb:1 plost_snoop_way:1 vic_lost_shared:1 vic_err_read:1 vic_err_lost:1 vic_psn_grant:1 vic_psn_answer:1 \
+                vic_snoop_grant:1 vic_snoop_grant_err:1 vic_keep_realloc:1 vic_wb_order:1 \
+                vic_grant_parked:1
 
 CSR_TESTS    := access:1 window:1 window:2 reset_access:1 refuse:1 refuse:2 refuse:3 peer_absent:1
 

@@ -415,8 +415,10 @@ module rw_pe_tb
   int        last_err_trk;
   rw_addr_t  last_err_addr;
   int        n_park;
+  rw_node_t  last_park_node;
   rw_fid_t   last_park_id;
   int        n_lrel_pop;
+  int        n_cfl_frel;
 
   string     test_name;
   int        seed;
@@ -792,9 +794,11 @@ module rw_pe_tb
       end
       if (park_vld) begin
         n_park++;
-        last_park_id = park_id;
+        last_park_node = park_node;
+        last_park_id   = park_id;
       end
       if (s_lrel_pop) n_lrel_pop++;
+      if (cfl_frel_vld) n_cfl_frel++;
       if ($test$plusargs("TRACE_PORTS")) begin
         $display("cycle %0d cmp %b %010h hit %b/%0d lrel %b/%b frel %b/%0d cfl_frel %b", cycle,
                  cmp_vld, cmp_addr, cmp_hit, cmp_holder, lrel_vld, lrel_pop, trk_frel_vld,
@@ -856,6 +860,7 @@ module rw_pe_tb
     n_err            = 0;
     n_park           = 0;
     n_lrel_pop       = 0;
+    n_cfl_frel       = 0;
     rd_ent_nxt       = '0;
     cmp_hit_nxt      = 1'b0;
     cmp_woke_nxt     = 1'b0;
@@ -3567,6 +3572,7 @@ module rw_pe_tb
   localparam rw_state_t ST_A_DV2   = 4'd11;
 
   localparam logic [LTRK_W-1:0] PEER_TRK = LTRK_W'(13);
+  localparam logic [LSLOT_W-1:0] PEER_SLOT = LSLOT_W'(21);
 
   // A victim slot given back at peer loss or taken by a snoop's answer. The
   // WriteBack that the home may still hold names the slot it had.
@@ -3998,6 +4004,528 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: grant of a read whose victim a snoop took after its WriteBack
+  // ---------------------------------------------------------------------------
+
+  localparam rw_node_t HOME_NODE = 6'd9;
+  localparam rw_fid_t  HOME_DBID = 20'h3c3c3;
+  localparam rw_fid_t  WRGO_DBID = 20'h2d2d2;
+
+  // Last message on queue q with opcode op since message n, and their count
+  function automatic int find_msg(int n, rw_oq_e q, rw_op_e op);
+    int m = NO_TRK;
+    for (int i = n; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(q) && msgs[i].msg.op == op) m = i;
+    end
+    return m;
+  endfunction
+
+  function automatic int count_msg(int n, rw_oq_e q, rw_op_e op);
+    int k = 0;
+    for (int i = n; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(q) && msgs[i].msg.op == op) k++;
+    end
+    return k;
+  endfunction
+
+  // A read whose victim answered dirty after the read's own CompData, or
+  // after its ErrRsp with read_err, and whose WriteBack is at the home
+  // (A_DV_G). The ErrRsp is saved as state I and frees the data slot that
+  // the home never filled.
+  task automatic vic_to_dv_g(vic_flow_t f, bit read_err);
+    int trc0 = trcs.size();
+    int out0 = slots_out;
+    int i;
+    int wb;
+
+    if (read_err) push(SRC_FAB_RSP, home_err(f, 1'b1));
+    else push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    if (read_err) begin
+      i = trc_from(f.trk, trc0);
+      if (i == NO_TRK || !trcs[i].rec.slot_free || trcs[i].rec.slot_freed != f.slot ||
+          slots_out != out0 - 1)
+        fail({f.what, ": data slot at the saved ErrRsp"}, $sformatf("slot %0d freed at commit",
+             f.slot), i == NO_TRK ? "no transition" : $sformatf(
+             "slot_free %0b of slot %0d, %0d commit frees", trcs[i].rec.slot_free,
+             trcs[i].rec.slot_freed, out0 - slots_out));
+    end
+    push(SRC_LNK_DAT, peer_answer(f, 1'b1));
+    run(SETTLE);
+
+    wb = find_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK);
+    if (t_state[f.trk] != ST_A_DV_G || wb == NO_TRK ||
+        count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK) != 1)
+      fail({f.what, ": WriteBack at the home"}, "one WriteBack, owner in A_DV_G", $sformatf(
+           "%0d WriteBacks, state %0d", count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK),
+           t_state[f.trk]));
+  endtask
+
+  // The local snoop of the victim in A_DV_G answers the home from the victim
+  // slot and grants the read in the same row. The holder's line is written
+  // over its pending way in the granted state, and the holder moves to
+  // A_GR_X with its line lock. The grant goes to the holder's peer tracker
+  // and slot, and its CompAck to the home rides on the CompData as a release
+  // record that keeps the tracker. A saved ErrRsp (state I) sends the peer
+  // a poisoned ErrRsp instead, without CompAck or release record, and
+  // writes the line invalid (protocol specification, sections 4.5 and 9,
+  // microarchitecture specification, sections 4.2, 4.3 and 6). Returns the
+  // index of the grant's link message.
+  task automatic vic_snoop_grant(vic_flow_t f, bit read_err, rw_ecode_e code, output int carrier);
+    rw_addr_t  y = line_at(int'(addr_set(f.line)), 91);
+    rw_sfway_t w;
+    rw_evt_t   e;
+    rw_omsg_t  m;
+    int        msg0 = msgs.size();
+    int        trc0 = trcs.size();
+    int        park0 = n_park;
+    int        out0 = slots_out;
+    int        rsp;
+    int        i = NO_TRK;
+
+    carrier = NO_TRK;
+    e = new_evt(code, y);
+    push(SRC_FAB_SNP, e);
+    run(SETTLE);
+
+    // The snoop's own transition, keyed on the way's owner
+    for (int k = trc0; k < trcs.size(); k++) begin
+      if (trcs[k].rec.holder_vld && int'(trcs[k].rec.holder) == f.trk) i = k;
+    end
+    if (i == NO_TRK || trcs[i].rec.bad_row ||
+        trcs[i].rec.tidx != tidx(ST_A_DV_G, rw_ecode_e'(code + FST_E)))
+      fail({f.what, ": snoop row"}, $sformatf("a defined row at %03h with the owner as holder",
+           tidx(ST_A_DV_G, rw_ecode_e'(code + FST_E))), i == NO_TRK ? "none" : $sformatf(
+           "%03h, bad_row %0b", trcs[i].rec.tidx, trcs[i].rec.bad_row));
+
+    // Answer to the snooping home from the victim slot
+    rsp = find_msg(msg0, OQ_FAB_DAT, OP_SNP_RSP_DATA);
+    if (rsp == NO_TRK || count_msg(msg0, OQ_FAB_DAT, OP_SNP_RSP_DATA) != 1) begin
+      fail({f.what, ": SnpRspData"}, "one on the fabric data queue", $sformatf(
+           "%0d", count_msg(msg0, OQ_FAB_DAT, OP_SNP_RSP_DATA)));
+    end else begin
+      m = msgs[rsp].msg;
+      if (m.cst != CST_I || m.tgt != e.node || m.id != e.id || m.lslot != f.vslot ||
+          !m.dat_vld || !m.free_after || m.poison)
+        fail({f.what, ": SnpRspData"}, $sformatf(
+             "state I to node %0d ID %05h, from victim slot %0d freed after the read, no poison",
+             e.node, e.id, f.vslot), $sformatf(
+             "state %0d to node %0d ID %05h, slot %0d, dat_vld %0b, free_after %0b, poison %0b",
+             m.cst, m.tgt, m.id, m.lslot, m.dat_vld, m.free_after, m.poison));
+    end
+
+    // Grant to the holder's peer, or its poisoned ErrRsp
+    if (!read_err) begin
+      carrier = find_msg(msg0, OQ_LNK_DAT, OP_COMP_DATA);
+      if (carrier == NO_TRK || count_msg(msg0, OQ_LNK_DAT, OP_COMP_DATA) != 1) begin
+        fail({f.what, ": grant"}, "one link CompData", $sformatf(
+             "%0d", count_msg(msg0, OQ_LNK_DAT, OP_COMP_DATA)));
+      end else begin
+        m = msgs[carrier].msg;
+        if (m.addr != f.line || m.dst_trk != PEER_TRK || m.rslot != PEER_SLOT ||
+            m.src_trk != LTRK_W'(f.trk) || m.cst != CST_E || m.poison || m.lslot != f.slot ||
+            !m.dat_vld || !m.free_after)
+          fail({f.what, ": grant"}, $sformatf(
+               "line %0h state E to %0d slot %0d from %0d, slot %0d freed after the read",
+               f.line, PEER_TRK, PEER_SLOT, f.trk, f.slot), $sformatf(
+               "line %0h state %0d to %0d slot %0d from %0d, slot %0d, free_after %0b, poison %0b",
+               m.addr, m.cst, m.dst_trk, m.rslot, m.src_trk, m.lslot, m.free_after, m.poison));
+        if (!m.rel_vld || !m.rel_keep || !m.park_vld || m.park_node != HOME_NODE ||
+            m.park_id != HOME_DBID)
+          fail({f.what, ": release record"}, $sformatf(
+               "keep set, CompAck to node %0d DBID %05h", HOME_NODE, HOME_DBID), $sformatf(
+               "rel_vld %0b keep %0b, park_vld %0b to node %0d DBID %05h", m.rel_vld,
+               m.rel_keep, m.park_vld, m.park_node, m.park_id));
+      end
+    end else begin
+      rsp = find_msg(msg0, OQ_LNK_RSP, OP_ERR_RSP);
+      if (count_msg(msg0, OQ_LNK_DAT, OP_COMP_DATA) != 0 || rsp == NO_TRK ||
+          count_msg(msg0, OQ_LNK_RSP, OP_ERR_RSP) != 1) begin
+        fail({f.what, ": completion to the peer"}, "one ErrRsp, no CompData", $sformatf(
+             "%0d ErrRsp, %0d CompData", count_msg(msg0, OQ_LNK_RSP, OP_ERR_RSP),
+             count_msg(msg0, OQ_LNK_DAT, OP_COMP_DATA)));
+      end else begin
+        m = msgs[rsp].msg;
+        if (m.addr != f.line || m.dst_trk != PEER_TRK || !m.poison || m.cst != CST_I ||
+            m.dat_vld)
+          fail({f.what, ": ErrRsp to the peer"}, $sformatf(
+               "line %0h state I poisoned to peer tracker %0d, no data", f.line, PEER_TRK),
+               $sformatf("line %0h state %0d poison %0b to %0d, dat_vld %0b", m.addr, m.cst,
+                         m.poison, m.dst_trk, m.dat_vld));
+      end
+      foreach (msgs[k]) begin
+        if (k >= msg0 && msgs[k].msg.rel_vld)
+          fail({f.what, ": release record"}, "none", $sformatf("on queue %0d",
+               msgs[k].queue));
+      end
+    end
+    if (count_msg(msg0, OQ_FAB_RSP, OP_COMP_ACK) != 0 || count_msg(msg0, OQ_FAB_REQ, OP_RD_SHARED) +
+        count_msg(msg0, OQ_FAB_REQ, OP_RD_UNIQUE) + count_msg(msg0, OQ_FAB_REQ, OP_WRITE_BACK) != 0)
+      fail({f.what, ": other messages"}, "no CompAck sent at once, no request", $sformatf(
+           "%0d CompAck", count_msg(msg0, OQ_FAB_RSP, OP_COMP_ACK)));
+    if (n_park != park0)
+      fail({f.what, ": CompAck before the release"}, "none", $sformatf("%0d", n_park - park0));
+    if (slots_out != out0)
+      fail({f.what, ": commit frees"}, "none, the reads free both slots", $sformatf(
+           "%0d", out0 - slots_out));
+
+    // Holder's way
+    w = sf_set[addr_set(f.line)][1];
+    if (w.tag != addr_tag(f.line) || w.st != (read_err ? FST_I : FST_E) || w.pend || w.pin)
+      fail({f.what, ": holder's way"}, $sformatf("line %0h %s, not pending, unpinned", f.line,
+           read_err ? "I" : "E"), $sformatf("tag %0h state %0d pend %0b pin %0b", w.tag, w.st,
+           w.pend, w.pin));
+
+    // Holder and snoop entry
+    if (!t_vld[f.trk] || t_state[f.trk] != ST_A_GR_X || t_frel[f.trk] != FREL_NONE ||
+        !c_act[f.trk] || !c_hold[f.trk] || c_line[f.trk] != f.line)
+      fail({f.what, ": holder"}, "valid in A_GR_X, not armed, holding its line lock", $sformatf(
+           "valid %0b state %0d frel %0d, lock %0b", t_vld[f.trk], t_state[f.trk], t_frel[f.trk],
+           c_act[f.trk] && c_hold[f.trk]));
+    if (t_ent[f.trk].vslot != NO_SLOT_TB || (!read_err && t_ent[f.trk].slot != NO_SLOT_TB))
+      fail({f.what, ": holder's slots"}, read_err ? "no victim slot" : "no data or victim slot",
+           $sformatf("slot %0d, victim slot %0d", t_ent[f.trk].slot, t_ent[f.trk].vslot));
+    for (int t = SNP_OUT_BASE; t < SNP_OUT_BASE + N_SNP_OUT; t++) begin
+      if (t_vld[t]) fail({f.what, ": snoop-to-peer entry"}, "none kept", $sformatf("%0d", t));
+    end
+  endtask
+
+  // The link transmitter's release record of a keep grant sends exactly the
+  // parked CompAck to the home. It releases no tracker and frees no slot,
+  // and the trackers that exist stay as they are.
+  task automatic vic_keep_release(vic_flow_t f, int carrier, int keep_trk[$]);
+    rw_rel_t   r;
+    int        park0 = n_park;
+    int        pop0 = n_lrel_pop;
+    int        frel0 = frels.size();
+    int        cfl0 = n_cfl_frel;
+    int        trc0 = trcs.size();
+    int        out0 = slots_out;
+    rw_state_t st[$];
+
+    foreach (keep_trk[k]) st.push_back(t_state[keep_trk[k]]);
+    r           = '0;
+    r.trk       = msgs[carrier].msg.rel_trk;
+    r.keep      = msgs[carrier].msg.rel_keep;
+    r.park_vld  = msgs[carrier].msg.park_vld;
+    r.park_node = msgs[carrier].msg.park_node;
+    r.park_id   = msgs[carrier].msg.park_id;
+    rel_q.push_back(r);
+    run(SETTLE);
+
+    if (n_lrel_pop != pop0 + 1)
+      fail({f.what, ": release taken"}, "1", $sformatf("%0d", n_lrel_pop - pop0));
+    if (n_park != park0 + 1 || last_park_node != HOME_NODE || last_park_id != HOME_DBID)
+      fail({f.what, ": CompAck to the home"}, $sformatf("one, to node %0d DBID %05h", HOME_NODE,
+           HOME_DBID), $sformatf("%0d, last to node %0d DBID %05h", n_park - park0,
+           last_park_node, last_park_id));
+    if (frels.size() != frel0 || n_cfl_frel != cfl0)
+      fail({f.what, ": tracker release"}, "none", $sformatf(
+           "%0d tracker, %0d line releases, first of tracker %0d", frels.size() - frel0,
+           n_cfl_frel - cfl0, frels.size() > frel0 ? frels[frel0].trk : -1));
+    if (trcs.size() != trc0)
+      fail({f.what, ": transitions"}, "none", $sformatf("%0d, first of tracker %0d",
+           trcs.size() - trc0, trcs[trc0].rec.trk));
+    if (slots_out != out0)
+      fail({f.what, ": slot frees"}, "none", $sformatf("%0d", out0 - slots_out));
+    foreach (keep_trk[k]) begin
+      int t = keep_trk[k];
+      if (!t_vld[t] || t_state[t] != st[k] || !c_act[t] || !c_hold[t])
+        fail({f.what, $sformatf(": tracker %0d after the release", t)}, $sformatf(
+             "valid in state %0d, holding its line lock", st[k]), $sformatf(
+             "valid %0b state %0d, lock %0b", t_vld[t], t_state[t], c_act[t] && c_hold[t]));
+    end
+  endtask
+
+  // The stale WriteBack's WrGo is answered with WrData in state I, which
+  // reads no slot, and frees the tracker and its line lock. Requests that
+  // the free wakes may send others.
+  task automatic vic_stale_wrgo(vic_flow_t f, int others = 0);
+    rw_evt_t  e = home_wrgo(f);
+    rw_omsg_t m;
+    int       msg0 = msgs.size();
+    int       trc0 = trcs.size();
+    int       out0 = slots_out;
+    int       d;
+    int       i;
+
+    e.aux_id = WRGO_DBID;
+    push(SRC_FAB_RSP, e);
+    run(SETTLE);
+
+    d = find_msg(msg0, OQ_FAB_DAT, OP_WR_DATA);
+    if (d == NO_TRK || count_msg(msg0, OQ_FAB_DAT, OP_WR_DATA) != 1 ||
+        msgs.size() > msg0 + 1 + others) begin
+      fail({f.what, ": WrData"}, $sformatf("one WrData, %0d messages at most", 1 + others),
+           $sformatf("%0d WrData, %0d messages", count_msg(msg0, OQ_FAB_DAT, OP_WR_DATA),
+                     msgs.size() - msg0));
+    end else begin
+      m = msgs[d].msg;
+      if (m.cst != CST_I || m.poison || m.lslot != NO_SLOT_TB || m.free_after || m.tgt != HOME_NODE
+          || m.id != WRGO_DBID)
+        fail({f.what, ": WrData"}, $sformatf(
+             "state I to node %0d ID %05h, no slot read, no poison", HOME_NODE, WRGO_DBID),
+             $sformatf("state %0d to node %0d ID %05h, slot %0d, free_after %0b, poison %0b",
+                       m.cst, m.tgt, m.id, m.lslot, m.free_after, m.poison));
+    end
+    i = trc_from(f.trk, trc0);
+    if (i == NO_TRK || trcs[i].rec.bad_row || trcs[i].rec.tidx != tidx(ST_A_GR_X, EV_A_F_WRGO) ||
+        !trcs[i].rec.trk_free || trcs[i].rec.slot_free || trcs[i].rec.vslot_free)
+      fail({f.what, ": WrGo row"}, $sformatf("a defined row at %03h that frees the tracker only",
+           tidx(ST_A_GR_X, EV_A_F_WRGO)), i == NO_TRK ? "none" : $sformatf(
+           "%03h, bad_row %0b, trk_free %0b, slot_free %0b, vslot_free %0b", trcs[i].rec.tidx,
+           trcs[i].rec.bad_row, trcs[i].rec.trk_free, trcs[i].rec.slot_free,
+           trcs[i].rec.vslot_free));
+    if (t_vld[f.trk] || c_act[f.trk])
+      fail({f.what, ": end"}, "tracker and line lock free", $sformatf("tracker %0b, lock %0b",
+           t_vld[f.trk], c_act[f.trk]));
+    if (slots_out != out0)
+      fail({f.what, ": slot frees at the WrGo"}, "none", $sformatf("%0d", out0 - slots_out));
+  endtask
+
+  function automatic vic_flow_t grant_flow_start(string what, int t, int set, rw_slot_t vs);
+    vic_flow_t f = vic_flow_start(what, t, ST_A_RD_V, set, vs, CST_I);
+    t_ent[t].peer_slot = PEER_SLOT;
+    return f;
+  endfunction
+
+  // Victim snoop after the read's CompData and the victim's WriteBack: the
+  // grant, its CompAck on the returned release, then the stale WrGo
+  task automatic test_vic_snoop_grant();
+    vic_flow_t f;
+    int        c;
+
+    load_shipped();
+    f = grant_flow_start("victim snoop in A_DV_G", ITRK_BASE + 3, 2900, rw_slot_t'(7));
+    drive_inputs();
+    vic_to_dv_g(f, 1'b0);
+    vic_snoop_grant(f, 1'b0, EV_A_F_SNPS, c);
+    if (c != NO_TRK) vic_keep_release(f, c, '{f.trk});
+    vic_stale_wrgo(f);
+    expect_keys(f, '{tidx(ST_A_RD_V, EV_A_F_COMPDATA), tidx(ST_A_DV, EV_A_L_SNPRSPDATA),
+                     tidx(ST_A_DV_R, EV_A_RESEND), tidx(ST_A_GR_X, EV_A_F_WRGO)});
+    if (count_msg(f.msg0, OQ_FAB_RSP, OP_COMP_ACK) != 0 || n_park != f.park0 + 1)
+      fail({f.what, ": CompAcks of the flow"}, "one, on the release", $sformatf(
+           "%0d sent, %0d on releases", count_msg(f.msg0, OQ_FAB_RSP, OP_COMP_ACK),
+           n_park - f.park0));
+    expect_no_error();
+  endtask
+
+  // The same after the home's ErrRsp to the read
+  task automatic test_vic_snoop_grant_err();
+    vic_flow_t f;
+    int        c;
+
+    load_shipped();
+    f = grant_flow_start("victim snoop in A_DV_G after the read's ErrRsp", ITRK_BASE + 4, 2901,
+                         rw_slot_t'(8));
+    drive_inputs();
+    vic_to_dv_g(f, 1'b1);
+    vic_snoop_grant(f, 1'b1, EV_A_F_SNPU, c);
+    vic_stale_wrgo(f);
+    expect_keys(f, '{tidx(ST_A_RD_V, EV_A_F_ERR), tidx(ST_A_DV, EV_A_L_SNPRSPDATA),
+                     tidx(ST_A_DV_R, EV_A_RESEND), tidx(ST_A_GR_X, EV_A_F_WRGO)});
+    if (count_msg(f.msg0, OQ_FAB_RSP, OP_COMP_ACK) != 0 || n_park != f.park0)
+      fail({f.what, ": CompAcks of the flow"}, "none", $sformatf("%0d sent, %0d parked",
+           count_msg(f.msg0, OQ_FAB_RSP, OP_COMP_ACK), n_park - f.park0));
+    if (n_err != 1 || last_err_code != 4'd4)
+      fail({f.what, ": error reports"}, "one, ERR_FABRIC (4)", $sformatf("%0d, code %0d", n_err,
+           last_err_code));
+  endtask
+
+  // The stale WrGo may come before the link has sent the grant, so the
+  // release record arrives after the holder is freed. The holder's tracker
+  // and the snoop's are then given to new events, which the record must
+  // leave alone while its CompAck still goes out.
+  task automatic test_vic_keep_realloc();
+    vic_flow_t f;
+    rw_addr_t  z = line_at(2911, 5);
+    rw_addr_t  v = line_at(2912, 5);
+    rw_evt_t   e;
+    int        c;
+    int        s = NO_TRK;
+    int        n;
+
+    load_shipped();
+    f = grant_flow_start("keep release after reallocation", free_trk(KIND_ITRK), 2910,
+                         rw_slot_t'(9));
+    drive_inputs();
+    vic_to_dv_g(f, 1'b0);
+    n = trcs.size();
+    vic_snoop_grant(f, 1'b0, EV_A_F_SNPS, c);
+    for (int k = n; k < trcs.size(); k++) begin
+      if (trcs[k].rec.holder_vld && int'(trcs[k].rec.holder) == f.trk) s = int'(trcs[k].rec.trk);
+    end
+    vic_stale_wrgo(f);
+    if (c == NO_TRK || s == NO_TRK) return;
+
+    // A link read takes the holder's tracker, and a forwarded snoop the
+    // snoop's entry
+    e           = new_evt(EV_A_L_RDS, z);
+    e.peer_trk  = LTRK_W'(7);
+    e.peer_slot = LSLOT_W'(9);
+    push(SRC_LNK_REQ, e);
+    sf_touch(addr_set(v));
+    sf_set[addr_set(v)][0] = sf_line(v, FST_E);
+    drive_inputs();
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPS, v));
+    run(SETTLE);
+    if (!t_vld[f.trk] || t_state[f.trk] != 4'd1 || c_line[f.trk] != z || !t_vld[s] ||
+        t_state[s] != 4'd14 || c_line[s] != v)
+      fail({f.what, ": trackers given again"}, $sformatf(
+           "%0d reading line %0h in A_RD, %0d snooping line %0h in SO_SNP", f.trk, z, s, v),
+           $sformatf("%0d valid %0b state %0d, %0d valid %0b state %0d", f.trk, t_vld[f.trk],
+                     t_state[f.trk], s, t_vld[s], t_state[s]));
+
+    vic_keep_release(f, c, '{f.trk, s});
+    expect_no_error();
+  endtask
+
+  // A link read of the victim line that parked on the owner keeps the
+  // victim line's lock through the grant, which wakes nothing, and is woken
+  // when the stale WrGo frees the owner. No request of the victim line goes
+  // to the home before the stale WriteBack has had its WrGo (protocol
+  // specification, sections 4.5 and 6).
+  task automatic test_vic_grant_parked();
+    vic_flow_t f;
+    rw_addr_t  y;
+    rw_evt_t   e;
+    int        p;
+    int        c;
+    int        wd;
+    int        rd;
+    int        n;
+
+    load_shipped();
+    f = grant_flow_start("read of the victim line parked on the owner", ITRK_BASE + 6, 2930,
+                         rw_slot_t'(11));
+    y = line_at(2930, 91);
+    drive_inputs();
+    vic_to_dv_g(f, 1'b0);
+
+    p           = free_trk(KIND_ITRK);
+    e           = new_evt(EV_A_L_RDS, y);
+    e.peer_trk  = LTRK_W'(7);
+    e.peer_slot = LSLOT_W'(9);
+    push(SRC_LNK_REQ, e);
+    run(SETTLE);
+    if (!t_vld[p] || c_on[p] != f.trk || !c_act[p] || !c_hold[p] || c_line[p] != y)
+      fail({f.what, ": park"}, $sformatf("tracker %0d parked on %0d, holding line %0h", p, f.trk,
+           y), $sformatf("valid %0b on %0d, lock %0b", t_vld[p], c_on[p], c_act[p] && c_hold[p]));
+
+    vic_snoop_grant(f, 1'b0, EV_A_F_SNPS, c);
+    if (!t_vld[p] || c_on[p] != f.trk || t_state[p] != ST_IDLE)
+      fail({f.what, ": request after the grant"}, $sformatf("still parked on %0d", f.trk),
+           $sformatf("valid %0b on %0d, state %0d", t_vld[p], c_on[p], t_state[p]));
+    if (c != NO_TRK) vic_keep_release(f, c, '{f.trk, p});
+
+    n = msgs.size();
+    vic_stale_wrgo(f, 1);
+    run(SETTLE);
+    wd = find_msg(n, OQ_FAB_DAT, OP_WR_DATA);
+    rd = find_msg(n, OQ_FAB_REQ, OP_RD_SHARED);
+    if (rd == NO_TRK || msgs[rd].msg.addr != y || wd == NO_TRK || msgs[rd].cycle <= msgs[wd].cycle
+        || !t_vld[p] || t_state[p] != 4'd1 || c_on[p] != NO_TRK)
+      fail({f.what, ": woken request"}, "RdShared of the victim line after the WrData, in A_RD",
+           $sformatf("RdShared %0b at cycle %0d, WrData at cycle %0d, state %0d, parked on %0d",
+           rd != NO_TRK, rd == NO_TRK ? -1 : msgs[rd].cycle, wd == NO_TRK ? -1 : msgs[wd].cycle,
+           t_state[p], c_on[p]));
+    expect_no_error();
+  endtask
+
+  // The victim's WriteBack goes to the home only after the read's own answer,
+  // CompData or ErrRsp, whether the victim answered dirty or was lost with
+  // the peer, and never once a snoop has taken the victim's data (protocol
+  // specification, section 4.5)
+  task automatic vic_wb_after(vic_flow_t f, bit read_err, bit lost);
+    rw_evt_t e;
+    int      trc0;
+    int      wb;
+    int      i;
+
+    if (lost) begin
+      offer_peer_lost(f.trk);
+    end else begin
+      push(SRC_LNK_DAT, peer_answer(f, 1'b1));
+      run(2 * SETTLE);
+    end
+    if (t_state[f.trk] != ST_A_RD_VR || count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK) != 0)
+      fail({f.what, ": before the read's answer"}, "A_RD_VR, no WriteBack", $sformatf(
+           "state %0d, %0d WriteBacks", t_state[f.trk],
+           count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK)));
+
+    trc0 = trcs.size();
+    if (read_err) push(SRC_FAB_RSP, home_err(f, 1'b1));
+    else push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    i  = trc_from(f.trk, trc0);
+    wb = find_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK);
+    if (wb == NO_TRK || count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK) != 1 || i == NO_TRK ||
+        msgs[wb].cycle <= trcs[i].cycle)
+      fail({f.what, ": WriteBack"}, "one, after the commit of the read's answer", wb == NO_TRK ?
+           "none" : $sformatf("%0d, at cycle %0d, answer at cycle %0d",
+           count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK), msgs[wb].cycle,
+           i == NO_TRK ? -1 : trcs[i].cycle));
+    else if (msgs[wb].msg.addr != line_at(int'(addr_set(f.line)), 91))
+      fail({f.what, ": WriteBack line"}, "the victim's", $sformatf("%0h", msgs[wb].msg.addr));
+    if (wb == NO_TRK) return;
+
+    e    = home_wrgo(f);
+    e.id = msgs[wb].msg.id;
+    push(SRC_FAB_RSP, e);
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_V, lost ? EV_A_PEERLOST : EV_A_L_SNPRSPDATA),
+                     tidx(ST_A_RD_VR, read_err ? EV_A_F_ERR : EV_A_F_COMPDATA),
+                     tidx(ST_A_DV_R, EV_A_RESEND), tidx(ST_A_DV_G, EV_A_F_WRGO),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, lost ? int'(NO_SLOT_TB) : int'(f.vslot), lost);
+    expect_flow_end(f, !read_err, read_err ? 1 : 0);
+  endtask
+
+  task automatic test_vic_wb_order();
+    vic_flow_t f;
+    int        t = ITRK_BASE + 5;
+
+    load_shipped();
+
+    f = vic_flow_start("dirty answer, then CompData", t, ST_A_RD_V, 2920, rw_slot_t'(7), CST_I);
+    drive_inputs();
+    vic_wb_after(f, 1'b0, 1'b0);
+
+    f = vic_flow_start("dirty answer, then ErrRsp", t + 1, ST_A_RD_V, 2921, rw_slot_t'(8), CST_I);
+    drive_inputs();
+    vic_wb_after(f, 1'b1, 1'b0);
+
+    // A snoop takes the data while the WriteBack waits, so none is sent
+    f = vic_flow_start("snoop before the read's answer", t + 2, ST_A_RD_V, 2922, rw_slot_t'(9),
+                       CST_I);
+    drive_inputs();
+    push(SRC_LNK_DAT, peer_answer(f, 1'b1));
+    run(SETTLE);
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPS, line_at(2922, 91)));
+    run(SETTLE);
+    if (t_state[f.trk] != ST_A_RD_VX || find_msg(f.msg0, OQ_FAB_DAT, OP_SNP_RSP_DATA) == NO_TRK)
+      fail({f.what, ": snoop"}, "answered from the victim slot, owner in A_RD_VX", $sformatf(
+           "state %0d", t_state[f.trk]));
+    push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_V, EV_A_L_SNPRSPDATA), tidx(ST_A_RD_VX, EV_A_F_COMPDATA)});
+    if (count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK) != 0)
+      fail({f.what, ": WriteBack"}, "none", $sformatf("%0d",
+           count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK)));
+    expect_wrdata(f, -1, 1'b0);
+    expect_flow_end(f, 1'b1, 0);
+
+    // The victim lost with the peer, written back poisoned after the read's
+    // answer
+    peer_lost = 1'b1;
+    f = vic_flow_start("victim lost, then CompData", t + 3, ST_A_RD_V, 2923, rw_slot_t'(10),
+                       CST_I);
+    drive_inputs();
+    vic_wb_after(f, 1'b0, 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -4014,53 +4542,58 @@ module rw_pe_tb
     if (test_name != "table_window") load_table();
 
     case (test_name)
-      "table_window":    test_table_window();
-      "stream":          test_stream();
-      "stall_trk":       test_stall_trk();
-      "stall_set":       test_stall_set();
-      "stall_line":      test_stall_line();
-      "admit_afull":     test_admit_afull();
-      "admit_rsp_class": test_admit_rsp_class();
-      "admit_snp_class": test_admit_snp_class();
-      "admit_trk":       test_admit_trk();
-      "admit_slot":      test_admit_slot();
-      "admit_esc":       test_admit_esc();
-      "admit_quiesce":   test_admit_quiesce();
-      "priority":        test_priority();
-      "starvation":      test_starvation();
-      "frel_tx":         test_frel_tx();
-      "frel_ack":        test_frel_ack();
-      "frel_interlock":  test_frel_interlock();
-      "frel_own":        test_frel_own();
-      "woke_key":        test_woke_key();
-      "woke_past":       test_woke_past();
-      "wake_pend":       test_wake_pend();
-      "absent_snoop":    test_absent_snoop();
-      "bad_row":         test_bad_row();
-      "undef_rows":      test_undef_rows();
-      "reset":           test_reset();
-      "undef_wakes":     test_undef_wakes();
-      "arr_clear":       test_arr_clear();
-      "lnk_agent_err":   test_lnk_agent_err();
-      "resend_moved":    test_resend_moved();
-      "err_new":         test_err_new();
-      "err_woke":        test_err_woke();
-      "err_misfit":      test_err_misfit();
-      "err_plost":       test_err_plost();
-      "sf_set_trk":      test_sf_set_trk();
-      "vic_lost":        test_vic_lost();
-      "vic_lost_err":    test_vic_lost_err();
-      "vic_snooped":     test_vic_snooped();
-      "vic_lost_snoop":  test_vic_lost_snoop();
-      "vic_plost_snoop": test_vic_plost_snoop();
-      "vic_err_wb":      test_vic_err_wb();
-      "plost_snoop_way": test_plost_snoop_way();
-      "vic_lost_shared": test_vic_lost_shared();
-      "vic_err_read":    test_vic_err_read();
-      "vic_err_lost":    test_vic_err_lost();
-      "vic_psn_grant":   test_vic_psn_grant();
-      "vic_psn_answer":  test_vic_psn_answer();
-      default:           fail("test name", "a known test", test_name);
+      "table_window":        test_table_window();
+      "stream":              test_stream();
+      "stall_trk":           test_stall_trk();
+      "stall_set":           test_stall_set();
+      "stall_line":          test_stall_line();
+      "admit_afull":         test_admit_afull();
+      "admit_rsp_class":     test_admit_rsp_class();
+      "admit_snp_class":     test_admit_snp_class();
+      "admit_trk":           test_admit_trk();
+      "admit_slot":          test_admit_slot();
+      "admit_esc":           test_admit_esc();
+      "admit_quiesce":       test_admit_quiesce();
+      "priority":            test_priority();
+      "starvation":          test_starvation();
+      "frel_tx":             test_frel_tx();
+      "frel_ack":            test_frel_ack();
+      "frel_interlock":      test_frel_interlock();
+      "frel_own":            test_frel_own();
+      "woke_key":            test_woke_key();
+      "woke_past":           test_woke_past();
+      "wake_pend":           test_wake_pend();
+      "absent_snoop":        test_absent_snoop();
+      "bad_row":             test_bad_row();
+      "undef_rows":          test_undef_rows();
+      "reset":               test_reset();
+      "undef_wakes":         test_undef_wakes();
+      "arr_clear":           test_arr_clear();
+      "lnk_agent_err":       test_lnk_agent_err();
+      "resend_moved":        test_resend_moved();
+      "err_new":             test_err_new();
+      "err_woke":            test_err_woke();
+      "err_misfit":          test_err_misfit();
+      "err_plost":           test_err_plost();
+      "sf_set_trk":          test_sf_set_trk();
+      "vic_lost":            test_vic_lost();
+      "vic_lost_err":        test_vic_lost_err();
+      "vic_snooped":         test_vic_snooped();
+      "vic_lost_snoop":      test_vic_lost_snoop();
+      "vic_plost_snoop":     test_vic_plost_snoop();
+      "vic_err_wb":          test_vic_err_wb();
+      "plost_snoop_way":     test_plost_snoop_way();
+      "vic_lost_shared":     test_vic_lost_shared();
+      "vic_err_read":        test_vic_err_read();
+      "vic_err_lost":        test_vic_err_lost();
+      "vic_psn_grant":       test_vic_psn_grant();
+      "vic_psn_answer":      test_vic_psn_answer();
+      "vic_snoop_grant":     test_vic_snoop_grant();
+      "vic_snoop_grant_err": test_vic_snoop_grant_err();
+      "vic_keep_realloc":    test_vic_keep_realloc();
+      "vic_wb_order":        test_vic_wb_order();
+      "vic_grant_parked":    test_vic_grant_parked();
+      default:               fail("test name", "a known test", test_name);
     endcase
 
     if (errors == 0) begin
