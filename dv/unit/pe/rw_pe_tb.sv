@@ -415,8 +415,10 @@ module rw_pe_tb
   int        last_err_trk;
   rw_addr_t  last_err_addr;
   int        n_park;
+  rw_node_t  last_park_node;
   rw_fid_t   last_park_id;
   int        n_lrel_pop;
+  int        n_cfl_frel;
 
   string     test_name;
   int        seed;
@@ -792,9 +794,11 @@ module rw_pe_tb
       end
       if (park_vld) begin
         n_park++;
-        last_park_id = park_id;
+        last_park_node = park_node;
+        last_park_id   = park_id;
       end
       if (s_lrel_pop) n_lrel_pop++;
+      if (cfl_frel_vld) n_cfl_frel++;
       if ($test$plusargs("TRACE_PORTS")) begin
         $display("cycle %0d cmp %b %010h hit %b/%0d lrel %b/%b frel %b/%0d cfl_frel %b", cycle,
                  cmp_vld, cmp_addr, cmp_hit, cmp_holder, lrel_vld, lrel_pop, trk_frel_vld,
@@ -856,6 +860,7 @@ module rw_pe_tb
     n_err            = 0;
     n_park           = 0;
     n_lrel_pop       = 0;
+    n_cfl_frel       = 0;
     rd_ent_nxt       = '0;
     cmp_hit_nxt      = 1'b0;
     cmp_woke_nxt     = 1'b0;
@@ -1009,6 +1014,38 @@ module rw_pe_tb
     c_line[t]         = a;
     c_hold[t]         = holder;
   endfunction
+
+  // Inbound tracker t in state st, reading line x, whose victim y waits in
+  // the given way of y's set. A victim slot of '1 is one given back at peer
+  // loss or taken by a snoop's answer.
+  function automatic void vic_preset(int t, rw_state_t st, rw_addr_t x, rw_addr_t y, int way,
+                                     rw_slot_t vs, rw_cst_e saved);
+    rw_sfway_t w = none_way;
+
+    preset_trk(t, st, x, 1'b1);
+    t_ent[t].vslot = vs;
+    t_ent[t].vtag  = addr_tag(y);
+    t_ent[t].way   = rw_way_t'(way);
+    t_ent[t].cst   = saved;
+
+    w.tag   = addr_tag(y);
+    w.st    = FST_E;
+    w.pin   = 1'b1;
+    w.pend  = 1'b1;
+    w.owner = OWNER_W'(t - ITRK_BASE);
+    sf_touch(addr_set(y));
+    sf_set[addr_set(y)][way] = w;
+  endfunction
+
+  // The image that the table source assembles to, so that the rows checked
+  // are the ones the table carries
+  task automatic load_shipped();
+    logic [63:0] image[TBL_DEPTH];
+
+    $readmemh("table/rw_table.hex", image);
+    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
+    load_table();
+  endtask
 
   function automatic rw_evt_t trk_evt(rw_ecode_e code, int t);
     rw_evt_t e = '0;
@@ -2643,19 +2680,7 @@ module rw_pe_tb
     rw_evt_t   e;
     int        m;
 
-    preset_trk(t, 4'd8, x, 1'b1);
-    t_ent[t].cst   = saved;
-    t_ent[t].way   = rw_way_t'(wy);
-    t_ent[t].vslot = '1;
-    t_ent[t].vtag  = addr_tag(y);
-    sf_touch(addr_set(x));
-    w                        = none_way;
-    w.tag                    = addr_tag(y);
-    w.st                     = FST_E;
-    w.pin                    = 1'b1;
-    w.pend                   = 1'b1;
-    w.owner                  = OWNER_W'(t - ITRK_BASE);
-    sf_set[addr_set(x)][wy]  = w;
+    vic_preset(t, 4'd8, x, y, wy, '1, saved);
     drive_inputs();
 
     msg0  = msgs.size();
@@ -2761,14 +2786,13 @@ module rw_pe_tb
   // data poisoned as blank beats, and one that holds the slot sends it
   // (microarchitecture specification, section 4.2)
   task automatic test_vic_lost();
-    int        t = ITRK_BASE + 8;
-    int        v = ITRK_BASE + 9;
-    int        o = ITRK_BASE + 10;
-    rw_slot_t  vs = rw_slot_t'(44 % N_SLOT);
-    rw_slot_t  no_slot = '1;
-    rw_addr_t  y = line_at(2500, 3);
-    rw_tent_t  r;
-    rw_sfway_t w;
+    int       t = ITRK_BASE + 8;
+    int       v = ITRK_BASE + 9;
+    int       o = ITRK_BASE + 10;
+    rw_slot_t vs = rw_slot_t'(44 % N_SLOT);
+    rw_slot_t no_slot = '1;
+    rw_addr_t y = line_at(2500, 3);
+    rw_tent_t r;
 
     r         = row(4'd1);
     r.msg0    = tmsg(OQ_FAB_DAT, OP_WR_DATA, MST_M, 3);
@@ -2797,17 +2821,7 @@ module rw_pe_tb
     r.t_free = 1'b1;
     r.t_hold = 1'b1;
     write_row(4'd6, rw_ecode_e'(EV_A_F_SNPS + FST_E), r);
-    preset_trk(o, 4'd6, line_at(2503, 3), 1'b1);
-    t_ent[o].vslot = no_slot;
-    t_ent[o].vtag  = addr_tag(y);
-    sf_touch(addr_set(y));
-    w                      = none_way;
-    w.tag                  = addr_tag(y);
-    w.st                   = FST_E;
-    w.pin                  = 1'b1;
-    w.pend                 = 1'b1;
-    w.owner                = OWNER_W'(o - ITRK_BASE);
-    sf_set[addr_set(y)][2] = w;
+    vic_preset(o, 4'd6, line_at(2503, 3), y, 2, no_slot, CST_I);
     drive_inputs();
     expect_vic_data("snoop of a lost victim", SRC_FAB_SNP, new_evt(EV_A_F_SNPS, y), OP_SNP_RSP_DATA,
                     no_slot, 1'b1);
@@ -2820,16 +2834,15 @@ module rw_pe_tb
   // read, so the holder's later rows free nothing and its WrData in state I
   // reads no slot (microarchitecture specification, sections 4.2 and 5)
   task automatic test_vic_snooped();
-    int        o = ITRK_BASE + 11;
-    rw_slot_t  vs = rw_slot_t'(45 % N_SLOT);
-    rw_slot_t  no_slot = '1;
-    rw_addr_t  y = line_at(2600, 3);
-    rw_tent_t  r;
-    rw_sfway_t w;
-    int        msg0;
-    int        trc0;
-    int        out0;
-    int        m = NO_TRK;
+    int       o = ITRK_BASE + 11;
+    rw_slot_t vs = rw_slot_t'(45 % N_SLOT);
+    rw_slot_t no_slot = '1;
+    rw_addr_t y = line_at(2600, 3);
+    rw_tent_t r;
+    int       msg0;
+    int       trc0;
+    int       out0;
+    int       m = NO_TRK;
 
     r         = row(4'd3);
     r.msg0    = tmsg(OQ_FAB_DAT, OP_SNP_RSP_DATA, MST_I, 3);
@@ -2842,17 +2855,7 @@ module rw_pe_tb
     r.slot_op = SLOT_VFREE;
     write_row(4'd3, EV_A_F_WRGO, r);
 
-    preset_trk(o, 4'd6, line_at(2601, 3), 1'b1);
-    t_ent[o].vslot = vs;
-    t_ent[o].vtag  = addr_tag(y);
-    sf_touch(addr_set(y));
-    w                      = none_way;
-    w.tag                  = addr_tag(y);
-    w.st                   = FST_E;
-    w.pin                  = 1'b1;
-    w.pend                 = 1'b1;
-    w.owner                = OWNER_W'(o - ITRK_BASE);
-    sf_set[addr_set(y)][2] = w;
+    vic_preset(o, 4'd6, line_at(2601, 3), y, 2, vs, CST_I);
     drive_inputs();
 
     // Snoop of the victim
@@ -2901,11 +2904,10 @@ module rw_pe_tb
   // learns that the data is gone (microarchitecture specification, section
   // 3.4)
   task automatic test_vic_lost_snoop();
-    int        o = ITRK_BASE + 12;
-    rw_slot_t  vs = rw_slot_t'(46 % N_SLOT);
-    rw_addr_t  y = line_at(2700, 3);
-    rw_tent_t  r;
-    rw_sfway_t w;
+    int       o = ITRK_BASE + 12;
+    rw_slot_t vs = rw_slot_t'(46 % N_SLOT);
+    rw_addr_t y = line_at(2700, 3);
+    rw_tent_t r;
 
     r         = row(4'd3);
     r.msg0    = tmsg(OQ_FAB_DAT, OP_SNP_RSP_DATA, MST_I, 3);
@@ -2914,18 +2916,8 @@ module rw_pe_tb
     r.slot_op = SLOT_VFREE;
     write_row(4'd7, rw_ecode_e'(EV_A_F_SNPS + FST_E), r);
 
-    preset_trk(o, 4'd7, line_at(2701, 3), 1'b1);
-    t_ent[o].vslot = vs;
-    t_ent[o].vtag  = addr_tag(y);
-    sf_touch(addr_set(y));
-    w                      = none_way;
-    w.tag                  = addr_tag(y);
-    w.st                   = FST_E;
-    w.pin                  = 1'b1;
-    w.pend                 = 1'b1;
-    w.owner                = OWNER_W'(o - ITRK_BASE);
-    sf_set[addr_set(y)][2] = w;
-    peer_lost              = 1'b1;
+    vic_preset(o, 4'd7, line_at(2701, 3), y, 2, vs, CST_I);
+    peer_lost = 1'b1;
     drive_inputs();
 
     expect_snoop_answer("snoop of a pending victim after peer loss", y,
@@ -2944,29 +2936,19 @@ module rw_pe_tb
   // One ErrRsp of the local home for an inbound tracker, with or without a
   // pending victim way whose slot was given back at peer loss. The fabric
   // answers a request once, so the row must take the answer and log it. A
-  // tracker without a victim is freed by it, and one whose victim is still
-  // pending keeps its tracker and goes on with the victim (microarchitecture
-  // specification, section 4.4).
-  task automatic expect_vic_err(string what, int t, rw_state_t st, int set, bit victim);
-    rw_addr_t  x = line_at(set, 3);
-    rw_addr_t  y = line_at(set, 91);
-    int        trc0;
-    int        err0;
-    rw_sfway_t w;
+  // tracker whose victim still waits for its answer keeps its tracker and
+  // goes on with the victim, and every other one is freed by it
+  // (microarchitecture specification, section 4.4).
+  task automatic expect_vic_err(string what, int t, rw_state_t st, int set, bit victim, bit kept);
+    rw_addr_t x = line_at(set, 3);
+    int       trc0;
+    int       err0;
 
-    preset_trk(t, st, x, 1'b1);
-    sf_touch(addr_set(x));
     if (victim) begin
-      t_ent[t].vslot         = '1;
-      t_ent[t].vtag          = addr_tag(y);
-      t_ent[t].way           = rw_way_t'(1);
-      w                      = none_way;
-      w.tag                  = addr_tag(y);
-      w.st                   = FST_E;
-      w.pin                  = 1'b1;
-      w.pend                 = 1'b1;
-      w.owner                = OWNER_W'(t - ITRK_BASE);
-      sf_set[addr_set(x)][1] = w;
+      vic_preset(t, st, x, line_at(set, 91), 1, '1, CST_I);
+    end else begin
+      preset_trk(t, st, x, 1'b1);
+      sf_touch(addr_set(x));
     end
     drive_inputs();
 
@@ -2979,8 +2961,8 @@ module rw_pe_tb
            "%0d", trcs.size() - trc0));
       return;
     end
-    if (trcs[trc0].rec.bad_row || (trcs[trc0].rec.trk_free != !victim))
-      fail({what, ": row"}, victim ? "a defined row that keeps the tracker" :
+    if (trcs[trc0].rec.bad_row || (trcs[trc0].rec.trk_free != !kept))
+      fail({what, ": row"}, kept ? "a defined row that keeps the tracker" :
            "a defined row that frees the tracker", $sformatf(
            "bad_row %b trk_free %b, state %0d",
            trcs[trc0].rec.bad_row,
@@ -2994,22 +2976,23 @@ module rw_pe_tb
 
   // Shipped image, so that the rows checked are the ones the table carries
   task automatic test_vic_lost_err();
-    logic [63:0] image[TBL_DEPTH];
-
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
 
     // A_RD takes the error of its read
-    expect_vic_err("ErrRsp of the read in A_RD", ITRK_BASE + 1, 4'd1, 2600, 1'b0);
+    expect_vic_err("ErrRsp of the read in A_RD", ITRK_BASE + 1, 4'd1, 2600, 1'b0, 1'b0);
 
-    // A_RD_V, and after peer loss A_RD_VR, A_RD_VG and A_RD_VX, still wait
-    // for the request's CompData. A_RD_VG and A_DV_G wait for WrGo.
-    expect_vic_err("ErrRsp of the read in A_RD_V", ITRK_BASE + 2, 4'd5, 2601, 1'b1);
-    expect_vic_err("ErrRsp of the read in A_RD_VR", ITRK_BASE + 3, 4'd6, 2602, 1'b1);
-    expect_vic_err("ErrRsp in A_RD_VG", ITRK_BASE + 4, 4'd7, 2603, 1'b1);
-    expect_vic_err("ErrRsp of the read in A_RD_VX", ITRK_BASE + 5, 4'd3, 2604, 1'b1);
-    expect_vic_err("ErrRsp of the WriteBack in A_DV_G", ITRK_BASE + 6, 4'd10, 2605, 1'b1);
+    // A_RD_V, and after peer loss A_RD_VR, still wait for the request's
+    // CompData and then for the victim's WriteBack. A_DV_G waits for WrGo.
+    expect_vic_err("ErrRsp of the read in A_RD_V", ITRK_BASE + 2, 4'd5, 2601, 1'b1, 1'b1);
+    expect_vic_err("ErrRsp of the read in A_RD_VR", ITRK_BASE + 3, 4'd6, 2602, 1'b1, 1'b1);
+    expect_vic_err("ErrRsp of the WriteBack in A_DV_G", ITRK_BASE + 6, 4'd10, 2605, 1'b1, 1'b1);
+
+    // A snoop took the victim data before the WriteBack was sent, so A_RD_VX
+    // has nothing left to wait for. A_GR_X has passed its grant on and takes
+    // the error of its stale WriteBack.
+    expect_vic_err("ErrRsp of the read in A_RD_VX", ITRK_BASE + 5, 4'd3, 2604, 1'b1, 1'b0);
+    expect_vic_err("ErrRsp of the stale WriteBack in A_GR_X", ITRK_BASE + 4, 4'd7, 2603, 1'b0,
+                   1'b0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -3020,23 +3003,9 @@ module rw_pe_tb
   // A victim slot of '1 is one given back at peer loss.
   function automatic rw_addr_t vic_owner(int t, rw_state_t st, int set, rw_slot_t vs,
                                          rw_cst_e saved);
-    rw_addr_t  x = line_at(set, 3);
-    rw_addr_t  y = line_at(set, 91);
-    rw_sfway_t w;
+    rw_addr_t y = line_at(set, 91);
 
-    preset_trk(t, st, x, 1'b1);
-    t_ent[t].vslot         = vs;
-    t_ent[t].vtag          = addr_tag(y);
-    t_ent[t].way           = rw_way_t'(1);
-    t_ent[t].cst           = saved;
-    sf_touch(addr_set(x));
-    w                      = none_way;
-    w.tag                  = addr_tag(y);
-    w.st                   = FST_E;
-    w.pin                  = 1'b1;
-    w.pend                 = 1'b1;
-    w.owner                = OWNER_W'(t - ITRK_BASE);
-    sf_set[addr_set(x)][1] = w;
+    vic_preset(t, st, line_at(set, 3), y, 1, vs, saved);
     return y;
   endfunction
 
@@ -3062,25 +3031,24 @@ module rw_pe_tb
   // specification, section 9.2, protocol specification, section 7.2). An
   // answered victim gives its data and its WriteBack ends stale, a victim
   // given back at the loss gives poison, and an owner that has not yet
-  // taken its peer-lost event parks the snoop.
+  // taken its peer-lost event parks the snoop. An owner whose WriteBack is
+  // at the home passes its grant on in the same row (protocol
+  // specification, section 4.5).
   task automatic test_vic_plost_snoop();
-    logic     [63:0] image        [TBL_DEPTH];
-    rw_slot_t        no_slot = '1;
-    rw_addr_t        y;
-    int              d = ITRK_BASE + 14;
-    int              trc0;
-    int              msg0;
+    rw_slot_t no_slot = '1;
+    rw_addr_t y;
+    int       d = ITRK_BASE + 14;
+    int       trc0;
+    int       msg0;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
     peer_lost = 1'b1;
 
     expect_vic_snoop("answered victim, WriteBack at the home", ITRK_BASE + 10, 4'd10, 2700,
-                     rw_slot_t'(40 % N_SLOT), 1'b0, 4'd4);
+                     rw_slot_t'(40 % N_SLOT), 1'b0, 4'd7);
     expect_vic_snoop("answered victim, WriteBack to be sent", ITRK_BASE + 11, 4'd9, 2701,
                      rw_slot_t'(41 % N_SLOT), 1'b0, 4'd4);
-    expect_vic_snoop("answered victim before the read's data", ITRK_BASE + 12, 4'd7, 2702,
+    expect_vic_snoop("answered victim before the read's data", ITRK_BASE + 12, 4'd6, 2702,
                      rw_slot_t'(42 % N_SLOT), 1'b0, 4'd3);
     expect_vic_snoop("victim lost before its answer", ITRK_BASE + 13, 4'd9, 2703, no_slot,
                      1'b1, 4'd4);
@@ -3110,7 +3078,7 @@ module rw_pe_tb
     run(2);
     peer_absent = 1'b1;
     expect_vic_snoop("answered victim while the peer is absent", ITRK_BASE + 15, 4'd10, 2705,
-                     rw_slot_t'(45 % N_SLOT), 1'b0, 4'd4);
+                     rw_slot_t'(45 % N_SLOT), 1'b0, 4'd7);
     expect_no_error();
   endtask
 
@@ -3118,9 +3086,9 @@ module rw_pe_tb
   // Tests: local home error of a victim's WriteBack, shipped rows
   // ---------------------------------------------------------------------------
 
-  // An ErrRsp in A_DV_G or A_DV_X answers the victim's WriteBack. The victim
-  // is finished without WrData, the error is logged, and the grant saved
-  // with the read's data goes to the peer on the resend (microarchitecture
+  // An ErrRsp in A_DV_G answers the victim's WriteBack. The victim is
+  // finished without WrData, the error is logged, and the grant saved with
+  // the read's data goes to the peer on the resend (microarchitecture
   // specification, section 4.4).
   task automatic expect_wb_err(string what, int t, rw_state_t st, int set);
     rw_slot_t vs = rw_slot_t'((set + 7) % N_SLOT);
@@ -3165,15 +3133,59 @@ module rw_pe_tb
     expect_trc(t, 1, tidx(4'd11, EV_A_RESEND));
   endtask
 
-  task automatic test_vic_err_wb();
-    logic [63:0] image[TBL_DEPTH];
+  // A granted tracker whose stale WriteBack the home answers with ErrRsp
+  // has nothing left to send. It logs the error and frees itself and its
+  // line (protocol specification, section 4.5).
+  task automatic expect_stale_wb_err(string what, int t, int set);
+    rw_addr_t x = line_at(set, 3);
+    int       trc0;
+    int       msg0;
+    int       err0;
+    int       out0;
+    int       i;
+    rw_evt_t  e;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    preset_trk(t, 4'd7, x, 1'b1);
+    t_ent[t].vslot = '1;
+    t_ent[t].slot  = '1;
+    drive_inputs();
+    trc0     = trcs.size();
+    msg0     = msgs.size();
+    err0     = n_err;
+    out0     = slots_out;
+    e        = trk_evt(EV_A_F_ERR, t);
+    e.id     = bridge_id(rw_slot_t'((set + 7) % N_SLOT), rw_trk_t'(t));
+    e.cst    = CST_I;
+    e.poison = 1'b1;
+    push(SRC_FAB_RSP, e);
+    run(SETTLE);
+
+    i = trc_of(t, 0);
+    if (i == NO_TRK || i < trc0 || trcs[i].rec.bad_row || trcs[i].rec.tidx != tidx(4'd7, EV_A_F_ERR)
+        || !trcs[i].rec.trk_free)
+      fail({what, ": row"}, $sformatf("a defined row at %03h that frees the tracker", tidx(
+           4'd7, EV_A_F_ERR)), i == NO_TRK ? "none" : $sformatf(
+           "%03h, bad_row %0b, trk_free %0b", trcs[i].rec.tidx, trcs[i].rec.bad_row,
+           trcs[i].rec.trk_free));
+    if (n_err != err0 + 1 || last_err_code != 4'd4)
+      fail({what, ": error report"}, "one, ERR_FABRIC (4)", $sformatf(
+           "%0d, code %0d", n_err - err0, last_err_code));
+    if (msgs.size() != msg0)
+      fail({what, ": messages"}, "none", $sformatf("%0d, first op %0d", msgs.size() - msg0,
+           msgs[msg0].msg.op));
+    if (t_vld[t] || c_act[t])
+      fail({what, ": end"}, "tracker and line lock free", $sformatf("tracker %0b, lock %0b",
+           t_vld[t], c_act[t]));
+    if (slots_out != out0)
+      fail({what, ": slot frees"}, "none, both slots were given back before",
+           $sformatf("%0d", out0 - slots_out));
+  endtask
+
+  task automatic test_vic_err_wb();
+    load_shipped();
 
     expect_wb_err("ErrRsp of the WriteBack in A_DV_G", ITRK_BASE + 16, 4'd10, 2710);
-    expect_wb_err("ErrRsp of the stale WriteBack in A_DV_X", ITRK_BASE + 17, 4'd4, 2711);
+    expect_stale_wb_err("ErrRsp of the stale WriteBack in A_GR_X", ITRK_BASE + 17, 2711);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -3416,7 +3428,6 @@ module rw_pe_tb
   // victim slot, the line lock and the way are given back (protocol
   // specification, section 7.2, interface specification, section 8).
   task automatic test_vic_lost_shared();
-    logic      [63:0] image[TBL_DEPTH];
     int        t;
     int        s;
     int        msg0;
@@ -3428,9 +3439,7 @@ module rw_pe_tb
     bit        rsp_clean;
     bit        rsp_data;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int k = 0; k < TBL_DEPTH; k++) table_img[k] = rw_tent_t'(image[k]);
-    load_table();
+    load_shipped();
 
     // Shared victim, the request's data first (A_DV)
     t = vic_fill(2800, FST_S);
@@ -3556,13 +3565,14 @@ module rw_pe_tb
   localparam rw_state_t ST_A_DV_X  = 4'd4;
   localparam rw_state_t ST_A_RD_V  = 4'd5;
   localparam rw_state_t ST_A_RD_VR = 4'd6;
-  localparam rw_state_t ST_A_RD_VG = 4'd7;
+  localparam rw_state_t ST_A_GR_X  = 4'd7;
   localparam rw_state_t ST_A_DV    = 4'd8;
   localparam rw_state_t ST_A_DV_R  = 4'd9;
   localparam rw_state_t ST_A_DV_G  = 4'd10;
   localparam rw_state_t ST_A_DV2   = 4'd11;
 
   localparam logic [LTRK_W-1:0] PEER_TRK = LTRK_W'(13);
+  localparam logic [LSLOT_W-1:0] PEER_SLOT = LSLOT_W'(21);
 
   // A victim slot given back at peer loss or taken by a snoop's answer. The
   // WriteBack that the home may still hold names the slot it had.
@@ -3667,8 +3677,10 @@ module rw_pe_tb
 
   // The end of the flow: exactly one completion to the peer, the line's
   // way written with the grant's state, the data slot freed, and the
-  // tracker and its line given back by the release on transmission
-  task automatic expect_flow_end(vic_flow_t f, bit granted, int errs);
+  // tracker and its line given back by the release on transmission, or by
+  // the completion's own row when it sends no grant and has nothing left
+  // to wait for
+  task automatic expect_flow_end(vic_flow_t f, bit granted, int errs, bit by_release = 1'b1);
     int        grants = 0;
     int        err_rsps = 0;
     int        acks = 0;
@@ -3722,6 +3734,17 @@ module rw_pe_tb
       fail({f.what, ": error reports"}, $sformatf("%0d, ERR_FABRIC (4)", errs), $sformatf(
            "%0d, code %0d", n_err - f.err0, last_err_code));
 
+    if (!by_release) begin
+      if (carrier != NO_TRK && msgs[carrier].msg.rel_vld)
+        fail({f.what, ": release"}, "none, the row frees the tracker",
+             $sformatf("release of tracker %0d", msgs[carrier].msg.rel_trk));
+      if (t_vld[f.trk] || c_act[f.trk])
+        fail({f.what, ": tracker after the completion"}, "free, line released", $sformatf(
+             "valid %0b, line held %0b", t_vld[f.trk], c_act[f.trk]));
+      if (n_park != f.park0)
+        fail({f.what, ": CompAck to the home"}, "none", $sformatf("%0d", n_park - f.park0));
+      return;
+    end
     if (carrier == NO_TRK || !msgs[carrier].msg.rel_vld ||
         int'(msgs[carrier].msg.rel_trk) != f.trk || t_frel[f.trk] != FREL_ON_TX) begin
       fail({f.what, ": release"}, "armed on the completion's transmission", t_frel[f.trk] ==
@@ -3752,14 +3775,11 @@ module rw_pe_tb
   // pending: the read's ErrRsp, then every answer that the victim can still
   // take (microarchitecture specification, section 4.4)
   task automatic test_vic_err_read();
-    logic      [63:0] image  [TBL_DEPTH];
-    rw_slot_t         no_slot = '1;
-    vic_flow_t        f;
-    int               t = ITRK_BASE + 18;
+    rw_slot_t  no_slot = '1;
+    vic_flow_t f;
+    int        t = ITRK_BASE + 18;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
 
     // BackInv outstanding, clean answer
     f = vic_flow_start("A_RD_V, clean answer", t, ST_A_RD_V, 2800, rw_slot_t'(7), CST_E);
@@ -3787,11 +3807,10 @@ module rw_pe_tb
     expect_wrdata(f, 8, 1'b0);
     expect_flow_end(f, 1'b0, 1);
 
-    // Victim's WriteBack to be sent, its resend pending behind the ErrRsp
+    // Victim answered dirty, its WriteBack sent by the resend of the ErrRsp
     f = vic_flow_start("A_RD_VR", t + 2, ST_A_RD_VR, 2802, rw_slot_t'(9), CST_E);
-    c_wrsd[t + 2] = 1'b1;
-    push(SRC_FAB_RSP, home_err(f, 1'b1));
     drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
     run(SETTLE);
     push(SRC_FAB_RSP, home_wrgo(f));
     run(SETTLE);
@@ -3800,89 +3819,38 @@ module rw_pe_tb
     expect_wrdata(f, 9, 1'b0);
     expect_flow_end(f, 1'b0, 1);
 
-    // Victim's WriteBack at the home, the read's ErrRsp first
-    f = vic_flow_start("A_RD_VG, read's ErrRsp", t + 3, ST_A_RD_VG, 2803, rw_slot_t'(10), CST_E);
+    // The read's ErrRsp and then the WriteBack's, each taken in its turn
+    // because the WriteBack is sent only after the read's answer
+    f = vic_flow_start("A_RD_VR, both ErrRsp", t + 3, ST_A_RD_VR, 2803, rw_slot_t'(10), CST_E);
     drive_inputs();
     push(SRC_FAB_RSP, home_err(f, 1'b1));
     run(SETTLE);
-    push(SRC_FAB_RSP, home_wrgo(f));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_WRGO),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, 10, 1'b0);
-    expect_flow_end(f, 1'b0, 1);
-
-    // The WriteBack's ErrRsp first, then the read's CompData
-    f = vic_flow_start("A_RD_VG, WriteBack's ErrRsp", t + 4, ST_A_RD_VG, 2804, rw_slot_t'(11),
-                       CST_E);
-    drive_inputs();
     push(SRC_FAB_RSP, home_err(f, 1'b0));
     run(SETTLE);
-    push(SRC_FAB_DAT, home_data(f, 1'b0));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_COMPDATA),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, -1, 1'b0);
-    expect_flow_end(f, 1'b1, 1);
-
-    // Both answered with ErrRsp, the WriteBack's first
-    f = vic_flow_start("A_RD_VG, both ErrRsp", t + 5, ST_A_RD_VG, 2805, rw_slot_t'(12), CST_E);
-    drive_inputs();
-    push(SRC_FAB_RSP, home_err(f, 1'b0));
-    run(SETTLE);
-    push(SRC_FAB_RSP, home_err(f, 1'b1));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_ERR),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_keys(f, '{tidx(ST_A_RD_VR, EV_A_F_ERR), tidx(ST_A_DV_R, EV_A_RESEND),
+                     tidx(ST_A_DV_G, EV_A_F_ERR), tidx(ST_A_DV2, EV_A_RESEND)});
     expect_wrdata(f, -1, 1'b0);
     expect_flow_end(f, 1'b0, 2);
 
-    // A snoop took the victim data while the WriteBack was at the home
-    f = vic_flow_start("A_RD_VX, WriteBack at the home", t + 6, ST_A_RD_VX, 2806, no_slot, CST_E);
+    // A snoop took the victim data before the WriteBack was sent, so the
+    // WriteBack is never sent and the ErrRsp ends the tracker at once
+    f = vic_flow_start("A_RD_VX", t + 4, ST_A_RD_VX, 2804, no_slot, CST_E);
     drive_inputs();
     push(SRC_FAB_RSP, home_err(f, 1'b1));
     run(SETTLE);
-    push(SRC_FAB_RSP, home_wrgo(f));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_F_WRGO),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, int'(no_slot), 1'b0);
-    expect_flow_end(f, 1'b0, 1);
-
-    // A snoop took the victim data before the WriteBack was sent
-    f = vic_flow_start("A_RD_VX, WriteBack dropped", t + 7, ST_A_RD_VX, 2807, no_slot, CST_E);
-    c_wrsd[t + 7] = 1'b1;
-    push(SRC_FAB_RSP, home_err(f, 1'b1));
-    drive_inputs();
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_RESEND)});
+    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR)});
     expect_wrdata(f, -1, 1'b0);
-    expect_flow_end(f, 1'b0, 1);
-
-    // The stale WriteBack's ErrRsp first, then the read's CompData
-    f = vic_flow_start("A_RD_VX, WriteBack's ErrRsp", t + 8, ST_A_RD_VX, 2808, no_slot, CST_E);
-    drive_inputs();
-    push(SRC_FAB_RSP, home_err(f, 1'b0));
-    run(SETTLE);
-    push(SRC_FAB_DAT, home_data(f, 1'b0));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_F_COMPDATA),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, -1, 1'b0);
-    expect_flow_end(f, 1'b1, 1);
+    expect_flow_end(f, 1'b0, 1, 1'b0);
   endtask
 
   // The same after peer loss: a victim whose answer was lost is written back
   // poisoned (protocol specification, section 7.2)
   task automatic test_vic_err_lost();
-    logic      [63:0] image  [TBL_DEPTH];
-    rw_slot_t         no_slot = '1;
-    vic_flow_t        f;
-    int               t = ITRK_BASE + 18;
+    rw_slot_t  no_slot = '1;
+    vic_flow_t f;
+    int        t = ITRK_BASE + 18;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
     peer_lost = 1'b1;
 
     // The read's ErrRsp ahead of the tracker's peer-lost event
@@ -3904,9 +3872,8 @@ module rw_pe_tb
 
     // Victim slot given back by the peer-lost row of A_RD_V
     f = vic_flow_start("A_RD_VR after peer loss", t + 1, ST_A_RD_VR, 2811, no_slot, CST_E);
-    c_wrsd[t + 1] = 1'b1;
-    push(SRC_FAB_RSP, home_err(f, 1'b1));
     drive_inputs();
+    push(SRC_FAB_RSP, home_err(f, 1'b1));
     run(SETTLE);
     push(SRC_FAB_RSP, home_wrgo(f));
     run(SETTLE);
@@ -3915,28 +3882,14 @@ module rw_pe_tb
     expect_wrdata(f, int'(no_slot), 1'b1);
     expect_flow_end(f, 1'b0, 1);
 
-    f = vic_flow_start("A_RD_VG after peer loss", t + 2, ST_A_RD_VG, 2812, no_slot, CST_E);
+    // A snoop of the lost victim took its poison before the WriteBack was sent
+    f = vic_flow_start("A_RD_VX after peer loss", t + 2, ST_A_RD_VX, 2812, no_slot, CST_E);
     drive_inputs();
     push(SRC_FAB_RSP, home_err(f, 1'b1));
     run(SETTLE);
-    push(SRC_FAB_RSP, home_wrgo(f));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VG, EV_A_F_ERR), tidx(ST_A_DV_G, EV_A_F_WRGO),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, int'(no_slot), 1'b1);
-    expect_flow_end(f, 1'b0, 1);
-
-    // A snoop of the lost victim took its poison
-    f = vic_flow_start("A_RD_VX after peer loss", t + 3, ST_A_RD_VX, 2813, no_slot, CST_E);
-    drive_inputs();
-    push(SRC_FAB_RSP, home_err(f, 1'b1));
-    run(SETTLE);
-    push(SRC_FAB_RSP, home_wrgo(f));
-    run(SETTLE);
-    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR), tidx(ST_A_DV_X, EV_A_F_WRGO),
-                     tidx(ST_A_DV2, EV_A_RESEND)});
-    expect_wrdata(f, int'(no_slot), 1'b0);
-    expect_flow_end(f, 1'b0, 1);
+    expect_keys(f, '{tidx(ST_A_RD_VX, EV_A_F_ERR)});
+    expect_wrdata(f, -1, 1'b0);
+    expect_flow_end(f, 1'b0, 1, 1'b0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -3948,15 +3901,12 @@ module rw_pe_tb
   // data, from the tracker's WrData or from a snoop of the victim under
   // t_hold (microarchitecture specification, section 4.2).
   task automatic test_vic_psn_grant();
-    logic      [63:0] image  [TBL_DEPTH];
-    vic_flow_t        f;
-    rw_addr_t         y;
-    int               t = ITRK_BASE + 24;
-    int               m = NO_TRK;
+    vic_flow_t f;
+    rw_addr_t  y;
+    int        t = ITRK_BASE + 24;
+    int        m = NO_TRK;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
 
     // Dirty victim written back after the WrGo
     f = vic_flow_start("WrData after a poisoned grant", t, ST_A_RD_V, 2820, rw_slot_t'(7), CST_E);
@@ -4003,27 +3953,25 @@ module rw_pe_tb
   // ---------------------------------------------------------------------------
 
   task automatic test_vic_psn_answer();
-    logic      [63:0] image  [TBL_DEPTH];
-    vic_flow_t        f;
-    rw_evt_t          e;
-    rw_addr_t         y;
-    int               t = ITRK_BASE + 26;
-    int               m = NO_TRK;
+    vic_flow_t f;
+    rw_evt_t   e;
+    rw_addr_t  y;
+    int        t = ITRK_BASE + 26;
+    int        m = NO_TRK;
 
-    $readmemh("table/rw_table.hex", image);
-    for (int i = 0; i < TBL_DEPTH; i++) table_img[i] = rw_tent_t'(image[i]);
-    load_table();
+    load_shipped();
 
-    // Poisoned answer before the grant, victim written back after its WrGo
+    // Poisoned answer before the grant, victim written back after its WrGo.
+    // The WriteBack goes out after the read's CompData, so the WrGo follows.
     f = vic_flow_start("WrData after a poisoned answer", t, ST_A_RD_V, 2830, rw_slot_t'(9), CST_E);
     drive_inputs();
     e = peer_answer(f, 1'b1);
     e.poison = 1'b1;
     push(SRC_LNK_DAT, e);
     run(SETTLE);
-    push(SRC_FAB_RSP, home_wrgo(f));
-    run(SETTLE);
     push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    push(SRC_FAB_RSP, home_wrgo(f));
     run(SETTLE);
     expect_wrdata(f, 9, 1'b1);
     for (int i = f.msg0; i < msgs.size(); i++) begin
@@ -4056,6 +4004,528 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: grant of a read whose victim a snoop took after its WriteBack
+  // ---------------------------------------------------------------------------
+
+  localparam rw_node_t HOME_NODE = 6'd9;
+  localparam rw_fid_t  HOME_DBID = 20'h3c3c3;
+  localparam rw_fid_t  WRGO_DBID = 20'h2d2d2;
+
+  // Last message on queue q with opcode op since message n, and their count
+  function automatic int find_msg(int n, rw_oq_e q, rw_op_e op);
+    int m = NO_TRK;
+    for (int i = n; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(q) && msgs[i].msg.op == op) m = i;
+    end
+    return m;
+  endfunction
+
+  function automatic int count_msg(int n, rw_oq_e q, rw_op_e op);
+    int k = 0;
+    for (int i = n; i < msgs.size(); i++) begin
+      if (msgs[i].queue == oq_index(q) && msgs[i].msg.op == op) k++;
+    end
+    return k;
+  endfunction
+
+  // A read whose victim answered dirty after the read's own CompData, or
+  // after its ErrRsp with read_err, and whose WriteBack is at the home
+  // (A_DV_G). The ErrRsp is saved as state I and frees the data slot that
+  // the home never filled.
+  task automatic vic_to_dv_g(vic_flow_t f, bit read_err);
+    int trc0 = trcs.size();
+    int out0 = slots_out;
+    int i;
+    int wb;
+
+    if (read_err) push(SRC_FAB_RSP, home_err(f, 1'b1));
+    else push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    if (read_err) begin
+      i = trc_from(f.trk, trc0);
+      if (i == NO_TRK || !trcs[i].rec.slot_free || trcs[i].rec.slot_freed != f.slot ||
+          slots_out != out0 - 1)
+        fail({f.what, ": data slot at the saved ErrRsp"}, $sformatf("slot %0d freed at commit",
+             f.slot), i == NO_TRK ? "no transition" : $sformatf(
+             "slot_free %0b of slot %0d, %0d commit frees", trcs[i].rec.slot_free,
+             trcs[i].rec.slot_freed, out0 - slots_out));
+    end
+    push(SRC_LNK_DAT, peer_answer(f, 1'b1));
+    run(SETTLE);
+
+    wb = find_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK);
+    if (t_state[f.trk] != ST_A_DV_G || wb == NO_TRK ||
+        count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK) != 1)
+      fail({f.what, ": WriteBack at the home"}, "one WriteBack, owner in A_DV_G", $sformatf(
+           "%0d WriteBacks, state %0d", count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK),
+           t_state[f.trk]));
+  endtask
+
+  // The local snoop of the victim in A_DV_G answers the home from the victim
+  // slot and grants the read in the same row. The holder's line is written
+  // over its pending way in the granted state, and the holder moves to
+  // A_GR_X with its line lock. The grant goes to the holder's peer tracker
+  // and slot, and its CompAck to the home rides on the CompData as a release
+  // record that keeps the tracker. A saved ErrRsp (state I) sends the peer
+  // a poisoned ErrRsp instead, without CompAck or release record, and
+  // writes the line invalid (protocol specification, sections 4.5 and 9,
+  // microarchitecture specification, sections 4.2, 4.3 and 6). Returns the
+  // index of the grant's link message.
+  task automatic vic_snoop_grant(vic_flow_t f, bit read_err, rw_ecode_e code, output int carrier);
+    rw_addr_t  y = line_at(int'(addr_set(f.line)), 91);
+    rw_sfway_t w;
+    rw_evt_t   e;
+    rw_omsg_t  m;
+    int        msg0 = msgs.size();
+    int        trc0 = trcs.size();
+    int        park0 = n_park;
+    int        out0 = slots_out;
+    int        rsp;
+    int        i = NO_TRK;
+
+    carrier = NO_TRK;
+    e = new_evt(code, y);
+    push(SRC_FAB_SNP, e);
+    run(SETTLE);
+
+    // The snoop's own transition, keyed on the way's owner
+    for (int k = trc0; k < trcs.size(); k++) begin
+      if (trcs[k].rec.holder_vld && int'(trcs[k].rec.holder) == f.trk) i = k;
+    end
+    if (i == NO_TRK || trcs[i].rec.bad_row ||
+        trcs[i].rec.tidx != tidx(ST_A_DV_G, rw_ecode_e'(code + FST_E)))
+      fail({f.what, ": snoop row"}, $sformatf("a defined row at %03h with the owner as holder",
+           tidx(ST_A_DV_G, rw_ecode_e'(code + FST_E))), i == NO_TRK ? "none" : $sformatf(
+           "%03h, bad_row %0b", trcs[i].rec.tidx, trcs[i].rec.bad_row));
+
+    // Answer to the snooping home from the victim slot
+    rsp = find_msg(msg0, OQ_FAB_DAT, OP_SNP_RSP_DATA);
+    if (rsp == NO_TRK || count_msg(msg0, OQ_FAB_DAT, OP_SNP_RSP_DATA) != 1) begin
+      fail({f.what, ": SnpRspData"}, "one on the fabric data queue", $sformatf(
+           "%0d", count_msg(msg0, OQ_FAB_DAT, OP_SNP_RSP_DATA)));
+    end else begin
+      m = msgs[rsp].msg;
+      if (m.cst != CST_I || m.tgt != e.node || m.id != e.id || m.lslot != f.vslot ||
+          !m.dat_vld || !m.free_after || m.poison)
+        fail({f.what, ": SnpRspData"}, $sformatf(
+             "state I to node %0d ID %05h, from victim slot %0d freed after the read, no poison",
+             e.node, e.id, f.vslot), $sformatf(
+             "state %0d to node %0d ID %05h, slot %0d, dat_vld %0b, free_after %0b, poison %0b",
+             m.cst, m.tgt, m.id, m.lslot, m.dat_vld, m.free_after, m.poison));
+    end
+
+    // Grant to the holder's peer, or its poisoned ErrRsp
+    if (!read_err) begin
+      carrier = find_msg(msg0, OQ_LNK_DAT, OP_COMP_DATA);
+      if (carrier == NO_TRK || count_msg(msg0, OQ_LNK_DAT, OP_COMP_DATA) != 1) begin
+        fail({f.what, ": grant"}, "one link CompData", $sformatf(
+             "%0d", count_msg(msg0, OQ_LNK_DAT, OP_COMP_DATA)));
+      end else begin
+        m = msgs[carrier].msg;
+        if (m.addr != f.line || m.dst_trk != PEER_TRK || m.rslot != PEER_SLOT ||
+            m.src_trk != LTRK_W'(f.trk) || m.cst != CST_E || m.poison || m.lslot != f.slot ||
+            !m.dat_vld || !m.free_after)
+          fail({f.what, ": grant"}, $sformatf(
+               "line %0h state E to %0d slot %0d from %0d, slot %0d freed after the read",
+               f.line, PEER_TRK, PEER_SLOT, f.trk, f.slot), $sformatf(
+               "line %0h state %0d to %0d slot %0d from %0d, slot %0d, free_after %0b, poison %0b",
+               m.addr, m.cst, m.dst_trk, m.rslot, m.src_trk, m.lslot, m.free_after, m.poison));
+        if (!m.rel_vld || !m.rel_keep || !m.park_vld || m.park_node != HOME_NODE ||
+            m.park_id != HOME_DBID)
+          fail({f.what, ": release record"}, $sformatf(
+               "keep set, CompAck to node %0d DBID %05h", HOME_NODE, HOME_DBID), $sformatf(
+               "rel_vld %0b keep %0b, park_vld %0b to node %0d DBID %05h", m.rel_vld,
+               m.rel_keep, m.park_vld, m.park_node, m.park_id));
+      end
+    end else begin
+      rsp = find_msg(msg0, OQ_LNK_RSP, OP_ERR_RSP);
+      if (count_msg(msg0, OQ_LNK_DAT, OP_COMP_DATA) != 0 || rsp == NO_TRK ||
+          count_msg(msg0, OQ_LNK_RSP, OP_ERR_RSP) != 1) begin
+        fail({f.what, ": completion to the peer"}, "one ErrRsp, no CompData", $sformatf(
+             "%0d ErrRsp, %0d CompData", count_msg(msg0, OQ_LNK_RSP, OP_ERR_RSP),
+             count_msg(msg0, OQ_LNK_DAT, OP_COMP_DATA)));
+      end else begin
+        m = msgs[rsp].msg;
+        if (m.addr != f.line || m.dst_trk != PEER_TRK || !m.poison || m.cst != CST_I ||
+            m.dat_vld)
+          fail({f.what, ": ErrRsp to the peer"}, $sformatf(
+               "line %0h state I poisoned to peer tracker %0d, no data", f.line, PEER_TRK),
+               $sformatf("line %0h state %0d poison %0b to %0d, dat_vld %0b", m.addr, m.cst,
+                         m.poison, m.dst_trk, m.dat_vld));
+      end
+      foreach (msgs[k]) begin
+        if (k >= msg0 && msgs[k].msg.rel_vld)
+          fail({f.what, ": release record"}, "none", $sformatf("on queue %0d",
+               msgs[k].queue));
+      end
+    end
+    if (count_msg(msg0, OQ_FAB_RSP, OP_COMP_ACK) != 0 || count_msg(msg0, OQ_FAB_REQ, OP_RD_SHARED) +
+        count_msg(msg0, OQ_FAB_REQ, OP_RD_UNIQUE) + count_msg(msg0, OQ_FAB_REQ, OP_WRITE_BACK) != 0)
+      fail({f.what, ": other messages"}, "no CompAck sent at once, no request", $sformatf(
+           "%0d CompAck", count_msg(msg0, OQ_FAB_RSP, OP_COMP_ACK)));
+    if (n_park != park0)
+      fail({f.what, ": CompAck before the release"}, "none", $sformatf("%0d", n_park - park0));
+    if (slots_out != out0)
+      fail({f.what, ": commit frees"}, "none, the reads free both slots", $sformatf(
+           "%0d", out0 - slots_out));
+
+    // Holder's way
+    w = sf_set[addr_set(f.line)][1];
+    if (w.tag != addr_tag(f.line) || w.st != (read_err ? FST_I : FST_E) || w.pend || w.pin)
+      fail({f.what, ": holder's way"}, $sformatf("line %0h %s, not pending, unpinned", f.line,
+           read_err ? "I" : "E"), $sformatf("tag %0h state %0d pend %0b pin %0b", w.tag, w.st,
+           w.pend, w.pin));
+
+    // Holder and snoop entry
+    if (!t_vld[f.trk] || t_state[f.trk] != ST_A_GR_X || t_frel[f.trk] != FREL_NONE ||
+        !c_act[f.trk] || !c_hold[f.trk] || c_line[f.trk] != f.line)
+      fail({f.what, ": holder"}, "valid in A_GR_X, not armed, holding its line lock", $sformatf(
+           "valid %0b state %0d frel %0d, lock %0b", t_vld[f.trk], t_state[f.trk], t_frel[f.trk],
+           c_act[f.trk] && c_hold[f.trk]));
+    if (t_ent[f.trk].vslot != NO_SLOT_TB || (!read_err && t_ent[f.trk].slot != NO_SLOT_TB))
+      fail({f.what, ": holder's slots"}, read_err ? "no victim slot" : "no data or victim slot",
+           $sformatf("slot %0d, victim slot %0d", t_ent[f.trk].slot, t_ent[f.trk].vslot));
+    for (int t = SNP_OUT_BASE; t < SNP_OUT_BASE + N_SNP_OUT; t++) begin
+      if (t_vld[t]) fail({f.what, ": snoop-to-peer entry"}, "none kept", $sformatf("%0d", t));
+    end
+  endtask
+
+  // The link transmitter's release record of a keep grant sends exactly the
+  // parked CompAck to the home. It releases no tracker and frees no slot,
+  // and the trackers that exist stay as they are.
+  task automatic vic_keep_release(vic_flow_t f, int carrier, int keep_trk[$]);
+    rw_rel_t   r;
+    int        park0 = n_park;
+    int        pop0 = n_lrel_pop;
+    int        frel0 = frels.size();
+    int        cfl0 = n_cfl_frel;
+    int        trc0 = trcs.size();
+    int        out0 = slots_out;
+    rw_state_t st[$];
+
+    foreach (keep_trk[k]) st.push_back(t_state[keep_trk[k]]);
+    r           = '0;
+    r.trk       = msgs[carrier].msg.rel_trk;
+    r.keep      = msgs[carrier].msg.rel_keep;
+    r.park_vld  = msgs[carrier].msg.park_vld;
+    r.park_node = msgs[carrier].msg.park_node;
+    r.park_id   = msgs[carrier].msg.park_id;
+    rel_q.push_back(r);
+    run(SETTLE);
+
+    if (n_lrel_pop != pop0 + 1)
+      fail({f.what, ": release taken"}, "1", $sformatf("%0d", n_lrel_pop - pop0));
+    if (n_park != park0 + 1 || last_park_node != HOME_NODE || last_park_id != HOME_DBID)
+      fail({f.what, ": CompAck to the home"}, $sformatf("one, to node %0d DBID %05h", HOME_NODE,
+           HOME_DBID), $sformatf("%0d, last to node %0d DBID %05h", n_park - park0,
+           last_park_node, last_park_id));
+    if (frels.size() != frel0 || n_cfl_frel != cfl0)
+      fail({f.what, ": tracker release"}, "none", $sformatf(
+           "%0d tracker, %0d line releases, first of tracker %0d", frels.size() - frel0,
+           n_cfl_frel - cfl0, frels.size() > frel0 ? frels[frel0].trk : -1));
+    if (trcs.size() != trc0)
+      fail({f.what, ": transitions"}, "none", $sformatf("%0d, first of tracker %0d",
+           trcs.size() - trc0, trcs[trc0].rec.trk));
+    if (slots_out != out0)
+      fail({f.what, ": slot frees"}, "none", $sformatf("%0d", out0 - slots_out));
+    foreach (keep_trk[k]) begin
+      int t = keep_trk[k];
+      if (!t_vld[t] || t_state[t] != st[k] || !c_act[t] || !c_hold[t])
+        fail({f.what, $sformatf(": tracker %0d after the release", t)}, $sformatf(
+             "valid in state %0d, holding its line lock", st[k]), $sformatf(
+             "valid %0b state %0d, lock %0b", t_vld[t], t_state[t], c_act[t] && c_hold[t]));
+    end
+  endtask
+
+  // The stale WriteBack's WrGo is answered with WrData in state I, which
+  // reads no slot, and frees the tracker and its line lock. Requests that
+  // the free wakes may send others.
+  task automatic vic_stale_wrgo(vic_flow_t f, int others = 0);
+    rw_evt_t  e = home_wrgo(f);
+    rw_omsg_t m;
+    int       msg0 = msgs.size();
+    int       trc0 = trcs.size();
+    int       out0 = slots_out;
+    int       d;
+    int       i;
+
+    e.aux_id = WRGO_DBID;
+    push(SRC_FAB_RSP, e);
+    run(SETTLE);
+
+    d = find_msg(msg0, OQ_FAB_DAT, OP_WR_DATA);
+    if (d == NO_TRK || count_msg(msg0, OQ_FAB_DAT, OP_WR_DATA) != 1 ||
+        msgs.size() > msg0 + 1 + others) begin
+      fail({f.what, ": WrData"}, $sformatf("one WrData, %0d messages at most", 1 + others),
+           $sformatf("%0d WrData, %0d messages", count_msg(msg0, OQ_FAB_DAT, OP_WR_DATA),
+                     msgs.size() - msg0));
+    end else begin
+      m = msgs[d].msg;
+      if (m.cst != CST_I || m.poison || m.lslot != NO_SLOT_TB || m.free_after || m.tgt != HOME_NODE
+          || m.id != WRGO_DBID)
+        fail({f.what, ": WrData"}, $sformatf(
+             "state I to node %0d ID %05h, no slot read, no poison", HOME_NODE, WRGO_DBID),
+             $sformatf("state %0d to node %0d ID %05h, slot %0d, free_after %0b, poison %0b",
+                       m.cst, m.tgt, m.id, m.lslot, m.free_after, m.poison));
+    end
+    i = trc_from(f.trk, trc0);
+    if (i == NO_TRK || trcs[i].rec.bad_row || trcs[i].rec.tidx != tidx(ST_A_GR_X, EV_A_F_WRGO) ||
+        !trcs[i].rec.trk_free || trcs[i].rec.slot_free || trcs[i].rec.vslot_free)
+      fail({f.what, ": WrGo row"}, $sformatf("a defined row at %03h that frees the tracker only",
+           tidx(ST_A_GR_X, EV_A_F_WRGO)), i == NO_TRK ? "none" : $sformatf(
+           "%03h, bad_row %0b, trk_free %0b, slot_free %0b, vslot_free %0b", trcs[i].rec.tidx,
+           trcs[i].rec.bad_row, trcs[i].rec.trk_free, trcs[i].rec.slot_free,
+           trcs[i].rec.vslot_free));
+    if (t_vld[f.trk] || c_act[f.trk])
+      fail({f.what, ": end"}, "tracker and line lock free", $sformatf("tracker %0b, lock %0b",
+           t_vld[f.trk], c_act[f.trk]));
+    if (slots_out != out0)
+      fail({f.what, ": slot frees at the WrGo"}, "none", $sformatf("%0d", out0 - slots_out));
+  endtask
+
+  function automatic vic_flow_t grant_flow_start(string what, int t, int set, rw_slot_t vs);
+    vic_flow_t f = vic_flow_start(what, t, ST_A_RD_V, set, vs, CST_I);
+    t_ent[t].peer_slot = PEER_SLOT;
+    return f;
+  endfunction
+
+  // Victim snoop after the read's CompData and the victim's WriteBack: the
+  // grant, its CompAck on the returned release, then the stale WrGo
+  task automatic test_vic_snoop_grant();
+    vic_flow_t f;
+    int        c;
+
+    load_shipped();
+    f = grant_flow_start("victim snoop in A_DV_G", ITRK_BASE + 3, 2900, rw_slot_t'(7));
+    drive_inputs();
+    vic_to_dv_g(f, 1'b0);
+    vic_snoop_grant(f, 1'b0, EV_A_F_SNPS, c);
+    if (c != NO_TRK) vic_keep_release(f, c, '{f.trk});
+    vic_stale_wrgo(f);
+    expect_keys(f, '{tidx(ST_A_RD_V, EV_A_F_COMPDATA), tidx(ST_A_DV, EV_A_L_SNPRSPDATA),
+                     tidx(ST_A_DV_R, EV_A_RESEND), tidx(ST_A_GR_X, EV_A_F_WRGO)});
+    if (count_msg(f.msg0, OQ_FAB_RSP, OP_COMP_ACK) != 0 || n_park != f.park0 + 1)
+      fail({f.what, ": CompAcks of the flow"}, "one, on the release", $sformatf(
+           "%0d sent, %0d on releases", count_msg(f.msg0, OQ_FAB_RSP, OP_COMP_ACK),
+           n_park - f.park0));
+    expect_no_error();
+  endtask
+
+  // The same after the home's ErrRsp to the read
+  task automatic test_vic_snoop_grant_err();
+    vic_flow_t f;
+    int        c;
+
+    load_shipped();
+    f = grant_flow_start("victim snoop in A_DV_G after the read's ErrRsp", ITRK_BASE + 4, 2901,
+                         rw_slot_t'(8));
+    drive_inputs();
+    vic_to_dv_g(f, 1'b1);
+    vic_snoop_grant(f, 1'b1, EV_A_F_SNPU, c);
+    vic_stale_wrgo(f);
+    expect_keys(f, '{tidx(ST_A_RD_V, EV_A_F_ERR), tidx(ST_A_DV, EV_A_L_SNPRSPDATA),
+                     tidx(ST_A_DV_R, EV_A_RESEND), tidx(ST_A_GR_X, EV_A_F_WRGO)});
+    if (count_msg(f.msg0, OQ_FAB_RSP, OP_COMP_ACK) != 0 || n_park != f.park0)
+      fail({f.what, ": CompAcks of the flow"}, "none", $sformatf("%0d sent, %0d parked",
+           count_msg(f.msg0, OQ_FAB_RSP, OP_COMP_ACK), n_park - f.park0));
+    if (n_err != 1 || last_err_code != 4'd4)
+      fail({f.what, ": error reports"}, "one, ERR_FABRIC (4)", $sformatf("%0d, code %0d", n_err,
+           last_err_code));
+  endtask
+
+  // The stale WrGo may come before the link has sent the grant, so the
+  // release record arrives after the holder is freed. The holder's tracker
+  // and the snoop's are then given to new events, which the record must
+  // leave alone while its CompAck still goes out.
+  task automatic test_vic_keep_realloc();
+    vic_flow_t f;
+    rw_addr_t  z = line_at(2911, 5);
+    rw_addr_t  v = line_at(2912, 5);
+    rw_evt_t   e;
+    int        c;
+    int        s = NO_TRK;
+    int        n;
+
+    load_shipped();
+    f = grant_flow_start("keep release after reallocation", free_trk(KIND_ITRK), 2910,
+                         rw_slot_t'(9));
+    drive_inputs();
+    vic_to_dv_g(f, 1'b0);
+    n = trcs.size();
+    vic_snoop_grant(f, 1'b0, EV_A_F_SNPS, c);
+    for (int k = n; k < trcs.size(); k++) begin
+      if (trcs[k].rec.holder_vld && int'(trcs[k].rec.holder) == f.trk) s = int'(trcs[k].rec.trk);
+    end
+    vic_stale_wrgo(f);
+    if (c == NO_TRK || s == NO_TRK) return;
+
+    // A link read takes the holder's tracker, and a forwarded snoop the
+    // snoop's entry
+    e           = new_evt(EV_A_L_RDS, z);
+    e.peer_trk  = LTRK_W'(7);
+    e.peer_slot = LSLOT_W'(9);
+    push(SRC_LNK_REQ, e);
+    sf_touch(addr_set(v));
+    sf_set[addr_set(v)][0] = sf_line(v, FST_E);
+    drive_inputs();
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPS, v));
+    run(SETTLE);
+    if (!t_vld[f.trk] || t_state[f.trk] != 4'd1 || c_line[f.trk] != z || !t_vld[s] ||
+        t_state[s] != 4'd14 || c_line[s] != v)
+      fail({f.what, ": trackers given again"}, $sformatf(
+           "%0d reading line %0h in A_RD, %0d snooping line %0h in SO_SNP", f.trk, z, s, v),
+           $sformatf("%0d valid %0b state %0d, %0d valid %0b state %0d", f.trk, t_vld[f.trk],
+                     t_state[f.trk], s, t_vld[s], t_state[s]));
+
+    vic_keep_release(f, c, '{f.trk, s});
+    expect_no_error();
+  endtask
+
+  // A link read of the victim line that parked on the owner keeps the
+  // victim line's lock through the grant, which wakes nothing, and is woken
+  // when the stale WrGo frees the owner. No request of the victim line goes
+  // to the home before the stale WriteBack has had its WrGo (protocol
+  // specification, sections 4.5 and 6).
+  task automatic test_vic_grant_parked();
+    vic_flow_t f;
+    rw_addr_t  y;
+    rw_evt_t   e;
+    int        p;
+    int        c;
+    int        wd;
+    int        rd;
+    int        n;
+
+    load_shipped();
+    f = grant_flow_start("read of the victim line parked on the owner", ITRK_BASE + 6, 2930,
+                         rw_slot_t'(11));
+    y = line_at(2930, 91);
+    drive_inputs();
+    vic_to_dv_g(f, 1'b0);
+
+    p           = free_trk(KIND_ITRK);
+    e           = new_evt(EV_A_L_RDS, y);
+    e.peer_trk  = LTRK_W'(7);
+    e.peer_slot = LSLOT_W'(9);
+    push(SRC_LNK_REQ, e);
+    run(SETTLE);
+    if (!t_vld[p] || c_on[p] != f.trk || !c_act[p] || !c_hold[p] || c_line[p] != y)
+      fail({f.what, ": park"}, $sformatf("tracker %0d parked on %0d, holding line %0h", p, f.trk,
+           y), $sformatf("valid %0b on %0d, lock %0b", t_vld[p], c_on[p], c_act[p] && c_hold[p]));
+
+    vic_snoop_grant(f, 1'b0, EV_A_F_SNPS, c);
+    if (!t_vld[p] || c_on[p] != f.trk || t_state[p] != ST_IDLE)
+      fail({f.what, ": request after the grant"}, $sformatf("still parked on %0d", f.trk),
+           $sformatf("valid %0b on %0d, state %0d", t_vld[p], c_on[p], t_state[p]));
+    if (c != NO_TRK) vic_keep_release(f, c, '{f.trk, p});
+
+    n = msgs.size();
+    vic_stale_wrgo(f, 1);
+    run(SETTLE);
+    wd = find_msg(n, OQ_FAB_DAT, OP_WR_DATA);
+    rd = find_msg(n, OQ_FAB_REQ, OP_RD_SHARED);
+    if (rd == NO_TRK || msgs[rd].msg.addr != y || wd == NO_TRK || msgs[rd].cycle <= msgs[wd].cycle
+        || !t_vld[p] || t_state[p] != 4'd1 || c_on[p] != NO_TRK)
+      fail({f.what, ": woken request"}, "RdShared of the victim line after the WrData, in A_RD",
+           $sformatf("RdShared %0b at cycle %0d, WrData at cycle %0d, state %0d, parked on %0d",
+           rd != NO_TRK, rd == NO_TRK ? -1 : msgs[rd].cycle, wd == NO_TRK ? -1 : msgs[wd].cycle,
+           t_state[p], c_on[p]));
+    expect_no_error();
+  endtask
+
+  // The victim's WriteBack goes to the home only after the read's own answer,
+  // CompData or ErrRsp, whether the victim answered dirty or was lost with
+  // the peer, and never once a snoop has taken the victim's data (protocol
+  // specification, section 4.5)
+  task automatic vic_wb_after(vic_flow_t f, bit read_err, bit lost);
+    rw_evt_t e;
+    int      trc0;
+    int      wb;
+    int      i;
+
+    if (lost) begin
+      offer_peer_lost(f.trk);
+    end else begin
+      push(SRC_LNK_DAT, peer_answer(f, 1'b1));
+      run(2 * SETTLE);
+    end
+    if (t_state[f.trk] != ST_A_RD_VR || count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK) != 0)
+      fail({f.what, ": before the read's answer"}, "A_RD_VR, no WriteBack", $sformatf(
+           "state %0d, %0d WriteBacks", t_state[f.trk],
+           count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK)));
+
+    trc0 = trcs.size();
+    if (read_err) push(SRC_FAB_RSP, home_err(f, 1'b1));
+    else push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    i  = trc_from(f.trk, trc0);
+    wb = find_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK);
+    if (wb == NO_TRK || count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK) != 1 || i == NO_TRK ||
+        msgs[wb].cycle <= trcs[i].cycle)
+      fail({f.what, ": WriteBack"}, "one, after the commit of the read's answer", wb == NO_TRK ?
+           "none" : $sformatf("%0d, at cycle %0d, answer at cycle %0d",
+           count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK), msgs[wb].cycle,
+           i == NO_TRK ? -1 : trcs[i].cycle));
+    else if (msgs[wb].msg.addr != line_at(int'(addr_set(f.line)), 91))
+      fail({f.what, ": WriteBack line"}, "the victim's", $sformatf("%0h", msgs[wb].msg.addr));
+    if (wb == NO_TRK) return;
+
+    e    = home_wrgo(f);
+    e.id = msgs[wb].msg.id;
+    push(SRC_FAB_RSP, e);
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_V, lost ? EV_A_PEERLOST : EV_A_L_SNPRSPDATA),
+                     tidx(ST_A_RD_VR, read_err ? EV_A_F_ERR : EV_A_F_COMPDATA),
+                     tidx(ST_A_DV_R, EV_A_RESEND), tidx(ST_A_DV_G, EV_A_F_WRGO),
+                     tidx(ST_A_DV2, EV_A_RESEND)});
+    expect_wrdata(f, lost ? int'(NO_SLOT_TB) : int'(f.vslot), lost);
+    expect_flow_end(f, !read_err, read_err ? 1 : 0);
+  endtask
+
+  task automatic test_vic_wb_order();
+    vic_flow_t f;
+    int        t = ITRK_BASE + 5;
+
+    load_shipped();
+
+    f = vic_flow_start("dirty answer, then CompData", t, ST_A_RD_V, 2920, rw_slot_t'(7), CST_I);
+    drive_inputs();
+    vic_wb_after(f, 1'b0, 1'b0);
+
+    f = vic_flow_start("dirty answer, then ErrRsp", t + 1, ST_A_RD_V, 2921, rw_slot_t'(8), CST_I);
+    drive_inputs();
+    vic_wb_after(f, 1'b1, 1'b0);
+
+    // A snoop takes the data while the WriteBack waits, so none is sent
+    f = vic_flow_start("snoop before the read's answer", t + 2, ST_A_RD_V, 2922, rw_slot_t'(9),
+                       CST_I);
+    drive_inputs();
+    push(SRC_LNK_DAT, peer_answer(f, 1'b1));
+    run(SETTLE);
+    push(SRC_FAB_SNP, new_evt(EV_A_F_SNPS, line_at(2922, 91)));
+    run(SETTLE);
+    if (t_state[f.trk] != ST_A_RD_VX || find_msg(f.msg0, OQ_FAB_DAT, OP_SNP_RSP_DATA) == NO_TRK)
+      fail({f.what, ": snoop"}, "answered from the victim slot, owner in A_RD_VX", $sformatf(
+           "state %0d", t_state[f.trk]));
+    push(SRC_FAB_DAT, home_data(f, 1'b0));
+    run(SETTLE);
+    expect_keys(f, '{tidx(ST_A_RD_V, EV_A_L_SNPRSPDATA), tidx(ST_A_RD_VX, EV_A_F_COMPDATA)});
+    if (count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK) != 0)
+      fail({f.what, ": WriteBack"}, "none", $sformatf("%0d",
+           count_msg(f.msg0, OQ_FAB_REQ, OP_WRITE_BACK)));
+    expect_wrdata(f, -1, 1'b0);
+    expect_flow_end(f, 1'b1, 0);
+
+    // The victim lost with the peer, written back poisoned after the read's
+    // answer
+    peer_lost = 1'b1;
+    f = vic_flow_start("victim lost, then CompData", t + 3, ST_A_RD_V, 2923, rw_slot_t'(10),
+                       CST_I);
+    drive_inputs();
+    vic_wb_after(f, 1'b0, 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -4072,53 +4542,58 @@ module rw_pe_tb
     if (test_name != "table_window") load_table();
 
     case (test_name)
-      "table_window":    test_table_window();
-      "stream":          test_stream();
-      "stall_trk":       test_stall_trk();
-      "stall_set":       test_stall_set();
-      "stall_line":      test_stall_line();
-      "admit_afull":     test_admit_afull();
-      "admit_rsp_class": test_admit_rsp_class();
-      "admit_snp_class": test_admit_snp_class();
-      "admit_trk":       test_admit_trk();
-      "admit_slot":      test_admit_slot();
-      "admit_esc":       test_admit_esc();
-      "admit_quiesce":   test_admit_quiesce();
-      "priority":        test_priority();
-      "starvation":      test_starvation();
-      "frel_tx":         test_frel_tx();
-      "frel_ack":        test_frel_ack();
-      "frel_interlock":  test_frel_interlock();
-      "frel_own":        test_frel_own();
-      "woke_key":        test_woke_key();
-      "woke_past":       test_woke_past();
-      "wake_pend":       test_wake_pend();
-      "absent_snoop":    test_absent_snoop();
-      "bad_row":         test_bad_row();
-      "undef_rows":      test_undef_rows();
-      "reset":           test_reset();
-      "undef_wakes":     test_undef_wakes();
-      "arr_clear":       test_arr_clear();
-      "lnk_agent_err":   test_lnk_agent_err();
-      "resend_moved":    test_resend_moved();
-      "err_new":         test_err_new();
-      "err_woke":        test_err_woke();
-      "err_misfit":      test_err_misfit();
-      "err_plost":       test_err_plost();
-      "sf_set_trk":      test_sf_set_trk();
-      "vic_lost":        test_vic_lost();
-      "vic_lost_err":    test_vic_lost_err();
-      "vic_snooped":     test_vic_snooped();
-      "vic_lost_snoop":  test_vic_lost_snoop();
-      "vic_plost_snoop": test_vic_plost_snoop();
-      "vic_err_wb":      test_vic_err_wb();
-      "plost_snoop_way": test_plost_snoop_way();
-      "vic_lost_shared": test_vic_lost_shared();
-      "vic_err_read":    test_vic_err_read();
-      "vic_err_lost":    test_vic_err_lost();
-      "vic_psn_grant":   test_vic_psn_grant();
-      "vic_psn_answer":  test_vic_psn_answer();
-      default:           fail("test name", "a known test", test_name);
+      "table_window":        test_table_window();
+      "stream":              test_stream();
+      "stall_trk":           test_stall_trk();
+      "stall_set":           test_stall_set();
+      "stall_line":          test_stall_line();
+      "admit_afull":         test_admit_afull();
+      "admit_rsp_class":     test_admit_rsp_class();
+      "admit_snp_class":     test_admit_snp_class();
+      "admit_trk":           test_admit_trk();
+      "admit_slot":          test_admit_slot();
+      "admit_esc":           test_admit_esc();
+      "admit_quiesce":       test_admit_quiesce();
+      "priority":            test_priority();
+      "starvation":          test_starvation();
+      "frel_tx":             test_frel_tx();
+      "frel_ack":            test_frel_ack();
+      "frel_interlock":      test_frel_interlock();
+      "frel_own":            test_frel_own();
+      "woke_key":            test_woke_key();
+      "woke_past":           test_woke_past();
+      "wake_pend":           test_wake_pend();
+      "absent_snoop":        test_absent_snoop();
+      "bad_row":             test_bad_row();
+      "undef_rows":          test_undef_rows();
+      "reset":               test_reset();
+      "undef_wakes":         test_undef_wakes();
+      "arr_clear":           test_arr_clear();
+      "lnk_agent_err":       test_lnk_agent_err();
+      "resend_moved":        test_resend_moved();
+      "err_new":             test_err_new();
+      "err_woke":            test_err_woke();
+      "err_misfit":          test_err_misfit();
+      "err_plost":           test_err_plost();
+      "sf_set_trk":          test_sf_set_trk();
+      "vic_lost":            test_vic_lost();
+      "vic_lost_err":        test_vic_lost_err();
+      "vic_snooped":         test_vic_snooped();
+      "vic_lost_snoop":      test_vic_lost_snoop();
+      "vic_plost_snoop":     test_vic_plost_snoop();
+      "vic_err_wb":          test_vic_err_wb();
+      "plost_snoop_way":     test_plost_snoop_way();
+      "vic_lost_shared":     test_vic_lost_shared();
+      "vic_err_read":        test_vic_err_read();
+      "vic_err_lost":        test_vic_err_lost();
+      "vic_psn_grant":       test_vic_psn_grant();
+      "vic_psn_answer":      test_vic_psn_answer();
+      "vic_snoop_grant":     test_vic_snoop_grant();
+      "vic_snoop_grant_err": test_vic_snoop_grant_err();
+      "vic_keep_realloc":    test_vic_keep_realloc();
+      "vic_wb_order":        test_vic_wb_order();
+      "vic_grant_parked":    test_vic_grant_parked();
+      default:               fail("test name", "a known test", test_name);
     endcase
 
     if (errors == 0) begin
