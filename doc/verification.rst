@@ -254,7 +254,10 @@ table, with the limits set from them. The run was made on a machine of
 eight cores shared with other jobs, at a load average of 12 to 15, so the
 times are longer than on an idle machine and vary from run to run. Each
 time is the task's own elapsed time as sby reports it. All 34 tasks passed,
-and the whole run took 36 minutes, within the default budget.
+and the whole run took 36 minutes, within the default budget. The pe_row
+rows are from a later run of ``make formal FORMAL_PROOFS=pe_row
+FORMAL_JOBS=3`` on the final engine, at a load average of about 10, which
+passed its 15 tasks in 24 minutes.
 
 ============  ===============  =====================  =========  ========  ======
 Proof         Task             Method                 Limit, s   Time, s   Result
@@ -271,21 +274,21 @@ trk_bank      itrk             PDR                    300        19        PASS
 dbuf_alloc    slots6           k-induction, depth 2   500        174       PASS
 vca           small            Bounded, depth 16      800        299       PASS
 sf            sets4            Bounded, depth 8       300        51        PASS
-pe_row        req              Bounded, depth 12      1,900      42        FAIL
-pe_row        snp              Bounded, depth 12      1,600      27        FAIL
-pe_row        rsp              Bounded, depth 12      1,100      37        FAIL
-pe_row        evict            Bounded, depth 12      2,100      36        FAIL
-pe_row        timeout          Bounded, depth 12      1,100      30        FAIL
-pe_row        peerlost         Bounded, depth 12      900        23        FAIL
-pe_row        req_known        Bounded, depth 12      1,300      53        FAIL
-pe_row        snp_known        Bounded, depth 12      1,000      29        FAIL
-pe_row        evict_known      Bounded, depth 12      2,400      51        FAIL
-pe_row        req_cover        Cover, depth 12        300        27        PASS
-pe_row        snp_cover        Cover, depth 12        300        26        PASS
-pe_row        rsp_cover        Cover, depth 12        300        18        PASS
+pe_row        req              Bounded, depth 12      1,900      496       PASS
+pe_row        snp              Bounded, depth 12      1,600      379       PASS
+pe_row        rsp              Bounded, depth 12      1,100      326       PASS
+pe_row        evict            Bounded, depth 12      2,100      640       PASS
+pe_row        timeout          Bounded, depth 12      1,100      180       PASS
+pe_row        peerlost         Bounded, depth 12      900        211       PASS
+pe_row        req_known        Bounded, depth 12      1,300      360       PASS
+pe_row        snp_known        Bounded, depth 12      1,000      342       PASS
+pe_row        evict_known      Bounded, depth 12      2,400      534       PASS
+pe_row        req_cover        Cover, depth 12        300        29        PASS
+pe_row        snp_cover        Cover, depth 12        300        29        PASS
+pe_row        rsp_cover        Cover, depth 12        300        17        PASS
 pe_row        evict_cover      Cover, depth 12        300        15        PASS
 pe_row        timeout_cover    Cover, depth 12        300        22        PASS
-pe_row        peerlost_cover   Cover, depth 12        300        14        PASS
+pe_row        peerlost_cover   Cover, depth 12        300        16        PASS
 sf_cons       sets4            Bounded, depth 10      700        259       PASS
 sf_cons       cover            Cover, depth 10        300        13        PASS
 vca_live      small            k-induction, depth 2   300        4         PASS
