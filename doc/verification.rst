@@ -393,9 +393,11 @@ a_ev_bad             proof   The record is marked as an invalid row exactly
                              4.5)
 a_ev_trk, a_ev_addr  proof   The record names the event's tracker and line
 a_ev_oq_vld,         proof   Queues, and every field of microarchitecture
-a_ev_oq_fields               section 4.2 and conventions 5, 7, 18, 21 and 24 of
-                             the protocol specification that is defined for
-                             the row
+a_ev_oq_fields               section 4.2 and conventions 5, 7, 18, 21, 24 and
+                             25 of the protocol specification that is defined
+                             for the row, the release record included
+a_ev_oq_once         proof   No two messages of a row that the load rule
+                             admits need one queue
 a_ev_st,             proof   Next state, its target and ``frel``, and no other
 a_ev_st_none                 state write
 a_ev_free, a_ev_ret  proof   Free of an existing tracker exactly under t_free,
@@ -404,6 +406,12 @@ a_ev_wr              proof   Store of a new kept event's message, and a save
                              that keeps the line, code and requester
 a_ev_wr_hold         proof   A new event that saves under t_hold and finds a
                              holder writes the holder's entry
+a_ev_wr_holder       proof   Under t_hold the holder's entry loses the victim
+                             slot and the data slot that the row's messages
+                             read and free
+a_ev_vslot_free      proof   The own victim slot is freed by SLOT_VFREE,
+                             t_free, FREL_ON_ACK or FREL_ON_TX, never by
+                             FREL_ACK_TX
 a_ev_wake            proof   Parked entries woken exactly under ``wake`` or
                              SF_VICDONE
 a_ev_sf_vld,         proof   Filter written exactly as microarchitecture
@@ -606,7 +614,18 @@ B21   Resend replay chosen by the wrong      req       Missed
 ====  =====================================  ========  ==================  ====
 
 B21 is missed because the proofs take no wake or resend, and it is listed as
-a known miss.
+a known miss. Its text follows the line, which has since gained the moved
+resend term.
+
+When the victim grant under t_hold and FREL_ACK_TX were added, ten faults,
+one for each new rule (the arming of FREL_ACK_TX, the keep bit, the holder's
+link fields, the holder's SF_SET_TRK write and when it is defined,
+convention 24, the holder's slot clear, the victim-slot free, the release
+record of a grant sent as ErrRsp and the CompAck's DBID), were put by hand
+into copies of the engine. Each was caught at step 9 or 11. They are not yet
+rows of the calibration table. The cover ``c_ev_hold_grant`` of the snp task
+reaches that grant at step 11. The proofs find a holder through the line
+lock only, so the pending-way owner as holder is left to the simulations.
 
 The stale-timeout check was tried once by hand, on a copy of the engine
 whose lookup never drops a timeout (its epoch compare tied low).
