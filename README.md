@@ -218,7 +218,7 @@ with the RAM macros as black boxes.
 | Streaming remote reads, full set, 200-cycle round trip, 20-cycle home | 94.34% of the data lane | 90% | `make test` (test `stream`) |
 | Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,709 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
-| Protocol model, 3 sockets, 2 lines, 2 trackers | 1,183,135 states, no error, 74 s (103 s with the build) on the final table | within 300 s | `make model` |
+| Protocol model, 3 sockets, 2 lines, 2 trackers, two start states | 1,277,919 states, no error, 78 s (103 s with the build) on the final table | within 300 s | `make model` |
 | Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.3% of lines, 98.3% of branches, every unit at 90% or more (lowest: link unit branches, 96.9%), on d7ac7f6 | 90% | `make coverage` |
 | Test plan cover points hit, same run | 26 of 26 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
@@ -266,16 +266,6 @@ every build without failing it.
   three-socket set 3,199 of 3,200 (32 lines) and the full three-socket set
   640 of 640. The failure is seed 25097 of `s3_rand_sf_fold_grant`, a hang
   listed in the next item, so `make regress` fails.
-- `seed_s3_rand_sf_fold_grant_25097` hangs and is listed (review finding
-  DR-79, open). Two bridges of one home socket each take the other's read
-  line as their back-invalidation victim, each answers the home's snoop
-  for the other's read from its victim slot, and each read's grant then
-  waits for WrGo of its own stale victim WriteBack, which the home queues
-  behind the other bridge's open read (protocol specification, section
-  4.5). The grant need not wait once a snoop has taken the victim's data,
-  but the table then needs an agent state for a granted read whose stale
-  WriteBack still waits for WrGo, and all 16 agent states are in use. It
-  takes three sockets, and no directed case reaches it yet.
 - Logic area is 165,450 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. The moved resend,
   the lock claim and the response-arrived rules added about 3,900 cells,
