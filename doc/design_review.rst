@@ -1630,3 +1630,42 @@ listed in the following table.
        holder is an inbound request tracker.
      - ``make test-table``, dr79_victim_snooped_after_data and
        dr79_cross_victims.
+   * - DR-83
+     - Found by ``make coverage`` (CI) on seed_s3_rand_sf_fold_grant_25097,
+       whose coverage build starts from other random initial values than
+       the plain build. A tracker waits in A_GR_X for its stale WrGo and
+       holds the lock of the granted line X. A local snoop of X is
+       forwarded to the peer through a snoop-to-peer entry (SO_SNP), which
+       pins X's way and is not the line's lock holder. The stale WrGo then
+       frees the tracker, which the snoop's transaction does not order, and
+       a request of X that waited behind it starts and pins the way for its
+       own grant. The snoop's answer writes the way with pin 0, so another
+       line of the set is allocated over it, and the waiting request's
+       grant later writes X over that line's entry. The other line's peer
+       copy is then missing from the filter, and a later local snoop of it
+       is answered clean while the peer holds it modified.
+     - Data corruption
+     - Open. The granted tracker must not keep the line lock once the
+       grant has gone, so that a snoop of X becomes the line's holder as
+       on an idle line and requests wait behind it. That needs the
+       conflict unit to release a tracker's entry while the tracker stays
+       for its stale WrGo, or the stale WriteBack to be answered without
+       the tracker. No table change closes it, because every snoop entry
+       that is not the holder shares the one pin bit with the request that
+       follows.
+     - seed_s3_rand_sf_fold_grant_25097 on the coverage build (listed in
+       ``dv/tb/known_failures.txt``), and dr83_pin_overlap when it reaches
+       the fault.
+   * - DR-84
+     - Found by ``make formal FORMAL_PROOFS=pe_row`` after convention 24
+       was changed to keep a row's other messages. A row that grants the
+       stored state on LNK_DAT beside a message on LNK_RSP passed the
+       load rule. With the stored state I the grant goes out as a poisoned
+       ErrRsp on LNK_RSP, so the row has two LNK_RSP messages and commit
+       keeps one of them.
+     - Message lost, for a loaded table with such a row (the shipped table
+       has none)
+     - Fixed in the load rule (microarchitecture specification, section
+       4.5), which refuses such a row.
+     - ``make test-table`` (kind rows of the stored grant beside LNK_RSP),
+       ``make formal FORMAL_PROOFS=pe_row`` (a_ev_oq_once).

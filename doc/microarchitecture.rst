@@ -901,6 +901,8 @@ Kind  Refused entry                          Reason
       LNK_DAT                                of the link data's transmission
 12    FREL_ACK_TX with a CompAck (FAB_RSP    The CompAck is implicit and
       variant 2) in msg0 or msg1             would be sent twice
+13    A LNK_DAT CompData of MST_TRK with a   A stored state I sends the grant
+      message on LNK_RSP                     as ErrRsp on LNK_RSP
 ====  =====================================  =================================
 
 The opcodes that each queue carries are given in the following table.
