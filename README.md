@@ -266,6 +266,18 @@ every build without failing it.
   three-socket set 3,199 of 3,200 (32 lines) and the full three-socket set
   640 of 640. The failure is seed 25097 of `s3_rand_sf_fold_grant`, a hang
   listed in the next item, so `make regress` fails.
+- Review finding DR-83 is open, a data corruption. A tracker that has
+  granted its read and waits in A_GR_X for the WrGo of its stale victim
+  WriteBack keeps the line lock, and a local snoop of the line is
+  forwarded to the peer through a snoop entry that is not the lock holder.
+  When the WrGo frees the tracker first, a request of the line that waited
+  behind it starts and pins the way, and the snoop's answer then writes
+  the way unpinned, so another line can be allocated over it and lost
+  from the filter. `seed_s3_rand_sf_fold_grant_25097` fails this way on
+  the coverage build of `make coverage` and passes on the plain build. It
+  is listed in `dv/tb/known_failures.txt`. The fix needs the tracker to
+  give up the line lock at the grant while it stays for the WrGo, which
+  the conflict unit cannot yet do (design review, section 13).
 - Logic area is 165,450 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. The moved resend,
   the lock claim and the response-arrived rules added about 3,900 cells,
