@@ -1653,9 +1653,9 @@ listed in the following table.
        the tracker. No table change closes it, because every snoop entry
        that is not the holder shares the one pin bit with the request that
        follows.
-     - seed_s3_rand_sf_fold_grant_25097 on the coverage build (listed in
-       ``dv/tb/known_failures.txt``), and dr83_pin_overlap when it reaches
-       the fault.
+     - dr83_pin_overlap, which fails with the filter error and the stale
+       read, and seed_s3_rand_sf_fold_grant_25097 on the coverage build,
+       both listed in ``dv/tb/known_failures.txt``.
    * - DR-84
      - Found by ``make formal FORMAL_PROOFS=pe_row`` after convention 24
        was changed to keep a row's other messages. A row that grants the

@@ -274,8 +274,9 @@ every build without failing it.
   behind it starts and pins the way, and the snoop's answer then writes
   the way unpinned, so another line can be allocated over it and lost
   from the filter. `seed_s3_rand_sf_fold_grant_25097` fails this way on
-  the coverage build of `make coverage` and passes on the plain build. It
-  is listed in `dv/tb/known_failures.txt`. The fix needs the tracker to
+  the coverage build of `make coverage` and passes on the plain build, and
+  the directed case `dr83_pin_overlap` fails this way on every build. Both
+  are listed in `dv/tb/known_failures.txt`. The fix needs the tracker to
   give up the line lock at the grant while it stays for the WrGo, which
   the conflict unit cannot yet do (design review, section 13).
 - Logic area is 165,450 cells against 150,000 (`make synth`), missed after
