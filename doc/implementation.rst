@@ -196,23 +196,23 @@ The shares of each unit are given in the following table. The first two
 columns give the share of most of the unit's ports, and the file lists the
 others by name. The last column is the worst port path of each unit alone,
 timed under its shares and the port loads of section 3 before placement,
-from the reduced top at db7f041, which ``make synth`` reports for the full
+from the reduced top at 24afff6, which ``make synth`` reports for the full
 size (section 6). That netlist is not sized for the port loads.
 
 ==========  ===========  ===========  =============  ==============  ===========================
 Unit        Most         Most         Smallest       Largest         Worst port path before
             outputs      inputs       input share    output share    placement, reduced size
 ==========  ===========  ===========  =============  ==============  ===========================
-rw_pe       280 ps       1,540 ps     630 ps         1,280 ps        +17.0 ps
-rw_fab_if   280 ps       680 ps       250 ps         1,010 ps        +7.6 ps
+rw_pe       280 ps       1,540 ps     630 ps         1,280 ps        +66.3 ps
+rw_fab_if   280 ps       680 ps       250 ps         1,010 ps        +18.2 ps
 rw_dbuf     250 ps       1,550 ps     520 ps         1,550 ps        +50.2 ps
 rw_cfl      250 ps       1,550 ps     680 ps         670 ps          +39.8 ps
 rw_lnk_if   250 ps       680 ps       400 ps         1,210 ps        -95.7 ps
-rw_vca      280 ps       1,550 ps     590 ps         690 ps          +42.7 ps
+rw_vca      280 ps       1,550 ps     590 ps         690 ps          +94.6 ps
 rw_sf       820 ps       1,520 ps     670 ps         1,170 ps        -163.7 ps
 rw_itrk     260 ps       1,520 ps     570 ps         440 ps          +25.5 ps
 rw_otrk     260 ps       1,520 ps     570 ps         440 ps          +24.6 ps
-rw_csr      260 ps       1,360 ps     720 ps         1,040 ps        +97.0 ps
+rw_csr      260 ps       1,360 ps     720 ps         1,040 ps        +71.9 ps
 ==========  ===========  ===========  =============  ==============  ===========================
 
 The tightest paths run through three units in one cycle. The almost-full
@@ -310,18 +310,18 @@ printed as 500.
 6.1 Synthesis
 -------------
 
-The reduced top was synthesized at revision db7f041 with ``make synth-unit
-UNIT=rw_ccb RW_SIZE=reduced``, which keeps the ten units as hierarchy. It
-gives 98,847 logic cells and 64 macros, and the worst register path meets
-timing by 221.3 ps. That path runs from the offer flag of a tracker bank of
-rw_itrk through the select stage of rw_pe to the address of a filter
-macro. At the reduced size each filter way is two fakeram7_128x64 macros,
-so one unbuffered address net drives 16 macro pins, which placement
-buffers. The unit layouts split the path at the ports of rw_pe and rw_sf
+The reduced top was synthesized at revision 24afff6, whose RTL is that of
+this revision, with ``make synth-unit UNIT=rw_ccb RW_SIZE=reduced``, which
+keeps the ten units as hierarchy. It gives 99,198 logic cells and 64
+macros, and the worst register path meets timing by 214.6 ps. That path
+runs from the offer flag of a tracker bank of rw_itrk through the select
+stage of rw_pe to the address of a filter macro. At the reduced size each
+filter way is two fakeram7_128x64 macros, so one unbuffered address net
+drives 16 macro pins, which placement buffers. The unit layouts split the path at the ports of rw_pe and rw_sf
 (section 3.1).
 
-``make synth`` (full size) was run at the same revision and gives 165,450
-logic cells and 62 macros. The whole block meets timing by 193.5 ps (210.0
+``make synth`` (full size) was run at the same revision and gives 165,655
+logic cells and 62 macros. The whole block meets timing by 122.1 ps (181.6
 ps on register paths), and it fails its own cell budgets (rw_cfl, rw_itrk,
 rw_otrk, rw_pe and the total), so the target fails. The cells per unit of
 both runs are given in the following table.
@@ -330,18 +330,18 @@ both runs are given in the following table.
 Unit        Logic cells,         Macros,          Logic cells,
             reduced size         reduced size     full size
 ==========  ===================  ===============  ===================
-rw_pe       18,914               8                24,489
-rw_fab_if   16,119               0                16,509
+rw_pe       19,355               8                25,164
+rw_fab_if   16,095               0                16,509
 rw_cfl      14,208               2                52,114
-rw_lnk_if   12,922               8                13,176
-rw_vca      12,353               0                12,655
-rw_sf       7,792                32               7,235
+rw_lnk_if   12,739               8                13,192
+rw_vca      12,415               0                12,606
+rw_sf       7,792                32               7,193
 rw_dbuf     6,387                6                10,916
-rw_itrk     4,428                4                14,346
-rw_otrk     3,629                4                11,925
-rw_csr      1,674                0                1,656
+rw_itrk     4,428                4                14,005
+rw_otrk     3,629                4                11,852
+rw_csr      1,729                0                1,675
 Glue        421                  0                429
-Total       98,847               64               165,450
+Total       99,198               64               165,655
 ==========  ===================  ===============  ===================
 
 Both targets also link every unit module of their netlist alone, time it
@@ -353,18 +353,17 @@ report does not fail the target. The reduced figures are those of section
 ==========  ===========================  ==================================
 Unit        Worst port path, full size   Path
 ==========  ===========================  ==================================
-rw_pe       -10.9 ps                     Lookup head to ``o_trk_rd_to``
+rw_pe       +0.4 ps                      Lookup head to ``o_trk_rd_to``
 rw_fab_if   +0.6 ps                      ``i_dbr_gnt`` to the credit count
 rw_dbuf     +46.5 ps                     ``i_fr_vld`` to ``o_fr_gnt``
 rw_cfl      -43.8 ps                     Wake register to
                                          ``o_wake_req_moved``
-rw_lnk_if   -86.3 ps                     Flop to ``o_snp_evt``
-rw_vca      +0.0 ps                      ``i_pk_rdy`` to a credit count
-rw_sf       +105.2 ps                    ``i_rd_vld`` to a macro address
-rw_itrk     -33.4 ps                     Valid flags to ``o_idle``
-rw_otrk     -27.4 ps                     Valid flags to ``o_idle``
-rw_csr      +96.9 ps                     Table read address to
-                                         ``o_tbl_waddr``
+rw_lnk_if   -95.7 ps                     Flop to ``o_snp_evt``
+rw_vca      +32.8 ps                     ``i_pk_rdy`` to a credit count
+rw_sf       +47.9 ps                     Write buffer valid to ``o_rd_rdy``
+rw_itrk     -32.9 ps                     Valid flags to ``o_idle``
+rw_otrk     -8.8 ps                      Valid flags to ``o_idle``
+rw_csr      +30.9 ps                     ``i_pwdata`` to ``o_tbl_we``
 ==========  ===========================  ==================================
 
 The layouts run at the reduced size, for which the shares were drawn. At
@@ -392,6 +391,7 @@ rw_fab_if  e5a4ca0   17,844    44 %   -25.1 ps   +14.5 ps  +114.2 ps  +15.7 ps  
 rw_fab_if  866b8c8   17,776    44 %   -21.4 ps   +9.0 ps   +108.8 ps  +12.5 ps  0         0     31 min      6.2 GB
 rw_dbuf    866b8c8   8,936     41 %   -20.2 ps   +5.2 ps   +155.4 ps  -7.0 ps   0         0     57 min      10.4 GB
 rw_vca     866b8c8   12,434    42 %   +42.3 ps   +49.4 ps  +187.0 ps  +30.3 ps  0         0     27 min      4.2 GB
+rw_vca     f644ba5   12,533    42 %   +34.5 ps   +50.1 ps  +184.1 ps  +30.8 ps  0         0     30 min      4.4 GB
 rw_itrk    d6530a8   5,524     43 %   +28.5 ps   +31.8 ps  +77.0 ps   -1.4 ps   0         0     17 min      2.8 GB
 rw_itrk    1d5b3e4   5,538     43 %   +15.4 ps   +35.3 ps  +83.7 ps   +3.1 ps   0         0     24 min      2.8 GB
 rw_itrk    a325178   5,458     43 %   +11.7 ps   +48.9 ps  +96.3 ps   +9.0 ps   0         0     14 min      2.9 GB
@@ -404,6 +404,7 @@ rw_csr     47f2e53   1,907     45 %   +25.8 ps   +35.1 ps  +112.9 ps  +27.0 ps  
 rw_lnk_if  f4b5c4a   15,720    44 %   -7.3 ps    +12.8 ps  +119.2 ps  -1.0 ps   0         0     1 h 21 min  6.4 GB
 rw_lnk_if  f4b5c4a   16,036    44 %   +2.4 ps    +32.7 ps  +136.9 ps  +22.4 ps  0         0     40 min      6.6 GB
 rw_pe      db7f041   23,799    39 %   -79.5 ps   +10.1 ps  +128.9 ps  +9.3 ps   0         0     1 h 10 min  9.9 GB
+rw_pe      caf9cc8   23,768    39 %   -44.0 ps   +15.2 ps  +122.6 ps  +8.6 ps   0         0     1 h 35 min  9.9 GB
 rw_sf      f4b5c4a   10,940    41 %   -277.6 ps  +17.8 ps  +128.4 ps  +12.7 ps  0         0     2 h 16 min  9.8 GB
 rw_sf      7fddd27   9,829     65 %   -119.7 ps  +50.2 ps  +129.7 ps  +28.7 ps  0         0     1 h 1 min   9.1 GB
 =========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
@@ -614,11 +615,16 @@ port delays, so such a path can move with a change elsewhere in the engine.
 The run was stopped after global routing, so these are the flow's own
 estimates, not sign-off figures.
 
-The engine of db7f041, with the victim, error-answer and snoop changes of
-execute and message build, was laid out to the end on 2 threads. Every net
-is routed with no router DRC violation, hold passes at both corners and
-setup passes at BC, but setup at WC misses on 93 output ports, by up to
-79.5 ps. The worst slack of each group of ports at sign-off is given in the
+The engine of caf9cc8, whose RTL is that of this revision (the victim
+grant under ``t_hold`` and FREL_ACK_TX in execute, message build and
+release), was laid out to the end on 2 threads. Every net is routed with no
+router DRC violation, hold passes at both corners (+15.2 ps and +8.6 ps) and
+setup passes at BC, but setup at WC misses by up to 44.0 ps, from the
+fabric response code (``i_fab_rsp_evt``) through the CompAck claim of fast
+release to ``o_cfl_frel_trk``. Its sign-off report was read for the worst
+path only, so the number of failing endpoints is not given. The previous
+layout, of db7f041, missed WC setup on 93 output ports by up to 79.5 ps. The
+worst slack of each group of its ports at sign-off is given in the
 following table.
 
 ======================================================  ==========  =====
