@@ -223,27 +223,27 @@ with the RAM macros as black boxes.
 | Test plan cover points hit, same run | 26 of 26 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12, the VC arbiter's bounded response by k-induction at depth 2 | every task | `make formal` |
-| Logic area, full set, macros excluded | 165,450 cells, on db7f041 | 150,000 cells | `make synth` |
-| Logic area, reduced set, macros excluded | 98,847 cells on db7f041, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
-| Worst setup slack, slow corner, 533 MHz | +210.0 ps on db7f041 (register paths), +193.5 ps (port paths, with the port loads and driving cells of the implementation document, section 3) | 0 ps | `make synth` |
-| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +264.4 ps (macro pins), +534.3 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
+| Logic area, full set, macros excluded | 165,655 cells, on 24afff6 | 150,000 cells | `make synth` |
+| Logic area, reduced set, macros excluded | 99,198 cells on 24afff6, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
+| Worst setup slack, slow corner, 533 MHz | +181.6 ps on 24afff6 (register paths), +122.1 ps (port paths, with the port loads and driving cells of the implementation document, section 3) | 0 ps | `make synth` |
+| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +271.7 ps (macro pins), +580.2 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
 
-The synthesis figures were measured on db7f041, whose RTL is that of this
+The synthesis figures were measured on 24afff6, whose RTL is that of this
 revision. The cells per unit from the same run are given below against the
 budget of the microarchitecture specification.
 
 | Unit | Cells | Budget |
 |---|---|---|
 | rw_cfl | 52,114 | 44,000 |
-| rw_pe | 24,489 | 13,500 |
+| rw_pe | 25,164 | 13,500 |
 | rw_fab_if | 16,509 | 17,000 |
-| rw_itrk | 14,346 | 8,000 |
-| rw_lnk_if | 13,176 | 14,000 |
-| rw_vca | 12,655 | 14,500 |
-| rw_otrk | 11,925 | 7,000 |
+| rw_itrk | 14,005 | 8,000 |
+| rw_lnk_if | 13,192 | 14,000 |
+| rw_vca | 12,606 | 14,500 |
+| rw_otrk | 11,852 | 7,000 |
 | rw_dbuf | 10,916 | 12,000 |
-| rw_sf | 7,235 | 8,000 |
-| rw_csr | 1,656 | 2,000 |
+| rw_sf | 7,193 | 8,000 |
+| rw_csr | 1,675 | 2,000 |
 | glue logic at the top | 429 | none |
 
 The reduced cells per unit, with an estimate of each unit's layout time and
@@ -279,7 +279,7 @@ every build without failing it.
   are listed in `dv/tb/known_failures.txt`. The fix needs the tracker to
   give up the line lock at the grant while it stays for the WrGo, which
   the conflict unit cannot yet do (design review, section 13).
-- Logic area is 165,450 cells against 150,000 (`make synth`), missed after
+- Logic area is 165,655 cells against 150,000 (`make synth`), missed after
   two restructures of every unit that is over its budget. The moved resend,
   the lock claim and the response-arrived rules added about 3,900 cells,
   most of them in rw_cfl. rw_cfl keeps 10,880 CAM address flops and as many
@@ -292,7 +292,7 @@ every build without failing it.
   copies of the read ports and the per-bank read enables. rw_sf came within
   its budget when its write buffer stopped keeping a flopped copy of every
   forwarded way.
-- The whole reduced block (98,847 cells, `make synth-unit UNIT=rw_ccb
+- The whole reduced block (99,198 cells, `make synth-unit UNIT=rw_ccb
   RW_SIZE=reduced`) would need more memory than the 24 GB of the build
   machine, so it is laid out unit by unit (`make pnr-unit`). Every port
   carries the load of its route and receiver and every input a driving cell,
@@ -310,16 +310,14 @@ every build without failing it.
     grant.
   - rw_dbuf, setup by 20.2 ps on its link read data and hold at the fast
     corner by 7.0 ps, after two attempts. The read data needs a register.
-  - rw_pe, setup at the slow corner by 79.5 ps on 93 output ports in its
-    layout of db7f041, the final engine, with every net routed, no DRC
-    violation and hold met. The worst ports are the filter read address,
-    the release and trace outputs and the tracker read ports, which after
-    global routing missed from the queue almost-full flags through select,
-    from the parked CompAck ready and from the fabric response code
-    through the CompAck claim. Four
-    earlier runs, two of them after select and lookup were restructured,
-    stopped before sign-off, missing by 171.8 ps after clock tree synthesis
-    and by 71.6, 97.8 and 104.5 ps after global routing.
+  - rw_pe, setup at the slow corner by 44.0 ps in its layout of caf9cc8,
+    the final engine, with every net routed, no DRC violation and hold
+    met. Its worst path runs from the fabric response code through the
+    CompAck claim of fast release to `o_cfl_frel_trk`. The layout before
+    it, of db7f041, missed by 79.5 ps on 93 output ports, and four earlier
+    runs, two of them after select and lookup were restructured, stopped
+    before sign-off, missing by 171.8 ps after clock tree synthesis and by
+    71.6, 97.8 and 104.5 ps after global routing.
   - rw_sf, setup at the slow corner by 119.7 ps in its second attempt,
     from the filter RAMs through the tag compare to `o_hit_ent`, with the
     32 RAMs placed by hand in a compact array around the compare channels
