@@ -403,6 +403,7 @@ rw_csr     cdfc445   1,945     45 %   -28.3 ps   +35.7 ps  +123.8 ps  +27.9 ps  
 rw_csr     47f2e53   1,907     45 %   +25.8 ps   +35.1 ps  +112.9 ps  +27.0 ps  0         0     8 min       1.6 GB
 rw_lnk_if  f4b5c4a   15,720    44 %   -7.3 ps    +12.8 ps  +119.2 ps  -1.0 ps   0         0     1 h 21 min  6.4 GB
 rw_lnk_if  f4b5c4a   16,036    44 %   +2.4 ps    +32.7 ps  +136.9 ps  +22.4 ps  0         0     40 min      6.6 GB
+rw_lnk_if  caf9cc8   15,919    44 %   +12.9 ps   +27.1 ps  +137.0 ps  +21.2 ps  0         0     52 min      6.1 GB
 rw_pe      db7f041   23,799    39 %   -79.5 ps   +10.1 ps  +128.9 ps  +9.3 ps   0         0     1 h 10 min  9.9 GB
 rw_pe      caf9cc8   23,768    39 %   -44.0 ps   +15.2 ps  +122.6 ps  +8.6 ps   0         0     1 h 35 min  9.9 GB
 rw_sf      f4b5c4a   10,940    41 %   -277.6 ps  +17.8 ps  +128.4 ps  +12.7 ps  0         0     2 h 16 min  9.8 GB
@@ -420,6 +421,11 @@ enable, 1d5b3e4) changed, and no other unit. After that only the engine,
 the register block (47f2e53) and the tracker entry (a325178) changed. The
 wall time of the first rw_sf run adds up three runs, because detailed
 routing was stopped twice by the machine's memory limit and resumed.
+The keep bit of the release record (``rw_rel_t``) widened the VC queues of
+rw_vca and the release queues of rw_lnk_if, so both were laid out again,
+rw_vca at f644ba5 and rw_lnk_if at caf9cc8, whose files of those units are
+those of this revision, and both pass, rw_lnk_if with the repair margins
+that its configuration keeps (20 ps for setup and 25 ps for hold).
 
 rw_cfl passes every sign-off check. It has 15,411 signal nets, 2 macros
 and 112 clock gates. Its first attempt, at e5a4ca0, failed setup at WC by

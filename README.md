@@ -300,7 +300,8 @@ every build without failing it.
   the cycle less the setup uncertainty and a 26 ps wire margin (`make
   pnr-budget`, implementation document, section 3). Under these constraints
   rw_cfl, rw_vca, rw_itrk, rw_otrk, rw_lnk_if and rw_csr pass every
-  sign-off check, rw_lnk_if in its second attempt with repair margins of
+  sign-off check, rw_vca at f644ba5 and rw_lnk_if at caf9cc8 after the
+  release record gained its keep bit, rw_lnk_if with repair margins of
   20 ps for setup and 25 ps for hold, rw_csr at 47f2e53 with its table read
   enable formed from a direct address compare, and rw_itrk and rw_otrk at
   a325178 with the wider tracker entry. The other four units miss timing
