@@ -168,19 +168,19 @@ later ones, so the run ends with every result. Verilator's objects go through
 ccache (kept in `build/ccache`), so a mutant copy compiles only the files its
 change touches.
 
-`.ci/run` was run once on a clean clone with an empty HOME, on d7ac7f6,
+`.ci/run` was run once on a clean clone with an empty HOME, on 4eaf847,
 on six of the eight cores of the build machine (`taskset`) while the seed
-sweep shared it. It passed in 39 min 35 s. Its stages are given in the
-following table. The later commits change documents and add the listed
-seed line `seed_s3_rand_sf_fold_grant_25097`.
+sweep and a unit layout shared it. It passed in 61 min 2 s. Its stages are
+given in the following table. The later commits add the directed case
+`dr83_pin_overlap` as a listed known failure and change documents.
 
 | Stage | Start | Result |
 |---|---|---|
 | Lint, elab and port shares | 0 min 0 s | Passed, 243 paths between units within 1,800 ps |
-| Test | 0 min 8 s | Passed: 85 unit tests and 40 full-set tests |
-| Coverage | 23 min 3 s | 243 of 243 tests passed. 99.3% of lines, 98.3% of branches, every unit at 90% or more, 26 of 26 cover points |
-| Formal | 26 min 39 s | 34 of 34 tasks passed |
-| Mutants | 31 min 20 s | 29 killed, M33 survived and is waived |
+| Test | 0 min 10 s | Passed: 90 unit tests and 40 full-set tests |
+| Coverage | 28 min 20 s | 248 of 249 tests passed, the other a listed known failure (`seed_s3_rand_sf_fold_grant_25097`). 99.4% of lines, 98.3% of branches, every unit at 90% or more, 26 of 26 cover points |
+| Formal | 32 min 34 s | 34 of 34 tasks passed |
+| Mutants | 51 min 19 s | 29 killed, M33 waived |
 
 The run was not timed on two cores.
 
@@ -219,7 +219,7 @@ with the RAM macros as black boxes.
 | Streaming beyond filter capacity, reduced set | 13.23% of the data lane | measured only | `make test` (test `stream_beyond`) |
 | Worst completion, all agents on one line, reduced set | 1,709 cycles | 47,072 cycles (protocol bound) | `make test` (test `hammer`) |
 | Protocol model, 3 sockets, 2 lines, 2 trackers, two start states | 1,277,919 states, no error, 78 s (103 s with the build) on the final table | within 300 s | `make model` |
-| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.3% of lines, 98.3% of branches, every unit at 90% or more (lowest: link unit branches, 96.9%), on d7ac7f6 | 90% | `make coverage` |
+| Line and branch coverage, reduced two- and three-socket tests, trace port and assertion code excluded | 99.4% of lines, 98.3% of branches, every unit at 90% or more (lowest: link unit branches, 97.4%), on 4eaf847 | 90% | `make coverage` |
 | Test plan cover points hit, same run | 26 of 26 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12, the VC arbiter's bounded response by k-induction at depth 2 | every task | `make formal` |
@@ -259,13 +259,15 @@ every build without failing it.
 
 - The seed sweep (`make regress`, 100 seeds a line in the reduced sets and
   20 in the full sets, seed base 1000, the credit-holding home's
-  `*_hold_crd` lines among them) ran at its default counts on db7f041,
-  whose RTL is that of this revision, in 3 h 30 min with 6 jobs. It
-  passed 10,199 of 10,200 runs: the reduced two-socket set 5,300 of 5,300
-  (53 lines), the full two-socket set 1,060 of 1,060, the reduced
-  three-socket set 3,199 of 3,200 (32 lines) and the full three-socket set
-  640 of 640. The failure is seed 25097 of `s3_rand_sf_fold_grant`, a hang
-  listed in the next item, so `make regress` fails.
+  `*_hold_crd` lines among them) was started at its default counts on
+  caf9cc8, whose RTL is that of this revision, with 6 jobs, and had not
+  finished when this revision was made. Every run it had finished passed:
+  the reduced two-socket set 5,300 of 5,300, the full two-socket set 1,060
+  of 1,060 and the reduced three-socket set 1,656 of its 3,200. The full
+  three-socket set had not started. `make regress` cannot pass while
+  review finding DR-83 is open. The previous complete sweep, on db7f041,
+  passed 10,199 of 10,200 runs, the failure being the hang of review
+  finding DR-79, which this revision fixes.
 - Review finding DR-83 is open, a data corruption. A tracker that has
   granted its read and waits in A_GR_X for the WrGo of its stale victim
   WriteBack keeps the line lock, and a local snoop of the line is
