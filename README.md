@@ -260,11 +260,12 @@ every build without failing it.
 - The seed sweep (`make regress`, 100 seeds a line in the reduced sets and
   20 in the full sets, seed base 1000, the credit-holding home's
   `*_hold_crd` lines among them) was started at its default counts on
-  caf9cc8, whose RTL is that of this revision, with 6 jobs, and had not
-  finished when this revision was made. Every run it had finished passed:
-  the reduced two-socket set 5,300 of 5,300, the full two-socket set 1,060
-  of 1,060 and the reduced three-socket set 1,656 of its 3,200. The full
-  three-socket set had not started. `make regress` cannot pass while
+  caf9cc8, whose RTL is that of this revision, with 6 jobs, and was
+  stopped after 2 h 40 min, before it finished. Every run it had finished
+  passed: the reduced two-socket set 5,300 of 5,300, the full two-socket
+  set 1,060 of 1,060 and the reduced three-socket set 1,663 of its 3,200.
+  The six runs in flight were stopped, and the full three-socket set had
+  not started. `make regress` cannot pass while
   review finding DR-83 is open. The previous complete sweep, on db7f041,
   passed 10,199 of 10,200 runs, the failure being the hang of review
   finding DR-79, which this revision fixes.
