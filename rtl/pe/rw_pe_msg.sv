@@ -60,8 +60,7 @@ module rw_pe_msg
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       vslot_data[i] = (i_tmsg[i].dst == OQ_FAB_DAT) && (i_tmsg[i].var_ == 2'd3);
-      grant_trk[i]  = (i_tmsg[i].dst == OQ_LNK_DAT) && (i_tmsg[i].op == OP_COMP_DATA) &&
-                      (i_tmsg[i].st == MST_TRK);
+      grant_trk[i]  = grants_stored(i_tmsg[i]);
     end
   end
 
