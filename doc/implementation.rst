@@ -18,21 +18,22 @@ at full size is a macro at reduced size too (microarchitecture
 specification, section 8). The reduced set is therefore the full design made
 smaller, with 64 macros against 62 at full size. It synthesizes to 98,610
 logic cells (``make synth-unit UNIT=rw_ccb RW_SIZE=reduced``, section 6).
-A straight line drawn through two early unit layouts put the whole reduced
-block at about 44 GB, far more than the 24 GB of the build machine. The
-block is therefore laid out unit by unit from the same configuration and
-constraints. ``make pnr`` still runs the whole block where
-the memory is available.
+The reduced block is past the 40,000 cells that one layout takes, so it is
+laid out unit by unit from the same configuration and constraints. Every
+unit port is timed against its share of the path to the next unit (section
+3), and ``make pnr-budget`` checks that the two shares of every path between
+two units fit the cycle. The glue of the top level (the engine enable, the tracker kind register
+and the multiplexers of the tracker entry read and of the timeout) is timed
+through the shares of the units around it (section 3.1).
 
 The make targets are listed in the following table.
 
 =============================  ==============================================
 Target                         Function
 =============================  ==============================================
-``make pnr``                   Reduced top (rw_ccb) from synthesis to the
-                               final report, then the sign-off report
+``make pnr``                   Every unit of ``PNR_UNITS`` from synthesis to
+                               the sign-off report, then ``make pnr-summary``
 ``make pnr-unit UNIT=<name>``  One unit at the reduced size, same flow
-``make pnr-units``             Every unit in turn, then ``make pnr-summary``
 ``make pnr-summary``           Sign-off figures, wall time and peak memory
                                of every unit in one table
 ``make gate``                  Synthesizes the reduced top and runs the two
@@ -40,19 +41,20 @@ Target                         Function
 =============================  ==============================================
 
 Every flow step leaves its result in ``build/pnr/<name>``, so a second call
-resumes after the last finished step. ``PNR_STEP`` stops the flow after a
-named step (``floorplan``, ``place``, ``cts``), and ``PNR_CORES`` sets the
-threads (4 by default). The wall time and peak memory of the flow are written
-to ``time.txt`` beside the flow log.
+resumes after the last finished step. ``PNR_STEP`` stops ``make pnr-unit``
+after a named step (``floorplan``, ``place``, ``cts``), and ``PNR_CORES``
+sets the threads of one flow (4 by default). The wall time and peak memory
+of the flow are written to ``time.txt`` beside the flow log.
 
-``make pnr-units`` lays out the units listed in ``PNR_UNITS`` one at a time,
-smallest first, so that one flow holds the memory. A unit whose
-``summary.txt`` exists has finished and is not run again, so a second call
-resumes with the next unit, and a unit that stopped midway resumes after its
-last finished step. A failing unit does not stop the others. The final table
-fails when a unit has no summary, a summary or time record cannot be read,
-or a unit fails its sign-off. A unit is laid out anew once its folder in
-``build/pnr`` is removed, which is needed after any RTL or constraint change.
+``make pnr`` lays out the ten units, smallest first. Under ``make -j`` the
+units run side by side, and the peak memory of section 6.2 sets how many
+fit the machine. A unit's ``summary.txt`` stands while no file of the RTL
+list, the constraints or the flow configuration is newer, so a second call
+resumes with the units left, and a unit that stopped midway resumes after
+its last finished step. A unit whose summary is older than a source is laid
+out afresh. A failing unit does not stop the others. The target fails when
+a unit has no summary, a summary or time record cannot be read, or a unit
+fails its sign-off.
 
 2. Flow Settings
 ================
@@ -234,8 +236,8 @@ file, and the margin from the budget file, where it is kept next to the
 shares. The check fails when the margin is missing, when a unit port has
 no share, when a port of the block has a share other than the block budget
 or the reverse, and when a port of a unit module is not connected in
-rw_ccb. ``make pnr``,
-``make pnr-unit``, ``make pnr-units`` and ``make pnr-summary`` run it first.
+rw_ccb. ``make pnr``, ``make pnr-unit`` and ``make pnr-summary`` run it
+first.
 A layout made before a change of the shares has to be laid out again, or
 timed again with ``make pnr-retime`` (section 4).
 

@@ -8,11 +8,11 @@ PNR_CORES ?= 4
 PNR_STEP  ?= finish
 TCLSH     ?= tclsh
 
-# Units in the order that make pnr-units lays them out, smallest first
+# Units in the order that make pnr lays them out, smallest first
 PNR_UNITS ?= rw_csr rw_otrk rw_itrk rw_sf rw_vca rw_lnk_if rw_cfl rw_dbuf \
              rw_fab_if rw_pe
 
-.PHONY: pnr pnr-unit pnr-units pnr-summary pnr-budget pnr-retime
+.PHONY: pnr pnr-unit pnr-summary pnr-budget pnr-retime
 
 # -----------------------------------------------------------------------------
 # Flow call
@@ -66,12 +66,32 @@ pnr-budget:
 	@command -v $(TCLSH) > /dev/null || { echo "pnr-budget: $(TCLSH) not found"; exit 1; }
 	@$(TCLSH) syn/rw_budget_check.tcl $(CURDIR)
 
-pnr: pnr-budget
-	$(call pnr_run,rw_ccb)
-
 pnr-unit: pnr-budget
 	@test -n "$(UNIT)" || { echo "pnr-unit: give UNIT=<module>"; exit 1; }
 	$(call pnr_run,$(UNIT))
+
+# -----------------------------------------------------------------------------
+# Every unit
+# -----------------------------------------------------------------------------
+
+# The reduced block is past the size that one layout takes, so make pnr lays
+# out every unit of PNR_UNITS and passes only when each passes. A unit's
+# sign-off summary stands while no RTL or flow file has changed since it was
+# written, so a second call resumes with the units left, and a unit that
+# stopped midway resumes after its last finished step. A changed source lays
+# the unit out afresh. A unit that fails does not stop the others. Units run
+# side by side under make -j, each with PNR_CORES threads.
+pnr_sources := $(shell sed -e '/^[+-]/d' -e '/^[[:space:]]*$$/d' $(CURDIR)/rtl/rw_ccb.f) \
+               $(wildcard syn/*.tcl syn/*.sdc) syn/config.mk
+
+pnr: pnr-budget
+	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/summary.txt); \
+	status=$$?; \
+	$(MAKE) --no-print-directory pnr-summary && [ $$status -eq 0 ]
+
+$(PNR_BUILD)/%/summary.txt: $(pnr_sources)
+	@if [ -e $@ ]; then echo "pnr $*: sources changed, laid out afresh"; rm -rf $(PNR_BUILD)/$*; fi
+	$(call pnr_run,$*)
 
 # -----------------------------------------------------------------------------
 # Timing a finished layout again
@@ -107,29 +127,6 @@ pnr-retime: pnr-budget
 	cat $(PNR_BUILD)/$(UNIT)_retime/summary.txt; \
 	if [ $$status -ne 0 ]; then echo "pnr-retime $(UNIT): FAIL"; exit 1; fi; \
 	echo "pnr-retime $(UNIT): pass"
-
-# -----------------------------------------------------------------------------
-# Every unit in turn
-# -----------------------------------------------------------------------------
-
-# One unit runs at a time, so that one flow holds the memory. A unit with a
-# sign-off summary has finished and is not run again, so a second call
-# resumes with the next unit, and a unit that stopped midway resumes after
-# its last finished step. A unit that fails does not stop the others.
-pnr-units: pnr-budget
-	@failed=; \
-	for unit in $(PNR_UNITS); do \
-	  if [ -s $(PNR_BUILD)/$$unit/summary.txt ]; then \
-	    echo "pnr-units: $$unit finished earlier, not run again"; \
-	  else \
-	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit PNR_STEP=finish || \
-	      failed="$$failed $$unit"; \
-	  fi; \
-	done; \
-	$(MAKE) --no-print-directory pnr-summary; \
-	status=$$?; \
-	[ -z "$$failed" ] || echo "pnr-units: failed:$$failed"; \
-	[ -z "$$failed" ] && [ $$status -eq 0 ]
 
 # Sign-off figures of every unit in one table, with the wall time and peak
 # memory of its flow calls. A unit without a summary, a summary line that is

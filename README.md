@@ -128,7 +128,7 @@ The following are built and in the repository.
   three-socket tests.
 - Mutation runs of one-line RTL faults (`dv/mutants/mutants.tsv`, deliberate
   test bugs applied to copies of the RTL).
-- A layout flow for the reduced size set, whole or unit by unit, with its
+- A layout flow for the reduced size set, unit by unit, with its
   sign-off report, and gate-level checks of the synthesized netlist. The
   unit runs give each side of a path between two units a port share, and
   `make pnr-budget` checks that the two shares of every such path fit the
@@ -192,10 +192,11 @@ The following targets run outside CI.
 | `make model-pipe` | Runs the engine pipeline model with rumur at its two sizes |
 | `make synth` | Synthesizes the full set for ASAP7, times it at 533 MHz at the slow corner and prints every unit against its cell budget |
 | `make synth-unit UNIT=<module>` | The same for one unit alone |
-| `make pnr`, `make pnr-unit UNIT=<module>` | Lays out the reduced set, whole or one unit, through the stock OpenROAD flow and prints the sign-off figures (implementation document, section 4) |
+| `make pnr` | Lays out every unit at the reduced size through the stock OpenROAD flow, resuming after the last finished unit, and prints the sign-off figures, wall time and peak memory of all units in one table; fails when any unit fails its sign-off (implementation document, sections 1 and 4) |
+| `make pnr-unit UNIT=<module>` | The same for one unit |
 | `make pnr-budget` | Checks that the port shares of the unit layouts add up to at most the cycle less the setup uncertainty and the 26 ps wire margin on every path between two units; CI runs it too |
 | `make pnr-retime UNIT=<module> PNR_FROM=<folder>` | Times a finished unit layout again under the current constraints and prints its sign-off figures |
-| `make pnr-units` | Lays out every unit in turn at the reduced size, resuming after the last finished unit, and prints the sign-off figures, wall time and peak memory of all units in one table (`make pnr-summary` prints the table alone) |
+| `make pnr-summary` | Prints the table of `make pnr` from the finished layouts |
 | `make gate` | Synthesizes the reduced set, checks from X in Icarus that every control output is known after reset, and runs two top-level tests on the netlist from random initial values at three seeds |
 | `make eqy` | Proves the verification build with its trace port removed equivalent to the shipped build, for rw_pe and the top at the reduced size (microarchitecture specification, section 10.3) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test |
