@@ -328,7 +328,8 @@ class rw_tb_case;
   // Lines x0 to x127 and then y0 to y255 follow each other. Lines c0 to c31
   // share the filter set of x1. On two sockets they are homed in socket 1
   // like it, and on three sockets c2, c5 and every third one after them
-  // share its home, socket 2.
+  // share its home, socket 2. Lines d0 to d31 share the set of x0 in the
+  // same way, homed in socket 0 on two sockets.
   static function bit line_addr(string word, output rw_addr_t addr);
     int index;
     addr = '0;
@@ -342,6 +343,10 @@ class rw_tb_case;
     end
     if (field(word, "c", 32, index)) begin
       addr = xline(1) + rw_addr_t'(SF_SETS) * (rw_addr_t'(index) + 40'd1);
+      return 1'b1;
+    end
+    if (field(word, "d", 32, index)) begin
+      addr = xline(0) + rw_addr_t'(SF_SETS) * (rw_addr_t'(index) + 40'd1);
       return 1'b1;
     end
     return 1'b0;

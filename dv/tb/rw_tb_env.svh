@@ -23,6 +23,10 @@ class rw_tb_env;
   bit both_ways;
   bit local_only;
   int stream_lines;
+  int stream_store_pct;
+  int stream_wb_pct;
+  int probes;
+  int probe_gap;
   longint stall_limit;
   bit trace_on;
   bit trace_print;
@@ -33,12 +37,14 @@ class rw_tb_env;
   int ack_delay;
   int fab_starve_pct;
   int fab_starve_len;
+  int fab_starve_mask;
   int service_max;
   int send_gap_pct;
   int link_delay;
   int link_bp_pct;
   int link_starve_pct;
   int link_starve_len;
+  int link_starve_mask;
   int link_stall_per_mille;
   int link_stall_len;
   int fab_hold_per_mille;
@@ -74,6 +80,11 @@ class rw_tb_env;
   int fault_next;
   int stream_next;
 
+  // Probe reads of the loaded latency test, and when the last one closed
+  int probe_uid[$];
+  longint probe_free_at;
+  bit stream_short;
+
   // Headers of the faulty peer sent to a link tracker number beyond the
   // last tracker, with the line of the first, by bridge
   int raw_sent[BRIDGES];
@@ -106,7 +117,7 @@ class rw_tb_env;
 
   // Fabric snoops that entered a bridge while their line was a pending
   // back-invalidation victim in its filter
-  int     victim_snoops[BRIDGES];
+  int     victim_snoops     [BRIDGES];
 
   // Reset of one bridge alone placed after beat 0 of a data message
   // (+cut_beat=comp_data, wr_data or snp_rsp_data): the opcode, the bridge
@@ -115,6 +126,12 @@ class rw_tb_env;
   rw_op_e cut_op;
   int     cut_bridge;
   longint cut_at;
+
+  // Cycles in which a bridge moves data on each of its data ports (link and
+  // fabric beats in, fabric and link beats out) and on all four at once
+  longint data_port_use     [BRIDGES] [4];
+  longint data_ports_busy   [BRIDGES];
+  int     expect_ports_busy;
 
   function new();
     ref_m                = new();
@@ -126,6 +143,10 @@ class rw_tb_env;
     both_ways            = 1'b1;
     local_only           = 1'b0;
     stream_lines         = 1000;
+    stream_store_pct     = 0;
+    stream_wb_pct        = 0;
+    probes               = 40;
+    probe_gap            = 37;
     stall_limit          = 8000;
     trace_on             = 1'b0;
     trace_print          = 1'b0;
@@ -135,12 +156,14 @@ class rw_tb_env;
     ack_delay            = 0;
     fab_starve_pct       = 0;
     fab_starve_len       = 0;
+    fab_starve_mask      = 'hF;
     service_max          = 0;
     send_gap_pct         = 0;
     link_delay           = 100;
     link_bp_pct          = 0;
     link_starve_pct      = 0;
     link_starve_len      = 0;
+    link_starve_mask     = 'hF;
     link_stall_per_mille = 0;
     link_stall_len       = 0;
     fab_hold_per_mille   = 0;
@@ -155,6 +178,7 @@ class rw_tb_env;
     cut_bridge           = -1;
     cut_at               = -1;
     cut_vld              = cut_beat_arg(cut_op);
+    expect_ports_busy    = 0;
     build();
   endfunction
 
@@ -197,26 +221,31 @@ class rw_tb_env;
     end else begin
       cs.ref_m = ref_m;
     end
-    phase        = PH_WARM_EXCL;
-    issued       = 0;
-    case_next    = 0;
-    state_next   = 0;
-    fault_next   = 0;
-    stream_next  = 0;
-    raw_sent     = '{default: 0};
-    raw_first    = '{default: '0};
-    finished     = 1'b0;
-    failed_stall = 1'b0;
-    hold_finish  = 1'b0;
-    drain_since  = 0;
-    quiet_cycles = 0;
+    phase         = PH_WARM_EXCL;
+    issued        = 0;
+    case_next     = 0;
+    state_next    = 0;
+    fault_next    = 0;
+    stream_next   = 0;
+    raw_sent      = '{default: 0};
+    raw_first     = '{default: '0};
+    finished      = 1'b0;
+    failed_stall  = 1'b0;
+    hold_finish   = 1'b0;
+    drain_since   = 0;
+    quiet_cycles  = 0;
+    probe_free_at = 0;
+    stream_short  = 1'b0;
     step_uid.delete();
+    probe_uid.delete();
     for (int s = 0; s < SOCKETS; s++) begin
       cut[s] = 1'b0;
     end
     for (int b = 0; b < BRIDGES; b++) begin
-      off[b]           = 1'b0;
-      victim_snoops[b] = 0;
+      off[b]             = 1'b0;
+      victim_snoops[b]   = 0;
+      data_ports_busy[b] = 0;
+      data_port_use[b]   = '{default: 0};
     end
   endfunction
 
@@ -245,6 +274,7 @@ class rw_tb_env;
       sock[s].jitter             = jitter;
       sock[s].starve_pct         = fab_starve_pct;
       sock[s].starve_len         = fab_starve_len;
+      sock[s].starve_mask        = fab_starve_mask;
       sock[s].service_max        = service_max;
       sock[s].send_gap_pct       = send_gap_pct;
       sock[s].hold_per_mille     = fab_hold_per_mille;
@@ -273,6 +303,7 @@ class rw_tb_env;
       link[k].backpressure_pct = link_bp_pct;
       link[k].starve_pct       = link_starve_pct;
       link[k].starve_len       = link_starve_len;
+      link[k].starve_mask      = link_starve_mask;
       link[k].stall_per_mille  = link_stall_per_mille;
       link[k].stall_len        = link_stall_len;
     end
@@ -756,7 +787,8 @@ class rw_tb_env;
   endfunction
 
   // Streaming reads of socket-1 lines from socket 0, and in the other
-  // direction too when both_ways is set
+  // direction too when both_ways is set. stream_store_pct of the lines are
+  // written instead, and stream_wb_pct of those are written back at once.
   function void stim_stream();
     for (int agent = 0; agent < N_AGENT; agent++) begin
       for (int s = 0; s < N_SOCK; s++) begin
@@ -766,11 +798,69 @@ class rw_tb_env;
         if (sock[s].agents[agent].ops.size() < 2) begin
           rw_addr_t addr;
           addr = STREAM_BASE + rw_addr_t'(2 * stream_next + ((s == 0) ? 1 : 0));
-          void'(push(s, agent, AOP_RDS, addr));
+          if (stream_store_pct > 0 && chance(stream_store_pct)) begin
+            void'(push(s, agent, AOP_STORE, addr));
+            if (chance(stream_wb_pct)) begin
+              void'(push(s, agent, AOP_WB, addr));
+            end
+          end else begin
+            void'(push(s, agent, AOP_RDS, addr));
+          end
           if (s == 0 || !both_ways) begin
             stream_next++;
           end
         end
+      end
+    end
+  endfunction
+
+  // The loaded latency test reads probe lines of socket 1 from socket 0,
+  // one at a time. The first probe runs alone. The others follow, probe_gap
+  // cycles after the previous one completed, while every agent of socket 1
+  // streams reads of socket-0 lines, whose CompData is written into bridge
+  // 0's data buffer from the fabric and read out to the link. The probes'
+  // own data meets no other message on the fabric data channel of bridge 0.
+  localparam int LOAD_WARM = 32;
+
+  function rw_addr_t probe_line(int index);
+    return STREAM_BASE + rw_addr_t'(2 * index + 1);
+  endfunction
+
+  function bit probe_closed(int index);
+    return index < probe_uid.size() && ref_m.closed_at.exists(probe_uid[index]);
+  endfunction
+
+  function void stim_latency_load();
+    int count;
+    count = probe_uid.size();
+    if (count == 0) begin
+      probe_uid.push_back(push(0, 0, AOP_RDS, probe_line(0)));
+      return;
+    end
+    if (!probe_closed(0) || (count == 1 && (ref_m.ops_open() > 0 || !link[0].idle()))) begin
+      return;
+    end
+
+    // Competing stream, until the last probe has completed
+    if (!probe_closed(probes)) begin
+      for (int agent = 0; agent < N_AGENT; agent++) begin
+        if (sock[1].agents[agent].ops.size() < 2 && stream_next < stream_lines) begin
+          void'(push(1, agent, AOP_RDS, STREAM_BASE + rw_addr_t'(2 * stream_next)));
+          stream_next++;
+        end
+      end
+    end
+
+    if (count <= probes && stream_next >= LOAD_WARM && probe_closed(count - 1)) begin
+      if (stream_next >= stream_lines && !stream_short) begin
+        ref_m.error($sformatf("stream of %0d lines ended before probe %0d", stream_lines, count));
+        stream_short = 1'b1;
+      end
+      if (probe_free_at == 0) begin
+        probe_free_at = ref_m.now;
+      end else if (ref_m.now - probe_free_at >= longint'(probe_gap)) begin
+        probe_uid.push_back(push(0, 0, AOP_RDS, probe_line(count)));
+        probe_free_at = 0;
       end
     end
   endfunction
@@ -783,6 +873,7 @@ class rw_tb_env;
           (cs.link_down_at < 0 || link[0].down) && ref_m.now - t0 >= cs.holds_end();
       "stream": return stream_next >= stream_lines;
       "latency": return issued >= 2;
+      "latency_load": return probe_uid.size() > probes && probe_closed(probes);
       default: return issued >= longint'(ops_target);
     endcase
   endfunction
@@ -1108,8 +1199,49 @@ class rw_tb_env;
     return 1'b1;
   endfunction
 
+  // The inputs still hold what was driven in the cycle of the outputs, and
+  // the link model still holds the ready of that cycle
+  function void count_data_ports(tb_bout_t out[BRIDGES], tb_bin_t in[BRIDGES]);
+    for (int b = 0; b < BRIDGES; b++) begin
+      bit moving[4];
+      if (off[b]) begin
+        continue;
+      end
+      moving[0] = in[b].lnk_rx_dat_vld;
+      moving[1] = in[b].fab_rx_dat_vld;
+      moving[2] = out[b].fab_tx_dat_vld;
+      moving[3] = out[b].lnk_tx_dat_vld && link[b/2].dat_rdy[b%2];
+      foreach (moving[port]) begin
+        data_port_use[b][port] += longint'(moving[port]);
+      end
+      if (moving[0] && moving[1] && moving[2] && moving[3]) begin
+        data_ports_busy[b]++;
+      end
+    end
+  endfunction
+
+  function void report_data_ports();
+    longint total;
+    total = 0;
+    for (int b = 0; b < BRIDGES; b++) begin
+      $display(
+          "s%0d data cycles: link in %0d, fabric in %0d, fabric out %0d, link out %0d, all four %0d",
+          b, data_port_use[b][0], data_port_use[b][1], data_port_use[b][2], data_port_use[b][3],
+          data_ports_busy[b]);
+      total += data_ports_busy[b];
+    end
+    if (total < longint'(expect_ports_busy)) begin
+      ref_m.error($sformatf(
+                  "%0d cycles with data on all four data ports of a bridge, expected %0d or more",
+                  total,
+                  expect_ports_busy
+                  ));
+    end
+  endfunction
+
   function void step(longint now, tb_bout_t out[BRIDGES], ref tb_bin_t in[BRIDGES]);
     ref_m.now = now;
+    count_data_ports(out, in);
 
     // Phases
     case (phase)
@@ -1131,10 +1263,11 @@ class rw_tb_env;
       end
       PH_RUN: begin
         case (test)
-          "case":    stim_case();
-          "stream":  stim_stream();
-          "latency": stim_latency();
-          default:   stim_random();
+          "case":         stim_case();
+          "stream":       stim_stream();
+          "latency":      stim_latency();
+          "latency_load": stim_latency_load();
+          default:        stim_random();
         endcase
         if (stim_done()) begin
           phase        = PH_DRAIN;
@@ -1472,6 +1605,62 @@ class rw_tb_env;
         ref_m.error($sformatf("s%0d inbound response latency not measured", s));
       end
     end
+  endfunction
+
+  // The first probe is checked against the targets, which hold without
+  // contention. The interface specification gives no figure for the loaded
+  // probes, so their worst and mean latencies are reported.
+  function void report_latency_load();
+    real    inbound_sum;
+    real    outbound_sum;
+    longint inbound_max;
+    longint outbound_max;
+    int     count;
+    inbound_sum  = 0.0;
+    outbound_sum = 0.0;
+    inbound_max  = 0;
+    outbound_max = 0;
+    count        = 0;
+    foreach (probe_uid[index]) begin
+      rw_addr_t addr;
+      longint   inbound;
+      longint   outbound;
+      bit       seen;
+      addr = probe_line(index);
+      seen = sock[0].req_drive_at.exists(addr) && link[0].req_out_at[0].exists(addr);
+      seen &= link[0].rsp_in_at[0].exists(addr) && sock[0].fab_out_at.exists(addr);
+      if (!seen) begin
+        ref_m.error($sformatf("probe %0d on line %h not measured", index, addr));
+        continue;
+      end
+      outbound = link[0].req_out_at[0][addr] - sock[0].req_drive_at[addr];
+      inbound  = sock[0].fab_out_at[addr] - link[0].rsp_in_at[0][addr];
+      if (index == 0) begin
+        ref_m.measure("outbound_request_latency_alone", real'(outbound), "cycles", "<=", 10.0,
+                      1'b1);
+        ref_m.measure("inbound_response_latency_alone", real'(inbound), "cycles", "<=", 8.0, 1'b1);
+        continue;
+      end
+      $display("probe %0d line %h: outbound %0d, inbound %0d cycles from %0d", index, addr,
+               outbound, inbound, link[0].rsp_in_at[0][addr]);
+      outbound_sum += real'(outbound);
+      inbound_sum += real'(inbound);
+      outbound_max = (outbound > outbound_max) ? outbound : outbound_max;
+      inbound_max  = (inbound > inbound_max) ? inbound : inbound_max;
+      count++;
+    end
+    if (count < probes) begin
+      ref_m.error($sformatf("%0d of %0d loaded probes measured", count, probes));
+      return;
+    end
+    $display("loaded probes: %0d, stream lines read by socket 1: %0d", count, stream_next);
+    ref_m.measure_info("inbound_response_latency_loaded_max", real'(inbound_max), "cycles", "none");
+    ref_m.measure_info("inbound_response_latency_loaded_mean", inbound_sum / real'(count), "cycles",
+                       "none");
+    ref_m.measure_info("outbound_request_latency_loaded_max", real'(outbound_max), "cycles",
+                       "none");
+    ref_m.measure_info("outbound_request_latency_loaded_mean", outbound_sum / real'(count),
+                       "cycles", "none");
   endfunction
 
   // Data-lane use from the home socket toward the reader, between the 10th

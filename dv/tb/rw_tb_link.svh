@@ -21,6 +21,7 @@ class rw_tb_link;
   int backpressure_pct;
   int starve_pct;
   int starve_len;
+  int starve_mask;
   int stall_per_mille;
   int stall_len;
 
@@ -126,6 +127,7 @@ class rw_tb_link;
     backpressure_pct = 0;
     starve_pct       = 0;
     starve_len       = 0;
+    starve_mask      = 'hF;
     stall_per_mille  = 0;
     stall_len        = 0;
     stall_left       = 0;
@@ -606,7 +608,7 @@ class rw_tb_link;
       count += crd_kept[sock][vc] - own;
       if (starve_left[sock][vc] > 0) begin
         starve_left[sock][vc]--;
-      end else if (starve_pct > 0 && chance(starve_pct)) begin
+      end else if (starve_pct > 0 && starve_mask[vc] && chance(starve_pct)) begin
         starve_left[sock][vc] = int'(urand_range(1, starve_len));
       end
       give = (held[sock][vc] || starve_left[sock][vc] > 0 || stall_left > 0) ? 0 : count;

@@ -34,6 +34,7 @@ class rw_tb_socket;
   int jitter;
   int starve_pct;
   int starve_len;
+  int starve_mask;
   int service_max;
   int send_gap_pct;
   int hold_per_mille;
@@ -119,6 +120,7 @@ class rw_tb_socket;
     jitter             = 0;
     starve_pct         = 0;
     starve_len         = 0;
+    starve_mask        = 'hF;
     service_max        = 0;
     send_gap_pct       = 0;
     hold_per_mille     = 0;
@@ -976,7 +978,7 @@ class rw_tb_socket;
       end
       if (starve_left[port][ch] > 0) begin
         starve_left[port][ch]--;
-      end else if (starve_pct > 0 && chance(starve_pct)) begin
+      end else if (starve_pct > 0 && starve_mask[ch] && chance(starve_pct)) begin
         starve_left[port][ch] = int'(urand_range(1, starve_len));
       end
       if (tb_crd_pend[port][ch] > 0 && !held[ch] && starve_left[port][ch] == 0 &&

@@ -2528,6 +2528,11 @@ module rw_tb_top;
     if ($value$plusargs("pool=%d", value)) env.pool = value;
     if ($value$plusargs("rate=%d", value)) env.rate_pct = value;
     if ($value$plusargs("lines=%d", value)) env.stream_lines = value;
+    if ($value$plusargs("stream_store=%d", value)) env.stream_store_pct = value;
+    if ($value$plusargs("stream_wb=%d", value)) env.stream_wb_pct = value;
+    if ($value$plusargs("probes=%d", value)) env.probes = value;
+    if ($value$plusargs("probe_gap=%d", value)) env.probe_gap = value;
+    if ($value$plusargs("expect_ports_busy=%d", value)) env.expect_ports_busy = value;
     if ($value$plusargs("one_way=%d", value)) env.both_ways = (value == 0);
     if ($value$plusargs("init_random=%d", value)) env.init_random = (value != 0);
     if ($value$plusargs("home_lat=%d", value)) env.home_lat = value;
@@ -2536,12 +2541,14 @@ module rw_tb_top;
     if ($value$plusargs("ack_delay=%d", value)) env.ack_delay = value;
     if ($value$plusargs("fab_starve=%d", value)) env.fab_starve_pct = value;
     if ($value$plusargs("fab_starve_len=%d", value)) env.fab_starve_len = value;
+    if ($value$plusargs("fab_starve_mask=%h", value)) env.fab_starve_mask = value;
     if ($value$plusargs("service=%d", value)) env.service_max = value;
     if ($value$plusargs("send_gap=%d", value)) env.send_gap_pct = value;
     if ($value$plusargs("link_delay=%d", value)) env.link_delay = value;
     if ($value$plusargs("link_bp=%d", value)) env.link_bp_pct = value;
     if ($value$plusargs("link_starve=%d", value)) env.link_starve_pct = value;
     if ($value$plusargs("link_starve_len=%d", value)) env.link_starve_len = value;
+    if ($value$plusargs("link_starve_mask=%h", value)) env.link_starve_mask = value;
     if ($value$plusargs("link_stall=%d", value)) env.link_stall_per_mille = value;
     if ($value$plusargs("link_stall_len=%d", value)) env.link_stall_len = value;
     if ($value$plusargs("fab_hold=%d", value)) env.fab_hold_per_mille = value;
@@ -2585,7 +2592,7 @@ module rw_tb_top;
 `endif
     $display("TEST %s seed %0d size %s sockets %0d trace %0d", test, seed,
              REDUCED ? "reduced" : "full", SOCKETS, env.trace_on);
-    if (SOCKETS != N_SOCK && test inside {"stream", "latency"}) begin
+    if (SOCKETS != N_SOCK && test inside {"stream", "latency", "latency_load"}) begin
       env.ref_m.error($sformatf("test %s runs on two sockets only", test));
     end
 
@@ -2646,6 +2653,7 @@ module rw_tb_top;
           run_traffic();
         end
         env.check_case_deadline();
+        env.report_data_ports();
         if (test == "case" && env.cs.faults.size() > 0) begin
           for (int b = 0; b < BRIDGES; b++) begin
             fault_log_check(b);
@@ -2658,10 +2666,14 @@ module rw_tb_top;
         end
         if (test == "latency") begin
           env.report_latency();
+        end else if (test == "latency_load") begin
+          env.report_latency_load();
         end else if (test == "stream") begin
           // The stream uses the odd filter sets only, as its lines are homed
           // in socket 1, so half the filter is its capacity
-          if (env.stream_lines <= SF_SETS * SF_WAYS / 4) begin
+          if (env.stream_store_pct > 0) begin
+            $display("stream with writes: throughput not measured");
+          end else if (env.stream_lines <= SF_SETS * SF_WAYS / 4) begin
             env.report_stream(!REDUCED, 1'b0, "stream_reads");
           end else begin
             env.report_stream(1'b0, 1'b1, "stream_beyond_filter");
