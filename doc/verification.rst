@@ -965,3 +965,130 @@ Both filter faults were run again with the filter's own property modules
 left out of the build. The write to the next way is then caught by
 a_trc_sf_readback at cycle 43,215. With B11 rand_hot passes, so that fault
 does not reach the trace in this test and only the unit checks see it.
+
+9. Top-level Tests of the Data Path and Release Timing
+======================================================
+
+The tests of this section hold the behaviour at the block's ports that the
+data buffer grants, the link read data, the engine's fast release and the
+filter's result stage must keep when their cycle timing changes. They run
+in the top-level testbench (``make test-top``, or ``make test-top-one
+T=<test>``) like every other test, so each is checked by the reference
+model, the trace checks of section 8 and the unit properties, and a test
+that hangs is ended by the testbench's watchdog. Expected values come from
+the interface specification and the reference model.
+
+9.1 Tests
+---------
+
+The tests are listed in the following table. A test named with the prefix
+``s3_`` runs the same stimulus on the reduced three-socket build.
+
+==========================  ============  ==================================================
+Test                        Sets          Stimulus and check
+==========================  ============  ==================================================
+rand_dbuf_all_ways,         reduced,      Random traffic on lines folded onto two filter
+s3_rand_dbuf_all_ways       reduced_s3    sets of each home, so that victims move dirty data
+                                          beside reads, writebacks and snoop data. The
+                                          fabric data channels and the link data VCs return
+                                          their credits late, and the link takes flits with
+                                          backpressure. The test counts the cycles in which
+                                          a bridge moves data on all four data ports at once
+                                          and fails below its stated minimum
+rand_sf_one_set,            reduced,      Random traffic on lines folded onto one filter set
+s3_rand_sf_one_set          reduced_s3    of each home, read, written, evicted and snooped
+                                          from both sides at a high rate
+sf_set_both_sides           reduced       One full set in each bridge's filter, looked up
+                                          back to back by link requests that each take a
+                                          victim and by the home's snoops of the held lines,
+                                          with writebacks and evictions of the set
+latency_load                all           Single reads of socket 0, first alone and then
+                                          while socket 1 streams reads of socket-0 lines
+                                          through the data buffer of the same bridge. The
+                                          first read is checked against the latency targets
+rel_ack_fab_next,           reduced,      A CompAck that releases an outbound tracker, met
+rel_ack_fab_next_jitter,    reduced_s3    by the writeback of the same agent and by reads
+s3_rel_ack_fab_next                       and writes of other agents of the same line, at
+                                          offsets stepped by one cycle across the cycles in
+                                          which the CompAck arrives
+rel_ack_link_snoop,         reduced,      The same release met by a link snoop of the line,
+rel_ack_link_snoop_jitter,  reduced_s3    with a home that answers in one cycle, at offsets
+s3_rel_ack_link_snoop                     stepped by two cycles
+rel_tx_snoop_next,          reduced,      A release on transmission of an inbound tracker,
+rel_tx_snoop_next_jitter,   reduced_s3    followed by the home's snoop of the line a few
+s3_rel_tx_snoop_next                      cycles later and by the peer's writeback and read
+rel_tx_link_next,           reduced,      As rel_tx_snoop_next on a 2-cycle link, so that
+s3_rel_tx_link_next         reduced_s3    the peer's writeback and read arrive as early as
+                                          the protocol allows
+==========================  ============  ==================================================
+
+The lines of the release cases are chosen so that they have the same home
+on two and on three sockets. The ``_jitter`` variants draw CompAck and
+fabric delays from their seed, so the offsets also vary by a few cycles
+from one seed to the next.
+
+9.2 Knobs
+---------
+
+The plusargs that these tests add to the testbench are given in the
+following table.
+
+=======================  =====================================================
+Plusarg                  Meaning
+=======================  =====================================================
+``+fab_starve_mask=H``   Fabric transmit channels that ``+fab_starve`` may
+                         starve, one bit a channel (8 for data alone), all
+                         by default
+``+link_starve_mask=H``  Link VCs whose credit returns ``+link_starve`` may
+                         starve, one bit a VC (8 for data alone), all by
+                         default
+``+expect_ports_busy=N`` Fewest cycles, summed over the bridges, in which a
+                         bridge moves data on all four data ports at once
+``+probes=N``            Loaded reads of ``latency_load``, 40 by default
+``+probe_gap=N``         Cycles from the completion of a loaded read to the
+                         next, 37 by default
+=======================  =====================================================
+
+Case files also name lines d0 to d31, which share the filter set of x0 as
+c0 to c31 share that of x1.
+
+9.3 Results
+-----------
+
+Every test of the reduced two-socket list (``dv/tb/rw_tb_run.sh build/tb
+reduced``, TB_JOBS 3) was run with the testbench of these tests, and 218 of
+219 passed. The other is ``dr83_pin_overlap``, a listed known failure. In
+the 205 runs that are not of this section, a bridge moved data on all four
+data ports in the same cycle in 18 cycles, spread over four tests. The
+figures of the new tests on the current design are given in the following
+table. The random lines were also run on 8 seeds each in both reduced sets
+with ``TB_SEEDS=8``, the streams, ``latency_load_jitter`` and the three
+``_jitter`` cases on seeds 1 to 5 or 6, and every run passed.
+
+=========================  ==========  =============================================
+Test                       Set         Result
+=========================  ==========  =============================================
+rand_dbuf_all_ways         reduced     Passed, 66 cycles with all four data ports
+                                       busy (38 to 74 over the seeds)
+s3_rand_dbuf_all_ways      reduced_s3  Passed, 48 cycles (37 to 65 over the seeds)
+stream_dbuf_both_ways      reduced     Passed, 206 cycles (156 to 181 on seeds 1 to
+                                       5)
+stream_dbuf_late_crd       reduced     Passed, 48 cycles (22 to 53 on seeds 1 to 5)
+latency_load               reduced     Passed. Alone, 8 cycles outbound and 8 inbound.
+                                       Loaded, 24 reads, inbound 9 cycles at worst
+                                       and 8.08 on average, outbound 9 and 8.08
+rand_sf_one_set,           reduced,    Passed
+s3_rand_sf_one_set         reduced_s3
+sf_set_both_sides          reduced     Passed, 28 victim slots allocated
+Release cases              reduced,    Passed
+                           reduced_s3
+=========================  ==========  =============================================
+
+The loaded reads that took 9 cycles were committed by the engine at the
+same cycle after their link header as the others, so the extra cycle lies
+between the commit and the fabric port, in the data buffer read or the
+fabric output register. The interface specification gives its 8-cycle
+target without contention only, so this is reported and not checked.
+Every new test line of the reduced set runs in under 10 s, and every line of
+the reduced three-socket set in under 60 s with three runs in parallel on a
+loaded machine.
