@@ -987,14 +987,23 @@ The tests are listed in the following table. A test named with the prefix
 ==========================  ============  ==================================================
 Test                        Sets          Stimulus and check
 ==========================  ============  ==================================================
-rand_dbuf_all_ways,         reduced,      Random traffic on lines folded onto two filter
+rand_dbuf_all_ways,         reduced,      Random traffic on lines folded onto 16 filter
 s3_rand_dbuf_all_ways       reduced_s3    sets of each home, so that victims move dirty data
-                                          beside reads, writebacks and snoop data. The
-                                          fabric data channels and the link data VCs return
-                                          their credits late, and the link takes flits with
+                                          beside reads, writebacks and snoop data, on a
+                                          10-cycle link with a fast home. The fabric data
+                                          channels and the link data VCs return their
+                                          credits late, and the link takes flits with
                                           backpressure. The test counts the cycles in which
                                           a bridge moves data on all four data ports at once
                                           and fails below its stated minimum
+stream_dbuf_both_ways,      reduced       Streams in both directions at once on a short
+stream_dbuf_late_crd                      link, 40% of the lines written and a quarter of
+                                          those written back at once, so that the lines
+                                          kept overflow the filters and their victims carry
+                                          dirty data. The second adds late credits on the
+                                          fabric data channels and link data VCs and link
+                                          backpressure. Both count the cycles with all four
+                                          data ports busy as above
 rand_sf_one_set,            reduced,      Random traffic on lines folded onto one filter set
 s3_rand_sf_one_set          reduced_s3    of each home, read, written, evicted and snooped
                                           from both sides at a high rate
@@ -1002,10 +1011,14 @@ sf_set_both_sides           reduced       One full set in each bridge's filter, 
                                           back to back by link requests that each take a
                                           victim and by the home's snoops of the held lines,
                                           with writebacks and evictions of the set
-latency_load                all           Single reads of socket 0, first alone and then
-                                          while socket 1 streams reads of socket-0 lines
+latency_load,               all,          Single reads of socket 0, first alone and then
+latency_load_jitter         reduced       while socket 1 streams reads of socket-0 lines
                                           through the data buffer of the same bridge. The
-                                          first read is checked against the latency targets
+                                          first read is checked against the latency targets.
+                                          The stream uses the fabric data input and the link
+                                          data output of that bridge, so the loaded reads
+                                          meet contention in the data buffer and the engine
+                                          but none on their own ports
 rel_ack_fab_next,           reduced,      A CompAck that releases an outbound tracker, met
 rel_ack_fab_next_jitter,    reduced_s3    by the writeback of the same agent and by reads
 s3_rel_ack_fab_next                       and writes of other agents of the same line, at
@@ -1013,7 +1026,10 @@ s3_rel_ack_fab_next                       and writes of other agents of the same
                                           which the CompAck arrives
 rel_ack_link_snoop,         reduced,      The same release met by a link snoop of the line,
 rel_ack_link_snoop_jitter,  reduced_s3    with a home that answers in one cycle, at offsets
-s3_rel_ack_link_snoop                     stepped by two cycles
+s3_rel_ack_link_snoop                     stepped by two cycles and with CompAcks delayed by
+                                          up to 16 cycles. The case requires snoops that
+                                          arrive before the CompAck and wait on the granted
+                                          tracker
 rel_tx_snoop_next,          reduced,      A release on transmission of an inbound tracker,
 rel_tx_snoop_next_jitter,   reduced_s3    followed by the home's snoop of the line a few
 s3_rel_tx_snoop_next                      cycles later and by the peer's writeback and read
@@ -1033,21 +1049,25 @@ from one seed to the next.
 The plusargs that these tests add to the testbench are given in the
 following table.
 
-=======================  =====================================================
-Plusarg                  Meaning
-=======================  =====================================================
-``+fab_starve_mask=H``   Fabric transmit channels that ``+fab_starve`` may
-                         starve, one bit a channel (8 for data alone), all
-                         by default
-``+link_starve_mask=H``  Link VCs whose credit returns ``+link_starve`` may
-                         starve, one bit a VC (8 for data alone), all by
-                         default
-``+expect_ports_busy=N`` Fewest cycles, summed over the bridges, in which a
-                         bridge moves data on all four data ports at once
-``+probes=N``            Loaded reads of ``latency_load``, 40 by default
-``+probe_gap=N``         Cycles from the completion of a loaded read to the
-                         next, 37 by default
-=======================  =====================================================
+==========================  ==================================================
+Plusarg                     Meaning
+==========================  ==================================================
+``+fab_starve_mask=H``      Fabric transmit channels that ``+fab_starve`` may
+                            starve, one bit a channel (8 for data alone), all
+                            by default
+``+link_starve_mask=H``     Link VCs whose credit returns ``+link_starve``
+                            may starve, one bit a VC (8 for data alone), all
+                            by default
+``+expect_ports_busy=N``    Fewest cycles, summed over the bridges, in which a
+                            bridge moves data on all four data ports at once
+``+stream_store=P``         Percentage of streamed lines that are written
+                            instead of read
+``+stream_wb=P``            Percentage of the written lines that are written
+                            back at once
+``+probes=N``               Loaded reads of ``latency_load``, 40 by default
+``+probe_gap=N``            Cycles from the completion of a loaded read to the
+                            next, 37 by default
+==========================  ==================================================
 
 Case files also name lines d0 to d31, which share the filter set of x0 as
 c0 to c31 share that of x1.
@@ -1055,15 +1075,16 @@ c0 to c31 share that of x1.
 9.3 Results
 -----------
 
-Every test of the reduced two-socket list (``dv/tb/rw_tb_run.sh build/tb
-reduced``, TB_JOBS 3) was run with the testbench of these tests, and 218 of
-219 passed. The other is ``dr83_pin_overlap``, a listed known failure. In
-the 205 runs that are not of this section, a bridge moved data on all four
-data ports in the same cycle in 18 cycles, spread over four tests. The
-figures of the new tests on the current design are given in the following
-table. The random lines were also run on 8 seeds each in both reduced sets
-with ``TB_SEEDS=8``, the streams, ``latency_load_jitter`` and the three
-``_jitter`` cases on seeds 1 to 5 or 6, and every run passed.
+Every test of the reduced two-socket list was run with the testbench of
+these tests by the runner of ``make test-top`` (``TB_SETS=reduced``,
+TB_JOBS 3), and 218 of 219 passed. The other is ``dr83_pin_overlap``, a
+listed known failure. In the 205 runs that are not of this section, a
+bridge moved data on all four data ports in the same cycle in 18 cycles,
+spread over four tests. The random lines were also run on 8 seeds each in
+both reduced sets (``TB_SEEDS=8``), and the streams, ``latency_load_jitter``
+and the three ``_jitter`` cases on seeds 1 to 5 or 6, and every run passed.
+The figures of the new tests on the current design are given in the
+following table.
 
 =========================  ==========  =============================================
 Test                       Set         Result
@@ -1074,16 +1095,25 @@ s3_rand_dbuf_all_ways      reduced_s3  Passed, 48 cycles (37 to 65 over the seed
 stream_dbuf_both_ways      reduced     Passed, 206 cycles (156 to 181 on seeds 1 to
                                        5)
 stream_dbuf_late_crd       reduced     Passed, 48 cycles (22 to 53 on seeds 1 to 5)
-latency_load               reduced     Passed. Alone, 8 cycles outbound and 8 inbound.
-                                       Loaded, 24 reads, inbound 9 cycles at worst
-                                       and 8.08 on average, outbound 9 and 8.08
+latency_load               reduced     Passed. Alone, 8 cycles outbound and 8
+                                       inbound. Loaded, 24 reads, inbound 9 cycles at
+                                       worst and 8.08 on average, outbound 9 and 8.08
+latency_load               full        Passed. Alone, 8 and 8. Loaded, inbound 9 at
+                                       worst and 8.08 on average, outbound 9 and 8.25
+latency_load_jitter        reduced     Passed. Loaded inbound worst 9 cycles on four
+                                       of seeds 1 to 5 and 8 on the fifth
 rand_sf_one_set,           reduced,    Passed
 s3_rand_sf_one_set         reduced_s3
 sf_set_both_sides          reduced     Passed, 28 victim slots allocated
-Release cases              reduced,    Passed
+rel_ack_link_snoop and     reduced,    Passed, 1 to 5 link snoops keyed on the
+its variants               reduced_s3  granted tracker in H_ACK for each of
+                                       SnpShared and SnpUnique
+Other release cases        reduced,    Passed
                            reduced_s3
 =========================  ==========  =============================================
 
+The latency figures are those of ``make test-top-one T=latency_load`` and,
+for the full set, of the runner of ``make test-top`` with ``TB_SETS=full``.
 The loaded reads that took 9 cycles were committed by the engine at the
 same cycle after their link header as the others, so the extra cycle lies
 between the commit and the fabric port, in the data buffer read or the
