@@ -1078,13 +1078,18 @@ c0 to c31 share that of x1.
 Every test of the reduced two-socket list was run with the testbench of
 these tests by the runner of ``make test-top`` (``TB_SETS=reduced``,
 TB_JOBS 3), and 218 of 219 passed. The other is ``dr83_pin_overlap``, a
-listed known failure. In the 205 runs that are not of this section, a
-bridge moved data on all four data ports in the same cycle in 18 cycles,
-spread over four tests. The random lines were also run on 8 seeds each in
-both reduced sets (``TB_SEEDS=8``), and the streams, ``latency_load_jitter``
-and the three ``_jitter`` cases on seeds 1 to 5 or 6, and every run passed.
-The figures of the new tests on the current design are given in the
-following table.
+listed known failure. The reduced three-socket list passed 51 of 51 and
+the full two-socket list 41 of 41 in the same way. In the 205 reduced
+two-socket runs that are not of this section, a bridge moved data on all
+four data ports in the same cycle in 18 cycles, spread over four tests.
+
+The random lines were also run on 8 seeds each in both reduced sets
+(``TB_SEEDS=8``), and the streams, ``latency_load_jitter`` and the three
+``_jitter`` cases on seeds 1 to 5 or 6, and every run passed.
+``rand_dbuf_all_ways`` and ``rand_sf_one_set`` were run once at full size,
+as the seed sweep runs them there, and passed. The three-socket lines were
+not run at full size. The figures of the new tests on the current design
+are given in the following table.
 
 =========================  ==========  =============================================
 Test                       Set         Result
