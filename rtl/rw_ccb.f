@@ -19,6 +19,7 @@ rtl/cfl/rw_cfl_pkg.sv
 rtl/cfl/rw_cfl_list.sv
 rtl/cfl/rw_cfl.sv
 rtl/trk/rw_prio_enc.sv
+rtl/trk/rw_trk_entry.sv
 rtl/trk/rw_trk_bank.sv
 rtl/trk/rw_otrk.sv
 rtl/trk/rw_itrk.sv

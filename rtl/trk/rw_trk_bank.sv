@@ -145,19 +145,13 @@ module rw_trk_bank
   logic      [         N-1:0] vld_r;
   logic      [         N-1:0] vld_nxt;
   rw_state_t [         N-1:0] state_r;
-  rw_state_t [         N-1:0] state_nxt;
   rw_frel_e  [         N-1:0] frel_r;
-  rw_frel_e  [         N-1:0] frel_nxt;
   logic      [         N-1:0] arr_r;
   logic      [         N-1:0] arr_nxt;
   logic      [         N-1:0] stamped_r;
-  logic      [         N-1:0] stamped_nxt;
-  logic      [         N-1:0] spent_r;
-  logic      [         N-1:0] spent_nxt;
-  logic      [         N-1:0] old_r;
-  logic      [         N-1:0] old_nxt;
-  logic      [         N-1:0] pl_pend_r;
-  logic      [         N-1:0] pl_pend_nxt;
+  logic      [         N-1:0] stale_r;
+  logic      [         N-1:0] stale_nxt;
+  logic      [         N-1:0] pl_taken_r;
   logic      [PRESCALE_W-1:0] prescale_r;
   logic      [PRESCALE_W-1:0] prescale_nxt;
   rw_epoch_t                  epoch_r;
@@ -227,8 +221,10 @@ module rw_trk_bank
 
     logic           offer_vld_r;
     idx_t           offer_idx_r;
+    logic           idle_r;
     logic [CNT-1:0] open_map;
     logic [CNT-1:0] offered;
+    logic [ KW-1:0] offer_ofs;
     logic           keep_vld;
     logic [ KW-1:0] keep_ofs;
     logic           next_vld;
@@ -238,11 +234,13 @@ module rw_trk_bank
     // is not offered, or the header would run on the entry's next occupant.
     // A header whose commit frees its own entry clears the flag in the same
     // edge, so that entry is offered as early as any other.
-    assign open_map = (~vld_r[FIRST+:CNT] | free_hot[FIRST+:CNT]) & ~arr_nxt[FIRST+:CNT];
+    assign open_map  = (~vld_r[FIRST+:CNT] | free_hot[FIRST+:CNT]) & ~arr_nxt[FIRST+:CNT];
+
+    assign offer_ofs = KW'(offer_idx_r - idx_t'(FIRST));
 
     always_comb begin
-      offered                                 = '0;
-      offered[KW'(offer_idx_r-idx_t'(FIRST))] = offer_vld_r;
+      offered            = '0;
+      offered[offer_ofs] = offer_vld_r;
     end
 
     rw_prio_enc #(
@@ -274,10 +272,20 @@ module rw_trk_bank
       end
     end
 
+    // The idle flag is formed from the next valid bits, so the port is
+    // driven by a flop and not by a wide reduction of the valid flops
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        idle_r <= 1'b1;
+      end else begin
+        idle_r <= ~|vld_nxt[FIRST+:CNT];
+      end
+    end
+
     assign kind_free[k] = offer_idx_r;
     assign o_avail[k]   = offer_vld_r;
     assign o_free_id[k] = to_trk(offer_idx_r);
-    assign o_idle[k]    = ~|vld_r[FIRST+:CNT];
+    assign o_idle[k]    = idle_r;
   end
 
   always_comb begin
@@ -369,28 +377,44 @@ module rw_trk_bank
   // The word read in the previous cycle is judged against the flops of now.
   // A write or free of the entry in either cycle makes the word stale, so the
   // entry is left to the next pass.
-  rw_epoch_t age_raw;
-  age_t      age;
-  logic      judge_ok;
-  logic      judge_old;
-  logic      to_due;
-  logic      esc_hit;
-  logic      pass_end;
+  logic      [N-1:0] judge_hot;
+  logic              judge_stamped;
+  logic              judge_stale;
+  logic              judge_spent;
+  rw_epoch_t         age_raw;
+  age_t              age;
+  logic              judge_ok;
+  logic              judge_old;
+  logic              to_due;
+  logic              esc_hit;
+  logic              pass_end;
+  logic              flag_spent_rd;
+  logic              flag_old_rd;
+
+  // One decode of the judged index serves every flag read and the stale bit
+  always_comb begin
+    judge_hot              = '0;
+    judge_hot[judge_idx_r] = 1'b1;
+  end
+
+  assign judge_stamped = |(stamped_r & judge_hot);
+  assign judge_stale = |(stale_r & judge_hot);
+  assign judge_spent = !judge_stale && flag_spent_rd;
 
   assign age_raw = epoch_r - stamp_rd;
   assign judge_ok = judge_r && !judge_touch_r && !touched(judge_idx_r);
-  assign judge_old = old_r[judge_idx_r] || (age_raw >= rw_epoch_t'(AGE_MAX));
+  assign judge_old = (!judge_stale && flag_old_rd) || (age_raw >= rw_epoch_t'(AGE_MAX));
   assign age = judge_old ? AGE_MAX : age_t'(age_raw);
 
-  // The entry in the offer register is never due, because its spent bit is
-  // set only at the edge that ends its take and a reload in that cycle would
-  // raise the timeout twice. This also keeps the sweep off its own offer.
-  assign to_due = judge_ok && vld_r[judge_idx_r] && stamped_r[judge_idx_r] &&
-                  !spent_r[judge_idx_r] && (i_to_limit != '0) && (age >= i_to_limit) &&
-                  !(to_vld_r && (to_idx_r == judge_idx_r));
+  // The entry in the offer register is never due. It is marked spent when it
+  // is loaded, but a state write while it is offered clears that, and a
+  // reload in the cycle of its take would raise the timeout twice. This also
+  // keeps the sweep off its own offer.
+  assign to_due = judge_ok && judge_stamped && !judge_spent && (i_to_limit != '0) &&
+                  (age >= i_to_limit) && !(to_vld_r && (to_idx_r == judge_idx_r));
 
-  assign esc_hit = judge_ok && (int'(judge_idx_r) < CNT0) && vld_r[judge_idx_r] &&
-                   stamped_r[judge_idx_r] && (i_esc_limit != '0) && (age >= i_esc_limit);
+  assign esc_hit = judge_ok && judge_stamped && (int'(judge_idx_r) < CNT0) && (i_esc_limit != '0) &&
+                   (age >= i_esc_limit);
 
   assign pass_end = judge_r && (judge_idx_r == idx_t'(N - 1)) && !sweep_wait;
 
@@ -434,10 +458,36 @@ module rw_trk_bank
   end
 
   // ---------------------------------------------------------------------------
+  // Flag file
+  // ---------------------------------------------------------------------------
+
+  // The spent and old bits are set only by the judgement and read only by
+  // it, so they sit in a register file that the sweep reads beside the stamp
+  // and the judgement writes back. The clear of a state write or an
+  // allocation cannot reach the file in its own cycle, so each entry keeps a
+  // stale bit that marks its word as cleared until the next judgement.
+  //
+  // An entry judged in one cycle is never read by the sweep in the same
+  // cycle, so the file's read never meets its own write.
+  rw_ram_1r1w #(
+    .DEPTH(N),
+    .WIDTH(2),
+    .STORE(rw_ram_pkg::STORE_MACRO)
+  ) u_flag (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_re   (1'b1),
+    .i_raddr(sweep_r),
+    .o_rdata({flag_spent_rd, flag_old_rd}),
+    .i_we   (judge_ok),
+    .i_waddr(judge_idx_r),
+    .i_wdata({judge_spent || (to_load && to_due), judge_old})
+  );
+
+  // ---------------------------------------------------------------------------
   // Peer-lost sweep
   // ---------------------------------------------------------------------------
 
-  logic         pl_start;
   logic [N-1:0] busy;
   logic [N-1:0] pl_due;
   logic         pl_drop;
@@ -448,7 +498,7 @@ module rw_trk_bank
 
   // An entry in state 0 is offered only once it leaves that state, because
   // a waiting request woken after the loss still starts its transaction and
-  // needs its event then. Entries allocated after the loss are pended too.
+  // needs its event then. Entries allocated after the loss are offered too.
   // An entry whose link response or data header was received before the
   // loss is offered only after the engine has taken that header. Offered
   // first, its event would free the entry and the header would then run on
@@ -459,8 +509,11 @@ module rw_trk_bank
     end
   end
 
-  assign pl_start = i_peer_lost & ~pl_prev_r;
-  assign pl_due   = pl_pend_r & busy & ~arr_r & ~free_hot;
+  // Every busy entry is valid and was allocated since reset, so its taken
+  // bit is defined. Nothing is taken before the loss, and the loss is held
+  // until reset, so from the cycle after it the entries owed an offer are
+  // the valid ones not yet taken.
+  assign pl_due = {N{pl_prev_r}} & ~pl_taken_r & busy & ~arr_r & ~free_hot;
 
   rw_prio_enc #(
     .W(N)
@@ -470,7 +523,13 @@ module rw_trk_bank
     .o_idx(pl_cand_idx)
   );
 
-  assign pl_drop = pl_vld_r & free_hot[pl_idx_r];
+  assign pl_drop = pl_vld_r && (names(
+      i_free_vld, i_free_trk, pl_idx_r
+  ) || names(
+      i_ret_vld, i_ret_trk, pl_idx_r
+  ) || names(
+      i_frel_vld, i_frel_trk, pl_idx_r
+  ));
   assign pl_load = ~pl_vld_r | i_pl_pop | pl_drop;
 
   always_comb begin
@@ -490,41 +549,46 @@ module rw_trk_bank
   // Entry update
   // ---------------------------------------------------------------------------
 
+  logic [N-1:0] clear;
+  logic [N-1:0] entry_en;
+
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      logic restart;
-      restart      = alloc_hot[i] || st_hot[i];
-      vld_nxt[i]   = (vld_r[i] & ~free_hot[i]) | alloc_hot[i];
-
-      // A free entry is idle and unarmed. A link header that names it is
-      // then keyed in state 0, and a stray CompAck finds no arming.
-      state_nxt[i] = state_r[i];
-      frel_nxt[i]  = frel_r[i];
-      if (alloc_hot[i] || free_hot[i]) begin
-        state_nxt[i] = ST_IDLE;
-        frel_nxt[i]  = FREL_NONE;
-      end else if (st_hot[i] && vld_r[i]) begin
-        state_nxt[i] = i_st_state;
-        frel_nxt[i]  = i_st_frel;
-      end
+      clear[i]    = !i_rst_n || alloc_hot[i] || free_hot[i];
+      entry_en[i] = clear[i] || (st_hot[i] && vld_r[i]);
+      vld_nxt[i]  = (vld_r[i] & ~free_hot[i]) | alloc_hot[i];
 
       // The flag follows the headers, not the entry. An allocation or a free
       // leaves it alone, because a header that names a free entry is still
       // queued and clears it when the engine takes it. A new arrival wins.
       arr_nxt[i] = (arr_r[i] & ~arr_clr[i]) | arr_set[i];
 
-      stamped_nxt[i] = !alloc_hot[i] && (stamped_r[i] || st_hot[i]);
-      spent_nxt[i] = !restart && (spent_r[i] || (to_spend && (to_idx_r == idx_t'(i))));
-      old_nxt[i] = !restart && (old_r[i] || (judge_ok && judge_old && (judge_idx_r == idx_t'(i))));
+      // The stale bit follows the entry's gate, which a reset opens too
+      stale_nxt[i] = entry_en[i] || (stale_r[i] && !(judge_ok && judge_hot[i]));
     end
   end
 
-  always_comb begin
-    if (pl_start) begin
-      pl_pend_nxt = vld_nxt & ~pl_take;
-    end else begin
-      pl_pend_nxt = (pl_pend_r & ~free_hot & ~pl_take) | (alloc_hot & {N{i_peer_lost}});
-    end
+  // A free entry is idle and unarmed. A link header that names it is then
+  // keyed in state 0, and a stray CompAck finds no arming. Each entry's state,
+  // release and stamped bit sit behind a clock gate of their own, which also
+  // takes the reset. A free clears the stamped bit as well, so it is read
+  // without the valid bit.
+  for (genvar i = 0; i < N; i++) begin : g_entry
+    rw_trk_entry u_entry (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (entry_en[i]),
+      .i_clear  (clear[i]),
+      .i_state  (i_st_state),
+      .i_frel   (i_st_frel),
+      .o_stamped(stamped_r[i]),
+      .o_state  (state_r[i]),
+      .o_frel   (frel_r[i])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    pl_taken_r <= pl_take | (pl_taken_r & ~alloc_hot);
   end
 
   // ---------------------------------------------------------------------------
@@ -550,13 +614,7 @@ module rw_trk_bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       vld_r         <= '0;
-      state_r       <= '{default: ST_IDLE};
-      frel_r        <= '{default: FREL_NONE};
       arr_r         <= '0;
-      stamped_r     <= '0;
-      spent_r       <= '0;
-      old_r         <= '0;
-      pl_pend_r     <= '0;
       prescale_r    <= '0;
       epoch_r       <= '0;
       sweep_r       <= '0;
@@ -573,13 +631,7 @@ module rw_trk_bank
       esc_seen_r    <= 1'b0;
     end else begin
       vld_r         <= vld_nxt;
-      state_r       <= state_nxt;
-      frel_r        <= frel_nxt;
       arr_r         <= arr_nxt;
-      stamped_r     <= stamped_nxt;
-      spent_r       <= spent_nxt;
-      old_r         <= old_nxt;
-      pl_pend_r     <= pl_pend_nxt;
       prescale_r    <= prescale_nxt;
       epoch_r       <= epoch_nxt;
       sweep_r       <= sweep_nxt;
@@ -599,6 +651,7 @@ module rw_trk_bank
 
   always_ff @(posedge i_clk) begin
     to_epoch_r <= to_epoch_nxt;
+    stale_r    <= stale_nxt;
   end
 
   // ---------------------------------------------------------------------------
@@ -710,19 +763,21 @@ module rw_trk_bank
       o_to_trk
   ))));
 
-  // An offer is raised only for a stamped entry, and a taken one that was
-  // not written since is spent
-  a_to_stamped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(to_load && to_due) || (stamped_r[judge_idx_r] && !spent_r[judge_idx_r]));
-
-  logic spend_chk_r;
-  idx_t spend_idx_r;
+  // Reference spent bits, set by a take and cleared by the entry's gate. An
+  // offer is raised only for a stamped entry that is not spent, and the
+  // judgement of a spent entry finds its flag word spent.
+  logic [N-1:0] spent_ref_r;
+  logic         spend_chk_r;
+  idx_t         spend_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      spent_ref_r <= '0;
       spend_chk_r <= 1'b0;
     end else begin
+      for (int i = 0; i < N; i++) begin
+        spent_ref_r[i] <= !entry_en[i] && (spent_ref_r[i] || (to_spend && (to_idx_r == idx_t'(i))));
+      end
       spend_chk_r <= to_spend;
     end
   end
@@ -731,8 +786,13 @@ module rw_trk_bank
     spend_idx_r <= to_idx_r;
   end
 
+  a_to_stamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(to_load && to_due) || (stamped_r[judge_idx_r] && !spent_ref_r[judge_idx_r]));
+
   a_to_spent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !spend_chk_r || spent_r[spend_idx_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(judge_ok && spent_ref_r[judge_idx_r]) || judge_spent);
 
   // A spent timeout is not loaded again in the cycle of its take
   a_to_retake :
@@ -742,10 +802,10 @@ module rw_trk_bank
   a_pl_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pl_pop || o_pl_vld);
 
-  // Nothing is pended before the loss, so the sweep stays idle until then
+  // Nothing is taken before the loss, so the sweep stays idle until then
   a_pl_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_peer_lost || ((pl_pend_r == '0) && !pl_vld_r));
+    i_peer_lost || (((pl_taken_r & vld_r) == '0) && !pl_vld_r));
 
   // A received header is taken before its entry's peer-lost event
   a_pl_after_arr :
