@@ -1411,12 +1411,12 @@ sweep except when the engine issues the entry read of a timeout event (see
 below), and the sweep then repeats its word. A due entry that finds the
 offer register full stops the sweep, which reads the entry again until the
 register takes it. The entry held in the offer register is never due. Its
-spent bit is set only at the edge that ends its take, so without this rule
-the register could load it again in the cycle of the take and raise the
-timeout twice. A full pass takes one cycle per entry (32 cycles for the
-reduced outbound bank, 144 for the full inbound bank), so a timeout is
-raised at most one pass after its age reaches the limit, plus the time that
-earlier due entries wait for select.
+spent bit is set when it is loaded, but a state write while it waits clears
+the bit, so without this rule a written entry could be loaded again in the
+cycle of its take and raise the timeout twice. A full pass takes one cycle
+per entry (32 cycles for the reduced outbound bank, 144 for the full inbound
+bank), so a timeout is raised at most one pass after its age reaches the
+limit, plus the time that earlier due entries wait for select.
 
 An age of 15 or more counts as 15. The sweep sets the entry's old bit when
 it judges an age of 15 or more, and a state write clears it, so a stamp
@@ -1509,9 +1509,13 @@ Arrived       1     Flops          Lookup reads the holder's flag in the
                                    same cycle
 Release       2     Flops          Fast release reads it in the cycle the
                                    CompAck arrives
-Stamped,      2     Flops          Changed by an allocation or a take in the
-spent                              cycle a commit writes another stamp
-Old           1     Flops          Set by the sweep, which has no write port
+Stamped       1     Flops          Changed by an allocation or a free in the
+                                   cycle a commit writes another stamp
+Spent, old    2     Flag file      Set only by the judgement, which writes
+                                   the word back
+Stale         1     Flops          Marks the flag word as cleared by a state
+                                   write or an allocation until the next
+                                   judgement
 Peer lost     1     Flops          The peer-lost search needs all entries
 ============  ====  =============  ===========================================
 
@@ -1556,6 +1560,8 @@ Tracker entries, outbound   3 x fakeregfile_128x64  3 x fakeregfile_64x64
 Tracker entries, inbound    6 x fakeregfile_128x64  3 x fakeregfile_64x64
 Tracker stamps, outbound    fakeregfile_128x64      fakeregfile_32x46
 Tracker stamps, inbound     2 x fakeregfile_128x64  fakeregfile_64x64
+Tracker flags, outbound     fakeregfile_128x64      fakeregfile_32x46
+Tracker flags, inbound      2 x fakeregfile_128x64  fakeregfile_64x64
 Transition table            8 x fakeregfile_128x64  8 x fakeregfile_128x64
 Link request queue          2 x fakeregfile_128x64  2 x fakeregfile_32x46
 Link snoop queue            2 x fakeregfile_128x64  2 x fakeregfile_64x64
@@ -1563,7 +1569,7 @@ Link response queue         6 x fakeregfile_128x64  2 x fakeregfile_128x64
 Link data-header queue      4 x fakeregfile_128x64  2 x fakeregfile_64x64
 Retry list next pointers    3 x fakeregfile_128x64  fakeregfile_128x64
 Retry list tail pointers    3 x fakeregfile_128x64  fakeregfile_128x64
-Total                       62 macros               64 macros
+Total                       65 macros               66 macros
 ==========================  ======================  ======================
 
 The small arrays need a macro for their cost in flops. The tracker stamp
@@ -1572,6 +1578,11 @@ stamp bit pays a hold multiplexer and a share of the read multiplexer. A
 flop stamp file made each tracker unit about 1,900 cells larger than
 per-entry age counters (``make synth-unit``), while the macro file made it
 about 3,200 cells smaller. The retry lists are the same case (section 7.2).
+The tracker flag files hold the spent and old bits, two a word. Only the
+judgement sets them and only the sweep reads them, so a file written back by
+the judgement replaces flops that would each pay a set, a clear and a read
+multiplexer. A per-entry stale bit stands for the clear of a state write or
+an allocation, which cannot reach the file in its own cycle.
 
 The filter has two banks chosen by the parity of the set index, with every
 way in its own RAM, so a way write touches one RAM and no read-modify-write
@@ -1740,6 +1751,13 @@ size, one for each CAM entry, snoop park record and inbound park record
 (section 7.1). The enable of each is a decode of the commit operation's
 tracker ID. The data buffer holds one more, for its fabric staging register,
 opened when a fabric beat is staged (section 8.1).
+
+Every tracker entry has a gate, 128 in the outbound unit and 144 in the
+inbound unit at full size (32 and 40 at the reduced size). It clocks the
+entry's state, release and stamped flops, and opens for an allocation, a
+free, a state write of a valid entry and reset. The flops then load either
+the written state or the cleared values, so none of them needs a hold
+multiplexer.
 
 The project's own simulation model of the cell sits beside the macro
 models. Elaboration and synthesis read it as a black box and take the cell
