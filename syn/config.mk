@@ -125,6 +125,14 @@ export HOLD_SLACK_MARGIN  = 25
 export SETUP_SLACK_MARGIN = 20
 endif
 
+# The data buffer ends a few picoseconds short after routing on its read
+# data ports and on hold from the staging register to the RAM write data
+# pins, which need 50 ps, so repair aims beyond zero there
+ifeq ($(RW_TOP),rw_dbuf)
+export HOLD_SLACK_MARGIN  = 30
+export SETUP_SLACK_MARGIN = 20
+endif
+
 # The register block's APB decode to the table read enable ends short the
 # same way
 ifeq ($(RW_TOP),rw_csr)
