@@ -53,7 +53,7 @@ module rw_cfl
   input  logic    i_wake_req_pop,
 
   // No output queue is almost full
-  input  logic    i_oq_room,
+  input logic i_oq_room,
 
   // Lock holders, for the lock handoffs that select has taken
   output logic [N_TRK-1:0] o_lock_hold
@@ -76,14 +76,26 @@ module rw_cfl
   localparam int N_SNP = N - SNP_FIRST;
   localparam int N_IN = N_ITRK;
   localparam int IN_W = $clog2(N_IN);
-  localparam int OUT_W = $clog2(N_OTRK);
 
   typedef logic [IN_W-1:0] in_idx_t;
 
-  function automatic logic [N-1:0] hot(logic vld, rw_trk_t trk);
-    hot = '0;
-    if (vld) begin
-      hot[trk] = 1'b1;
+  // One decode per tracker index, from a low and a high predecode, serves
+  // both the entry writes and the entry reads of that index
+  localparam int DEC_LO_W = 4;
+  localparam int DEC_LO = 1 << DEC_LO_W;
+  localparam int DEC_HI = (N + DEC_LO - 1) / DEC_LO;
+
+  function automatic logic [N-1:0] decode(rw_trk_t trk);
+    logic [DEC_LO-1:0] lo;
+    logic [DEC_HI-1:0] hi;
+    for (int k = 0; k < DEC_LO; k++) begin
+      lo[k] = (trk & rw_trk_t'(DEC_LO - 1)) == rw_trk_t'(k);
+    end
+    for (int g = 0; g < DEC_HI; g++) begin
+      hi[g] = (trk >> DEC_LO_W) == rw_trk_t'(g);
+    end
+    for (int i = 0; i < N; i++) begin
+      decode[i] = hi[i/DEC_LO] & lo[i%DEC_LO];
     end
   endfunction
 
@@ -152,14 +164,26 @@ module rw_cfl
   // Wake state per entry
   // ---------------------------------------------------------------------------
 
+  logic     [     N-1:0] op_dec;
+  logic     [     N-1:0] fr_dec;
+  logic     [     N-1:0] on_dec;
+  logic     [N_PARK-1:0] snp_dec;
+  logic     [     N-1:0] req_dec;
   logic     [     N-1:0] snp_off_hot;
   logic     [     N-1:0] req_off_hot;
   logic     [     N-1:0] pend_snp_all;
   logic     [     N-1:0] woke;
   logic     [     N-1:0] handoff;
 
-  assign snp_off_hot  = hot(snp_vld_r, snp_trk_r);
-  assign req_off_hot  = hot(req_vld_r, req_trk_r);
+  assign op_dec       = decode(i_op_trk);
+  assign fr_dec       = decode(i_frel_trk);
+  assign on_dec       = decode(i_op_on_trk);
+  assign snp_dec      = N_PARK'(decode(snp_trk_r) >> PARK_FIRST);
+  assign req_dec      = decode(req_trk_r);
+
+  // The parked offer names an inbound request or snoop entry
+  assign snp_off_hot  = {snp_dec & {N_PARK{snp_vld_r}}, PARK_FIRST'(0)};
+  assign req_off_hot  = req_dec & {N{req_vld_r}};
   assign pend_snp_all = {pend_snp_r, PARK_FIRST'(0)};
 
   // A lock handoff or parked wake that select has not taken. An offered
@@ -295,17 +319,18 @@ module rw_cfl
   logic fr_holds;
   logic fr_queued;
 
-  assign op_holds  = hold_r[i_op_trk];
-  assign op_queued = queued_r[i_op_trk];
-  assign on_queued = queued_r[i_op_on_trk];
-  assign fr_holds  = hold_r[i_frel_trk];
-  assign fr_queued = queued_r[i_frel_trk];
+  // Entry reads, AND-OR through the decodes
+  assign op_holds  = |(hold_r & op_dec);
+  assign op_queued = |(queued_r & op_dec);
+  assign on_queued = |(queued_r & on_dec);
+  assign fr_holds  = |(hold_r & fr_dec);
+  assign fr_queued = |(queued_r & fr_dec);
 
   // A run park on a target whose wake is already taken wakes at once, as
   // the target's woken event has passed select and the interlock orders it
   logic run_now;
 
-  assign run_now = op_park & i_op_park_run & ~woke[i_op_on_trk];
+  assign run_now = op_park & i_op_park_run & ~(|(woke & on_dec));
 
   logic [N-1:0] ins_hot;
   logic [N-1:0] rel_hot;
@@ -318,22 +343,22 @@ module rw_cfl
   logic [N-1:0] claimer_hot;
   logic [N-1:0] claimed_hot;
 
-  assign ins_hot    = hot(op_ins, i_op_trk);
-  assign rel_hot    = hot(op_rel, i_op_trk) | hot(i_frel_vld, i_frel_trk);
-  assign park_hot   = hot(op_park & ~run_now, i_op_trk);
-  assign now_hot    = hot(run_now, i_op_trk);
-  assign resend_hot = hot(op_resend, i_op_trk);
-  assign moved_hot  = hot(op_moved, i_op_trk);
-  assign on_hot     = hot(op_wait, i_op_on_trk);
+  assign ins_hot     = op_dec & {N{op_ins}};
+  assign rel_hot     = (op_dec & {N{op_rel}}) | (fr_dec & {N{i_frel_vld}});
+  assign park_hot    = op_dec & {N{op_park & ~run_now}};
+  assign now_hot     = op_dec & {N{run_now}};
+  assign resend_hot  = op_dec & {N{op_resend}};
+  assign moved_hot   = op_dec & {N{op_moved}};
+  assign on_hot      = on_dec & {N{op_wait}};
 
   // A snoop that claims the lock of a waiter handed it but not yet run is
   // entered as holder, and the waiter goes back to waiting behind it
-  assign claimer_hot = hot(op_claim, i_op_trk);
-  assign claimed_hot = hot(op_claim, i_op_on_trk);
+  assign claimer_hot = op_dec & {N{op_claim}};
+  assign claimed_hot = on_dec & {N{op_claim}};
 
   // A park record is written also for a run park that wakes at once, which
   // leaves the woken check off the gate enable. Its flag is not set.
-  assign record_hot = hot(op_park, i_op_trk);
+  assign record_hot  = op_dec & {N{op_park}};
 
   // ---------------------------------------------------------------------------
   // Snoop parks and lock pass to a parked snoop
@@ -392,12 +417,20 @@ module rw_cfl
     .o_idx(fr_snp_idx)
   );
 
-  assign op_snp_trk   = rw_trk_t'(op_snp_idx) + rw_trk_t'(SNP_FIRST);
-  assign fr_snp_trk   = rw_trk_t'(fr_snp_idx) + rw_trk_t'(SNP_FIRST);
-  assign op_snp_pass  = op_rel & op_holds & op_snp_vld;
-  assign fr_snp_pass  = i_frel_vld & fr_holds & fr_snp_vld;
-  assign op_snp_hot   = hot(op_snp_pass, op_snp_trk);
-  assign fr_snp_hot   = hot(fr_snp_pass, fr_snp_trk);
+  assign op_snp_trk  = rw_trk_t'(op_snp_idx) + rw_trk_t'(SNP_FIRST);
+  assign fr_snp_trk  = rw_trk_t'(fr_snp_idx) + rw_trk_t'(SNP_FIRST);
+  assign op_snp_pass = op_rel & op_holds & op_snp_vld;
+  assign fr_snp_pass = i_frel_vld & fr_holds & fr_snp_vld;
+
+  // Only snoop entries take the lock from a release directly
+  always_comb begin
+    op_snp_hot = '0;
+    fr_snp_hot = '0;
+    for (int s = 0; s < N_SNP; s++) begin
+      op_snp_hot[SNP_FIRST+s] = op_snp_pass && (op_snp_idx == SNP_IDX_W'(s));
+      fr_snp_hot[SNP_FIRST+s] = fr_snp_pass && (fr_snp_idx == SNP_IDX_W'(s));
+    end
+  end
   assign snp_pass_hot = op_snp_hot | fr_snp_hot;
 
   // ---------------------------------------------------------------------------
@@ -452,17 +485,17 @@ module rw_cfl
       op_job_ent.kind = JOB_CLAIM;
     end else if (!op_wait) begin
       op_job_ent = '{
-          kind: op_snp_pass ? JOB_COPY : JOB_PASS,
-          head: i_op_trk,
-          other: op_snp_trk,
-          queued: 1'b1
+        kind: op_snp_pass ? JOB_COPY : JOB_PASS,
+        head: i_op_trk,
+        other: op_snp_trk,
+        queued: 1'b1
       };
     end
     fr_job_ent = '{
-        kind: fr_snp_pass ? JOB_COPY : JOB_PASS,
-        head: i_frel_trk,
-        other: fr_snp_trk,
-        queued: 1'b1
+      kind: fr_snp_pass ? JOB_COPY : JOB_PASS,
+      head: i_frel_trk,
+      other: fr_snp_trk,
+      queued: 1'b1
     };
   end
 
@@ -489,8 +522,8 @@ module rw_cfl
   logic [N-1:0] pass_hot;
   logic [N-1:0] handed_hot;
 
-  assign pass_hot   = hot(pass_vld, pass_trk);
-  assign handed_hot = hot(pass_vld, pass_head);
+  assign pass_hot   = decode(pass_trk) & {N{pass_vld}};
+  assign handed_hot = decode(pass_head) & {N{pass_vld}};
 
   // ---------------------------------------------------------------------------
   // Wake offers
@@ -530,13 +563,43 @@ module rw_cfl
     .o_idx(snp_cand_idx)
   );
 
-  rw_prio_enc #(
-    .W(N)
-  ) u_req_pick (
-    .i_vec(pend_req_r & ~req_off_hot),
-    .o_vld(req_cand_vld),
-    .o_idx(req_cand_trk)
-  );
+  // The request picker carries the resend mark of the entry it picks up its
+  // tree, so the mark needs no tracker multiplexer behind the index. An
+  // empty picker gives the mark of the last leaf.
+  localparam int PICK_LEVELS = $clog2(N);
+  localparam int PICK_LEAVES = 1 << PICK_LEVELS;
+
+  logic req_cand_resend;
+
+  for (genvar l = 0; l <= PICK_LEVELS; l++) begin : g_req_pick
+    localparam int NODES = PICK_LEAVES >> l;
+
+    logic    [NODES-1:0] vld;
+    rw_trk_t [NODES-1:0] idx;
+    logic    [NODES-1:0] mark;
+
+    if (l == 0) begin : g_leaf
+      always_comb begin
+        vld         = '0;
+        mark        = '0;
+        vld[N-1:0]  = pend_req_r & ~req_off_hot;
+        mark[N-1:0] = resend_r;
+      end
+      assign idx = '0;
+    end else begin : g_node
+      for (genvar j = 0; j < NODES; j++) begin : g_pair
+        assign vld[j] = g_req_pick[l-1].vld[2*j] | g_req_pick[l-1].vld[2*j+1];
+        assign idx[j]  = g_req_pick[l-1].vld[2*j] ? g_req_pick[l-1].idx[2*j] :
+                         (g_req_pick[l-1].idx[2*j+1] | rw_trk_t'(1 << (l - 1)));
+        assign mark[j] = g_req_pick[l-1].vld[2*j] ? g_req_pick[l-1].mark[2*j] :
+                         g_req_pick[l-1].mark[2*j+1];
+      end
+    end
+  end
+
+  assign req_cand_vld    = g_req_pick[PICK_LEVELS].vld[0];
+  assign req_cand_trk    = g_req_pick[PICK_LEVELS].idx[0];
+  assign req_cand_resend = g_req_pick[PICK_LEVELS].mark[0];
 
   // A released tracker loses its pending wake and its offer, so a later
   // owner of the ID is never woken by mistake. The offers and the picks are
@@ -579,7 +642,7 @@ module rw_cfl
     if (req_load) begin
       req_vld_nxt    = req_cand_vld & ~req_cand_rel;
       req_trk_nxt    = req_cand_trk;
-      req_resend_nxt = resend_r[req_cand_trk];
+      req_resend_nxt = req_cand_resend;
     end
   end
 
@@ -591,9 +654,9 @@ module rw_cfl
   logic [N-1:0] defer_hot;
   logic [N-1:0] yield_hot;
 
-  assign yield_hot = hot(snp_yield, snp_trk_r);
+  assign yield_hot = {snp_dec & {N_PARK{snp_yield}}, PARK_FIRST'(0)};
 
-  assign defer_hot = hot(op_defer, i_op_trk) | hot(fr_defer, i_frel_trk);
+  assign defer_hot = (op_dec & {N{op_defer}}) | (fr_dec & {N{fr_defer}});
   assign rel_now   = rel_hot & ~defer_hot;
 
   always_comb begin
@@ -636,8 +699,7 @@ module rw_cfl
       if (resend_hot[o] || pass_hot[o] || rel_hot[o]) begin
         moved_nxt[o] = 1'b0;
       end else begin
-        moved_nxt[o] = moved_r[o] |
-                       (moved_hot[o] & resend_r[o] & (pend_req_r[o] | req_off_hot[o]));
+        moved_nxt[o] = moved_r[o] | (moved_hot[o] & resend_r[o] & (pend_req_r[o] | req_off_hot[o]));
       end
     end
 
@@ -767,14 +829,14 @@ module rw_cfl
     end
   end
 
-  assign o_wake_snp_vld    = snp_vld_r;
-  assign o_wake_snp_trk    = snp_trk_r;
-  assign o_wake_req_vld    = req_vld_r;
-  assign o_wake_req_trk    = req_trk_r;
+  assign o_wake_snp_vld = snp_vld_r;
+  assign o_wake_snp_trk = snp_trk_r;
+  assign o_wake_req_vld = req_vld_r;
+  assign o_wake_req_trk = req_trk_r;
   assign o_wake_req_resend = req_resend_r;
   assign o_wake_req_moved  = req_resend_r && (int'(req_trk_r) < N_OTRK) &&
-                             moved_r[OUT_W'(req_trk_r)];
-  assign o_lock_hold       = hold_r;
+                             |(moved_r & req_dec[N_OTRK-1:0]);
+  assign o_lock_hold = hold_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -795,7 +857,7 @@ module rw_cfl
       waiting_r <= '0;
     end else begin
       vld_r     <= (vld_r & ~rel_hot) | ins_hot;
-      waiting_r <= (waiting_r & ~pass_hot & ~rel_hot) | hot(op_wait, i_op_trk) | claimed_hot;
+      waiting_r <= (waiting_r & ~pass_hot & ~rel_hot) | (op_dec & {N{op_wait}}) | claimed_hot;
     end
   end
 
@@ -811,7 +873,7 @@ module rw_cfl
 
   a_one_holder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cmp_vld || ($countones(
-      cmp_match
+    cmp_match
   ) <= 1));
 
   a_ins_holder_free :
@@ -844,9 +906,9 @@ module rw_cfl
   // An inbound request parks only on the owner of a pending way
   a_park_in_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(op_park && is_in(
-      i_op_trk
+    i_op_trk
   )) || is_in(
-      i_op_on_trk
+    i_op_on_trk
   ));
 
   a_wait_once :
@@ -877,10 +939,17 @@ module rw_cfl
 
   // The waiter keeps no lock handoff and no offer after a claim
   a_claim_withdrawn :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    op_claim |=> !pend_req_r[$past(i_op_on_trk)] && !hold_r[$past(i_op_on_trk)] &&
-                !(req_vld_r && (req_trk_r == $past(i_op_on_trk))) && hold_r[$past(i_op_trk)] &&
-                queued_r[$past(i_op_trk)]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_claim |=> !pend_req_r[$past(
+    i_op_on_trk
+  )] && !hold_r[$past(
+    i_op_on_trk
+  )] && !(req_vld_r && (req_trk_r == $past(
+    i_op_on_trk
+  ))) && hold_r[$past(
+    i_op_trk
+  )] && queued_r[$past(
+    i_op_trk
+  )]);
 
   a_rel_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -925,27 +994,27 @@ module rw_cfl
 
   a_snp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      o_wake_snp_vld && !i_wake_snp_pop && !snp_drop && !snp_yield
+    o_wake_snp_vld && !i_wake_snp_pop && !snp_drop && !snp_yield
   ) || (o_wake_snp_vld && (o_wake_snp_trk == $past(
-      o_wake_snp_trk
+    o_wake_snp_trk
   ))));
 
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      o_wake_req_vld && !i_wake_req_pop && !req_drop
+    o_wake_req_vld && !i_wake_req_pop && !req_drop
   ) || (o_wake_req_vld && (o_wake_req_trk == $past(
-      o_wake_req_trk
+    o_wake_req_trk
   )) && (o_wake_req_resend == $past(
-      o_wake_req_resend
+    o_wake_req_resend
   ))));
 
   // An inbound request is offered on the parked port only after a cycle
   // with room, and one given back stays woken
   a_snp_in_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wake_snp_vld && is_in(
-      o_wake_snp_trk
+    o_wake_snp_trk
   ) |-> $past(
-      room_r
+    room_r
   ));
 
   a_snp_yield_woke :
@@ -981,27 +1050,27 @@ module rw_cfl
   for (genvar i = 0; i < N; i++) begin : g_cam_chk
     a_cam_gated :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
-        cam_addr[i]
+      cam_addr[i]
     ) || $past(
-        ins_hot[i]
+      ins_hot[i]
     ));
   end
 
   for (genvar s = 0; s < N_SNP; s++) begin : g_spark_chk
     a_spark_gated :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
-        {spark_on[s], spark_line[s], spark_run[s]}
+      {spark_on[s], spark_line[s], spark_run[s]}
     ) || $past(
-        record_hot[SNP_FIRST+s]
+      record_hot[SNP_FIRST+s]
     ));
   end
 
   for (genvar j = 0; j < N_IN; j++) begin : g_ipark_chk
     a_ipark_gated :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
-        ipark_on[j]
+      ipark_on[j]
     ) || $past(
-        record_hot[ITRK_BASE+j]
+      record_hot[ITRK_BASE+j]
     ));
   end
 `endif
