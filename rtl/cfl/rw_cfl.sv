@@ -79,11 +79,26 @@ module rw_cfl
 
   typedef logic [IN_W-1:0] in_idx_t;
 
-  // One decode per tracker index, from a low and a high predecode, serves
-  // both the entry writes and the entry reads of that index
+  // Tracker decodes from a 4-bit low and a high predecode. An entry write
+  // folds its valid into the high predecode, and an entry read is an AND-OR
+  // through the plain decode rather than a tracker multiplexer.
   localparam int DEC_LO_W = 4;
   localparam int DEC_LO = 1 << DEC_LO_W;
   localparam int DEC_HI = (N + DEC_LO - 1) / DEC_LO;
+
+  function automatic logic [N-1:0] hot(logic vld, rw_trk_t trk);
+    logic [DEC_LO-1:0] lo;
+    logic [DEC_HI-1:0] hi;
+    for (int k = 0; k < DEC_LO; k++) begin
+      lo[k] = (trk & rw_trk_t'(DEC_LO - 1)) == rw_trk_t'(k);
+    end
+    for (int g = 0; g < DEC_HI; g++) begin
+      hi[g] = vld && ((trk >> DEC_LO_W) == rw_trk_t'(g));
+    end
+    for (int i = 0; i < N; i++) begin
+      hot[i] = hi[i/DEC_LO] & lo[i%DEC_LO];
+    end
+  endfunction
 
   function automatic logic [N-1:0] decode(rw_trk_t trk);
     logic [DEC_LO-1:0] lo;
@@ -131,11 +146,11 @@ module rw_cfl
   logic     [  N_IN-1:0] ipark_nxt;
   in_idx_t  [  N_IN-1:0] ipark_on;
 
-  // Pending wakes
-  logic     [N_PARK-1:0] pend_snp_r;
-  logic     [N_PARK-1:0] pend_snp_nxt;
-  logic     [     N-1:0] pend_req_r;
-  logic     [     N-1:0] pend_req_nxt;
+  // Wakes pending or on offer
+  logic     [N_PARK-1:0] wake_snp_r;
+  logic     [N_PARK-1:0] wake_snp_nxt;
+  logic     [     N-1:0] wake_req_r;
+  logic     [     N-1:0] wake_req_nxt;
   logic     [     N-1:0] resend_r;
   logic     [     N-1:0] resend_nxt;
 
@@ -168,10 +183,10 @@ module rw_cfl
   logic     [     N-1:0] fr_dec;
   logic     [     N-1:0] on_dec;
   logic     [N_PARK-1:0] snp_dec;
-  logic     [     N-1:0] req_dec;
+  logic     [N_OTRK-1:0] req_dec;
   logic     [     N-1:0] snp_off_hot;
   logic     [     N-1:0] req_off_hot;
-  logic     [     N-1:0] pend_snp_all;
+  logic     [     N-1:0] wake_snp_all;
   logic     [     N-1:0] woke;
   logic     [     N-1:0] handoff;
 
@@ -179,19 +194,19 @@ module rw_cfl
   assign fr_dec       = decode(i_frel_trk);
   assign on_dec       = decode(i_op_on_trk);
   assign snp_dec      = N_PARK'(decode(snp_trk_r) >> PARK_FIRST);
-  assign req_dec      = decode(req_trk_r);
+  assign req_dec      = N_OTRK'(decode(req_trk_r));
 
   // The parked offer names an inbound request or snoop entry
   assign snp_off_hot  = {snp_dec & {N_PARK{snp_vld_r}}, PARK_FIRST'(0)};
-  assign req_off_hot  = req_dec & {N{req_vld_r}};
-  assign pend_snp_all = {pend_snp_r, PARK_FIRST'(0)};
+  assign req_off_hot  = hot(req_vld_r, req_trk_r);
+  assign wake_snp_all = {wake_snp_r, PARK_FIRST'(0)};
 
   // A lock handoff or parked wake that select has not taken. An offered
   // entry keeps its resend mark, so the mark also covers the offer.
-  assign woke         = pend_snp_all | snp_off_hot | ((pend_req_r | req_off_hot) & ~resend_r);
+  assign woke         = wake_snp_all | (wake_req_r & ~resend_r);
 
   // The part of it that is a lock handoff, which a snoop can claim
-  assign handoff      = (pend_req_r | req_off_hot) & ~resend_r;
+  assign handoff      = wake_req_r & ~resend_r;
 
   // ---------------------------------------------------------------------------
   // Compare
@@ -238,6 +253,8 @@ module rw_cfl
     end
   end
 
+  // The woken, stale and handoff flags of a group are read only behind the
+  // compare valid flop, so they load every cycle and are not reset
   logic                 cmp_vld_r;
   logic   [N_GROUP-1:0] grp_hit_r;
   logic   [N_GROUP-1:0] grp_woke_r;
@@ -246,21 +263,21 @@ module rw_cfl
   local_t [N_GROUP-1:0] grp_idx_r;
 
   always_ff @(posedge i_clk) begin
+    grp_woke_r  <= grp_woke;
+    grp_stale_r <= grp_stale;
+    grp_hand_r  <= grp_hand;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmp_vld_r   <= 1'b0;
-      grp_hit_r   <= '0;
-      grp_woke_r  <= '0;
-      grp_stale_r <= '0;
-      grp_hand_r  <= '0;
-      grp_idx_r   <= '0;
+      cmp_vld_r <= 1'b0;
+      grp_hit_r <= '0;
+      grp_idx_r <= '0;
     end else begin
       cmp_vld_r <= i_cmp_vld;
       if (i_cmp_vld) begin
-        grp_hit_r   <= grp_hit;
-        grp_woke_r  <= grp_woke;
-        grp_stale_r <= grp_stale;
-        grp_hand_r  <= grp_hand;
-        grp_idx_r   <= grp_idx;
+        grp_hit_r <= grp_hit;
+        grp_idx_r <= grp_idx;
       end
     end
   end
@@ -343,22 +360,22 @@ module rw_cfl
   logic [N-1:0] claimer_hot;
   logic [N-1:0] claimed_hot;
 
-  assign ins_hot     = op_dec & {N{op_ins}};
-  assign rel_hot     = (op_dec & {N{op_rel}}) | (fr_dec & {N{i_frel_vld}});
-  assign park_hot    = op_dec & {N{op_park & ~run_now}};
-  assign now_hot     = op_dec & {N{run_now}};
-  assign resend_hot  = op_dec & {N{op_resend}};
-  assign moved_hot   = op_dec & {N{op_moved}};
-  assign on_hot      = on_dec & {N{op_wait}};
+  assign ins_hot     = hot(op_ins, i_op_trk);
+  assign rel_hot     = hot(op_rel, i_op_trk) | hot(i_frel_vld, i_frel_trk);
+  assign park_hot    = hot(op_park & ~run_now, i_op_trk);
+  assign now_hot     = hot(run_now, i_op_trk);
+  assign resend_hot  = hot(op_resend, i_op_trk);
+  assign moved_hot   = hot(op_moved, i_op_trk);
+  assign on_hot      = hot(op_wait, i_op_on_trk);
 
   // A snoop that claims the lock of a waiter handed it but not yet run is
   // entered as holder, and the waiter goes back to waiting behind it
-  assign claimer_hot = op_dec & {N{op_claim}};
-  assign claimed_hot = on_dec & {N{op_claim}};
+  assign claimer_hot = hot(op_claim, i_op_trk);
+  assign claimed_hot = hot(op_claim, i_op_on_trk);
 
   // A park record is written also for a run park that wakes at once, which
   // leaves the woken check off the gate enable. Its flag is not set.
-  assign record_hot  = op_dec & {N{op_park}};
+  assign record_hot  = hot(op_park, i_op_trk);
 
   // ---------------------------------------------------------------------------
   // Snoop parks and lock pass to a parked snoop
@@ -522,8 +539,8 @@ module rw_cfl
   logic [N-1:0] pass_hot;
   logic [N-1:0] handed_hot;
 
-  assign pass_hot   = decode(pass_trk) & {N{pass_vld}};
-  assign handed_hot = decode(pass_head) & {N{pass_vld}};
+  assign pass_hot   = hot(pass_vld, pass_trk);
+  assign handed_hot = hot(pass_vld, pass_head);
 
   // ---------------------------------------------------------------------------
   // Wake offers
@@ -543,17 +560,16 @@ module rw_cfl
 
   // A woken inbound request replays its request and is admitted only with
   // room in every output queue. While the registered room flag is low the
-  // picker passes over inbound requests, and one on offer is given back to
-  // its pending bit, so that it does not hold back the snoops behind it.
+  // picker passes over inbound requests, and one on offer is given back,
+  // so that it does not hold back the snoops behind it. It stays woken.
   logic    [    N_PARK-1:0] in_skip;
   logic                     snp_yield;
 
   assign in_skip      = room_r ? '0 : N_PARK'({N_IN{1'b1}});
   assign snp_yield    = snp_vld_r & is_in(snp_trk_r) & ~room_r & ~i_wake_snp_pop & ~snp_drop;
 
-  // The picker skips the entry on offer, whose pending bit is cleared one
-  // cycle after it is loaded
-  assign snp_cand_vec = pend_snp_r & ~snp_off_hot[N-1:PARK_FIRST] & ~in_skip;
+  // An entry on offer keeps its wake bit, so the picker skips it
+  assign snp_cand_vec = wake_snp_r & ~snp_off_hot[N-1:PARK_FIRST] & ~in_skip;
 
   rw_prio_enc #(
     .W(N_PARK)
@@ -563,43 +579,13 @@ module rw_cfl
     .o_idx(snp_cand_idx)
   );
 
-  // The request picker carries the resend mark of the entry it picks up its
-  // tree, so the mark needs no tracker multiplexer behind the index. An
-  // empty picker gives the mark of the last leaf.
-  localparam int PICK_LEVELS = $clog2(N);
-  localparam int PICK_LEAVES = 1 << PICK_LEVELS;
-
-  logic req_cand_resend;
-
-  for (genvar l = 0; l <= PICK_LEVELS; l++) begin : g_req_pick
-    localparam int NODES = PICK_LEAVES >> l;
-
-    logic    [NODES-1:0] vld;
-    rw_trk_t [NODES-1:0] idx;
-    logic    [NODES-1:0] mark;
-
-    if (l == 0) begin : g_leaf
-      always_comb begin
-        vld         = '0;
-        mark        = '0;
-        vld[N-1:0]  = pend_req_r & ~req_off_hot;
-        mark[N-1:0] = resend_r;
-      end
-      assign idx = '0;
-    end else begin : g_node
-      for (genvar j = 0; j < NODES; j++) begin : g_pair
-        assign vld[j] = g_req_pick[l-1].vld[2*j] | g_req_pick[l-1].vld[2*j+1];
-        assign idx[j]  = g_req_pick[l-1].vld[2*j] ? g_req_pick[l-1].idx[2*j] :
-                         (g_req_pick[l-1].idx[2*j+1] | rw_trk_t'(1 << (l - 1)));
-        assign mark[j] = g_req_pick[l-1].vld[2*j] ? g_req_pick[l-1].mark[2*j] :
-                         g_req_pick[l-1].mark[2*j+1];
-      end
-    end
-  end
-
-  assign req_cand_vld    = g_req_pick[PICK_LEVELS].vld[0];
-  assign req_cand_trk    = g_req_pick[PICK_LEVELS].idx[0];
-  assign req_cand_resend = g_req_pick[PICK_LEVELS].mark[0];
+  rw_prio_enc #(
+    .W(N)
+  ) u_req_pick (
+    .i_vec(wake_req_r & ~req_off_hot),
+    .o_vld(req_cand_vld),
+    .o_idx(req_cand_trk)
+  );
 
   // A released tracker loses its pending wake and its offer, so a later
   // owner of the ID is never woken by mistake. The offers and the picks are
@@ -642,7 +628,7 @@ module rw_cfl
     if (req_load) begin
       req_vld_nxt    = req_cand_vld & ~req_cand_rel;
       req_trk_nxt    = req_cand_trk;
-      req_resend_nxt = req_cand_resend;
+      req_resend_nxt = resend_r[req_cand_trk];
     end
   end
 
@@ -652,11 +638,14 @@ module rw_cfl
 
   logic [N-1:0] rel_now;
   logic [N-1:0] defer_hot;
-  logic [N-1:0] yield_hot;
+  logic [N-1:0] snp_taken;
+  logic [N-1:0] req_taken;
 
-  assign yield_hot = {snp_dec & {N_PARK{snp_yield}}, PARK_FIRST'(0)};
+  // A wake bit ends when select takes the offer
+  assign snp_taken = snp_off_hot & {N{i_wake_snp_pop}};
+  assign req_taken = req_off_hot & {N{i_wake_req_pop}};
 
-  assign defer_hot = (op_dec & {N{op_defer}}) | (fr_dec & {N{fr_defer}});
+  assign defer_hot = hot(op_defer, i_op_trk) | hot(fr_defer, i_frel_trk);
   assign rel_now   = rel_hot & ~defer_hot;
 
   always_comb begin
@@ -684,7 +673,7 @@ module rw_cfl
         queued_nxt[i] = 1'b0;
       end
 
-      pend_req_nxt[i] = (pend_req_r[i] & ~rel_hot[i] & ~req_off_hot[i] & ~claimed_hot[i]) |
+      wake_req_nxt[i] = (wake_req_r[i] & ~rel_hot[i] & ~req_taken[i] & ~claimed_hot[i]) |
                         pass_hot[i] | resend_hot[i];
       if (resend_hot[i] || pass_hot[i]) begin
         resend_nxt[i] = resend_hot[i];
@@ -699,13 +688,13 @@ module rw_cfl
       if (resend_hot[o] || pass_hot[o] || rel_hot[o]) begin
         moved_nxt[o] = 1'b0;
       end else begin
-        moved_nxt[o] = moved_r[o] | (moved_hot[o] & resend_r[o] & (pend_req_r[o] | req_off_hot[o]));
+        moved_nxt[o] = moved_r[o] | (moved_hot[o] & resend_r[o] & wake_req_r[o]);
       end
     end
 
     for (int k = 0; k < N_PARK; k++) begin
-      pend_snp_nxt[k] = (pend_snp_r[k] & ~rel_hot[PARK_FIRST+k] & ~snp_off_hot[PARK_FIRST+k]) |
-                        unpark[PARK_FIRST+k] | now_hot[PARK_FIRST+k] | yield_hot[PARK_FIRST+k];
+      wake_snp_nxt[k] = (wake_snp_r[k] & ~rel_hot[PARK_FIRST+k] & ~snp_taken[PARK_FIRST+k]) |
+                        unpark[PARK_FIRST+k] | now_hot[PARK_FIRST+k];
     end
 
     for (int s = 0; s < N_SNP; s++) begin
@@ -796,8 +785,8 @@ module rw_cfl
       queued_r     <= '0;
       spark_r      <= '0;
       ipark_r      <= '0;
-      pend_snp_r   <= '0;
-      pend_req_r   <= '0;
+      wake_snp_r   <= '0;
+      wake_req_r   <= '0;
       resend_r     <= '0;
       moved_r      <= '0;
       snp_vld_r    <= 1'b0;
@@ -814,8 +803,8 @@ module rw_cfl
       queued_r     <= queued_nxt;
       spark_r      <= spark_nxt;
       ipark_r      <= ipark_nxt;
-      pend_snp_r   <= pend_snp_nxt;
-      pend_req_r   <= pend_req_nxt;
+      wake_snp_r   <= wake_snp_nxt;
+      wake_req_r   <= wake_req_nxt;
       resend_r     <= resend_nxt;
       moved_r      <= moved_nxt;
       snp_vld_r    <= snp_vld_nxt;
@@ -834,8 +823,7 @@ module rw_cfl
   assign o_wake_req_vld = req_vld_r;
   assign o_wake_req_trk = req_trk_r;
   assign o_wake_req_resend = req_resend_r;
-  assign o_wake_req_moved  = req_resend_r && (int'(req_trk_r) < N_OTRK) &&
-                             |(moved_r & req_dec[N_OTRK-1:0]);
+  assign o_wake_req_moved = req_resend_r && (int'(req_trk_r) < N_OTRK) && |(moved_r & req_dec);
   assign o_lock_hold = hold_r;
 
   // ---------------------------------------------------------------------------
@@ -857,7 +845,7 @@ module rw_cfl
       waiting_r <= '0;
     end else begin
       vld_r     <= (vld_r & ~rel_hot) | ins_hot;
-      waiting_r <= (waiting_r & ~pass_hot & ~rel_hot) | (op_dec & {N{op_wait}}) | claimed_hot;
+      waiting_r <= (waiting_r & ~pass_hot & ~rel_hot) | hot(op_wait, i_op_trk) | claimed_hot;
     end
   end
 
@@ -934,12 +922,12 @@ module rw_cfl
     op_claim |-> op_ins && op_holder && !i_op_park && !i_op_resend && !i_op_wkp &&
                 (int'(i_op_trk) >= SNP_FIRST) && (int'(i_op_on_trk) < WAIT_END) &&
                 vld_r[i_op_on_trk] && hold_r[i_op_on_trk] && !hand_r[i_op_on_trk] &&
-                (cam_addr[i_op_on_trk] == i_op_addr) && !pend_snp_all[i_op_on_trk] &&
-                !snp_off_hot[i_op_on_trk] && !resend_r[i_op_on_trk]);
+                (cam_addr[i_op_on_trk] == i_op_addr) && !wake_snp_all[i_op_on_trk] &&
+                !resend_r[i_op_on_trk]);
 
   // The waiter keeps no lock handoff and no offer after a claim
   a_claim_withdrawn :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_claim |=> !pend_req_r[$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_claim |=> !wake_req_r[$past(
     i_op_on_trk
   )] && !hold_r[$past(
     i_op_on_trk
@@ -983,8 +971,7 @@ module rw_cfl
 
   a_wake_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (((pass_hot | resend_hot) & (pend_req_r | req_off_hot)) == '0) &&
-    (((unpark | now_hot) & (pend_snp_all | snp_off_hot)) == '0));
+    (((pass_hot | resend_hot) & wake_req_r) == '0) && (((unpark | now_hot) & wake_snp_all) == '0));
 
   a_snp_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wake_snp_pop || o_wake_snp_vld);
