@@ -76,26 +76,31 @@ module rw_pe_rel
   rw_rel_t lrel_r;
   logic    lrel_load;
 
-  logic ack_cand;
-  logic ack_busy;
-  logic ack_go;
-  logic tx_busy;
-  logic tx_go;
-  logic tx_first_r;
-  logic pick_tx;
+  logic    ack_cand;
+  logic    ack_busy;
+  logic    ack_go;
+  logic    tx_busy;
+  logic    tx_go;
+  logic    tx_first_r;
+  logic    pick_tx;
 
   // The arming of the head CompAck's tracker is read into a register and
   // used one cycle later, while the same head waits and its tracker is not
   // written, because the wide read would otherwise reach select's
   // arbitration. Until then neither select nor the release takes the head.
+  // A known head is the one of the previous cycle, because the source is a
+  // queue whose head stays until it is popped. The release therefore takes
+  // the head and its tracker from registers, and the response port reaches
+  // neither its compares nor its choice.
   logic    fire;
   rw_trk_t fire_trk;
   logic    ack_head;
   logic    ack_armed_r;
   logic    ack_known_r;
+  rw_trk_t ack_trk_r;
 
   assign ack_head = i_ack_vld && i_ack_trk_vld && (i_ack_code == EV_H_F_COMPACK);
-  assign ack_cand = ack_head && ack_known_r && ack_armed_r;
+  assign ack_cand = ack_known_r && ack_armed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -110,18 +115,25 @@ module rw_pe_rel
 
   always_ff @(posedge i_clk) begin
     ack_armed_r <= i_trk_frel[i_ack_trk] == FREL_ON_ACK;
+    ack_trk_r   <= i_ack_trk;
   end
+
   // A kept tracker is not released, so its record waits for nothing in the
   // pipeline. Its tracker may already be free and given to another event.
-  assign ack_busy = named(i_stage, i_ack_trk);
+  assign ack_busy = named(i_stage, ack_trk_r);
   assign tx_busy  = named(i_stage, lrel_r.trk) && !lrel_r.keep;
 
-  // The busy flag of the conflict unit comes late in the cycle, so each
-  // release output is formed without it and the flag is applied last
+  // The busy flag of the conflict unit and the ready of the parked CompAck
+  // come late in the cycle. Each release output is formed for both values
+  // of the ready and without the flag, and the two select last.
   logic ack_ok;
   logic tx_ok;
   logic tx_turn;
+  logic pick_rdy;
+  logic pick_wait;
   logic pick_ok;
+  logic fire_rdy;
+  logic fire_wait;
 
   assign ack_ok = ack_cand && !ack_busy;
   assign ack_go = ack_ok && !i_cfl_busy;
@@ -132,12 +144,14 @@ module rw_pe_rel
   // it may need the list port itself
   logic cfl_wait;
 
-  assign cfl_wait = (ack_cand || lrel_vld_r) && i_cfl_busy;
+  assign cfl_wait  = (ack_cand || lrel_vld_r) && i_cfl_busy;
 
   // Alternate when both can go
-  assign tx_turn  = lrel_vld_r && !tx_busy && (!ack_ok || tx_first_r);
-  assign pick_ok  = tx_ok && (!ack_ok || tx_first_r);
-  assign pick_tx  = pick_ok && !i_cfl_busy;
+  assign tx_turn   = lrel_vld_r && !tx_busy && (!ack_ok || tx_first_r);
+  assign pick_rdy  = tx_turn;
+  assign pick_wait = tx_turn && !lrel_r.park_vld;
+  assign pick_ok   = i_park_rdy ? pick_rdy : pick_wait;
+  assign pick_tx   = pick_ok && !i_cfl_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -152,23 +166,26 @@ module rw_pe_rel
   // ---------------------------------------------------------------------------
 
   // The released tracker is chosen without the busy flag, which only holds
-  // the valid low. It then names the tracker that would have gone. The
-  // parked CompAck's ready comes late as well, so the tracker is chosen for
-  // both of its values and the ready picks one.
+  // the valid low. It then names the tracker that would have gone, and the
+  // head's tracker while no release is due.
+  rw_trk_t ack_trk;
   rw_trk_t rdy_trk;
   rw_trk_t wait_trk;
 
-  assign rdy_trk        = tx_turn ? lrel_r.trk : i_ack_trk;
-  assign wait_trk       = (tx_turn && !lrel_r.park_vld) ? lrel_r.trk : i_ack_trk;
+  assign ack_trk        = ack_known_r ? ack_trk_r : i_ack_trk;
+  assign rdy_trk        = tx_turn ? lrel_r.trk : ack_trk;
+  assign wait_trk       = pick_wait ? lrel_r.trk : ack_trk;
 
-  assign fire           = (pick_ok || ack_ok) && !i_cfl_busy && !(pick_ok && lrel_r.keep);
+  assign fire_rdy       = (pick_rdy || ack_ok) && !(pick_rdy && lrel_r.keep);
+  assign fire_wait      = (pick_wait || ack_ok) && !(pick_wait && lrel_r.keep);
+  assign fire           = !i_cfl_busy && (i_park_rdy ? fire_rdy : fire_wait);
   assign fire_trk       = i_park_rdy ? rdy_trk : wait_trk;
 
-  assign o_ack_claim    = ack_head && (!ack_known_r || ack_armed_r);
+  assign o_ack_claim    = ack_known_r ? ack_armed_r : ack_head;
   assign o_ack_pop      = ack_ok && !pick_ok && !i_cfl_busy;
   assign o_lrel_pop     = lrel_load;
 
-  assign o_park_vld     = pick_ok && lrel_r.park_vld && !i_cfl_busy;
+  assign o_park_vld     = i_park_rdy && !i_cfl_busy && pick_rdy && lrel_r.park_vld;
   assign o_park_node    = lrel_r.park_node;
   assign o_park_id      = lrel_r.park_id;
 
@@ -181,8 +198,8 @@ module rw_pe_rel
   assign o_block        = (ack_cand && ack_busy) || (lrel_vld_r && tx_busy) || cfl_wait;
 
   // Link release register
-  assign o_pend    = lrel_vld_r;
-  assign lrel_load = i_lrel_vld && (i_cfl_busy ? !lrel_vld_r : (!lrel_vld_r || pick_ok));
+  assign o_pend         = lrel_vld_r;
+  assign lrel_load      = i_lrel_vld && (i_cfl_busy ? !lrel_vld_r : (!lrel_vld_r || pick_ok));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -222,6 +239,11 @@ module rw_pe_rel
 
   a_release_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fire |-> !named(i_stage, fire_trk));
+
+  // The release reads the head from registers
+  a_ack_head_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ack_known_r |-> ack_head && (i_ack_trk == ack_trk_r));
 
   a_park_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park_vld |-> i_park_rdy);
