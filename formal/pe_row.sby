@@ -11,7 +11,8 @@
 # is assumed only to pass the load rule. The _cover tasks show that each
 # class reaches a checked record of a valid row, of an invalid one and of a
 # valid row that is undefined for its event, and the timeout class a stale
-# timeout.
+# timeout. The checks read the trace record, so the engine is read with
+# RW_TRACE.
 [tasks]
 req
 snp
@@ -66,21 +67,21 @@ peerlost_cover: timeout 300
 smtbmc yices
 
 [script]
-req: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_REQ --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-snp: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_SNP --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-rsp: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_RSP --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-evict: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_EVICT --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-timeout: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_TO --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-peerlost: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_PL --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-req_known: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_REQ -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-snp_known: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_SNP -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-evict_known: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_EVICT -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-req_cover: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_REQ --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-snp_cover: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_SNP --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-rsp_cover: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_RSP --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-evict_cover: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_EVICT --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-timeout_cover: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_TO --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
-peerlost_cover: read_slang -D FORMAL -D RW_SMALL -D PE_ROW_PL --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+req: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_REQ --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+snp: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_SNP --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+rsp: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_RSP --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+evict: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_EVICT --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+timeout: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_TO --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+peerlost: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_PL --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+req_known: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_REQ -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+snp_known: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_SNP -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+evict_known: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_EVICT -D PE_ROW_KNOWN --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+req_cover: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_REQ --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+snp_cover: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_SNP --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+rsp_cover: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_RSP --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+evict_cover: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_EVICT --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+timeout_cover: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_TO --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
+peerlost_cover: read_slang -D FORMAL -D RW_SMALL -D RW_TRACE -D PE_ROW_PL --top rw_pe rw_cfg_pkg.sv rw_pkg.sv rw_ram_pkg.sv fakeregfile_128x64.sv rw_ram_1r1w_macro.sv rw_ram_1r1w.sv rw_pe_pkg.sv rw_pe_sel.sv rw_pe_lkp.sv rw_pe_msg.sv rw_pe_exe.sv rw_pe_cmt.sv rw_pe_rel.sv rw_pe.sv rw_pe_spec.sv rw_pe_row_prop.sv rw_pe_row_bind.sv rw_fv_reset.sv
 prep -top rw_pe
 
 [files]

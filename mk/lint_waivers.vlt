@@ -9,7 +9,3 @@
 // so any one build leaves some of them unread.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*"
-
-// The engine drives a trace record in every build. Only the verification
-// build reads it, so the shipped builds leave it unread.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rw_ccb.sv" -match "*eng_trc*"

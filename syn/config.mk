@@ -80,8 +80,8 @@ export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION  = 40
 
-# The engine has more ports than the die edge of 40 % utilization can take
-# (4,789 pins on 4,576 positions), so its die is drawn larger
+# The engine has about as many ports (4,479 pins) as the die edge of 40 %
+# utilization has positions, so its die is drawn larger
 ifeq ($(RW_TOP),rw_pe)
 export CORE_UTILIZATION  = 35
 endif

@@ -300,8 +300,6 @@ set rw_port_shares {
   # The read multiplexer of the eight table RAM macros missed 510 ps by up to 72 ps, and
   # the register block needs little of the path
   rw_pe      o_tbl_rdata            760
-  rw_pe      o_trc                  950
-  rw_pe      o_trc_vld              840
   rw_pe      o_trk_alloc           1120
   rw_pe      o_trk_free_trk         290
   rw_pe      o_trk_free_vld         480

@@ -240,13 +240,14 @@ foreach receiver $receivers {
 }
 
 # Every port of a unit module must appear in the top level, so that none
-# escapes the check
+# escapes the check. Trace ports exist in the verification build only.
 foreach module [dict keys $port_map] {
   set files [glob -nocomplain [file join $root rtl * $module.sv]]
   if {[llength $files] != 1} {
     stop "cannot find the source of $module"
   }
   set header [lindex [regexp -inline {(?w)^module.*?^\);} [slurp [lindex $files 0]]] 0]
+  regsub -all {(?w)^`ifdef RW_TRACE$.*?^`endif$} $header "" header
   set declared [regexp -all -inline -line {^\s*(?:input|output)\s.*\m([io]_\w+),?\s*$} $header]
   if {[llength $declared] == 0} {
     stop "cannot read the ports of $module"

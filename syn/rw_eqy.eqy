@@ -3,8 +3,9 @@
 # Trace build against shipped build, reduced size
 # =============================================================================
 
-# Only rw_ccb.sv reads RW_TRACE, so the units other than rw_pe are black boxes
-# on both sides. rw_pe is kept whole because it builds the trace record.
+# Only the top level and the engine read RW_TRACE, so the units other than
+# rw_pe are black boxes on both sides. rw_pe is kept whole, because the
+# verification build adds its trace record and trace ports.
 
 [gold]
 read_slang --keep-hierarchy -D RW_REDUCED -D SYNTHESIS --top rw_ccb -f rtl/rw_ccb.f -f rtl/ram_models.f
@@ -27,7 +28,7 @@ blackbox fakeram7_* fakeregfile_*
 blackbox rw_fab_if$* rw_lnk_if$* rw_vca$* rw_otrk$* rw_itrk$* rw_cfl$* rw_sf$* rw_dbuf$* rw_csr$*
 
 # Trace outputs have no shipped counterpart. rw_trc drives nothing else, so it
-# goes with them.
+# goes with them, and the engine's trace record is left without a load.
 delete -port rw_ccb/o_trc_vld rw_ccb/o_trc
 delete rw_ccb/u_trc
 

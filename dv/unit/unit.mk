@@ -21,6 +21,10 @@ UNIT_PKGS    := rtl/pkg/rw_cfg_pkg.sv rtl/pkg/rw_pkg.sv \
 UNIT_FLAGS   := --binary --timing --assert -Wall -Wno-fatal -j 2 +define+RW_REDUCED \
                 -CFLAGS -O0 $(UNIT_LIBS)
 
+# The engine bench reads the trace record, which only the verification
+# build of the engine has
+UNIT_DEFS_pe := +define+RW_TRACE
+
 # -----------------------------------------------------------------------------
 # Tests, as bench.test:seed
 # -----------------------------------------------------------------------------
@@ -65,7 +69,7 @@ endif
 unit-build-cfl unit-build-pe unit-build-csr unit-build-lnk: unit-build-%:
 	@mkdir -p $(UNIT_DIR)/$*
 	@rm -f $(UNIT_DIR)/$*/obj/Vrw_$*_tb
-	@$(VERILATOR) $(UNIT_FLAGS) --top-module rw_$*_tb -Mdir $(UNIT_DIR)/$*/obj \
+	@$(VERILATOR) $(UNIT_FLAGS) $(UNIT_DEFS_$*) --top-module rw_$*_tb -Mdir $(UNIT_DIR)/$*/obj \
 	  $(UNIT_PKGS) dv/unit/$*/rw_$*_tb.sv > $(UNIT_DIR)/$*/build.log 2>&1 \
 	  || { echo "build of the $* bench failed:"; grep -m 10 '%Error' $(UNIT_DIR)/$*/build.log; true; }
 

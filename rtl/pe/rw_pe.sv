@@ -196,6 +196,14 @@ module rw_pe
   input  logic     [N_OQ-1:0] i_oq_afull,
 
   // ---------------------------------------------------------------------------
+  // Trace, verification build only
+  // ---------------------------------------------------------------------------
+`ifdef RW_TRACE
+  output logic    o_trc_vld,
+  output rw_trc_t o_trc,
+`endif
+
+  // ---------------------------------------------------------------------------
   // Table window and error log
   // ---------------------------------------------------------------------------
   input  logic                  i_tbl_we,
@@ -208,13 +216,7 @@ module rw_pe
   output logic     [       3:0] o_err_code,
   output rw_tidx_t              o_err_tidx,
   output rw_trk_t               o_err_trk,
-  output rw_addr_t              o_err_addr,
-
-  // ---------------------------------------------------------------------------
-  // Trace
-  // ---------------------------------------------------------------------------
-  output logic    o_trc_vld,
-  output rw_trc_t o_trc
+  output rw_addr_t              o_err_addr
 );
 
   import rw_pe_pkg::*;
@@ -491,6 +493,9 @@ module rw_pe
 
   logic       exec_cmt_vld;
   rw_pe_cmt_t exec_cmt;
+`ifdef RW_TRACE
+  rw_pe_trc_t exec_trc;
+`endif
 
   rw_pe_exe u_exe (
     .i_clk      (i_clk),
@@ -501,6 +506,9 @@ module rw_pe
     .o_tread_tag(tread_tag),
     .o_exec_tag (exec_tag),
     .o_cmt_vld  (exec_cmt_vld),
+`ifdef RW_TRACE
+    .o_cmt_trc  (exec_trc),
+`endif
     .o_cmt      (exec_cmt)
   );
 
@@ -509,8 +517,6 @@ module rw_pe
     .i_rst_n         (i_rst_n),
     .i_cmt_vld       (exec_cmt_vld),
     .i_cmt           (exec_cmt),
-    .i_rel_vld       (o_trk_frel_vld),
-    .i_rel_trk       (o_trk_frel_trk),
     .o_cmt_tag       (cmt_tag),
     .o_done_tag      (done_tag),
     .o_trk_wr_vld    (o_trk_wr_vld),
@@ -553,9 +559,14 @@ module rw_pe
     .o_err_code      (o_err_code),
     .o_err_tidx      (o_err_tidx),
     .o_err_trk       (o_err_trk),
-    .o_err_addr      (o_err_addr),
+`ifdef RW_TRACE
+    .i_cmt_trc       (exec_trc),
+    .i_rel_vld       (o_trk_frel_vld),
+    .i_rel_trk       (o_trk_frel_trk),
     .o_trc_vld       (o_trc_vld),
-    .o_trc           (o_trc)
+    .o_trc           (o_trc),
+`endif
+    .o_err_addr      (o_err_addr)
   );
 
   // ---------------------------------------------------------------------------

@@ -13,9 +13,14 @@ module rw_pe_cmt
   input logic       i_cmt_vld,
   input rw_pe_cmt_t i_cmt,
 
-  // Fast release records
-  input logic    i_rel_vld,
-  input rw_trk_t i_rel_trk,
+  // Trace fields of the commit, fast release records and trace
+`ifdef RW_TRACE
+  input  rw_pe_trc_t i_cmt_trc,
+  input  logic       i_rel_vld,
+  input  rw_trk_t    i_rel_trk,
+  output logic       o_trc_vld,
+  output rw_trc_t    o_trc,
+`endif
 
   // Interlock views
   output rw_pe_tag_t o_cmt_tag,
@@ -67,37 +72,29 @@ module rw_pe_cmt
   output logic     [N_OQ-1:0] o_oq_vld,
   output rw_omsg_t [N_OQ-1:0] o_oq_msg,
 
-  // Error log and trace
+  // Error log
   output logic           o_err_vld,
   output logic     [3:0] o_err_code,
   output rw_tidx_t       o_err_tidx,
   output rw_trk_t        o_err_trk,
-  output rw_addr_t       o_err_addr,
-  output logic           o_trc_vld,
-  output rw_trc_t        o_trc
+  output rw_addr_t       o_err_addr
 );
 
   // ---------------------------------------------------------------------------
   // Commit and done registers
   // ---------------------------------------------------------------------------
 
-  rw_pe_cmt_t        cmt_r;
-  logic              cmt_vld_r;
-  rw_pe_tag_t        done_r;
-  logic       [31:0] seq_r;
-  logic              rec_vld;
+  rw_pe_cmt_t cmt_r;
+  logic       cmt_vld_r;
+  rw_pe_tag_t done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmt_vld_r  <= 1'b0;
       done_r.vld <= 1'b0;
-      seq_r      <= '0;
     end else begin
       cmt_vld_r  <= i_cmt_vld;
       done_r.vld <= cmt_vld_r;
-      if (rec_vld) begin
-        seq_r <= seq_r + 32'd1;
-      end
     end
   end
 
@@ -127,14 +124,6 @@ module rw_pe_cmt
       bank_trk_r <= i_cmt.trk;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Trace record
-  // ---------------------------------------------------------------------------
-
-  // A fast release rides in the record of the commit of the same cycle and is
-  // applied after it, or makes a record of its own
-  assign rec_vld = cmt_vld_r || i_rel_vld;
 
   always_ff @(posedge i_clk) begin
     cmt_r             <= i_cmt;
@@ -229,7 +218,7 @@ module rw_pe_cmt
   end
 
   // ---------------------------------------------------------------------------
-  // Error log and trace
+  // Error log
   // ---------------------------------------------------------------------------
 
   assign o_err_vld  = cmt_vld_r && cmt_r.err_vld;
@@ -238,7 +227,32 @@ module rw_pe_cmt
   assign o_err_trk  = cmt_r.trk;
   assign o_err_addr = cmt_r.line;
 
-  assign o_trc_vld  = rec_vld;
+  // ---------------------------------------------------------------------------
+  // Trace record
+  // ---------------------------------------------------------------------------
+
+`ifdef RW_TRACE
+  rw_pe_trc_t        trc_r;
+  logic              rec_vld;
+  logic       [31:0] seq_r;
+
+  always_ff @(posedge i_clk) begin
+    trc_r <= i_cmt_trc;
+  end
+
+  // A fast release rides in the record of the commit of the same cycle and is
+  // applied after it, or makes a record of its own
+  assign rec_vld = cmt_vld_r || i_rel_vld;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_r <= '0;
+    end else if (rec_vld) begin
+      seq_r <= seq_r + 32'd1;
+    end
+  end
+
+  assign o_trc_vld = rec_vld;
 
   always_comb begin
     o_trc         = '0;
@@ -253,27 +267,28 @@ module rw_pe_cmt
       o_trc.holder      = cmt_r.holder;
       o_trc.holder_vld  = cmt_r.holder_vld;
       o_trc.tidx        = cmt_r.tidx;
-      o_trc.tent        = cmt_r.tent;
+      o_trc.tent        = trc_r.tent;
       o_trc.addr        = cmt_r.line;
       o_trc.sf_wr       = cmt_r.sf_wr;
       o_trc.sf_set      = addr_set(cmt_r.line);
       o_trc.sf_way      = cmt_r.sf_way;
-      o_trc.sf_old      = cmt_r.sf_old;
-      o_trc.sf_old_vld  = cmt_r.sf_old_vld;
+      o_trc.sf_old      = trc_r.sf_old;
+      o_trc.sf_old_vld  = trc_r.sf_old_vld;
       o_trc.sf_new      = cmt_r.sf_new;
       o_trc.trk_alloc   = cmt_r.cfl_ins;
       o_trc.trk_free    = cmt_r.trk_free;
-      o_trc.slot_alloc  = cmt_r.slot_alloc;
-      o_trc.slot        = cmt_r.slot;
-      o_trc.slot_free   = cmt_r.slot_row_free;
-      o_trc.slot_freed  = cmt_r.slot_freed;
-      o_trc.vslot_alloc = cmt_r.vslot_alloc;
-      o_trc.vslot       = cmt_r.vslot;
-      o_trc.vslot_free  = cmt_r.vslot_row_free;
-      o_trc.vslot_freed = cmt_r.vslot_freed;
-      o_trc.bad_row     = cmt_r.bad_row;
+      o_trc.slot_alloc  = trc_r.slot_alloc;
+      o_trc.slot        = trc_r.slot;
+      o_trc.slot_free   = trc_r.slot_row_free;
+      o_trc.slot_freed  = trc_r.slot_freed;
+      o_trc.vslot_alloc = trc_r.vslot_alloc;
+      o_trc.vslot       = trc_r.vslot;
+      o_trc.vslot_free  = trc_r.vslot_row_free;
+      o_trc.vslot_freed = trc_r.vslot_freed;
+      o_trc.bad_row     = trc_r.bad_row;
     end
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -292,11 +307,12 @@ module rw_pe_cmt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &o_slot_free_vld |-> o_slot_free_id[0] != o_slot_free_id[1]);
 
+`ifdef RW_TRACE
   // A release never names the tracker of the commit it rides with
   a_rel_not_cmt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (cmt_vld_r && i_rel_vld) |-> (i_rel_trk != cmt_r.trk));
-
+`endif
   a_arr_clr_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_arr_clr_vld == (cmt_vld_r && cmt_r.arr_clr));

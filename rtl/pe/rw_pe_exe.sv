@@ -20,8 +20,11 @@ module rw_pe_exe
   output rw_pe_tag_t o_tread_tag,
   output rw_pe_tag_t o_exec_tag,
 
-  // Commit
+  // Commit and its trace fields
   output logic       o_cmt_vld,
+`ifdef RW_TRACE
+  output rw_pe_trc_t o_cmt_trc,
+`endif
   output rw_pe_cmt_t o_cmt
 );
 
@@ -162,6 +165,12 @@ module rw_pe_exe
   assign ev = exec_r;
   assign tent = tent_r;
 
+`ifndef RW_TRACE
+  // Only the trace reads the reserved bits
+  logic unused_rsvd;
+  assign unused_rsvd = ^tent.rsvd;
+`endif
+
   assign row_ok = exec_vld_r && (ev.hw == HW_NONE) && tent.vld && !row_undef_r;
   assign bad_row = exec_vld_r && (ev.hw == HW_NONE) && (!tent.vld || row_undef_r);
   assign hw_park = exec_vld_r && (ev.hw == HW_PARK);
@@ -291,13 +300,10 @@ module rw_pe_exe
   rw_way_t                 rec_way;
   logic                    sf_wr;
   rw_way_t                 sf_way;
-  rw_sfway_t               sf_old;
-  logic                    sf_old_vld;
   rw_sfway_t               sf_new;
   rw_sfop_e                sf_op;
   logic                    plost_hit;
   logic                    hold_set;
-  logic                    hold_old;
 
   // SET_EV and SET_TRK record the state that a shared grant to the peer
   // carries
@@ -315,7 +321,6 @@ module rw_pe_exe
   assign victim    = alloc_new && ev.sf_alloc_vic;
   assign vtag_cur  = victim ? ev.sf_alloc_ent.tag : ent_eff.vtag;
   assign hold_set  = hold_msg && (sf_op == SF_SET_TRK);
-  assign hold_old  = sf_hit && (ev.sf_hit_way == ev.hent.way);
 
   // The home records the bridge invalid after a snoop's peer-lost
   // completion, so the way that the snoop hits is written invalid, as the
@@ -333,11 +338,9 @@ module rw_pe_exe
     end
   end
 
-  // The old value is known only for a way this event read
   always_comb begin
     sf_wr        = 1'b0;
     sf_way       = sf_hit ? ev.sf_hit_way : ent_eff.way;
-    sf_old       = sf_hit ? ev.sf_hit_ent : '0;
     sf_new       = '0;
     sf_new.tag   = line_tag;
     sf_new.pin   = tent.sf_pin;
@@ -352,7 +355,6 @@ module rw_pe_exe
         end else if (alloc_new) begin
           sf_wr  = 1'b1;
           sf_way = ev.sf_alloc_way;
-          sf_old = ev.sf_alloc_ent;
           if (victim) begin
             sf_new.tag  = ev.sf_alloc_ent.tag;
             sf_new.st   = ev.sf_alloc_ent.st;
@@ -385,7 +387,6 @@ module rw_pe_exe
         if (hold_set) begin
           sf_wr        = 1'b1;
           sf_way       = ev.hent.way;
-          sf_old       = hold_old ? ev.sf_hit_ent : '0;
           sf_new.tag   = addr_tag(ev.hent.addr);
           sf_new.owner = OWNER_W'(ev.holder - rw_trk_t'(ITRK_BASE));
         end
@@ -393,7 +394,6 @@ module rw_pe_exe
       SF_VICDONE: begin
         sf_wr      = !ev.is_new;
         sf_way     = ent_eff.way;
-        sf_old     = '0;
         sf_new.st  = FST_I;
         sf_new.pin = 1'b1;
       end
@@ -406,11 +406,31 @@ module rw_pe_exe
       sf_new    = ev.sf_hit_ent;
       sf_new.st = FST_I;
     end
+  end
+
+`ifdef RW_TRACE
+  // The old value of the written way is known only for a way this event read
+  rw_sfway_t sf_old;
+  logic      sf_old_vld;
+  logic      hold_old;
+
+  assign hold_old = sf_hit && (ev.sf_hit_way == ev.hent.way);
+
+  always_comb begin
+    sf_old = sf_hit ? ev.sf_hit_ent : '0;
+    if (alloc_new) begin
+      sf_old = ev.sf_alloc_ent;
+    end else if (hold_set) begin
+      sf_old = hold_old ? ev.sf_hit_ent : '0;
+    end else if (sf_op == SF_VICDONE) begin
+      sf_old = '0;
+    end
     sf_old_vld = sf_hit || ((sf_op == SF_ALLOC) && alloc_new);
     if ((sf_op == SF_VICDONE) || (hold_set && !hold_old)) begin
       sf_old_vld = 1'b0;
     end
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Messages from the row
@@ -866,8 +886,6 @@ module rw_pe_exe
     // Filter
     o_cmt.sf_wr = sf_wr;
     o_cmt.sf_way = sf_way;
-    o_cmt.sf_old = sf_old;
-    o_cmt.sf_old_vld = sf_old_vld;
     o_cmt.sf_new = sf_new;
 
     // Slots
@@ -880,21 +898,29 @@ module rw_pe_exe
     o_cmt.err_vld = bad_row || (row_ok && (tent.err != 4'd0));
     o_cmt.err_code = bad_row ? ERR_BAD_ROW : tent.err;
 
-    // Trace
     o_cmt.tidx = ev.tidx;
-    o_cmt.tent = (ev.hw == HW_NONE) ? tent : '0;
     o_cmt.holder_vld = ev.holder_vld;
     o_cmt.holder = ev.holder;
-    o_cmt.slot_alloc = keep_slot0;
-    o_cmt.slot = ev.slot0;
-    o_cmt.slot_row_free = !ev.is_new && free0;
-    o_cmt.slot_freed = ent_eff.slot;
-    o_cmt.vslot_alloc = keep_slot1;
-    o_cmt.vslot = ev.slot1;
-    o_cmt.vslot_row_free = (!ev.is_new && free1) || hold_vfree;
-    o_cmt.vslot_freed = hold_vfree ? ev.hent.vslot : ent_eff.vslot;
-    o_cmt.bad_row = bad_row;
   end
+
+`ifdef RW_TRACE
+  // ---------------------------------------------------------------------------
+  // Trace record
+  // ---------------------------------------------------------------------------
+
+  assign o_cmt_trc.tent           = (ev.hw == HW_NONE) ? tent : '0;
+  assign o_cmt_trc.sf_old         = sf_old;
+  assign o_cmt_trc.sf_old_vld     = sf_old_vld;
+  assign o_cmt_trc.slot_alloc     = keep_slot0;
+  assign o_cmt_trc.slot           = ev.slot0;
+  assign o_cmt_trc.slot_row_free  = !ev.is_new && free0;
+  assign o_cmt_trc.slot_freed     = ent_eff.slot;
+  assign o_cmt_trc.vslot_alloc    = keep_slot1;
+  assign o_cmt_trc.vslot          = ev.slot1;
+  assign o_cmt_trc.vslot_row_free = (!ev.is_new && free1) || hold_vfree;
+  assign o_cmt_trc.vslot_freed    = hold_vfree ? ev.hent.vslot : ent_eff.vslot;
+  assign o_cmt_trc.bad_row        = bad_row;
+`endif
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -181,17 +181,22 @@ package rw_pe_pkg;
     logic           cfl_moved;
     logic           sf_wr;
     rw_way_t        sf_way;
-    logic           sf_old_vld;
-    rw_sfway_t      sf_old;
     rw_sfway_t      sf_new;
     logic [1:0]     slot_free;
     rw_slot_t [1:0] slot_free_id;
     logic           err_vld;
     logic [3:0]     err_code;
     rw_tidx_t       tidx;
-    rw_tent_t       tent;
     logic           holder_vld;
     rw_trk_t        holder;
+  } rw_pe_cmt_t;
+
+`ifdef RW_TRACE
+  // What the trace record adds to a commit
+  typedef struct packed {
+    rw_tent_t       tent;
+    logic           sf_old_vld;
+    rw_sfway_t      sf_old;
     logic           slot_alloc;
     rw_slot_t       slot;
     logic           slot_row_free;
@@ -201,7 +206,8 @@ package rw_pe_pkg;
     logic           vslot_row_free;
     rw_slot_t       vslot_freed;
     logic           bad_row;
-  } rw_pe_cmt_t;
+  } rw_pe_trc_t;
+`endif
 
   // ---------------------------------------------------------------------------
   // Helpers

@@ -299,8 +299,10 @@ module rw_ccb
   rw_tidx_t               err_tidx;
   rw_trk_t                err_trk;
   rw_addr_t               err_addr;
+`ifdef RW_TRACE
   logic                   eng_trc_vld;
   rw_trc_t                eng_trc;
+`endif
 
   // ---------------------------------------------------------------------------
   // Glue
@@ -615,9 +617,11 @@ module rw_ccb
     .o_err_code       (err_code),
     .o_err_tidx       (err_tidx),
     .o_err_trk        (err_trk),
-    .o_err_addr       (err_addr),
+`ifdef RW_TRACE
     .o_trc_vld        (eng_trc_vld),
-    .o_trc            (eng_trc)
+    .o_trc            (eng_trc),
+`endif
+    .o_err_addr       (err_addr)
   );
 
   // ---------------------------------------------------------------------------
