@@ -197,9 +197,12 @@ module rw_pe_cmt
   // Output queues
   // ---------------------------------------------------------------------------
 
-  logic [N_OQ-1:0] hit_m0;
-  logic [N_OQ-1:0] hit_m1;
-  logic [N_OQ-1:0] hit_bi;
+  // Each queue port carries only the fields that its messages can set
+
+  logic     [N_OQ-1:0] hit_m0;
+  logic     [N_OQ-1:0] hit_m1;
+  logic     [N_OQ-1:0] hit_bi;
+  rw_omsg_t [N_OQ-1:0] oq_msg;
 
   always_comb begin
     for (int q = 0; q < N_OQ; q++) begin
@@ -208,12 +211,13 @@ module rw_pe_cmt
       hit_bi[q]   = cmt_vld_r && cmt_r.bi_vld && (q == OQ_IDX_LNK_SNP);
       o_oq_vld[q] = hit_m0[q] || hit_m1[q] || hit_bi[q];
       if (hit_m1[q]) begin
-        o_oq_msg[q] = cmt_r.m1;
+        oq_msg[q] = cmt_r.m1;
       end else if (hit_bi[q]) begin
-        o_oq_msg[q] = cmt_r.bi;
+        oq_msg[q] = cmt_r.bi;
       end else begin
-        o_oq_msg[q] = cmt_r.m0;
+        oq_msg[q] = cmt_r.m0;
       end
+      o_oq_msg[q] = queue_fields(oq_msg[q], rw_oq_e'(q + 1));
     end
   end
 
@@ -299,6 +303,18 @@ module rw_pe_cmt
   a_queue_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (hit_m0 & hit_m1) == '0 && (hit_m0 & hit_bi) == '0 && (hit_m1 & hit_bi) == '0);
+
+  // No push loses a field to its queue's view
+  logic [N_OQ-1:0] oq_whole;
+
+  always_comb begin
+    for (int q = 0; q < N_OQ; q++) begin
+      oq_whole[q] = !o_oq_vld[q] || (o_oq_msg[q] == oq_msg[q]);
+    end
+  end
+
+  a_queue_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &oq_whole);
 
   a_free_or_ret :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_trk_free_vld && o_trk_ret_vld));

@@ -288,6 +288,69 @@ package rw_pe_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The fields that a message of a queue can set, with the queue's own code.
+  // The others are zero in every push of the queue, so commit drives them
+  // zero and they take no part in its message select.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rw_omsg_t queue_fields(rw_omsg_t msg, rw_oq_e dst);
+    queue_fields        = '0;
+    queue_fields.dst    = dst;
+    queue_fields.op     = msg.op;
+    queue_fields.addr   = msg.addr;
+    queue_fields.cst    = msg.cst;
+    queue_fields.dirty  = msg.dirty;
+    queue_fields.poison = msg.poison;
+    case (dst)
+      OQ_FAB_REQ: begin
+        queue_fields.id = msg.id;
+      end
+      OQ_FAB_SNP: begin
+        queue_fields.id       = msg.id;
+        queue_fields.req_vld  = msg.req_vld;
+        queue_fields.req_node = msg.req_node;
+        queue_fields.req_id   = msg.req_id;
+      end
+      OQ_FAB_RSP: begin
+        queue_fields.tgt   = msg.tgt;
+        queue_fields.id    = msg.id;
+        queue_fields.dbid  = msg.dbid;
+        queue_fields.fwded = msg.fwded;
+      end
+      OQ_FAB_DAT: begin
+        queue_fields.tgt        = msg.tgt;
+        queue_fields.id         = msg.id;
+        queue_fields.dbid       = msg.dbid;
+        queue_fields.req_vld    = msg.req_vld;
+        queue_fields.req_node   = msg.req_node;
+        queue_fields.lslot      = msg.lslot;
+        queue_fields.dat_vld    = msg.dat_vld;
+        queue_fields.free_after = msg.free_after;
+      end
+      default: begin
+        queue_fields.src_trk   = msg.src_trk;
+        queue_fields.rslot     = msg.rslot;
+        queue_fields.rel_vld   = msg.rel_vld;
+        queue_fields.rel_keep  = msg.rel_keep;
+        queue_fields.rel_trk   = msg.rel_trk;
+        queue_fields.park_vld  = msg.park_vld;
+        queue_fields.park_node = msg.park_node;
+        queue_fields.park_id   = msg.park_id;
+        if (dst == OQ_LNK_REQ) begin
+          queue_fields.nh = msg.nh;
+        end
+        if ((dst == OQ_LNK_RSP) || (dst == OQ_LNK_DAT)) begin
+          queue_fields.dst_trk = msg.dst_trk;
+        end
+        if (dst == OQ_LNK_DAT) begin
+          queue_fields.lslot      = msg.lslot;
+          queue_fields.dat_vld    = msg.dat_vld;
+          queue_fields.free_after = msg.free_after;
+        end
+      end
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------
   // Load rule
   // ---------------------------------------------------------------------------
