@@ -1072,7 +1072,10 @@ transmitter reads it out of its queue late in the cycle. A CompAck at the
 head of the fabric response source is checked against its tracker's arming
 from a register, one cycle after it reaches the head, and neither select nor
 the release takes it before then. The check is repeated when the tracker is
-written or freed in that cycle. A release fires only when no event from
+written or freed in that cycle. The head stays until it is popped, so from
+that cycle on the release takes the CompAck's tracker from a register too,
+and the fabric response port reaches only the claim that keeps select off
+an armed or unchecked CompAck. A release fires only when no event from
 lookup to commit names its tracker as given in section 3.5, and while the
 conflict unit has no list job queued (section 7.2). While a release waits,
 select takes no event, because the line of the released tracker is not known
@@ -1947,6 +1950,14 @@ rw_csr      2,000    Registers, error log, table window
 Total       140,000
 ==========  =======  ========================================================
 
+The engine's trace record and trace ports exist in the verification build
+only (section 10.3), so the shipped engine spends no cells on them. Commit
+drives on each output queue port only the fields that a message of that
+queue can set, with the queue's own code, and zero in the others, so only
+those fields pass its message select. A push therefore carries the same
+message as before, and a port whose valid is low shows a message of no
+meaning.
+
 The measured latencies, throughput and area are listed in the README with
 the make target that measured them.
 
@@ -1954,15 +1965,21 @@ the make target that measured them.
 ---------------------------
 
 The verification build (``rtl/rw_ccb_trace.f``) defines ``RW_TRACE``, which
-adds the trace ports (``o_trc_vld``, ``o_trc``) and the rw_trc record register
-to rw_ccb. Only ``rw_ccb.sv`` reads the define. rw_pe builds the trace record
-in both builds, and in the shipped build its trace outputs are left open.
+adds the trace ports (``o_trc_vld``, ``o_trc``) to rw_ccb and rw_pe, the
+rw_trc record register to rw_ccb, and the engine's trace record with the
+fields of execute and commit that only the record reads. Only the top level
+and the engine read the define, so the shipped build has no trace logic for
+synthesis and layout to count or time. Every build that reads the trace
+defines it: the testbenches and coverage builds, the engine's unit bench and
+the engine's row proofs.
 
 ``make eqy`` runs eqy on ``syn/rw_eqy.eqy`` at the reduced size. The shipped
 build is the gold side and the verification build the gate side. Both are
 read with read_slang and ``SYNTHESIS`` defined, so the assertions are not
 compared. The gate side loses the two trace ports and rw_trc before
-flattening. The RAM macros of ``rtl/ram_models.f`` are black boxes on both
+flattening, which leaves the engine's trace record without a load. The
+record's fields are kept apart from the commit record, so every register
+that both sides have keeps its layout and is matched bit by bit. The RAM macros of ``rtl/ram_models.f`` are black boxes on both
 sides, and every box pin is turned into a port, so each box is a cut whose
 inputs are proved and whose outputs are shared. Signals are matched by name,
 and the matched signals are grouped into one partition per engine stage and
@@ -1983,7 +2000,7 @@ Scope       Result      Content
 rw_ccb      Proved      Glue logic and every shipped output, with the pins of
                         every unit and macro as cut points
 rw_pe       Proved      Every stage and the table RAM wrapper, every named
-                        register matched
+                        register of the shipped build matched
 Others      Not proved  rw_fab_if, rw_lnk_if, rw_vca, rw_otrk, rw_itrk, rw_cfl,
                         rw_sf, rw_dbuf and rw_csr, black boxes on both sides
 Full set    Not run     Only the reduced size set is read
@@ -2003,5 +2020,5 @@ The measured run is given in the following table (two jobs, shared host).
 Figure                          Measured
 ==============================  ========================
 Partitions proved               8 of 8
-Wall clock time, make eqy       159 s
+Wall clock time, make eqy       739 s
 ==============================  ========================
