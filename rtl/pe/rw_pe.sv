@@ -377,8 +377,7 @@ module rw_pe
   // ---------------------------------------------------------------------------
 
   rw_pe_tag_t [3:0] older;
-  rw_pe_tag_t       lkp_tag;
-  rw_pe_tag_t       skid_tag;
+  rw_pe_tag_t [1:0] ent_tag;
   logic             lkp_tbl_rd;
   rw_pe_tag_t       tread_tag;
   rw_pe_tag_t       exec_tag;
@@ -453,8 +452,7 @@ module rw_pe
     .i_rel_now_trk  (o_trk_frel_trk),
     .i_tbl_re       (i_tbl_re),
     .o_vld          (lkp_vld),
-    .o_tag          (lkp_tag),
-    .o_skid_tag     (skid_tag),
+    .o_ent_tag      (ent_tag),
     .o_tbl_rd       (lkp_tbl_rd),
     .o_adv          (lkp_adv),
     .o_tidx         (lkp_tidx),
@@ -595,7 +593,7 @@ module rw_pe
     .o_park_node   (o_park_node),
     .o_park_id     (o_park_id),
     .i_park_rdy    (i_park_rdy),
-    .i_stage       ({cmt_tag, exec_tag, tread_tag, lkp_tag, skid_tag}),
+    .i_stage       ({cmt_tag, exec_tag, tread_tag, ent_tag}),
     .i_cfl_busy    (i_cfl_busy),
     .o_trk_frel_vld(o_trk_frel_vld),
     .o_trk_frel_trk(o_trk_frel_trk),

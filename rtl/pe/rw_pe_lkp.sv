@@ -77,8 +77,7 @@ module rw_pe_lkp
 
   // Table read and the next stage
   output logic       o_vld,
-  output rw_pe_tag_t o_tag,
-  output rw_pe_tag_t o_skid_tag,
+  output rw_pe_tag_t [1:0] o_ent_tag,
   output logic       o_tbl_rd,
   output logic       o_adv,
   output rw_tidx_t   o_tidx,
@@ -243,25 +242,28 @@ module rw_pe_lkp
   assign own_have   = ent_cap_r || cur_trk_r;
   assign want_hent  = want_hent_r;
   assign want_trk   = want_trk_r;
-  assign rd_hent    = port_r && want_hent && (!need_trk || own_have);
 
   // Reads not for the lookup entry go to the skid entry or the candidate.
   // The CAM and the filter read for select's pick before the release block
-  // is known, and the read counts only if the pick is taken. The skid entry
-  // is named by the flop that chooses the address copy, because the lookup
-  // register flop reaches every field of both entries through a long buffer
-  // chain.
+  // is known, and the read counts only if the pick is taken. The register
+  // that the port serves is named by the flop that chooses the address copy,
+  // and the lookup entry's tracker reads are formed from that register too,
+  // because the lookup register flop reaches every field of both entries
+  // through a long buffer chain.
   logic       both;
   logic       iss_ok;
   logic       iss_reg;
   logic       rd_ent_r;
+  logic       rd_vld;
   rw_pe_src_e rd_src;
   logic       rd_new;
   rw_trk_t    rd_trk;
 
+  assign rd_vld  = entry_vld_r[rd_ent_r];
   assign rd_src  = entry_r[rd_ent_r].src;
   assign rd_new  = entry_r[rd_ent_r].is_new;
   assign rd_trk  = entry_r[rd_ent_r].trk;
+  assign rd_hent = port_r && want_hent && (rd_new || own_have);
 
   assign both    = vld_r && skid_vld;
   assign iss_ok  = port_r || both || i_take;
@@ -271,9 +273,9 @@ module rw_pe_lkp
     o_otrk_rd_offer = 1'b0;
     o_itrk_rd_offer = 1'b0;
     if (port_r) begin
-      o_trk_rd_vld = vld_r && (need_trk || rd_hent);
-      o_trk_rd_trk = rd_hent ? want_trk : lkp.trk;
-      o_trk_rd_to  = vld_r && !rd_hent && timeout;
+      o_trk_rd_vld = rd_vld && (!rd_new || rd_hent);
+      o_trk_rd_trk = rd_hent ? want_trk : rd_trk;
+      o_trk_rd_to  = rd_vld && !rd_hent && src_is_timeout(rd_src);
       o_cmp_vld    = vld_r && need_cmp && addr_ok;
       o_sf_rd_vld  = vld_r && need_sf && addr_ok;
     end else if (both) begin
@@ -306,7 +308,7 @@ module rw_pe_lkp
   logic    reg_itrk;
 
   assign reg_rd   = port_r || both;
-  assign reg_vld  = port_r ? (vld_r && (need_trk || rd_hent)) : !rd_new;
+  assign reg_vld  = port_r ? (rd_vld && (!rd_new || rd_hent)) : !rd_new;
   assign reg_trk  = (port_r && rd_hent) ? want_trk : rd_trk;
   assign reg_otrk = trk_in_otrk(reg_trk);
   assign reg_itrk = trk_in_itrk(reg_trk);
@@ -802,22 +804,20 @@ module rw_pe_lkp
     end
   end
 
-  // Fast release sees only the own trackers of the two entries
-  assign o_vld                 = vld_r || skid_vld;
-  assign o_tag.vld             = vld_r;
-  assign o_tag.trk_vld         = !lkp.is_new;
-  assign o_tag.trk             = lkp.trk;
-  assign o_tag.line            = line_reg;
-  assign o_tag.agent           = agent;
-  assign o_tag.holder_vld      = 1'b0;
-  assign o_tag.holder          = '0;
-  assign o_skid_tag.vld        = skid_vld;
-  assign o_skid_tag.trk_vld    = !skid.is_new;
-  assign o_skid_tag.trk        = skid.trk;
-  assign o_skid_tag.line       = skid.evt.addr;
-  assign o_skid_tag.agent      = 1'b0;
-  assign o_skid_tag.holder_vld = 1'b0;
-  assign o_skid_tag.holder     = '0;
+  assign o_vld = vld_r || skid_vld;
+
+  // Fast release sees only the own trackers of the two entries. Which entry
+  // is the lookup entry does not matter to it, so the tags go in register
+  // order and keep the lookup register flop off its compares.
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      o_ent_tag[e]         = '0;
+      o_ent_tag[e].vld     = entry_vld_r[e];
+      o_ent_tag[e].trk_vld = !entry_r[e].is_new;
+      o_ent_tag[e].trk     = entry_r[e].trk;
+      o_ent_tag[e].line    = rd_addr_r[e];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Registers

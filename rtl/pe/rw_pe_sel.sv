@@ -143,8 +143,9 @@ module rw_pe_sel
     admit[SRC_WAKE_SNP] = i_src_vld[SRC_WAKE_SNP];
     admit[SRC_WAKE_REQ] = i_src_vld[SRC_WAKE_REQ];
 
-    // An armed CompAck at the head belongs to fast release
-    admit[SRC_FAB_RSP] = i_src_vld[SRC_FAB_RSP] && !i_rel_claim;
+    // An armed CompAck at the head belongs to fast release. The claim comes
+    // late from the head's code, so it is applied after the arbitration.
+    admit[SRC_FAB_RSP] = i_src_vld[SRC_FAB_RSP];
     admit[SRC_FAB_DAT] = i_src_vld[SRC_FAB_DAT];
     admit[SRC_LNK_RSP] = i_src_vld[SRC_LNK_RSP];
     admit[SRC_LNK_DAT] = i_src_vld[SRC_LNK_DAT];
@@ -158,11 +159,9 @@ module rw_pe_sel
   // Class arbitration
   // ---------------------------------------------------------------------------
 
-  logic [         7:0] rsp_req;
   logic [         7:0] snp_req;
   logic [         7:0] snp_req_snoop;
   logic [         7:0] req_req;
-  logic [         7:0] rsp_gnt;
   logic [         7:0] snp_gnt;
   logic [         7:0] snp_gnt_all;
   logic [         7:0] snp_gnt_snoop;
@@ -174,27 +173,11 @@ module rw_pe_sel
   logic [STARVE_W-1:0] req_lost_r;
   logic                snp_limit;
   logic                req_limit;
-  logic                rsp_any;
   logic                snp_any;
   logic                req_any;
   logic                snp_starved;
   logic                req_starved;
-  logic                win_rsp;
-  logic                win_snp;
-  logic                win_req;
-  logic [   N_SRC-1:0] gnt;
-  logic                go;
 
-  assign rsp_req = {
-    admit[SRC_ITRK_PL],
-    admit[SRC_OTRK_PL],
-    admit[SRC_ITRK_TO],
-    admit[SRC_OTRK_TO],
-    admit[SRC_LNK_DAT],
-    admit[SRC_LNK_RSP],
-    admit[SRC_FAB_DAT],
-    admit[SRC_FAB_RSP]
-  };
   assign snp_req = {5'd0, admit[SRC_WAKE_SNP], admit[SRC_LNK_SNP], admit[SRC_FAB_SNP]};
   assign req_req = {5'd0, admit[SRC_WAKE_REQ], admit[SRC_LNK_REQ], admit[SRC_FAB_REQ]};
 
@@ -207,13 +190,11 @@ module rw_pe_sel
   // Each class shares one room term, except a woken inbound request on the
   // snoop source. Its snoop class is picked both with and without it, and
   // full room chooses between the two.
-  assign rsp_gnt       = rr_pick(rsp_req, rsp_last_r);
   assign snp_gnt_all   = rr_pick(snp_req, snp_last_r);
   assign snp_gnt_snoop = rr_pick(snp_req_snoop, snp_last_r);
   assign snp_gnt       = room_all ? snp_gnt_all : snp_gnt_snoop;
   assign req_gnt       = rr_pick(req_req, req_last_r);
 
-  assign rsp_any = room_rsp && (|rsp_req);
   assign snp_any = room_snp && (|snp_req_snoop || (room_all && admit[SRC_WAKE_SNP]));
   assign req_any = room_all && (|req_req);
 
@@ -223,31 +204,73 @@ module rw_pe_sel
   assign snp_starved = snp_limit && snp_any;
   assign req_starved = req_limit && req_any;
 
+  // The response class and the winner are formed both with the fabric
+  // response head and without it, and the fast release claim picks one
+  // last, because it is decoded from the head's code late in the cycle.
+  //
   // A starved snoop goes first, so it waits at most STARVE_LIMIT selections
   // and a starved request at most one more. Otherwise responses go ahead of
   // snoops and snoops ahead of requests. The winning class is one-hot and
   // set only when that class has an eligible source.
-  assign win_rsp = rsp_any && !snp_starved && !req_starved;
-  assign win_snp = snp_any && (snp_limit || (!req_starved && !rsp_any));
-  assign win_req = req_any && !snp_starved && (req_limit || (!rsp_any && !snp_any));
+  logic [1:0][      7:0] rsp_req_c;
+  logic [1:0][      7:0] rsp_gnt_c;
+  logic [1:0]            rsp_any_c;
+  logic [1:0]            win_rsp_c;
+  logic [1:0]            win_snp_c;
+  logic [1:0]            win_req_c;
+  logic [1:0][N_SRC-1:0] gnt_c;
 
   always_comb begin
-    gnt               = '0;
-    gnt[SRC_FAB_RSP]  = win_rsp && rsp_gnt[0];
-    gnt[SRC_FAB_DAT]  = win_rsp && rsp_gnt[1];
-    gnt[SRC_LNK_RSP]  = win_rsp && rsp_gnt[2];
-    gnt[SRC_LNK_DAT]  = win_rsp && rsp_gnt[3];
-    gnt[SRC_OTRK_TO]  = win_rsp && rsp_gnt[4];
-    gnt[SRC_ITRK_TO]  = win_rsp && rsp_gnt[5];
-    gnt[SRC_OTRK_PL]  = win_rsp && rsp_gnt[6];
-    gnt[SRC_ITRK_PL]  = win_rsp && rsp_gnt[7];
-    gnt[SRC_FAB_SNP]  = win_snp && snp_gnt[0];
-    gnt[SRC_LNK_SNP]  = win_snp && snp_gnt[1];
-    gnt[SRC_WAKE_SNP] = win_snp && snp_gnt[2];
-    gnt[SRC_FAB_REQ]  = win_req && req_gnt[0];
-    gnt[SRC_LNK_REQ]  = win_req && req_gnt[1];
-    gnt[SRC_WAKE_REQ] = win_req && req_gnt[2];
+    for (int c = 0; c < 2; c++) begin
+      rsp_req_c[c] = {
+        admit[SRC_ITRK_PL],
+        admit[SRC_OTRK_PL],
+        admit[SRC_ITRK_TO],
+        admit[SRC_OTRK_TO],
+        admit[SRC_LNK_DAT],
+        admit[SRC_LNK_RSP],
+        admit[SRC_FAB_DAT],
+        admit[SRC_FAB_RSP] && (c == 0)
+      };
+      rsp_gnt_c[c] = rr_pick(rsp_req_c[c], rsp_last_r);
+      rsp_any_c[c] = room_rsp && (|rsp_req_c[c]);
+
+      win_rsp_c[c] = rsp_any_c[c] && !snp_starved && !req_starved;
+      win_snp_c[c] = snp_any && (snp_limit || (!req_starved && !rsp_any_c[c]));
+      win_req_c[c] = req_any && !snp_starved && (req_limit || (!rsp_any_c[c] && !snp_any));
+
+      gnt_c[c] = '0;
+      gnt_c[c][SRC_FAB_RSP] = win_rsp_c[c] && rsp_gnt_c[c][0];
+      gnt_c[c][SRC_FAB_DAT] = win_rsp_c[c] && rsp_gnt_c[c][1];
+      gnt_c[c][SRC_LNK_RSP] = win_rsp_c[c] && rsp_gnt_c[c][2];
+      gnt_c[c][SRC_LNK_DAT] = win_rsp_c[c] && rsp_gnt_c[c][3];
+      gnt_c[c][SRC_OTRK_TO] = win_rsp_c[c] && rsp_gnt_c[c][4];
+      gnt_c[c][SRC_ITRK_TO] = win_rsp_c[c] && rsp_gnt_c[c][5];
+      gnt_c[c][SRC_OTRK_PL] = win_rsp_c[c] && rsp_gnt_c[c][6];
+      gnt_c[c][SRC_ITRK_PL] = win_rsp_c[c] && rsp_gnt_c[c][7];
+      gnt_c[c][SRC_FAB_SNP] = win_snp_c[c] && snp_gnt[0];
+      gnt_c[c][SRC_LNK_SNP] = win_snp_c[c] && snp_gnt[1];
+      gnt_c[c][SRC_WAKE_SNP] = win_snp_c[c] && snp_gnt[2];
+      gnt_c[c][SRC_FAB_REQ] = win_req_c[c] && req_gnt[0];
+      gnt_c[c][SRC_LNK_REQ] = win_req_c[c] && req_gnt[1];
+      gnt_c[c][SRC_WAKE_REQ] = win_req_c[c] && req_gnt[2];
+    end
   end
+
+  logic [      7:0] rsp_gnt;
+  logic             rsp_any;
+  logic             win_rsp;
+  logic             win_snp;
+  logic             win_req;
+  logic [N_SRC-1:0] gnt;
+  logic             go;
+
+  assign rsp_gnt = rsp_gnt_c[i_rel_claim];
+  assign rsp_any = rsp_any_c[i_rel_claim];
+  assign win_rsp = win_rsp_c[i_rel_claim];
+  assign win_snp = win_snp_c[i_rel_claim];
+  assign win_req = win_req_c[i_rel_claim];
+  assign gnt     = gnt_c[i_rel_claim];
 
   // ---------------------------------------------------------------------------
   // Candidate
@@ -314,25 +337,30 @@ module rw_pe_sel
 
   // The bank of each source's tracker is decoded ahead of the grant, so a
   // bank's entry read enable is one AND-OR of the grants and never waits for
-  // the pick's tracker ID and its range compare.
-  logic [N_SRC-1:0] src_otrk;
-  logic [N_SRC-1:0] src_itrk;
+  // the pick's tracker ID and its range compare. The tracker and the banks
+  // are formed for both grants of the claim, which picks one last.
+  logic    [N_SRC-1:0] src_otrk;
+  logic    [N_SRC-1:0] src_itrk;
+  rw_trk_t [      1:0] pick_trk_c;
 
   always_comb begin
-    o_pick_trk = '0;
+    pick_trk_c = '0;
     src_otrk   = '0;
     src_itrk   = '0;
     for (int s = 0; s < N_SRC; s++) begin
       if (!src_is_new(rw_pe_src_e'(s))) begin
-        o_pick_trk |= gnt[s] ? i_src_evt[s].trk : '0;
+        for (int c = 0; c < 2; c++) begin
+          pick_trk_c[c] |= gnt_c[c][s] ? i_src_evt[s].trk : '0;
+        end
         src_otrk[s] = trk_in_otrk(i_src_evt[s].trk);
         src_itrk[s] = trk_in_itrk(i_src_evt[s].trk);
       end
     end
   end
 
-  assign o_pick_otrk = |(gnt & src_otrk);
-  assign o_pick_itrk = |(gnt & src_itrk);
+  assign o_pick_trk  = pick_trk_c[i_rel_claim];
+  assign o_pick_otrk = i_rel_claim ? |(gnt_c[1] & src_otrk) : |(gnt_c[0] & src_otrk);
+  assign o_pick_itrk = i_rel_claim ? |(gnt_c[1] & src_itrk) : |(gnt_c[0] & src_itrk);
 
   // ---------------------------------------------------------------------------
   // Pick address
