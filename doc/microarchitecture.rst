@@ -458,10 +458,11 @@ arrives. A flop of its own names the register that the port serves, which
 is the lookup entry when the port flop is set and the skid entry
 otherwise. An entry's CAM operand and filter address therefore pass only
 the choice between the two copies and the choice between a copy and the
-pick, both made by flops, and the skid entry's read needs are decoded from
-the register that this flop names. The lookup register flop is not used
-here, because it reaches every field of both registers through a long
-buffer chain.
+pick, both made by flops. The skid entry's read needs, and the tracker
+reads of the lookup entry, are decoded from the register that this flop
+names. The lookup register flop is used neither here nor in the compares
+of fast release, which take the two registers in their own order, because
+it reaches every field of both registers through a long buffer chain.
 
 The pick is the winner of select's class arbitration among the eligible
 sources while the engine is enabled. The fast release block of section 6
@@ -1075,7 +1076,8 @@ the release takes it before then. The check is repeated when the tracker is
 written or freed in that cycle. The head stays until it is popped, so from
 that cycle on the release takes the CompAck's tracker from a register too,
 and the fabric response port reaches only the claim that keeps select off
-an armed or unchecked CompAck. A release fires only when no event from
+an armed or unchecked CompAck. Select arbitrates both with and without the
+fabric response head, and the claim picks one of the two results last. A release fires only when no event from
 lookup to commit names its tracker as given in section 3.5, and while the
 conflict unit has no list job queued (section 7.2). While a release waits,
 select takes no event, because the line of the released tracker is not known
