@@ -75,6 +75,8 @@ module rw_pe_rel
   logic    lrel_vld_r;
   rw_rel_t lrel_r;
   logic    lrel_load;
+  logic    load_rdy;
+  logic    load_wait;
 
   logic    ack_cand;
   logic    ack_busy;
@@ -199,7 +201,9 @@ module rw_pe_rel
 
   // Link release register
   assign o_pend         = lrel_vld_r;
-  assign lrel_load      = i_lrel_vld && (i_cfl_busy ? !lrel_vld_r : (!lrel_vld_r || pick_ok));
+  assign load_rdy       = i_lrel_vld && (i_cfl_busy ? !lrel_vld_r : (!lrel_vld_r || pick_rdy));
+  assign load_wait      = i_lrel_vld && (i_cfl_busy ? !lrel_vld_r : (!lrel_vld_r || pick_wait));
+  assign lrel_load      = i_park_rdy ? load_rdy : load_wait;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
