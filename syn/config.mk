@@ -80,7 +80,7 @@ export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION  = 40
 
-# The engine has about as many ports (4,479 pins) as the die edge of 40 %
+# The engine has about as many ports (4,493 pins) as the die edge of 40 %
 # utilization has positions, so its die is drawn larger
 ifeq ($(RW_TOP),rw_pe)
 export CORE_UTILIZATION  = 35
