@@ -265,12 +265,12 @@ module rw_pe_sel
   logic [N_SRC-1:0] gnt;
   logic             go;
 
-  assign rsp_gnt = rsp_gnt_c[i_rel_claim];
-  assign rsp_any = rsp_any_c[i_rel_claim];
-  assign win_rsp = win_rsp_c[i_rel_claim];
-  assign win_snp = win_snp_c[i_rel_claim];
-  assign win_req = win_req_c[i_rel_claim];
-  assign gnt     = gnt_c[i_rel_claim];
+  assign rsp_gnt = i_rel_claim ? rsp_gnt_c[1] : rsp_gnt_c[0];
+  assign rsp_any = i_rel_claim ? rsp_any_c[1] : rsp_any_c[0];
+  assign win_rsp = i_rel_claim ? win_rsp_c[1] : win_rsp_c[0];
+  assign win_snp = i_rel_claim ? win_snp_c[1] : win_snp_c[0];
+  assign win_req = i_rel_claim ? win_req_c[1] : win_req_c[0];
+  assign gnt     = i_rel_claim ? gnt_c[1] : gnt_c[0];
 
   // ---------------------------------------------------------------------------
   // Candidate
@@ -358,7 +358,7 @@ module rw_pe_sel
     end
   end
 
-  assign o_pick_trk  = pick_trk_c[i_rel_claim];
+  assign o_pick_trk  = i_rel_claim ? pick_trk_c[1] : pick_trk_c[0];
   assign o_pick_otrk = i_rel_claim ? |(gnt_c[1] & src_otrk) : |(gnt_c[0] & src_otrk);
   assign o_pick_itrk = i_rel_claim ? |(gnt_c[1] & src_itrk) : |(gnt_c[0] & src_itrk);
 
