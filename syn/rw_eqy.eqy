@@ -41,6 +41,14 @@ chformal -remove
 expose -evert rw_ccb/c:*
 hierarchy -top rw_ccb -purge_lib
 
+# An input port of a unit inside the engine is an alias of the net that
+# drives it. The two sides can name such a net after different aliases,
+# and a matched alias would then cut the net on one side only, so the input
+# ports of the stages are left out of the match.
+[match *]
+gold-nomatch u_pe.*.i_*
+gate-nomatch u_pe.*.i_*
+
 # One partition per engine stage rather than one per bit
 [collect *]
 group /[^.]*/
