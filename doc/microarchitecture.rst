@@ -1984,8 +1984,10 @@ record's fields are kept apart from the commit record, so every register
 that both sides have keeps its layout and is matched bit by bit. The RAM macros of ``rtl/ram_models.f`` are black boxes on both
 sides, and every box pin is turned into a port, so each box is a cut whose
 inputs are proved and whose outputs are shared. Signals are matched by name,
-and the matched signals are grouped into one partition per engine stage and
-one for the top level. Each partition is proved unbounded by abc pdr
+except the input ports of the engine's stages. Such a port is an alias of
+the net that drives it, and the two sides can name that net after different
+aliases, which would cut it on one side only. The matched signals are
+grouped into one partition per engine stage and one for the top level. Each partition is proved unbounded by abc pdr
 through sby. The target fails when a partition is not proved, whether it
 fails, stays undecided or times out, and when a port of either side has no
 match.
@@ -2021,6 +2023,6 @@ The measured run is given in the following table (two jobs, shared host).
 ==============================  ========================
 Figure                          Measured
 ==============================  ========================
-Partitions proved               8 of 8
-Wall clock time, make eqy       739 s
+Partitions proved               7 of 7
+Wall clock time, make eqy       341 s
 ==============================  ========================
