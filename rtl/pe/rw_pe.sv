@@ -196,6 +196,14 @@ module rw_pe
   input  logic     [N_OQ-1:0] i_oq_afull,
 
   // ---------------------------------------------------------------------------
+  // Trace, verification build only
+  // ---------------------------------------------------------------------------
+`ifdef RW_TRACE
+  output logic    o_trc_vld,
+  output rw_trc_t o_trc,
+`endif
+
+  // ---------------------------------------------------------------------------
   // Table window and error log
   // ---------------------------------------------------------------------------
   input  logic                  i_tbl_we,
@@ -208,13 +216,7 @@ module rw_pe
   output logic     [       3:0] o_err_code,
   output rw_tidx_t              o_err_tidx,
   output rw_trk_t               o_err_trk,
-  output rw_addr_t              o_err_addr,
-
-  // ---------------------------------------------------------------------------
-  // Trace
-  // ---------------------------------------------------------------------------
-  output logic    o_trc_vld,
-  output rw_trc_t o_trc
+  output rw_addr_t              o_err_addr
 );
 
   import rw_pe_pkg::*;
@@ -375,8 +377,7 @@ module rw_pe
   // ---------------------------------------------------------------------------
 
   rw_pe_tag_t [3:0] older;
-  rw_pe_tag_t       lkp_tag;
-  rw_pe_tag_t       skid_tag;
+  rw_pe_tag_t [1:0] ent_tag;
   logic             lkp_tbl_rd;
   rw_pe_tag_t       tread_tag;
   rw_pe_tag_t       exec_tag;
@@ -451,8 +452,7 @@ module rw_pe
     .i_rel_now_trk  (o_trk_frel_trk),
     .i_tbl_re       (i_tbl_re),
     .o_vld          (lkp_vld),
-    .o_tag          (lkp_tag),
-    .o_skid_tag     (skid_tag),
+    .o_ent_tag      (ent_tag),
     .o_tbl_rd       (lkp_tbl_rd),
     .o_adv          (lkp_adv),
     .o_tidx         (lkp_tidx),
@@ -491,6 +491,9 @@ module rw_pe
 
   logic       exec_cmt_vld;
   rw_pe_cmt_t exec_cmt;
+`ifdef RW_TRACE
+  rw_pe_trc_t exec_trc;
+`endif
 
   rw_pe_exe u_exe (
     .i_clk      (i_clk),
@@ -501,6 +504,9 @@ module rw_pe
     .o_tread_tag(tread_tag),
     .o_exec_tag (exec_tag),
     .o_cmt_vld  (exec_cmt_vld),
+`ifdef RW_TRACE
+    .o_cmt_trc  (exec_trc),
+`endif
     .o_cmt      (exec_cmt)
   );
 
@@ -509,8 +515,6 @@ module rw_pe
     .i_rst_n         (i_rst_n),
     .i_cmt_vld       (exec_cmt_vld),
     .i_cmt           (exec_cmt),
-    .i_rel_vld       (o_trk_frel_vld),
-    .i_rel_trk       (o_trk_frel_trk),
     .o_cmt_tag       (cmt_tag),
     .o_done_tag      (done_tag),
     .o_trk_wr_vld    (o_trk_wr_vld),
@@ -553,9 +557,14 @@ module rw_pe
     .o_err_code      (o_err_code),
     .o_err_tidx      (o_err_tidx),
     .o_err_trk       (o_err_trk),
-    .o_err_addr      (o_err_addr),
+`ifdef RW_TRACE
+    .i_cmt_trc       (exec_trc),
+    .i_rel_vld       (o_trk_frel_vld),
+    .i_rel_trk       (o_trk_frel_trk),
     .o_trc_vld       (o_trc_vld),
-    .o_trc           (o_trc)
+    .o_trc           (o_trc),
+`endif
+    .o_err_addr      (o_err_addr)
   );
 
   // ---------------------------------------------------------------------------
@@ -584,7 +593,7 @@ module rw_pe
     .o_park_node   (o_park_node),
     .o_park_id     (o_park_id),
     .i_park_rdy    (i_park_rdy),
-    .i_stage       ({cmt_tag, exec_tag, tread_tag, lkp_tag, skid_tag}),
+    .i_stage       ({cmt_tag, exec_tag, tread_tag, ent_tag}),
     .i_cfl_busy    (i_cfl_busy),
     .o_trk_frel_vld(o_trk_frel_vld),
     .o_trk_frel_trk(o_trk_frel_trk),
