@@ -133,6 +133,13 @@ export HOLD_SLACK_MARGIN  = 30
 export SETUP_SLACK_MARGIN = 20
 endif
 
+# The tracker units drive their entry read data from a register file macro
+# straight to the ports, and the routed output buffers end a few picoseconds
+# short, so repair aims beyond zero there
+ifneq ($(filter rw_otrk rw_itrk,$(RW_TOP)),)
+export SETUP_SLACK_MARGIN = 20
+endif
+
 # The register block's APB decode to the table read enable ends short the
 # same way
 ifeq ($(RW_TOP),rw_csr)
