@@ -80,10 +80,11 @@ export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION  = 40
 
-# The engine has about as many ports (4,493 pins) as the die edge of 40 %
-# utilization has positions, so its die is drawn larger
+# The engine has more ports (4,493 pins) than its logic needs die edge, and
+# global routing overflows along the edge of a die drawn at 35 %, so its
+# die is drawn larger
 ifeq ($(RW_TOP),rw_pe)
-export CORE_UTILIZATION  = 35
+export CORE_UTILIZATION  = 30
 endif
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.55
