@@ -19,8 +19,8 @@ gate: gate-reset gate-top
 # Netlist
 # -----------------------------------------------------------------------------
 
-# The reduced top is synthesized in the work folder of make pnr, from the
-# same config, so a later layout starts from this very netlist
+# The reduced top is synthesized in a layout work folder of its own, from
+# the same config as the unit layouts
 gate-netlist:
 	@test -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "gate: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
