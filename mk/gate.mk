@@ -62,7 +62,8 @@ gate-reset: gate-netlist
 # checks stay off. Verilator cannot read UDP tables, so the flops come from
 # the flow's own dff.v and dv/gate rather than the SEQ library model. Cell
 # models and the netlist are not lint subjects, so their warnings do not stop
-# the build.
+# the build. The testbench checks its refused table rows against the load
+# rule, so it takes the engine's package.
 GATE_TB_CELLS := $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v)) \
                  $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v dv/gate/rw_gate_dffhqx4.sv
 GATE_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -73,7 +74,7 @@ GATE_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 gate-top: gate-netlist
 	@mkdir -p $(GATE_BUILD)/top
 	$(VERILATOR) $(GATE_TB_FLAGS) --Mdir $(GATE_BUILD)/top -o Vrw_tb_top \
-	  rtl/pkg/rw_cfg_pkg.sv rtl/pkg/rw_pkg.sv rtl/pkg/rw_csr_pkg.sv \
+	  rtl/pkg/rw_cfg_pkg.sv rtl/pkg/rw_pkg.sv rtl/pkg/rw_csr_pkg.sv rtl/pe/rw_pe_pkg.sv \
 	  -f rtl/ram_models.f $(GATE_TB_CELLS) $(GATE_NETLIST) \
 	  dv/tb/rw_tb_pkg.sv dv/tb/rw_tb_top.sv \
 	  > $(GATE_BUILD)/top/build.log 2>&1 || \
