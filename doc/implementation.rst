@@ -65,7 +65,7 @@ table.
 =====================  ===============================  ==============================
 Setting                Value                            Note
 =====================  ===============================  ==============================
-Core utilization       40 %                             Square core, 35 % for rw_pe
+Core utilization       40 %                             Square core, 30 % for rw_pe
 Placement density      0.55
 Macro halo             2 um x 2 um                      Every fakeram7 and
                                                         fakeregfile macro, with its
@@ -73,8 +73,11 @@ Macro halo             2 um x 2 um                      Every fakeram7 and
 Corners                WC, BC                           SS 0.63 V 100 C,
                                                         FF 0.77 V 0 C
 Hold margin            10 ps                            Repaired at both corners,
-                                                        25 ps for rw_lnk_if
-Setup margin           0 ps                             20 ps for rw_lnk_if
+                                                        25 ps for rw_lnk_if, 30 ps
+                                                        for rw_dbuf
+Setup margin           0 ps                             20 ps for rw_lnk_if,
+                                                        rw_dbuf, rw_otrk and
+                                                        rw_csr
 Routing layers         M2 to M7
 Global routing layer   25 %                             12 % for rw_pe
 adjustment
@@ -82,8 +85,9 @@ Don't-use cells        ``*x1p*``, ``*xp*``, ``SDF*``    ICG cells are allowed
 =====================  ===============================  ==============================
 
 The platform lists the integrated clock-gate cells among its don't-use
-cells, so that synthesis never infers one. The conflict unit instantiates
-ICGx1_ASAP7_75t_R by name through rw_cg, and the configuration restates the
+cells, so that synthesis never infers one. The conflict unit and the
+tracker entries instantiate ICGx1_ASAP7_75t_R by name through rw_cg, and
+the configuration restates the
 list without ``ICG*`` so that the resizer and clock-tree synthesis can size
 and buffer those gates.
 
@@ -276,8 +280,9 @@ stands, and a failure does not show what a new layout would reach.
 5. Gate-level Checks
 ====================
 
-``make gate`` synthesizes the reduced top in the work folder of
-``make pnr`` and runs two checks on the netlist (``1_2_yosys.v``).
+``make gate`` synthesizes the reduced top in its own layout work folder
+(``build/pnr/rw_ccb``) and runs two checks on the netlist
+(``1_2_yosys.v``).
 
 The reset check simulates the netlist in Icarus Verilog with the platform's
 RVT cell models and the project's own macro models. Every flop and macro word
@@ -312,376 +317,134 @@ printed as 500.
 6.1 Synthesis
 -------------
 
-The reduced top was synthesized at revision 24afff6, whose RTL is that of
-this revision, with ``make synth-unit UNIT=rw_ccb RW_SIZE=reduced``, which
-keeps the ten units as hierarchy. It gives 99,198 logic cells and 64
-macros, and the worst register path meets timing by 214.6 ps. That path
-runs from the offer flag of a tracker bank of rw_itrk through the select
-stage of rw_pe to the address of a filter macro. At the reduced size each
-filter way is two fakeram7_128x64 macros, so one unbuffered address net
-drives 16 macro pins, which placement buffers. The unit layouts split the path at the ports of rw_pe and rw_sf
-(section 3.1).
+``make synth`` was run at 1c97768, whose RTL is that of this revision. It
+gives 155,670 logic cells and 65 macros at the full size, against the
+budget of 150,000 cells. The whole block meets timing by 168.9 ps (258.0 ps
+on register paths), the macro pins by 281.3 ps and the compare flops of the
+conflict unit by 546.8 ps, both above the margin of 188 ps. The target
+fails on the cell budgets of rw_cfl, rw_pe, rw_itrk and rw_otrk and on the
+total. The reduced top was synthesized at d74a07c, whose RTL is the same,
+with ``make synth-unit UNIT=rw_ccb RW_SIZE=reduced``. It gives 96,215 logic
+cells and 66 macros, and its worst register path meets timing by 154.2 ps,
+from the offer flag of a tracker bank of rw_itrk through the select stage of
+rw_pe to the address of a filter macro. The unit layouts split that path at
+the ports of rw_pe and rw_sf (section 3.1). The cells per unit of both runs
+are given in the following table.
 
-``make synth`` (full size) was run at the same revision and gives 165,655
-logic cells and 62 macros. The whole block meets timing by 122.1 ps (181.6
-ps on register paths), and it fails its own cell budgets (rw_cfl, rw_itrk,
-rw_otrk, rw_pe and the total), so the target fails. The cells per unit of
-both runs are given in the following table.
-
-==========  ===================  ===============  ===================
-Unit        Logic cells,         Macros,          Logic cells,
+==========  ===================  ===============  ===================  =========
+Unit        Logic cells,         Macros,          Logic cells,         Budget
             reduced size         reduced size     full size
-==========  ===================  ===============  ===================
-rw_pe       19,355               8                25,164
-rw_fab_if   16,095               0                16,509
-rw_cfl      14,208               2                52,114
-rw_lnk_if   12,739               8                13,192
-rw_vca      12,415               0                12,606
-rw_sf       7,792                32               7,193
-rw_dbuf     6,387                6                10,916
-rw_itrk     4,428                4                14,005
-rw_otrk     3,629                4                11,852
-rw_csr      1,729                0                1,675
+==========  ===================  ===============  ===================  =========
+rw_cfl      14,013               2                49,839               44,000
+rw_pe       17,887               8                24,246               13,500
+rw_fab_if   16,117               0                16,566               17,000
+rw_lnk_if   12,942               8                13,311               14,000
+rw_vca      12,466               0                12,673               14,500
+rw_dbuf     6,367                6                11,103               12,000
+rw_itrk     3,413                5                9,969                8,000
+rw_otrk     2,793                5                8,670                7,000
+rw_sf       8,047                32               7,172                8,000
+rw_csr      1,749                0                1,692                2,000
 Glue        421                  0                429
-Total       99,198               64               165,655
-==========  ===================  ===============  ===================
+Total       96,215               66               155,670              150,000
+==========  ===================  ===============  ===================  =========
 
-Both targets also link every unit module of their netlist alone, time it
-under its shares and the port loads, and report the worst port path of
-each unit, with the worst path of every port in ``unit_ports.rpt``. This
-report does not fail the target. The reduced figures are those of section
-3.1, and the full-size figures are given in the following table.
+Logically equal netlists of one unit differ by a few hundred cells from one
+synthesis run to the next, so the figures of a unit that did not change can
+move between runs. Both targets also link every unit module of their
+netlist alone, time it under its shares and the port loads, and report the
+worst port path of each unit, with the worst path of every port in
+``unit_ports.rpt``. This report does not fail the target. The shares were
+drawn for the reduced size, at which the units are laid out, and at the
+full size the wider trackers and conflict lists need more behind some of
+their ports. The full-size figures of the same run are given in the
+following table.
 
 ==========  ===========================  ==================================
 Unit        Worst port path, full size   Path
 ==========  ===========================  ==================================
-rw_pe       +0.4 ps                      Lookup head to ``o_trk_rd_to``
-rw_fab_if   +0.6 ps                      ``i_dbr_gnt`` to the credit count
-rw_dbuf     +46.5 ps                     ``i_fr_vld`` to ``o_fr_gnt``
-rw_cfl      -43.8 ps                     Wake register to
-                                         ``o_wake_req_moved``
+rw_cfl      -106.8 ps                    ``i_frel_trk`` to the lock flags
 rw_lnk_if   -95.7 ps                     Flop to ``o_snp_evt``
-rw_vca      +32.8 ps                     ``i_pk_rdy`` to a credit count
-rw_sf       +47.9 ps                     Write buffer valid to ``o_rd_rdy``
-rw_itrk     -32.9 ps                     Valid flags to ``o_idle``
-rw_otrk     -8.8 ps                      Valid flags to ``o_idle``
-rw_csr      +30.9 ps                     ``i_pwdata`` to ``o_tbl_we``
+rw_vca      -4.4 ps                      ``i_pk_rdy`` to a credit count
+rw_fab_if   +13.8 ps                     ``i_dbr_gnt`` to the issue count
+rw_pe       +21.6 ps                     ``i_oq_afull`` to ``o_trk_rd_vld``
+rw_itrk     +22.2 ps                     Stamp file to ``o_rd_epoch``
+rw_dbuf     +63.7 ps                     ``i_fr_slot`` to ``o_fr_gnt``
+rw_csr      +64.9 ps                     ``i_pwdata`` to ``o_tbl_we``
+rw_otrk     +74.5 ps                     ``i_arr_trk`` to the offer index
+rw_sf       +87.5 ps                     Filter RAM to ``o_alloc_way``
 ==========  ===========================  ==================================
-
-The layouts run at the reduced size, for which the shares were drawn. At
-the full size the wider trackers and conflict lists need more behind their
-ports than the reduced shares give, so a unit layout at the full size would
-need shares of its own.
 
 6.2 Unit Layouts
 ----------------
 
-The units are laid out at the reduced size with ``make pnr-unit
-UNIT=<name>`` on 2 threads (3 for the last runs of rw_sf and rw_pe), under
-the constraints of section 3, on a machine shared with other builds. Layouts
-made under earlier constraints, without port loads and driving cells, are
-superseded and not listed. The figures of every finished layout, as the
-sign-off report and the flow's time record give them, are given in the
-following table. Cells are logic cells after layout, and the revision is
-the one laid out.
+The units are laid out at the reduced size with ``make pnr`` (or ``make
+pnr-unit``) on 2 threads, under the constraints of section 3, on a machine
+shared with other builds, so the wall times are long. The figures of the
+layout of each unit on its current files are given in the following table.
+The revision is the one laid out, and the unit's own files, the shared
+packages and the constraints of that revision are those of this revision
+unless the note says otherwise. Cells are logic cells after layout.
 
-=========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
-Unit       Revision  Cells     Util.  WC setup   WC hold   BC setup   BC hold   Unrouted  DRC   Wall time   Memory
-=========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
-rw_cfl     551667d   15,571    45 %   +3.1 ps    +49.5 ps  +137.2 ps  +15.1 ps  0         0     1 h 20 min  6.4 GB
-rw_fab_if  e5a4ca0   17,844    44 %   -25.1 ps   +14.5 ps  +114.2 ps  +15.7 ps  0         0     43 min      5.9 GB
-rw_fab_if  866b8c8   17,776    44 %   -21.4 ps   +9.0 ps   +108.8 ps  +12.5 ps  0         0     31 min      6.2 GB
-rw_dbuf    866b8c8   8,936     41 %   -20.2 ps   +5.2 ps   +155.4 ps  -7.0 ps   0         0     57 min      10.4 GB
-rw_vca     866b8c8   12,434    42 %   +42.3 ps   +49.4 ps  +187.0 ps  +30.3 ps  0         0     27 min      4.2 GB
-rw_vca     f644ba5   12,533    42 %   +34.5 ps   +50.1 ps  +184.1 ps  +30.8 ps  0         0     30 min      4.4 GB
-rw_itrk    d6530a8   5,524     43 %   +28.5 ps   +31.8 ps  +77.0 ps   -1.4 ps   0         0     17 min      2.8 GB
-rw_itrk    1d5b3e4   5,538     43 %   +15.4 ps   +35.3 ps  +83.7 ps   +3.1 ps   0         0     24 min      2.8 GB
-rw_itrk    a325178   5,458     43 %   +11.7 ps   +48.9 ps  +96.3 ps   +9.0 ps   0         0     14 min      2.9 GB
-rw_otrk    1668cc4   4,644     43 %   +26.3 ps   +51.3 ps  +81.6 ps   +7.9 ps   0         0     14 min      2.4 GB
-rw_otrk    1d5b3e4   4,641     43 %   +16.4 ps   +44.7 ps  +81.2 ps   +6.0 ps   0         0     13 min      2.5 GB
-rw_otrk    a325178   4,638     43 %   +19.7 ps   +44.0 ps  +89.1 ps   +6.5 ps   0         0     12 min      2.4 GB
-rw_csr     867743e   1,883     45 %   +15.8 ps   +40.6 ps  +124.8 ps  +30.2 ps  0         0     6 min       1.6 GB
-rw_csr     cdfc445   1,945     45 %   -28.3 ps   +35.7 ps  +123.8 ps  +27.9 ps  0         0     19 min      3.3 GB
-rw_csr     47f2e53   1,907     45 %   +25.8 ps   +35.1 ps  +112.9 ps  +27.0 ps  0         0     8 min       1.6 GB
-rw_lnk_if  f4b5c4a   15,720    44 %   -7.3 ps    +12.8 ps  +119.2 ps  -1.0 ps   0         0     1 h 21 min  6.4 GB
-rw_lnk_if  f4b5c4a   16,036    44 %   +2.4 ps    +32.7 ps  +136.9 ps  +22.4 ps  0         0     40 min      6.6 GB
-rw_lnk_if  caf9cc8   15,919    44 %   +12.9 ps   +27.1 ps  +137.0 ps  +21.2 ps  0         0     52 min      6.1 GB
-rw_pe      db7f041   23,799    39 %   -79.5 ps   +10.1 ps  +128.9 ps  +9.3 ps   0         0     1 h 10 min  9.9 GB
-rw_pe      caf9cc8   23,768    39 %   -44.0 ps   +15.2 ps  +122.6 ps  +8.6 ps   0         0     1 h 35 min  9.9 GB
-rw_sf      f4b5c4a   10,940    41 %   -277.6 ps  +17.8 ps  +128.4 ps  +12.7 ps  0         0     2 h 16 min  9.8 GB
-rw_sf      7fddd27   9,829     65 %   -119.7 ps  +50.2 ps  +129.7 ps  +28.7 ps  0         0     1 h 1 min   9.1 GB
-=========  ========  ========  =====  =========  ========  =========  ========  ========  ====  ==========  =======
+=========  ========  ========  =========  ========  =========  ========  ====  ==========  =======  ======
+Unit       Revision  Cells     WC setup   WC hold   BC setup   BC hold   DRC   Wall time   Memory   Result
+=========  ========  ========  =========  ========  =========  ========  ====  ==========  =======  ======
+rw_csr     b3fc47e   1,869     +49.2 ps   +38.2 ps  +122.4 ps  +29.1 ps  0     10 min      1.7 GB   pass
+rw_otrk    41d560b   4,408     +12.0 ps   +41.2 ps  +72.1 ps   +7.7 ps   0     34 min      2.8 GB   pass
+rw_itrk    @ITRK@
+rw_sf      7fddd27   9,829     -119.7 ps  +50.2 ps  +129.7 ps  +28.7 ps  0     1 h 1 min   9.1 GB   fail
+rw_vca     b3fc47e   12,533    +34.5 ps   +50.1 ps  +184.1 ps  +30.8 ps  0     1 h 7 min   4.3 GB   pass
+rw_lnk_if  caf9cc8   15,919    +12.9 ps   +27.1 ps  +137.0 ps  +21.2 ps  0     52 min      6.1 GB   pass
+rw_cfl     @CFL@
+rw_dbuf    b2e34e4   9,879     +2.9 ps    +20.1 ps  +157.8 ps  +14.8 ps  0     3 h 18 min  12.0 GB  pass
+rw_fab_if  866b8c8   17,776    -21.4 ps   +9.0 ps   +108.8 ps  +12.5 ps  0     31 min      6.2 GB   fail
+rw_pe      @PE@
+=========  ========  ========  =========  ========  =========  ========  ====  ==========  =======  ======
 
-The first runs of rw_cfl and rw_fab_if started from the working tree
-shortly before e5a4ca0 was committed, with the same constraints. Between
-866b8c8 and f4b5c4a the files of rw_cfl, rw_fab_if, rw_dbuf, rw_vca, rw_sf
-and rw_lnk_if did not change, and the shared package widened the filter
-operation, which only the engine and the filter use. After f4b5c4a the engine (select stage,
-lookup of snoops of a pending victim, message build of the victim slot),
-the register block (CTRL.PEER_ABSENT) and the tracker bank (stamp read
-enable, 1d5b3e4) changed, and no other unit. After that only the engine,
-the register block (47f2e53) and the tracker entry (a325178) changed. The
-wall time of the first rw_sf run adds up three runs, because detailed
-routing was stopped twice by the machine's memory limit and resumed.
-The keep bit of the release record (``rw_rel_t``) widened the VC queues of
-rw_vca and the release queues of rw_lnk_if, so both were laid out again,
-rw_vca at f644ba5 and rw_lnk_if at caf9cc8, whose files of those units are
-those of this revision, and both pass, rw_lnk_if with the repair margins
-that its configuration keeps (20 ps for setup and 25 ps for hold).
+Every layout routes every net. rw_otrk was laid out with the configuration
+of this revision on the tracker files of 41d560b, which are those of this
+revision. rw_dbuf was laid out on the files of b2e34e4 with the repair
+margins of this revision (section 2); its unit files and packages did not
+change after it. rw_lnk_if, rw_sf and rw_fab_if were laid out before their
+last runs of the other units and have not changed since.
 
-rw_cfl passes every sign-off check. It has 15,411 signal nets, 2 macros
-and 112 clock gates. Its first attempt, at e5a4ca0, failed setup at WC by
-209.2 ps after global routing on ``o_wake_req_moved``, which then had the
-unit's default share of 250 ps, too little for its tracker multiplexer.
-That run was stopped in detailed routing, and the port was given the share
-of section 3.1.
+rw_sf misses setup at WC on 89 endpoints, from the filter RAM group
+farthest from the ports through the tag compare and the hit-way select to
+``o_hit_ent``, whose share is 930 ps, and by up to 69.4 ps from the write
+buffer's entry flops to ``o_alloc_way`` and ``o_alloc_ent``. Its 32 RAMs
+are placed by hand (``syn/rw_sf_macros.tcl``) in eight groups of four, one
+group a way, each around a channel where the read data pins of its RAMs
+meet and its compare is placed, on a die drawn around the array with the
+lookup ports at the central column (``syn/rw_sf_pins.tcl``). Placed by the
+macro placer over a 40 % die, the same RTL missed by 277.6 ps. Before
+placement, with ideal wires and sized cells, the path from the RAM clock to
+``o_hit_ent`` takes about 800 ps of the 930 ps, which leaves about 130 ps
+for some 150 um of route from the farthest group. The engine uses its whole
+share of the path for the table index, so the path needs a register behind
+the compare and a further lookup stage in the engine, which has not been
+made.
 
-rw_fab_if fails setup at WC in both attempts, on the path from the data
-buffer grant ``i_dbr_gnt`` to the issue pointer and credit flops of the
-fabric data transmit (``u_tx_dat``). rw_dbuf forms the grant in the same
-cycle from the read request of rw_fab_if, so the round trip crosses both
-units, and their shares of it add up to the full 1,800 ps. For the second
-attempt the registers behind the grant take their next values for both
-outcomes and the grant selects one last (93269b0, proved equivalent to
-the earlier module with Yosys at both sizes), which gained 3.7 ps. The
-path needs a change of cycle behaviour, such as a registered grant, which
-has not been made. Hold and the BC corner pass.
+rw_fab_if misses setup at WC on the path from the data buffer grant
+``i_dbr_gnt`` to the issue pointer and credit flops of the fabric data
+transmit (``u_tx_dat``). rw_dbuf forms the grant in the same cycle from the
+read request of rw_fab_if, so the round trip crosses both units and their
+shares of it fill the cycle. The path needs a registered grant, which
+changes the cycle behaviour of both units and has not been made.
 
-rw_dbuf fails in both attempts. The first, at 551667d, failed setup at WC
-by 42.8 ps after global routing on the read data outputs, whose share was
-then 500 ps, and was stopped in detailed routing. The second, at 866b8c8
-with the read data share of section 3.1, fails setup at WC by 20.2 ps on
-the path from the link read select register (``lr_hot_r``) through the
-read data multiplexer to ``o_lr_data``, and hold at BC by 7.0 ps from the
-store data register (``st_data_r``) to the write data pins of a
-fakeram7_64x256 macro, whose hold time is 50 ps. The read data path needs
-a registered output, a change of cycle behaviour that has not been made.
+@PETEXT@
 
-rw_vca and rw_otrk pass every sign-off check. rw_csr passed at 867743e,
-and after CTRL.PEER_ABSENT was added it failed setup at WC by 28.3 ps on the
-path from the APB address ``i_paddr`` through the register decode to the
-table read enable ``o_tbl_re``, also in a second run from clock tree
-synthesis with a setup repair margin of 20 ps. At 47f2e53 the read enable
-is a direct compare of ``i_paddr`` with the TBL_DATA_LO offset beside the
-full decode (proved equivalent to the earlier module with Yosys at both
-sizes), and the table read data path gives the engine 760 ps and the
-register block 1,040 ps, of which the layout uses about 146 ps. rw_csr
-passes every sign-off check there, with ``o_tbl_re`` at +74.3 ps at WC.
-The worst paths are ``o_tbl_we`` for setup and the idle register
-``all_idle_r`` for hold.
+6.3 Gate-level Checks
+---------------------
 
-rw_sf fails setup at WC by 277.6 ps in its one layout under the port
-loads, on the path from the read data of a filter RAM macro
-(fakeram7_128x64) through the tag compare and the hit way multiplexer to
-``o_hit_ent``, whose share is 930 ps. Its 32 macros spread the compare over
-the die. The hit entry needs a register or a compare placed next to each
-bank, a change of the lookup pipeline that has not been made.
-
-The second attempt, at 7fddd27 with the RTL of f4b5c4a, changes the
-floorplan only. The 32 RAMs are placed by hand (``syn/rw_sf_macros.tcl``)
-in eight groups of four, one group a way, each group around a channel
-where the read data pins of its four RAMs meet and its compare is placed.
-The groups stand in two rows of four on a die drawn around the array, and
-the lookup ports sit at the central column (``syn/rw_sf_pins.tcl``).
-Global placement runs at a density of 65 % on a grid of 64 bins, because
-it diverged in the narrow channels on finer grids and at 55 %. Setup at WC
-misses by 119.7 ps on 89 endpoints, from the group farthest from the ports
-through the compare and the hit-way select to ``o_hit_ent``, and by up to
-69.4 ps from the write buffer's entry flops to ``o_alloc_way`` and
-``o_alloc_ent``. The read address paths into the RAMs meet by 8.4 ps.
-
-The first layout of rw_itrk, at d6530a8, failed hold at BC by 1.4 ps on the
-path from ``i_rst_n`` to the read enable of its stamp register file
-(fakeregfile_64x64), which then read in every cycle outside reset. That
-path runs through the input buffer of the port only, and the flow's hold
-repair did not close it. A registered read enable would drop the read of
-the first cycle after reset, so at 1d5b3e4 the stamp file reads in every
-cycle, reset included, and its read enable is tied high. A word read in
-reset is never used. The sweep judges no word and no timeout is offered in
-the first cycle after reset, and the engine compares the read epoch only
-for a timeout read that it has issued, which it cannot do in reset. The
-tracker banks of both revisions were run side by side in simulation, at
-both sizes and for both units, from random stimulus with a reset of one to
-four cycles about every 400 cycles, for 1.6 million cycles at the reduced
-size and 0.8 million at the full size. Their outputs agreed in every cycle
-apart from the read epoch in the first cycle after a reset and the timeout
-epoch while no timeout was offered.
-
-Both tracker units were laid out again at 1d5b3e4 and pass every sign-off
-check. The worst hold path at BC of each now runs from the input
-``i_wr_ent`` to the write data pins of its entry register file (+3.1 ps in
-rw_itrk, +6.0 ps in rw_otrk), and the worst setup path at WC of each runs
-from the valid flags to an output port.
-
-At a325178 the tracker entry carries two more bits, the victim marks
-``vshared`` and ``vpoison`` of the engine (170 bits at the reduced size
-and 171 at the full size), which still fit three 64-bit columns of each
-entry register file.
-Both tracker units were laid out again there and pass every sign-off
-check.
-
-The first finished layout of rw_lnk_if, at f4b5c4a, failed both corners by
-a few picoseconds. Setup at WC failed by 7.3 ps on the path from the input
-``i_rx_hdr`` through the receive decode to the output ``o_arr_trk``, a path
-that crosses the unit without a register, and hold at BC failed by 1.0 ps
-from ``i_rx_hdr`` to the write data pins of a receive queue register file
-(fakeregfile_32x46). The second was run again from clock tree synthesis on
-the same placement, with repair margins of 20 ps for setup and 25 ps for
-hold (section 2), and passes every sign-off check. Its wall time counts
-from clock tree synthesis. An earlier run of the same revision was stopped
-in detailed routing, and a run with the margins was stopped there by the
-machine's memory limit while two other layouts ran.
-
-rw_pe is laid out at 35 % utilization, because its 4,789 pins do not fit
-the die edge at 40 %. Its first run, at 3902dc2, missed setup at WC by
-171.8 ps at ``o_fab_req_pop`` after clock tree synthesis. For the second,
-at 9b3a220, the select stage forms its grants from one-hot class terms
-with queue room applied after the rotation picks (proved equivalent to the
-earlier engine with Yosys at both sizes, apart from the CAM and filter
-address while their valid is low). The pops then met their shares, and the
-worst path moved to the table read data ``o_tbl_rdata``, which runs from the
-eight table RAM macros through their read multiplexer to the port. Setup at
-WC missed by 49.0 ps there after clock tree synthesis and repair, and by
-71.6 ps after global routing and repair. Global routing at the default
-layer adjustment of 25 % left 25 overflows at the die edge, so the engine
-takes 12 % (``syn/rw_pe_grt.tcl``). The run was stopped in detailed routing
-to free memory for other runs, so these are the flow's own estimates, not
-sign-off figures. The register block registers the table read data within
-about 150 ps of its port, so at 47f2e53 the engine's share of that path
-grew from 510 to 760 ps and the register block's fell to 1,040 ps.
-
-A third run of the engine, at 0e68bed, was stopped in detailed routing by
-the machine's memory limit, while the engine's unit bench was compiled
-beside it. After global routing and repair it missed setup at WC by up to
-97.8 ps on 158 port paths of three kinds, under the earlier share of 510 ps
-for ``o_tbl_rdata``. The filter hit ``i_sf_hit`` reached the read enables of the
-table RAM macros, bit 6 of their read address, the read row select and the
-table read register through the pending-way key of a snoop. The busy flag
-of the conflict unit ``i_cfl_busy`` reached the release ports and the trace
-through fast release. The commit register drove ``o_trk_free_trk`` and
-``o_trk_ret_trk``, whose share of 290 ps also carries the insertion delay
-of the clock tree.
-
-Lookup now forms the state part of the table index for both possible
-holders, and the code part and the hardware case for each outcome of the
-filter read (a miss, a hit, and a pending hit whose owner does or does not
-park the snoop on an arrived answer). The filter result and the owner's
-flags select among them in the last gates. The owner's state and arrived
-flag are read through a one-hot decode of the owner, which keeps the load
-on the late owner bits low. Fast release forms every output without the
-busy flag and applies the flag last, and the released tracker ID does not
-depend on it. The free and return ports take a register of their own.
-
-The change was proved equivalent to the engine of a325178 with Yosys at
-both sizes (``equiv_simple`` and ``equiv_induct`` over two cycles), with the
-RAM macros as cut points whose pins are compared. Five outputs are compared
-only where their valid is set, because they differ elsewhere. The released
-tracker (``o_trk_frel_trk``, ``o_cfl_frel_trk`` and the release tracker of
-the trace) names the tracker that would have gone while the busy flag holds
-the release back, and the tracker of the trace record follows it while the
-record is not valid. The tracker free and return IDs read 0 in reset and in
-the first cycle after it, where the commit register still holds the value
-of the last reset cycle.
-
-The changed engine was laid out to global routing on 2 threads, on
-3c6f5bb, whose execute and message build differ from this revision's. The
-worst setup slack at WC of each group of endpoints after global routing and
-repair is given in the following table, for both runs. An endpoint that is
-not among the 158 that missed at 0e68bed is given as met.
-
-======================================================  ========  ===============
-Endpoints                                               0e68bed   Changed engine
-======================================================  ========  ===============
-Table RAM read enables                                  -97.8 ps  +6.4 ps
-Table RAM read address bit 6                            -93.6 ps  +12.9 ps
-Table read row select register                          -94.0 ps  +20.5 ps
-Table read register of execute                          -95.8 ps  +147.1 ps
-``o_cfl_frel_trk``                                      -84.0 ps  -2.0 ps
-``o_trk_frel_trk``                                      -69.7 ps  -9.0 ps
-``o_trc``                                               -76.0 ps  -34.9 ps
-``o_trc_vld``                                           -34.2 ps  -36.7 ps
-``o_park_vld``                                          -29.6 ps  -33.4 ps
-``o_lrel_pop``                                          -55.4 ps  +21.9 ps
-``o_trk_free_trk``, ``o_trk_ret_trk``                   -36.9 ps  +26.8 ps
-``o_trk_rd_trk``                                        met       -104.5 ps
-``o_otrk_rd_vld``, ``o_itrk_rd_vld``, ``o_trk_rd_vld``  met       -76.9 ps
-``o_slot_alloc_two``, ``o_slot_alloc_cls``              met       -52.6 ps
-Endpoints that miss                                     158       33
-======================================================  ========  ===============
-
-The paths from the filter read and from the commit register now meet their
-shares, and so do the paths of fast release from the busy flag, by 93.2 ps
-or more. The release outputs still miss from the ready of the parked
-CompAck ``i_park_rdy``, by up to 36.7 ps, and from the code of the fabric
-response head, by up to 27.3 ps. The report of the run at 0e68bed gives
-only the worst path of each endpoint, which was the busy flag's, so these
-paths were not seen there. The select and read port outputs of the last three rows miss
-from the same response code, which reaches select through the CompAck claim
-of fast release (``o_ack_claim``), whose logic did not change. Synthesis
-maps every path against the whole period (``-D 1876``) and does not see the
-port delays, so such a path can move with a change elsewhere in the engine.
-The run was stopped after global routing, so these are the flow's own
-estimates, not sign-off figures.
-
-The engine of caf9cc8, whose RTL is that of this revision (the victim
-grant under ``t_hold`` and FREL_ACK_TX in execute, message build and
-release), was laid out to the end on 2 threads. Every net is routed with no
-router DRC violation, hold passes at both corners (+15.2 ps and +8.6 ps) and
-setup passes at BC, but setup at WC misses by up to 44.0 ps, from the
-fabric response code (``i_fab_rsp_evt``) through the CompAck claim of fast
-release to ``o_cfl_frel_trk``. Its sign-off report was read for the worst
-path only, so the number of failing endpoints is not given. The previous
-layout, of db7f041, missed WC setup on 93 output ports by up to 79.5 ps. The
-worst slack of each group of its ports at sign-off is given in the
-following table.
-
-======================================================  ==========  =====
-Ports                                                   WC setup    Ports
-======================================================  ==========  =====
-``o_sf_rd_addr``                                        -79.5 ps    40
-``o_trk_frel_trk``, ``o_trk_frel_vld``                  -54.2 ps    7
-``o_trc``, ``o_trc_vld``                                -47.2 ps    13
-``o_cfl_frel_trk``, ``o_cfl_frel_vld``                  -46.7 ps    8
-``o_trk_rd_trk``, ``o_trk_rd_vld``, ``o_itrk_rd_vld``   -44.5 ps    9
-``o_cmp_addr``, ``o_cmp_vld``                           -27.4 ps    12
-``o_slot_alloc_two``, ``o_slot_alloc_cls``              -21.7 ps    2
-``o_trk_free_vld``                                      -11.1 ps    1
-``o_park_vld``                                          -9.4 ps     1
-======================================================  ==========  =====
-
-The sign-off report was read for its endpoints only. After global routing
-of the same run, the filter read address missed from the almost-full flags
-of the fabric transmit queues (``i_oq_afull``) through select, the release
-and trace outputs from the ready of the parked CompAck (``i_park_rdy``), and
-the tracker read ports from the code of the fabric response head through
-the CompAck claim into select. The engine's trace
-outputs are left unconnected in the shipped block (microarchitecture
-specification, section 10.3), but the unit run times them under their share
-like every other port.
-
-The gate-level checks gave the results in the following table. The cell
-count was read from the synthesis report of the same run.
+``make gate`` was run at 1c97768 with the engine's package added to the
+testbench build of this revision. Its results are given in the following
+table. The cell count was read from the synthesis report of the same run.
 
 =====================================  ==============================  ============
 Check                                  Result                          Make target
 =====================================  ==============================  ============
-Reduced top, logic cells               124,212 and 60 macros, with     ``make gate``
-                                       112 clock gates
-Reset from X, 13 control outputs       Pass                            ``make gate``
+Reduced top, logic cells               96,281 and 66 macros, with      ``make gate``
+                                       185 clock gates
+Reset from X, 13 control outputs       Pass, 200 cycles after reset    ``make gate``
 flow_rds and flow_wb, random start     Pass at seeds 1, 7 and 8        ``make gate``
-flow_rds and flow_wb, zero start       Pass                            ``make gate``,
-                                                                       by hand
 =====================================  ==============================  ============
-
-The zero start was run by hand on the binary of ``make gate`` with
-``+verilator+rand+reset+0``. On the previous revision both tests failed from
-random initial values (``flow_rds`` at seeds 1, 7 and 8, ``flow_wb`` at seed
-1), with ``a_hdr_hold`` reported at 500. That time is the first rising clock
-edge at 5 ns, not a time in the boot. The testbench drove the bridge resets
-first at the following falling edge, so at that rising edge both netlists and
-the port assertions saw the random power-up level of the reset. The
-testbench now drives reset low from time zero, and both tests pass at the
-three seeds. The RTL build showed the same edge through the address range
-checks of the RAM wrappers, whose enables come from control flops that are
-random until the first clock edge of reset. These checks are now disabled
-while reset is asserted.

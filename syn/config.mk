@@ -80,11 +80,11 @@ export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION  = 40
 
-# The engine has more ports (4,493 pins) than its logic needs die edge, and
-# global routing overflows along the edge of a die drawn at 35 %, so its
-# die is drawn larger
+# The engine has about as many ports (4,493 pins) as the die edge of 40 %
+# utilization has positions, so its die is drawn larger. A die drawn at
+# 30 % stretched the paths between its ports past their shares.
 ifeq ($(RW_TOP),rw_pe)
-export CORE_UTILIZATION  = 30
+export CORE_UTILIZATION  = 35
 endif
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.55
@@ -134,10 +134,11 @@ export HOLD_SLACK_MARGIN  = 30
 export SETUP_SLACK_MARGIN = 20
 endif
 
-# The tracker units drive their entry read data from a register file macro
-# straight to the ports, and the routed output buffers end a few picoseconds
-# short, so repair aims beyond zero there
-ifneq ($(filter rw_otrk rw_itrk,$(RW_TOP)),)
+# The outbound tracker drives its entry read data from a register file
+# macro straight to the ports, and the routed output buffers end a few
+# picoseconds short, so repair aims beyond zero there. rw_itrk passes
+# without the margin and missed by 12.4 ps with it.
+ifeq ($(RW_TOP),rw_otrk)
 export SETUP_SLACK_MARGIN = 20
 endif
 
@@ -155,4 +156,5 @@ export MAX_ROUTING_LAYER  = M7
 # edge under the default layer adjustment, so the engine is given less
 ifeq ($(RW_TOP),rw_pe)
 export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/rw_pe_grt.tcl
+export GLOBAL_ROUTE_ARGS    = -congestion_iterations 100 -congestion_report_iter_step 5 -verbose
 endif

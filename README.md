@@ -48,8 +48,12 @@ The following are built and in the repository.
 - The five-stage protocol engine with its table RAM, loaded and read back
   through the APB window. Lookup has a skid entry, so a hold decided from a
   RAM or CAM result never reaches select, a RAM address or a CAM operand.
-- A conflict unit whose CAM address entries and park records are clocked
-  through one ASAP7 integrated clock gate per entry (`rw_cg`).
+- A conflict unit whose CAM address entries and park records, and tracker
+  banks whose entry state flops, are clocked through one ASAP7 integrated
+  clock gate per entry (`rw_cg`).
+- The trace port, the engine's trace record and the logic that only feeds
+  it are built only in the verification build (`RW_TRACE`), so synthesis
+  and layout see the shipped logic alone.
 - No snoop waits for request credit or request-queue room. A snoop is keyed
   past a woken inbound request of an invalid line that has not run, and it
   claims the line lock ahead of a waiter that was handed the lock and has
@@ -224,32 +228,31 @@ with the RAM macros as black boxes.
 | Test plan cover points hit, same run | 26 of 26 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12, the VC arbiter's bounded response by k-induction at depth 2 | every task | `make formal` |
-| Logic area, full set, macros excluded | 165,655 cells, on 24afff6 | 150,000 cells | `make synth` |
-| Logic area, reduced set, macros excluded | 99,198 cells on 24afff6, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
-| Worst setup slack, slow corner, 533 MHz | +181.6 ps on 24afff6 (register paths), +122.1 ps (port paths, with the port loads and driving cells of the implementation document, section 3) | 0 ps | `make synth` |
-| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +271.7 ps (macro pins), +580.2 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
+| Logic area, full set, macros excluded | 155,670 cells, on 1c97768 | 150,000 cells | `make synth` |
+| Logic area, reduced set, macros excluded | 96,215 cells on d74a07c, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
+| Worst setup slack, slow corner, 533 MHz | +258.0 ps on 1c97768 (register paths), +168.9 ps (port paths, with the port loads and driving cells of the implementation document, section 3) | 0 ps | `make synth` |
+| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +281.3 ps (macro pins), +546.8 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
 
-The synthesis figures were measured on 24afff6, whose RTL is that of this
+The synthesis figures were measured on 1c97768, whose RTL is that of this
 revision. The cells per unit from the same run are given below against the
 budget of the microarchitecture specification.
 
 | Unit | Cells | Budget |
 |---|---|---|
-| rw_cfl | 52,114 | 44,000 |
-| rw_pe | 25,164 | 13,500 |
-| rw_fab_if | 16,509 | 17,000 |
-| rw_itrk | 14,005 | 8,000 |
-| rw_lnk_if | 13,192 | 14,000 |
-| rw_vca | 12,606 | 14,500 |
-| rw_otrk | 11,852 | 7,000 |
-| rw_dbuf | 10,916 | 12,000 |
-| rw_sf | 7,193 | 8,000 |
-| rw_csr | 1,675 | 2,000 |
+| rw_cfl | 49,839 | 44,000 |
+| rw_pe | 24,246 | 13,500 |
+| rw_fab_if | 16,566 | 17,000 |
+| rw_lnk_if | 13,311 | 14,000 |
+| rw_vca | 12,673 | 14,500 |
+| rw_dbuf | 11,103 | 12,000 |
+| rw_itrk | 9,969 | 8,000 |
+| rw_otrk | 8,670 | 7,000 |
+| rw_sf | 7,172 | 8,000 |
+| rw_csr | 1,692 | 2,000 |
 | glue logic at the top | 429 | none |
 
-The reduced cells per unit, with an estimate of each unit's layout time and
-memory, and the layout figures of the units laid out so far are given in the
-implementation document, section 6.
+The reduced cells per unit and the layout figures of every unit are given in
+the implementation document, section 6.
 
 ## Known issues
 
@@ -260,16 +263,13 @@ every build without failing it.
 
 - The seed sweep (`make regress`, 100 seeds a line in the reduced sets and
   20 in the full sets, seed base 1000, the credit-holding home's
-  `*_hold_crd` lines among them) was started at its default counts on
-  caf9cc8, whose RTL is that of this revision, with 6 jobs, and was
-  stopped after 2 h 40 min, before it finished. Every run it had finished
-  passed: the reduced two-socket set 5,300 of 5,300, the full two-socket
-  set 1,060 of 1,060 and the reduced three-socket set 1,663 of its 3,200.
-  The six runs in flight were stopped, and the full three-socket set had
-  not started. `make regress` cannot pass while
-  review finding DR-83 is open. The previous complete sweep, on db7f041,
-  passed 10,199 of 10,200 runs, the failure being the hang of review
-  finding DR-79, which this revision fixes.
+  `*_hold_crd` lines among them) has not been run on this revision, whose
+  engine, conflict unit and tracker banks changed for timing and area. Its
+  last run, on caf9cc8, was stopped after 2 h 40 min with every finished
+  run passed (the reduced two-socket set 5,300 of 5,300, the full
+  two-socket set 1,060 of 1,060 and the reduced three-socket set 1,663 of
+  its 3,200), and the full three-socket set had not started. `make
+  regress` cannot pass while review finding DR-83 is open.
 - Review finding DR-83 is open, a data corruption. A tracker that has
   granted its read and waits in A_GR_X for the WrGo of its stale victim
   WriteBack keeps the line lock, and a local snoop of the line is
@@ -283,55 +283,38 @@ every build without failing it.
   are listed in `dv/tb/known_failures.txt`. The fix needs the tracker to
   give up the line lock at the grant while it stays for the WrGo, which
   the conflict unit cannot yet do (design review, section 13).
-- Logic area is 165,655 cells against 150,000 (`make synth`), missed after
-  two restructures of every unit that is over its budget. The moved resend,
-  the lock claim and the response-arrived rules added about 3,900 cells,
-  most of them in rw_cfl. rw_cfl keeps 10,880 CAM address flops and as many
-  compare gates, which the clock gates leave in place. The tracker units
-  keep the valid, state, response-arrived, release and sweep flags of every
-  entry in flops (about 1,500 of the 1,600 flops of rw_otrk, with their
-  reset gates and about ten 128-entry decodes), because lookup reads them by
-  a tracker index known only in that cycle (microarchitecture specification,
-  section 7.5). rw_pe grew with the lookup skid entry, the per-entry address
-  copies of the read ports and the per-bank read enables. rw_sf came within
-  its budget when its write buffer stopped keeping a flopped copy of every
-  forwarded way.
-- The whole reduced block (99,198 cells, `make synth-unit UNIT=rw_ccb
-  RW_SIZE=reduced`) would need more memory than the 24 GB of the build
-  machine, so it is laid out unit by unit (`make pnr-unit`). Every port
-  carries the load of its route and receiver and every input a driving cell,
-  and the two port shares of every path between two units add up to at most
-  the cycle less the setup uncertainty and a 26 ps wire margin (`make
-  pnr-budget`, implementation document, section 3). Under these constraints
-  rw_cfl, rw_vca, rw_itrk, rw_otrk, rw_lnk_if and rw_csr pass every
-  sign-off check, rw_vca at f644ba5 and rw_lnk_if at caf9cc8 after the
-  release record gained its keep bit, rw_lnk_if with repair margins of
-  20 ps for setup and 25 ps for hold, rw_csr at 47f2e53 with its table read
-  enable formed from a direct address compare, and rw_itrk and rw_otrk at
-  a325178 with the wider tracker entry. The other four units miss timing
-  at 533 MHz:
-  - rw_fab_if, setup at the slow corner by 21.4 ps at best after two
-    attempts, on the data buffer grant round trip, which needs a registered
-    grant.
-  - rw_dbuf, setup by 20.2 ps on its link read data and hold at the fast
-    corner by 7.0 ps, after two attempts. The read data needs a register.
-  - rw_pe, setup at the slow corner by 44.0 ps in its layout of caf9cc8,
-    the final engine, with every net routed, no DRC violation and hold
-    met. Its worst path runs from the fabric response code through the
-    CompAck claim of fast release to `o_cfl_frel_trk`. The layout before
-    it, of db7f041, missed by 79.5 ps on 93 output ports, and four earlier
-    runs, two of them after select and lookup were restructured, stopped
-    before sign-off, missing by 171.8 ps after clock tree synthesis and by
-    71.6, 97.8 and 104.5 ps after global routing.
-  - rw_sf, setup at the slow corner by 119.7 ps in its second attempt,
-    from the filter RAMs through the tag compare to `o_hit_ent`, with the
-    32 RAMs placed by hand in a compact array around the compare channels
-    (277.6 ps in the first, with the macro placer's spread). Every net is
-    routed with no DRC violation and hold is met. The engine uses its
-    whole share of that path for the table index, so it needs a register
-    and a further lookup stage, which has not been made.
-  The figures, revisions and paths are in the implementation document,
-  section 6.2.
+- Logic area is 155,670 cells against 150,000 (`make synth`), so `make
+  synth` fails, and rw_cfl (49,839 against 44,000), rw_pe (24,246 against
+  13,500), rw_itrk (9,969 against 8,000) and rw_otrk (8,670 against 7,000)
+  are over their budgets. rw_cfl spends about 27,300 cells on its CAM
+  (10,880 address flops, the 40-bit compare of each of its 272 entries and
+  the buffers of the compare address) and about 4,000 on the victim parks,
+  and no per-entry state is read with its address known a cycle ahead, so
+  none can move into a RAM. The tracker banks keep 11 flops and a clock gate
+  an entry, 8 of them state that the engine reads in the cycle it names the
+  tracker. Most of rw_pe is lookup (about 11,800 cells with its reads
+  indexed by tracker), commit and execute. Meeting the budgets needs another
+  CAM or park architecture and a lookup that reads tracker state from RAM.
+- The reduced block is laid out unit by unit (`make pnr`), because at
+  96,215 cells it is past the 40,000 that one layout takes. Every port
+  carries the load of its route and receiver and every input a driving
+  cell, and the two port shares of every path between two units add up to
+  at most the cycle less the setup uncertainty and a 26 ps wire margin
+  (`make pnr-budget`, implementation document, section 3). @LAYOUT@ `make pnr`
+  therefore fails. The figures and revisions are in the implementation
+  document, section 6.2.
+  - rw_sf misses setup at the slow corner by 119.7 ps, from the filter
+    RAMs through the tag compare to `o_hit_ent`, with its 32 RAMs placed
+    by hand around the compare channels. Before placement the path already
+    takes about 800 of its 930 ps. The engine uses its whole share of the
+    path for the table index, so it needs a register behind the compare and
+    a further lookup stage, which has not been made.
+  - rw_fab_if misses setup at the slow corner by 21.4 ps, on the data
+    buffer grant round trip through rw_dbuf, which needs a registered grant
+    in both units. A layout of such a grant moved the worst path to the
+    push bypass of `o_dbr_slot` and missed by 27.8 ps, so that change was
+    not kept.
+@PEBULLET@
 - TBL_STAT names the first refused row of a load only, so software writes
   the whole corrected table again after a refusal (interface specification,
   section 6.2). The tests `load_refused_boot`, `load_refused_swept`,
