@@ -390,8 +390,8 @@ unless the note says otherwise. Cells are logic cells after layout.
 Unit       Revision  Cells     WC setup   WC hold   BC setup   BC hold   DRC   Wall time   Memory   Result
 =========  ========  ========  =========  ========  =========  ========  ====  ==========  =======  ======
 rw_csr     b3fc47e   1,869     +49.2 ps   +38.2 ps  +122.4 ps  +29.1 ps  0     10 min      1.7 GB   pass
-rw_otrk    41d560b   4,408     +12.0 ps   +41.2 ps  +72.1 ps   +7.7 ps   0     34 min      2.8 GB   pass
-rw_itrk    @ITRK@
+rw_otrk    37c2654   4,408     +12.0 ps   +41.2 ps  +72.1 ps   +7.7 ps   0     34 min      2.8 GB   pass
+rw_itrk    490d2fd   5,243     +3.9 ps    +51.4 ps  +56.3 ps   +5.9 ps   0     43 min      2.7 GB   pass
 rw_sf      7fddd27   9,829     -119.7 ps  +50.2 ps  +129.7 ps  +28.7 ps  0     1 h 1 min   9.1 GB   fail
 rw_vca     b3fc47e   12,533    +34.5 ps   +50.1 ps  +184.1 ps  +30.8 ps  0     1 h 7 min   4.3 GB   pass
 rw_lnk_if  caf9cc8   15,919    +12.9 ps   +27.1 ps  +137.0 ps  +21.2 ps  0     52 min      6.1 GB   pass
@@ -401,9 +401,9 @@ rw_fab_if  866b8c8   17,776    -21.4 ps   +9.0 ps   +108.8 ps  +12.5 ps  0     3
 rw_pe      @PE@
 =========  ========  ========  =========  ========  =========  ========  ====  ==========  =======  ======
 
-Every layout routes every net. rw_otrk was laid out with the configuration
-of this revision on the tracker files of 41d560b, which are those of this
-revision. rw_dbuf was laid out on the files of b2e34e4 with the repair
+Every layout routes every net. rw_otrk was laid out on 37c2654 with the
+setup repair margin of this revision (section 2), and rw_itrk on 490d2fd,
+whose tracker files are those of this revision. rw_dbuf was laid out on the files of b2e34e4 with the repair
 margins of this revision (section 2); its unit files and packages did not
 change after it. rw_lnk_if, rw_sf and rw_fab_if were laid out before their
 last runs of the other units and have not changed since.

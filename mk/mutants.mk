@@ -5,8 +5,12 @@
 
 MUT_JOBS    ?= 4
 MUT_TB_JOBS ?= 1
-MUT_TIMEOUT ?= 900
+MUT_TIMEOUT ?= 1800
 MUT_ONLY    ?=
+
+# The wall-clock limit of one row covers the rebuild of its test in the
+# mutant copy. An engine bench rebuild took more than 900 s on a machine
+# loaded with layouts.
 
 .PHONY: mutants
 
