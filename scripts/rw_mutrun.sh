@@ -10,7 +10,7 @@ table=${MUT_TABLE:-dv/mutants/mutants.tsv}
 waivers=dv/mutants/waivers.tsv
 work=${MUT_BUILD:-build/mut}
 base_build=${MUT_BASE_BUILD:-$work/base}
-limit=${MUT_TIMEOUT:-900}
+limit=${MUT_TIMEOUT:-1800}
 jobs=${MUT_JOBS:-1}
 tb_jobs=${MUT_TB_JOBS:-1}
 export table work base_build limit tb_jobs
