@@ -101,7 +101,17 @@ module rw_cfl
   endfunction
 
   function automatic logic [N-1:0] decode(rw_trk_t trk);
-    decode = hot(1'b1, trk);
+    logic [DEC_LO-1:0] lo;
+    logic [DEC_HI-1:0] hi;
+    for (int k = 0; k < DEC_LO; k++) begin
+      lo[k] = (trk & rw_trk_t'(DEC_LO - 1)) == rw_trk_t'(k);
+    end
+    for (int g = 0; g < DEC_HI; g++) begin
+      hi[g] = (trk >> DEC_LO_W) == rw_trk_t'(g);
+    end
+    for (int i = 0; i < N; i++) begin
+      decode[i] = hi[i/DEC_LO] & lo[i%DEC_LO];
+    end
   endfunction
 
   function automatic logic is_in(rw_trk_t trk);
