@@ -1121,10 +1121,7 @@ from the state before the clock edge, whether that holder has a pending wake
 (section 7.4), whether that wake is a lock handoff, and whether the result
 is stale (section 7.2). The holder encode is split across the edge. Select
 registers a hit flag, a wake flag, a handoff flag, a stale flag and a 4-bit
-index for every group of 16 entries, and lookup finishes the encode. Only
-the hit flags and indices hold between compares and are reset, because the
-holder output reads them in every cycle. The other flags are read only
-behind the registered compare valid.
+index for every group of 16 entries, and lookup finishes the encode.
 
 An entry is entered at commit with its line address, as holder or as
 non-holder. A request that waits is entered as a non-holder, so that it has
@@ -1154,18 +1151,14 @@ Lock state    272      Holder, handing,    Flops          Insert, release, lock
                        queued                             pass, wait, claim,
                                                           list job
 Parked flag   144      1                   Flops          Park, wake, release
-Parked wake   144      1                   Flops          Wake, take, release
-Request wake  272      Woken, resend       Flops          List job, resend,
-                                                          take, release, claim
+Parked wake   144      1                   Flops          Wake, offer, give-up,
+                                                          release
+Request wake  272      Pending, resend     Flops          List job, resend,
+                                                          offer, release, claim
 Moved         128      1                   Flops          Move, resend, lock
                                                           pass, release
 List words    272      Next 9, tail 9      Register file  List jobs (7.2)
 ============  =======  ==================  =============  =====================
-
-An entry read at a tracker index of the cycle (the holder and queued bits
-of the commit subject, of its target and of the fast release, the woken
-state of the target and the moved mark of the request offer) is an AND-OR
-through a decode of that index rather than a tracker multiplexer.
 
 A release must name an entry that is entered or parked, and a waiting entry
 cannot be released before it holds the lock. Releasing a parked entry
@@ -1302,16 +1295,15 @@ admission of a request.
 7.4 Wakes
 ---------
 
-Wakes are bits, so they never overflow. A parked wake bit is kept
+Wakes are pending bits, so they never overflow. A parked wake bit is kept
 for every inbound request and snoop entry, and a request wake bit with a
 resend mark for every tracker. Parked entries, requests included, are
 offered on the parked wake port, and lock handoffs and resends on the
 request wake port. Each port has one offer register, which holds its offer
 until select takes it or the offered tracker is released. The register
-then loads the woken entry with the lowest ID that it does not hold in the
-same clock edge. A wake bit stays set while its entry is on offer and is
-cleared by the take, so the picker skips the entry that the register holds.
-The parked
+then loads the pending entry with the lowest ID in the same clock edge. The
+pending bit of an offered entry is cleared at the end of its first offered
+cycle, and the picker skips the entry that the register holds. The parked
 port also gives up an inbound request for lack of queue room, as described
 below, and no offer changes for any other reason.
 
@@ -1325,7 +1317,7 @@ while the flag is clear the following rules apply.
 
 * The picker of the parked port passes over inbound request entries.
 * An inbound request in the parked offer register that select does not
-  take is given up. Its parked wake bit stays set, so the tracker stays
+  take is given up. Its parked wake bit is set again, so the tracker stays
   woken, and the register loads the next pending snoop in the same edge, or
   is loaded empty.
 
@@ -1346,13 +1338,13 @@ the way is still pending, so the snoop takes the way's owner as its holder
 and is answered from the victim slot (poisoned when the slot was given
 back), and the request parks again on the owner with its line lock kept. A snoop that meets a waiter given the lock, whose
 handoff is pending on the request wake port, claims the lock when its row
-keeps its tracker (section 3.4). The claim clears the waiter's wake bit
+keeps its tracker (section 3.4). The claim clears the waiter's pending bit
 and drops its offer in the same edge, as a release does, so select can take
 neither. The waiter is handed the lock again by the release of the snoop.
 
 The picker reads only flops, so that the release decode of the cycle is not
 on its path. When the entry it picks is released in the same cycle, the
-register is loaded empty rather than with the next woken entry, and the
+register is loaded empty rather than with the next pending entry, and the
 next entry is offered one cycle later. The pick is matched against the two
 release indices for this, which is a 9-bit compare each rather than a
 272-way selection.
@@ -1379,9 +1371,10 @@ marks are kept for outbound trackers only, one flop each.
 A lock handoff or a parked wake is pending from its operation until select
 takes its offer. A tracker counts as woken, for the compare flag of section
 7.1 and for the run park check of section 7.3, while its parked or request
-wake bit is set, except for a request wake marked as a resend. An offer that
-waits many cycles for select therefore keeps its tracker woken. A released
-tracker loses its wake and its offer.
+wake bit is set or either offer register holds it, except for a request
+offer or bit marked as a resend. An offer that waits many cycles for select
+therefore keeps its tracker woken. A released tracker loses its pending
+wake and its offer.
 
 A take from select only switches the offer register. The end of the run
 parks on the woken tracker is applied one cycle later from a registered copy

@@ -53,7 +53,7 @@ module rw_cfl
   input  logic    i_wake_req_pop,
 
   // No output queue is almost full
-  input logic i_oq_room,
+  input  logic    i_oq_room,
 
   // Lock holders, for the lock handoffs that select has taken
   output logic [N_TRK-1:0] o_lock_hold
@@ -76,41 +76,14 @@ module rw_cfl
   localparam int N_SNP = N - SNP_FIRST;
   localparam int N_IN = N_ITRK;
   localparam int IN_W = $clog2(N_IN);
+  localparam int OUT_W = $clog2(N_OTRK);
 
   typedef logic [IN_W-1:0] in_idx_t;
 
-  // Tracker decodes from a 4-bit low and a high predecode. An entry write
-  // folds its valid into the high predecode, and an entry read is an AND-OR
-  // through the plain decode rather than a tracker multiplexer.
-  localparam int DEC_LO_W = 4;
-  localparam int DEC_LO = 1 << DEC_LO_W;
-  localparam int DEC_HI = (N + DEC_LO - 1) / DEC_LO;
-
   function automatic logic [N-1:0] hot(logic vld, rw_trk_t trk);
-    logic [DEC_LO-1:0] lo;
-    logic [DEC_HI-1:0] hi;
-    for (int k = 0; k < DEC_LO; k++) begin
-      lo[k] = (trk & rw_trk_t'(DEC_LO - 1)) == rw_trk_t'(k);
-    end
-    for (int g = 0; g < DEC_HI; g++) begin
-      hi[g] = vld && ((trk >> DEC_LO_W) == rw_trk_t'(g));
-    end
-    for (int i = 0; i < N; i++) begin
-      hot[i] = hi[i/DEC_LO] & lo[i%DEC_LO];
-    end
-  endfunction
-
-  function automatic logic [N-1:0] decode(rw_trk_t trk);
-    logic [DEC_LO-1:0] lo;
-    logic [DEC_HI-1:0] hi;
-    for (int k = 0; k < DEC_LO; k++) begin
-      lo[k] = (trk & rw_trk_t'(DEC_LO - 1)) == rw_trk_t'(k);
-    end
-    for (int g = 0; g < DEC_HI; g++) begin
-      hi[g] = (trk >> DEC_LO_W) == rw_trk_t'(g);
-    end
-    for (int i = 0; i < N; i++) begin
-      decode[i] = hi[i/DEC_LO] & lo[i%DEC_LO];
+    hot = '0;
+    if (vld) begin
+      hot[trk] = 1'b1;
     end
   endfunction
 
@@ -146,11 +119,11 @@ module rw_cfl
   logic     [  N_IN-1:0] ipark_nxt;
   in_idx_t  [  N_IN-1:0] ipark_on;
 
-  // Wakes pending or on offer
-  logic     [N_PARK-1:0] wake_snp_r;
-  logic     [N_PARK-1:0] wake_snp_nxt;
-  logic     [     N-1:0] wake_req_r;
-  logic     [     N-1:0] wake_req_nxt;
+  // Pending wakes
+  logic     [N_PARK-1:0] pend_snp_r;
+  logic     [N_PARK-1:0] pend_snp_nxt;
+  logic     [     N-1:0] pend_req_r;
+  logic     [     N-1:0] pend_req_nxt;
   logic     [     N-1:0] resend_r;
   logic     [     N-1:0] resend_nxt;
 
@@ -179,34 +152,22 @@ module rw_cfl
   // Wake state per entry
   // ---------------------------------------------------------------------------
 
-  logic     [     N-1:0] op_dec;
-  logic     [     N-1:0] fr_dec;
-  logic     [     N-1:0] on_dec;
-  logic     [N_PARK-1:0] snp_dec;
-  logic     [N_OTRK-1:0] req_dec;
   logic     [     N-1:0] snp_off_hot;
   logic     [     N-1:0] req_off_hot;
-  logic     [     N-1:0] wake_snp_all;
+  logic     [     N-1:0] pend_snp_all;
   logic     [     N-1:0] woke;
   logic     [     N-1:0] handoff;
 
-  assign op_dec       = decode(i_op_trk);
-  assign fr_dec       = decode(i_frel_trk);
-  assign on_dec       = decode(i_op_on_trk);
-  assign snp_dec      = N_PARK'(decode(snp_trk_r) >> PARK_FIRST);
-  assign req_dec      = N_OTRK'(decode(req_trk_r));
-
-  // The parked offer names an inbound request or snoop entry
-  assign snp_off_hot  = {snp_dec & {N_PARK{snp_vld_r}}, PARK_FIRST'(0)};
+  assign snp_off_hot  = hot(snp_vld_r, snp_trk_r);
   assign req_off_hot  = hot(req_vld_r, req_trk_r);
-  assign wake_snp_all = {wake_snp_r, PARK_FIRST'(0)};
+  assign pend_snp_all = {pend_snp_r, PARK_FIRST'(0)};
 
   // A lock handoff or parked wake that select has not taken. An offered
   // entry keeps its resend mark, so the mark also covers the offer.
-  assign woke         = wake_snp_all | (wake_req_r & ~resend_r);
+  assign woke         = pend_snp_all | snp_off_hot | ((pend_req_r | req_off_hot) & ~resend_r);
 
   // The part of it that is a lock handoff, which a snoop can claim
-  assign handoff      = wake_req_r & ~resend_r;
+  assign handoff      = (pend_req_r | req_off_hot) & ~resend_r;
 
   // ---------------------------------------------------------------------------
   // Compare
@@ -253,8 +214,6 @@ module rw_cfl
     end
   end
 
-  // The woken, stale and handoff flags of a group are read only behind the
-  // compare valid flop, so they load every cycle and are not reset
   logic                 cmp_vld_r;
   logic   [N_GROUP-1:0] grp_hit_r;
   logic   [N_GROUP-1:0] grp_woke_r;
@@ -263,21 +222,21 @@ module rw_cfl
   local_t [N_GROUP-1:0] grp_idx_r;
 
   always_ff @(posedge i_clk) begin
-    grp_woke_r  <= grp_woke;
-    grp_stale_r <= grp_stale;
-    grp_hand_r  <= grp_hand;
-  end
-
-  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmp_vld_r <= 1'b0;
-      grp_hit_r <= '0;
-      grp_idx_r <= '0;
+      cmp_vld_r   <= 1'b0;
+      grp_hit_r   <= '0;
+      grp_woke_r  <= '0;
+      grp_stale_r <= '0;
+      grp_hand_r  <= '0;
+      grp_idx_r   <= '0;
     end else begin
       cmp_vld_r <= i_cmp_vld;
       if (i_cmp_vld) begin
-        grp_hit_r <= grp_hit;
-        grp_idx_r <= grp_idx;
+        grp_hit_r   <= grp_hit;
+        grp_woke_r  <= grp_woke;
+        grp_stale_r <= grp_stale;
+        grp_hand_r  <= grp_hand;
+        grp_idx_r   <= grp_idx;
       end
     end
   end
@@ -336,18 +295,17 @@ module rw_cfl
   logic fr_holds;
   logic fr_queued;
 
-  // Entry reads, AND-OR through the decodes
-  assign op_holds  = |(hold_r & op_dec);
-  assign op_queued = |(queued_r & op_dec);
-  assign on_queued = |(queued_r & on_dec);
-  assign fr_holds  = |(hold_r & fr_dec);
-  assign fr_queued = |(queued_r & fr_dec);
+  assign op_holds  = hold_r[i_op_trk];
+  assign op_queued = queued_r[i_op_trk];
+  assign on_queued = queued_r[i_op_on_trk];
+  assign fr_holds  = hold_r[i_frel_trk];
+  assign fr_queued = queued_r[i_frel_trk];
 
   // A run park on a target whose wake is already taken wakes at once, as
   // the target's woken event has passed select and the interlock orders it
   logic run_now;
 
-  assign run_now = op_park & i_op_park_run & ~(|(woke & on_dec));
+  assign run_now = op_park & i_op_park_run & ~woke[i_op_on_trk];
 
   logic [N-1:0] ins_hot;
   logic [N-1:0] rel_hot;
@@ -360,13 +318,13 @@ module rw_cfl
   logic [N-1:0] claimer_hot;
   logic [N-1:0] claimed_hot;
 
-  assign ins_hot     = hot(op_ins, i_op_trk);
-  assign rel_hot     = hot(op_rel, i_op_trk) | hot(i_frel_vld, i_frel_trk);
-  assign park_hot    = hot(op_park & ~run_now, i_op_trk);
-  assign now_hot     = hot(run_now, i_op_trk);
-  assign resend_hot  = hot(op_resend, i_op_trk);
-  assign moved_hot   = hot(op_moved, i_op_trk);
-  assign on_hot      = hot(op_wait, i_op_on_trk);
+  assign ins_hot    = hot(op_ins, i_op_trk);
+  assign rel_hot    = hot(op_rel, i_op_trk) | hot(i_frel_vld, i_frel_trk);
+  assign park_hot   = hot(op_park & ~run_now, i_op_trk);
+  assign now_hot    = hot(run_now, i_op_trk);
+  assign resend_hot = hot(op_resend, i_op_trk);
+  assign moved_hot  = hot(op_moved, i_op_trk);
+  assign on_hot     = hot(op_wait, i_op_on_trk);
 
   // A snoop that claims the lock of a waiter handed it but not yet run is
   // entered as holder, and the waiter goes back to waiting behind it
@@ -375,7 +333,7 @@ module rw_cfl
 
   // A park record is written also for a run park that wakes at once, which
   // leaves the woken check off the gate enable. Its flag is not set.
-  assign record_hot  = hot(op_park, i_op_trk);
+  assign record_hot = hot(op_park, i_op_trk);
 
   // ---------------------------------------------------------------------------
   // Snoop parks and lock pass to a parked snoop
@@ -434,20 +392,12 @@ module rw_cfl
     .o_idx(fr_snp_idx)
   );
 
-  assign op_snp_trk  = rw_trk_t'(op_snp_idx) + rw_trk_t'(SNP_FIRST);
-  assign fr_snp_trk  = rw_trk_t'(fr_snp_idx) + rw_trk_t'(SNP_FIRST);
-  assign op_snp_pass = op_rel & op_holds & op_snp_vld;
-  assign fr_snp_pass = i_frel_vld & fr_holds & fr_snp_vld;
-
-  // Only snoop entries take the lock from a release directly
-  always_comb begin
-    op_snp_hot = '0;
-    fr_snp_hot = '0;
-    for (int s = 0; s < N_SNP; s++) begin
-      op_snp_hot[SNP_FIRST+s] = op_snp_pass && (op_snp_idx == SNP_IDX_W'(s));
-      fr_snp_hot[SNP_FIRST+s] = fr_snp_pass && (fr_snp_idx == SNP_IDX_W'(s));
-    end
-  end
+  assign op_snp_trk   = rw_trk_t'(op_snp_idx) + rw_trk_t'(SNP_FIRST);
+  assign fr_snp_trk   = rw_trk_t'(fr_snp_idx) + rw_trk_t'(SNP_FIRST);
+  assign op_snp_pass  = op_rel & op_holds & op_snp_vld;
+  assign fr_snp_pass  = i_frel_vld & fr_holds & fr_snp_vld;
+  assign op_snp_hot   = hot(op_snp_pass, op_snp_trk);
+  assign fr_snp_hot   = hot(fr_snp_pass, fr_snp_trk);
   assign snp_pass_hot = op_snp_hot | fr_snp_hot;
 
   // ---------------------------------------------------------------------------
@@ -502,17 +452,17 @@ module rw_cfl
       op_job_ent.kind = JOB_CLAIM;
     end else if (!op_wait) begin
       op_job_ent = '{
-        kind: op_snp_pass ? JOB_COPY : JOB_PASS,
-        head: i_op_trk,
-        other: op_snp_trk,
-        queued: 1'b1
+          kind: op_snp_pass ? JOB_COPY : JOB_PASS,
+          head: i_op_trk,
+          other: op_snp_trk,
+          queued: 1'b1
       };
     end
     fr_job_ent = '{
-      kind: fr_snp_pass ? JOB_COPY : JOB_PASS,
-      head: i_frel_trk,
-      other: fr_snp_trk,
-      queued: 1'b1
+        kind: fr_snp_pass ? JOB_COPY : JOB_PASS,
+        head: i_frel_trk,
+        other: fr_snp_trk,
+        queued: 1'b1
     };
   end
 
@@ -560,16 +510,17 @@ module rw_cfl
 
   // A woken inbound request replays its request and is admitted only with
   // room in every output queue. While the registered room flag is low the
-  // picker passes over inbound requests, and one on offer is given back,
-  // so that it does not hold back the snoops behind it. It stays woken.
+  // picker passes over inbound requests, and one on offer is given back to
+  // its pending bit, so that it does not hold back the snoops behind it.
   logic    [    N_PARK-1:0] in_skip;
   logic                     snp_yield;
 
   assign in_skip      = room_r ? '0 : N_PARK'({N_IN{1'b1}});
   assign snp_yield    = snp_vld_r & is_in(snp_trk_r) & ~room_r & ~i_wake_snp_pop & ~snp_drop;
 
-  // An entry on offer keeps its wake bit, so the picker skips it
-  assign snp_cand_vec = wake_snp_r & ~snp_off_hot[N-1:PARK_FIRST] & ~in_skip;
+  // The picker skips the entry on offer, whose pending bit is cleared one
+  // cycle after it is loaded
+  assign snp_cand_vec = pend_snp_r & ~snp_off_hot[N-1:PARK_FIRST] & ~in_skip;
 
   rw_prio_enc #(
     .W(N_PARK)
@@ -582,7 +533,7 @@ module rw_cfl
   rw_prio_enc #(
     .W(N)
   ) u_req_pick (
-    .i_vec(wake_req_r & ~req_off_hot),
+    .i_vec(pend_req_r & ~req_off_hot),
     .o_vld(req_cand_vld),
     .o_idx(req_cand_trk)
   );
@@ -638,12 +589,9 @@ module rw_cfl
 
   logic [N-1:0] rel_now;
   logic [N-1:0] defer_hot;
-  logic [N-1:0] snp_taken;
-  logic [N-1:0] req_taken;
+  logic [N-1:0] yield_hot;
 
-  // A wake bit ends when select takes the offer
-  assign snp_taken = snp_off_hot & {N{i_wake_snp_pop}};
-  assign req_taken = req_off_hot & {N{i_wake_req_pop}};
+  assign yield_hot = hot(snp_yield, snp_trk_r);
 
   assign defer_hot = hot(op_defer, i_op_trk) | hot(fr_defer, i_frel_trk);
   assign rel_now   = rel_hot & ~defer_hot;
@@ -673,7 +621,7 @@ module rw_cfl
         queued_nxt[i] = 1'b0;
       end
 
-      wake_req_nxt[i] = (wake_req_r[i] & ~rel_hot[i] & ~req_taken[i] & ~claimed_hot[i]) |
+      pend_req_nxt[i] = (pend_req_r[i] & ~rel_hot[i] & ~req_off_hot[i] & ~claimed_hot[i]) |
                         pass_hot[i] | resend_hot[i];
       if (resend_hot[i] || pass_hot[i]) begin
         resend_nxt[i] = resend_hot[i];
@@ -688,13 +636,14 @@ module rw_cfl
       if (resend_hot[o] || pass_hot[o] || rel_hot[o]) begin
         moved_nxt[o] = 1'b0;
       end else begin
-        moved_nxt[o] = moved_r[o] | (moved_hot[o] & resend_r[o] & wake_req_r[o]);
+        moved_nxt[o] = moved_r[o] |
+                       (moved_hot[o] & resend_r[o] & (pend_req_r[o] | req_off_hot[o]));
       end
     end
 
     for (int k = 0; k < N_PARK; k++) begin
-      wake_snp_nxt[k] = (wake_snp_r[k] & ~rel_hot[PARK_FIRST+k] & ~snp_taken[PARK_FIRST+k]) |
-                        unpark[PARK_FIRST+k] | now_hot[PARK_FIRST+k];
+      pend_snp_nxt[k] = (pend_snp_r[k] & ~rel_hot[PARK_FIRST+k] & ~snp_off_hot[PARK_FIRST+k]) |
+                        unpark[PARK_FIRST+k] | now_hot[PARK_FIRST+k] | yield_hot[PARK_FIRST+k];
     end
 
     for (int s = 0; s < N_SNP; s++) begin
@@ -785,8 +734,8 @@ module rw_cfl
       queued_r     <= '0;
       spark_r      <= '0;
       ipark_r      <= '0;
-      wake_snp_r   <= '0;
-      wake_req_r   <= '0;
+      pend_snp_r   <= '0;
+      pend_req_r   <= '0;
       resend_r     <= '0;
       moved_r      <= '0;
       snp_vld_r    <= 1'b0;
@@ -803,8 +752,8 @@ module rw_cfl
       queued_r     <= queued_nxt;
       spark_r      <= spark_nxt;
       ipark_r      <= ipark_nxt;
-      wake_snp_r   <= wake_snp_nxt;
-      wake_req_r   <= wake_req_nxt;
+      pend_snp_r   <= pend_snp_nxt;
+      pend_req_r   <= pend_req_nxt;
       resend_r     <= resend_nxt;
       moved_r      <= moved_nxt;
       snp_vld_r    <= snp_vld_nxt;
@@ -818,13 +767,14 @@ module rw_cfl
     end
   end
 
-  assign o_wake_snp_vld = snp_vld_r;
-  assign o_wake_snp_trk = snp_trk_r;
-  assign o_wake_req_vld = req_vld_r;
-  assign o_wake_req_trk = req_trk_r;
+  assign o_wake_snp_vld    = snp_vld_r;
+  assign o_wake_snp_trk    = snp_trk_r;
+  assign o_wake_req_vld    = req_vld_r;
+  assign o_wake_req_trk    = req_trk_r;
   assign o_wake_req_resend = req_resend_r;
-  assign o_wake_req_moved = req_resend_r && (int'(req_trk_r) < N_OTRK) && |(moved_r & req_dec);
-  assign o_lock_hold = hold_r;
+  assign o_wake_req_moved  = req_resend_r && (int'(req_trk_r) < N_OTRK) &&
+                             moved_r[OUT_W'(req_trk_r)];
+  assign o_lock_hold       = hold_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -861,7 +811,7 @@ module rw_cfl
 
   a_one_holder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cmp_vld || ($countones(
-    cmp_match
+      cmp_match
   ) <= 1));
 
   a_ins_holder_free :
@@ -894,9 +844,9 @@ module rw_cfl
   // An inbound request parks only on the owner of a pending way
   a_park_in_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(op_park && is_in(
-    i_op_trk
+      i_op_trk
   )) || is_in(
-    i_op_on_trk
+      i_op_on_trk
   ));
 
   a_wait_once :
@@ -922,22 +872,15 @@ module rw_cfl
     op_claim |-> op_ins && op_holder && !i_op_park && !i_op_resend && !i_op_wkp &&
                 (int'(i_op_trk) >= SNP_FIRST) && (int'(i_op_on_trk) < WAIT_END) &&
                 vld_r[i_op_on_trk] && hold_r[i_op_on_trk] && !hand_r[i_op_on_trk] &&
-                (cam_addr[i_op_on_trk] == i_op_addr) && !wake_snp_all[i_op_on_trk] &&
-                !resend_r[i_op_on_trk]);
+                (cam_addr[i_op_on_trk] == i_op_addr) && !pend_snp_all[i_op_on_trk] &&
+                !snp_off_hot[i_op_on_trk] && !resend_r[i_op_on_trk]);
 
   // The waiter keeps no lock handoff and no offer after a claim
   a_claim_withdrawn :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_claim |=> !wake_req_r[$past(
-    i_op_on_trk
-  )] && !hold_r[$past(
-    i_op_on_trk
-  )] && !(req_vld_r && (req_trk_r == $past(
-    i_op_on_trk
-  ))) && hold_r[$past(
-    i_op_trk
-  )] && queued_r[$past(
-    i_op_trk
-  )]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    op_claim |=> !pend_req_r[$past(i_op_on_trk)] && !hold_r[$past(i_op_on_trk)] &&
+                !(req_vld_r && (req_trk_r == $past(i_op_on_trk))) && hold_r[$past(i_op_trk)] &&
+                queued_r[$past(i_op_trk)]);
 
   a_rel_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -971,7 +914,8 @@ module rw_cfl
 
   a_wake_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (((pass_hot | resend_hot) & wake_req_r) == '0) && (((unpark | now_hot) & wake_snp_all) == '0));
+    (((pass_hot | resend_hot) & (pend_req_r | req_off_hot)) == '0) &&
+    (((unpark | now_hot) & (pend_snp_all | snp_off_hot)) == '0));
 
   a_snp_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wake_snp_pop || o_wake_snp_vld);
@@ -981,27 +925,27 @@ module rw_cfl
 
   a_snp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-    o_wake_snp_vld && !i_wake_snp_pop && !snp_drop && !snp_yield
+      o_wake_snp_vld && !i_wake_snp_pop && !snp_drop && !snp_yield
   ) || (o_wake_snp_vld && (o_wake_snp_trk == $past(
-    o_wake_snp_trk
+      o_wake_snp_trk
   ))));
 
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-    o_wake_req_vld && !i_wake_req_pop && !req_drop
+      o_wake_req_vld && !i_wake_req_pop && !req_drop
   ) || (o_wake_req_vld && (o_wake_req_trk == $past(
-    o_wake_req_trk
+      o_wake_req_trk
   )) && (o_wake_req_resend == $past(
-    o_wake_req_resend
+      o_wake_req_resend
   ))));
 
   // An inbound request is offered on the parked port only after a cycle
   // with room, and one given back stays woken
   a_snp_in_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wake_snp_vld && is_in(
-    o_wake_snp_trk
+      o_wake_snp_trk
   ) |-> $past(
-    room_r
+      room_r
   ));
 
   a_snp_yield_woke :
@@ -1037,27 +981,27 @@ module rw_cfl
   for (genvar i = 0; i < N; i++) begin : g_cam_chk
     a_cam_gated :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
-      cam_addr[i]
+        cam_addr[i]
     ) || $past(
-      ins_hot[i]
+        ins_hot[i]
     ));
   end
 
   for (genvar s = 0; s < N_SNP; s++) begin : g_spark_chk
     a_spark_gated :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
-      {spark_on[s], spark_line[s], spark_run[s]}
+        {spark_on[s], spark_line[s], spark_run[s]}
     ) || $past(
-      record_hot[SNP_FIRST+s]
+        record_hot[SNP_FIRST+s]
     ));
   end
 
   for (genvar j = 0; j < N_IN; j++) begin : g_ipark_chk
     a_ipark_gated :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
-      ipark_on[j]
+        ipark_on[j]
     ) || $past(
-      record_hot[ITRK_BASE+j]
+        record_hot[ITRK_BASE+j]
     ));
   end
 `endif
