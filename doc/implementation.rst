@@ -395,18 +395,18 @@ rw_itrk    490d2fd   5,243     +3.9 ps    +51.4 ps  +56.3 ps   +5.9 ps   0     4
 rw_sf      7fddd27   9,829     -119.7 ps  +50.2 ps  +129.7 ps  +28.7 ps  0     1 h 1 min   9.1 GB   fail
 rw_vca     b3fc47e   12,533    +34.5 ps   +50.1 ps  +184.1 ps  +30.8 ps  0     1 h 7 min   4.3 GB   pass
 rw_lnk_if  caf9cc8   15,919    +12.9 ps   +27.1 ps  +137.0 ps  +21.2 ps  0     52 min      6.1 GB   pass
-rw_cfl     @CFL@
+rw_cfl     551667d   15,571    +3.1 ps    +49.5 ps  +137.2 ps  +15.1 ps  0     1 h 20 min  6.4 GB   pass
 rw_dbuf    b2e34e4   9,879     +2.9 ps    +20.1 ps  +157.8 ps  +14.8 ps  0     3 h 18 min  12.0 GB  pass
 rw_fab_if  866b8c8   17,776    -21.4 ps   +9.0 ps   +108.8 ps  +12.5 ps  0     31 min      6.2 GB   fail
-rw_pe      @PE@
+rw_pe      314f523   stopped   -205.9 ps  -         -          -         -     -           -        fail
 =========  ========  ========  =========  ========  =========  ========  ====  ==========  =======  ======
 
 Every layout routes every net. rw_otrk was laid out on 37c2654 with the
 setup repair margin of this revision (section 2), and rw_itrk on 490d2fd,
 whose tracker files are those of this revision. rw_dbuf was laid out on the files of b2e34e4 with the repair
 margins of this revision (section 2); its unit files and packages did not
-change after it. rw_lnk_if, rw_sf and rw_fab_if were laid out before their
-last runs of the other units and have not changed since.
+change after it. rw_cfl, rw_lnk_if, rw_sf and rw_fab_if have not changed
+since their layouts, apart from shared package types that they do not use.
 
 rw_sf misses setup at WC on 89 endpoints, from the filter RAM group
 farthest from the ports through the tag compare and the hit-way select to
@@ -431,7 +431,26 @@ read request of rw_fab_if, so the round trip crosses both units and their
 shares of it fill the cycle. The path needs a registered grant, which
 changes the cycle behaviour of both units and has not been made.
 
-@PETEXT@
+rw_pe has no finished layout on its current files. The engine at 314f523
+takes the tracker of an armed CompAck for fast release from a register and
+applies the release claim after the class arbitration of select, so that
+the path from the fabric response code through the claim to
+``o_cfl_frel_trk``, on which the layout of caf9cc8 missed setup at WC by
+44.0 ps, starts at flops. It synthesizes at the reduced size with its worst
+port path at +26.9 ps before placement. Drawn at 35 % utilization, its die
+overflowed in global routing at a layer adjustment of 12 % (413 overflows,
+most on M6). Drawn at 30 %, the paths between its ports missed their shares
+by 116.3 ps after global routing. At 35 % with a layer adjustment of 5 % and
+100 rip-up iterations (section 2) global routing ends without overflow, but
+after repair setup at WC misses by up to 205.9 ps into the read address of
+the table RAM macros, from the filter hit input ``i_sf_hit`` and from the
+valid flags of the lookup entries, and by 135.3 ps from the table write data
+input. That run was stopped in detailed routing (17,772 violations after the
+first pass), so these are the flow's own estimates, not sign-off figures.
+The table read address is formed in lookup from the filter, CAM and tracker
+results (microarchitecture specification, section 3.6), and it needs either
+a register ahead of the table RAM or the further lookup stage that rw_sf
+also needs.
 
 6.3 Gate-level Checks
 ---------------------

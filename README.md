@@ -300,8 +300,10 @@ every build without failing it.
   carries the load of its route and receiver and every input a driving
   cell, and the two port shares of every path between two units add up to
   at most the cycle less the setup uncertainty and a 26 ps wire margin
-  (`make pnr-budget`, implementation document, section 3). @LAYOUT@ `make pnr`
-  therefore fails. The figures and revisions are in the implementation
+  (`make pnr-budget`, implementation document, section 3). rw_csr, rw_otrk, rw_itrk,
+  rw_vca, rw_lnk_if, rw_cfl and rw_dbuf pass every sign-off check on
+  their current files, rw_otrk and rw_dbuf with the repair margins of their
+  configuration. Three units miss, so `make pnr` fails. The figures and revisions are in the implementation
   document, section 6.2.
   - rw_sf misses setup at the slow corner by 119.7 ps, from the filter
     RAMs through the tag compare to `o_hit_ent`, with its 32 RAMs placed
@@ -314,7 +316,17 @@ every build without failing it.
     in both units. A layout of such a grant moved the worst path to the
     push bypass of `o_dbr_slot` and missed by 27.8 ps, so that change was
     not kept.
-@PEBULLET@
+  - rw_pe has no finished layout of its current files. The release claim,
+    on which its last finished layout (caf9cc8) missed by 44.0 ps, now
+    starts at flops and meets its shares by 56.8 ps or more before
+    placement, but the engine without its trace logic gets
+    a smaller die, which overflowed in global routing at 35 % utilization.
+    With more routing capacity the last run ended global routing without
+    overflow and missed setup by up to 205.9 ps into the table RAM read
+    address, from the filter hit and the lookup valid flags, before it was
+    stopped in detailed routing. The table index is formed from the filter,
+    CAM and tracker results in one stage, so it needs the same further
+    lookup stage as rw_sf.
 - TBL_STAT names the first refused row of a load only, so software writes
   the whole corrected table again after a refusal (interface specification,
   section 6.2). The tests `load_refused_boot`, `load_refused_swept`,
