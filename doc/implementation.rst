@@ -317,62 +317,65 @@ printed as 500.
 6.1 Synthesis
 -------------
 
-``make synth`` was run at 1c97768, whose RTL is that of this revision. It
-gives 155,670 logic cells and 65 macros at the full size, against the
-budget of 150,000 cells. The whole block meets timing by 168.9 ps (258.0 ps
-on register paths), the macro pins by 281.3 ps and the compare flops of the
-conflict unit by 546.8 ps, both above the margin of 188 ps. The target
-fails on the cell budgets of rw_cfl, rw_pe, rw_itrk and rw_otrk and on the
-total. The reduced top was synthesized at d74a07c, whose RTL is the same,
-with ``make synth-unit UNIT=rw_ccb RW_SIZE=reduced``. It gives 96,215 logic
-cells and 66 macros, and its worst register path meets timing by 154.2 ps,
-from the offer flag of a tracker bank of rw_itrk through the select stage of
-rw_pe to the address of a filter macro. The unit layouts split that path at
-the ports of rw_pe and rw_sf (section 3.1). The cells per unit of both runs
-are given in the following table.
+``make synth`` was run at adc7438, whose RTL is that of this revision. It
+gives 157,740 logic cells and 65 macros at the full size, against the
+budget of 150,000 cells. The whole block meets timing by 151.7 ps (188.8 ps
+on register paths), the macro pins by 188.8 ps and the compare flops of the
+conflict unit by 578.3 ps, both at or above the margin of 188 ps. The
+target fails on the cell budgets of rw_cfl, rw_pe, rw_itrk and rw_otrk and
+on the total. The reduced top was synthesized at the same revision with
+``make synth-unit UNIT=rw_ccb RW_SIZE=reduced``. It gives 96,081 logic
+cells and 66 macros, and its worst register path meets timing by 131.7 ps,
+from the quiesce step register of rw_csr through the select stage of rw_pe
+to the address of a filter macro. The unit layouts split that path at the
+ports of rw_pe and rw_sf (section 3.1). The cells per unit of both runs are
+given in the following table.
 
 ==========  ===================  ===============  ===================  =========
 Unit        Logic cells,         Macros,          Logic cells,         Budget
             reduced size         reduced size     full size
 ==========  ===================  ===============  ===================  =========
-rw_cfl      14,013               2                49,839               44,000
-rw_pe       17,887               8                24,246               13,500
-rw_fab_if   16,117               0                16,566               17,000
-rw_lnk_if   12,942               8                13,311               14,000
-rw_vca      12,466               0                12,673               14,500
-rw_dbuf     6,367                6                11,103               12,000
-rw_itrk     3,413                5                9,969                8,000
-rw_otrk     2,793                5                8,670                7,000
-rw_sf       8,047                32               7,172                8,000
-rw_csr      1,749                0                1,692                2,000
+rw_cfl      14,208               2                52,114               44,000
+rw_pe       18,046               8                24,194               13,500
+rw_fab_if   16,079               0                16,566               17,000
+rw_lnk_if   12,871               8                13,311               14,000
+rw_vca      12,472               0                12,658               14,500
+rw_dbuf     6,387                6                10,916               12,000
+rw_itrk     3,302                5                9,997                8,000
+rw_otrk     2,774                5                8,834                7,000
+rw_sf       7,792                32               7,046                8,000
+rw_csr      1,729                0                1,675                2,000
 Glue        421                  0                429
-Total       96,215               66               155,670              150,000
+Total       96,081               66               157,740              150,000
 ==========  ===================  ===============  ===================  =========
 
-Logically equal netlists of one unit differ by a few hundred cells from one
-synthesis run to the next, so the figures of a unit that did not change can
-move between runs. Both targets also link every unit module of their
-netlist alone, time it under its shares and the port loads, and report the
-worst port path of each unit, with the worst path of every port in
-``unit_ports.rpt``. This report does not fail the target. The shares were
-drawn for the reduced size, at which the units are laid out, and at the
-full size the wider trackers and conflict lists need more behind some of
-their ports. The full-size figures of the same run are given in the
-following table.
+Logically equal netlists differ by a few hundred cells and by tens of
+picoseconds on their worst paths from one synthesis run to the next, so the
+figures of a unit that did not change can move between runs (the macro pin
+class measured +281.3 ps in a run of the same engine and filter). Both
+targets also link every unit module of their netlist alone, time it under
+its shares and the port loads, and report the worst port path of each
+unit, with the worst path of every port in ``unit_ports.rpt``. This report
+does not fail the target. The shares were drawn for the reduced size, at
+which the units are laid out, and at the full size the wider trackers and
+conflict lists need more behind some of their ports. The full-size figures
+of the same run are given in the following table.
 
 ==========  ===========================  ==================================
 Unit        Worst port path, full size   Path
 ==========  ===========================  ==================================
-rw_cfl      -106.8 ps                    ``i_frel_trk`` to the lock flags
 rw_lnk_if   -95.7 ps                     Flop to ``o_snp_evt``
-rw_vca      -4.4 ps                      ``i_pk_rdy`` to a credit count
+rw_pe       -57.3 ps                     ``i_park_rdy`` to
+                                         ``o_trk_frel_trk``
+rw_cfl      -43.8 ps                     Wake register to
+                                         ``o_wake_req_moved``
+rw_vca      -30.2 ps                     ``i_pk_rdy`` to a credit count
 rw_fab_if   +13.8 ps                     ``i_dbr_gnt`` to the issue count
-rw_pe       +21.6 ps                     ``i_oq_afull`` to ``o_trk_rd_vld``
-rw_itrk     +22.2 ps                     Stamp file to ``o_rd_epoch``
-rw_dbuf     +63.7 ps                     ``i_fr_slot`` to ``o_fr_gnt``
-rw_csr      +64.9 ps                     ``i_pwdata`` to ``o_tbl_we``
-rw_otrk     +74.5 ps                     ``i_arr_trk`` to the offer index
-rw_sf       +87.5 ps                     Filter RAM to ``o_alloc_way``
+rw_csr      +30.9 ps                     ``i_pwdata`` to ``o_tbl_we``
+rw_itrk     +31.6 ps                     Stamp file to ``o_rd_epoch``
+rw_dbuf     +46.5 ps                     ``i_fr_vld`` to ``o_fr_gnt``
+rw_otrk     +57.3 ps                     ``i_arr_trk`` to the avail flag
+rw_sf       +64.9 ps                     Write buffer valid to ``o_rd_rdy``
 ==========  ===========================  ==================================
 
 6.2 Unit Layouts
@@ -455,14 +458,14 @@ also needs.
 6.3 Gate-level Checks
 ---------------------
 
-``make gate`` was run at 1c97768 with the engine's package added to the
-testbench build of this revision. Its results are given in the following
-table. The cell count was read from the synthesis report of the same run.
+``make gate`` was run at b8294d1, whose RTL is that of this revision. Its
+results are given in the following table. The cell count was read from the
+synthesis report of the same run.
 
 =====================================  ==============================  ============
 Check                                  Result                          Make target
 =====================================  ==============================  ============
-Reduced top, logic cells               96,281 and 66 macros, with      ``make gate``
+Reduced top, logic cells               96,147 and 66 macros, with      ``make gate``
                                        185 clock gates
 Reset from X, 13 control outputs       Pass, 200 cycles after reset    ``make gate``
 flow_rds and flow_wb, random start     Pass at seeds 1, 7 and 8        ``make gate``
