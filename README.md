@@ -172,20 +172,28 @@ later ones, so the run ends with every result. Verilator's objects go through
 ccache (kept in `build/ccache`), so a mutant copy compiles only the files its
 change touches.
 
-`.ci/run` was run once on a clean clone with an empty HOME, on 4eaf847,
-on six of the eight cores of the build machine (`taskset`) while the seed
-sweep and a unit layout shared it. It passed in 61 min 2 s. Its stages are
-given in the following table. The later commits add the directed case
-`dr83_pin_overlap` as a listed known failure and change documents.
+`.ci/run` was run on a clean clone with an empty HOME, on 13a62e0, on six of
+the eight cores of the build machine (`taskset`) while unit layouts shared
+it. Its stages are given in the following table. It failed only because the
+mutant row M04, whose test rebuilds the engine bench in the mutant copy, ran
+past the 900 s wall-clock limit of a row. That limit is now 1,800 s, and
+`make mutants MUT_ONLY=M04` then killed M04 in 985 s. The rw_cfl of 13a62e0
+was the area cut that was later taken back.
 
 | Stage | Start | Result |
 |---|---|---|
 | Lint, elab and port shares | 0 min 0 s | Passed, 243 paths between units within 1,800 ps |
-| Test | 0 min 10 s | Passed: 90 unit tests and 40 full-set tests |
-| Coverage | 28 min 20 s | 248 of 249 tests passed, the other a listed known failure (`seed_s3_rand_sf_fold_grant_25097`). 99.4% of lines, 98.3% of branches, every unit at 90% or more, 26 of 26 cover points |
-| Formal | 32 min 34 s | 34 of 34 tasks passed |
-| Mutants | 51 min 19 s | 29 killed, M33 waived |
+| Test | 0 min 14 s | Passed: 90 unit tests and 41 full-set tests |
+| Coverage | 36 min 32 s | 268 of 270 tests passed, the other two listed known failures (`dr83_pin_overlap`, `seed_s3_rand_sf_fold_grant_25097`). 99.4% of lines, 98.3% of branches, every unit at 90% or more, 26 of 26 cover points |
+| Formal | 43 min 47 s | 35 of 35 tasks passed |
+| Mutants | 67 min 29 s | 28 killed, M33 waived, M04 stopped at the time limit |
 
+It was run again on b8294d1, whose RTL is that of this revision, on all
+eight cores while a gate-level run shared the machine, and passed in 69 min
+11 s: 90 unit tests and 41 full-set tests, coverage 268 of 270 tests with
+the two listed known failures (99.4% of lines, 98.3% of branches, 26 of 26
+cover points), 35 of 35 proof tasks, and 29 mutants killed with M33
+waived. Later commits change documents only.
 The run was not timed on two cores.
 
 The following targets run outside CI.
@@ -228,27 +236,27 @@ with the RAM macros as black boxes.
 | Test plan cover points hit, same run | 26 of 26 | every point | `make coverage` |
 | Engine pipeline model, two runs: 2 request trackers, 1 snoop entry, 3 lines, and 3 request trackers, 2 snoop entries, 1 line, starvation limit 1 | 2,394,720 and 256,414 states, no error, each of the 19 covers hit by one of the runs, 265 s with the builds on a loaded machine | within 300 s | `make model-pipe` |
 | Proofs at small sizes (formal verification document) | 34 of 34 tasks pass, the 15 engine row-class tasks at depth 12, the VC arbiter's bounded response by k-induction at depth 2 | every task | `make formal` |
-| Logic area, full set, macros excluded | 155,670 cells, on 1c97768 | 150,000 cells | `make synth` |
-| Logic area, reduced set, macros excluded | 96,215 cells on d74a07c, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
-| Worst setup slack, slow corner, 533 MHz | +258.0 ps on 1c97768 (register paths), +168.9 ps (port paths, with the port loads and driving cells of the implementation document, section 3) | 0 ps | `make synth` |
-| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +281.3 ps (macro pins), +546.8 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
+| Logic area, full set, macros excluded | 157,740 cells, on adc7438 | 150,000 cells | `make synth` |
+| Logic area, reduced set, macros excluded | 96,081 cells on adc7438, every array a macro as at full size | measured only | `make synth-unit UNIT=rw_ccb RW_SIZE=reduced` |
+| Worst setup slack, slow corner, 533 MHz | +188.8 ps on adc7438 (register paths), +151.7 ps (port paths, with the port loads and driving cells of the implementation document, section 3) | 0 ps | `make synth` |
+| Worst setup slack into RAM macro pins and into the conflict unit's compare result flops, same run | +188.8 ps (macro pins), +578.3 ps (compare flops) | 188 ps, a tenth of the period (microarchitecture specification, section 3.6) | `make synth` |
 
-The synthesis figures were measured on 1c97768, whose RTL is that of this
+The synthesis figures were measured on adc7438, whose RTL is that of this
 revision. The cells per unit from the same run are given below against the
 budget of the microarchitecture specification.
 
 | Unit | Cells | Budget |
 |---|---|---|
-| rw_cfl | 49,839 | 44,000 |
-| rw_pe | 24,246 | 13,500 |
+| rw_cfl | 52,114 | 44,000 |
+| rw_pe | 24,194 | 13,500 |
 | rw_fab_if | 16,566 | 17,000 |
 | rw_lnk_if | 13,311 | 14,000 |
-| rw_vca | 12,673 | 14,500 |
-| rw_dbuf | 11,103 | 12,000 |
-| rw_itrk | 9,969 | 8,000 |
-| rw_otrk | 8,670 | 7,000 |
-| rw_sf | 7,172 | 8,000 |
-| rw_csr | 1,692 | 2,000 |
+| rw_vca | 12,658 | 14,500 |
+| rw_dbuf | 10,916 | 12,000 |
+| rw_itrk | 9,997 | 8,000 |
+| rw_otrk | 8,834 | 7,000 |
+| rw_sf | 7,046 | 8,000 |
+| rw_csr | 1,675 | 2,000 |
 | glue logic at the top | 429 | none |
 
 The reduced cells per unit and the layout figures of every unit are given in
@@ -283,10 +291,15 @@ every build without failing it.
   are listed in `dv/tb/known_failures.txt`. The fix needs the tracker to
   give up the line lock at the grant while it stays for the WrGo, which
   the conflict unit cannot yet do (design review, section 13).
-- Logic area is 155,670 cells against 150,000 (`make synth`), so `make
-  synth` fails, and rw_cfl (49,839 against 44,000), rw_pe (24,246 against
-  13,500), rw_itrk (9,969 against 8,000) and rw_otrk (8,670 against 7,000)
-  are over their budgets. rw_cfl spends about 27,300 cells on its CAM
+- Logic area is 157,740 cells against 150,000 (`make synth`), so `make
+  synth` fails, and rw_cfl (52,114 against 44,000), rw_pe (24,194 against
+  13,500), rw_itrk (9,997 against 8,000) and rw_otrk (8,834 against 7,000)
+  are over their budgets. The tracker banks now clock their entry state
+  through one gate an entry and keep their judged flags in a register file,
+  and the engine builds no trace logic and drives on each queue port only
+  the fields of that queue, which together saved about 7,800 cells. A cut
+  of rw_cfl that saved about 2,200 more missed its layout by 10.3 ps after
+  global routing and was not kept. rw_cfl spends about 27,300 cells on its CAM
   (10,880 address flops, the 40-bit compare of each of its 272 entries and
   the buffers of the compare address) and about 4,000 on the victim parks,
   and no per-entry state is read with its address known a cycle ahead, so
@@ -296,7 +309,7 @@ every build without failing it.
   indexed by tracker), commit and execute. Meeting the budgets needs another
   CAM or park architecture and a lookup that reads tracker state from RAM.
 - The reduced block is laid out unit by unit (`make pnr`), because at
-  96,215 cells it is past the 40,000 that one layout takes. Every port
+  96,081 cells it is past the 40,000 that one layout takes. Every port
   carries the load of its route and receiver and every input a driving
   cell, and the two port shares of every path between two units add up to
   at most the cycle less the setup uncertainty and a 26 ps wire margin
