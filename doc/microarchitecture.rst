@@ -334,6 +334,15 @@ this order.
   miss whose set has no unpinned way is given its tracker in the idle state,
   with the event saved, and marked for a resend, so it is retried without
   blocking its queue.
+* A peer request that runs as its line's holder, new on a line without a
+  holder or replayed, and hits a way that is pinned and not pending is put
+  back in the same way. Such a pin belongs to a snoop-to-peer entry that
+  does not hold the line lock, which happens when a snoop is forwarded past
+  a granted tracker in A_GR_X whose stale WrGo then frees it. The snoop's
+  answer writes the way and clears its one pin bit, so a request that pinned
+  or judged the way meanwhile would leave the line outside the filter
+  (rule R5). The request replays once the answer has written the way and is
+  keyed on the state that the answer left.
 
 A new request that finds a holder goes to the table, which decides whether
 it waits. A woken snoop that finds no holder and is kept by its row takes

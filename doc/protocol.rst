@@ -258,7 +258,9 @@ where the WriteBack is, as follows.
 After the snoop has taken the data, a later snoop of the victim is answered
 SnpRsp in state I. While the tracker waits in A_GR_X, a local snoop of the
 granted line is served as on a line without a holder (section 4.4), because
-the filter shows the grant.
+the filter shows the grant. A request of the line that starts once the
+stale WrGo has freed the tracker, while such a snoop is still at the peer,
+waits for the snoop's answer (rule R4).
 
 A request of the victim line is parked on the way's owner while the way is
 pending, and keeps its line lock (rule R4). The grant rows of A_RD_VX and
@@ -335,8 +337,13 @@ random tests added the rest.
   way's owner and keeps its line lock while the way is pending. An owner
   granted while its stale victim WriteBack waits at the home (A_GR_X)
   wakes its parked requests only when it is freed. A CleanUnique that then
-  finds the filter invalid is issued as RdUnique. A way is pinned while a request or a forwarded snoop will
-  write it. A request whose set has no unpinned way is put back as a resend.
+  finds the filter invalid is issued as RdUnique. A way is pinned while a
+  request or a forwarded snoop will write it. A request whose set has no
+  unpinned way is put back as a resend. A request that finds its line's way
+  pinned by a snoop that does not hold the line lock, one forwarded past an
+  A_GR_X tracker that has since been freed, is put back the same way until
+  the snoop's answer has written the way, because both would share its one
+  pin bit.
 * R5. Every line the peer may hold is valid or pending in the filter, or
   locked by an active agent-side transaction that has not yet written its
   way.

@@ -627,6 +627,7 @@ module rw_pe_lkp
     logic       park_arr;
     logic       park_pend;
     logic       idle_wait;
+    logic       pin_busy;
     logic       no_way;
     rw_pe_key_t k;
 
@@ -686,6 +687,13 @@ module rw_pe_lkp
       // a snoop is keyed on a way owner, so the holder is the CAM's.
       idle_wait = lkp.is_new && !snoop && cam_vld && ((cam_state == ST_IDLE) || cmp_woke);
 
+      // A request that runs as its line's holder finds its way pinned only by
+      // a snoop entry that does not hold the lock (one forwarded past a
+      // granted tracker in A_GR_X). The snoop's answer will write that way and
+      // clear the one pin bit, so the request is put back until it has.
+      pin_busy = need_sf && HIT && !PEND && !snoop && i_sf_hit_ent.pin &&
+                 (!lkp.is_new || !hvld);
+
       no_way = need_sf && code_allocates(evt.code) && !HIT && !i_sf_alloc_ok &&
                (!lkp.is_new || !hvld);
 
@@ -709,7 +717,7 @@ module rw_pe_lkp
       end else if (park_pend) begin
         k.hw    = HW_PARK;
         k.hw_on = way_owner;
-      end else if (no_way) begin
+      end else if (pin_busy || no_way) begin
         k.hw = HW_RESEND;
       end
 
