@@ -1537,8 +1537,9 @@ var l : line_t;
 begin
   if s = HS | t = SNP_TRK | tk[en(p, s, t)].st != 0 then return false; end;
   l := tk[en(p, s, t)].line;
-  return allocates(a_code(tk[en(p, s, t)].op, tk[en(p, s, t)].nh)) & !sf_tag_is(p, l)
-         & sf[p].pin;
+  return (allocates(a_code(tk[en(p, s, t)].op, tk[en(p, s, t)].nh)) & !sf_tag_is(p, l)
+          & sf[p].pin)
+         | (sf_hit(p, l) & sf[p].pin);
 end;
 
 -- One event of entry t: hardware cases, then the row at the table index
@@ -1579,8 +1580,12 @@ begin
       if h = NO_TRK then tk[en(p, s, t)].holder := true; end;
       return;
     end;
-    if s = AS & allocates(e.code) & !sf_hit(p, l) & sf[p].pin
-       & (src != E_NEW | h = NO_TRK) then
+    -- No unpinned way, or the line's way pinned by a snoop that does not
+    -- hold the lock. That snoop's answer clears the one pin bit, so the
+    -- request waits for it as for a free way.
+    if s = AS & !snoop & (src != E_NEW | h = NO_TRK)
+       & ((allocates(e.code) & !sf_hit(p, l) & sf[p].pin)
+          | (sf_hit(p, l) & sf[p].pin)) then
       tk[en(p, s, t)].resend := true;
       if h = NO_TRK then tk[en(p, s, t)].holder := true; end;
       return;
