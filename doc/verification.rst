@@ -467,8 +467,10 @@ Fast release                    None armed and none offered
 Hardware cases                  None of microarchitecture section 3.4. No
                                 idle or woken holder for a request, no holder
                                 with its response flag for a snoop, no
-                                pending way, a way for every allocating
-                                request, no peer loss for new events
+                                pending way, no pinned way for a link
+                                request without a holder, a way for every
+                                allocating request, no peer loss for new
+                                events
 Key                             The key of microarchitecture section 3.2 is
                                 the symbolic index
 Load rule                       No row that the load rule refuses

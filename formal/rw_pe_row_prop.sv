@@ -779,6 +779,8 @@ module rw_pe_row_prop
                 !(fv_cmp_hit && (src_r inside {SRC_FAB_SNP, SRC_LNK_SNP}) && fv_rsp_arr[fv_holder] &&
                   !err_new) &&
                 !(fv_sf_hit && fv_sf_hit_ent.pend && !(err_new && (src_r == SRC_LNK_REQ))) &&
+                !(fv_sf_hit && !fv_sf_hit_ent.pend && fv_sf_hit_ent.pin &&
+                  (src_r == SRC_LNK_REQ) && !fv_cmp_hit && !err_new) &&
                 !(!fv_sf_hit && code_allocates(fv_evt.code) && !fv_alloc_ok);
     end
   end
