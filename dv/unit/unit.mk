@@ -42,7 +42,8 @@ PE_TESTS     := table_window:1 stream:1 stall_trk:1 stall_set:1 stall_line:1 \
                 absent_snoop:1 vic_lost:1 vic_lost_err:1 vic_snooped:1 vic_lost_snoop:1 \
                 vic_plost_snoop:1 vic_err_wb:1 plost_snoop_way:1 vic_lost_shared:1 vic_err_read:1 vic_err_lost:1 vic_psn_grant:1 vic_psn_answer:1 \
                 vic_snoop_grant:1 vic_snoop_grant_err:1 vic_keep_realloc:1 vic_wb_order:1 \
-                vic_grant_parked:1
+                vic_grant_parked:1 pin_busy_new:1 pin_busy_replay:1 pin_holder_wait:1 \
+                pin_pend_park:1 pin_snoop:1
 
 CSR_TESTS    := access:1 window:1 window:2 reset_access:1 refuse:1 refuse:2 refuse:3 peer_absent:1
 

@@ -405,10 +405,23 @@ module rw_pe_tb
     int     trk;
   } frel_rec_t;
 
+  // Conflict unit command of one commit
+  typedef struct {
+    longint cycle;
+    int     trk;
+    bit     ins;
+    bit     ins_holder;
+    bit     waits;
+    bit     park;
+    int     on;
+    bit     resend;
+  } cfl_rec_t;
+
   pop_rec_t  pops          [$];
   trc_rec_t  trcs          [$];
   msg_rec_t  msgs          [$];
   frel_rec_t frels         [$];
+  cfl_rec_t  cfls          [$];
   int        n_err;
   rw_tidx_t  last_err_tidx;
   logic      [3:0] last_err_code;
@@ -782,6 +795,10 @@ module rw_pe_tb
         if (src_pop[i] && src_vld[i]) pops.push_back('{cycle, i, src_evt[i]});
       end
       if (trc_vld && !trc.frel) trcs.push_back('{cycle, trc});
+      if (cfl_vld) begin
+        cfls.push_back('{cycle, int'(cfl_trk), cfl_ins, cfl_ins_holder, cfl_wait, cfl_park,
+                         int'(cfl_on_trk), cfl_resend});
+      end
       for (int q = 0; q < N_OQ; q++) begin
         if (oq_vld[q]) msgs.push_back('{cycle, q, oq_msg[q]});
       end
@@ -857,6 +874,7 @@ module rw_pe_tb
     trcs.delete();
     msgs.delete();
     frels.delete();
+    cfls.delete();
     n_err            = 0;
     n_park           = 0;
     n_lrel_pop       = 0;
@@ -4526,6 +4544,666 @@ module rw_pe_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: requests of a way pinned by a snoop outside the line lock, shipped
+  // rows
+  // ---------------------------------------------------------------------------
+
+  localparam rw_state_t ST_A_RD    = 4'd1;
+  localparam rw_state_t ST_SO_SNP  = 4'd14;
+  localparam int        N_PEER_REQ = 7;
+
+  // Peer request codes, held and not held
+  function automatic rw_ecode_e peer_code(int i);
+    case (i)
+      0:       return EV_A_L_RDS;
+      1:       return EV_A_L_RDU;
+      2:       return EV_A_L_CLU;
+      3:       return EV_A_L_WB;
+      4:       return EV_A_L_EVICT;
+      5:       return EV_A_L_RDS_NH;
+      default: return EV_A_L_RDU_NH;
+    endcase
+  endfunction
+
+  function automatic string peer_name(rw_ecode_e code);
+    case (code)
+      EV_A_L_RDS:    return "RdShared";
+      EV_A_L_RDU:    return "RdUnique";
+      EV_A_L_CLU:    return "CleanUnique";
+      EV_A_L_WB:     return "WriteBack";
+      EV_A_L_EVICT:  return "Evict";
+      EV_A_L_RDS_NH: return "RdShared not held";
+      default:       return "RdUnique not held";
+    endcase
+  endfunction
+
+  function automatic string fst_name(rw_fst_e st);
+    case (st)
+      FST_S:   return "S";
+      FST_O:   return "O";
+      FST_E:   return "E";
+      default: return "I";
+    endcase
+  endfunction
+
+  // The not-held codes carry no filter state in their key
+  function automatic rw_tidx_t peer_key(rw_state_t st, rw_ecode_e code, rw_fst_e fst);
+    if (code == EV_A_L_RDS_NH || code == EV_A_L_RDU_NH) return tidx(st, code);
+    return tidx(st, rw_ecode_e'(code + fst));
+  endfunction
+
+  function automatic rw_evt_t peer_req(rw_ecode_e code, rw_addr_t x);
+    rw_evt_t e = new_evt(code, x);
+    e.peer_trk  = PEER_TRK;
+    e.peer_slot = PEER_SLOT;
+    return e;
+  endfunction
+
+  // Conflict unit command of the commit of trace record i
+  function automatic int cfl_of(int i);
+    foreach (cfls[k]) begin
+      if (cfls[k].cycle == trcs[i].cycle && cfls[k].trk == int'(trcs[i].rec.trk)) return k;
+    end
+    return NO_TRK;
+  endfunction
+
+  // Messages of line x to the home's request channel or to the peer since
+  // message n
+  function automatic int line_msgs(int n, rw_addr_t x);
+    int k = 0;
+    for (int i = n; i < msgs.size(); i++) begin
+      if (msgs[i].msg.addr == x && (msgs[i].queue == oq_index(OQ_FAB_REQ) ||
+                                    msgs[i].queue == oq_index(OQ_LNK_RSP) ||
+                                    msgs[i].queue == oq_index(OQ_LNK_DAT)))
+        k++;
+    end
+    return k;
+  endfunction
+
+  // Snoop-to-peer entry s forwarded for line x without its line lock, and
+  // the way of x pinned for its answer with the line in state st
+  function automatic void pin_snoop(int s, rw_addr_t x, int way, rw_fst_e st);
+    rw_sfway_t w = none_way;
+
+    preset_trk(s, ST_SO_SNP, x, 1'b0);
+    t_ent[s].code = EV_A_F_SNPU;
+    t_ent[s].way  = rw_way_t'(way);
+    w.tag         = addr_tag(x);
+    w.st          = st;
+    w.pin         = 1'b1;
+    sf_touch(addr_set(x));
+    sf_set[addr_set(x)][way] = w;
+  endfunction
+
+  // Tracker r holds the request's event as it arrived
+  task automatic expect_saved(string what, int r, rw_evt_t e);
+    rw_trk_ent_t t = t_ent[r];
+    if (t.code != e.code || t.addr != e.addr || t.req_node != e.node || t.req_id != e.id ||
+        t.peer_trk != e.peer_trk || t.peer_slot != e.peer_slot)
+      fail({what, ": saved event"}, $sformatf(
+           "code %0d line %0h from node %0d ID %05h, peer tracker %0d slot %0d", e.code, e.addr,
+           e.node, e.id, e.peer_trk, e.peer_slot), $sformatf(
+           "code %0d line %0h from node %0d ID %05h, peer tracker %0d slot %0d", t.code, t.addr,
+           t.req_node, t.req_id, t.peer_trk, t.peer_slot));
+  endtask
+
+  // A request put back keeps its tracker in state 0 and holds its line lock
+  task automatic expect_kept(string what, int r, rw_evt_t e);
+    if (!t_vld[r] || t_state[r] != ST_IDLE || !c_act[r] || !c_hold[r] || c_line[r] != e.addr)
+      fail({what, ": request"}, "valid in state 0, holding the line lock", $sformatf(
+           "valid %0b state %0d, lock %0b", t_vld[r], t_state[r], c_act[r] && c_hold[r] &&
+           c_line[r] == e.addr));
+    expect_saved(what, r, e);
+  endtask
+
+  // Every transition of tracker r among trace records from to to-1 put it
+  // back: no row, no filter write, no free, a resend marked and neither a
+  // wait nor a park. Returns their number.
+  function automatic int put_backs(string what, int r, int from, int to);
+    int n = 0;
+    for (int i = from; i < to; i++) begin
+      int k;
+      if (int'(trcs[i].rec.trk) != r) continue;
+      k = cfl_of(i);
+      if (trcs[i].rec.tent != '0 || trcs[i].rec.bad_row || trcs[i].rec.sf_wr ||
+          trcs[i].rec.trk_free || k == NO_TRK || !cfls[k].resend || cfls[k].waits || cfls[k].park)
+        fail({what, $sformatf(": transition %0d of tracker %0d", n, r)},
+             "put back as a resend without a row", $sformatf(
+             "key %03h row %0b bad_row %0b sf_wr %0b trk_free %0b, %s", trcs[i].rec.tidx,
+             trcs[i].rec.tent != '0, trcs[i].rec.bad_row, trcs[i].rec.sf_wr,
+             trcs[i].rec.trk_free, k == NO_TRK ? "no conflict unit command" : $sformatf(
+             "resend %0b wait %0b park %0b", cfls[k].resend, cfls[k].waits, cfls[k].park)));
+      n++;
+    end
+    return n;
+  endfunction
+
+  // The peer's answer to snoop entry s writes way of line x in state st,
+  // unpinned, and frees the entry. Returns the index of its trace record.
+  task automatic pin_answer(string what, int s, rw_addr_t x, int way, rw_cst_e cst, rw_fst_e st,
+                            output int at);
+    rw_evt_t   e = trk_evt(EV_A_L_SNPRSP, s);
+    rw_sfway_t w;
+    int        trc0 = trcs.size();
+
+    e.cst = cst;
+    push(SRC_LNK_RSP, e);
+    run(2 * SETTLE);
+    at = trc_from(s, trc0);
+    if (at == NO_TRK) begin
+      fail({what, ": snoop's answer"}, $sformatf("a row at %03h", tidx(ST_SO_SNP, EV_A_L_SNPRSP)),
+           "none");
+      return;
+    end
+    w = trcs[at].rec.sf_new;
+    if (trcs[at].rec.tidx != tidx(ST_SO_SNP, EV_A_L_SNPRSP) || trcs[at].rec.bad_row ||
+        !trcs[at].rec.trk_free || !trcs[at].rec.sf_wr || int'(trcs[at].rec.sf_way) != way ||
+        w.tag != addr_tag(x) || w.st != st || w.pin || w.pend)
+      fail({what, ": snoop's answer"}, $sformatf(
+           "row at %03h freeing the entry, way %0d written %s unpinned", tidx(
+           ST_SO_SNP, EV_A_L_SNPRSP), way, fst_name(st)), $sformatf(
+           "%03h bad_row %0b trk_free %0b, sf_wr %0b way %0d tag %0h state %0d pin %0b pend %0b",
+           trcs[at].rec.tidx, trcs[at].rec.bad_row, trcs[at].rec.trk_free, trcs[at].rec.sf_wr,
+           trcs[at].rec.sf_way, w.tag, w.st, w.pin, w.pend));
+  endtask
+
+  // After the answer the request replays exactly once more and runs the
+  // defined row at key
+  task automatic expect_row_after(string what, int r, int at, rw_tidx_t key);
+    int i = trc_from(r, at + 1);
+    int n = 0;
+
+    for (int k = at + 1; k < trcs.size(); k++) if (int'(trcs[k].rec.trk) == r) n++;
+    if (i == NO_TRK || n != 1 || trcs[i].rec.tidx != key || trcs[i].rec.tent == '0 ||
+        trcs[i].rec.bad_row)
+      fail({what, ": replay after the answer"}, $sformatf("one transition, the row at %03h", key),
+           i == NO_TRK ? "none" : $sformatf("%0d, first %03h row %0b bad_row %0b", n,
+           trcs[i].rec.tidx, trcs[i].rec.tent != '0, trcs[i].rec.bad_row));
+  endtask
+
+  // New request r of a line held by h went to the table, whose row at key
+  // made it wait: r is in h's retry queue in state 0 with its event saved,
+  // without the line lock and without a resend
+  task automatic expect_wait(string what, int r, int h, int trc0, rw_evt_t e, rw_tidx_t key);
+    int i = trc_from(r, trc0);
+    int k;
+    bit queued = 1'b0;
+
+    if (i == NO_TRK) begin
+      fail({what, ": request with a holder"}, $sformatf("the row at %03h", key), "no transition");
+      return;
+    end
+    k = cfl_of(i);
+    if (trcs[i].rec.tidx != key || trcs[i].rec.bad_row || !trcs[i].rec.tent.t_wait ||
+        !trcs[i].rec.holder_vld || int'(trcs[i].rec.holder) != h)
+      fail({what, ": request with a holder"}, $sformatf("the wait row at %03h, holder %0d", key, h),
+           $sformatf("%03h t_wait %0b bad_row %0b, holder %0b/%0d", trcs[i].rec.tidx,
+           trcs[i].rec.tent.t_wait, trcs[i].rec.bad_row, trcs[i].rec.holder_vld,
+           trcs[i].rec.holder));
+    if (k == NO_TRK || !cfls[k].waits || cfls[k].on != h || cfls[k].resend || cfls[k].park)
+      fail({what, ": conflict unit"}, $sformatf("wait on %0d, no resend", h),
+           k == NO_TRK ? "no command" : $sformatf("wait %0b on %0d, resend %0b, park %0b",
+           cfls[k].waits, cfls[k].on, cfls[k].resend, cfls[k].park));
+    foreach (c_queue[h][q]) if (c_queue[h][q] == r) queued = 1'b1;
+    if (!queued || !t_vld[r] || t_state[r] != ST_IDLE || c_hold[r])
+      fail({what, ": waiter"}, $sformatf("in the retry queue of %0d, state 0, no lock", h),
+           $sformatf("queued %0b valid %0b state %0d lock %0b", queued, t_vld[r], t_state[r],
+           c_hold[r]));
+    if (trc_from(r, i + 1) != NO_TRK)
+      fail({what, ": transitions while waiting"}, "none", $sformatf(
+           "key %03h", trcs[trc_from(r, i + 1)].rec.tidx));
+    expect_saved(what, r, e);
+  endtask
+
+  // A new peer request of a line without a holder, whose way a snoop-to-peer
+  // entry has pinned outside the line lock, is put back as a resend for
+  // every code and line state. Its tracker stays in state 0 with the event
+  // saved and takes the line lock, and each resend is put back until the
+  // snoop's answer writes the way. The request then runs the row of the
+  // state that the answer left (microarchitecture specification, section
+  // 3.4, protocol specification, rule R4).
+  task automatic test_pin_busy_new();
+    rw_fst_e pin_st [3] = '{FST_E, FST_O, FST_S};
+    rw_cst_e ans_cst[3] = '{CST_I, CST_S, CST_I};
+    rw_fst_e ans_st [3] = '{FST_I, FST_S, FST_I};
+    int      way = 4;
+
+    load_shipped();
+    for (int v = 0; v < 3; v++) begin
+      for (int c = 0; c < N_PEER_REQ; c++) begin
+        rw_ecode_e code = peer_code(c);
+        rw_addr_t  x = line_at(100 + 8 * v + c, 3);
+        string     what;
+        rw_evt_t   e;
+        int        s;
+        int        r;
+        int        trc0;
+        int        msg0;
+        int        i;
+        int        k;
+        int        n;
+        int        at;
+
+        what = $sformatf("new %s, way pinned in %s, answered %s", peer_name(code),
+                         fst_name(pin_st[v]), fst_name(ans_st[v]));
+        s    = free_trk(KIND_SNP_OUT);
+        pin_snoop(s, x, way, pin_st[v]);
+        drive_inputs();
+
+        r    = free_trk(KIND_ITRK);
+        trc0 = trcs.size();
+        msg0 = msgs.size();
+        e    = peer_req(code, x);
+        push(SRC_LNK_REQ, e);
+        run(4 * SETTLE);
+
+        // Put back while the way is pinned
+        i = trc_from(r, trc0);
+        if (i == NO_TRK) begin
+          fail({what, ": request"}, "put back", "no transition");
+          continue;
+        end
+        k = cfl_of(i);
+        if (trcs[i].rec.holder_vld || k == NO_TRK || !cfls[k].ins || !cfls[k].ins_holder)
+          fail({what, ": first put-back"}, "no holder, tracker entered as the line's holder",
+               k == NO_TRK ? "no conflict unit command" : $sformatf(
+               "holder %0b, ins %0b ins_holder %0b", trcs[i].rec.holder_vld, cfls[k].ins,
+               cfls[k].ins_holder));
+        expect_kept(what, r, e);
+        if (line_msgs(msg0, x) != 0)
+          fail({what, ": messages of the line"}, "none", $sformatf("%0d", line_msgs(msg0, x)));
+
+        // The answer unpins the way and the next resend runs its row
+        pin_answer(what, s, x, way, ans_cst[v], ans_st[v], at);
+        if (at == NO_TRK) continue;
+        n = put_backs(what, r, trc0, at);
+        if (n < 2)
+          fail({what, ": put-backs before the answer"}, "2 or more", $sformatf("%0d", n));
+        expect_row_after(what, r, at, peer_key(ST_IDLE, code, ans_st[v]));
+      end
+    end
+    expect_no_error();
+  endtask
+
+  // A local snoop of a line granted by a tracker in A_GR_X is forwarded to
+  // the peer from a snoop-to-peer entry, which pins the way without the line
+  // lock. A peer request of the line waits on the granted tracker. When the
+  // stale WrGo frees that tracker, the lock passes to the request, whose
+  // replay finds the way pinned and not pending and is put back until the
+  // snoop's answer has written the way. It then runs the row of the line
+  // invalid (protocol specification, section 4.5 and rule R4,
+  // microarchitecture specification, section 3.4).
+  task automatic test_pin_busy_replay();
+    int way = 2;
+
+    load_shipped();
+    for (int c = 0; c < N_PEER_REQ; c++) begin
+      rw_ecode_e code = peer_code(c);
+      rw_fst_e   g = (c % 2 == 0) ? FST_E : FST_S;
+      rw_addr_t  x = line_at(200 + c, 3);
+      string     what;
+      rw_sfway_t w;
+      rw_evt_t   e;
+      rw_evt_t   ew;
+      int        h;
+      int        s;
+      int        r;
+      int        trc0;
+      int        msg0;
+      int        iw;
+      int        i;
+      int        n;
+      int        at;
+
+      what = $sformatf("%s replayed on a way pinned in %s", peer_name(code), fst_name(g));
+
+      // Granted tracker and its line's way
+      h = free_trk(KIND_ITRK);
+      preset_trk(h, ST_A_GR_X, x, 1'b1);
+      t_ent[h].slot  = NO_SLOT_TB;
+      t_ent[h].vslot = NO_SLOT_TB;
+      t_ent[h].way   = rw_way_t'(way);
+      sf_touch(addr_set(x));
+      w       = none_way;
+      w.tag   = addr_tag(x);
+      w.st    = g;
+      w.owner = OWNER_W'(h - ITRK_BASE);
+      sf_set[addr_set(x)][way] = w;
+      drive_inputs();
+
+      // Local snoop past the granted tracker
+      s    = free_trk(KIND_SNP_OUT);
+      msg0 = msgs.size();
+      push(SRC_FAB_SNP, new_evt(EV_A_F_SNPU, x));
+      run(SETTLE);
+      w = sf_set[addr_set(x)][way];
+      if (s == NO_TRK || !t_vld[s] || t_state[s] != ST_SO_SNP || !c_act[s] || c_hold[s] ||
+          count_msg(msg0, OQ_LNK_SNP, OP_SNP_UNIQUE) != 1 || w.tag != addr_tag(x) || w.st != g ||
+          !w.pin || w.pend || !c_hold[h])
+        fail({what, ": snoop past the granted tracker"},
+             "entry in SO_SNP without the lock, SnpUnique sent, way pinned, holder kept",
+             $sformatf("valid %0b state %0d lock %0b, %0d SnpUnique, way state %0d pin %0b pend %0b",
+             t_vld[s], t_state[s], c_hold[s], count_msg(msg0, OQ_LNK_SNP, OP_SNP_UNIQUE), w.st,
+             w.pin, w.pend));
+
+      // The request waits on the granted tracker
+      r    = free_trk(KIND_ITRK);
+      trc0 = trcs.size();
+      msg0 = msgs.size();
+      e    = peer_req(code, x);
+      push(SRC_LNK_REQ, e);
+      run(SETTLE);
+      expect_wait(what, r, h, trc0, e, peer_key(ST_A_GR_X, code, g));
+
+      // The stale WrGo frees the granted tracker and hands the lock over
+      trc0   = trcs.size();
+      ew     = trk_evt(EV_A_F_WRGO, h);
+      ew.id  = bridge_id(rw_slot_t'((200 + c) % N_SLOT), rw_trk_t'(h));
+      ew.cst = CST_I;
+      push(SRC_FAB_RSP, ew);
+      run(4 * SETTLE);
+      iw = trc_from(h, trc0);
+      if (iw == NO_TRK || trcs[iw].rec.tidx != tidx(ST_A_GR_X, EV_A_F_WRGO) ||
+          !trcs[iw].rec.trk_free || t_vld[h] || c_act[h]) begin
+        fail({what, ": stale WrGo"}, "granted tracker and its lock freed", iw == NO_TRK ?
+             "no transition" : $sformatf("%03h trk_free %0b, valid %0b lock %0b",
+             trcs[iw].rec.tidx, trcs[iw].rec.trk_free, t_vld[h], c_act[h]));
+        continue;
+      end
+      i = trc_from(r, iw + 1);
+      if (i == NO_TRK) begin
+        fail({what, ": replay"}, "put back", "no transition");
+        continue;
+      end
+      expect_kept(what, r, e);
+      if (line_msgs(msg0, x) != 0)
+        fail({what, ": messages of the line"}, "none", $sformatf("%0d", line_msgs(msg0, x)));
+
+      // The answer unpins the way and the next resend runs its row
+      pin_answer(what, s, x, way, CST_I, FST_I, at);
+      if (at == NO_TRK) continue;
+      n = put_backs(what, r, iw + 1, at);
+      if (n < 2) fail({what, ": put-backs before the answer"}, "2 or more", $sformatf("%0d", n));
+      expect_row_after(what, r, at, peer_key(ST_IDLE, code, FST_I));
+    end
+    expect_no_error();
+  endtask
+
+  // A new request that finds a holder goes to the table even when its way is
+  // pinned, by a snoop forwarded past a granted tracker or by the holder's
+  // own read, and the row makes it wait (microarchitecture specification,
+  // section 3.4)
+  task automatic test_pin_holder_wait();
+    load_shipped();
+    for (int v = 0; v < 2; v++) begin
+      for (int c = 0; c < N_PEER_REQ; c++) begin
+        rw_ecode_e code = peer_code(c);
+        rw_state_t hs = (v == 0) ? ST_A_GR_X : ST_A_RD;
+        rw_fst_e   st = (v == 0) ? FST_E : FST_I;
+        rw_addr_t  x = line_at(300 + 8 * v + c, 3);
+        string     what;
+        rw_sfway_t w;
+        rw_evt_t   e;
+        int        h;
+        int        r;
+        int        trc0;
+        int        msg0;
+
+        what = $sformatf("new %s, holder in state %0d, way pinned in %s", peer_name(code), hs,
+                         fst_name(st));
+
+        // The snoop entry takes no part in the request's lookup, so only its
+        // pin is set up
+        h = free_trk(KIND_ITRK);
+        preset_trk(h, hs, x, 1'b1);
+        t_ent[h].way = rw_way_t'(3);
+        sf_touch(addr_set(x));
+        w       = none_way;
+        w.tag   = addr_tag(x);
+        w.st    = st;
+        w.pin   = 1'b1;
+        w.owner = OWNER_W'(h - ITRK_BASE);
+        sf_set[addr_set(x)][3] = w;
+        drive_inputs();
+
+        r    = free_trk(KIND_ITRK);
+        trc0 = trcs.size();
+        msg0 = msgs.size();
+        e    = peer_req(code, x);
+        push(SRC_LNK_REQ, e);
+        run(2 * SETTLE);
+        expect_wait(what, r, h, trc0, e, peer_key(hs, code, st));
+        if (line_msgs(msg0, x) != 0)
+          fail({what, ": messages of the line"}, "none", $sformatf("%0d", line_msgs(msg0, x)));
+        if (!t_vld[h] || t_state[h] != hs || !c_hold[h])
+          fail({what, ": holder"}, $sformatf("valid in state %0d with the lock", hs), $sformatf(
+               "valid %0b state %0d lock %0b", t_vld[h], t_state[h], c_hold[h]));
+      end
+    end
+    expect_no_error();
+  endtask
+
+  // Transition i of request r parked it on the way's owner o without a row.
+  // It holds the line lock, entered as the line's holder when new.
+  task automatic expect_pend_park(string what, int r, int o, int i, bit is_new);
+    int k = cfl_of(i);
+    if (trcs[i].rec.tent != '0 || trcs[i].rec.bad_row || trcs[i].rec.sf_wr || k == NO_TRK ||
+        !cfls[k].park || cfls[k].on != o || cfls[k].resend || cfls[k].waits ||
+        (is_new && !cfls[k].ins_holder))
+      fail({what, ": park"}, $sformatf("parked on the owner %0d without a row%s", o,
+           is_new ? ", entered as the line's holder" : ""), k == NO_TRK ? $sformatf(
+           "key %03h row %0b, no conflict unit command", trcs[i].rec.tidx,
+           trcs[i].rec.tent != '0) : $sformatf(
+           "key %03h row %0b, park %0b on %0d, resend %0b wait %0b ins_holder %0b",
+           trcs[i].rec.tidx, trcs[i].rec.tent != '0, cfls[k].park, cfls[k].on, cfls[k].resend,
+           cfls[k].waits, cfls[k].ins_holder));
+    if (c_on[r] != o || c_pline[r] || !c_act[r] || !c_hold[r] || !t_vld[r] ||
+        t_state[r] != ST_IDLE || c_wrsd[r])
+      fail({what, ": request"}, $sformatf(
+           "parked on %0d, holding the line lock, state 0, no resend pending", o), $sformatf(
+           "on %0d line %0b, lock %0b, valid %0b state %0d, resend %0b", c_on[r], c_pline[r],
+           c_act[r] && c_hold[r], t_vld[r], t_state[r], c_wrsd[r]));
+    if (trc_from(r, i + 1) != NO_TRK)
+      fail({what, ": transitions while parked"}, "none", $sformatf(
+           "key %03h", trcs[trc_from(r, i + 1)].rec.tidx));
+    if (t_state[o] != ST_A_RD_V)
+      fail({what, ": owner state"}, $sformatf("%0d", ST_A_RD_V), $sformatf("%0d", t_state[o]));
+  endtask
+
+  // A request whose way is pinned and pending parks on the way's owner as
+  // before: a new one of every code, and the resend of one put back for a
+  // snoop's pin that finds the way taken as a victim meanwhile
+  // (microarchitecture specification, section 3.4)
+  task automatic test_pin_pend_park();
+    rw_addr_t y;
+    rw_addr_t x;
+    rw_evt_t  e;
+    string    what;
+    int       o;
+    int       r;
+    int       s;
+    int       trc0;
+    int       msg0;
+    int       i;
+    int       at;
+
+    load_shipped();
+    for (int c = 0; c < N_PEER_REQ; c++) begin
+      rw_ecode_e code = peer_code(c);
+
+      what = $sformatf("new %s of a pending way", peer_name(code));
+      o    = free_trk(KIND_ITRK);
+      y    = vic_owner(o, ST_A_RD_V, 400 + c, rw_slot_t'((400 + c) % N_SLOT), CST_E);
+      drive_inputs();
+
+      r    = free_trk(KIND_ITRK);
+      trc0 = trcs.size();
+      msg0 = msgs.size();
+      e    = peer_req(code, y);
+      push(SRC_LNK_REQ, e);
+      run(2 * SETTLE);
+      i = trc_from(r, trc0);
+      if (i == NO_TRK) begin
+        fail({what, ": request"}, "parked", "no transition");
+        continue;
+      end
+      expect_pend_park(what, r, o, i, 1'b1);
+      expect_saved(what, r, e);
+      if (line_msgs(msg0, y) != 0)
+        fail({what, ": messages of the line"}, "none", $sformatf("%0d", line_msgs(msg0, y)));
+    end
+
+    // The filter then shows the way as the pending victim of o, as after the
+    // snoop's answer and o's read of another line of the set
+    what = "resend of a put-back request on a way taken as a victim";
+    x    = line_at(420, 91);
+    s    = free_trk(KIND_SNP_OUT);
+    pin_snoop(s, x, 1, FST_E);
+    drive_inputs();
+    r    = free_trk(KIND_ITRK);
+    trc0 = trcs.size();
+    e    = peer_req(EV_A_L_RDS, x);
+    push(SRC_LNK_REQ, e);
+    run(2 * SETTLE);
+    at = trcs.size();
+    if (put_backs(what, r, trc0, at) == 0) fail({what, ": put-back"}, "1 or more", "none");
+    o = free_trk(KIND_ITRK);
+    vic_preset(o, ST_A_RD_V, line_at(420, 3), x, 1, rw_slot_t'(420 % N_SLOT), CST_E);
+    drive_inputs();
+    run(3 * SETTLE);
+    i = NO_TRK;
+    for (int k = at; k < trcs.size(); k++) if (int'(trcs[k].rec.trk) == r) i = k;
+    if (i == NO_TRK) begin
+      fail({what, ": resend"}, "parked", "no transition");
+    end else begin
+      void'(put_backs(what, r, at, i));
+      expect_pend_park(what, r, o, i, 1'b0);
+    end
+    expect_saved(what, r, e);
+    expect_no_error();
+  endtask
+
+  // Snoop s of line x runs a row of state 0 keyed on the filter state st and
+  // is never put back. A SnpShared of a shared line is answered at once with
+  // state S, and every other snoop is forwarded to the peer from its entry.
+  // Returns the entry kept, or NO_TRK.
+  task automatic expect_snoop_run(string what, int s, rw_addr_t x, int trc0, int msg0,
+                                  rw_ecode_e code, rw_fst_e st, output int kept);
+    rw_tidx_t key = tidx(ST_IDLE, rw_ecode_e'(code + st));
+    bit       answer = code == EV_A_F_SNPS && st == FST_S;
+    rw_op_e   fwd_op = (code == EV_A_F_SNPS) ? OP_SNP_SHARED : OP_SNP_UNIQUE;
+    int       i = NO_TRK;
+    int       n = 0;
+    int       k;
+
+    kept = NO_TRK;
+    for (int j = trc0; j < trcs.size(); j++) begin
+      if (trcs[j].rec.addr == x && (s == NO_TRK || int'(trcs[j].rec.trk) == s)) begin
+        if (i == NO_TRK) i = j;
+        n++;
+      end
+    end
+    if (i == NO_TRK) begin
+      fail({what, ": snoop"}, $sformatf("the row at %03h", key), "no transition");
+      return;
+    end
+    k = cfl_of(i);
+    if (n != 1 || trcs[i].rec.tidx != key || trcs[i].rec.tent == '0 || trcs[i].rec.bad_row ||
+        (k != NO_TRK && (cfls[k].resend || cfls[k].waits || cfls[k].park)))
+      fail({what, ": snoop"}, $sformatf("one transition, the row at %03h, no resend", key),
+           $sformatf("%0d, first %03h row %0b bad_row %0b, %s", n, trcs[i].rec.tidx,
+           trcs[i].rec.tent != '0, trcs[i].rec.bad_row, k == NO_TRK ? "no conflict unit command" :
+           $sformatf("resend %0b wait %0b park %0b", cfls[k].resend, cfls[k].waits,
+           cfls[k].park)));
+    if (answer) begin
+      if (count_msg(msg0, OQ_FAB_RSP, OP_SNP_RSP) != 1 || count_msg(msg0, OQ_LNK_SNP, fwd_op) != 0)
+        fail({what, ": answer"}, "SnpRsp at once, nothing on the link", $sformatf(
+             "%0d SnpRsp, %0d link snoops", count_msg(msg0, OQ_FAB_RSP, OP_SNP_RSP),
+             count_msg(msg0, OQ_LNK_SNP, fwd_op)));
+      return;
+    end
+    kept = int'(trcs[i].rec.trk);
+    if (count_msg(msg0, OQ_LNK_SNP, fwd_op) != 1 || count_msg(msg0, OQ_FAB_RSP, OP_SNP_RSP) != 0 ||
+        !t_vld[kept] || t_state[kept] != ST_SO_SNP)
+      fail({what, ": forward"}, "one link snoop, entry in SO_SNP", $sformatf(
+           "%0d link snoops, %0d SnpRsp, entry %0d valid %0b state %0d", count_msg(
+           msg0, OQ_LNK_SNP, fwd_op), count_msg(msg0, OQ_FAB_RSP, OP_SNP_RSP), kept, t_vld[kept],
+           t_state[kept]));
+  endtask
+
+  // The peer answers the snoop entries that are still out, which frees them
+  task automatic snoop_drain(string what, int s[$]);
+    foreach (s[j]) begin
+      rw_evt_t e;
+      if (s[j] == NO_TRK) continue;
+      e     = trk_evt(EV_A_L_SNPRSP, s[j]);
+      e.cst = CST_I;
+      push(SRC_LNK_RSP, e);
+    end
+    run(3 * SETTLE);
+    foreach (s[j]) begin
+      if (s[j] != NO_TRK && t_vld[s[j]])
+        fail({what, $sformatf(": snoop entry %0d after its answer", s[j])}, "freed", $sformatf(
+             "valid in state %0d", t_state[s[j]]));
+    end
+  endtask
+
+  // A local snoop never waits for request credit, so one that meets a way
+  // pinned by another snoop entry outside the line lock is not put back. A
+  // new snoop of a line without a holder and a woken snoop that holds its
+  // line each run the row of state 0 and the filter state (protocol
+  // specification, section 4.4 and rule R1, microarchitecture specification,
+  // sections 3.3 and 3.4).
+  task automatic test_pin_snoop();
+    rw_ecode_e codes[2] = '{EV_A_F_SNPS, EV_A_F_SNPU};
+    rw_fst_e   sts  [3] = '{FST_S, FST_O, FST_E};
+
+    load_shipped();
+    for (int k = 0; k < 2; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int v = 0; v < 3; v++) begin
+          bit       woken = k != 0;
+          rw_addr_t x = line_at(440 + 8 * k + 3 * c + v, 3);
+          string    what;
+          int       p;
+          int       s = NO_TRK;
+          int       kept;
+          int       trc0;
+          int       msg0;
+          int       out[$];
+
+          what = $sformatf("%s %s on a way pinned in %s", woken ? "woken" : "new",
+                           codes[c] == EV_A_F_SNPS ? "SnpShared" : "SnpUnique", fst_name(sts[v]));
+
+          // Way pinned by an entry that does not hold the lock
+          p = free_trk(KIND_SNP_OUT);
+          pin_snoop(p, x, 5, sts[v]);
+
+          // A parked snoop that the release of the line's last holder made
+          // the holder, with its wake pending
+          if (woken) begin
+            s = free_trk(KIND_SNP_OUT);
+            preset_trk(s, ST_IDLE, x, 1'b1);
+            t_ent[s].code = codes[c];
+            c_wsnp[s]     = 1'b1;
+          end
+          trc0 = trcs.size();
+          msg0 = msgs.size();
+          drive_inputs();
+          if (!woken) push(SRC_FAB_SNP, new_evt(codes[c], x));
+          run(3 * SETTLE);
+
+          expect_snoop_run(what, s, x, trc0, msg0, codes[c], sts[v], kept);
+          out.push_back(p);
+          if (kept != NO_TRK) out.push_back(kept);
+          snoop_drain(what, out);
+        end
+      end
+    end
+    expect_no_error();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -4593,6 +5271,11 @@ module rw_pe_tb
       "vic_keep_realloc":    test_vic_keep_realloc();
       "vic_wb_order":        test_vic_wb_order();
       "vic_grant_parked":    test_vic_grant_parked();
+      "pin_busy_new":        test_pin_busy_new();
+      "pin_busy_replay":     test_pin_busy_replay();
+      "pin_holder_wait":     test_pin_holder_wait();
+      "pin_pend_park":       test_pin_pend_park();
+      "pin_snoop":           test_pin_snoop();
       default:               fail("test name", "a known test", test_name);
     endcase
 
