@@ -42,6 +42,8 @@ rw_sf and rw_trk is the same at 6083c15 and 86beaf5.
 | T | 004a385 | M04, M42 and M43 at their new lines | all killed | 318 s on 3 jobs |
 | U | 38d0d6e | M01, M02, M04, M06, M34, M38 and M39 at their new lines after the lookup, execute and fabric data transmit changes | all killed | 1,217 s on 2 jobs |
 | V | bb7e322 | every row, as CI runs it (`.ci/run` on a clean clone) | 29 killed, M33 survived (waived) | 530 s on 8 jobs |
+| W | 7f6e2a4 | M04 at its new line after the pinned-way resend of the lookup | killed | 1,735 s on 1 job |
+| X | 7f6e2a4 | the new row M44 against `dr83_pin_overlap` | killed | 248 s on 2 jobs |
 
 Run R applied M25 to a copy by the steps of `scripts/rw_mutrun.sh`, run by
 hand, and ran its test there at `-O0`. The same test passes on the
@@ -86,6 +88,17 @@ The replay line of M01 gained a term for the moved resend, and the line of
 M40 became the second branch of the list job choice. Both rows keep their
 fault on the new text.
 
+The pinned-way resend of the lookup (protocol specification, section 5,
+rules R4 and R5, and microarchitecture specification, section 3.4) moved M04
+down by eight lines, which the table follows. The other engine rows still
+name their own statements. Run W used one job, because the baseline and the
+copy of M04 each build the engine bench, which needs about 11 GB. M44 was
+written by hand for the new case rather than drawn. It ties pin_busy to
+zero, so a request that runs as its line's holder takes a way that a
+snoop-to-peer entry has pinned. In its test `dr83_pin_overlap` the filter
+of socket 1 then loses a line that agent 3 of socket 0 holds
+(error at cycle 6144), and the unmutated tree passes the test.
+
 ## 2. Results by row
 
 The last result of every live row is given in the following table.
@@ -94,7 +107,7 @@ The last result of every live row is given in the following table.
 |---|---|---|---|---|---|
 | M01 | pe | control | `flow_rds` (rw_cfl assertion a_target_other) | E1, F, G | killed |
 | M02 | pe | control | `mut_victim_clean` (rw_cfl assertion a_wait_once) | E1, F, G | killed |
-| M04 | pe | data | `pe.frel_own` | E1, F, G | killed |
+| M04 | pe | data | `pe.frel_own` (tracker 20 released while an event names it) | W | killed |
 | M05 | pe | data | `flow_clu` (stale read) | E1, F, G | killed |
 | M06 | pe | data | `sf_evict_upgrade` (line missing from the filter) | E1, F, G | killed |
 | M10 | cfl | data | `cfl.cam_hit` | D3, F, H | killed |
@@ -122,6 +135,7 @@ The last result of every live row is given in the following table.
 | M41 | cfl | control | `cfl.resend` (a resent request woken without its resend flag) | H | killed |
 | M42 | trk | control | `err_peer_loss` | L, M | killed |
 | M43 | trk | data | `esc_slow_home` (trace escalation check) | L, N | killed |
+| M44 | pe | control | `dr83_pin_overlap` (line held by the peer missing from the filter) | X | killed |
 
 One row is waived. M33 sets the filter's result flag in the first cycle
 after reset, when the engine has no lookup in flight and ignores it, and its
@@ -173,7 +187,8 @@ The following rows left the table because their line is gone. They stay in
 M34 (pe) and M35 to M37 (dbuf) were drawn in their place with
 `scripts/rw_mutdraw.py`, M38 and M39 (fab) with the fabric rewrite, and
 M40 and M41 (cfl) with the conflict unit restructure.
-The table holds 30 live rows, 15 in control logic.
+M44 (pe) was written for the pinned-way resend.
+The table holds 31 live rows, 17 in control logic.
 
 ## 5. CI
 
